@@ -1,0 +1,158 @@
+Stettler-TM microarchitecture
+=============================
+
+Stettler-TM is built from eight units around one clock. Ordered release
+(``stm_order``) issues tickets and puts completions back in order. The buffer
+manager (``stm_bufmgr``) admits descriptors and keeps them in per-queue linked
+lists. The scheduler (``stm_sched``) picks one queue per cycle for the port that
+the pacer (``stm_pacer``) offers, and the pacer sends the picked descriptor to
+the egress against a credit. The register unit (``stm_regs``) holds the AXI4-Lite
+slave and reaches every unit's tables over one config bus. The shaper, the
+calendar wheel and the error monitor are later units and are not part of this
+release.
+
+::
+
+   parser --tickets--> +-----------+  enqueue   +------------+  notice  +-----------+
+                       | stm_order | ---------> | stm_bufmgr | -------> | stm_sched |
+   engines --cpl-----> +-----------+            |            | <- pick- |           |
+                                                |            | -result> |           |
+                                                +------------+          +-----------+
+                                                      | descriptor        ^   | offer done,
+                                                      v                   |   v backlog
+                                                +-----------+   offer     |
+                       egress <--desc, sync---- | stm_pacer | ------------+
+                              --credits-------> +-----------+
+                       AXI4-Lite, irq <--> stm_regs --config bus--> every unit
+
+Shared pieces
+-------------
+
+``stm_pkg`` holds the identifier widths, the descriptor type, the table
+identifiers and the config bus types. Identifier fields keep their full-size
+widths at every parameter size.
+
+``stm_ram_1r1w`` is the only place an array over 4,096 bits is declared. It has
+one read and one write port. A read returns its word in the cycle after
+``i_rd_en``. A read in the same cycle as a write to the same address returns
+the old word. The write port has a ready, ``o_wr_ready``, which depends only on
+the wrapper's own state. A write is taken in a cycle with ``i_wr_en`` and
+``o_wr_ready`` both high. Every user treats a low ready as backpressure. The
+simulation model can refuse writes at random and flip stored bits, both driven
+from the testbench.
+
+``stm_secded_enc`` and ``stm_secded_dec`` implement an extended Hamming code:
+64 data bits take 72 and a 16-bit pointer takes 22. The decoder corrects one
+bit and flags two in the same cycle.
+
+``stm_fifo`` is a flip-flop FIFO with count, full and empty.
+
+Unit interfaces
+---------------
+
+All signals between units are active high and registered at the sender unless
+noted. A valid without a ready must be taken in the cycle it is high.
+
+Ordered release to buffer manager
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============== ========= ==================================================
+Signal         Direction Meaning
+============== ========= ==================================================
+``enq_valid``  order out Descriptor to admit
+``enq_desc``   order out ``stm_desc_t``
+``enq_ready``  bufmgr out Taken when valid and ready; ready never depends on valid
+============== ========= ==================================================
+
+Buffer manager to scheduler
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================= ========== ===================================================
+Signal            Direction  Meaning
+================= ========== ===================================================
+``notice_valid``  bufmgr out One accepted descriptor; no ready, always taken
+``notice_queue``  bufmgr out Its queue
+``notice_group``  bufmgr out The queue's group at admission
+``result_valid``  bufmgr out One pick came through the dequeue pipeline, in pick order
+``result_queue``  bufmgr out Its queue
+``result_len``    bufmgr out The dequeued frame length, for charging
+``result_empty``  bufmgr out The pick found the queue empty; nothing was sent
+================= ========== ===================================================
+
+Scheduler to buffer manager
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============== ========== ======================================================
+Signal         Direction  Meaning
+============== ========== ======================================================
+``pick_valid`` sched out  Dequeue the head of a queue; no ready, always taken
+``pick_queue`` sched out  Queue
+``pick_port``  sched out  Port that the descriptor goes to
+``pick_ready`` bufmgr out Level. While it is low the pacer makes no offer. The
+                          buffer manager takes up to ``PICK_SKID`` = 8 picks
+                          after it falls.
+============== ========== ======================================================
+
+The scheduler never picks a queue whose backlog, counted from notices less
+picks, is zero.
+
+Pacer and scheduler
+~~~~~~~~~~~~~~~~~~~
+
+================= ========== ====================================================
+Signal            Direction  Meaning
+================= ========== ====================================================
+``offer_valid``   pacer out  Offer one port this cycle; a credit is reserved
+``offer_port``    pacer out  Port
+``offer_done``    sched out  One per offer, in offer order
+``offer_taken``   sched out  The offer produced a pick
+``offer_port``    sched out  Port of the offer that is done
+``port_backlog``  sched out  One bit per port: it has a queue the scheduler can
+                             pick. It may be stale by a few cycles.
+================= ========== ====================================================
+
+Buffer manager to pacer
+~~~~~~~~~~~~~~~~~~~~~~~
+
+============== ========== =====================================================
+Signal         Direction  Meaning
+============== ========== =====================================================
+``deq_valid``  bufmgr out One pick's outcome, in pick order; no ready
+``deq_port``   bufmgr out Port of the pick
+``deq_desc``   bufmgr out The dequeued descriptor
+``deq_empty``  bufmgr out The pick found nothing; the pacer returns the credit
+============== ========== =====================================================
+
+Config bus
+~~~~~~~~~~
+
+The register unit sends ``stm_cfg_req_t`` as a one-cycle pulse to every unit.
+Exactly one unit owns each table. The owner answers with ``stm_cfg_rsp_t``, a
+one-cycle ``ack`` with ``error`` and read data, within ``CFG_ACK_TIMEOUT`` = 64
+cycles. Non-owners keep their response at zero, and the register unit ORs the
+responses. Only one request is outstanding at a time. A unit may take a
+request that arrives during its initialization sweep only after the sweep.
+
+=========== ================= ================================================
+Table       Owner             Notes
+=========== ================= ================================================
+FLOW        ``stm_order``
+QUEUE       ``stm_bufmgr``    Owns the queue-to-group map
+QUEUE_STAT  ``stm_bufmgr``
+QUEUE_DROP  ``stm_bufmgr``
+GROUP_ADM   ``stm_bufmgr``
+QUEUE_SCHED ``stm_sched``
+GROUP_SCHED ``stm_sched``     Owns the group-to-port map
+PORT        ``stm_pacer``
+CALENDAR    ``stm_pacer``
+=========== ================= ================================================
+
+Global settings (``stm_gcfg_t``), counters and events are plain signals between
+the register unit and the other units. Events are one-cycle pulses.
+
+Initialization
+~~~~~~~~~~~~~~
+
+Each unit with RAM-held state raises ``o_init_done`` when its sweep after
+reset has ended. The top ANDs them into ``datapath_ready``. Ordered release
+holds both of its readies low and the pacer makes no offer until it is high.

@@ -1,0 +1,445 @@
+Stettler-TM interface specification
+===================================
+
+Stettler-TM takes finished packet descriptors from packet engines, puts each
+ordered flow back into ticket order, queues the descriptors in 4,096 queues and
+sends them to 16 egress ports through a port, group and queue scheduler. This
+document describes what you see at the ports and registers of ``stm_top``. It
+is the reference for the testbench and the reference model. Where two requests
+can meet on one address or resource, the outcome is given here, or the order is
+stated to be free.
+
+The block has one clock. Every figure below is in cycles of ``i_clk`` unless it
+says otherwise.
+
+Parameters
+----------
+
+The sizes are parameters of ``stm_top``. The defaults are the full figures.
+Unit tests, proofs and layout trials use smaller values of the same parameters.
+Identifier widths on the ports stay at their full-size widths at every size.
+
+============== ======= ==========================================
+Parameter      Default Meaning
+============== ======= ==========================================
+``FLOWS``      4096    Flows with a ticket counter
+``ROB_ENTRIES`` 1024   Reorder-buffer entries (outstanding ordered tickets)
+``QUEUES``     4096    Queues
+``GROUPS``     256     Groups
+``PORTS``      16      Egress ports
+``DESCRIPTORS`` 65536  Descriptors in the pool
+============== ======= ==========================================
+
+Ports
+-----
+
+=================== === ===== ====================================================
+Port                Dir Width Description
+=================== === ===== ====================================================
+``i_clk``           in  1     Clock
+``i_rst_n``         in  1     Synchronous reset, active low
+``i_tkt_valid``     in  1     Ticket request valid
+``i_tkt_flow``      in  12    Ticket request flow id
+``o_tkt_ready``     out 1     Ticket request ready
+``o_tkt_rsp_valid`` out 1     Ticket response valid
+``o_tkt_rsp_flow``  out 12    Flow id of the response
+``o_tkt_rsp_ticket`` out 12   Ticket number
+``i_cpl_valid``     in  1     Completion valid
+``o_cpl_ready``     out 1     Completion ready
+``i_cpl_flow``      in  12    Flow id
+``i_cpl_ticket``    in  12    Ticket number
+``i_cpl_skip``      in  1     The packet was dropped; the descriptor is ignored
+``i_cpl_desc``      in  64    Descriptor
+``o_deq_valid``     out 1     Dequeue descriptor valid
+``o_deq_port``      out 4     Egress port
+``o_deq_desc``      out 64    Descriptor, exactly as it was completed
+``i_crd_valid``     in  1     Credit return valid
+``i_crd_port``      in  4     Port of the credit return
+``i_crd_count``     in  16    Running count of descriptors the port consumed
+``o_sync_valid``    out 1     Sync request valid
+``o_sync_port``     out 4     Port asked for a credit return
+``i_axil_*``        in        AXI4-Lite slave inputs (see below)
+``o_axil_*``        out       AXI4-Lite slave outputs (see below)
+``o_irq``           out 1     Level interrupt
+=================== === ===== ====================================================
+
+A transfer on a valid/ready pair happens in a cycle in which both are high.
+Once valid is high, you must hold it and the data stable until the transfer.
+Valid must not wait for ready.
+
+Descriptor format
+-----------------
+
+========= ====== ==================================================
+Bits      Field  Meaning
+========= ====== ==================================================
+[63:52]   queue  Queue id, 0 to ``QUEUES`` - 1
+[51:38]   len    Frame length in bytes, legal from 64 to 9,216
+[37:32]   flags  User flags, passed through unchanged
+[31:0]    ptr    Buffer pointer, passed through unchanged
+========= ====== ==================================================
+
+Reset and initialization
+------------------------
+
+``i_rst_n`` resets the whole block, registers and tables included. The reset is
+synchronous, so it must be held low for at least one rising edge. After it
+ends, the block clears its RAM-held state with a sweep of at most 4,096 cycles.
+Until the sweep ends, ``o_tkt_ready`` and ``o_cpl_ready`` are low, no
+descriptor is sent and no sync request is made, and ``STATUS.INIT_DONE`` reads
+0. ``IRQ_STATUS.INIT_DONE`` is set when the sweep ends.
+
+The AXI4-Lite slave answers from the first cycle after reset ends. Register
+reads and writes complete during the sweep. A table command issued during the
+sweep stays busy until the sweep has ended and then completes.
+
+``CTRL.SOFT_RESET`` is the datapath reset described under Soft reset. It is
+not built in this release, so the bit reads 0 and writing it has no effect.
+
+Ticket requests
+---------------
+
+The parser asks for one ticket per packet. A request transfers ``i_tkt_flow``.
+Exactly ``TICKET_LATENCY`` = 3 cycles after the cycle of the transfer,
+``o_tkt_rsp_valid`` is high for one cycle with the same flow and its ticket.
+Responses come in request order and have no backpressure. One request can
+transfer every cycle.
+
+Each flow has a 12-bit next-ticket counter. It is 0 after ``i_rst_n`` and
+increases by one, modulo 4,096, for every request of the flow, whatever the
+flow's mode. Requests of one flow in consecutive cycles get consecutive
+tickets.
+
+A ticket of an ordered flow reserves a reorder-buffer (ROB) entry when it is
+issued. ``o_tkt_ready`` is low during initialization and while fewer than four
+ROB entries are free and unclaimed by requests still in the issue pipeline. It
+never depends on ``i_tkt_valid`` or ``i_tkt_flow``. At most ``ROB_ENTRIES``
+ordered tickets are outstanding at any time.
+
+Completions
+-----------
+
+An engine returns each ticket with a completion: flow, ticket, skip bit and
+descriptor. A skip means the packet was dropped, and its descriptor bits are
+ignored.
+
+``o_cpl_ready`` is low during initialization and in cycles in which the
+enqueue path cannot take a descriptor. It is never low because the ROB lacks
+space. It does not depend on the completion's own fields.
+
+Release mode and the boundary
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each flow is ordered or unordered. All flows are ordered after ``i_rst_n``.
+You change a flow's mode by writing the ``FLOW`` table. The mode belongs to
+each ticket. When a mode write is applied, the flow's next ticket at that
+moment becomes its boundary ``B``, which you can read back from the table.
+A ticket ``t`` belongs to the new mode if ``(t - B) mod 4096 < 2048`` and to
+the old mode otherwise.
+
+A flow that becomes ordered starts serving at ``B``. Tickets issued before the
+write and outstanding in the old unordered mode are handled as unordered
+completions.
+
+A further mode write to the flow is refused, with ``TBL_STATUS.ERROR`` set and
+nothing changed, until every ordered ticket before the previous boundary has
+been released. The table's ``pending`` field shows this. Writing the mode a
+flow already has is accepted and changes nothing.
+
+Ordered completions
+~~~~~~~~~~~~~~~~~~~
+
+Every flow has a now-serving ticket ``S``. The flow's outstanding ordered
+tickets are exactly those from ``S`` up to, not including, its next ticket.
+A completion of an ordered ticket is classified as follows:
+
+* The ticket is outstanding and not yet completed. It is accepted and counted
+  in ``CNT_COMPLETIONS``.
+* The ticket is outstanding and already completed. It is a duplicate, counted
+  in ``CNT_DUPLICATES`` and dropped. The first completion stands.
+* The ticket is not outstanding and ``(S - t) mod 4096`` lies from 1 to 2,048.
+  It is late, counted in ``CNT_LATE`` and dropped.
+* Otherwise it is out of window, counted in ``CNT_OUT_OF_WINDOW`` and dropped.
+
+Every rejected completion also sets ``IRQ_STATUS.REJECT``.
+
+Accepted completions are released in ticket order per flow. A released
+descriptor goes to admission and is counted in ``CNT_RELEASED``. A released
+skip is dropped and counted in ``CNT_SKIPS``. Release takes one ticket per
+cycle from the whole block. Flows with releasable tickets are served round
+robin, and the release never idles while a ticket is releasable.
+
+A ticket becomes releasable when it is completed and every earlier ticket of
+the flow has been released. A completed ticket leaves the ROB within 4 cycles
+of the release of its predecessor as long as no more than four flows have
+releasable tickets at once. With more, each flow waits at most one release per
+other releasable flow. A single flow whose completions arrive in order can
+release one descriptor every cycle.
+
+Completions of consecutive tickets may arrive in consecutive cycles and in any
+order. A completion that arrives in the same cycle in which its predecessor is
+released is released after it, no earlier than the next cycle. Ticket numbers
+wrap from 4,095 to 0 with no special case, and a skip at 4,095 followed by
+ticket 0 is an ordinary step.
+
+Unordered completions
+~~~~~~~~~~~~~~~~~~~~~
+
+A completion of an unordered ticket goes straight to admission, counted in
+``CNT_UNORDERED``, or is dropped and counted in ``CNT_SKIPS`` if it is a skip.
+Unordered tickets are not checked for duplicates or windows.
+
+Timeout
+~~~~~~~
+
+The stuck-ticket timeout is not built in this release. An ordered ticket that
+is never completed holds its flow, and its ROB entry, until ``i_rst_n``. The
+``TIMEOUT`` register is stored and read back.
+
+Admission and queues
+--------------------
+
+A released or unordered descriptor is checked and admitted in this order. The
+first rule that applies decides, and the descriptor is dropped and counted in
+the reason's global counter and in its queue's ``QUEUE_DROP`` counter.
+
+=== ==================================================== =================
+#   Condition                                            Drop reason
+=== ==================================================== =================
+1   ``len`` outside 64 to 9,216, or the queue is disabled ``ERROR``
+2   The pool has no free descriptor                        ``POOL``
+3   The queue holds its maximum or more                    ``QUEUE``
+4   The queue's group holds its maximum or more            ``GROUP``
+5   The queue holds its reserved share or more, and the    ``SHARED``
+    shared occupancy is at ``SHARED_MAX`` or more
+=== ==================================================== =================
+
+A queue's length is its accepted descriptors not yet dequeued. A group's
+occupancy is the sum of the lengths of its queues. The shared occupancy is the
+sum over all queues of the length above the queue's reserved share.
+
+An accepted descriptor is counted in ``CNT_ACCEPTED`` and is later sent on the
+dequeue stream exactly once. Each queue is first in, first out. Admission of a
+descriptor and the dequeue of another from the same queue can happen in the
+same cycle. Admission decisions use queue and group lengths that include every
+dequeue of an earlier cycle. The order between an admission and a dequeue of
+one cycle is free, so a test of a threshold must hold the queue still.
+
+Scheduling
+----------
+
+Each queue belongs to one group and each group to one port. After ``i_rst_n``,
+queue ``q`` belongs to group ``q / (QUEUES / GROUPS)`` and group ``g`` to port
+``g mod PORTS``. The queue-to-group map is the ``group`` field of the
+``QUEUE`` table. The group-to-port map is the ``port`` field of the
+``GROUP_SCHED`` table.
+
+Within a group, each queue has a priority from 0 (highest) to 7 and a DWRR
+quantum in bytes. A group in strict-priority mode (SP) serves its
+highest-priority backlogged queues first, and DWRR by quantum among queues of
+equal priority. A group in DWRR mode ignores priorities and serves all its
+backlogged queues by DWRR. In DWRR, a backlogged queue is served until it has
+used its quantum plus any carried-over deficit, and then goes behind the other
+backlogged queues of its class. Over many rounds, queues with constant backlog
+get bytes in proportion to their quanta. The quantum is 9,216 bytes or more,
+so a queue at the head of the round always has a positive deficit.
+
+The groups of one port are served round robin, one pick per turn. Group
+priorities, quanta and shaping, and the shaped mode, are not built in this
+release.
+
+The port calendar
+-----------------
+
+The pacer walks a calendar of 16 slots, one slot per cycle. Each slot names a
+port. The slot's port is offered to the scheduler if it has backlog, a free
+credit and room for another pick. Otherwise the next slot in calendar order
+whose port qualifies is offered, so no cycle is wasted while any port
+qualifies. The pointer steps by one slot every cycle either way.
+
+============= ==================================================
+Layout        Calendar
+============= ==================================================
+16x25G        slot ``i`` names port ``i`` (the reset value)
+4x100G        slot ``i`` names port ``i mod 4``
+1x400G        every slot names port 0
+Mixes         any assignment, for example 2x100G and 8x25G
+============= ==================================================
+
+A calendar write takes effect for the next offer after it is applied.
+A port that no slot names is never offered. Rewriting the calendar while
+traffic runs loses and reorders nothing.
+
+Dequeue stream and credits
+--------------------------
+
+A sent descriptor appears on ``o_deq_valid``, ``o_deq_port`` and
+``o_deq_desc`` for one cycle. There is no ready. At most one descriptor is sent
+per cycle, and every one is sent against a credit.
+
+Each port has a credit limit (``PORT.limit``, 32 after reset) and a 16-bit
+count of descriptors sent. The egress returns its own running count of
+descriptors consumed from the port on ``i_crd_valid``, ``i_crd_port`` and
+``i_crd_count``. The count wraps modulo 65,536. The port's outstanding count
+is ``(sent - consumed) mod 65536``, and a descriptor is sent only while it is
+below the limit. A credit return may be lost; the next one heals the count.
+The egress must return a count that is not ahead of what it received and not
+behind an earlier return of the same port.
+
+If a port has descriptors outstanding and has had no credit return for
+``RESYNC_INTERVAL`` cycles, the pacer raises ``o_sync_valid`` for one cycle
+with the port, counts it in ``CNT_RESYNCS`` and sets ``IRQ_STATUS.RESYNC``.
+The egress answers a sync request with an ordinary credit return. The interval
+restarts at every return and every sync request. ``RESYNC_INTERVAL`` = 0
+disables sync requests.
+
+Lowering a limit below the outstanding count is allowed. The port then sends
+nothing until the outstanding count is below the new limit.
+
+AXI4-Lite slave
+---------------
+
+============= ===================== =====================================
+Channel       Ports                 Notes
+============= ===================== =====================================
+Write address ``i_axil_awvalid``, ``o_axil_awready``, ``i_axil_awaddr[15:0]``, ``i_axil_awprot[2:0]``
+Write data    ``i_axil_wvalid``, ``o_axil_wready``, ``i_axil_wdata[31:0]``, ``i_axil_wstrb[3:0]``
+Write reply   ``o_axil_bvalid``, ``i_axil_bready``, ``o_axil_bresp[1:0]``
+Read address  ``i_axil_arvalid``, ``o_axil_arready``, ``i_axil_araddr[15:0]``, ``i_axil_arprot[2:0]``
+Read data     ``o_axil_rvalid``, ``i_axil_rready``, ``o_axil_rdata[31:0]``, ``o_axil_rresp[1:0]``
+============= ===================== =====================================
+
+The slave takes one write and one read at a time. Address and data of a write
+can come in either order or together. A write is applied in the cycle after
+both have been received, and its reply follows. A reply is held until it is
+taken. A read that is accepted in the same cycle as a write to the same
+register is applied returns the value before the write. The protection bits
+are ignored. Addresses are byte addresses of 32-bit registers. Bits [1:0] of
+the address are ignored.
+
+A write honours its byte strobes on read-write registers. An access to an
+unmapped address, or a write to a read-only register, gets SLVERR and changes
+nothing. A read that gets SLVERR returns 0. Every other access gets OKAY.
+
+Registers
+---------
+
+============ ====================== ==== ============ ============================================
+Offset       Name                   Type Reset        Description
+============ ====================== ==== ============ ============================================
+0x0000       ``ID``                 RO   0x53544D31   Block identifier
+0x0004       ``CTRL``               RW   0            [0] ``SOFT_RESET`` (not built, reads 0)
+0x0008       ``STATUS``             RO   0            [0] ``INIT_DONE``
+0x0010       ``IRQ_STATUS``         W1C  0            Interrupt events, bits below
+0x0014       ``IRQ_ENABLE``         RW   0            One enable per ``IRQ_STATUS`` bit
+0x0020       ``TIMEOUT``            RW   0x00004000   Stuck-ticket timeout (stored only)
+0x0024       ``RESYNC_INTERVAL``    RW   0x00000400   Credit resync interval
+0x0028       ``WATCHDOG_INTERVAL``  RW   0x00010000   Stuck-queue interval (stored only)
+0x002C       ``SHARED_MAX``         RW   0x00010000   Shared-pool maximum, bits [16:0]
+0x0040       ``TBL_ID``             RW   0            [7:0] table
+0x0044       ``TBL_INDEX``          RW   0            [15:0] table index
+0x0048       ``TBL_DATA0``          RW   0            Table word bits [31:0]
+0x004C       ``TBL_DATA1``          RW   0            Table word bits [63:32]
+0x0050       ``TBL_CMD``            WO   --           [0] read, [1] write
+0x0054       ``TBL_STATUS``         RO   0            [0] ``BUSY``, [1] ``ERROR``
+0x0100       ``CNT_TICKETS``        RO   0            Tickets issued
+0x0104       ``CNT_COMPLETIONS``    RO   0            Ordered completions accepted
+0x0108       ``CNT_DUPLICATES``     RO   0            Duplicate completions
+0x010C       ``CNT_LATE``           RO   0            Late completions
+0x0110       ``CNT_OUT_OF_WINDOW``  RO   0            Out-of-window completions
+0x0114       ``CNT_SKIPS``          RO   0            Skips dropped
+0x0118       ``CNT_RELEASED``       RO   0            Ordered descriptors released
+0x011C       ``CNT_UNORDERED``      RO   0            Unordered descriptors passed on
+0x0140       ``CNT_ACCEPTED``       RO   0            Descriptors admitted
+0x0144       ``CNT_DEQUEUED``       RO   0            Descriptors dequeued
+0x0148       ``CNT_DROP_QUEUE``     RO   0            Drops, reason ``QUEUE``
+0x014C       ``CNT_DROP_GROUP``     RO   0            Drops, reason ``GROUP``
+0x0150       ``CNT_DROP_SHARED``    RO   0            Drops, reason ``SHARED``
+0x0154       ``CNT_DROP_POOL``      RO   0            Drops, reason ``POOL``
+0x0158       ``CNT_DROP_ERROR``     RO   0            Drops, reason ``ERROR``
+0x015C       ``CNT_DROP_FLUSH``     RO   0            Drops, reason ``FLUSH`` (not built)
+0x0160       ``CNT_DROP_QUARANTINE`` RO  0            Drops, reason ``QUARANTINE`` (not built)
+0x0164       ``FREE_COUNT``         RO   pool         Free descriptors, bits [16:0]
+0x0168       ``CNT_ECC_SINGLE``     RO   0            Corrected single-bit errors
+0x016C       ``CNT_ECC_DOUBLE``     RO   0            Detected double-bit errors
+0x0180       ``CNT_SENT``           RO   0            Descriptors sent on the dequeue stream
+0x0184       ``CNT_RESYNCS``        RO   0            Sync requests
+============ ====================== ==== ============ ============================================
+
+Counters are 32 bits and wrap. ``FREE_COUNT`` reads ``DESCRIPTORS`` after
+reset and after the sweep.
+
+Interrupts
+~~~~~~~~~~
+
+Each ``IRQ_STATUS`` bit is set by its event and cleared by writing 1 to it. An
+event in the same cycle as the clearing write wins, so the bit stays set.
+``o_irq`` is high while any bit is set in both ``IRQ_STATUS`` and
+``IRQ_ENABLE``.
+
+=== =============== ===============================================
+Bit Name            Event
+=== =============== ===============================================
+0   ``INIT_DONE``   The initialization sweep ended
+1   ``REJECT``      A duplicate, late or out-of-window completion
+2   ``DROP``        An admission drop of any reason
+3   ``RESYNC``      A sync request was sent
+4   ``ECC_SINGLE``  A corrected single-bit error
+5   ``ECC_DOUBLE``  A detected double-bit error
+=== =============== ===============================================
+
+Bits 6 to 31 are reserved and read 0.
+
+Table window
+~~~~~~~~~~~~
+
+Per-flow, per-queue, per-group and per-port settings sit in tables that you
+reach through a window. To read an entry, write ``TBL_ID`` and ``TBL_INDEX``,
+write 1 to ``TBL_CMD``, poll ``TBL_STATUS`` until ``BUSY`` is 0, and read
+``TBL_DATA0`` and ``TBL_DATA1``. To write an entry, set the two data registers
+too and write 2 to ``TBL_CMD``. A command ends with ``ERROR`` set for an
+unknown table, an index beyond the table, a write that the table refuses, or
+a write to a read-only table. A write of ``TBL_CMD`` while ``BUSY`` is 1, or
+with both bits set, gets SLVERR and is ignored. So does a write of ``TBL_ID``,
+``TBL_INDEX`` or the data registers while ``BUSY`` is 1.
+
+A table access takes one slot of the owning unit's memory, so the datapath
+loses at most one cycle for it. Fields not listed read 0 and are ignored on
+write.
+
+==== ================ ======= ===== =====================================================
+ID   Table            Index   Type  Fields
+==== ================ ======= ===== =====================================================
+0x01 ``FLOW``         flow    RW    [0] mode (0 ordered, 1 unordered); read only: [1] pending,
+                                    [27:16] next ticket, [43:32] now serving, [59:48] boundary
+0x02 ``QUEUE``        queue   RW    [0] enable (reset 1), [15:8] group, [32:16] maximum (reset
+                                    65,536), [56:40] reserved share (reset 0)
+0x03 ``QUEUE_STAT``   queue   RO    [16:0] length
+0x04 ``QUEUE_DROP``   queue   RW    [31:0] drop count, all reasons; a write sets it
+0x05 ``GROUP_ADM``    group   RW    [16:0] maximum (reset 65,536); read only: [48:32] occupancy
+0x06 ``QUEUE_SCHED``  queue   RW    [2:0] priority (reset 0), [35:16] quantum (reset 9,216)
+0x07 ``GROUP_SCHED``  group   RW    [1:0] mode (0 SP, 1 DWRR; reset 1), [11:8] port
+0x08 ``PORT``         port    RW    [15:0] credit limit (reset 32); read only: [31:16] sent,
+                                    [47:32] consumed
+0x09 ``CALENDAR``     slot    RW    [3:0] port (reset: the slot number)
+==== ================ ======= ===== =====================================================
+
+Table writes that are refused in this release:
+
+* ``QUEUE`` with a new group while the queue's length is not 0. The whole write
+  is refused.
+* ``QUEUE_SCHED`` with a quantum below 9,216, or with a new priority while the
+  queue has backlog.
+* ``GROUP_SCHED`` with mode 2 or 3, or with a new mode or port while any queue
+  of the group has backlog.
+* ``QUEUE_STAT``, which is read only.
+
+Soft reset
+----------
+
+Planned behaviour, not built in this release. A soft reset re-initializes the
+datapath and keeps the register block and all configuration tables. Each
+flow's next-ticket counter is kept and its now-serving ticket is set equal to
+it, so completions of tickets issued before the soft reset are rejected as
+late. Each port's sent and consumed counts are kept, so the egress's running
+count stays valid.

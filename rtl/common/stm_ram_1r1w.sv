@@ -1,0 +1,66 @@
+// One-read one-write RAM
+
+module stm_ram_1r1w #(
+    parameter int DEPTH = 1024,
+    parameter int WIDTH = 72,
+    parameter int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_rd_en,
+    input  logic [ADDR_W-1:0] i_rd_addr,
+    output logic [ WIDTH-1:0] o_rd_data,
+    input  logic              i_wr_en,
+    input  logic [ADDR_W-1:0] i_wr_addr,
+    input  logic [ WIDTH-1:0] i_wr_data,
+    output logic              o_wr_ready
+);
+
+  logic [WIDTH-1:0] mem[DEPTH];
+  logic             stall_r;
+
+  // Read first, one cycle of latency
+  always_ff @(posedge i_clk) begin
+    if (i_rd_en) begin
+      o_rd_data <= mem[i_rd_addr];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_wr_en && o_wr_ready) begin
+      mem[i_wr_addr] <= i_wr_data;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Simulation only: refused writes and injected bit flips, driven from the testbench
+  int unsigned wr_stall_percent = 0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stall_r <= 1'b0;
+    end else begin
+      stall_r <= (wr_stall_percent != 0) && ($urandom_range(99, 0) < wr_stall_percent);
+    end
+  end
+
+  function automatic void flip_bit(input int unsigned addr, input int unsigned bit_index);
+    mem[addr][bit_index] = ~mem[addr][bit_index];
+  endfunction
+
+  function automatic logic [WIDTH-1:0] peek(input int unsigned addr);
+    return mem[addr];
+  endfunction
+`else
+  assign stall_r = 1'b0;
+`endif
+
+  assign o_wr_ready = !stall_r;
+
+  wr_addr_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> (int'(i_wr_addr) < DEPTH));
+
+  rd_addr_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> (int'(i_rd_addr) < DEPTH));
+
+endmodule

@@ -1,0 +1,294 @@
+// Stettler-TM top level
+
+module stm_top
+  import stm_pkg::*;
+#(
+    parameter int FLOWS = 4096,
+    parameter int ROB_ENTRIES = 1024,
+    parameter int QUEUES = 4096,
+    parameter int GROUPS = 256,
+    parameter int PORTS = 16,
+    parameter int DESCRIPTORS = 65536
+) (
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    // Ticket requests
+    input  logic                i_tkt_valid,
+    input  logic [  FLOW_W-1:0] i_tkt_flow,
+    output logic                o_tkt_ready,
+    output logic                o_tkt_rsp_valid,
+    output logic [  FLOW_W-1:0] o_tkt_rsp_flow,
+    output logic [TICKET_W-1:0] o_tkt_rsp_ticket,
+    // Completions
+    input  logic                i_cpl_valid,
+    output logic                o_cpl_ready,
+    input  logic [  FLOW_W-1:0] i_cpl_flow,
+    input  logic [TICKET_W-1:0] i_cpl_ticket,
+    input  logic                i_cpl_skip,
+    input  logic [  DESC_W-1:0] i_cpl_desc,
+    // Dequeue stream
+    output logic                o_deq_valid,
+    output logic [  PORT_W-1:0] o_deq_port,
+    output logic [  DESC_W-1:0] o_deq_desc,
+    // Egress credits
+    input  logic                i_crd_valid,
+    input  logic [  PORT_W-1:0] i_crd_port,
+    input  logic [CREDIT_W-1:0] i_crd_count,
+    output logic                o_sync_valid,
+    output logic [  PORT_W-1:0] o_sync_port,
+    // AXI4-Lite
+    input  logic                i_axil_awvalid,
+    output logic                o_axil_awready,
+    input  logic [        15:0] i_axil_awaddr,
+    input  logic [         2:0] i_axil_awprot,
+    input  logic                i_axil_wvalid,
+    output logic                o_axil_wready,
+    input  logic [        31:0] i_axil_wdata,
+    input  logic [         3:0] i_axil_wstrb,
+    output logic                o_axil_bvalid,
+    input  logic                i_axil_bready,
+    output logic [         1:0] o_axil_bresp,
+    input  logic                i_axil_arvalid,
+    output logic                o_axil_arready,
+    input  logic [        15:0] i_axil_araddr,
+    input  logic [         2:0] i_axil_arprot,
+    output logic                o_axil_rvalid,
+    input  logic                i_axil_rready,
+    output logic [        31:0] o_axil_rdata,
+    output logic [         1:0] o_axil_rresp,
+    output logic                o_irq
+);
+
+  // Config bus and status
+  stm_cfg_req_t   cfg_req;
+  stm_cfg_rsp_t   cfg_rsp;
+  stm_cfg_rsp_t   order_cfg_rsp;
+  stm_cfg_rsp_t   bufmgr_cfg_rsp;
+  stm_cfg_rsp_t   sched_cfg_rsp;
+  stm_cfg_rsp_t   pacer_cfg_rsp;
+  stm_gcfg_t      gcfg;
+  stm_order_cnt_t order_cnt;
+  stm_buf_cnt_t   buf_cnt;
+  stm_pacer_cnt_t pacer_cnt;
+  logic           order_init_done;
+  logic           bufmgr_init_done;
+  logic           sched_init_done;
+  logic           datapath_ready;
+  logic           reject_evt;
+  logic           drop_evt;
+  logic           resync_evt;
+  stm_ecc_evt_t   ecc_desc;
+  stm_ecc_evt_t   ecc_link0;
+  stm_ecc_evt_t   ecc_link1;
+
+  // Enqueue path
+  logic           enq_valid;
+  stm_desc_t      enq_desc;
+  logic           enq_ready;
+  logic           notice_valid;
+  logic [QUEUE_W-1:0] notice_queue;
+  logic [GROUP_W-1:0] notice_group;
+
+  // Pick path
+  logic               offer_valid;
+  logic [ PORT_W-1:0] offer_port;
+  logic               offer_done;
+  logic               offer_taken;
+  logic [ PORT_W-1:0] offer_done_port;
+  logic [  PORTS-1:0] port_backlog;
+  logic               pick_valid;
+  logic [QUEUE_W-1:0] pick_queue;
+  logic [ PORT_W-1:0] pick_port;
+  logic               pick_ready;
+  logic               result_valid;
+  logic [QUEUE_W-1:0] result_queue;
+  logic [  LEN_W-1:0] result_len;
+  logic               result_empty;
+  logic               deq_valid;
+  logic [ PORT_W-1:0] deq_port;
+  stm_desc_t          deq_desc;
+  logic               deq_empty;
+
+  assign datapath_ready = order_init_done && bufmgr_init_done && sched_init_done;
+  assign cfg_rsp = order_cfg_rsp | bufmgr_cfg_rsp | sched_cfg_rsp | pacer_cfg_rsp;
+
+  stm_order #(
+      .FLOWS(FLOWS),
+      .ROB_ENTRIES(ROB_ENTRIES)
+  ) u_order (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_datapath_ready(datapath_ready),
+      .o_init_done(order_init_done),
+      .i_tkt_valid(i_tkt_valid),
+      .i_tkt_flow(i_tkt_flow),
+      .o_tkt_ready(o_tkt_ready),
+      .o_tkt_rsp_valid(o_tkt_rsp_valid),
+      .o_tkt_rsp_flow(o_tkt_rsp_flow),
+      .o_tkt_rsp_ticket(o_tkt_rsp_ticket),
+      .i_cpl_valid(i_cpl_valid),
+      .o_cpl_ready(o_cpl_ready),
+      .i_cpl_flow(i_cpl_flow),
+      .i_cpl_ticket(i_cpl_ticket),
+      .i_cpl_skip(i_cpl_skip),
+      .i_cpl_desc(i_cpl_desc),
+      .o_enq_valid(enq_valid),
+      .o_enq_desc(enq_desc),
+      .i_enq_ready(enq_ready),
+      .i_cfg_req(cfg_req),
+      .o_cfg_rsp(order_cfg_rsp),
+      .i_gcfg(gcfg),
+      .o_cnt(order_cnt),
+      .o_reject_evt(reject_evt)
+  );
+
+  stm_bufmgr #(
+      .QUEUES(QUEUES),
+      .GROUPS(GROUPS),
+      .DESCRIPTORS(DESCRIPTORS)
+  ) u_bufmgr (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init_done(bufmgr_init_done),
+      .i_enq_valid(enq_valid),
+      .i_enq_desc(enq_desc),
+      .o_enq_ready(enq_ready),
+      .o_notice_valid(notice_valid),
+      .o_notice_queue(notice_queue),
+      .o_notice_group(notice_group),
+      .i_pick_valid(pick_valid),
+      .i_pick_queue(pick_queue),
+      .i_pick_port(pick_port),
+      .o_pick_ready(pick_ready),
+      .o_result_valid(result_valid),
+      .o_result_queue(result_queue),
+      .o_result_len(result_len),
+      .o_result_empty(result_empty),
+      .o_deq_valid(deq_valid),
+      .o_deq_port(deq_port),
+      .o_deq_desc(deq_desc),
+      .o_deq_empty(deq_empty),
+      .i_cfg_req(cfg_req),
+      .o_cfg_rsp(bufmgr_cfg_rsp),
+      .i_gcfg(gcfg),
+      .o_cnt(buf_cnt),
+      .o_drop_evt(drop_evt),
+      .o_ecc_desc(ecc_desc),
+      .o_ecc_link0(ecc_link0),
+      .o_ecc_link1(ecc_link1)
+  );
+
+  stm_sched #(
+      .QUEUES(QUEUES),
+      .GROUPS(GROUPS),
+      .PORTS(PORTS)
+  ) u_sched (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init_done(sched_init_done),
+      .i_notice_valid(notice_valid),
+      .i_notice_queue(notice_queue),
+      .i_notice_group(notice_group),
+      .i_offer_valid(offer_valid),
+      .i_offer_port(offer_port),
+      .o_offer_done(offer_done),
+      .o_offer_taken(offer_taken),
+      .o_offer_port(offer_done_port),
+      .o_port_backlog(port_backlog),
+      .o_pick_valid(pick_valid),
+      .o_pick_queue(pick_queue),
+      .o_pick_port(pick_port),
+      .i_result_valid(result_valid),
+      .i_result_queue(result_queue),
+      .i_result_len(result_len),
+      .i_result_empty(result_empty),
+      .i_cfg_req(cfg_req),
+      .o_cfg_rsp(sched_cfg_rsp)
+  );
+
+  stm_pacer #(
+      .PORTS(PORTS)
+  ) u_pacer (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_datapath_ready(datapath_ready),
+      .o_offer_valid(offer_valid),
+      .o_offer_port(offer_port),
+      .i_offer_done(offer_done),
+      .i_offer_taken(offer_taken),
+      .i_offer_port(offer_done_port),
+      .i_port_backlog(port_backlog),
+      .i_pick_ready(pick_ready),
+      .i_deq_valid(deq_valid),
+      .i_deq_port(deq_port),
+      .i_deq_desc(deq_desc),
+      .i_deq_empty(deq_empty),
+      .o_deq_valid(o_deq_valid),
+      .o_deq_port(o_deq_port),
+      .o_deq_desc(o_deq_desc),
+      .i_crd_valid(i_crd_valid),
+      .i_crd_port(i_crd_port),
+      .i_crd_count(i_crd_count),
+      .o_sync_valid(o_sync_valid),
+      .o_sync_port(o_sync_port),
+      .i_cfg_req(cfg_req),
+      .o_cfg_rsp(pacer_cfg_rsp),
+      .i_gcfg(gcfg),
+      .o_cnt(pacer_cnt),
+      .o_resync_evt(resync_evt)
+  );
+
+  stm_regs #(
+      .FLOWS(FLOWS),
+      .QUEUES(QUEUES),
+      .GROUPS(GROUPS),
+      .PORTS(PORTS),
+      .DESCRIPTORS(DESCRIPTORS)
+  ) u_regs (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_axil_awvalid(i_axil_awvalid),
+      .o_axil_awready(o_axil_awready),
+      .i_axil_awaddr(i_axil_awaddr),
+      .i_axil_awprot(i_axil_awprot),
+      .i_axil_wvalid(i_axil_wvalid),
+      .o_axil_wready(o_axil_wready),
+      .i_axil_wdata(i_axil_wdata),
+      .i_axil_wstrb(i_axil_wstrb),
+      .o_axil_bvalid(o_axil_bvalid),
+      .i_axil_bready(i_axil_bready),
+      .o_axil_bresp(o_axil_bresp),
+      .i_axil_arvalid(i_axil_arvalid),
+      .o_axil_arready(o_axil_arready),
+      .i_axil_araddr(i_axil_araddr),
+      .i_axil_arprot(i_axil_arprot),
+      .o_axil_rvalid(o_axil_rvalid),
+      .i_axil_rready(i_axil_rready),
+      .o_axil_rdata(o_axil_rdata),
+      .o_axil_rresp(o_axil_rresp),
+      .o_irq(o_irq),
+      .o_cfg_req(cfg_req),
+      .i_cfg_rsp(cfg_rsp),
+      .o_gcfg(gcfg),
+      .i_init_done(datapath_ready),
+      .i_order_cnt(order_cnt),
+      .i_buf_cnt(buf_cnt),
+      .i_pacer_cnt(pacer_cnt),
+      .i_reject_evt(reject_evt),
+      .i_drop_evt(drop_evt),
+      .i_resync_evt(resync_evt),
+      .i_ecc_single_evt(ecc_desc.single || ecc_link0.single || ecc_link1.single),
+      .i_ecc_double_evt(ecc_desc.double || ecc_link0.double || ecc_link1.double)
+  );
+
+  // Top-level handshakes
+  tkt_ready_needs_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tkt_ready |-> datapath_ready);
+
+  cpl_ready_needs_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cpl_ready |-> datapath_ready);
+
+  deq_needs_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_deq_valid |-> datapath_ready);
+
+endmodule
