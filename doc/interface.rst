@@ -196,6 +196,14 @@ The stuck-ticket timeout is not built in this release. An ordered ticket that
 is never completed holds its flow, and its ROB entry, until ``i_rst_n``. The
 ``TIMEOUT`` register is stored and read back.
 
+When the timeout is built, a ticket that is still incomplete at the head of
+its flow between ``TIMEOUT`` and 17/16 of ``TIMEOUT`` cycles after issue is
+skipped as if its engine had sent a skip, and logged. Its late completion is
+dropped as late. The flow records the timed-out ticket number and holds its
+ticket requests before that number is issued again, until the late completion
+has arrived or a maximum engine lifetime has passed, so a stale completion can
+never match a reissued ticket.
+
 Admission and queues
 --------------------
 
@@ -443,3 +451,16 @@ flow's next-ticket counter is kept and its now-serving ticket is set equal to
 it, so completions of tickets issued before the soft reset are rejected as
 late. Each port's sent and consumed counts are kept, so the egress's running
 count stays valid.
+
+Shaping
+-------
+
+Planned behaviour, not built in this release. Every queue, group and port has
+a committed and a peak token bucket. A node is pickable only if its peak
+tokens, less 9,216 bytes for each of its picks whose length is not yet known
+and 9,216 bytes for the candidate pick itself, stay at or above minus its debt
+allowance. The allowance is the larger of 9,216 bytes and what the node's peak
+rate earns in 8,192 cycles. A write of a node's shaper settings clamps its
+tokens to the new burst and its debt to the new allowance, and then computes
+its due time with the new rate, so the due time always lies within the coarse
+wheel's horizon.

@@ -1,0 +1,170 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through it and reported only faults they could
+show. The plan was then fixed. A second reading of the plan against the
+requirements added rows 13 to 18. This table keeps each failing case, its
+severity, the fix and the test or run that covers it. Test names refer to
+``dv/tests.list`` (bench and test) and to the targets of the Makefile.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Completions of tickets 5 and 6 of one flow arrive one cycle apart.
+       Completion 6 reads now-serving before the release writes it, and the
+       release reads entry 6 before it is complete. Entry 6 is never
+       released, or with other timing it is released twice. A timeout and a
+       late completion of one head race the same way.
+     - Critical
+     - Head and complete bits per ROB entry in flip-flops, set by
+       completions, releases and timeouts at one ordering stage. An entry is
+       released when it holds both.
+     - ROW1_TESTS
+   * - 2
+     - One ordered flow carries all traffic. A four-cycle chain step releases
+       a quarter of the rate and the ROB fills. A sweep-based timeout skips a
+       dead engine's flow far slower than the flow gains entries.
+     - Critical
+     - Links and state bits in flip-flops, so one flow releases every cycle.
+       Per-entry age counts and an encoder find expired heads, and an
+       expired successor is skipped in the next cycle.
+     - ROW2_TESTS
+   * - 3
+     - A 400 Gb/s port with an 18 KB burst carries 128-byte frames. Counting
+       every pick in flight as 9,216 bytes limits it to 154 to 345 Gb/s.
+     - Major
+     - A node is pickable while its peak tokens, less 9,216 bytes per pick of
+       unknown length, stay above minus its debt allowance, the larger of one
+       maximum frame and 8,192 cycles of its peak rate.
+     - Not written yet. The shaper is not in this release.
+   * - 4
+     - A queue returns from the wheel with almost no tokens and blocks its
+       list head for the round trip. Passing over such a head needs two pops
+       and three pushes per cycle.
+     - Major
+     - Every list change is decided at the pick of the head. A node left
+       unpickable is taken off at once and parked or relisted when its
+       charges land. One pop and two pushes per list memory per cycle.
+     - ROW4_TESTS
+   * - 5
+     - In 1x400G with one credit left, offers in three consecutive cycles all
+       see the credit, and three descriptors overrun the egress.
+     - High
+     - The credit is reserved at the offer, inside the pacer's one-cycle
+       loop, and returned when the offer makes no pick or the pick is empty.
+     - ROW5_TESTS
+   * - 6
+     - In 1x400G every pick charges port 0. The bucket update needs three
+       dependent adds in one cycle.
+     - Major
+     - Charges of one node within the pipeline depth are summed in a
+       pending-bytes register and folded in together.
+     - Not written yet. The shaper is not in this release.
+   * - 7
+     - A queue with committed 1 Gb/s and peak 10 Gb/s runs at 10 Gb/s. Both
+       buckets are charged, and the committed bucket stays negative for
+       20 ms.
+     - Major
+     - The committed bucket is charged only for frames picked while the
+       node is green.
+     - Not written yet. The shaper is not in this release.
+   * - 8
+     - A queue of 20,000 descriptors is flushed under full traffic. With the
+       flush in the dequeue slot nothing leaves any port for 44 us.
+     - Major
+     - The flush walks a second link-memory copy and frees through a second
+       free-list push port.
+     - Not written yet. The flush is not in this release. Both resources
+       exist in the buffer manager.
+   * - 9
+     - A flow switched from unordered to ordered after tickets 0 to 99 waits
+       forever for ticket 100, and in-flight unordered completions are lost.
+     - Major
+     - The mode belongs to each ticket. A mode write records the boundary,
+       completions are routed by it, and a further write is refused until
+       the ordered tickets before the previous boundary are released.
+     - ROW9_TESTS
+   * - 10
+     - A group in strict priority is switched to DWRR. The priority-7 child
+       stays in class list 7 while class 0 has backlog and starves.
+     - Major
+     - A change of mode, priority or parent walks the parent's class lists
+       and re-pushes every listed child. In this release such a change is
+       refused while the node has backlog.
+     - ROW10_TESTS
+   * - 11
+     - During a 4x100G to 1x400G switch the last credit return of a leaving
+       port is lost. The port still has credit, no sync request is sent and
+       the switch waits forever.
+     - Major
+     - A sync request is sent for any port with descriptors outstanding and
+       no return for the resync interval, whatever its credit.
+     - ROW11_TESTS
+   * - 12
+     - Five flows have releasable chains at once. Round robin gives each a
+       turn every 5 cycles, beyond the 4 of target (c).
+     - Note
+     - Target (c) is stated for up to four contending flows. The release
+       never idles while an entry is releasable.
+     - ROW12_TESTS
+   * - 13
+     - The engine holding ticket 100 of a flow stalls, the ticket times out
+       and the flow issues 4,096 more tickets. The stale completion of the
+       old ticket 100 matches the reissued entry and its descriptor is
+       released in place of the new one.
+     - Major
+     - A timed-out ticket number is recorded per flow. The flow's ticket
+       requests are held before that number is issued again until the late
+       completion has arrived or the maximum engine lifetime has passed.
+     - Not written yet. The timeout is not in this release, and without it
+       a ticket number cannot be reissued while it is outstanding.
+   * - 14
+     - A soft reset restarts the pacer's sent counts and each flow's tickets.
+       The egress still reports its old consumed count, so the port never
+       has credit again, and old completions match new tickets.
+     - Major
+     - A soft reset keeps each port's sent and consumed counts and each
+       flow's next ticket, and sets now-serving equal to next ticket.
+     - Not written yet. Soft reset is not in this release. The rule is in
+       the interface specification.
+   * - 15
+     - Queue 7 with 100 descriptors is moved from group 3 to group 9. The
+       group occupancy counts used by admission are not moved, so group 9
+       wraps below zero and drops everything.
+     - Major
+     - In this release a queue's group can only be changed while its length
+       is 0, so no count has to move. The hierarchy release moves the count
+       at the enqueue/dequeue count stage.
+     - ROW15_TESTS
+   * - 16
+     - A DWRR queue with 9,000-byte frames and quantum 1,500 is never passed
+       over at the head and takes six times its share.
+     - Major
+     - The quantum is at least 9,216 bytes and every pick of unknown length
+       counts as 9,216 bytes in the estimated deficit, so a rotated queue
+       returns to the head with a positive deficit.
+     - ROW16_TESTS
+   * - 17
+     - A parked node in deep debt has its rate lowered to 1 Mb/s. The due
+       time lands beyond the coarse wheel's horizon and wraps.
+     - Major
+     - A shaper write also clamps the debt to the new rate's allowance.
+     - Not written yet. The shaper is not in this release. The rule is in
+       the interface specification.
+   * - 18
+     - A 1 Gb/s node at 9,200 bytes of debt is still pickable and takes a
+       9,216-byte frame, ending one maximum frame beyond target (b).
+     - Major
+     - A pick is allowed only if the tokens less 9,216 bytes for every pick
+       of unknown length, the candidate included, stay at or above minus the
+       allowance.
+     - Not written yet. The shaper is not in this release. The rule is in
+       the interface specification.
