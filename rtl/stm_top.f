@@ -1,0 +1,7 @@
+-f rtl/common.f
+-f rtl/order.f
+-f rtl/bufmgr.f
+-f rtl/sched.f
+-f rtl/pacer.f
+-f rtl/regs.f
+rtl/top/stm_top.sv
