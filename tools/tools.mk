@@ -1,0 +1,9 @@
+# Team tool commands
+
+TOOLS_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+# Simulation hook for the test runner
+SIM_RUN := $(TOOLS_DIR)/sim_run.sh
+
+# Design-rule read of a whole build: $(call ELAB,top,file_list)
+ELAB = gatesyn lint --top $(1) --rules chip --no-latches -f $(2)
