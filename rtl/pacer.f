@@ -1,0 +1,1 @@
+rtl/pacer/stm_pacer.sv

@@ -1,0 +1,422 @@
+// Registers and interrupts
+
+module stm_regs
+  import stm_pkg::*;
+  import stm_regs_pkg::*;
+#(
+    parameter int FLOWS = 4096,
+    parameter int QUEUES = 4096,
+    parameter int GROUPS = 256,
+    parameter int PORTS = 16,
+    parameter int DESCRIPTORS = 65536
+) (
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    // AXI4-Lite
+    input  logic                  i_axil_awvalid,
+    output logic                  o_axil_awready,
+    input  logic           [15:0] i_axil_awaddr,
+    input  logic           [ 2:0] i_axil_awprot,
+    input  logic                  i_axil_wvalid,
+    output logic                  o_axil_wready,
+    input  logic           [31:0] i_axil_wdata,
+    input  logic           [ 3:0] i_axil_wstrb,
+    output logic                  o_axil_bvalid,
+    input  logic                  i_axil_bready,
+    output logic           [ 1:0] o_axil_bresp,
+    input  logic                  i_axil_arvalid,
+    output logic                  o_axil_arready,
+    input  logic           [15:0] i_axil_araddr,
+    input  logic           [ 2:0] i_axil_arprot,
+    output logic                  o_axil_rvalid,
+    input  logic                  i_axil_rready,
+    output logic           [31:0] o_axil_rdata,
+    output logic           [ 1:0] o_axil_rresp,
+    output logic                  o_irq,
+    // Config bus and global settings
+    output stm_cfg_req_t          o_cfg_req,
+    input  stm_cfg_rsp_t          i_cfg_rsp,
+    output stm_gcfg_t             o_gcfg,
+    // Status, counters and events
+    input  logic                  i_init_done,
+    input  stm_order_cnt_t        i_order_cnt,
+    input  stm_buf_cnt_t          i_buf_cnt,
+    input  stm_pacer_cnt_t        i_pacer_cnt,
+    input  logic                  i_reject_evt,
+    input  logic                  i_drop_evt,
+    input  logic                  i_resync_evt,
+    input  logic                  i_ecc_single_evt,
+    input  logic                  i_ecc_double_evt
+);
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  // Which register an address selects and how it may be accessed
+  function automatic stm_access_e access_of(input logic [ADDR_W-1:0] address);
+    logic [ADDR_W-1:0] word;
+    word = address & ~ADDR_W'(3);
+    case (word)
+      REG_CTRL, REG_IRQ_ENABLE, REG_TIMEOUT, REG_RESYNC_INTERVAL, REG_WATCHDOG_INTERVAL,
+          REG_SHARED_MAX, REG_TBL_ID, REG_TBL_INDEX, REG_TBL_DATA0, REG_TBL_DATA1:
+      return ACCESS_RW;
+      REG_IRQ_STATUS: return ACCESS_W1C;
+      REG_TBL_CMD: return ACCESS_WO;
+      REG_ID, REG_STATUS, REG_TBL_STATUS, REG_CNT_TICKETS, REG_CNT_COMPLETIONS,
+          REG_CNT_DUPLICATES, REG_CNT_LATE, REG_CNT_OUT_OF_WINDOW, REG_CNT_SKIPS,
+          REG_CNT_RELEASED, REG_CNT_UNORDERED, REG_CNT_ACCEPTED, REG_CNT_DEQUEUED,
+          REG_CNT_DROP_QUEUE, REG_CNT_DROP_GROUP, REG_CNT_DROP_SHARED, REG_CNT_DROP_POOL,
+          REG_CNT_DROP_ERROR, REG_CNT_DROP_FLUSH, REG_CNT_DROP_QUARANTINE, REG_FREE_COUNT,
+          REG_CNT_ECC_SINGLE, REG_CNT_ECC_DOUBLE, REG_CNT_SENT, REG_CNT_RESYNCS:
+      return ACCESS_RO;
+      default: return ACCESS_NONE;
+    endcase
+  endfunction
+
+  // Merge written bytes into a register
+  function automatic logic [DATA_W-1:0] merge(
+      input logic [DATA_W-1:0] current, input logic [DATA_W-1:0] data, input logic [3:0] strobe);
+    logic [DATA_W-1:0] result;
+    for (int lane = 0; lane < 4; lane++) begin
+      result[lane*8+:8] = strobe[lane] ? data[lane*8+:8] : current[lane*8+:8];
+    end
+    return result;
+  endfunction
+
+  // Write channel state
+  logic                           aw_held_r;
+  logic        [      ADDR_W-1:0] aw_addr_r;
+  logic                           w_held_r;
+  logic        [      DATA_W-1:0] w_data_r;
+  logic        [             3:0] w_strb_r;
+  logic                           b_valid_r;
+  logic        [             1:0] b_resp_r;
+
+  // Read channel state
+  logic                           r_valid_r;
+  logic        [      DATA_W-1:0] r_data_r;
+  logic        [             1:0] r_resp_r;
+
+  // Register file
+  logic        [    IRQ_BITS-1:0] irq_status_r;
+  logic        [    IRQ_BITS-1:0] irq_enable_r;
+  logic        [      DATA_W-1:0] timeout_r;
+  logic        [      DATA_W-1:0] resync_interval_r;
+  logic        [      DATA_W-1:0] watchdog_interval_r;
+  logic        [SHARED_MAX_W-1:0] shared_max_r;
+  logic        [    TBL_ID_W-1:0] tbl_id_r;
+  logic        [ TBL_INDEX_W-1:0] tbl_index_r;
+  logic        [      DATA_W-1:0] tbl_data0_r;
+  logic        [      DATA_W-1:0] tbl_data1_r;
+  logic                           init_done_r;
+
+  // Write decode
+  logic                           aw_take;
+  logic                           w_take;
+  logic                           write_apply;
+  stm_access_e                    write_access;
+  logic        [      ADDR_W-1:0] write_word;
+  logic                           write_error;
+  logic                           write_ok;
+  logic        [             1:0] command;
+  logic                           command_start;
+  logic        [    IRQ_BITS-1:0] irq_clear;
+  logic        [    IRQ_BITS-1:0] irq_event;
+
+  // Read decode
+  logic                           ar_take;
+  stm_access_e                    read_access;
+  logic        [      DATA_W-1:0] read_value;
+
+  // Table engine
+  logic                           tbl_busy;
+  logic                           tbl_error;
+  logic                           tbl_load;
+  logic        [            63:0] tbl_load_data;
+
+  // Accept one write and one read at a time
+  assign o_axil_awready = i_rst_n && !aw_held_r && !b_valid_r;
+  assign o_axil_wready = i_rst_n && !w_held_r && !b_valid_r;
+  assign o_axil_arready = i_rst_n && !r_valid_r;
+  assign aw_take = i_axil_awvalid && o_axil_awready;
+  assign w_take = i_axil_wvalid && o_axil_wready;
+  assign ar_take = i_axil_arvalid && o_axil_arready;
+  assign write_apply = aw_held_r && w_held_r;
+
+  // Classify the held write
+  always_comb begin
+    write_word   = {aw_addr_r[ADDR_W-1:2], 2'b00};
+    write_access = access_of(aw_addr_r);
+    command      = w_strb_r[0] ? w_data_r[TBL_CMD_WRITE:TBL_CMD_READ] : 2'b00;
+    write_error  = 1'b0;
+    case (write_access)
+      ACCESS_NONE, ACCESS_RO: write_error = 1'b1;
+      ACCESS_WO: write_error = tbl_busy || (command == 2'b11);
+      default: begin
+        if ((write_word == REG_TBL_ID) || (write_word == REG_TBL_INDEX)
+            || (write_word == REG_TBL_DATA0) || (write_word == REG_TBL_DATA1)) begin
+          write_error = tbl_busy;
+        end
+      end
+    endcase
+    write_ok      = write_apply && !write_error;
+    command_start = write_ok && (write_word == REG_TBL_CMD) && (command != 2'b00);
+    irq_clear     = '0;
+    if (write_ok && (write_word == REG_IRQ_STATUS)) begin
+      irq_clear = IRQ_BITS'(merge('0, w_data_r, w_strb_r));
+    end
+  end
+
+  // Hold address and data until both are in
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_held_r <= 1'b0;
+      w_held_r  <= 1'b0;
+      b_valid_r <= 1'b0;
+      b_resp_r  <= RESP_OKAY;
+    end else begin
+      if (aw_take) begin
+        aw_held_r <= 1'b1;
+      end
+      if (w_take) begin
+        w_held_r <= 1'b1;
+      end
+      if (write_apply) begin
+        aw_held_r <= 1'b0;
+        w_held_r  <= 1'b0;
+        b_valid_r <= 1'b1;
+        b_resp_r  <= write_error ? RESP_SLVERR : RESP_OKAY;
+      end else if (b_valid_r && i_axil_bready) begin
+        b_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (aw_take) begin
+      aw_addr_r <= i_axil_awaddr;
+    end
+    if (w_take) begin
+      w_data_r <= i_axil_wdata;
+      w_strb_r <= i_axil_wstrb;
+    end
+  end
+
+  // Collect interrupt events
+  assign irq_event[IRQ_INIT_DONE] = i_init_done && !init_done_r;
+  assign irq_event[IRQ_REJECT] = i_reject_evt;
+  assign irq_event[IRQ_DROP] = i_drop_evt;
+  assign irq_event[IRQ_RESYNC] = i_resync_evt;
+  assign irq_event[IRQ_ECC_SINGLE] = i_ecc_single_evt;
+  assign irq_event[IRQ_ECC_DOUBLE] = i_ecc_double_evt;
+
+  // Update the register file
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_done_r         <= 1'b0;
+      irq_status_r        <= '0;
+      irq_enable_r        <= '0;
+      timeout_r           <= TIMEOUT_RESET;
+      resync_interval_r   <= RESYNC_INTERVAL_RESET;
+      watchdog_interval_r <= WATCHDOG_INTERVAL_RESET;
+      shared_max_r        <= SHARED_MAX_RESET[SHARED_MAX_W-1:0];
+      tbl_id_r            <= '0;
+      tbl_index_r         <= '0;
+      tbl_data0_r         <= '0;
+      tbl_data1_r         <= '0;
+    end else begin
+      init_done_r  <= i_init_done;
+      irq_status_r <= (irq_status_r & ~irq_clear) | irq_event;
+      if (write_ok) begin
+        case (write_word)
+          REG_IRQ_ENABLE: begin
+            irq_enable_r <= IRQ_BITS'(merge(DATA_W'(irq_enable_r), w_data_r, w_strb_r));
+          end
+          REG_TIMEOUT: timeout_r <= merge(timeout_r, w_data_r, w_strb_r);
+          REG_RESYNC_INTERVAL: begin
+            resync_interval_r <= merge(resync_interval_r, w_data_r, w_strb_r);
+          end
+          REG_WATCHDOG_INTERVAL: begin
+            watchdog_interval_r <= merge(watchdog_interval_r, w_data_r, w_strb_r);
+          end
+          REG_SHARED_MAX: begin
+            shared_max_r <= SHARED_MAX_W'(merge(DATA_W'(shared_max_r), w_data_r, w_strb_r));
+          end
+          REG_TBL_ID: tbl_id_r <= TBL_ID_W'(merge(DATA_W'(tbl_id_r), w_data_r, w_strb_r));
+          REG_TBL_INDEX: begin
+            tbl_index_r <= TBL_INDEX_W'(merge(DATA_W'(tbl_index_r), w_data_r, w_strb_r));
+          end
+          REG_TBL_DATA0: tbl_data0_r <= merge(tbl_data0_r, w_data_r, w_strb_r);
+          REG_TBL_DATA1: tbl_data1_r <= merge(tbl_data1_r, w_data_r, w_strb_r);
+          default: ;
+        endcase
+      end
+      if (tbl_load) begin
+        tbl_data0_r <= tbl_load_data[31:0];
+        tbl_data1_r <= tbl_load_data[63:32];
+      end
+    end
+  end
+
+  // Select read data
+  always_comb begin
+    read_access = access_of(i_axil_araddr);
+    read_value  = '0;
+    case ({
+      i_axil_araddr[ADDR_W-1:2], 2'b00
+    })
+      REG_ID: read_value = ID_VALUE;
+      REG_STATUS: read_value[STATUS_INIT_DONE] = i_init_done;
+      REG_IRQ_STATUS: read_value = DATA_W'(irq_status_r);
+      REG_IRQ_ENABLE: read_value = DATA_W'(irq_enable_r);
+      REG_TIMEOUT: read_value = timeout_r;
+      REG_RESYNC_INTERVAL: read_value = resync_interval_r;
+      REG_WATCHDOG_INTERVAL: read_value = watchdog_interval_r;
+      REG_SHARED_MAX: read_value = DATA_W'(shared_max_r);
+      REG_TBL_ID: read_value = DATA_W'(tbl_id_r);
+      REG_TBL_INDEX: read_value = DATA_W'(tbl_index_r);
+      REG_TBL_DATA0: read_value = tbl_data0_r;
+      REG_TBL_DATA1: read_value = tbl_data1_r;
+      REG_TBL_STATUS: begin
+        read_value[TBL_STATUS_BUSY]  = tbl_busy;
+        read_value[TBL_STATUS_ERROR] = tbl_error;
+      end
+      REG_CNT_TICKETS: read_value = i_order_cnt.tickets;
+      REG_CNT_COMPLETIONS: read_value = i_order_cnt.completions;
+      REG_CNT_DUPLICATES: read_value = i_order_cnt.duplicates;
+      REG_CNT_LATE: read_value = i_order_cnt.late;
+      REG_CNT_OUT_OF_WINDOW: read_value = i_order_cnt.out_of_window;
+      REG_CNT_SKIPS: read_value = i_order_cnt.skips;
+      REG_CNT_RELEASED: read_value = i_order_cnt.released;
+      REG_CNT_UNORDERED: read_value = i_order_cnt.unordered;
+      REG_CNT_ACCEPTED: read_value = i_buf_cnt.accepted;
+      REG_CNT_DEQUEUED: read_value = i_buf_cnt.dequeued;
+      REG_CNT_DROP_QUEUE: read_value = i_buf_cnt.drops[DROP_QUEUE];
+      REG_CNT_DROP_GROUP: read_value = i_buf_cnt.drops[DROP_GROUP];
+      REG_CNT_DROP_SHARED: read_value = i_buf_cnt.drops[DROP_SHARED];
+      REG_CNT_DROP_POOL: read_value = i_buf_cnt.drops[DROP_POOL];
+      REG_CNT_DROP_ERROR: read_value = i_buf_cnt.drops[DROP_ERROR];
+      REG_CNT_DROP_FLUSH: read_value = i_buf_cnt.drops[DROP_FLUSH];
+      REG_CNT_DROP_QUARANTINE: read_value = i_buf_cnt.drops[DROP_QUARANTINE];
+      REG_FREE_COUNT: read_value = DATA_W'(i_buf_cnt.free_count);
+      REG_CNT_ECC_SINGLE: read_value = i_buf_cnt.ecc_single;
+      REG_CNT_ECC_DOUBLE: read_value = i_buf_cnt.ecc_double;
+      REG_CNT_SENT: read_value = i_pacer_cnt.sent;
+      REG_CNT_RESYNCS: read_value = i_pacer_cnt.resyncs;
+      default: read_value = '0;
+    endcase
+  end
+
+  // Capture the read reply at acceptance
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_valid_r <= 1'b0;
+      r_data_r  <= '0;
+      r_resp_r  <= RESP_OKAY;
+    end else if (ar_take) begin
+      r_valid_r <= 1'b1;
+      r_data_r  <= (read_access == ACCESS_NONE) ? '0 : read_value;
+      r_resp_r  <= (read_access == ACCESS_NONE) ? RESP_SLVERR : RESP_OKAY;
+    end else if (r_valid_r && i_axil_rready) begin
+      r_valid_r <= 1'b0;
+    end
+  end
+
+  stm_regs_table #(
+      .FLOWS (FLOWS),
+      .QUEUES(QUEUES),
+      .GROUPS(GROUPS),
+      .PORTS (PORTS)
+  ) u_table (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_init_done(i_init_done),
+      .i_start(command_start),
+      .i_write(command[TBL_CMD_WRITE]),
+      .i_table_id(tbl_id_r),
+      .i_index(tbl_index_r),
+      .i_data({tbl_data1_r, tbl_data0_r}),
+      .o_busy(tbl_busy),
+      .o_error(tbl_error),
+      .o_load(tbl_load),
+      .o_load_data(tbl_load_data),
+      .o_cfg_req(o_cfg_req),
+      .i_cfg_rsp(i_cfg_rsp)
+  );
+
+  // Protection bits are ignored
+  logic unused_prot;
+  assign unused_prot = ^{i_axil_awprot, i_axil_arprot};
+
+  // Outputs
+  assign o_axil_bvalid = b_valid_r;
+  assign o_axil_bresp = b_resp_r;
+  assign o_axil_rvalid = r_valid_r;
+  assign o_axil_rdata = r_data_r;
+  assign o_axil_rresp = r_resp_r;
+  assign o_irq = |(irq_status_r & irq_enable_r);
+  assign o_gcfg.timeout = timeout_r;
+  assign o_gcfg.resync_interval = resync_interval_r;
+  assign o_gcfg.watchdog_interval = watchdog_interval_r;
+  assign o_gcfg.shared_max = shared_max_r;
+
+`ifndef SYNTHESIS
+  // Master side of the handshakes
+  awvalid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_axil_awvalid && !o_axil_awready) |=> i_axil_awvalid && $stable(
+      i_axil_awaddr
+  ));
+
+  wvalid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_axil_wvalid && !o_axil_wready)
+      |=> i_axil_wvalid && $stable(
+      i_axil_wdata
+  ) && $stable(
+      i_axil_wstrb
+  ));
+
+  arvalid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_axil_arvalid && !o_axil_arready) |=> i_axil_arvalid && $stable(
+      i_axil_araddr
+  ));
+
+  // Slave side of the handshakes
+  bvalid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_axil_bvalid && !i_axil_bready) |=> o_axil_bvalid && $stable(
+      o_axil_bresp
+  ));
+
+  rvalid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_axil_rvalid && !i_axil_rready)
+      |=> o_axil_rvalid && $stable(
+      o_axil_rdata
+  ) && $stable(
+      o_axil_rresp
+  ));
+
+  // One transaction of each kind
+  one_write_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (aw_held_r || b_valid_r) |-> !o_axil_awready);
+
+  one_read_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axil_rvalid |-> !o_axil_arready);
+
+  reply_after_apply :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_apply |=> o_axil_bvalid);
+
+  free_count_within_pool :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(i_buf_cnt.free_count) <= DESCRIPTORS);
+
+  slverr_reads_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_axil_rvalid && (o_axil_rresp == RESP_SLVERR)) |-> (o_axil_rdata == '0));
+`endif
+
+endmodule
