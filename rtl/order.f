@@ -1,0 +1,4 @@
+rtl/order/stm_order_pkg.sv
+rtl/order/stm_order_wbuf.sv
+rtl/order/stm_order_rob.sv
+rtl/order/stm_order.sv

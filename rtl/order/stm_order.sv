@@ -1,0 +1,714 @@
+// Ordered release
+
+module stm_order
+  import stm_pkg::*;
+  import stm_order_pkg::*;
+#(
+    parameter int FLOWS = 4096,
+    parameter int ROB_ENTRIES = 1024
+) (
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_datapath_ready,
+    output logic                          o_init_done,
+    // Ticket requests
+    input  logic                          i_tkt_valid,
+    input  logic           [  FLOW_W-1:0] i_tkt_flow,
+    output logic                          o_tkt_ready,
+    output logic                          o_tkt_rsp_valid,
+    output logic           [  FLOW_W-1:0] o_tkt_rsp_flow,
+    output logic           [TICKET_W-1:0] o_tkt_rsp_ticket,
+    // Completions
+    input  logic                          i_cpl_valid,
+    output logic                          o_cpl_ready,
+    input  logic           [  FLOW_W-1:0] i_cpl_flow,
+    input  logic           [TICKET_W-1:0] i_cpl_ticket,
+    input  logic                          i_cpl_skip,
+    input  logic           [  DESC_W-1:0] i_cpl_desc,
+    // Enqueue
+    output logic                          o_enq_valid,
+    output stm_desc_t                     o_enq_desc,
+    input  logic                          i_enq_ready,
+    // Configuration and status
+    input  stm_cfg_req_t                  i_cfg_req,
+    output stm_cfg_rsp_t                  o_cfg_rsp,
+    input  stm_gcfg_t                     i_gcfg,
+    output stm_order_cnt_t                o_cnt,
+    output logic                          o_reject_evt
+);
+
+  localparam int FLOW_IDX_W = (FLOWS > 1) ? $clog2(FLOWS) : 1;
+  localparam int ENTRY_W = (ROB_ENTRIES > 1) ? $clog2(ROB_ENTRIES) : 1;
+  localparam int ISSUE_W = $bits(stm_flow_issue_t);
+  localparam int MODE_W = $bits(stm_flow_mode_t);
+  localparam int WQ_DEPTH = 4;
+  localparam int WQ_COUNT_W = $clog2(WQ_DEPTH + 1);
+  localparam int DQ_DEPTH = 4;
+  localparam int DQ_COUNT_W = $clog2(DQ_DEPTH + 1);
+  localparam int OUT_DEPTH = 8;
+  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH) + 1;
+  localparam int TICKET_RESERVE = 4;
+
+  typedef enum logic [2:0] {
+    CFG_IDLE,
+    CFG_ISSUE,
+    CFG_LOOKUP,
+    CFG_SERVE,
+    CFG_REPLY
+  } cfg_state_e;
+
+  // The stuck-ticket timeout is the only reader of the global settings
+  /* verilator lint_off UNUSEDSIGNAL */
+  stm_gcfg_t gcfg_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign gcfg_unused = i_gcfg;
+
+  // Initialization sweep
+  logic                              sweep_done_r;
+  logic            [ FLOW_IDX_W-1:0] sweep_addr_r;
+  logic                              sweep_step;
+  logic                              running;
+
+  // Issue pipeline
+  logic                              tkt_fire;
+  logic                              cfg_issue_slot;
+  logic                              cfg_issue_fire;
+  logic                              issue_fire;
+  logic            [ FLOW_IDX_W-1:0] issue_addr;
+  logic                              i1_valid_r;
+  logic                              i1_cfg_r;
+  logic            [     FLOW_W-1:0] i1_flow_r;
+  logic            [ FLOW_IDX_W-1:0] i1_index;
+  stm_flow_issue_t                   issue_ram_data;
+  stm_flow_issue_t                   issue_fwd_data;
+  logic                              issue_fwd_hit;
+  stm_flow_issue_t                   issue_record;
+  stm_flow_issue_t                   issue_update;
+  logic                              issue_push;
+  logic            [   TICKET_W-1:0] issue_ticket;
+  logic                              issue_ordered;
+  logic                              i2_valid_r;
+  logic                              i2_alloc_r;
+  logic            [     FLOW_W-1:0] i2_flow_r;
+  logic            [   TICKET_W-1:0] i2_ticket_r;
+  logic            [    ENTRY_W-1:0] i2_entry_r;
+  logic            [    ENTRY_W-1:0] i2_pred_r;
+  logic                              rsp_valid_r;
+  logic            [     FLOW_W-1:0] rsp_flow_r;
+  logic            [   TICKET_W-1:0] rsp_ticket_r;
+  logic            [ WQ_COUNT_W-1:0] wq_count;
+  logic                              wq_room;
+  logic                              rob_room;
+  logic            [      ENTRY_W:0] rob_claims;
+
+  // Issue RAM ports
+  logic                              issue_wr_en;
+  logic            [ FLOW_IDX_W-1:0] issue_wr_addr;
+  logic            [    ISSUE_W-1:0] issue_wr_data;
+  logic                              issue_wr_ready;
+  logic                              wq_wr_en;
+  logic            [ FLOW_IDX_W-1:0] wq_wr_addr;
+  logic            [    ISSUE_W-1:0] wq_wr_data;
+
+  // Completion pipeline
+  logic                              cpl_fire;
+  logic                              c1_valid_r;
+  logic            [ FLOW_IDX_W-1:0] c1_flow_r;
+  logic            [   TICKET_W-1:0] c1_ticket_r;
+  logic                              c1_skip_r;
+  logic            [     DESC_W-1:0] c1_desc_r;
+  stm_flow_mode_t                    c1_mode_record;
+  logic                              c1_ordered;
+  logic            [   TICKET_W-1:0] c1_serving;
+  logic                              c2_valid_r;
+  logic                              c2_ordered_r;
+  logic                              c2_skip_r;
+  logic            [ FLOW_IDX_W-1:0] c2_flow_r;
+  logic            [     DESC_W-1:0] c2_desc_r;
+  logic            [   TICKET_W-1:0] c2_serving_r;
+  logic            [   TICKET_W-1:0] c2_serving;
+  logic                              unordered_pass;
+  logic                              unordered_skip;
+  logic            [ DQ_COUNT_W-1:0] dq_count;
+
+  // Mode and now-serving RAM ports
+  logic                              flow_rd_en;
+  logic            [ FLOW_IDX_W-1:0] flow_rd_addr;
+  logic                              mode_wr_en;
+  logic            [     MODE_W-1:0] mode_wr_data;
+  logic                              mode_wr_ready;
+  logic            [     MODE_W-1:0] mode_rd_data;
+  logic                              serving_wr_en;
+  logic            [ FLOW_IDX_W-1:0] serving_wr_addr;
+  logic            [   TICKET_W-1:0] serving_wr_data;
+  logic                              serving_wr_ready;
+  logic            [   TICKET_W-1:0] serving_rd_data;
+  logic                              hist0_valid_r;
+  logic            [ FLOW_IDX_W-1:0] hist0_flow_r;
+  logic            [   TICKET_W-1:0] hist0_serving_r;
+
+  // Reorder buffer
+  logic            [    ENTRY_W-1:0] free_entry;
+  logic            [      ENTRY_W:0] free_count;
+  logic                              probe_valid;
+  logic            [ FLOW_IDX_W-1:0] probe_flow;
+  logic            [   TICKET_W-1:0] probe_ticket;
+  logic                              rob_accepted;
+  logic                              rob_duplicate;
+  logic                              rob_late;
+  logic                              rob_out_of_window;
+  logic                              release_allow;
+  logic                              release_fire;
+  logic            [ FLOW_IDX_W-1:0] release_flow;
+  logic            [   TICKET_W-1:0] release_ticket;
+  logic                              release_skip;
+  logic            [            1:0] desc_inflight;
+  logic                              desc_valid;
+  stm_desc_t                         desc;
+
+  // Output
+  logic                              ordered_pop;
+  logic                              ordered_empty;
+  logic                              ordered_full;
+  logic            [OUT_COUNT_W-1:0] ordered_count;
+  stm_desc_t                         ordered_head;
+  logic                              unordered_pop;
+  logic                              unordered_empty;
+  logic                              unordered_full;
+  logic            [OUT_COUNT_W-1:0] unordered_count;
+  stm_desc_t                         unordered_head;
+  logic                              out_load;
+  logic                              out_take_unordered;
+  logic                              prefer_unordered_r;
+  logic                              enq_valid_r;
+  stm_desc_t                         enq_desc_r;
+
+  // Config access
+  cfg_state_e                        cfg_state_r;
+  cfg_state_e                        cfg_state_nxt;
+  logic                              cfg_request;
+  logic                              cfg_bad_index;
+  logic                              cfg_write_r;
+  stm_mode_e                         cfg_mode_r;
+  logic            [ FLOW_IDX_W-1:0] cfg_flow_r;
+  logic                              cfg_pending;
+  logic                              cfg_change;
+  logic                              cfg_apply_r;
+  logic                              cfg_refused_r;
+  logic                              cfg_pending_r;
+  stm_flow_mode_t                    cfg_record_r;
+  logic            [   TICKET_W-1:0] cfg_next_r;
+  logic                              cfg_serve_fire;
+  logic                              cfg_set_serving;
+  logic            [   TICKET_W-1:0] cfg_serving;
+  stm_cfg_rsp_t                      cfg_rsp_r;
+  stm_cfg_rsp_t                      cfg_rsp_nxt;
+
+  // Counters
+  stm_order_cnt_t                    cnt_r;
+  logic                              reject_r;
+
+  // Sweep the per-flow RAMs after reset
+  assign sweep_step = !sweep_done_r && issue_wr_ready && mode_wr_ready && serving_wr_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_addr_r <= '0;
+      sweep_done_r <= 1'b0;
+    end else if (sweep_step) begin
+      sweep_addr_r <= sweep_addr_r + 1'b1;
+      if (int'(sweep_addr_r) == FLOWS - 1) begin
+        sweep_done_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_init_done = sweep_done_r;
+  assign running = sweep_done_r && i_datapath_ready;
+
+  // Gate ticket requests
+  assign rob_claims = (ENTRY_W + 1)'(i1_valid_r && !i1_cfg_r) + (ENTRY_W + 1)'(i2_valid_r && i2_alloc_r);
+  assign rob_room = (free_count >= rob_claims + (ENTRY_W + 1)'(TICKET_RESERVE));
+  assign wq_room = (int'(wq_count) + int'(i1_valid_r) + 1 <= WQ_DEPTH);
+  assign cfg_issue_slot = sweep_done_r && (cfg_state_r == CFG_ISSUE);
+  assign cfg_issue_fire = cfg_issue_slot && wq_room;
+  assign o_tkt_ready = running && !cfg_issue_slot && wq_room && rob_room;
+  assign tkt_fire = i_tkt_valid && o_tkt_ready;
+  assign issue_fire = tkt_fire || cfg_issue_fire;
+  assign issue_addr = cfg_issue_fire ? cfg_flow_r : i_tkt_flow[FLOW_IDX_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      i1_valid_r <= 1'b0;
+    end else begin
+      i1_valid_r <= issue_fire;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue_fire) begin
+      i1_cfg_r  <= cfg_issue_fire;
+      i1_flow_r <= cfg_issue_fire ? FLOW_W'(cfg_flow_r) : i_tkt_flow;
+    end
+  end
+
+  // Issue RAM with its write queue
+  assign issue_wr_en   = sweep_done_r ? wq_wr_en : 1'b1;
+  assign issue_wr_addr = sweep_done_r ? wq_wr_addr : sweep_addr_r;
+  assign issue_wr_data = sweep_done_r ? wq_wr_data : '0;
+
+  stm_ram_1r1w #(
+      .DEPTH(FLOWS),
+      .WIDTH(ISSUE_W)
+  ) u_issue_ram (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rd_en(issue_fire),
+      .i_rd_addr(issue_addr),
+      .o_rd_data(issue_ram_data),
+      .i_wr_en(issue_wr_en),
+      .i_wr_addr(issue_wr_addr),
+      .i_wr_data(issue_wr_data),
+      .o_wr_ready(issue_wr_ready)
+  );
+
+  assign i1_index = i1_flow_r[FLOW_IDX_W-1:0];
+
+  stm_order_wbuf #(
+      .DEPTH(WQ_DEPTH),
+      .ADDR_W(FLOW_IDX_W),
+      .DATA_W(ISSUE_W),
+      .KEEP_LAST(1'b1)
+  ) u_issue_wbuf (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push(issue_push),
+      .i_push_addr(i1_index),
+      .i_push_data(issue_update),
+      .o_count(wq_count),
+      .o_wr_en(wq_wr_en),
+      .o_wr_addr(wq_wr_addr),
+      .o_wr_data(wq_wr_data),
+      .i_wr_ready(issue_wr_ready && sweep_done_r),
+      .i_lookup_addr(i1_index),
+      .o_lookup_hit(issue_fwd_hit),
+      .o_lookup_data(issue_fwd_data)
+  );
+
+  // Take the newest flow record, then issue the ticket or apply the mode write
+  always_comb begin
+    issue_record = issue_fwd_hit ? issue_fwd_data : issue_ram_data;
+    issue_ticket = issue_record.next_ticket;
+    issue_ordered = (ticket_mode(mode_view(issue_record.switched, issue_record.mode,
+                                           issue_record.boundary), issue_ticket) == MODE_ORDERED);
+
+    cfg_pending = (issue_record.mode == MODE_UNORDERED) && probe_valid && (probe_flow == i1_index)
+               && (probe_ticket == issue_record.boundary - 1'b1);
+    cfg_change = cfg_write_r && (cfg_mode_r != issue_record.mode);
+
+    issue_update = issue_record;
+    if (i1_cfg_r) begin
+      issue_update.mode     = cfg_mode_r;
+      issue_update.boundary = issue_record.next_ticket;
+      issue_update.switched = 1'b1;
+    end else begin
+      issue_update.next_ticket = issue_ticket + 1'b1;
+      if (issue_ordered) begin
+        issue_update.last_entry = ROB_W'(free_entry);
+      end
+    end
+    issue_push = i1_valid_r && (!i1_cfg_r || (cfg_change && !cfg_pending));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      i2_valid_r  <= 1'b0;
+      rsp_valid_r <= 1'b0;
+    end else begin
+      i2_valid_r  <= i1_valid_r && !i1_cfg_r;
+      rsp_valid_r <= i2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    i2_alloc_r   <= issue_ordered;
+    i2_flow_r    <= i1_flow_r;
+    i2_ticket_r  <= issue_ticket;
+    i2_entry_r   <= free_entry;
+    i2_pred_r    <= issue_record.last_entry[ENTRY_W-1:0];
+    rsp_flow_r   <= i2_flow_r;
+    rsp_ticket_r <= i2_ticket_r;
+  end
+
+  assign o_tkt_rsp_valid = rsp_valid_r;
+  assign o_tkt_rsp_flow = rsp_flow_r;
+  assign o_tkt_rsp_ticket = rsp_ticket_r;
+
+  // Gate completions
+  assign o_cpl_ready = running && (cfg_state_r != CFG_SERVE)
+                    && (int'(unordered_count) + int'(c1_valid_r) + int'(c2_valid_r) + 1 <= OUT_DEPTH)
+                    && (int'(dq_count) + int'(c1_valid_r) + int'(c2_valid_r) + 1 <= DQ_DEPTH);
+  assign cpl_fire = i_cpl_valid && o_cpl_ready;
+
+  // Read mode and now-serving of the flow
+  assign flow_rd_en = cpl_fire || (cfg_state_r == CFG_SERVE);
+  assign flow_rd_addr = (cfg_state_r == CFG_SERVE) ? cfg_flow_r : i_cpl_flow[FLOW_IDX_W-1:0];
+
+  assign mode_wr_en = !sweep_done_r || (cfg_serve_fire && cfg_apply_r);
+  assign mode_wr_data = sweep_done_r ? MODE_W'(cfg_record_r) : '0;
+
+  stm_ram_1r1w #(
+      .DEPTH(FLOWS),
+      .WIDTH(MODE_W)
+  ) u_mode_ram (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rd_en(flow_rd_en),
+      .i_rd_addr(flow_rd_addr),
+      .o_rd_data(mode_rd_data),
+      .i_wr_en(mode_wr_en),
+      .i_wr_addr(sweep_done_r ? cfg_flow_r : sweep_addr_r),
+      .i_wr_data(mode_wr_data),
+      .o_wr_ready(mode_wr_ready)
+  );
+
+  // Releases and mode writes share the now-serving write port
+  always_comb begin
+    if (!sweep_done_r) begin
+      serving_wr_en   = 1'b1;
+      serving_wr_addr = sweep_addr_r;
+      serving_wr_data = '0;
+    end else if (cfg_serve_fire && cfg_set_serving) begin
+      serving_wr_en   = 1'b1;
+      serving_wr_addr = cfg_flow_r;
+      serving_wr_data = cfg_record_r.boundary;
+    end else begin
+      serving_wr_en   = release_fire;
+      serving_wr_addr = release_flow;
+      serving_wr_data = release_ticket + 1'b1;
+    end
+  end
+
+  stm_ram_1r1w #(
+      .DEPTH(FLOWS),
+      .WIDTH(TICKET_W)
+  ) u_serving_ram (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rd_en(flow_rd_en),
+      .i_rd_addr(flow_rd_addr),
+      .o_rd_data(serving_rd_data),
+      .i_wr_en(serving_wr_en),
+      .i_wr_addr(serving_wr_addr),
+      .i_wr_data(serving_wr_data),
+      .o_wr_ready(serving_wr_ready)
+  );
+
+  // Keep the last now-serving write, which a read in the same cycle cannot see
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hist0_valid_r <= 1'b0;
+    end else begin
+      hist0_valid_r <= sweep_done_r && serving_wr_en && serving_wr_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    hist0_flow_r    <= serving_wr_addr;
+    hist0_serving_r <= serving_wr_data;
+  end
+
+  // Completion tag match stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c1_valid_r <= 1'b0;
+      c2_valid_r <= 1'b0;
+    end else begin
+      c1_valid_r <= cpl_fire;
+      c2_valid_r <= c1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cpl_fire) begin
+      c1_flow_r   <= i_cpl_flow[FLOW_IDX_W-1:0];
+      c1_ticket_r <= i_cpl_ticket;
+      c1_skip_r   <= i_cpl_skip;
+      c1_desc_r   <= i_cpl_desc;
+    end
+  end
+
+  assign c1_mode_record = stm_flow_mode_t'(mode_rd_data);
+  assign c1_ordered = (ticket_mode(c1_mode_record, c1_ticket_r) == MODE_ORDERED);
+
+  // Forward the now-serving writes made since the read
+  always_comb begin
+    c1_serving = serving_rd_data;
+    if (hist0_valid_r && (hist0_flow_r == c1_flow_r)) begin
+      c1_serving = hist0_serving_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    c2_ordered_r <= c1_ordered;
+    c2_skip_r    <= c1_skip_r;
+    c2_flow_r    <= c1_flow_r;
+    c2_desc_r    <= c1_desc_r;
+    c2_serving_r <= c1_serving;
+  end
+
+  always_comb begin
+    c2_serving = c2_serving_r;
+    if (hist0_valid_r && (hist0_flow_r == c2_flow_r)) begin
+      c2_serving = hist0_serving_r;
+    end
+  end
+
+  assign unordered_pass = c2_valid_r && !c2_ordered_r && !c2_skip_r;
+  assign unordered_skip = c2_valid_r && !c2_ordered_r && c2_skip_r;
+
+  // Reorder buffer
+  assign release_allow = sweep_done_r && serving_wr_ready && !(cfg_serve_fire && cfg_set_serving)
+                      && (int'(ordered_count) + int'(desc_inflight) + 1 <= OUT_DEPTH);
+
+  stm_order_rob #(
+      .ROB_ENTRIES(ROB_ENTRIES),
+      .FLOW_IDX_W(FLOW_IDX_W),
+      .ENTRY_W(ENTRY_W),
+      .DQ_DEPTH(DQ_DEPTH)
+  ) u_rob (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_free_entry(free_entry),
+      .o_free_count(free_count),
+      .i_probe_entry(issue_record.last_entry[ENTRY_W-1:0]),
+      .o_probe_valid(probe_valid),
+      .o_probe_flow(probe_flow),
+      .o_probe_ticket(probe_ticket),
+      .i_alloc_valid(i2_valid_r && i2_alloc_r),
+      .i_alloc_entry(i2_entry_r),
+      .i_alloc_flow(i2_flow_r[FLOW_IDX_W-1:0]),
+      .i_alloc_ticket(i2_ticket_r),
+      .i_alloc_pred(i2_pred_r),
+      .i_cpl_valid(c1_valid_r && c1_ordered),
+      .i_cpl_flow(c1_flow_r),
+      .i_cpl_ticket(c1_ticket_r),
+      .i_cpl_skip(c1_skip_r),
+      .i_cpl_desc(c1_desc_r),
+      .o_desc_queue_count(dq_count),
+      .i_serving(c2_serving),
+      .o_accepted(rob_accepted),
+      .o_duplicate(rob_duplicate),
+      .o_late(rob_late),
+      .o_out_of_window(rob_out_of_window),
+      .i_release_allow(release_allow),
+      .o_release(release_fire),
+      .o_release_flow(release_flow),
+      .o_release_ticket(release_ticket),
+      .o_release_skip(release_skip),
+      .o_desc_inflight(desc_inflight),
+      .o_desc_valid(desc_valid),
+      .o_desc(desc)
+  );
+
+  // Output queues, one per source
+  stm_fifo #(
+      .WIDTH(DESC_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_ordered_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (desc_valid),
+      .i_data (desc),
+      .i_pop  (ordered_pop),
+      .o_data (ordered_head),
+      .o_empty(ordered_empty),
+      .o_full (ordered_full),
+      .o_count(ordered_count)
+  );
+
+  stm_fifo #(
+      .WIDTH(DESC_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_unordered_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (unordered_pass),
+      .i_data (c2_desc_r),
+      .i_pop  (unordered_pop),
+      .o_data (unordered_head),
+      .o_empty(unordered_empty),
+      .o_full (unordered_full),
+      .o_count(unordered_count)
+  );
+
+  // Alternate between the queues when both hold a descriptor
+  always_comb begin
+    out_load           = !enq_valid_r || i_enq_ready;
+    out_take_unordered = !unordered_empty && (ordered_empty || prefer_unordered_r);
+    ordered_pop        = out_load && !ordered_empty && !out_take_unordered;
+    unordered_pop      = out_load && out_take_unordered;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enq_valid_r        <= 1'b0;
+      prefer_unordered_r <= 1'b0;
+    end else if (out_load) begin
+      enq_valid_r <= ordered_pop || unordered_pop;
+      if (ordered_pop || unordered_pop) begin
+        prefer_unordered_r <= !out_take_unordered;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ordered_pop) begin
+      enq_desc_r <= ordered_head;
+    end else if (unordered_pop) begin
+      enq_desc_r <= unordered_head;
+    end
+  end
+
+  assign o_enq_valid = enq_valid_r;
+  assign o_enq_desc = enq_desc_r;
+
+  // Config access to the FLOW table
+  assign cfg_request = i_cfg_req.valid && (i_cfg_req.table_id == TBL_FLOW);
+  assign cfg_bad_index = int'(i_cfg_req.index) >= FLOWS;
+  assign cfg_set_serving = cfg_apply_r && (cfg_record_r.mode == MODE_ORDERED);
+  assign cfg_serve_fire = (cfg_state_r == CFG_SERVE) && (!cfg_apply_r || mode_wr_ready)
+                       && (!cfg_set_serving || serving_wr_ready);
+
+  always_comb begin
+    cfg_serving = serving_rd_data;
+    if (hist0_valid_r && (hist0_flow_r == cfg_flow_r)) begin
+      cfg_serving = hist0_serving_r;
+    end
+  end
+
+  always_comb begin
+    cfg_state_nxt = cfg_state_r;
+    cfg_rsp_nxt   = '0;
+    unique case (cfg_state_r)
+      CFG_IDLE: begin
+        if (cfg_request && cfg_bad_index) begin
+          cfg_rsp_nxt.ack   = 1'b1;
+          cfg_rsp_nxt.error = 1'b1;
+        end else if (cfg_request) begin
+          cfg_state_nxt = CFG_ISSUE;
+        end
+      end
+      CFG_ISSUE: begin
+        if (cfg_issue_fire) begin
+          cfg_state_nxt = CFG_LOOKUP;
+        end
+      end
+      CFG_LOOKUP: begin
+        cfg_state_nxt = CFG_SERVE;
+      end
+      CFG_SERVE: begin
+        if (cfg_serve_fire) begin
+          cfg_state_nxt = CFG_REPLY;
+        end
+      end
+      CFG_REPLY: begin
+        cfg_state_nxt     = CFG_IDLE;
+        cfg_rsp_nxt.ack   = 1'b1;
+        cfg_rsp_nxt.error = cfg_refused_r;
+        if (!cfg_write_r) begin
+          cfg_rsp_nxt.data[0]     = cfg_record_r.mode;
+          cfg_rsp_nxt.data[1]     = cfg_pending_r;
+          cfg_rsp_nxt.data[27:16] = cfg_next_r;
+          cfg_rsp_nxt.data[43:32] = cfg_serving;
+          cfg_rsp_nxt.data[59:48] = cfg_record_r.boundary;
+        end
+      end
+      default: cfg_state_nxt = CFG_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_state_r <= CFG_IDLE;
+      cfg_rsp_r   <= '0;
+    end else begin
+      cfg_state_r <= cfg_state_nxt;
+      cfg_rsp_r   <= cfg_rsp_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((cfg_state_r == CFG_IDLE) && cfg_request) begin
+      cfg_write_r <= i_cfg_req.write;
+      cfg_mode_r  <= stm_mode_e'(i_cfg_req.data[0]);
+      cfg_flow_r  <= i_cfg_req.index[FLOW_IDX_W-1:0];
+    end
+    if (i1_valid_r && i1_cfg_r) begin
+      cfg_apply_r   <= cfg_change && !cfg_pending;
+      cfg_refused_r <= cfg_change && cfg_pending;
+      cfg_pending_r <= cfg_pending;
+      cfg_next_r    <= issue_record.next_ticket;
+      if (cfg_change && !cfg_pending) begin
+        cfg_record_r <= mode_view(issue_update.switched, issue_update.mode, issue_update.boundary);
+      end else begin
+        cfg_record_r <= mode_view(issue_record.switched, issue_record.mode, issue_record.boundary);
+      end
+    end
+  end
+
+  assign o_cfg_rsp = cfg_rsp_r;
+
+  // Count events
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cnt_r    <= '0;
+      reject_r <= 1'b0;
+    end else begin
+      cnt_r.tickets       <= cnt_r.tickets + 32'(i2_valid_r);
+      cnt_r.completions   <= cnt_r.completions + 32'(rob_accepted);
+      cnt_r.duplicates    <= cnt_r.duplicates + 32'(rob_duplicate);
+      cnt_r.late          <= cnt_r.late + 32'(rob_late);
+      cnt_r.out_of_window <= cnt_r.out_of_window + 32'(rob_out_of_window);
+      cnt_r.skips         <= cnt_r.skips + 32'(release_fire && release_skip) + 32'(unordered_skip);
+      cnt_r.released      <= cnt_r.released + 32'(release_fire && !release_skip);
+      cnt_r.unordered     <= cnt_r.unordered + 32'(unordered_pass);
+      reject_r            <= rob_duplicate || rob_late || rob_out_of_window;
+    end
+  end
+
+  assign o_cnt        = cnt_r;
+  assign o_reject_evt = reject_r;
+
+  // Handshakes
+  tkt_ready_after_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tkt_ready |-> sweep_done_r && i_datapath_ready);
+
+  cpl_ready_after_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cpl_ready |-> sweep_done_r && i_datapath_ready);
+
+  ticket_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tkt_fire |-> ##TICKET_LATENCY o_tkt_rsp_valid);
+
+  enq_valid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_enq_valid && !i_enq_ready |=> o_enq_valid && $stable(
+      o_enq_desc
+  ));
+
+  output_queues_never_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(ordered_full && desc_valid && !ordered_pop) && !(unordered_full && unordered_pass && !unordered_pop));
+
+  one_config_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cfg_request |-> (cfg_state_r == CFG_IDLE));
+
+  issue_write_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(wq_count) <= WQ_DEPTH);
+
+  serving_write_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      release_fire |-> serving_wr_ready && !(cfg_serve_fire && cfg_set_serving));
+
+endmodule

@@ -1,0 +1,465 @@
+// Reorder buffer
+
+module stm_order_rob
+  import stm_pkg::*;
+  import stm_order_pkg::*;
+#(
+    parameter int ROB_ENTRIES = 1024,
+    parameter int FLOW_IDX_W = 12,
+    parameter int ENTRY_W = (ROB_ENTRIES > 1) ? $clog2(ROB_ENTRIES) : 1,
+    parameter int DQ_DEPTH = 4,
+    parameter int DQ_COUNT_W = $clog2(DQ_DEPTH + 1)
+) (
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    // Free entries
+    output logic      [   ENTRY_W-1:0] o_free_entry,
+    output logic      [     ENTRY_W:0] o_free_count,
+    // Entry probe
+    input  logic      [   ENTRY_W-1:0] i_probe_entry,
+    output logic                       o_probe_valid,
+    output logic      [FLOW_IDX_W-1:0] o_probe_flow,
+    output logic      [  TICKET_W-1:0] o_probe_ticket,
+    // Allocation
+    input  logic                       i_alloc_valid,
+    input  logic      [   ENTRY_W-1:0] i_alloc_entry,
+    input  logic      [FLOW_IDX_W-1:0] i_alloc_flow,
+    input  logic      [  TICKET_W-1:0] i_alloc_ticket,
+    input  logic      [   ENTRY_W-1:0] i_alloc_pred,
+    // Ordered completion, tag match stage
+    input  logic                       i_cpl_valid,
+    input  logic      [FLOW_IDX_W-1:0] i_cpl_flow,
+    input  logic      [  TICKET_W-1:0] i_cpl_ticket,
+    input  logic                       i_cpl_skip,
+    input  logic      [    DESC_W-1:0] i_cpl_desc,
+    output logic      [DQ_COUNT_W-1:0] o_desc_queue_count,
+    // Ordered completion, ordering stage
+    input  logic      [  TICKET_W-1:0] i_serving,
+    output logic                       o_accepted,
+    output logic                       o_duplicate,
+    output logic                       o_late,
+    output logic                       o_out_of_window,
+    // Release
+    input  logic                       i_release_allow,
+    output logic                       o_release,
+    output logic      [FLOW_IDX_W-1:0] o_release_flow,
+    output logic      [  TICKET_W-1:0] o_release_ticket,
+    output logic                       o_release_skip,
+    output logic      [           1:0] o_desc_inflight,
+    output logic                       o_desc_valid,
+    output stm_desc_t                  o_desc
+);
+
+  localparam int CODE_W = DESC_W + stm_secded_pkg::check_bits(DESC_W);
+
+  // Entry state bits
+  logic [ROB_ENTRIES-1:0] valid_r;
+  logic [ROB_ENTRIES-1:0] valid_nxt;
+  logic [ROB_ENTRIES-1:0] complete_r;
+  logic [ROB_ENTRIES-1:0] complete_nxt;
+  logic [ROB_ENTRIES-1:0] head_r;
+  logic [ROB_ENTRIES-1:0] head_nxt;
+  logic [ROB_ENTRIES-1:0] skip_r;
+  logic [ROB_ENTRIES-1:0] skip_nxt;
+  logic [ROB_ENTRIES-1:0] link_valid_r;
+  logic [ROB_ENTRIES-1:0] link_valid_nxt;
+
+  // Entry tags and links
+  logic [ FLOW_IDX_W-1:0] flow_r           [ROB_ENTRIES];
+  logic [   TICKET_W-1:0] ticket_r         [ROB_ENTRIES];
+  logic [    ENTRY_W-1:0] link_r           [ROB_ENTRIES];
+  logic [    ENTRY_W-1:0] ready_next_r     [ROB_ENTRIES];
+
+  logic [      ENTRY_W:0] free_count_r;
+  logic [      ENTRY_W:0] free_count_nxt;
+
+  // Ready list
+  logic [    ENTRY_W-1:0] ready_head_r;
+  logic [    ENTRY_W-1:0] ready_head_nxt;
+  logic [    ENTRY_W-1:0] ready_tail_r;
+  logic [    ENTRY_W-1:0] ready_tail_nxt;
+  logic [      ENTRY_W:0] ready_count_r;
+  logic [      ENTRY_W:0] ready_count_nxt;
+  logic [      ENTRY_W:0] ready_left;
+  logic                   push_first;
+  logic                   push_second;
+  logic [    ENTRY_W-1:0] push_first_entry;
+  logic                   link_tail;
+
+  // Tag match stage
+  logic [ROB_ENTRIES-1:0] cam_match;
+  logic [    ENTRY_W-1:0] cam_entry;
+  logic [     CODE_W-1:0] cpl_code;
+
+  // Ordering stage
+  logic                   c2_valid_r;
+  logic [ROB_ENTRIES-1:0] c2_match_r;
+  logic [    ENTRY_W-1:0] c2_entry_r;
+  logic [   TICKET_W-1:0] c2_ticket_r;
+  logic                   c2_skip_r;
+  logic [     CODE_W-1:0] c2_code_r;
+  logic [ROB_ENTRIES-1:0] match_live;
+  logic                   hit;
+  logic                   duplicate;
+  logic                   accept;
+  logic                   miss;
+  logic                   late;
+
+  // Allocation
+  logic [ROB_ENTRIES-1:0] busy;
+  logic                   pred_live;
+
+  // Release
+  logic                   release_fire;
+  logic [    ENTRY_W-1:0] release_entry;
+  logic                   successor_valid;
+  logic [    ENTRY_W-1:0] successor;
+  logic                   successor_ready;
+  logic                   head_ready;
+
+  // Descriptor read pipeline
+  logic                   desc_push;
+  logic                   desc_wr_en;
+  logic [    ENTRY_W-1:0] desc_wr_addr;
+  logic [     CODE_W-1:0] desc_wr_data;
+  logic                   desc_wr_ready;
+  logic [     CODE_W-1:0] desc_rd_data;
+  logic                   desc_fwd_hit;
+  logic [     CODE_W-1:0] desc_fwd_data;
+  logic                   read1_valid_r;
+  logic                   read1_fwd_r;
+  logic [     CODE_W-1:0] read1_fwd_data_r;
+  logic [     CODE_W-1:0] read1_code;
+  logic [     DESC_W-1:0] read1_desc;
+  // The ECC flags have no event port yet, so they are left unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                   read1_single;
+  logic                   read1_double;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   read2_valid_r;
+  logic [     DESC_W-1:0] read2_desc_r;
+
+  // Pick the lowest free entry, leaving out the one allocated this cycle
+  always_comb begin
+    busy = valid_r;
+    if (i_alloc_valid) begin
+      busy[i_alloc_entry] = 1'b1;
+    end
+    o_free_entry = '0;
+    for (int i = ROB_ENTRIES - 1; i >= 0; i--) begin
+      if (!busy[i]) begin
+        o_free_entry = ENTRY_W'(i);
+      end
+    end
+  end
+
+  assign o_free_count   = free_count_r;
+  assign o_probe_valid  = valid_r[i_probe_entry];
+  assign o_probe_flow   = flow_r[i_probe_entry];
+  assign o_probe_ticket = ticket_r[i_probe_entry];
+
+  // Match the completion tag
+  always_comb begin
+    cam_entry = '0;
+    for (int i = 0; i < ROB_ENTRIES; i++) begin
+      cam_match[i] = valid_r[i] && (flow_r[i] == i_cpl_flow) && (ticket_r[i] == i_cpl_ticket);
+      if (cam_match[i]) begin
+        cam_entry = cam_entry | ENTRY_W'(i);
+      end
+    end
+  end
+
+  stm_secded_enc #(
+      .DATA_W(DESC_W)
+  ) u_desc_enc (
+      .i_data(i_cpl_desc),
+      .o_code(cpl_code)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c2_valid_r <= 1'b0;
+    end else begin
+      c2_valid_r <= i_cpl_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    c2_match_r  <= cam_match;
+    c2_entry_r  <= cam_entry;
+    c2_ticket_r <= i_cpl_ticket;
+    c2_skip_r   <= i_cpl_skip;
+    c2_code_r   <= cpl_code;
+  end
+
+  // Classify at the ordering stage
+  always_comb begin
+    match_live = c2_match_r & valid_r;
+    hit        = c2_valid_r && (match_live != '0);
+    duplicate  = hit && ((match_live & complete_r) != '0);
+    accept     = hit && !duplicate;
+    miss       = c2_valid_r && !hit;
+    late       = miss && ticket_late(i_serving, c2_ticket_r);
+  end
+
+  assign o_accepted = accept;
+  assign o_duplicate = duplicate;
+  assign o_late = late;
+  assign o_out_of_window = miss && !late;
+
+  // Select the release
+  assign release_entry = ready_head_r;
+  assign release_fire = i_release_allow && (ready_count_r != '0);
+  assign successor_valid = link_valid_r[release_entry];
+  assign successor = link_r[release_entry];
+
+  // A successor that completes in this cycle becomes ready through the release side
+  assign successor_ready = release_fire && successor_valid
+                        && (complete_r[successor] || (accept && (c2_entry_r == successor)));
+  assign head_ready = accept && head_r[c2_entry_r];
+
+  assign o_release = release_fire;
+  assign o_release_flow = flow_r[release_entry];
+  assign o_release_ticket = ticket_r[release_entry];
+  assign o_release_skip = skip_r[release_entry];
+
+  // Link behind the predecessor unless it is gone or leaving now
+  assign pred_live = i_alloc_valid && valid_r[i_alloc_pred]
+                  && (flow_r[i_alloc_pred] == i_alloc_flow)
+                  && (ticket_r[i_alloc_pred] == i_alloc_ticket - 1'b1)
+                  && !(release_fire && (release_entry == i_alloc_pred));
+
+  // Update entry bits
+  always_comb begin
+    valid_nxt      = valid_r;
+    complete_nxt   = complete_r;
+    head_nxt       = head_r;
+    skip_nxt       = skip_r;
+    link_valid_nxt = link_valid_r;
+
+    if (i_alloc_valid) begin
+      valid_nxt[i_alloc_entry]      = 1'b1;
+      complete_nxt[i_alloc_entry]   = 1'b0;
+      head_nxt[i_alloc_entry]       = !pred_live;
+      skip_nxt[i_alloc_entry]       = 1'b0;
+      link_valid_nxt[i_alloc_entry] = 1'b0;
+    end
+    if (pred_live) begin
+      link_valid_nxt[i_alloc_pred] = 1'b1;
+    end
+
+    if (accept) begin
+      complete_nxt[c2_entry_r] = 1'b1;
+      skip_nxt[c2_entry_r]     = c2_skip_r;
+    end
+
+    if (release_fire) begin
+      valid_nxt[release_entry]      = 1'b0;
+      complete_nxt[release_entry]   = 1'b0;
+      head_nxt[release_entry]       = 1'b0;
+      link_valid_nxt[release_entry] = 1'b0;
+      if (successor_valid) begin
+        head_nxt[successor] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r      <= '0;
+      complete_r   <= '0;
+      head_r       <= '0;
+      skip_r       <= '0;
+      link_valid_r <= '0;
+    end else begin
+      valid_r      <= valid_nxt;
+      complete_r   <= complete_nxt;
+      head_r       <= head_nxt;
+      skip_r       <= skip_nxt;
+      link_valid_r <= link_valid_nxt;
+    end
+  end
+
+  // Write tags and links
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_valid) begin
+      flow_r[i_alloc_entry]   <= i_alloc_flow;
+      ticket_r[i_alloc_entry] <= i_alloc_ticket;
+    end
+    if (pred_live) begin
+      link_r[i_alloc_pred] <= i_alloc_entry;
+    end
+  end
+
+  // Count free entries
+  assign free_count_nxt = free_count_r + (ENTRY_W + 1)'(release_fire) - (ENTRY_W + 1)'(i_alloc_valid);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_count_r <= (ENTRY_W + 1)'(ROB_ENTRIES);
+    end else begin
+      free_count_r <= free_count_nxt;
+    end
+  end
+
+  // Append newly releasable entries to the ready list
+  always_comb begin
+    push_first       = head_ready || successor_ready;
+    push_second      = head_ready && successor_ready;
+    push_first_entry = head_ready ? c2_entry_r : successor;
+    ready_left       = ready_count_r - (ENTRY_W + 1)'(release_fire);
+    link_tail        = push_first && (ready_left != '0);
+
+    ready_head_nxt   = ready_head_r;
+    if (ready_left == '0) begin
+      if (push_first) begin
+        ready_head_nxt = push_first_entry;
+      end
+    end else if (release_fire) begin
+      ready_head_nxt = ready_next_r[release_entry];
+    end
+
+    ready_tail_nxt = ready_tail_r;
+    if (push_second) begin
+      ready_tail_nxt = successor;
+    end else if (push_first) begin
+      ready_tail_nxt = push_first_entry;
+    end
+
+    ready_count_nxt = ready_left + (ENTRY_W + 1)'(push_first) + (ENTRY_W + 1)'(push_second);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_head_r  <= '0;
+      ready_tail_r  <= '0;
+      ready_count_r <= '0;
+    end else begin
+      ready_head_r  <= ready_head_nxt;
+      ready_tail_r  <= ready_tail_nxt;
+      ready_count_r <= ready_count_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (link_tail) begin
+      ready_next_r[ready_tail_r] <= push_first_entry;
+    end
+    if (push_second) begin
+      ready_next_r[c2_entry_r] <= successor;
+    end
+  end
+
+  // Queue descriptor writes in front of the RAM
+  assign desc_push = accept && !c2_skip_r;
+
+  stm_order_wbuf #(
+      .DEPTH(DQ_DEPTH),
+      .ADDR_W(ENTRY_W),
+      .DATA_W(CODE_W),
+      .KEEP_LAST(1'b0)
+  ) u_desc_wbuf (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push(desc_push),
+      .i_push_addr(c2_entry_r),
+      .i_push_data(c2_code_r),
+      .o_count(o_desc_queue_count),
+      .o_wr_en(desc_wr_en),
+      .o_wr_addr(desc_wr_addr),
+      .o_wr_data(desc_wr_data),
+      .i_wr_ready(desc_wr_ready),
+      .i_lookup_addr(release_entry),
+      .o_lookup_hit(desc_fwd_hit),
+      .o_lookup_data(desc_fwd_data)
+  );
+
+  stm_ram_1r1w #(
+      .DEPTH(ROB_ENTRIES),
+      .WIDTH(CODE_W)
+  ) u_desc_ram (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rd_en(release_fire && !o_release_skip),
+      .i_rd_addr(release_entry),
+      .o_rd_data(desc_rd_data),
+      .i_wr_en(desc_wr_en),
+      .i_wr_addr(desc_wr_addr),
+      .i_wr_data(desc_wr_data),
+      .o_wr_ready(desc_wr_ready)
+  );
+
+  // Read the descriptor, taking a write still queued over the RAM word
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read1_valid_r <= 1'b0;
+      read2_valid_r <= 1'b0;
+    end else begin
+      read1_valid_r <= release_fire && !o_release_skip;
+      read2_valid_r <= read1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    read1_fwd_r      <= desc_fwd_hit;
+    read1_fwd_data_r <= desc_fwd_data;
+    read2_desc_r     <= read1_desc;
+  end
+
+  assign read1_code = read1_fwd_r ? read1_fwd_data_r : desc_rd_data;
+
+  stm_secded_dec #(
+      .DATA_W(DESC_W)
+  ) u_desc_dec (
+      .i_code  (read1_code),
+      .o_data  (read1_desc),
+      .o_single(read1_single),
+      .o_double(read1_double)
+  );
+
+  assign o_desc_valid    = read2_valid_r;
+  assign o_desc          = stm_desc_t'(read2_desc_r);
+  assign o_desc_inflight = {1'b0, read1_valid_r} + {1'b0, read2_valid_r};
+
+  // Release needs head and complete
+  release_is_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      release_fire |-> valid_r[release_entry] && head_r[release_entry] && complete_r[release_entry]);
+
+  // Only a valid entry holds state bits
+  bits_need_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((~valid_r) & (complete_r | head_r | link_valid_r | skip_r)) == '0);
+
+  // The ready list holds exactly the releasable entries
+  ready_list_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(ready_count_r) == $countones(
+      valid_r & head_r & complete_r
+  ));
+
+  free_count_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_count_r) == $countones(
+      ~valid_r
+  ));
+
+  free_count_bounds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_count_r) <= ROB_ENTRIES);
+
+  alloc_free_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc_valid |-> !valid_r[i_alloc_entry]);
+
+  tag_match_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(match_live));
+
+  // A successor is never a head while its predecessor is still there
+  successor_not_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      release_fire && successor_valid |-> !head_r[successor] && valid_r[successor]);
+
+  completion_outcome_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {accept, duplicate, late, miss && !late}
+  ));
+
+endmodule
