@@ -1,0 +1,3 @@
+rtl/sched/stm_sched_pkg.sv
+rtl/sched/stm_sched_list.sv
+rtl/sched/stm_sched.sv

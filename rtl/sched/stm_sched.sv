@@ -1,0 +1,883 @@
+// Queue-level scheduler
+
+module stm_sched
+  import stm_pkg::*;
+  import stm_sched_pkg::*;
+#(
+    parameter int QUEUES = 4096,
+    parameter int GROUPS = 256,
+    parameter int PORTS = 16
+) (
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    output logic               o_init_done,
+    // Enqueue notices
+    input  logic               i_notice_valid,
+    input  logic [QUEUE_W-1:0] i_notice_queue,
+    input  logic [GROUP_W-1:0] i_notice_group,
+    // Port offers
+    input  logic               i_offer_valid,
+    input  logic [ PORT_W-1:0] i_offer_port,
+    output logic               o_offer_done,
+    output logic               o_offer_taken,
+    output logic [ PORT_W-1:0] o_offer_port,
+    output logic [  PORTS-1:0] o_port_backlog,
+    // Picks and their results
+    output logic               o_pick_valid,
+    output logic [QUEUE_W-1:0] o_pick_queue,
+    output logic [ PORT_W-1:0] o_pick_port,
+    input  logic               i_result_valid,
+    input  logic [QUEUE_W-1:0] i_result_queue,
+    input  logic [  LEN_W-1:0] i_result_len,
+    input  logic               i_result_empty,
+    // Config bus
+    input  stm_cfg_req_t       i_cfg_req,
+    output stm_cfg_rsp_t       o_cfg_rsp
+);
+
+  localparam int QINDEX_W = (QUEUES > 1) ? $clog2(QUEUES) : 1;
+  localparam int GINDEX_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+  localparam int PINDEX_W = (PORTS > 1) ? $clog2(PORTS) : 1;
+  localparam int CLASS_W = $clog2(CLASSES);
+  localparam int QLISTS = GROUPS * CLASSES;
+  localparam int QLIST_W = GINDEX_W + CLASS_W;
+  localparam int QCFG_W = PRIO_W + QUANTUM_W;
+  localparam int QSTATE_W = COUNT_W + DEFICIT_W;
+  localparam int GCOUNT_W = QINDEX_W + 1;
+
+  typedef logic [DEFICIT_W-1:0] deficit_t;
+
+  // Activation waiting for its list push
+  typedef struct packed {
+    logic [QUEUE_W-1:0] queue;
+    logic [GROUP_W-1:0] group;
+    logic [CLASS_W-1:0] class_id;
+  } activation_t;
+
+  localparam int ACTIVATION_W = $bits(activation_t);
+  localparam int ACTIVATION_DEPTH = 16;
+
+  // Per-queue pick-side state
+  typedef struct packed {
+    logic [COUNT_W-1:0] picks;
+    deficit_t           credit;
+  } qstate_t;
+
+  // Per-queue configuration
+  typedef struct packed {
+    logic [PRIO_W-1:0]    prio;
+    logic [QUANTUM_W-1:0] quantum;
+  } qcfg_t;
+
+  // Initialization sweep
+  logic [QINDEX_W:0] init_count_r;
+  logic              sweep_done_r;
+  logic              init_done;
+  logic              port_list_done;
+  logic              queue_list_done;
+
+  // Group and port state in flip-flops
+  logic [  QUEUES-1:0]                  listed_r;
+  logic [  GROUPS-1:0][ GCOUNT_W-1:0]   group_count_r;
+  logic [  GROUPS-1:0]                  on_port_list_r;
+  logic [  GROUPS-1:0][  CLASSES-1:0]   class_busy_r;
+  logic [  GROUPS-1:0][          1:0]   group_mode_r;
+  logic [  GROUPS-1:0][   PORT_W-1:0]   group_port_r;
+  logic [   PORTS-1:0]                  port_busy_r;
+
+  // Notice pipeline
+  logic               notice1_valid_r;
+  logic [QUEUE_W-1:0] notice1_queue_r;
+  logic [GROUP_W-1:0] notice1_group_r;
+  logic [COUNT_W-1:0] notice_enq_rd;
+  logic [ PRIO_W-1:0] notice_prio_rd;
+  logic [COUNT_W-1:0] notice_enq_new;
+  logic               notice_wr_last_r;
+  logic [QUEUE_W-1:0] notice_wr_queue_r;
+  logic [COUNT_W-1:0] notice_wr_count_r;
+  logic               notice_activate;
+  activation_t        notice_activation;
+
+  // Activation pipeline
+  activation_t        act_head;
+  logic               act_empty;
+  logic               act_pop;
+  logic               act1_valid_r;
+  activation_t        act1_r;
+  logic [ PORT_W-1:0] act1_port_r;
+  logic               act_group_push;
+
+  // Result pipeline
+  logic                 result1_valid_r;
+  logic [  QUEUE_W-1:0] result1_queue_r;
+  deficit_t             result1_refund_r;
+  deficit_t             refund_rd_a;
+  deficit_t             refund_new;
+  logic                 refund_wr_last_r;
+  logic [  QUEUE_W-1:0] refund_wr_queue_r;
+  deficit_t             refund_wr_value_r;
+
+  // Config slot
+  logic         cfg_pending_r;
+  stm_cfg_req_t cfg_r;
+  logic         cfg_inject;
+  logic         cfg_busy;
+
+  // Offer pipeline
+  logic                 stage1_offer_r;
+  logic                 stage1_cfg_r;
+  logic [   PORT_W-1:0] stage1_port_r;
+  stm_list_state_t      port_look;
+  logic                 stage1_live;
+  logic [   NODE_W-1:0] stage1_group;
+  logic                 stage1_stale;
+  logic                 stage1_pickable;
+  logic [  CLASS_W-1:0] stage1_class;
+  logic [  QLIST_W-1:0] stage1_list;
+
+  logic                 stage2_offer_r;
+  logic                 stage2_cfg_r;
+  logic                 stage2_live_r;
+  logic [   PORT_W-1:0] stage2_port_r;
+  logic [ GINDEX_W-1:0] stage2_group_r;
+  logic [  QLIST_W-1:0] stage2_list_r;
+  stm_list_state_t      queue_look;
+  stm_list_state_t      stage2_state;
+  logic [   NODE_W-1:0] stage2_queue;
+  logic                 stage2_pickable;
+
+  logic                 stage3_offer_r;
+  logic                 stage3_cfg_r;
+  logic                 stage3_live_r;
+  logic [   PORT_W-1:0] stage3_port_r;
+  logic [ GINDEX_W-1:0] stage3_group_r;
+  logic [  QLIST_W-1:0] stage3_list_r;
+  stm_list_state_t      stage3_state_r;
+  logic [   NODE_W-1:0] stage3_queue_r;
+
+  // Pick decision
+  logic [COUNT_W-1:0] pick_enq_rd;
+  qstate_t            pick_qstate_rd;
+  deficit_t           pick_refund_rd;
+  qcfg_t              pick_qcfg_rd;
+  logic [COUNT_W-1:0] pick_enq;
+  qstate_t            pick_qstate;
+  deficit_t           pick_refund;
+  logic [COUNT_W-1:0] pick_backlog;
+  deficit_t           pick_estimate;
+  deficit_t           pick_remaining;
+  logic               pick_take;
+  logic               pick_remove;
+  logic               pick_rotate;
+  qstate_t            pick_qstate_new;
+  logic               qstate_wr_last_r;
+  logic [QUEUE_W-1:0] qstate_wr_queue_r;
+  qstate_t            qstate_wr_value_r;
+
+  // Config decision
+  logic               cfg_queue_table;
+  logic               cfg_group_table;
+  logic               cfg_index_ok;
+  logic               cfg_error;
+  logic               cfg_write_queue;
+  logic               cfg_write_group;
+  logic [ GINDEX_W-1:0] cfg_group;
+  logic [QUEUE_W-1:0] cfg_queue;
+  logic               cfg_queue_in_flight;
+  logic               cfg_group_in_flight;
+  qcfg_t              cfg_qcfg_new;
+  logic [       63:0] cfg_rd_data;
+
+  // List memories
+  logic               port_new_pick_valid;
+  logic [PINDEX_W-1:0] port_new_pick_list;
+  stm_list_state_t    port_new_pick_state;
+  logic               port_new_act_valid;
+  logic [PINDEX_W-1:0] port_new_act_list;
+  stm_list_state_t    port_new_act_state;
+  logic               queue_new_pick_valid;
+  logic [ QLIST_W-1:0] queue_new_pick_list;
+  stm_list_state_t    queue_new_pick_state;
+  logic               queue_new_act_valid;
+  logic [ QLIST_W-1:0] queue_new_act_list;
+  stm_list_state_t    queue_new_act_state;
+
+  // RAM write ports
+  logic               sweep;
+  logic [QINDEX_W-1:0] sweep_index;
+
+  // Lowest busy class of a group
+  function automatic logic [CLASS_W-1:0] lowest_class(input logic [CLASSES-1:0] busy);
+    logic [CLASS_W-1:0] class_id;
+    class_id = '0;
+    for (int index = CLASSES - 1; index >= 0; index--) begin
+      if (busy[index]) class_id = CLASS_W'(index);
+    end
+    return class_id;
+  endfunction
+
+  // Sweep the queue RAMs after reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_count_r <= '0;
+      sweep_done_r <= 1'b0;
+    end else if (!sweep_done_r) begin
+      init_count_r <= init_count_r + 1'b1;
+      sweep_done_r <= (int'(init_count_r) == QUEUES - 1);
+    end
+  end
+
+  assign sweep       = !sweep_done_r;
+  assign sweep_index = init_count_r[QINDEX_W-1:0];
+  assign init_done   = sweep_done_r && port_list_done && queue_list_done;
+  assign o_init_done = init_done;
+
+  // ---------------------------------------------------------------------------
+  // Notices
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      notice1_valid_r <= 1'b0;
+    end else begin
+      notice1_valid_r <= i_notice_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    notice1_queue_r <= i_notice_queue;
+    notice1_group_r <= i_notice_group;
+  end
+
+  // Count the notice, taking the previous write of the same queue
+  always_comb begin
+    notice_enq_new = notice_enq_rd;
+    if (notice_wr_last_r && notice_wr_queue_r == notice1_queue_r) begin
+      notice_enq_new = notice_wr_count_r;
+    end
+    notice_enq_new = notice_enq_new + 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      notice_wr_last_r <= 1'b0;
+    end else begin
+      notice_wr_last_r <= notice1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    notice_wr_queue_r <= notice1_queue_r;
+    notice_wr_count_r <= notice_enq_new;
+  end
+
+  // Activate a queue that is in no list yet
+  assign notice_activate = notice1_valid_r && !listed_r[notice1_queue_r[QINDEX_W-1:0]];
+
+  always_comb begin
+    notice_activation.queue = notice1_queue_r;
+    notice_activation.group = notice1_group_r;
+    notice_activation.class_id =
+        (group_mode_r[notice1_group_r[GINDEX_W-1:0]] == 2'(ARB_SP)) ? notice_prio_rd : '0;
+  end
+
+  stm_ram_1r1w #(
+      .DEPTH(QUEUES),
+      .WIDTH(COUNT_W)
+  ) u_enq_notice (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rd_en(i_notice_valid),
+      .i_rd_addr(i_notice_queue[QINDEX_W-1:0]),
+      .o_rd_data(notice_enq_rd),
+      .i_wr_en(notice1_valid_r || sweep),
+      .i_wr_addr(sweep ? sweep_index : notice1_queue_r[QINDEX_W-1:0]),
+      .i_wr_data(sweep ? '0 : notice_enq_new),
+      .o_wr_ready()
+  );
+
+  stm_ram_1r1w #(
+      .DEPTH(QUEUES),
+      .WIDTH(COUNT_W)
+  ) u_enq_pick (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rd_en(stage2_pickable),
+      .i_rd_addr(stage2_queue[QINDEX_W-1:0]),
+      .o_rd_data(pick_enq_rd),
+      .i_wr_en(notice1_valid_r || sweep),
+      .i_wr_addr(sweep ? sweep_index : notice1_queue_r[QINDEX_W-1:0]),
+      .i_wr_data(sweep ? '0 : notice_enq_new),
+      .o_wr_ready()
+  );
+
+  stm_ram_1r1w #(
+      .DEPTH(QUEUES),
+      .WIDTH(PRIO_W)
+  ) u_prio (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rd_en(i_notice_valid),
+      .i_rd_addr(i_notice_queue[QINDEX_W-1:0]),
+      .o_rd_data(notice_prio_rd),
+      .i_wr_en(cfg_write_queue || sweep),
+      .i_wr_addr(sweep ? sweep_index : cfg_queue[QINDEX_W-1:0]),
+      .i_wr_data(sweep ? '0 : cfg_qcfg_new.prio),
+      .o_wr_ready()
+  );
+
+  // ---------------------------------------------------------------------------
+  // Activations
+
+  stm_fifo #(
+      .WIDTH(ACTIVATION_W),
+      .DEPTH(ACTIVATION_DEPTH)
+  ) u_activations (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push(notice_activate),
+      .i_data(notice_activation),
+      .i_pop(act_pop),
+      .o_data(act_head),
+      .o_empty(act_empty),
+      .o_full(),
+      .o_count()
+  );
+
+  assign act_pop = !act_empty && init_done;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      act1_valid_r <= 1'b0;
+    end else begin
+      act1_valid_r <= act_pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    act1_r      <= act_head;
+    act1_port_r <= group_port_r[act_head.group[GINDEX_W-1:0]];
+  end
+
+  // Put the group on its port list with its first listed queue
+  assign act_group_push = act1_valid_r && !on_port_list_r[act1_r.group[GINDEX_W-1:0]];
+
+  // ---------------------------------------------------------------------------
+  // Results
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      result1_valid_r  <= 1'b0;
+      refund_wr_last_r <= 1'b0;
+    end else begin
+      result1_valid_r  <= i_result_valid;
+      refund_wr_last_r <= result1_valid_r;
+    end
+  end
+
+  // Return the unknown-length charge less the real length
+  always_ff @(posedge i_clk) begin
+    result1_queue_r  <= i_result_queue;
+    result1_refund_r <= i_result_empty ? DEFICIT_W'(UNKNOWN_LEN)
+                                       : DEFICIT_W'(UNKNOWN_LEN) - DEFICIT_W'(i_result_len);
+    refund_wr_queue_r <= result1_queue_r;
+    refund_wr_value_r <= refund_new;
+  end
+
+  always_comb begin
+    refund_new = refund_rd_a;
+    if (refund_wr_last_r && refund_wr_queue_r == result1_queue_r) begin
+      refund_new = refund_wr_value_r;
+    end
+    refund_new = refund_new + result1_refund_r;
+  end
+
+  stm_ram_1r1w #(
+      .DEPTH(QUEUES),
+      .WIDTH(DEFICIT_W)
+  ) u_refund_result (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rd_en(i_result_valid),
+      .i_rd_addr(i_result_queue[QINDEX_W-1:0]),
+      .o_rd_data(refund_rd_a),
+      .i_wr_en(result1_valid_r || sweep),
+      .i_wr_addr(sweep ? sweep_index : result1_queue_r[QINDEX_W-1:0]),
+      .i_wr_data(sweep ? '0 : refund_new),
+      .o_wr_ready()
+  );
+
+  stm_ram_1r1w #(
+      .DEPTH(QUEUES),
+      .WIDTH(DEFICIT_W)
+  ) u_refund_pick (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rd_en(stage2_pickable),
+      .i_rd_addr(stage2_queue[QINDEX_W-1:0]),
+      .o_rd_data(pick_refund_rd),
+      .i_wr_en(result1_valid_r || sweep),
+      .i_wr_addr(sweep ? sweep_index : result1_queue_r[QINDEX_W-1:0]),
+      .i_wr_data(sweep ? '0 : refund_new),
+      .o_wr_ready()
+  );
+
+  // ---------------------------------------------------------------------------
+  // Config requests
+
+  assign cfg_busy   = stage1_cfg_r || stage2_cfg_r || stage3_cfg_r;
+  assign cfg_inject = cfg_pending_r && init_done && !cfg_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_pending_r <= 1'b0;
+    end else if (i_cfg_req.valid && (i_cfg_req.table_id == TBL_QUEUE_SCHED ||
+                                     i_cfg_req.table_id == TBL_GROUP_SCHED)) begin
+      cfg_pending_r <= 1'b1;
+    end else if (cfg_inject) begin
+      cfg_pending_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_cfg_req.valid) begin
+      cfg_r <= i_cfg_req;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: the port's head group
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage1_offer_r <= 1'b0;
+      stage1_cfg_r   <= 1'b0;
+    end else begin
+      stage1_offer_r <= i_offer_valid;
+      stage1_cfg_r   <= cfg_inject;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stage1_port_r <= i_offer_port;
+  end
+
+  // Drop a group whose last queue emptied after its last turn
+  always_comb begin
+    stage1_live     = stage1_offer_r && !stage1_cfg_r && (port_look.count != '0);
+    stage1_group    = list_head(port_look);
+    stage1_stale    = (group_count_r[stage1_group[GINDEX_W-1:0]] == '0);
+    stage1_pickable = stage1_live && !stage1_stale &&
+                      (class_busy_r[stage1_group[GINDEX_W-1:0]] != '0);
+    stage1_class    = lowest_class(class_busy_r[stage1_group[GINDEX_W-1:0]]);
+    stage1_list     = {stage1_group[GINDEX_W-1:0], stage1_class};
+  end
+
+  stm_sched_list #(
+      .LISTS(PORTS),
+      .NODES(GROUPS),
+      .LIST_W(PINDEX_W)
+  ) u_port_lists (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init_done(port_list_done),
+      .i_look_en(i_offer_valid),
+      .i_look_list(i_offer_port[PINDEX_W-1:0]),
+      .o_look_state(port_look),
+      .i_pick_valid(stage1_live),
+      .i_pick_list(stage1_port_r[PINDEX_W-1:0]),
+      .i_pick_state(port_look),
+      .i_pick_pop(1'b1),
+      .i_pick_push(!stage1_stale),
+      .i_pick_node(stage1_group),
+      .i_act_look(act_pop),
+      .i_act_look_list(group_port_r[act_head.group[GINDEX_W-1:0]][PINDEX_W-1:0]),
+      .i_act_valid(act_group_push),
+      .i_act_list(act1_port_r[PINDEX_W-1:0]),
+      .i_act_node(NODE_W'(act1_r.group)),
+      .o_new_pick_valid(port_new_pick_valid),
+      .o_new_pick_list(port_new_pick_list),
+      .o_new_pick_state(port_new_pick_state),
+      .o_new_act_valid(port_new_act_valid),
+      .o_new_act_list(port_new_act_list),
+      .o_new_act_state(port_new_act_state)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: the group's head queue
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage2_offer_r <= 1'b0;
+      stage2_cfg_r   <= 1'b0;
+      stage2_live_r  <= 1'b0;
+    end else begin
+      stage2_offer_r <= stage1_offer_r;
+      stage2_cfg_r   <= stage1_cfg_r;
+      stage2_live_r  <= stage1_pickable;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stage2_port_r  <= stage1_port_r;
+    stage2_group_r <= stage1_group[GINDEX_W-1:0];
+    stage2_list_r  <= stage1_list;
+  end
+
+  // Take the pick decided in this cycle, which closes the loop in one cycle
+  always_comb begin
+    stage2_state = queue_look;
+    if (queue_new_act_valid && queue_new_act_list == stage2_list_r) begin
+      stage2_state = queue_new_act_state;
+    end
+    if (queue_new_pick_valid && queue_new_pick_list == stage2_list_r) begin
+      stage2_state = queue_new_pick_state;
+    end
+    stage2_queue    = list_head(stage2_state);
+    stage2_pickable = stage2_live_r && (stage2_state.count != '0);
+  end
+
+  stm_sched_list #(
+      .LISTS(QLISTS),
+      .NODES(QUEUES),
+      .LIST_W(QLIST_W)
+  ) u_queue_lists (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init_done(queue_list_done),
+      .i_look_en(stage1_pickable),
+      .i_look_list(stage1_list),
+      .o_look_state(queue_look),
+      .i_pick_valid(stage3_live_r && (pick_remove || pick_rotate)),
+      .i_pick_list(stage3_list_r),
+      .i_pick_state(stage3_state_r),
+      .i_pick_pop(1'b1),
+      .i_pick_push(pick_rotate),
+      .i_pick_node(stage3_queue_r),
+      .i_act_look(act_pop),
+      .i_act_look_list({act_head.group[GINDEX_W-1:0], act_head.class_id}),
+      .i_act_valid(act1_valid_r),
+      .i_act_list({act1_r.group[GINDEX_W-1:0], act1_r.class_id}),
+      .i_act_node(act1_r.queue),
+      .o_new_pick_valid(queue_new_pick_valid),
+      .o_new_pick_list(queue_new_pick_list),
+      .o_new_pick_state(queue_new_pick_state),
+      .o_new_act_valid(queue_new_act_valid),
+      .o_new_act_list(queue_new_act_list),
+      .o_new_act_state(queue_new_act_state)
+  );
+
+  stm_ram_1r1w #(
+      .DEPTH(QUEUES),
+      .WIDTH(QSTATE_W)
+  ) u_qstate (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rd_en(stage2_pickable),
+      .i_rd_addr(stage2_queue[QINDEX_W-1:0]),
+      .o_rd_data(pick_qstate_rd),
+      .i_wr_en(pick_take || sweep),
+      .i_wr_addr(sweep ? sweep_index : stage3_queue_r[QINDEX_W-1:0]),
+      .i_wr_data(sweep ? qstate_t'{picks: '0, credit: DEFICIT_W'(QUANTUM_MIN)} : pick_qstate_new),
+      .o_wr_ready()
+  );
+
+  // The config slot reads the table entry in the pick's place
+  stm_ram_1r1w #(
+      .DEPTH(QUEUES),
+      .WIDTH(QCFG_W)
+  ) u_qcfg (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rd_en(stage2_pickable || stage2_cfg_r),
+      .i_rd_addr(stage2_cfg_r ? cfg_r.index[QINDEX_W-1:0] : stage2_queue[QINDEX_W-1:0]),
+      .o_rd_data(pick_qcfg_rd),
+      .i_wr_en(cfg_write_queue || sweep),
+      .i_wr_addr(sweep ? sweep_index : cfg_queue[QINDEX_W-1:0]),
+      .i_wr_data(sweep ? qcfg_t'{prio: '0, quantum: QUANTUM_W'(QUANTUM_MIN)} : cfg_qcfg_new),
+      .o_wr_ready()
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: decide the pick
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage3_offer_r <= 1'b0;
+      stage3_cfg_r   <= 1'b0;
+      stage3_live_r  <= 1'b0;
+    end else begin
+      stage3_offer_r <= stage2_offer_r;
+      stage3_cfg_r   <= stage2_cfg_r;
+      stage3_live_r  <= stage2_pickable;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stage3_port_r  <= stage2_port_r;
+    stage3_group_r <= stage2_group_r;
+    stage3_list_r  <= stage2_list_r;
+    stage3_state_r <= stage2_state;
+    stage3_queue_r <= stage2_queue;
+  end
+
+  // Take writes that the RAM reads missed
+  always_comb begin
+    pick_enq = pick_enq_rd;
+    if (notice_wr_last_r && notice_wr_queue_r == stage3_queue_r) begin
+      pick_enq = notice_wr_count_r;
+    end
+    if (notice1_valid_r && notice1_queue_r == stage3_queue_r) begin
+      pick_enq = notice_enq_new;
+    end
+
+    pick_qstate = pick_qstate_rd;
+    if (qstate_wr_last_r && qstate_wr_queue_r == stage3_queue_r) begin
+      pick_qstate = qstate_wr_value_r;
+    end
+
+    pick_refund = pick_refund_rd;
+    if (refund_wr_last_r && refund_wr_queue_r == stage3_queue_r) begin
+      pick_refund = refund_wr_value_r;
+    end
+  end
+
+  // Stay at the head, rotate with a new quantum, or leave when emptied
+  always_comb begin
+    pick_take      = stage3_live_r;
+    pick_backlog   = pick_enq - pick_qstate.picks;
+    pick_estimate  = pick_qstate.credit + pick_refund;
+    pick_remaining = pick_estimate - DEFICIT_W'(UNKNOWN_LEN);
+    pick_remove    = (pick_backlog == COUNT_W'(1));
+    pick_rotate    = !pick_remove && ($signed(pick_remaining) <= 0);
+
+    pick_qstate_new.picks  = pick_qstate.picks + 1'b1;
+    pick_qstate_new.credit = pick_qstate.credit - DEFICIT_W'(UNKNOWN_LEN);
+    if (pick_rotate || pick_remove) begin
+      pick_qstate_new.credit = pick_qstate_new.credit + DEFICIT_W'(pick_qcfg_rd.quantum);
+    end
+    // Forget unused deficit of an emptied queue, keep an overshoot
+    if (pick_remove && $signed(pick_remaining) > 0) begin
+      pick_qstate_new.credit = DEFICIT_W'(pick_qcfg_rd.quantum) - pick_refund;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      qstate_wr_last_r <= 1'b0;
+    end else begin
+      qstate_wr_last_r <= pick_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    qstate_wr_queue_r <= stage3_queue_r;
+    qstate_wr_value_r <= pick_qstate_new;
+  end
+
+  // Answer the offer and send the pick
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_offer_done  <= 1'b0;
+      o_offer_taken <= 1'b0;
+      o_pick_valid  <= 1'b0;
+    end else begin
+      o_offer_done  <= stage3_offer_r;
+      o_offer_taken <= stage3_offer_r && pick_take;
+      o_pick_valid  <= pick_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_offer_port <= stage3_port_r;
+    o_pick_queue <= stage3_queue_r;
+    o_pick_port  <= stage3_port_r;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Config decision in stage 3
+
+  always_comb begin
+    cfg_queue_table = (cfg_r.table_id == TBL_QUEUE_SCHED);
+    cfg_group_table = (cfg_r.table_id == TBL_GROUP_SCHED);
+    cfg_queue       = cfg_r.index[QUEUE_W-1:0];
+    cfg_group       = cfg_r.index[GINDEX_W-1:0];
+    cfg_index_ok    = cfg_queue_table ? (int'(cfg_r.index) < QUEUES) : (int'(cfg_r.index) < GROUPS);
+
+    cfg_qcfg_new.prio    = cfg_r.data[PRIO_W-1:0];
+    cfg_qcfg_new.quantum = cfg_r.data[16+:QUANTUM_W];
+
+    cfg_queue_in_flight = listed_r[cfg_r.index[QINDEX_W-1:0]] ||
+                          (notice1_valid_r && notice1_queue_r == cfg_queue) ||
+                          (i_notice_valid && i_notice_queue == cfg_queue);
+    cfg_group_in_flight = (group_count_r[cfg_group] != '0) || on_port_list_r[cfg_group] ||
+                          (notice1_valid_r && notice1_group_r[GINDEX_W-1:0] == cfg_group) ||
+                          (i_notice_valid && i_notice_group[GINDEX_W-1:0] == cfg_group);
+
+    cfg_error = !cfg_index_ok;
+    if (cfg_r.write && cfg_queue_table && cfg_index_ok) begin
+      if (cfg_qcfg_new.quantum < QUANTUM_W'(QUANTUM_MIN)) cfg_error = 1'b1;
+      if (cfg_qcfg_new.prio != pick_qcfg_rd.prio && cfg_queue_in_flight) cfg_error = 1'b1;
+    end
+    if (cfg_r.write && cfg_group_table && cfg_index_ok) begin
+      if (cfg_r.data[1:0] > 2'(ARB_DWRR)) cfg_error = 1'b1;
+      if (int'(cfg_r.data[8+:PORT_W]) >= PORTS) cfg_error = 1'b1;
+      if ((cfg_r.data[1:0] != group_mode_r[cfg_group] ||
+           cfg_r.data[8+:PORT_W] != group_port_r[cfg_group]) && cfg_group_in_flight) begin
+        cfg_error = 1'b1;
+      end
+    end
+
+    cfg_write_queue = stage3_cfg_r && cfg_r.write && cfg_queue_table && !cfg_error;
+    cfg_write_group = stage3_cfg_r && cfg_r.write && cfg_group_table && !cfg_error;
+
+    cfg_rd_data = '0;
+    if (cfg_queue_table) begin
+      cfg_rd_data[PRIO_W-1:0]    = pick_qcfg_rd.prio;
+      cfg_rd_data[16+:QUANTUM_W] = pick_qcfg_rd.quantum;
+    end else begin
+      cfg_rd_data[1:0]        = group_mode_r[cfg_group];
+      cfg_rd_data[8+:PORT_W]  = group_port_r[cfg_group];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_cfg_rsp <= '0;
+    end else begin
+      o_cfg_rsp.ack   <= stage3_cfg_r;
+      o_cfg_rsp.error <= stage3_cfg_r && cfg_error;
+      o_cfg_rsp.data  <= (stage3_cfg_r && !cfg_r.write && !cfg_error) ? cfg_rd_data : '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Queue, group and port flags
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      listed_r <= '0;
+    end else begin
+      if (pick_take && pick_remove) listed_r[stage3_queue_r[QINDEX_W-1:0]] <= 1'b0;
+      if (notice_activate) listed_r[notice1_queue_r[QINDEX_W-1:0]] <= 1'b1;
+    end
+  end
+
+  // Count listed queues per group
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      group_count_r <= '0;
+    end else begin
+      for (int group = 0; group < GROUPS; group++) begin
+        if ((notice_activate && int'(notice1_group_r[GINDEX_W-1:0]) == group) &&
+            !(pick_take && pick_remove && int'(stage3_group_r) == group)) begin
+          group_count_r[group] <= group_count_r[group] + 1'b1;
+        end else if (!(notice_activate && int'(notice1_group_r[GINDEX_W-1:0]) == group) &&
+                     (pick_take && pick_remove && int'(stage3_group_r) == group)) begin
+          group_count_r[group] <= group_count_r[group] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      on_port_list_r <= '0;
+    end else begin
+      if (stage1_live && stage1_stale) on_port_list_r[stage1_group[GINDEX_W-1:0]] <= 1'b0;
+      if (act_group_push) on_port_list_r[act1_r.group[GINDEX_W-1:0]] <= 1'b1;
+    end
+  end
+
+  // Track which class lists and port lists hold nodes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      class_busy_r <= '0;
+      port_busy_r  <= '0;
+    end else begin
+      if (queue_new_pick_valid) begin
+        class_busy_r[queue_new_pick_list[QLIST_W-1:CLASS_W]][queue_new_pick_list[CLASS_W-1:0]] <=
+            (queue_new_pick_state.count != '0);
+      end
+      if (queue_new_act_valid) begin
+        class_busy_r[queue_new_act_list[QLIST_W-1:CLASS_W]][queue_new_act_list[CLASS_W-1:0]] <=
+            1'b1;
+      end
+      if (port_new_pick_valid) port_busy_r[port_new_pick_list] <= (port_new_pick_state.count != '0);
+      if (port_new_act_valid) port_busy_r[port_new_act_list] <= 1'b1;
+    end
+  end
+
+  assign o_port_backlog = port_busy_r;
+
+  // Group table
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        group_mode_r[group] <= 2'(ARB_DWRR);
+        group_port_r[group] <= PORT_W'(group % PORTS);
+      end
+    end else if (cfg_write_group) begin
+      group_mode_r[cfg_group] <= cfg_r.data[1:0];
+      group_port_r[cfg_group] <= cfg_r.data[8+:PORT_W];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+
+  no_empty_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_take |-> pick_backlog != '0);
+
+  offer_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_offer_valid |-> ##4 o_offer_done);
+
+  answer_has_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_offer_done |-> $past(i_offer_valid, 4));
+
+  taken_means_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_offer_taken == o_pick_valid);
+
+  activations_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      notice_activate |-> !u_activations.o_full);
+
+  notice_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_notice_valid |-> (int'(i_notice_queue) < QUEUES) && (int'(i_notice_group) < GROUPS));
+
+  result_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_result_valid |-> int'(i_result_queue) < QUEUES);
+
+  offers_after_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_offer_valid || i_notice_valid) |-> init_done);
+
+`ifndef SYNTHESIS
+  // Shadow of list membership, for the assertions only
+  logic [QUEUES-1:0] in_list_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_list_r <= '0;
+    end else begin
+      if (pick_take && pick_remove) in_list_r[stage3_queue_r[QINDEX_W-1:0]] <= 1'b0;
+      if (act1_valid_r) in_list_r[act1_r.queue[QINDEX_W-1:0]] <= 1'b1;
+    end
+  end
+
+  activated_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      act1_valid_r |-> !in_list_r[act1_r.queue[QINDEX_W-1:0]]);
+
+  picked_from_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_take |-> in_list_r[stage3_queue_r[QINDEX_W-1:0]]);
+
+  listed_has_backlog :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      act1_valid_r |-> listed_r[act1_r.queue[QINDEX_W-1:0]]);
+`endif
+
+endmodule

@@ -1,0 +1,348 @@
+// Striped node lists
+
+module stm_sched_list
+  import stm_pkg::*;
+  import stm_sched_pkg::*;
+#(
+    parameter int LISTS = 2048,
+    parameter int NODES = 4096,
+    parameter int LIST_W = (LISTS > 1) ? $clog2(LISTS) : 1,
+    parameter int INDEX_W = (NODES > 1) ? $clog2(NODES) : 1
+) (
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    output logic                  o_init_done,
+    // Lookup for the pick pipeline, answered in the next cycle
+    input  logic                  i_look_en,
+    input  logic [    LIST_W-1:0] i_look_list,
+    output stm_list_state_t       o_look_state,
+    // Pick operation on the head of a list
+    input  logic                  i_pick_valid,
+    input  logic [    LIST_W-1:0] i_pick_list,
+    input  stm_list_state_t       i_pick_state,
+    input  logic                  i_pick_pop,
+    input  logic                  i_pick_push,
+    input  logic [    NODE_W-1:0] i_pick_node,
+    // Activation push, looked up one cycle ahead
+    input  logic                  i_act_look,
+    input  logic [    LIST_W-1:0] i_act_look_list,
+    input  logic                  i_act_valid,
+    input  logic [    LIST_W-1:0] i_act_list,
+    input  logic [    NODE_W-1:0] i_act_node,
+    // States written in this cycle
+    output logic                  o_new_pick_valid,
+    output logic [    LIST_W-1:0] o_new_pick_list,
+    output stm_list_state_t       o_new_pick_state,
+    output logic                  o_new_act_valid,
+    output logic [    LIST_W-1:0] o_new_act_list,
+    output stm_list_state_t       o_new_act_state
+);
+
+  localparam int PICK = 0;
+  localparam int ACT = 1;
+  localparam int WRITERS = 2;
+
+  // Delayed state write of one writer
+  typedef struct packed {
+    logic                  valid;
+    logic [LIST_W-1:0]     list;
+    stm_list_state_t       state;
+    logic                  patch;
+    logic [LANE_W-1:0]     patch_lane;
+  } pending_t;
+
+  // Initialization sweep
+  logic [LIST_W:0] init_count_r;
+  logic            init_done_r;
+
+  // Banks and live-value table
+  logic [LIST_STATE_W-1:0] bank_rd_data[WRITERS][WRITERS];
+  logic                    bank_wr_en[WRITERS];
+  logic [      LIST_W-1:0] bank_wr_addr[WRITERS];
+  stm_list_state_t         bank_wr_data[WRITERS];
+  logic [       LISTS-1:0] live_r;
+  logic                    look_live_r;
+  logic                    act_live_r;
+  logic [      LIST_W-1:0] look_list_r;
+
+  // Links
+  logic [NODE_W-1:0] link_rd_data[WRITERS];
+  logic              link_wr_en[WRITERS];
+  logic [NODE_W-1:0] link_wr_addr[WRITERS];
+  logic [NODE_W-1:0] link_wr_data[WRITERS];
+  logic              link_rd_en;
+  logic [NODE_W-1:0] link_rd_addr;
+  logic [ NODES-1:0] link_owner_r;
+  logic              link_owner_sel_r;
+  logic [NODE_W-1:0] link_value;
+
+  // Operations of this cycle
+  pending_t          pick_d1_r;
+  pending_t          pick_d2_r;
+  pending_t          act_d1_r;
+  pending_t          act_d2_r;
+  stm_list_state_t   pick_d1_patched;
+  stm_list_state_t   pick_in;
+  stm_list_state_t   pick_new;
+  stm_list_state_t   act_in;
+  stm_list_state_t   act_new;
+  stm_list_state_t   look_ram;
+  stm_list_state_t   act_ram;
+  logic              merged;
+  logic              act_alone;
+  logic              pick_patch;
+  logic [LANE_W-1:0] pick_patch_lane;
+
+  // Push one node behind the list tail
+  function automatic void push_node(inout stm_list_state_t state, input logic [NODE_W-1:0] node,
+                                    output logic link_en, output logic [NODE_W-1:0] link_addr);
+    logic [LANE_W-1:0] lane;
+    lane      = state.pop_lane + LANE_W'(state.count);
+    link_en   = (state.count >= LIST_COUNT_W'(LANES));
+    link_addr = state.tail[lane];
+    if (!link_en) begin
+      state.head[lane] = node;
+    end
+    state.tail[lane] = node;
+    state.count      = state.count + 1'b1;
+  endfunction
+
+  // Take a later state over an older one
+  function automatic stm_list_state_t forward(input stm_list_state_t ram_state,
+                                              input logic [LIST_W-1:0] list, input pending_t d1,
+                                              input stm_list_state_t d1_state, input pending_t d1_act,
+                                              input pending_t d2, input pending_t d2_act);
+    stm_list_state_t state;
+    state = ram_state;
+    if (d2_act.valid && d2_act.list == list) state = d2_act.state;
+    if (d2.valid && d2.list == list) state = d2.state;
+    if (d1_act.valid && d1_act.list == list) state = d1_act.state;
+    if (d1.valid && d1.list == list) state = d1_state;
+    return state;
+  endfunction
+
+  // Sweep every list to empty after reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_count_r <= '0;
+      init_done_r  <= 1'b0;
+    end else if (!init_done_r) begin
+      init_count_r <= init_count_r + 1'b1;
+      init_done_r  <= (int'(init_count_r) == LISTS - 1);
+    end
+  end
+
+  assign o_init_done = init_done_r;
+
+  // Fill the popped lane head from the link read
+  assign link_value = link_owner_sel_r ? link_rd_data[ACT] : link_rd_data[PICK];
+
+  always_comb begin
+    pick_d1_patched = pick_d1_r.state;
+    if (pick_d1_r.patch) begin
+      pick_d1_patched.head[pick_d1_r.patch_lane] = link_value;
+    end
+  end
+
+  // Select the live bank of each reader
+  assign look_ram = stm_list_state_t'(look_live_r ? bank_rd_data[ACT][0] : bank_rd_data[PICK][0]);
+  assign act_ram  = stm_list_state_t'(act_live_r ? bank_rd_data[ACT][1] : bank_rd_data[PICK][1]);
+
+  assign o_look_state = forward(
+      look_ram, look_list_r, pick_d1_r, pick_d1_patched, act_d1_r, pick_d2_r, act_d2_r
+  );
+
+  assign act_in = forward(
+      act_ram, i_act_list, pick_d1_r, pick_d1_patched, act_d1_r, pick_d2_r, act_d2_r
+  );
+
+  // Apply the pick, then a push of the same list
+  assign merged    = i_pick_valid && i_act_valid && (i_act_list == i_pick_list);
+  assign act_alone = i_act_valid && !merged;
+
+  always_comb begin
+    pick_in = i_pick_state;
+    if (pick_d1_r.valid && pick_d1_r.list == i_pick_list && pick_d1_r.patch) begin
+      pick_in.head[pick_d1_r.patch_lane] = link_value;
+    end
+    pick_new          = pick_in;
+    pick_patch        = 1'b0;
+    pick_patch_lane   = pick_in.pop_lane;
+    link_rd_en        = 1'b0;
+    link_rd_addr      = pick_in.head[pick_in.pop_lane];
+    link_wr_en[PICK]  = 1'b0;
+    link_wr_addr[PICK] = '0;
+    link_wr_data[PICK] = i_pick_node;
+    link_wr_en[ACT]   = 1'b0;
+    link_wr_addr[ACT] = '0;
+    link_wr_data[ACT] = i_act_node;
+
+    if (i_pick_valid && i_pick_pop) begin
+      pick_patch        = (pick_new.count > LIST_COUNT_W'(LANES));
+      link_rd_en        = pick_patch;
+      pick_new.count    = pick_new.count - 1'b1;
+      pick_new.pop_lane = pick_new.pop_lane + 1'b1;
+    end
+
+    if (i_pick_valid && i_pick_push) begin
+      push_node(pick_new, i_pick_node, link_wr_en[PICK], link_wr_addr[PICK]);
+    end
+
+    act_new = act_in;
+    if (merged) begin
+      push_node(pick_new, i_act_node, link_wr_en[ACT], link_wr_addr[ACT]);
+    end else if (act_alone) begin
+      push_node(act_new, i_act_node, link_wr_en[ACT], link_wr_addr[ACT]);
+    end
+  end
+
+  assign o_new_pick_valid = i_pick_valid;
+  assign o_new_pick_list  = i_pick_list;
+  assign o_new_pick_state = pick_new;
+  assign o_new_act_valid  = act_alone;
+  assign o_new_act_list   = i_act_list;
+  assign o_new_act_state  = act_new;
+
+  // Hold each state for one cycle until its popped head is known
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_d1_r.valid <= 1'b0;
+      pick_d2_r.valid <= 1'b0;
+      act_d1_r.valid  <= 1'b0;
+      act_d2_r.valid  <= 1'b0;
+    end else begin
+      pick_d1_r.valid <= i_pick_valid;
+      act_d1_r.valid  <= act_alone;
+      pick_d2_r.valid <= pick_d1_r.valid;
+      act_d2_r.valid  <= act_d1_r.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pick_d1_r.list       <= i_pick_list;
+    pick_d1_r.state      <= pick_new;
+    pick_d1_r.patch      <= pick_patch;
+    pick_d1_r.patch_lane <= pick_patch_lane;
+    act_d1_r.list        <= i_act_list;
+    act_d1_r.state       <= act_new;
+    act_d1_r.patch       <= 1'b0;
+    act_d1_r.patch_lane  <= '0;
+    pick_d2_r.list       <= pick_d1_r.list;
+    pick_d2_r.state      <= pick_d1_patched;
+    pick_d2_r.patch      <= 1'b0;
+    pick_d2_r.patch_lane <= '0;
+    act_d2_r.list        <= act_d1_r.list;
+    act_d2_r.state       <= act_d1_r.state;
+    act_d2_r.patch       <= 1'b0;
+    act_d2_r.patch_lane  <= '0;
+  end
+
+  // Write the banks, or clear them during the sweep
+  always_comb begin
+    bank_wr_en[PICK]   = pick_d1_r.valid || !init_done_r;
+    bank_wr_addr[PICK] = init_done_r ? pick_d1_r.list : init_count_r[LIST_W-1:0];
+    bank_wr_data[PICK] = init_done_r ? pick_d1_patched : '0;
+    bank_wr_en[ACT]    = act_d1_r.valid;
+    bank_wr_addr[ACT]  = act_d1_r.list;
+    bank_wr_data[ACT]  = act_d1_r.state;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= '0;
+    end else begin
+      if (bank_wr_en[PICK]) live_r[bank_wr_addr[PICK]] <= 1'b0;
+      if (bank_wr_en[ACT]) live_r[bank_wr_addr[ACT]] <= 1'b1;
+    end
+  end
+
+  // Sample the live bank with the read
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      look_live_r <= 1'b0;
+      act_live_r  <= 1'b0;
+      look_list_r <= '0;
+    end else begin
+      if (i_look_en) begin
+        look_live_r <= live_r[i_look_list];
+        look_list_r <= i_look_list;
+      end
+      if (i_act_look) begin
+        act_live_r <= live_r[i_act_look_list];
+      end
+    end
+  end
+
+  for (genvar writer = 0; writer < WRITERS; writer++) begin : g_writer
+    for (genvar reader = 0; reader < WRITERS; reader++) begin : g_reader
+      stm_ram_1r1w #(
+          .DEPTH(LISTS),
+          .WIDTH(LIST_STATE_W)
+      ) u_bank (
+          .i_clk(i_clk),
+          .i_rst_n(i_rst_n),
+          .i_rd_en((reader == 0) ? i_look_en : i_act_look),
+          .i_rd_addr((reader == 0) ? i_look_list : i_act_look_list),
+          .o_rd_data(bank_rd_data[writer][reader]),
+          .i_wr_en(bank_wr_en[writer]),
+          .i_wr_addr(bank_wr_addr[writer]),
+          .i_wr_data(bank_wr_data[writer]),
+          .o_wr_ready()
+      );
+    end
+
+    stm_ram_1r1w #(
+        .DEPTH(NODES),
+        .WIDTH(NODE_W)
+    ) u_link (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_rd_en(link_rd_en),
+        .i_rd_addr(link_rd_addr[INDEX_W-1:0]),
+        .o_rd_data(link_rd_data[writer]),
+        .i_wr_en(link_wr_en[writer]),
+        .i_wr_addr(link_wr_addr[writer][INDEX_W-1:0]),
+        .i_wr_data(link_wr_data[writer]),
+        .o_wr_ready()
+    );
+  end
+
+  // Record which bank holds each link
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_owner_r     <= '0;
+      link_owner_sel_r <= 1'b0;
+    end else begin
+      if (link_wr_en[PICK]) link_owner_r[link_wr_addr[PICK][INDEX_W-1:0]] <= 1'b0;
+      if (link_wr_en[ACT]) link_owner_r[link_wr_addr[ACT][INDEX_W-1:0]] <= 1'b1;
+      if (link_rd_en) link_owner_sel_r <= link_owner_r[link_rd_addr[INDEX_W-1:0]];
+    end
+  end
+
+  // List invariants
+  pop_needs_node :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pick_valid && i_pick_pop |-> pick_in.count != '0);
+
+  push_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pick_valid && i_pick_push |-> int'(pick_in.count) - int'(i_pick_pop) < NODES);
+
+  act_push_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      act_alone |-> int'(act_in.count) < NODES);
+
+  ops_after_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_pick_valid || i_act_valid || i_look_en || i_act_look) |-> init_done_r);
+
+  links_disjoint :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      link_wr_en[PICK] && link_wr_en[ACT] |-> link_wr_addr[PICK] != link_wr_addr[ACT]);
+
+  pushed_node_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_act_valid |-> int'(i_act_node) < NODES) and
+      (i_pick_valid && i_pick_push |-> int'(i_pick_node) < NODES));
+
+endmodule

@@ -1,0 +1,35 @@
+// Scheduler list types
+
+package stm_sched_pkg;
+
+  import stm_pkg::*;
+
+  // Lanes per striped list
+  localparam int LANES = 4;
+  localparam int LANE_W = 2;
+
+  // Node and count widths at full size, shared by every level
+  localparam int NODE_W = QUEUE_W;
+  localparam int LIST_COUNT_W = QUEUE_W + 1;
+
+  // State of one striped list
+  typedef struct packed {
+    logic [LIST_COUNT_W-1:0]       count;
+    logic [LANE_W-1:0]             pop_lane;
+    logic [LANES-1:0][NODE_W-1:0]  head;
+    logic [LANES-1:0][NODE_W-1:0]  tail;
+  } stm_list_state_t;
+
+  localparam int LIST_STATE_W = $bits(stm_list_state_t);
+
+  // Deficit arithmetic
+  localparam int DEFICIT_W = 24;
+  localparam int QUANTUM_MIN = LEN_MAX;
+  localparam int UNKNOWN_LEN = LEN_MAX;
+
+  // Head of the lane that is popped next
+  function automatic logic [NODE_W-1:0] list_head(input stm_list_state_t state);
+    return state.head[state.pop_lane];
+  endfunction
+
+endpackage
