@@ -1,0 +1,4 @@
+rtl/bufmgr/stm_bufmgr_pkg.sv
+rtl/bufmgr/stm_bufmgr_fwd.sv
+rtl/bufmgr/stm_bufmgr_free.sv
+rtl/bufmgr/stm_bufmgr.sv
