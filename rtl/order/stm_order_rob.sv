@@ -257,6 +257,7 @@ module stm_order_rob
       valid_nxt[release_entry]      = 1'b0;
       complete_nxt[release_entry]   = 1'b0;
       head_nxt[release_entry]       = 1'b0;
+      skip_nxt[release_entry]       = 1'b0;
       link_valid_nxt[release_entry] = 1'b0;
       if (successor_valid) begin
         head_nxt[successor] = 1'b1;
