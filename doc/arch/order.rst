@@ -235,10 +235,12 @@ finds an expired head. Its skip is one more event that sets ``complete`` at
 the C2 edge, with ``skip`` set, so a completion, a release and a timeout of
 one entry meeting in one cycle still have one outcome, and the ready list
 takes it like any other completion. Its late completion then misses the tag
-match and is dropped. Once the timeout exists, a reissued ticket can match a
-completion from the previous wrap of the 12-bit space. Because the tag match
-only looks at valid entries, the fix is to compare the age of the entry
-against the completion age window, or to keep a wrap bit in the tag.
+match and is dropped. Once the timeout exists, a flow can wrap and reissue
+the number of a ticket that was skipped, and a very late completion of the
+old ticket then matches the new entry. The completion carries only 12 bits,
+so the tag cannot tell the two apart. This needs a rule in the specification
+(for example, that the engines never hold a ticket longer than a fixed
+bound), and the check belongs in C2 beside the late test.
 
 A soft reset must keep each flow's next ticket and set now-serving to it.
 The next ticket lives in the issue RAM and now-serving in its own RAM, so a
