@@ -1,0 +1,6 @@
+-f rtl/common.f
+-f rtl/bufmgr.f
++incdir+dv/model
+dv/model/stm_ref_pkg.sv
+dv/bufmgr/stm_ram_probe.sv
+dv/bufmgr/tb.sv

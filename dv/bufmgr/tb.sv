@@ -1,0 +1,740 @@
+// Buffer manager testbench
+
+module tb;
+  import stm_pkg::*;
+  import stm_ref_pkg::*;
+
+  localparam int SMALL_QUEUES = 64;
+  localparam int SMALL_GROUPS = 8;
+  localparam int SMALL_DESCRIPTORS = 1024;
+  localparam int FULL_QUEUES = QUEUES_MAX;
+  localparam int FULL_GROUPS = GROUPS_MAX;
+  localparam int FULL_DESCRIPTORS = DESCRIPTORS_MAX;
+  localparam int DESC_WORD_W = 72;
+  localparam int LINK_WORD_W = 22;
+
+  // Clock, reset and size select
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  bit full = 1'b0;
+  logic clk_small;
+  logic clk_full;
+  int cycle = 0;
+
+  always #1 clk = ~clk;
+  assign clk_small = clk & ~full;
+  assign clk_full = clk & full;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // RAM probe controls
+  int unsigned ram_stall_percent = 0;
+  bit flip_request = 1'b0;
+  int flip_width = 0;
+  int flip_depth = 0;
+  int flipped_rams = 0;
+
+  bind stm_ram_1r1w stm_ram_probe #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_probe (
+      .i_clk(i_clk)
+  );
+
+  // Driven inputs
+  logic enq_valid = 1'b0;
+  stm_desc_t enq_desc = '0;
+  logic pick_valid = 1'b0;
+  logic [QUEUE_W-1:0] pick_queue = '0;
+  logic [PORT_W-1:0] pick_port = '0;
+  stm_cfg_req_t cfg_req = '0;
+  stm_gcfg_t gcfg;
+  logic [COUNT_W-1:0] shared_max = COUNT_W'(65536);
+
+  assign gcfg.timeout = 32'h0000_4000;
+  assign gcfg.resync_interval = 32'h0000_0400;
+  assign gcfg.watchdog_interval = 32'h0001_0000;
+  assign gcfg.shared_max = shared_max;
+
+  // Outputs of both sizes
+  typedef struct packed {
+    logic               init_done;
+    logic               enq_ready;
+    logic               notice_valid;
+    logic [QUEUE_W-1:0] notice_queue;
+    logic [GROUP_W-1:0] notice_group;
+    logic               pick_ready;
+    logic               result_valid;
+    logic [QUEUE_W-1:0] result_queue;
+    logic [LEN_W-1:0]   result_len;
+    logic               result_empty;
+    logic               deq_valid;
+    logic [PORT_W-1:0]  deq_port;
+    stm_desc_t          deq_desc;
+    logic               deq_empty;
+    stm_cfg_rsp_t       cfg_rsp;
+    stm_buf_cnt_t       cnt;
+    logic               drop_evt;
+    stm_ecc_evt_t       ecc_desc;
+    stm_ecc_evt_t       ecc_link0;
+    stm_ecc_evt_t       ecc_link1;
+  } dut_out_t;
+
+  dut_out_t small_out;
+  dut_out_t full_out;
+  dut_out_t dut;
+
+  assign dut = full ? full_out : small_out;
+
+  stm_bufmgr #(
+      .QUEUES(SMALL_QUEUES),
+      .GROUPS(SMALL_GROUPS),
+      .DESCRIPTORS(SMALL_DESCRIPTORS)
+  ) u_small (
+      .i_clk(clk_small),
+      .i_rst_n(rst_n),
+      .o_init_done(small_out.init_done),
+      .i_enq_valid(enq_valid),
+      .i_enq_desc(enq_desc),
+      .o_enq_ready(small_out.enq_ready),
+      .o_notice_valid(small_out.notice_valid),
+      .o_notice_queue(small_out.notice_queue),
+      .o_notice_group(small_out.notice_group),
+      .i_pick_valid(pick_valid),
+      .i_pick_queue(pick_queue),
+      .i_pick_port(pick_port),
+      .o_pick_ready(small_out.pick_ready),
+      .o_result_valid(small_out.result_valid),
+      .o_result_queue(small_out.result_queue),
+      .o_result_len(small_out.result_len),
+      .o_result_empty(small_out.result_empty),
+      .o_deq_valid(small_out.deq_valid),
+      .o_deq_port(small_out.deq_port),
+      .o_deq_desc(small_out.deq_desc),
+      .o_deq_empty(small_out.deq_empty),
+      .i_cfg_req(cfg_req),
+      .o_cfg_rsp(small_out.cfg_rsp),
+      .i_gcfg(gcfg),
+      .o_cnt(small_out.cnt),
+      .o_drop_evt(small_out.drop_evt),
+      .o_ecc_desc(small_out.ecc_desc),
+      .o_ecc_link0(small_out.ecc_link0),
+      .o_ecc_link1(small_out.ecc_link1)
+  );
+
+  stm_bufmgr #(
+      .QUEUES(FULL_QUEUES),
+      .GROUPS(FULL_GROUPS),
+      .DESCRIPTORS(FULL_DESCRIPTORS)
+  ) u_full (
+      .i_clk(clk_full),
+      .i_rst_n(rst_n),
+      .o_init_done(full_out.init_done),
+      .i_enq_valid(enq_valid),
+      .i_enq_desc(enq_desc),
+      .o_enq_ready(full_out.enq_ready),
+      .o_notice_valid(full_out.notice_valid),
+      .o_notice_queue(full_out.notice_queue),
+      .o_notice_group(full_out.notice_group),
+      .i_pick_valid(pick_valid),
+      .i_pick_queue(pick_queue),
+      .i_pick_port(pick_port),
+      .o_pick_ready(full_out.pick_ready),
+      .o_result_valid(full_out.result_valid),
+      .o_result_queue(full_out.result_queue),
+      .o_result_len(full_out.result_len),
+      .o_result_empty(full_out.result_empty),
+      .o_deq_valid(full_out.deq_valid),
+      .o_deq_port(full_out.deq_port),
+      .o_deq_desc(full_out.deq_desc),
+      .o_deq_empty(full_out.deq_empty),
+      .i_cfg_req(cfg_req),
+      .o_cfg_rsp(full_out.cfg_rsp),
+      .i_gcfg(gcfg),
+      .o_cnt(full_out.cnt),
+      .o_drop_evt(full_out.drop_evt),
+      .o_ecc_desc(full_out.ecc_desc),
+      .o_ecc_link0(full_out.ecc_link0),
+      .o_ecc_link1(full_out.ecc_link1)
+  );
+
+  // Test state
+  typedef struct {
+    int queue;
+    int port;
+    stm_desc_t desc;
+  } pick_t;
+
+  ref_bufmgr model;
+  string test_name;
+  int seed = 1;
+  int queues;
+  int groups;
+  int descriptors;
+  int errors = 0;
+  string first_error = "";
+  int watchdog_limit = 400000;
+
+  stm_desc_t enqueue_queue[$];
+  pick_t result_expected[$];
+  pick_t deq_expected[$];
+  int notice_group_expected[int][$];
+  int backlog[];
+  int active[$];
+  int enqueues_done = 0;
+  int picks_done = 0;
+  int results_seen = 0;
+  int deqs_seen = 0;
+  int drop_pulses = 0;
+  int ecc_single_pulses[3];
+  int ecc_double_pulses = 0;
+  int last_activity_cycle = 0;
+  int enq_gap_percent = 0;
+  int pick_percent = 0;
+  int backlog_limit = 1 << 30;
+  int hot_queue = -1;
+  int low_ready_picks = 0;
+  int skid_limit = PICK_SKID;
+  int pick_ready_low_cycles = 0;
+  int deq_cycles[$];
+
+  // Report a mismatch
+  function automatic void fail(input string message);
+    errors++;
+    if (first_error == "") first_error = message;
+    $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic stm_desc_t make_desc(input int queue, input bit bad_len = 1'b0);
+    stm_desc_t desc;
+    desc.queue = QUEUE_W'(queue);
+    desc.len = LEN_W'($urandom_range(LEN_MAX, LEN_MIN));
+    if (bad_len) desc.len = ($urandom_range(1, 0) == 0) ? LEN_W'($urandom_range(LEN_MIN - 1, 0)) :
+        LEN_W'($urandom_range(16383, LEN_MAX + 1));
+    desc.flags = FLAGS_W'($urandom());
+    desc.ptr = PTR_W'($urandom());
+    return desc;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Bus-functional models
+
+  task automatic enqueue_driver();
+    forever begin
+      @(posedge clk);
+      if (enq_valid && dut.enq_ready && rst_n) begin
+        ref_admit_t outcome = model.admit(enq_desc);
+        if (outcome.accept) begin
+          notice_group_expected[int'(enq_desc.queue)].push_back(model.group_of[enq_desc.queue]);
+        end
+        if (enqueue_queue.size() > 0) void'(enqueue_queue.pop_front());
+        enqueues_done++;
+        last_activity_cycle = cycle;
+        enq_valid <= 1'b0;
+      end
+      if (!(enq_valid && !dut.enq_ready) && enqueue_queue.size() > 0 &&
+          model.queued < backlog_limit && $urandom_range(99, 0) >= enq_gap_percent) begin
+        enq_valid <= 1'b1;
+        enq_desc <= enqueue_queue[0];
+      end else if (!(enq_valid && !dut.enq_ready)) begin
+        enq_valid <= 1'b0;
+      end
+    end
+  endtask
+
+  task automatic notice_monitor();
+    forever begin
+      @(posedge clk);
+      if (dut.notice_valid === 1'b1 && rst_n) begin
+        int queue = int'(dut.notice_queue);
+        last_activity_cycle = cycle;
+        if (!notice_group_expected.exists(queue) || notice_group_expected[queue].size() == 0)
+        begin
+          fail($sformatf("notice for queue %0d with no accepted descriptor", queue));
+        end else begin
+          int group = notice_group_expected[queue].pop_front();
+          if (int'(dut.notice_group) != group) begin
+            fail($sformatf("notice for queue %0d names group %0d, expected %0d", queue,
+                           dut.notice_group, group));
+          end
+          if (backlog[queue] == 0) active.push_back(queue);
+          backlog[queue]++;
+        end
+      end
+    end
+  endtask
+
+  // Pick a backlogged queue, keeping within the skid after pick ready falls
+  task automatic picker();
+    forever begin
+      @(posedge clk);
+      if (pick_valid && rst_n) begin
+        pick_t item;
+        item.queue = int'(pick_queue);
+        item.port = int'(pick_port);
+        if (!model.dequeue(item.queue, item.desc)) begin
+          fail($sformatf("testbench picked empty queue %0d", item.queue));
+        end
+        result_expected.push_back(item);
+        deq_expected.push_back(item);
+        picks_done++;
+        last_activity_cycle = cycle;
+        if (!dut.pick_ready) low_ready_picks++;
+      end
+      if (dut.pick_ready) low_ready_picks = 0;
+      else pick_ready_low_cycles++;
+      pick_valid <= 1'b0;
+      if (active.size() > 0 && $urandom_range(99, 0) < pick_percent &&
+          (dut.pick_ready || low_ready_picks < skid_limit)) begin
+        int slot;
+        int queue;
+        if (hot_queue >= 0) begin
+          slot = -1;
+          foreach (active[index]) if (active[index] == hot_queue) slot = index;
+        end else begin
+          slot = $urandom_range(active.size() - 1, 0);
+        end
+        if (slot >= 0) begin
+          queue = active[slot];
+          backlog[queue]--;
+          if (backlog[queue] == 0) active.delete(slot);
+          pick_valid <= 1'b1;
+          pick_queue <= QUEUE_W'(queue);
+          pick_port <= PORT_W'($urandom_range(PORTS_MAX - 1, 0));
+        end
+      end
+    end
+  endtask
+
+  task automatic result_monitor();
+    forever begin
+      @(posedge clk);
+      if (dut.result_valid === 1'b1 && rst_n) begin
+        results_seen++;
+        last_activity_cycle = cycle;
+        if (result_expected.size() == 0) begin
+          fail("pick result with no pick outstanding");
+        end else begin
+          pick_t item = result_expected.pop_front();
+          if (dut.result_empty !== 1'b0 || int'(dut.result_queue) != item.queue ||
+              dut.result_len != item.desc.len) begin
+            fail($sformatf("result queue %0d len %0d empty %0d, expected queue %0d len %0d",
+                           dut.result_queue, dut.result_len, dut.result_empty, item.queue,
+                           item.desc.len));
+          end
+        end
+      end
+      if (dut.deq_valid === 1'b1 && rst_n) begin
+        deqs_seen++;
+        deq_cycles.push_back(cycle);
+        last_activity_cycle = cycle;
+        if (deq_expected.size() == 0) begin
+          fail("dequeue with no pick outstanding");
+        end else begin
+          pick_t item = deq_expected.pop_front();
+          if (dut.deq_empty !== 1'b0 || int'(dut.deq_port) != item.port ||
+              dut.deq_desc != item.desc) begin
+            fail($sformatf("dequeue port %0d desc %h empty %0d, expected port %0d desc %h",
+                           dut.deq_port, dut.deq_desc, dut.deq_empty, item.port, item.desc));
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic event_monitor();
+    forever begin
+      @(posedge clk);
+      if (!rst_n) continue;
+      if (dut.drop_evt === 1'b1) drop_pulses++;
+      if (dut.ecc_desc.single === 1'b1) ecc_single_pulses[0]++;
+      if (dut.ecc_link0.single === 1'b1) ecc_single_pulses[1]++;
+      if (dut.ecc_link1.single === 1'b1) ecc_single_pulses[2]++;
+      if (dut.ecc_desc.double === 1'b1 || dut.ecc_link0.double === 1'b1 ||
+          dut.ecc_link1.double === 1'b1) begin
+        ecc_double_pulses++;
+      end
+    end
+  endtask
+
+  // Send one config request and wait for its acknowledge
+  task automatic cfg_access(input bit write, input logic [7:0] table_id, input int index,
+                            input logic [63:0] data, output bit error,
+                            output logic [63:0] read_data);
+    stm_cfg_req_t request;
+    request.valid = 1'b1;
+    request.write = write;
+    request.table_id = table_id;
+    request.index = 16'(index);
+    request.data = data;
+    @(posedge clk);
+    cfg_req <= request;
+    @(posedge clk);
+    cfg_req <= '0;
+    for (int wait_cycles = 0; wait_cycles <= CFG_ACK_TIMEOUT; wait_cycles++) begin
+      if (dut.cfg_rsp.ack) begin
+        error = dut.cfg_rsp.error;
+        read_data = dut.cfg_rsp.data;
+        return;
+      end
+      @(posedge clk);
+    end
+    fail($sformatf("no config acknowledge for table %0d index %0d", table_id, index));
+    error = 1'b1;
+    read_data = '0;
+  endtask
+
+  // Write a table entry and compare the outcome with the model
+  task automatic table_write(input logic [7:0] table_id, input int index, input logic [63:0] data);
+    bit error;
+    logic [63:0] read_data;
+    bit accepted = model.table_write(table_id, index, data);
+    cfg_access(1'b1, table_id, index, data, error, read_data);
+    if (error == accepted) begin
+      fail($sformatf("table %0d index %0d write %h: error %0d, expected %0d", table_id, index,
+                     data, error, !accepted));
+    end
+  endtask
+
+  // Read a table entry and compare it with the model
+  task automatic table_check(input logic [7:0] table_id, input int index);
+    bit error;
+    logic [63:0] seen;
+    logic [63:0] expected = model.table_read(table_id, index);
+    cfg_access(1'b0, table_id, index, '0, error, seen);
+    if (error) fail($sformatf("table %0d index %0d read gave an error", table_id, index));
+    else if (seen != expected) begin
+      fail($sformatf("table %0d index %0d reads %h, expected %h", table_id, index, seen,
+                     expected));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test helpers
+
+  task automatic wait_quiet(input int idle_cycles = 30);
+    int start = cycle;
+    forever begin
+      @(posedge clk);
+      if (enqueue_queue.size() == 0 && !enq_valid && !pick_valid &&
+          (pick_percent == 0 || active.size() == 0) && result_expected.size() == 0 &&
+          deq_expected.size() == 0 && cycle - last_activity_cycle > idle_cycles &&
+          cycle - start > idle_cycles) begin
+        break;
+      end
+      if (cycle - start > 300000) begin
+        fail("traffic did not drain");
+        return;
+      end
+    end
+  endtask
+
+  // Compare counters, occupancy and pool balance at a quiet point
+  task automatic check_quiet_state(input bit read_tables = 1'b1);
+    stm_buf_cnt_t expected = model.cnt;
+    int drops = 0;
+    if (dut.cnt.accepted != expected.accepted || dut.cnt.dequeued != expected.dequeued ||
+        dut.cnt.drops != expected.drops || dut.cnt.free_count != expected.free_count) begin
+      fail($sformatf(
+           "counters accepted %0d dequeued %0d free %0d drops q%0d g%0d s%0d p%0d e%0d, expected %0d %0d %0d q%0d g%0d s%0d p%0d e%0d",
+           dut.cnt.accepted, dut.cnt.dequeued, dut.cnt.free_count, dut.cnt.drops[DROP_QUEUE],
+           dut.cnt.drops[DROP_GROUP], dut.cnt.drops[DROP_SHARED], dut.cnt.drops[DROP_POOL],
+           dut.cnt.drops[DROP_ERROR], expected.accepted, expected.dequeued, expected.free_count,
+           expected.drops[DROP_QUEUE], expected.drops[DROP_GROUP], expected.drops[DROP_SHARED],
+           expected.drops[DROP_POOL], expected.drops[DROP_ERROR]));
+    end
+    if (!model.balanced(int'(dut.cnt.free_count))) begin
+      fail($sformatf("pool unbalanced: free %0d queued %0d of %0d", dut.cnt.free_count,
+                     model.queued, descriptors));
+    end
+    for (int reason = 0; reason < DROP_REASONS; reason++) drops += int'(expected.drops[reason]);
+    if (drop_pulses != drops) fail($sformatf("%0d drop events, expected %0d", drop_pulses, drops));
+    foreach (notice_group_expected[queue]) begin
+      if (notice_group_expected[queue].size() != 0) begin
+        fail($sformatf("queue %0d: %0d accepted descriptors without a notice", queue,
+                       notice_group_expected[queue].size()));
+      end
+    end
+    if (read_tables) begin
+      for (int queue = 0; queue < queues; queue += (full ? 61 : 1)) begin
+        table_check(TBL_QUEUE_STAT, queue);
+        table_check(TBL_QUEUE_DROP, queue);
+      end
+      for (int group = 0; group < groups; group += (full ? 17 : 1)) table_check(TBL_GROUP_ADM, group);
+    end
+    $display("cycle %0d: quiet, %0d enqueued, %0d accepted, %0d dequeued, %0d queued, free %0d",
+             cycle, enqueues_done, expected.accepted, deqs_seen, model.queued,
+             dut.cnt.free_count);
+  endtask
+
+  task automatic enqueue(input int queue, input int count = 1, input int bad_percent = 0);
+    for (int index = 0; index < count; index++) begin
+      enqueue_queue.push_back(make_desc(queue, $urandom_range(99, 0) < bad_percent));
+    end
+  endtask
+
+  // Take every queued descriptor out
+  task automatic drain();
+    pick_percent = 100;
+    wait_quiet();
+    if (model.queued != 0) fail($sformatf("%0d descriptors left after the drain", model.queued));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+
+  task automatic test_smoke();
+    for (int queue = 0; queue < 4; queue++) enqueue(queue, 10);
+    wait_quiet();
+    check_quiet_state();
+    drain();
+    check_quiet_state();
+  endtask
+
+  task automatic test_random(input int count, input int stall_percent);
+    enq_gap_percent = 20;
+    pick_percent = 70;
+    backlog_limit = descriptors / 2;
+    ram_stall_percent = stall_percent;
+    table_write(TBL_QUEUE, queues - 1, pack_queue(1'b0, GROUP_W'(groups - 1), COUNT_W'(65536), 0));
+    table_write(TBL_QUEUE, queues - 2, pack_queue(1'b0, GROUP_W'(groups - 1), COUNT_W'(65536), 0));
+    for (int index = 0; index < count; index++) begin
+      int queue = ($urandom_range(3, 0) == 0) ? $urandom_range(queues - 1, 0) :
+          $urandom_range(7, 0);
+      enqueue(queue, 1, 3);
+      if (index % 1000 == 999) begin
+        while (enqueue_queue.size() > 0) @(posedge clk);
+        $display("cycle %0d: %0d enqueued, %0d dequeued, %0d queued", cycle, enqueues_done,
+                 deqs_seen, model.queued);
+      end
+    end
+    wait_quiet();
+    ram_stall_percent = 0;
+    check_quiet_state();
+    drain();
+    check_quiet_state();
+    if (pick_ready_low_cycles > 0) $display("pick ready was low in %0d cycles", pick_ready_low_cycles);
+  endtask
+
+  // Thresholds against a queue held still
+  task automatic test_admission(input int rounds);
+    pick_percent = 0;
+    for (int round = 0; round < rounds; round++) begin
+      int burst = descriptors + descriptors / 4;
+
+      // Draw limits, then fill with no dequeue
+      for (int queue = 0; queue < queues && queue < 64; queue++) begin
+        int maximum = ($urandom_range(3, 0) == 0 || round == 0) ? 65536 : $urandom_range(40, 0);
+        int reserved = ($urandom_range(3, 0) == 0 && round != 0) ? $urandom_range(20, 0) : 0;
+        table_write(TBL_QUEUE, queue, pack_queue($urandom_range(15, 0) != 0,
+                                                 GROUP_W'(model.group_of[queue]),
+                                                 COUNT_W'(maximum), COUNT_W'(reserved)));
+      end
+      for (int group = 0; group < groups && group < 16; group++) begin
+        table_write(TBL_GROUP_ADM, group,
+                    pack_group_adm(COUNT_W'(($urandom_range(1, 0) || round == 0) ? 65536 : $urandom_range(200, 0)),
+                                   '0));
+      end
+      shared_max = (round % 2 == 0) ? COUNT_W'(65536) : COUNT_W'($urandom_range(400, 50));
+      model.shared_max = int'(shared_max);
+      $display("round %0d: shared maximum %0d", round, shared_max);
+      for (int index = 0; index < burst; index++) enqueue($urandom_range(63, 0), 1, 2);
+      wait_quiet();
+      check_quiet_state();
+      for (int queue = 0; queue < 64; queue++) table_check(TBL_QUEUE, queue);
+
+      // Queue drop counters are writable
+      table_write(TBL_QUEUE_DROP, 3, 64'd1000);
+      table_check(TBL_QUEUE_DROP, 3);
+
+      // A new group is refused while the queue holds descriptors
+      for (int queue = 0; queue < 64; queue++) begin
+        if (model.length[queue] != 0) begin
+          table_write(TBL_QUEUE, queue, pack_queue(1'b1, GROUP_W'((model.group_of[queue] + 1) % groups),
+                                                   COUNT_W'(65536), '0));
+          table_check(TBL_QUEUE, queue);
+          break;
+        end
+      end
+      drain();
+      check_quiet_state();
+
+      // Restore open limits
+      for (int queue = 0; queue < queues && queue < 64; queue++) begin
+        table_write(TBL_QUEUE, queue, pack_queue(1'b1, GROUP_W'(model.group_of[queue]),
+                                                 COUNT_W'(65536), '0));
+      end
+      for (int group = 0; group < groups && group < 16; group++) begin
+        table_write(TBL_GROUP_ADM, group, pack_group_adm(COUNT_W'(65536), '0));
+      end
+      pick_percent = 0;
+    end
+    if (model.cnt.drops[DROP_POOL] == 0 || model.cnt.drops[DROP_QUEUE] == 0 ||
+        model.cnt.drops[DROP_GROUP] == 0 || model.cnt.drops[DROP_SHARED] == 0 ||
+        model.cnt.drops[DROP_ERROR] == 0) begin
+      fail("admission rounds did not reach every drop reason");
+    end
+  endtask
+
+  // One queue dequeued every cycle
+  task automatic test_rate(input int count);
+    int first;
+    int last;
+    enqueue(5, count);
+    wait_quiet();
+    hot_queue = 5;
+    deq_cycles.delete();
+    pick_ready_low_cycles = 0;
+    drain();
+    first = deq_cycles[0];
+    last = deq_cycles[deq_cycles.size() - 1];
+    $display("one queue: %0d descriptors dequeued in %0d cycles, pick ready low in %0d", count,
+             last - first + 1, pick_ready_low_cycles);
+    if (last - first + 1 != count) begin
+      fail($sformatf("%0d descriptors of one queue took %0d cycles", count, last - first + 1));
+    end
+    check_quiet_state();
+  endtask
+
+  // Enqueue and dequeue of one queue meeting in the same cycles
+  task automatic test_same_queue(input int count);
+    hot_queue = 9;
+    pick_percent = 100;
+    for (int index = 0; index < count; index++) begin
+      enqueue(9);
+      if ($urandom_range(3, 0) == 0) repeat ($urandom_range(6, 0)) @(posedge clk);
+      while (enqueue_queue.size() > 2) @(posedge clk);
+    end
+    wait_quiet();
+    check_quiet_state();
+  endtask
+
+  // Single-bit errors in every stored word, corrected on the way out
+  task automatic test_ecc(input int width, input int count);
+    int single_total;
+    pick_percent = 0;
+    for (int index = 0; index < count; index++) enqueue($urandom_range(15, 0));
+    wait_quiet();
+    flipped_rams = 0;
+    flip_width = width;
+    flip_depth = descriptors;
+    flip_request = 1'b1;
+    @(posedge clk);
+    flip_request = 1'b0;
+    @(posedge clk);
+    if (flipped_rams == 0) fail($sformatf("no RAM of %0d x %0d bits found", descriptors, width));
+    drain();
+    check_quiet_state();
+    single_total = ecc_single_pulses[0] + ecc_single_pulses[1] + ecc_single_pulses[2];
+    $display("single-bit events: descriptor %0d, link %0d and %0d; counter %0d",
+             ecc_single_pulses[0], ecc_single_pulses[1], ecc_single_pulses[2],
+             dut.cnt.ecc_single);
+    if (width == DESC_WORD_W && ecc_single_pulses[0] != count) begin
+      fail($sformatf("%0d descriptor corrections, expected %0d", ecc_single_pulses[0], count));
+    end
+    if (width == LINK_WORD_W && ecc_single_pulses[1] + ecc_single_pulses[2] == 0) begin
+      fail("no link correction reported");
+    end
+    if (int'(dut.cnt.ecc_single) != single_total) begin
+      fail($sformatf("single-bit counter %0d, events %0d", dut.cnt.ecc_single, single_total));
+    end
+    if (ecc_double_pulses != 0 || dut.cnt.ecc_double != 0) fail("double-bit error reported");
+  endtask
+
+  // Reset in mid-traffic, then start again
+  task automatic test_reset();
+    enq_gap_percent = 10;
+    pick_percent = 60;
+    for (int index = 0; index < 300; index++) enqueue($urandom_range(queues - 1, 0));
+    repeat (200) @(posedge clk);
+    $display("cycle %0d: reset in traffic", cycle);
+    rst_n <= 1'b0;
+    enqueue_queue.delete();
+    pick_percent = 0;
+    repeat (3) @(posedge clk);
+    enq_valid <= 1'b0;
+    pick_valid <= 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    model = new(queues, groups, descriptors);
+    result_expected.delete();
+    deq_expected.delete();
+    notice_group_expected.delete();
+    active.delete();
+    foreach (backlog[queue]) backlog[queue] = 0;
+    drop_pulses = 0;
+    @(posedge clk);
+    wait_init();
+    check_quiet_state(1'b0);
+    test_smoke();
+  endtask
+
+  task automatic wait_init();
+    int start = cycle;
+    while (dut.init_done !== 1'b1) begin
+      @(posedge clk);
+      if (cycle - start > 5000) begin
+        fail("initialization sweep did not end");
+        return;
+      end
+    end
+    $display("cycle %0d: initialization done after %0d cycles", cycle, cycle - start);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+    void'($value$plusargs("SEED=%d", seed));
+    void'($value$plusargs("WATCHDOG=%d", watchdog_limit));
+    full = $test$plusargs("FULL");
+    void'($urandom(seed));
+    queues = full ? FULL_QUEUES : SMALL_QUEUES;
+    groups = full ? FULL_GROUPS : SMALL_GROUPS;
+    descriptors = full ? FULL_DESCRIPTORS : SMALL_DESCRIPTORS;
+    model = new(queues, groups, descriptors);
+    backlog = new[QUEUES_MAX];
+    $display("bufmgr test %s seed %0d, %0d queues, %0d groups, %0d descriptors", test_name, seed,
+             queues, groups, descriptors);
+
+    fork
+      enqueue_driver();
+      notice_monitor();
+      picker();
+      result_monitor();
+      event_monitor();
+    join_none
+
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    wait_init();
+
+    case (test_name)
+      "smoke": test_smoke();
+      "random": test_random(full ? 6000 : 5000, 0);
+      "stall": test_random(3000, 20);
+      "admission": test_admission(4);
+      "rate": test_rate(full ? 2000 : 300);
+      "same_queue": test_same_queue(3000);
+      "ecc_desc": test_ecc(DESC_WORD_W, descriptors / 2);
+      "ecc_link": test_ecc(LINK_WORD_W, descriptors / 2);
+      "reset": test_reset();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %s (%0d errors)", first_error, errors);
+    $finish;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > watchdog_limit) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+endmodule
