@@ -1,0 +1,1159 @@
+  // ---------------------------------------------------------------------------
+  // Reset and initialization
+
+  longint reset_end_cycle = 0;
+  longint first_ready_cycle = -1;
+  logic rst_q = 1'b0;
+
+  always @(posedge clk) begin
+    rst_q <= rst_n;
+    if (!rst_n) begin
+      first_ready_cycle = -1;
+      if (!rst_q && (tkt_ready || cpl_ready || axil_awready || axil_wready || axil_arready))
+        fail("a port is ready while the block is in reset");
+    end else begin
+      if (first_ready_cycle < 0 && (tkt_ready || cpl_ready)) first_ready_cycle = cycle;
+      if (first_ready_cycle < 0 && (deq_valid || sync_valid)) fail("dequeue or sync request during the sweep");
+    end
+  end
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Poll STATUS until the sweep ends, checking that no ready came early
+  task automatic wait_init();
+    logic [31:0] status;
+    longint start = cycle;
+    do begin
+      longint asked = cycle;
+      reg_read(REG_STATUS, status);
+      if (!status[0] && first_ready_cycle >= 0 && first_ready_cycle + 4 < asked)
+        fail($sformatf("ready at cycle %0d while STATUS.INIT_DONE still reads 0", first_ready_cycle));
+      if (cycle - start > SWEEP_LIMIT + 2000) begin
+        fail("STATUS.INIT_DONE never set");
+        return;
+      end
+    end while (!status[0]);
+    if (first_ready_cycle < 0) begin
+      wait_cycles(8);
+      if (first_ready_cycle < 0) fail("ticket and completion readies stay low after INIT_DONE");
+    end
+    if (first_ready_cycle - reset_end_cycle > SWEEP_LIMIT)
+      fail($sformatf("initialization took %0d cycles", first_ready_cycle - reset_end_cycle));
+  endtask
+
+  task automatic start_block();
+    rst_n <= 1'b0;
+    wait_cycles(4);
+    reset_models();
+    rst_n <= 1'b1;
+    reset_end_cycle = cycle + 1;
+    wait_cycles(1);
+    wait_init();
+    note($sformatf("initialization done after %0d cycles", first_ready_cycle - reset_end_cycle));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Traffic helpers
+
+  task automatic traffic_defaults();
+    parser_on = 1'b0;
+    parser_percent = 100;
+    parser_flows.delete();
+    parser_script.delete();
+    manual_flow.delete();
+    flow_paused.delete();
+    latency_max = 900;
+    latency_fixed = -1;
+    engine_by_flow = 1'b0;
+    skip_percent = 0;
+    illegal_percent = 0;
+    resend_percent = 0;
+    out_of_window_percent = 0;
+    cpl_idle_percent = 0;
+    traffic_queues.delete();
+    fixed_len = 0;
+    desc_script_queue.delete();
+    desc_script_len.delete();
+    consume_percent = 100;
+    lost_percent = 0;
+    answer_lost_percent = 0;
+    stall_toggle_permille = 0;
+    return_gap = 0;
+    for (int port = 0; port < PORTS; port++) port_frozen[port] = 1'b0;
+  endtask
+
+  function automatic bit listed(input int value, input int list[$]);
+    foreach (list[index]) if (list[index] == value) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Flows below 2048 are kept for directed use
+  function automatic int random_flow_not_in(input int used[$]);
+    int flow;
+    do flow = $urandom_range(FLOWS - 1, 2048); while (listed(flow, used));
+    return flow;
+  endfunction
+
+  task automatic pick_flows(input int count);
+    parser_flows.delete();
+    for (int index = 0; index < count; index++) parser_flows.push_back(random_flow_not_in(parser_flows));
+  endtask
+
+  task automatic run_tickets(input longint count);
+    longint target = tickets_sent + count;
+    longint step = count / 4;
+    longint next_report = tickets_sent + step;
+    parser_on = 1'b1;
+    while (tickets_sent < target) begin
+      @(posedge clk);
+      if (step > 0 && tickets_sent >= next_report) begin
+        note($sformatf("%0d tickets, %0d releases, %0d sent", tickets_sent, releases_seen, sends_seen));
+        next_report += step;
+      end
+    end
+    parser_on = 1'b0;
+  endtask
+
+  // Wait for a condition with a cycle limit
+  `define WAIT_FOR(condition, limit, what) \
+    begin \
+      longint wait_start = cycle; \
+      while (!(condition)) begin \
+        @(posedge clk); \
+        if (cycle - wait_start > (limit)) begin \
+          fail($sformatf("timeout waiting for %s", what)); \
+          break; \
+        end \
+      end \
+    end
+
+  task automatic wait_completions_done();
+    `WAIT_FOR(parser_script.size() == 0 && !tkt_valid && pending_rsp.size() == 0, 20000, "ticket requests")
+    `WAIT_FOR(items_waiting == 0 && direct_items.size() == 0 && !cpl_valid, 40000, "completions")
+    `WAIT_FOR(pending_release == 0, 40000, $sformatf("releases (%0d missing)", pending_release))
+  endtask
+
+  function automatic bit egress_settled();
+    for (int port = 0; port < PORTS; port++) begin
+      if (egress_consumed[port] != egress_received[port] || block_consumed[port] != egress_received[port]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic drain(input string where);
+    int left;
+    note($sformatf("draining (%s)", where));
+    parser_on = 1'b0;
+    wait_completions_done();
+    `WAIT_FOR(buf_model.queued == 0, 200000, $sformatf("queues to empty (%0d queued)", buf_model.queued))
+    stall_toggle_permille = 0;
+    for (int port = 0; port < PORTS; port++) port_frozen[port] = 1'b0;
+    lost_percent = 0;
+    answer_lost_percent = 0;
+    `WAIT_FOR(egress_settled(), 20000 + 4 * resync_interval, "credit returns to settle")
+    left = order_model.settle();
+    if (left != 0) fail($sformatf("%0d flows still hold releasable tickets in the model", left));
+    if (buf_model.queued != 0) begin
+      foreach (buf_model.length[queue]) begin
+        if (buf_model.length[queue] != 0) begin
+          fail($sformatf("queue %0d still holds %0d descriptors, head pointer %0d", queue, buf_model.length[queue],
+                         buf_model.fifo[queue][0].ptr));
+          break;
+        end
+      end
+    end
+    note($sformatf("drained: %0d tickets, %0d releases, %0d sent, %0d syncs", tickets_sent, releases_seen, sends_seen,
+                   syncs_seen));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Counter and pool checks
+
+  task automatic check_counters();
+    logic [31:0] duplicates;
+    logic [31:0] late;
+    logic [15:0] drop_address;
+    note("checking counters");
+    void'(order_model.settle());
+    reg_expect(16'h0100, order_model.cnt.tickets, "CNT_TICKETS");
+    reg_expect(16'h0104, order_model.cnt.completions, "CNT_COMPLETIONS");
+    reg_read(16'h0108, duplicates);
+    reg_read(16'h010C, late);
+    if (duplicates + late != order_model.cnt.duplicates + order_model.cnt.late)
+      fail($sformatf("CNT_DUPLICATES %0d + CNT_LATE %0d, expected %0d resent completions", duplicates, late,
+                     order_model.cnt.duplicates + order_model.cnt.late));
+    reg_expect(16'h0110, order_model.cnt.out_of_window, "CNT_OUT_OF_WINDOW");
+    reg_expect(16'h0114, order_model.cnt.skips, "CNT_SKIPS");
+    reg_expect(16'h0118, order_model.cnt.released, "CNT_RELEASED");
+    reg_expect(16'h011C, order_model.cnt.unordered, "CNT_UNORDERED");
+    reg_expect(16'h0140, buf_model.cnt.accepted, "CNT_ACCEPTED");
+    reg_expect(16'h0144, buf_model.cnt.dequeued, "CNT_DEQUEUED");
+    for (int reason = 0; reason < DROP_REASONS; reason++) begin
+      stm_drop_e drop = stm_drop_e'(reason);
+      drop_address = 16'h0148 + 16'(4 * reason);
+      reg_expect(drop_address, buf_model.cnt.drops[reason], $sformatf("CNT_DROP_%s", drop.name()));
+    end
+    reg_expect(16'h0164, 32'(buf_model.free_count()), "FREE_COUNT");
+    reg_expect(16'h0168, 32'h0, "CNT_ECC_SINGLE");
+    reg_expect(16'h016C, 32'h0, "CNT_ECC_DOUBLE");
+    reg_expect(16'h0180, 32'(sends_seen), "CNT_SENT");
+    reg_expect(16'h0184, 32'(syncs_seen), "CNT_RESYNCS");
+  endtask
+
+  task automatic check_pool();
+    logic [31:0] free;
+    reg_read(REG_FREE_COUNT, free);
+    if (!buf_model.balanced(int'(free)))
+      fail($sformatf("FREE_COUNT %0d + %0d queued is not %0d", free, buf_model.queued, DESCRIPTORS));
+    measure("pool_free_at_quiet_point", real'(free));
+  endtask
+
+  task automatic check_queue_tables(input int queue);
+    int group = buf_model.group_of[queue];
+    table_expect(TBL_QUEUE_STAT, queue, buf_model.table_read(TBL_QUEUE_STAT, queue), '1, "QUEUE_STAT");
+    table_expect(TBL_QUEUE_DROP, queue, buf_model.table_read(TBL_QUEUE_DROP, queue), '1, "QUEUE_DROP");
+    table_expect(TBL_GROUP_ADM, group, buf_model.table_read(TBL_GROUP_ADM, group), '1, "GROUP_ADM");
+  endtask
+
+  // Stop every port and wait until nothing more is sent
+  task automatic hold_ports();
+    longint last;
+    for (int port = 0; port < PORTS; port++) set_port_limit(port, 0);
+    last = sends_seen;
+    wait_cycles(100);
+    `WAIT_FOR(sends_seen == last, 2000, "ports to stop")
+  endtask
+
+  task automatic open_ports(input int limit);
+    for (int port = 0; port < PORTS; port++) set_port_limit(port, limit);
+  endtask
+
+  // Quiet point with the queues held: pool balance and queue tables
+  task automatic quiet_point();
+    int shown = 0;
+    note("quiet point");
+    parser_on = 1'b0;
+    wait_completions_done();
+    hold_ports();
+    check_pool();
+    foreach (buf_model.length[queue]) begin
+      if (buf_model.length[queue] != 0 && shown < 6) begin
+        check_queue_tables(queue);
+        shown++;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+
+  task automatic test_smoke();
+    logic [31:0] data;
+    start_block();
+    reg_expect(REG_ID, ID_VALUE, "ID");
+    traffic_defaults();
+    pick_flows(8);
+    latency_max = 40;
+    for (int index = 0; index < 16; index++) traffic_queues.push_back($urandom_range(QUEUES - 1, 0));
+    run_tickets(300);
+    drain("smoke");
+    check_counters();
+    check_pool();
+  endtask
+
+  // Random traffic with every kind of error and backpressure
+  task automatic random_traffic_knobs();
+    traffic_defaults();
+    skip_percent = 10;
+    illegal_percent = 3;
+    resend_percent = 3;
+    out_of_window_percent = 2;
+    cpl_idle_percent = 10;
+    parser_percent = 80;
+    latency_max = 900;
+    consume_percent = 60;
+    stall_toggle_permille = 4;
+    lost_percent = 5;
+  endtask
+
+  task automatic test_random_mixed();
+    int unordered[$];
+    int disabled[$];
+    start_block();
+    random_traffic_knobs();
+    pick_flows(64);
+    for (int index = 0; index < 8; index++) unordered.push_back(parser_flows[index]);
+    foreach (unordered[index]) set_flow_mode(unordered[index], MODE_UNORDERED, 1'b1);
+    for (int index = 0; index < 256; index++) traffic_queues.push_back($urandom_range(QUEUES - 1, 0));
+    for (int index = 0; index < 4; index++) begin
+      int queue = traffic_queues[index];
+      if (!listed(queue, disabled)) begin
+        disabled.push_back(queue);
+        set_queue(queue, 1'b0, buf_model.group_of[queue], 65536, 0);
+      end
+    end
+    for (int port = 0; port < PORTS; port++) set_port_limit(port, $urandom_range(32, 4));
+    note("random traffic, first half");
+    run_tickets(2500);
+    quiet_point();
+    open_ports(16);
+    note("random traffic, second half");
+    run_tickets(2500);
+    drain("random");
+    check_counters();
+    check_pool();
+    foreach (disabled[index]) check_queue_tables(disabled[index]);
+  endtask
+
+  // Completions of consecutive tickets at every small spacing, both orders
+  task automatic test_cpl_spacing();
+    int flow = 5;
+    int cases = 0;
+    start_block();
+    traffic_defaults();
+    manual_flow[flow] = 1'b1;
+    for (int spacing = 1; spacing <= 4; spacing++) begin
+      for (int reverse = 0; reverse <= 1; reverse++) begin
+        for (int variant = 0; variant < 4; variant++) begin
+          item_t chain[$];
+          longint base;
+          for (int index = 0; index < 4; index++) parser_script.push_back(flow);
+          `WAIT_FOR(held_items.size() == 4, 200, "tickets of the chain")
+          while (held_items.size() != 0) chain.push_back(held_items.pop_front());
+          if (variant == 1) chain[1].skip = 1'b1;
+          if (variant == 2) chain[0].skip = 1'b1;
+          if (variant == 3) chain[3].skip = 1'b1;
+          foreach (chain[index]) packet[chain[index].desc.ptr].skip = chain[index].skip;
+          base = cycle + 2;
+          for (int index = 0; index < 4; index++) begin
+            int position = reverse ? 3 - index : index;
+            complete_at(chain[position], base + index * spacing);
+          end
+          wait_completions_done();
+          cases++;
+        end
+        note($sformatf("spacing %0d cycles, %s order: done", spacing, reverse ? "reverse" : "forward"));
+      end
+    end
+
+    // Head completed in the cycle its predecessor is released
+    for (int delay = 0; delay < 8; delay++) begin
+      item_t chain[$];
+      for (int index = 0; index < 2; index++) parser_script.push_back(flow);
+      `WAIT_FOR(held_items.size() == 2, 200, "tickets of the pair")
+      while (held_items.size() != 0) chain.push_back(held_items.pop_front());
+      complete_at(chain[0], cycle + 2);
+      complete_at(chain[1], cycle + 2 + delay + 1);
+      wait_completions_done();
+      cases++;
+    end
+    measure("cpl_spacing_cases", real'(cases));
+    if (!tkt_ready) fail("ticket ready low after the spacing cases");
+    drain("spacing");
+    check_counters();
+  endtask
+
+  // One ordered flow at full rate: one release per cycle
+  task automatic test_single_flow_rate();
+    int flow = 9;
+    longint first_cycle;
+    longint last_cycle;
+    longint first_stalls;
+    longint last_stalls;
+    longint window;
+    real rate;
+    real stalls;
+    start_block();
+    traffic_defaults();
+    parser_flows.push_back(flow);
+    latency_fixed = 6;
+    engine_by_flow = 1'b1;
+    log_enq = 1'b1;
+    enq_log_cycle.delete();
+    run_tickets(3000);
+    wait_completions_done();
+    log_enq = 1'b0;
+    if (enq_log_cycle.size() < 2500) begin
+      fail($sformatf("only %0d releases logged", enq_log_cycle.size()));
+    end else begin
+      first_cycle = enq_log_cycle[250];
+      last_cycle = enq_log_cycle[2250];
+      first_stalls = enq_log_stalls[250];
+      last_stalls = enq_log_stalls[2250];
+      window = last_cycle - first_cycle;
+      rate = 2000.0 / real'(window);
+      stalls = real'(last_stalls - first_stalls);
+      measure("single_flow_releases_per_cycle", rate);
+      measure("single_flow_enqueue_stall_cycles", stalls);
+      if (rate < 0.99) fail($sformatf("single ordered flow released %0.3f descriptors per cycle", rate));
+    end
+    drain("single flow");
+    check_counters();
+  endtask
+
+  // Release gaps of one to eight contending flows
+  task automatic contention_round(input int flows, output int worst, output real mean);
+    int flow_ids[$];
+    item_t heads[$];
+    longint last_release[int];
+    longint last_stall[int];
+    longint gap_sum = 0;
+    int gap_count = 0;
+    int chain = 32;
+    worst = 0;
+    for (int index = 0; index < flows; index++) begin
+      flow_ids.push_back(1000 + 16 * index + flows);
+      manual_flow[flow_ids[index]] = 1'b1;
+    end
+    for (int ticket = 0; ticket < chain; ticket++) foreach (flow_ids[index]) parser_script.push_back(flow_ids[index]);
+    `WAIT_FOR(held_items.size() == chain * flows, 2000, "contention tickets")
+
+    // Complete every ticket but each flow's first, then the heads back to back
+    begin
+      item_t rest[$];
+      foreach (held_items[index]) begin
+        if (held_items[index].ticket == order_model.get(held_items[index].flow).serving) heads.push_back(held_items[index]);
+        else rest.push_back(held_items[index]);
+      end
+      held_items.delete();
+      rest.shuffle();
+      foreach (rest[index]) complete_at(rest[index], cycle + 1);
+    end
+    `WAIT_FOR(direct_items.size() == 0 && !cpl_valid, 4000, "contention completions")
+    enq_log_cycle.delete();
+    enq_log_flow.delete();
+    enq_log_ticket.delete();
+    enq_log_stalls.delete();
+    log_enq = 1'b1;
+    foreach (heads[index]) complete_at(heads[index], cycle + 1);
+    wait_completions_done();
+    log_enq = 1'b0;
+    foreach (enq_log_cycle[index]) begin
+      int flow = enq_log_flow[index];
+      if (last_release.exists(flow)) begin
+        int gap = int'(enq_log_cycle[index] - last_release[flow] - (enq_log_stalls[index] - last_stall[flow]));
+        gap_sum += gap;
+        gap_count++;
+        if (gap > worst) worst = gap;
+      end
+      last_release[flow] = enq_log_cycle[index];
+      last_stall[flow] = enq_log_stalls[index];
+    end
+    mean = (gap_count != 0) ? real'(gap_sum) / real'(gap_count) : 0.0;
+    foreach (flow_ids[index]) manual_flow.delete(flow_ids[index]);
+  endtask
+
+  task automatic test_contention();
+    int sizes[6] = '{1, 2, 3, 4, 5, 8};
+    start_block();
+    traffic_defaults();
+    foreach (sizes[index]) begin
+      int worst;
+      real mean;
+      contention_round(sizes[index], worst, mean);
+      note($sformatf("%0d contending flows: worst gap %0d, mean gap %0.2f", sizes[index], worst, mean));
+      measure($sformatf("release_gap_worst_%0d_flows", sizes[index]), real'(worst));
+      measure($sformatf("release_gap_mean_%0d_flows", sizes[index]), mean);
+      if (sizes[index] <= 4 && worst > 4)
+        fail($sformatf("release gap %0d cycles with %0d contending flows", worst, sizes[index]));
+      if (sizes[index] > 4 && worst > sizes[index])
+        fail($sformatf("release gap %0d cycles with %0d contending flows", worst, sizes[index]));
+    end
+    drain("contention");
+    check_counters();
+  endtask
+
+  // Mode switches with tickets outstanding and completions in flight
+  task automatic complete_held_random(input int spread);
+    held_items.shuffle();
+    foreach (held_items[index]) complete_at(held_items[index], cycle + 1 + $urandom_range(spread, 0));
+    held_items.delete();
+  endtask
+
+  task automatic take_held(input int count, output item_t taken[$]);
+    taken.delete();
+    `WAIT_FOR(held_items.size() >= count, 1000, "held tickets")
+    repeat (count) taken.push_back(held_items.pop_front());
+  endtask
+
+  task automatic test_mode_switch();
+    int flow = 33;
+    item_t first[$];
+    item_t later[$];
+    item_t head;
+    start_block();
+    random_traffic_knobs();
+    resend_percent = 0;
+    out_of_window_percent = 0;
+    latency_max = 200;
+    pick_flows(16);
+    manual_flow[flow] = 1'b1;
+    parser_percent = 30;
+    parser_on = 1'b1;
+
+    // Ordered to unordered with the head missing
+    note("ordered to unordered with tickets outstanding");
+    repeat (40) parser_script.push_back(flow);
+    take_held(40, first);
+    head = first.pop_front();
+    foreach (first[index]) if (index < 20) complete_at(first[index], cycle + 1 + $urandom_range(30, 0));
+    set_flow_mode(flow, MODE_UNORDERED, 1'b1);
+    repeat (30) parser_script.push_back(flow);
+    take_held(30, later);
+    foreach (later[index]) complete_at(later[index], cycle + 1 + $urandom_range(60, 0));
+    foreach (first[index]) if (index >= 20) complete_at(first[index], cycle + 1 + $urandom_range(60, 0));
+    wait_cycles(20);
+    note("second mode write while ordered tickets are pending");
+    set_flow_mode(flow, MODE_ORDERED, 1'b1);
+    `WAIT_FOR(direct_items.size() == 0 && !cpl_valid, 2000, "completions in flight")
+    complete_at(head, cycle + 1);
+    wait_cycles(100);
+    parser_on = 1'b0;
+    wait_completions_done();
+    void'(order_model.settle());
+    table_expect(TBL_FLOW, flow, order_model.flow_word(flow), 64'h0FFF_0FFF_0FFF_0003, "FLOW after release");
+
+    // Unordered to ordered with unordered tickets outstanding
+    note("unordered to ordered with unordered tickets outstanding");
+    parser_on = 1'b1;
+    repeat (20) parser_script.push_back(flow);
+    take_held(20, first);
+    first.shuffle();
+    foreach (first[index]) if (index < 10) complete_at(first[index], cycle + 1 + $urandom_range(20, 0));
+    set_flow_mode(flow, MODE_ORDERED, 1'b0);
+    repeat (20) parser_script.push_back(flow);
+    take_held(20, later);
+    later.reverse();
+    foreach (later[index]) complete_at(later[index], cycle + 1 + index);
+    foreach (first[index]) if (index >= 10) complete_at(first[index], cycle + 1 + $urandom_range(40, 0));
+
+    // Ordered to unordered again while the new ordered tickets are outstanding
+    note("ordered to unordered again");
+    repeat (20) parser_script.push_back(flow);
+    take_held(20, first);
+    head = first.pop_front();
+    set_flow_mode(flow, MODE_UNORDERED, 1'b0);
+    first.shuffle();
+    foreach (first[index]) complete_at(first[index], cycle + 1 + $urandom_range(40, 0));
+    repeat (10) parser_script.push_back(flow);
+    take_held(10, later);
+    foreach (later[index]) complete_at(later[index], cycle + 1 + $urandom_range(40, 0));
+    complete_at(head, cycle + 60);
+    parser_on = 1'b0;
+    drain("mode switch");
+    table_expect(TBL_FLOW, flow, order_model.flow_word(flow), 64'h0FFF_0FFF_0FFF_0003, "FLOW at the end");
+    check_counters();
+  endtask
+
+  // Credit limits under egress stalls in each port layout
+  task automatic layout_phase(input string name, input int ports_used, input int groups_used);
+    note($sformatf("layout %s", name));
+    for (int slot = 0; slot < CALENDAR_SLOTS; slot++) set_calendar(slot, slot % ports_used);
+    for (int group = 0; group < groups_used; group++) set_group_sched(group, 1, group % ports_used);
+    for (int port = 0; port < ports_used; port++) set_port_limit(port, $urandom_range(6, 1));
+    if (ports_used == 1) set_port_limit(0, 1);
+    traffic_queues.delete();
+    for (int index = 0; index < 128; index++) traffic_queues.push_back($urandom_range(groups_used * 16 - 1, 0));
+    run_tickets(1500);
+    drain(name);
+    for (int port = 0; port < ports_used; port++)
+      measure($sformatf("layout_%s_port%0d_sent", name, port), real'(port_sends[port]));
+  endtask
+
+  task automatic test_credit_layouts();
+    start_block();
+    random_traffic_knobs();
+    resend_percent = 0;
+    out_of_window_percent = 0;
+    latency_max = 300;
+    consume_percent = 30;
+    stall_toggle_permille = 20;
+    pick_flows(32);
+    layout_phase("16x25G", 16, 32);
+    random_traffic_knobs();
+    resend_percent = 0;
+    out_of_window_percent = 0;
+    latency_max = 300;
+    consume_percent = 30;
+    stall_toggle_permille = 20;
+    pick_flows(32);
+    layout_phase("4x100G", 4, 32);
+    random_traffic_knobs();
+    resend_percent = 0;
+    out_of_window_percent = 0;
+    latency_max = 300;
+    consume_percent = 30;
+    stall_toggle_permille = 20;
+    pick_flows(32);
+    layout_phase("1x400G", 1, 32);
+    check_counters();
+  endtask
+
+  // Lost credit returns healed by sync requests
+  task automatic test_credit_resync();
+    logic [31:0] status;
+    longint quiet_syncs;
+    start_block();
+    random_traffic_knobs();
+    resend_percent = 0;
+    out_of_window_percent = 0;
+    latency_max = 200;
+    lost_percent = 30;
+    answer_lost_percent = 20;
+    consume_percent = 50;
+    stall_toggle_permille = 10;
+    pick_flows(32);
+    reg_write(REG_RESYNC_INTERVAL, 150);
+    for (int port = 0; port < PORTS; port++) set_port_limit(port, 4);
+    run_tickets(2500);
+    drain("resync");
+    measure("resync_requests", real'(syncs_seen));
+    if (syncs_seen == 0) fail("no sync request seen although returns were lost");
+    reg_read(REG_IRQ_STATUS, status);
+    if (!status[IRQ_RESYNC]) fail("IRQ_STATUS.RESYNC not set after sync requests");
+
+    // Disabled: no sync request however long the returns stay away
+    note("RESYNC_INTERVAL 0 with returns held back");
+    reg_write(REG_RESYNC_INTERVAL, 0);
+    wait_cycles(SYNC_SLACK + 8);
+    for (int port = 0; port < PORTS; port++) port_frozen[port] = 1'b1;
+    stall_toggle_permille = 0;
+    quiet_syncs = syncs_seen;
+    run_tickets(300);
+    wait_completions_done();
+    wait_cycles(3000);
+    if (syncs_seen != quiet_syncs) fail("sync requests with RESYNC_INTERVAL 0");
+    for (int port = 0; port < PORTS; port++) port_frozen[port] = 1'b0;
+    drain("resync disabled");
+    check_counters();
+  endtask
+
+  // Target (a) at the queue level
+  task automatic test_queue_rate();
+    int order[$];
+    longint start_cycle;
+    longint start_releases;
+    longint start_sends;
+    real enqueue_rate;
+    real dequeue_rate;
+    start_block();
+    traffic_defaults();
+    pick_flows(256);
+    latency_fixed = 30;
+    engine_by_flow = 1'b1;
+    hold_ports();
+    for (int queue = 0; queue < QUEUES; queue++) order.push_back(queue);
+    order.shuffle();
+    foreach (order[index]) begin
+      desc_script_queue.push_back(order[index]);
+      desc_script_queue.push_back(order[index]);
+    end
+    note("filling every queue");
+    run_tickets(2 * QUEUES);
+    wait_completions_done();
+    check_pool();
+    open_ports(32);
+    parser_on = 1'b1;
+    wait_cycles(500);
+    start_cycle = cycle;
+    start_releases = releases_seen;
+    start_sends = sends_seen;
+    wait_cycles(3000);
+    enqueue_rate = real'(releases_seen - start_releases) / real'(cycle - start_cycle);
+    dequeue_rate = real'(sends_seen - start_sends) / real'(cycle - start_cycle);
+    parser_on = 1'b0;
+    measure("queue_enqueues_per_cycle", enqueue_rate);
+    measure("queue_dequeues_per_cycle", dequeue_rate);
+    if (enqueue_rate < 0.98) fail($sformatf("enqueue rate %0.3f per cycle with every queue active", enqueue_rate));
+    if (dequeue_rate < 0.98) fail($sformatf("dequeue rate %0.3f per cycle with every queue active", dequeue_rate));
+    drain("queue rate");
+    check_counters();
+  endtask
+
+  // Strict priority, DWRR share and group round robin on one port
+  task automatic load_script(input int flow, input int queues[$], input int per_queue, input int len);
+    for (int round = 0; round < per_queue; round++) begin
+      foreach (queues[index]) begin
+        desc_script_queue.push_back(queues[index]);
+        desc_script_len.push_back(len);
+        parser_script.push_back(flow);
+      end
+    end
+    wait_completions_done();
+  endtask
+
+  task automatic test_sched_share();
+    int flow = 200;
+    int port = 3;
+    int sp_queues[$] = '{50, 49, 48};
+    int dwrr_queues[$] = '{48, 49, 50};
+    int quanta[3] = '{9216, 18432, 27648};
+    int rr_queues[$] = '{48, 304};
+    start_block();
+    traffic_defaults();
+    latency_fixed = 4;
+    engine_by_flow = 1'b1;
+
+    // Strict priority
+    note("strict priority");
+    set_port_limit(port, 0);
+    set_group_sched(3, 0, port);
+    set_queue_sched(48, 0, 9216);
+    set_queue_sched(49, 2, 9216);
+    set_queue_sched(50, 5, 9216);
+    load_script(flow, sp_queues, 12, 512);
+    deq_log_queue.delete();
+    log_deq = 1'b1;
+    set_port_limit(port, 32);
+    `WAIT_FOR(buf_model.queued == 0, 5000, "strict-priority queues to empty")
+    log_deq = 1'b0;
+    foreach (deq_log_queue[index]) begin
+      int expected = 48 + index / 12;
+      if (deq_log_queue[index] != expected) begin
+        fail($sformatf("strict priority: pick %0d from queue %0d, expected queue %0d", index, deq_log_queue[index],
+                       expected));
+        break;
+      end
+    end
+
+    // DWRR share by quantum
+    note("DWRR share");
+    set_port_limit(port, 0);
+    set_group_sched(3, 1, port);
+    foreach (dwrr_queues[index]) set_queue_sched(dwrr_queues[index], 0, quanta[index]);
+    load_script(flow, dwrr_queues, 400, 1024);
+    deq_log_queue.delete();
+    deq_log_len.delete();
+    log_deq = 1'b1;
+    set_port_limit(port, 32);
+    `WAIT_FOR(buf_model.queued == 0, 20000, "DWRR queues to empty")
+    log_deq = 1'b0;
+    begin
+      longint bytes[3] = '{0, 0, 0};
+      int frames[3] = '{0, 0, 0};
+      longint total = 0;
+      int quantum_list[] = new[3];
+      int priority_list[] = new[3];
+      bit backlogged[] = new[3];
+      real share[];
+      foreach (quanta[index]) begin
+        quantum_list[index] = quanta[index];
+        priority_list[index] = 0;
+        backlogged[index] = 1'b1;
+      end
+      expected_share(quantum_list, priority_list, backlogged, ARB_DWRR, share);
+      foreach (deq_log_queue[index]) begin
+        int slot = deq_log_queue[index] - 48;
+        if (frames[0] == 400 || frames[1] == 400 || frames[2] == 400) break;
+        bytes[slot] += deq_log_len[index];
+        frames[slot]++;
+        total += deq_log_len[index];
+      end
+      foreach (bytes[index]) begin
+        real seen = real'(bytes[index]) / real'(total);
+        real tolerance = real'(quanta[index] + 2048) / real'(total) + 0.005;
+        measure($sformatf("dwrr_share_quantum_%0d", quanta[index]), seen);
+        if (!top_share_close(seen, share[index], tolerance))
+          fail($sformatf("DWRR share of queue %0d is %0.3f, expected %0.3f", 48 + index, seen, share[index]));
+      end
+    end
+
+    // Groups of one port take turns
+    note("group round robin");
+    set_port_limit(port, 0);
+    load_script(flow, rr_queues, 20, 256);
+    deq_log_queue.delete();
+    log_deq = 1'b1;
+    set_port_limit(port, 32);
+    `WAIT_FOR(buf_model.queued == 0, 5000, "round-robin queues to empty")
+    log_deq = 1'b0;
+    begin
+      int left[int];
+      left[48] = 20;
+      left[304] = 20;
+      foreach (deq_log_queue[index]) begin
+        int queue = deq_log_queue[index];
+        int other = (queue == 48) ? 304 : 48;
+        if (index > 0 && deq_log_queue[index-1] == queue && left[other] > 0) begin
+          fail($sformatf("group of queue %0d picked twice in a row while the other group had backlog", queue));
+          break;
+        end
+        left[queue]--;
+      end
+    end
+    drain("scheduling");
+    check_counters();
+  endtask
+
+  // Admission thresholds with the queues held still
+  task automatic test_admission();
+    int flow = 300;
+    int checked[$] = '{100, 320, 321, 500, 501, 502, 600, 700};
+    int expected_reasons = 0;
+    logic [31:0] status;
+    start_block();
+    traffic_defaults();
+    latency_fixed = 4;
+    engine_by_flow = 1'b1;
+    hold_ports();
+    reg_write(REG_SHARED_MAX, 14);
+    buf_model.shared_max = 14;
+    set_queue(100, 1'b1, buf_model.group_of[100], 5, 0);
+    set_group_max(20, 6);
+    set_queue(500, 1'b1, buf_model.group_of[500], 65536, 3);
+    set_queue(501, 1'b1, buf_model.group_of[501], 65536, 3);
+    set_queue(700, 1'b0, buf_model.group_of[700], 65536, 0);
+    begin
+      int queues[$];
+      int lens[$];
+      repeat (8) begin queues.push_back(100); lens.push_back(700); end
+      repeat (4) begin queues.push_back(320); lens.push_back(800); queues.push_back(321); lens.push_back(900); end
+      repeat (6) begin queues.push_back(500); lens.push_back(64); end
+      repeat (4) begin queues.push_back(502); lens.push_back(9216); end
+      repeat (3) begin queues.push_back(501); lens.push_back(1500); end
+      queues.push_back(600); lens.push_back(63);
+      queues.push_back(600); lens.push_back(9217);
+      queues.push_back(600); lens.push_back(0);
+      repeat (2) begin queues.push_back(700); lens.push_back(1000); end
+      foreach (queues[index]) begin
+        desc_script_queue.push_back(queues[index]);
+        desc_script_len.push_back(lens[index]);
+        parser_script.push_back(flow);
+      end
+    end
+    wait_completions_done();
+    wait_cycles(50);
+    for (int reason = 0; reason <= int'(DROP_ERROR); reason++) if (buf_model.cnt.drops[reason] != 0) expected_reasons++;
+    if (expected_reasons != 4) fail($sformatf("the script reached %0d drop reasons, not 4", expected_reasons));
+    foreach (checked[index]) check_queue_tables(checked[index]);
+    check_pool();
+    reg_read(REG_IRQ_STATUS, status);
+    if (!status[IRQ_DROP]) fail("IRQ_STATUS.DROP not set after drops");
+
+    // Drop count write and a refused regroup of a queue that holds descriptors
+    void'(buf_model.table_write(TBL_QUEUE_DROP, 100, 64'd7));
+    table_write(TBL_QUEUE_DROP, 100, 64'd7, 1'b0, "QUEUE_DROP");
+    table_expect(TBL_QUEUE_DROP, 100, 64'd7, '1, "QUEUE_DROP after write");
+    set_queue(100, 1'b1, 77, 5, 0);
+    check_counters();
+    open_ports(32);
+    drain("admission");
+    check_counters();
+  endtask
+
+  // Hard reset in mid-traffic, then every port in the first cycle after it
+  bit held_done;
+
+  task automatic test_reset_traffic();
+    logic [31:0] data;
+    logic [1:0] resp;
+    logic [63:0] word;
+    logic [31:0] status;
+    item_t bogus;
+    longint sweep_start;
+    start_block();
+    random_traffic_knobs();
+    pick_flows(32);
+    run_tickets(1500);
+    parser_on = 1'b1;
+    wait_cycles($urandom_range(300, 1));
+
+    note("hard reset in mid-traffic");
+    parser_manual = 1'b1;
+    cpl_manual = 1'b1;
+    egress_manual = 1'b1;
+    rst_n <= 1'b0;
+    tkt_valid <= 1'b0;
+    cpl_valid <= 1'b0;
+    crd_valid <= 1'b0;
+    wait_cycles(3);
+    parser_on = 1'b0;
+    reset_models();
+    traffic_defaults();
+
+    // First cycle after reset: ticket, completion, credit and both AXI channels
+    bogus.kind = ITEM_RAW;
+    bogus.flow = 77;
+    bogus.ticket = 12'd5;
+    bogus.skip = 1'b0;
+    bogus.desc = '{queue: 12'd10, len: 14'd100, flags: 6'd0, ptr: 32'hFFFF_FFF0};
+    rst_n <= 1'b1;
+    reset_end_cycle = cycle + 1;
+    sweep_start = cycle;
+    tkt_valid <= 1'b1;
+    tkt_flow <= 12'd7;
+    cpl_valid <= 1'b1;
+    cpl_flow <= 12'd77;
+    cpl_ticket <= 12'd5;
+    cpl_skip <= 1'b0;
+    cpl_desc <= bogus.desc;
+    crd_valid <= 1'b1;
+    crd_port <= 4'd2;
+    crd_count <= 16'd0;
+    axil_delay_max = 0;
+    held_done = 1'b0;
+    fork
+      begin
+        bit ticket_held = 1'b1;
+        bit completion_held = 1'b1;
+        while (ticket_held || completion_held) begin
+          @(posedge clk);
+          if (ticket_held && tkt_ready) begin
+            ticket_transfer(7);
+            tkt_valid <= 1'b0;
+            ticket_held = 1'b0;
+          end
+          if (completion_held && cpl_ready) begin
+            completion_transfer(bogus);
+            cpl_valid <= 1'b0;
+            completion_held = 1'b0;
+          end
+        end
+        held_done = 1'b1;
+      end
+    join_none
+    fork
+      begin
+        axil_read(REG_ID, data, resp);
+        if (data !== ID_VALUE || resp !== RESP_OKAY)
+          fail($sformatf("ID read in the first cycle after reset got %h response %0d", data, resp));
+      end
+      begin
+        axil_write(REG_IRQ_ENABLE, 32'h3F, 4'hF, resp);
+        if (resp !== RESP_OKAY) fail("IRQ_ENABLE write in the first cycle after reset not OKAY");
+      end
+      begin
+        @(posedge clk);
+        crd_valid <= 1'b0;
+      end
+    join
+    axil_delay_max = 2;
+    egress_manual = 1'b0;
+
+    // Sweep: readies low, STATUS 0, a table command waits for the end
+    reg_expect(REG_STATUS, 32'h0, "STATUS during the sweep");
+    reg_expect(REG_IRQ_ENABLE, 32'h3F, "IRQ_ENABLE during the sweep");
+    reg_write(REG_TBL_ID, 32'(TBL_PORT));
+    reg_write(REG_TBL_INDEX, 32'd2);
+    reg_write(REG_TBL_CMD, 32'h1);
+    reg_read(REG_TBL_STATUS, status);
+    if (first_ready_cycle < 0) begin
+      if (!status[0]) fail("table command issued during the sweep is not busy");
+      axil_write(REG_TBL_INDEX, 32'd3, 4'hF, resp);
+      if (resp !== RESP_SLVERR) fail("TBL_INDEX write while BUSY not refused with SLVERR");
+      axil_write(REG_TBL_CMD, 32'h1, 4'hF, resp);
+      if (resp !== RESP_SLVERR) fail("TBL_CMD write while BUSY not refused with SLVERR");
+    end else begin
+      fail("sweep ended before the table command could be checked");
+    end
+    table_wait(status);
+    if (status[1]) fail("table command issued during the sweep ended with ERROR");
+    begin
+      logic [31:0] low;
+      logic [31:0] high;
+      reg_read(REG_TBL_DATA0, low);
+      reg_read(REG_TBL_DATA1, high);
+      word = {high, low};
+      if (word !== pack_port(16'd32, 16'd0, 16'd0)) fail($sformatf("PORT 2 after reset reads %h", word));
+    end
+
+    // The held ticket and completion go through once the sweep ends
+    `WAIT_FOR(held_done, SWEEP_LIMIT + 200, "the held ticket and completion")
+    measure("init_sweep_cycles", real'(first_ready_cycle - reset_end_cycle));
+    parser_manual = 1'b0;
+    cpl_manual = 1'b0;
+    reg_expect(REG_STATUS, 32'h1, "STATUS after the sweep");
+    reg_read(REG_IRQ_STATUS, status);
+    if (!status[IRQ_INIT_DONE]) fail("IRQ_STATUS.INIT_DONE not set after the sweep");
+    if (!irq) fail("o_irq low with INIT_DONE set and enabled");
+    reg_write(REG_IRQ_ENABLE, 32'h0);
+
+    note("traffic after reset");
+    random_traffic_knobs();
+    pick_flows(16);
+    parser_flows.push_back(7);
+    run_tickets(800);
+    drain("after reset");
+    check_counters();
+    check_pool();
+  endtask
+
+  // Register map, reset values, W1C and SLVERR
+  task automatic test_registers();
+    logic [15:0] mapped[$];
+    logic [15:0] unmapped[$] = '{16'h000C, 16'h0018, 16'h001C, 16'h0030, 16'h003C, 16'h0058, 16'h00FC, 16'h0120,
+                                 16'h013C, 16'h0170, 16'h017C, 16'h0188, 16'h0200, 16'h1000, 16'hFFFC};
+    logic [15:0] writable[$] = '{16'h0004, 16'h0014, 16'h0020, 16'h0024, 16'h0028, 16'h002C, 16'h0040, 16'h0044,
+                                 16'h0048, 16'h004C};
+    logic [31:0] value[logic [15:0]];
+    logic [31:0] data;
+    logic [1:0] resp;
+    start_block();
+    traffic_defaults();
+
+    // Reset values
+    note("reset values");
+    for (int address = 0; address < 16'h0200; address += 4) begin
+      ref_reg_kind_e kind = reg_kind(16'(address));
+      if (kind != REG_UNMAPPED && kind != REG_WO) mapped.push_back(16'(address));
+    end
+    foreach (mapped[index]) begin
+      logic [31:0] expected = reg_reset(mapped[index], DESCRIPTORS);
+      if (mapped[index] == REG_STATUS) expected = 32'h1;
+      if (mapped[index] == REG_IRQ_STATUS) expected = 32'h1;
+      reg_expect(mapped[index], expected, "reset value");
+      value[mapped[index]] = expected;
+    end
+
+    // Low address bits are ignored
+    reg_expect(16'h0001, ID_VALUE, "ID at byte offset 1");
+    reg_expect(16'h0023, 32'h4000, "TIMEOUT at byte offset 3");
+
+    // Unmapped addresses
+    note("unmapped addresses");
+    foreach (unmapped[index]) begin
+      reg_expect(unmapped[index], 32'h0, "unmapped read");
+      reg_write(unmapped[index], $urandom);
+    end
+
+    // Read-write registers with byte strobes
+    note("read-write registers");
+    repeat (3) begin
+      foreach (writable[index]) begin
+        logic [15:0] address = writable[index];
+        logic [31:0] written = $urandom;
+        logic [3:0] strobe = 4'($urandom);
+        if (address == REG_RESYNC_INTERVAL || address == REG_SHARED_MAX) written = written | 32'h100;
+        axil_write(address, written, strobe, resp);
+        if (resp !== RESP_OKAY) fail($sformatf("write to 0x%04h got response %0d", address, resp));
+        value[address] = reg_apply_write(address, value[address], written, strobe);
+        if (address == REG_RESYNC_INTERVAL) begin
+          resync_interval = value[address];
+          resync_changed_at = cycle;
+        end
+        reg_expect(address, value[address], "read-write register");
+      end
+    end
+    reg_write(REG_RESYNC_INTERVAL, 32'h400);
+    reg_write(REG_SHARED_MAX, 32'h10000);
+
+    // Read-only registers refuse writes
+    note("read-only registers");
+    foreach (mapped[index]) begin
+      if (reg_kind(mapped[index]) == REG_RO) begin
+        reg_write(mapped[index], 32'hFFFF_FFFF);
+        reg_expect(mapped[index], value[mapped[index]], "read-only register after a write");
+      end
+    end
+
+    // Interrupt status: write one to clear, enables and the output
+    note("interrupts");
+    reg_write(REG_IRQ_ENABLE, 32'h1);
+    wait_cycles(2);
+    if (!irq) fail("o_irq low with INIT_DONE set and enabled");
+    reg_write(REG_IRQ_STATUS, 32'hFFFF_FFC0);
+    reg_expect(REG_IRQ_STATUS, 32'h1, "IRQ_STATUS after writing reserved bits");
+    reg_write(REG_IRQ_STATUS, 32'h1);
+    reg_expect(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after clearing INIT_DONE");
+    wait_cycles(2);
+    if (irq) fail("o_irq high with IRQ_STATUS clear");
+
+    // Reject and drop events
+    begin
+      item_t bogus;
+      bogus.kind = ITEM_RAW;
+      bogus.flow = 12;
+      bogus.ticket = 12'd100;
+      bogus.skip = 1'b0;
+      bogus.desc = '{queue: 12'd3, len: 14'd100, flags: 6'd0, ptr: 32'hFFFF_FFF1};
+      bogus.engine = 0;
+      complete_at(bogus, cycle + 1);
+      manual_flow[13] = 1'b1;
+      parser_script.push_back(13);
+      `WAIT_FOR(held_items.size() == 1, 100, "ticket of flow 13")
+      held_items[0].desc.len = 14'd20;
+      packet[held_items[0].desc.ptr].desc.len = 14'd20;
+      complete_at(held_items.pop_front(), cycle + 1);
+      wait_completions_done();
+    end
+    reg_write(REG_IRQ_ENABLE, 32'h4);
+    wait_cycles(2);
+    reg_expect(REG_IRQ_STATUS, 32'h6, "IRQ_STATUS after a reject and a drop");
+    if (!irq) fail("o_irq low with DROP set and enabled");
+    reg_write(REG_IRQ_STATUS, 32'h4);
+    reg_expect(REG_IRQ_STATUS, 32'h2, "IRQ_STATUS after clearing DROP");
+    wait_cycles(2);
+    if (irq) fail("o_irq high with only REJECT set and DROP enabled");
+    reg_write(REG_IRQ_ENABLE, 32'h0);
+
+    // CTRL.SOFT_RESET is not built
+    reg_write(REG_CTRL, 32'h1);
+    reg_expect(REG_CTRL, 32'h0, "CTRL after writing SOFT_RESET");
+
+    // Table reset values
+    note("table reset values");
+    for (int sample = 0; sample < 4; sample++) begin
+      int queue = $urandom_range(QUEUES - 1, 0);
+      int group = $urandom_range(GROUPS - 1, 0);
+      int port = $urandom_range(PORTS - 1, 0);
+      int slot = $urandom_range(CALENDAR_SLOTS - 1, 0);
+      int flow = $urandom_range(FLOWS - 1, 0);
+      table_expect(TBL_QUEUE, queue, buf_model.table_read(TBL_QUEUE, queue), '1, "QUEUE reset");
+      table_expect(TBL_QUEUE_STAT, queue, 64'h0, '1, "QUEUE_STAT reset");
+      table_expect(TBL_QUEUE_DROP, queue, 64'h0, '1, "QUEUE_DROP reset");
+      table_expect(TBL_GROUP_ADM, group, buf_model.table_read(TBL_GROUP_ADM, group), '1, "GROUP_ADM reset");
+      table_expect(TBL_QUEUE_SCHED, queue, pack_queue_sched(3'd0, 20'd9216), '1, "QUEUE_SCHED reset");
+      table_expect(TBL_GROUP_SCHED, group, pack_group_sched(2'd1, PORT_W'(group % PORTS)), '1, "GROUP_SCHED reset");
+      table_expect(TBL_PORT, port, pack_port(16'd32, 16'd0, 16'd0), '1, "PORT reset");
+      table_expect(TBL_CALENDAR, slot, pack_calendar(PORT_W'(slot)), '1, "CALENDAR reset");
+      if (flow != 12 && flow != 13) table_expect(TBL_FLOW, flow, 64'h0, '1, "FLOW reset");
+    end
+
+    // Table writes, read-only fields and refusals
+    note("table window errors");
+    table_write(TBL_QUEUE_SCHED, 77, pack_queue_sched(3'd3, 20'd10000), 1'b0, "QUEUE_SCHED");
+    table_expect(TBL_QUEUE_SCHED, 77, pack_queue_sched(3'd3, 20'd10000), '1, "QUEUE_SCHED after write");
+    table_write(TBL_QUEUE_SCHED, 77, pack_queue_sched(3'd3, 20'd9215), 1'b1, "QUEUE_SCHED small quantum");
+    table_write(TBL_GROUP_SCHED, 5, pack_group_sched(2'd2, 4'd5), 1'b1, "GROUP_SCHED mode 2");
+    table_write(TBL_GROUP_SCHED, 5, pack_group_sched(2'd3, 4'd5), 1'b1, "GROUP_SCHED mode 3");
+    table_write(TBL_PORT, 4, 64'hFFFF_FFFF_FFFF_FFFF, 1'b0, "PORT all ones");
+    table_expect(TBL_PORT, 4, pack_port(16'hFFFF, 16'd0, 16'd0), '1, "PORT read-only fields");
+    table_write(TBL_PORT, 4, pack_port(16'd32, 16'd0, 16'd0), 1'b0, "PORT restore");
+    table_write(TBL_QUEUE_STAT, 9, 64'd5, 1'b1, "QUEUE_STAT write");
+    table_write(8'h0A, 0, 64'd0, 1'b1, "unknown table");
+    table_write(8'h00, 0, 64'd0, 1'b1, "table 0");
+    table_write(TBL_PORT, PORTS, 64'd8, 1'b1, "PORT beyond the table");
+    table_write(TBL_CALENDAR, CALENDAR_SLOTS, 64'd0, 1'b1, "CALENDAR beyond the table");
+    table_write(TBL_FLOW, FLOWS, 64'd0, 1'b1, "FLOW beyond the table");
+    begin
+      logic [63:0] unused;
+      bit error;
+      table_access(TBL_GROUP_ADM, GROUPS, 1'b0, '0, unused, error);
+      if (!error) fail("read of GROUP_ADM beyond the table without ERROR");
+    end
+    axil_write(REG_TBL_CMD, 32'h3, 4'hF, resp);
+    if (resp !== RESP_SLVERR) fail("TBL_CMD with both bits not refused with SLVERR");
+    drain("registers");
+    check_counters();
+  endtask
+
+  task automatic run_test(input string name);
+    case (name)
+      "smoke": test_smoke();
+      "random_mixed": test_random_mixed();
+      "cpl_spacing": test_cpl_spacing();
+      "single_flow_rate": test_single_flow_rate();
+      "contention": test_contention();
+      "mode_switch": test_mode_switch();
+      "credit_layouts": test_credit_layouts();
+      "credit_resync": test_credit_resync();
+      "queue_rate": test_queue_rate();
+      "sched_share": test_sched_share();
+      "admission": test_admission();
+      "reset_traffic": test_reset_traffic();
+      "registers": test_registers();
+      default: fail($sformatf("unknown test %s", name));
+    endcase
+  endtask
