@@ -6,33 +6,33 @@ module stm_sched
 #(
     parameter int QUEUES = 4096,
     parameter int GROUPS = 256,
-    parameter int PORTS = 16
+    parameter int PORTS  = 16
 ) (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    output logic               o_init_done,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    output logic                       o_init_done,
     // Enqueue notices
-    input  logic               i_notice_valid,
-    input  logic [QUEUE_W-1:0] i_notice_queue,
-    input  logic [GROUP_W-1:0] i_notice_group,
+    input  logic                       i_notice_valid,
+    input  logic         [QUEUE_W-1:0] i_notice_queue,
+    input  logic         [GROUP_W-1:0] i_notice_group,
     // Port offers
-    input  logic               i_offer_valid,
-    input  logic [ PORT_W-1:0] i_offer_port,
-    output logic               o_offer_done,
-    output logic               o_offer_taken,
-    output logic [ PORT_W-1:0] o_offer_port,
-    output logic [  PORTS-1:0] o_port_backlog,
+    input  logic                       i_offer_valid,
+    input  logic         [ PORT_W-1:0] i_offer_port,
+    output logic                       o_offer_done,
+    output logic                       o_offer_taken,
+    output logic         [ PORT_W-1:0] o_offer_port,
+    output logic         [  PORTS-1:0] o_port_backlog,
     // Picks and their results
-    output logic               o_pick_valid,
-    output logic [QUEUE_W-1:0] o_pick_queue,
-    output logic [ PORT_W-1:0] o_pick_port,
-    input  logic               i_result_valid,
-    input  logic [QUEUE_W-1:0] i_result_queue,
-    input  logic [  LEN_W-1:0] i_result_len,
-    input  logic               i_result_empty,
+    output logic                       o_pick_valid,
+    output logic         [QUEUE_W-1:0] o_pick_queue,
+    output logic         [ PORT_W-1:0] o_pick_port,
+    input  logic                       i_result_valid,
+    input  logic         [QUEUE_W-1:0] i_result_queue,
+    input  logic         [  LEN_W-1:0] i_result_len,
+    input  logic                       i_result_empty,
     // Config bus
-    input  stm_cfg_req_t       i_cfg_req,
-    output stm_cfg_rsp_t       o_cfg_rsp
+    input  stm_cfg_req_t               i_cfg_req,
+    output stm_cfg_rsp_t               o_cfg_rsp
 );
 
   localparam int QINDEX_W = (QUEUES > 1) ? $clog2(QUEUES) : 1;
@@ -49,7 +49,7 @@ module stm_sched
 
   // Activation waiting for its list push
   typedef struct packed {
-    logic [QUEUE_W-1:0] queue;
+    logic [QUEUE_W-1:0] queue_id;
     logic [GROUP_W-1:0] group;
     logic [CLASS_W-1:0] class_id;
   } activation_t;
@@ -70,141 +70,144 @@ module stm_sched
   } qcfg_t;
 
   // Initialization sweep
-  logic [QINDEX_W:0] init_count_r;
-  logic              sweep_done_r;
-  logic              init_done;
-  logic              port_list_done;
-  logic              queue_list_done;
+  logic            [  QINDEX_W:0]               init_count_r;
+  logic                                         sweep_done_r;
+  logic                                         init_done;
+  logic                                         port_list_done;
+  logic                                         queue_list_done;
 
   // Group and port state in flip-flops
-  logic [  QUEUES-1:0]                  listed_r;
-  logic [  GROUPS-1:0][ GCOUNT_W-1:0]   group_count_r;
-  logic [  GROUPS-1:0]                  on_port_list_r;
-  logic [  GROUPS-1:0][  CLASSES-1:0]   class_busy_r;
-  logic [  GROUPS-1:0][          1:0]   group_mode_r;
-  logic [  GROUPS-1:0][   PORT_W-1:0]   group_port_r;
-  logic [   PORTS-1:0]                  port_busy_r;
+  logic            [  QUEUES-1:0]               listed_r;
+  logic            [  GROUPS-1:0][GCOUNT_W-1:0] group_count_r;
+  logic            [  GROUPS-1:0]               on_port_list_r;
+  logic            [  GROUPS-1:0][ CLASSES-1:0] class_busy_r;
+  logic            [  GROUPS-1:0][         1:0] group_mode_r;
+  logic            [  GROUPS-1:0][  PORT_W-1:0] group_port_r;
+  logic            [   PORTS-1:0]               port_busy_r;
 
   // Notice pipeline
-  logic               notice1_valid_r;
-  logic [QUEUE_W-1:0] notice1_queue_r;
-  logic [GROUP_W-1:0] notice1_group_r;
-  logic [COUNT_W-1:0] notice_enq_rd;
-  logic [ PRIO_W-1:0] notice_prio_rd;
-  logic [COUNT_W-1:0] notice_enq_new;
-  logic               notice_wr_last_r;
-  logic [QUEUE_W-1:0] notice_wr_queue_r;
-  logic [COUNT_W-1:0] notice_wr_count_r;
-  logic               notice_activate;
-  activation_t        notice_activation;
+  logic                                         notice1_valid_r;
+  logic            [ QUEUE_W-1:0]               notice1_queue_r;
+  logic            [ GROUP_W-1:0]               notice1_group_r;
+  logic            [ COUNT_W-1:0]               notice_enq_rd;
+  logic            [  PRIO_W-1:0]               notice_prio_rd;
+  logic            [ COUNT_W-1:0]               notice_enq_new;
+  logic                                         notice_wr_last_r;
+  logic            [ QUEUE_W-1:0]               notice_wr_queue_r;
+  logic            [ COUNT_W-1:0]               notice_wr_count_r;
+  logic                                         notice_activate;
+  activation_t                                  notice_activation;
 
   // Activation pipeline
-  activation_t        act_head;
-  logic               act_empty;
-  logic               act_pop;
-  logic               act1_valid_r;
-  activation_t        act1_r;
-  logic [ PORT_W-1:0] act1_port_r;
-  logic               act_group_push;
+  activation_t                                  act_head;
+  logic                                         act_empty;
+  logic                                         act_pop;
+  logic                                         act1_valid_r;
+  activation_t                                  act1_r;
+  logic            [  PORT_W-1:0]               act1_port_r;
+  logic                                         act_group_push;
 
   // Result pipeline
-  logic                 result1_valid_r;
-  logic [  QUEUE_W-1:0] result1_queue_r;
-  deficit_t             result1_refund_r;
-  deficit_t             refund_rd_a;
-  deficit_t             refund_new;
-  logic                 refund_wr_last_r;
-  logic [  QUEUE_W-1:0] refund_wr_queue_r;
-  deficit_t             refund_wr_value_r;
+  logic                                         result1_valid_r;
+  logic            [ QUEUE_W-1:0]               result1_queue_r;
+  deficit_t                                     result1_refund_r;
+  deficit_t                                     refund_rd_a;
+  deficit_t                                     refund_new;
+  logic                                         refund_wr_last_r;
+  logic            [ QUEUE_W-1:0]               refund_wr_queue_r;
+  deficit_t                                     refund_wr_value_r;
 
   // Config slot
-  logic         cfg_pending_r;
-  stm_cfg_req_t cfg_r;
-  logic         cfg_inject;
-  logic         cfg_busy;
+  logic                                         cfg_pending_r;
+  stm_cfg_req_t                                 cfg_r;
+  logic                                         cfg_inject;
+  logic                                         cfg_busy;
 
   // Offer pipeline
-  logic                 stage1_offer_r;
-  logic                 stage1_cfg_r;
-  logic [   PORT_W-1:0] stage1_port_r;
-  stm_list_state_t      port_look;
-  logic                 stage1_live;
-  logic [   NODE_W-1:0] stage1_group;
-  logic                 stage1_stale;
-  logic                 stage1_pickable;
-  logic [  CLASS_W-1:0] stage1_class;
-  logic [  QLIST_W-1:0] stage1_list;
+  logic                                         stage1_offer_r;
+  logic                                         stage1_cfg_r;
+  logic            [  PORT_W-1:0]               stage1_port_r;
+  stm_list_state_t                              port_look;
+  logic                                         stage1_live;
+  logic            [  NODE_W-1:0]               stage1_group;
+  logic                                         stage1_stale;
+  logic                                         stage1_pickable;
+  logic            [ CLASS_W-1:0]               stage1_class;
+  logic            [ QLIST_W-1:0]               stage1_list;
 
-  logic                 stage2_offer_r;
-  logic                 stage2_cfg_r;
-  logic                 stage2_live_r;
-  logic [   PORT_W-1:0] stage2_port_r;
-  logic [ GINDEX_W-1:0] stage2_group_r;
-  logic [  QLIST_W-1:0] stage2_list_r;
-  stm_list_state_t      queue_look;
-  stm_list_state_t      stage2_state;
-  logic [   NODE_W-1:0] stage2_queue;
-  logic                 stage2_pickable;
+  logic                                         stage2_offer_r;
+  logic                                         stage2_cfg_r;
+  logic                                         stage2_live_r;
+  logic            [  PORT_W-1:0]               stage2_port_r;
+  logic            [GINDEX_W-1:0]               stage2_group_r;
+  logic            [ QLIST_W-1:0]               stage2_list_r;
+  stm_list_state_t                              queue_look;
+  stm_list_state_t                              stage2_state;
+  logic            [  NODE_W-1:0]               stage2_queue;
+  logic                                         stage2_pickable;
 
-  logic                 stage3_offer_r;
-  logic                 stage3_cfg_r;
-  logic                 stage3_live_r;
-  logic [   PORT_W-1:0] stage3_port_r;
-  logic [ GINDEX_W-1:0] stage3_group_r;
-  logic [  QLIST_W-1:0] stage3_list_r;
-  stm_list_state_t      stage3_state_r;
-  logic [   NODE_W-1:0] stage3_queue_r;
+  logic                                         stage3_offer_r;
+  logic                                         stage3_cfg_r;
+  logic                                         stage3_live_r;
+  logic            [  PORT_W-1:0]               stage3_port_r;
+  logic            [GINDEX_W-1:0]               stage3_group_r;
+  logic            [ QLIST_W-1:0]               stage3_list_r;
+  stm_list_state_t                              stage3_state_r;
+  logic            [  NODE_W-1:0]               stage3_queue_r;
 
   // Pick decision
-  logic [COUNT_W-1:0] pick_enq_rd;
-  qstate_t            pick_qstate_rd;
-  deficit_t           pick_refund_rd;
-  qcfg_t              pick_qcfg_rd;
-  logic [COUNT_W-1:0] pick_enq;
-  qstate_t            pick_qstate;
-  deficit_t           pick_refund;
-  logic [COUNT_W-1:0] pick_backlog;
-  deficit_t           pick_estimate;
-  deficit_t           pick_remaining;
-  logic               pick_take;
-  logic               pick_remove;
-  logic               pick_rotate;
-  qstate_t            pick_qstate_new;
-  logic               qstate_wr_last_r;
-  logic [QUEUE_W-1:0] qstate_wr_queue_r;
-  qstate_t            qstate_wr_value_r;
+  logic            [ COUNT_W-1:0]               pick_enq_rd;
+  qstate_t                                      pick_qstate_rd;
+  deficit_t                                     pick_refund_rd;
+  qcfg_t                                        pick_qcfg_rd;
+  logic            [ COUNT_W-1:0]               pick_enq;
+  qstate_t                                      pick_qstate;
+  deficit_t                                     pick_refund;
+  logic            [ COUNT_W-1:0]               pick_backlog;
+  deficit_t                                     pick_estimate;
+  deficit_t                                     pick_remaining;
+  logic                                         pick_take;
+  logic                                         pick_remove;
+  logic                                         pick_rotate;
+  qstate_t                                      pick_qstate_new;
+  logic                                         qstate_wr_last_r;
+  logic            [ QUEUE_W-1:0]               qstate_wr_queue_r;
+  qstate_t                                      qstate_wr_value_r;
 
   // Config decision
-  logic               cfg_queue_table;
-  logic               cfg_group_table;
-  logic               cfg_index_ok;
-  logic               cfg_error;
-  logic               cfg_write_queue;
-  logic               cfg_write_group;
-  logic [ GINDEX_W-1:0] cfg_group;
-  logic [QUEUE_W-1:0] cfg_queue;
-  logic               cfg_queue_in_flight;
-  logic               cfg_group_in_flight;
-  qcfg_t              cfg_qcfg_new;
-  logic [       63:0] cfg_rd_data;
+  logic                                         cfg_queue_table;
+  logic                                         cfg_group_table;
+  logic                                         cfg_index_ok;
+  logic                                         cfg_error;
+  logic                                         cfg_write_queue;
+  logic                                         cfg_write_group;
+  logic            [GINDEX_W-1:0]               cfg_group;
+  logic            [ QUEUE_W-1:0]               cfg_queue;
+  logic                                         cfg_queue_in_flight;
+  logic                                         cfg_group_in_flight;
+  qcfg_t                                        cfg_qcfg_new;
+  logic            [        63:0]               cfg_rd_data;
 
   // List memories
-  logic               port_new_pick_valid;
-  logic [PINDEX_W-1:0] port_new_pick_list;
-  stm_list_state_t    port_new_pick_state;
-  logic               port_new_act_valid;
-  logic [PINDEX_W-1:0] port_new_act_list;
-  stm_list_state_t    port_new_act_state;
-  logic               queue_new_pick_valid;
-  logic [ QLIST_W-1:0] queue_new_pick_list;
-  stm_list_state_t    queue_new_pick_state;
-  logic               queue_new_act_valid;
-  logic [ QLIST_W-1:0] queue_new_act_list;
-  stm_list_state_t    queue_new_act_state;
+  logic                                         port_new_pick_valid;
+  logic            [PINDEX_W-1:0]               port_new_pick_list;
+  stm_list_state_t                              port_new_pick_state;
+  logic                                         port_new_act_valid;
+  logic            [PINDEX_W-1:0]               port_new_act_list;
+  stm_list_state_t                              port_new_act_state;
+  logic                                         queue_new_pick_valid;
+  logic            [ QLIST_W-1:0]               queue_new_pick_list;
+  stm_list_state_t                              queue_new_pick_state;
+  logic                                         queue_new_act_valid;
+  logic            [ QLIST_W-1:0]               queue_new_act_list;
+  stm_list_state_t                              queue_new_act_state;
 
   // RAM write ports
-  logic               sweep;
-  logic [QINDEX_W-1:0] sweep_index;
+  logic            [         6:0]               ram_wr_ready;
+  logic                                         activations_full;
+  logic            [         4:0]               activations_count;
+  logic                                         sweep;
+  logic            [QINDEX_W-1:0]               sweep_index;
 
   // Lowest busy class of a group
   function automatic logic [CLASS_W-1:0] lowest_class(input logic [CLASSES-1:0] busy);
@@ -274,7 +277,7 @@ module stm_sched
   assign notice_activate = notice1_valid_r && !listed_r[notice1_queue_r[QINDEX_W-1:0]];
 
   always_comb begin
-    notice_activation.queue = notice1_queue_r;
+    notice_activation.queue_id = notice1_queue_r;
     notice_activation.group = notice1_group_r;
     notice_activation.class_id =
         (group_mode_r[notice1_group_r[GINDEX_W-1:0]] == 2'(ARB_SP)) ? notice_prio_rd : '0;
@@ -292,7 +295,7 @@ module stm_sched
       .i_wr_en(notice1_valid_r || sweep),
       .i_wr_addr(sweep ? sweep_index : notice1_queue_r[QINDEX_W-1:0]),
       .i_wr_data(sweep ? '0 : notice_enq_new),
-      .o_wr_ready()
+      .o_wr_ready(ram_wr_ready[0])
   );
 
   stm_ram_1r1w #(
@@ -307,7 +310,7 @@ module stm_sched
       .i_wr_en(notice1_valid_r || sweep),
       .i_wr_addr(sweep ? sweep_index : notice1_queue_r[QINDEX_W-1:0]),
       .i_wr_data(sweep ? '0 : notice_enq_new),
-      .o_wr_ready()
+      .o_wr_ready(ram_wr_ready[1])
   );
 
   stm_ram_1r1w #(
@@ -322,7 +325,7 @@ module stm_sched
       .i_wr_en(cfg_write_queue || sweep),
       .i_wr_addr(sweep ? sweep_index : cfg_queue[QINDEX_W-1:0]),
       .i_wr_data(sweep ? '0 : cfg_qcfg_new.prio),
-      .o_wr_ready()
+      .o_wr_ready(ram_wr_ready[2])
   );
 
   // ---------------------------------------------------------------------------
@@ -332,15 +335,15 @@ module stm_sched
       .WIDTH(ACTIVATION_W),
       .DEPTH(ACTIVATION_DEPTH)
   ) u_activations (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push(notice_activate),
-      .i_data(notice_activation),
-      .i_pop(act_pop),
-      .o_data(act_head),
+      .i_push (notice_activate),
+      .i_data (notice_activation),
+      .i_pop  (act_pop),
+      .o_data (act_head),
       .o_empty(act_empty),
-      .o_full(),
-      .o_count()
+      .o_full (activations_full),
+      .o_count(activations_count)
   );
 
   assign act_pop = !act_empty && init_done;
@@ -376,7 +379,7 @@ module stm_sched
 
   // Return the unknown-length charge less the real length
   always_ff @(posedge i_clk) begin
-    result1_queue_r  <= i_result_queue;
+    result1_queue_r <= i_result_queue;
     result1_refund_r <= i_result_empty ? DEFICIT_W'(UNKNOWN_LEN)
                                        : DEFICIT_W'(UNKNOWN_LEN) - DEFICIT_W'(i_result_len);
     refund_wr_queue_r <= result1_queue_r;
@@ -403,7 +406,7 @@ module stm_sched
       .i_wr_en(result1_valid_r || sweep),
       .i_wr_addr(sweep ? sweep_index : result1_queue_r[QINDEX_W-1:0]),
       .i_wr_data(sweep ? '0 : refund_new),
-      .o_wr_ready()
+      .o_wr_ready(ram_wr_ready[3])
   );
 
   stm_ram_1r1w #(
@@ -418,7 +421,7 @@ module stm_sched
       .i_wr_en(result1_valid_r || sweep),
       .i_wr_addr(sweep ? sweep_index : result1_queue_r[QINDEX_W-1:0]),
       .i_wr_data(sweep ? '0 : refund_new),
-      .o_wr_ready()
+      .o_wr_ready(ram_wr_ready[4])
   );
 
   // ---------------------------------------------------------------------------
@@ -463,18 +466,18 @@ module stm_sched
 
   // Drop a group whose last queue emptied after its last turn
   always_comb begin
-    stage1_live     = stage1_offer_r && !stage1_cfg_r && (port_look.count != '0);
-    stage1_group    = list_head(port_look);
-    stage1_stale    = (group_count_r[stage1_group[GINDEX_W-1:0]] == '0);
+    stage1_live = stage1_offer_r && !stage1_cfg_r && (port_look.count != '0);
+    stage1_group = list_head(port_look);
+    stage1_stale = (group_count_r[stage1_group[GINDEX_W-1:0]] == '0);
     stage1_pickable = stage1_live && !stage1_stale &&
                       (class_busy_r[stage1_group[GINDEX_W-1:0]] != '0);
-    stage1_class    = lowest_class(class_busy_r[stage1_group[GINDEX_W-1:0]]);
-    stage1_list     = {stage1_group[GINDEX_W-1:0], stage1_class};
+    stage1_class = lowest_class(class_busy_r[stage1_group[GINDEX_W-1:0]]);
+    stage1_list = {stage1_group[GINDEX_W-1:0], stage1_class};
   end
 
   stm_sched_list #(
-      .LISTS(PORTS),
-      .NODES(GROUPS),
+      .LISTS (PORTS),
+      .NODES (GROUPS),
       .LIST_W(PINDEX_W)
   ) u_port_lists (
       .i_clk(i_clk),
@@ -537,8 +540,8 @@ module stm_sched
   end
 
   stm_sched_list #(
-      .LISTS(QLISTS),
-      .NODES(QUEUES),
+      .LISTS (QLISTS),
+      .NODES (QUEUES),
       .LIST_W(QLIST_W)
   ) u_queue_lists (
       .i_clk(i_clk),
@@ -557,7 +560,7 @@ module stm_sched
       .i_act_look_list({act_head.group[GINDEX_W-1:0], act_head.class_id}),
       .i_act_valid(act1_valid_r),
       .i_act_list({act1_r.group[GINDEX_W-1:0], act1_r.class_id}),
-      .i_act_node(act1_r.queue),
+      .i_act_node(act1_r.queue_id),
       .o_new_pick_valid(queue_new_pick_valid),
       .o_new_pick_list(queue_new_pick_list),
       .o_new_pick_state(queue_new_pick_state),
@@ -577,8 +580,10 @@ module stm_sched
       .o_rd_data(pick_qstate_rd),
       .i_wr_en(pick_take || sweep),
       .i_wr_addr(sweep ? sweep_index : stage3_queue_r[QINDEX_W-1:0]),
-      .i_wr_data(sweep ? qstate_t'{picks: '0, credit: DEFICIT_W'(QUANTUM_MIN)} : pick_qstate_new),
-      .o_wr_ready()
+      .i_wr_data(sweep ? qstate_t
+'{picks: '0, credit: DEFICIT_W'(QUANTUM_MIN)}
+      : pick_qstate_new),
+      .o_wr_ready(ram_wr_ready[5])
   );
 
   // The config slot reads the table entry in the pick's place
@@ -594,7 +599,7 @@ module stm_sched
       .i_wr_en(cfg_write_queue || sweep),
       .i_wr_addr(sweep ? sweep_index : cfg_queue[QINDEX_W-1:0]),
       .i_wr_data(sweep ? qcfg_t'{prio: '0, quantum: QUANTUM_W'(QUANTUM_MIN)} : cfg_qcfg_new),
-      .o_wr_ready()
+      .o_wr_ready(ram_wr_ready[6])
   );
 
   // ---------------------------------------------------------------------------
@@ -643,12 +648,12 @@ module stm_sched
 
   // Stay at the head, rotate with a new quantum, or leave when emptied
   always_comb begin
-    pick_take      = stage3_live_r;
-    pick_backlog   = pick_enq - pick_qstate.picks;
-    pick_estimate  = pick_qstate.credit + pick_refund;
-    pick_remaining = pick_estimate - DEFICIT_W'(UNKNOWN_LEN);
-    pick_remove    = (pick_backlog == COUNT_W'(1));
-    pick_rotate    = !pick_remove && ($signed(pick_remaining) <= 0);
+    pick_take              = stage3_live_r;
+    pick_backlog           = pick_enq - pick_qstate.picks;
+    pick_estimate          = pick_qstate.credit + pick_refund;
+    pick_remaining         = pick_estimate - DEFICIT_W'(UNKNOWN_LEN);
+    pick_remove            = (pick_backlog == COUNT_W'(1));
+    pick_rotate            = !pick_remove && ($signed(pick_remaining) <= 0);
 
     pick_qstate_new.picks  = pick_qstate.picks + 1'b1;
     pick_qstate_new.credit = pick_qstate.credit - DEFICIT_W'(UNKNOWN_LEN);
@@ -699,11 +704,11 @@ module stm_sched
   always_comb begin
     cfg_queue_table = (cfg_r.table_id == TBL_QUEUE_SCHED);
     cfg_group_table = (cfg_r.table_id == TBL_GROUP_SCHED);
-    cfg_queue       = cfg_r.index[QUEUE_W-1:0];
-    cfg_group       = cfg_r.index[GINDEX_W-1:0];
-    cfg_index_ok    = cfg_queue_table ? (int'(cfg_r.index) < QUEUES) : (int'(cfg_r.index) < GROUPS);
+    cfg_queue = cfg_r.index[QUEUE_W-1:0];
+    cfg_group = cfg_r.index[GINDEX_W-1:0];
+    cfg_index_ok = cfg_queue_table ? (int'(cfg_r.index) < QUEUES) : (int'(cfg_r.index) < GROUPS);
 
-    cfg_qcfg_new.prio    = cfg_r.data[PRIO_W-1:0];
+    cfg_qcfg_new.prio = cfg_r.data[PRIO_W-1:0];
     cfg_qcfg_new.quantum = cfg_r.data[16+:QUANTUM_W];
 
     cfg_queue_in_flight = listed_r[cfg_r.index[QINDEX_W-1:0]] ||
@@ -735,8 +740,8 @@ module stm_sched
       cfg_rd_data[PRIO_W-1:0]    = pick_qcfg_rd.prio;
       cfg_rd_data[16+:QUANTUM_W] = pick_qcfg_rd.quantum;
     end else begin
-      cfg_rd_data[1:0]        = group_mode_r[cfg_group];
-      cfg_rd_data[8+:PORT_W]  = group_port_r[cfg_group];
+      cfg_rd_data[1:0]       = group_mode_r[cfg_group];
+      cfg_rd_data[8+:PORT_W] = group_port_r[cfg_group];
     end
   end
 
@@ -832,15 +837,15 @@ module stm_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_offer_valid |-> ##4 o_offer_done);
 
   answer_has_offer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_offer_done |-> $past(i_offer_valid, 4));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_offer_done |-> $past(
+      i_offer_valid, 4
+  ));
 
   taken_means_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_offer_taken == o_pick_valid);
 
   activations_fit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      notice_activate |-> !u_activations.o_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) notice_activate |-> !activations_full);
 
   notice_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -849,6 +854,14 @@ module stm_sched
   result_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_result_valid |-> int'(i_result_queue) < QUEUES);
+
+  // Refused RAM writes are not handled in this release
+  ram_writes_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &ram_wr_ready);
+
+  activation_count_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(activations_count) <= ACTIVATION_DEPTH);
 
   offers_after_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -863,13 +876,13 @@ module stm_sched
       in_list_r <= '0;
     end else begin
       if (pick_take && pick_remove) in_list_r[stage3_queue_r[QINDEX_W-1:0]] <= 1'b0;
-      if (act1_valid_r) in_list_r[act1_r.queue[QINDEX_W-1:0]] <= 1'b1;
+      if (act1_valid_r) in_list_r[act1_r.queue_id[QINDEX_W-1:0]] <= 1'b1;
     end
   end
 
   activated_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      act1_valid_r |-> !in_list_r[act1_r.queue[QINDEX_W-1:0]]);
+      act1_valid_r |-> !in_list_r[act1_r.queue_id[QINDEX_W-1:0]]);
 
   picked_from_list :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -877,7 +890,7 @@ module stm_sched
 
   listed_has_backlog :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      act1_valid_r |-> listed_r[act1_r.queue[QINDEX_W-1:0]]);
+      act1_valid_r |-> listed_r[act1_r.queue_id[QINDEX_W-1:0]]);
 `endif
 
 endmodule

@@ -4,38 +4,38 @@ module stm_sched_list
   import stm_pkg::*;
   import stm_sched_pkg::*;
 #(
-    parameter int LISTS = 2048,
-    parameter int NODES = 4096,
-    parameter int LIST_W = (LISTS > 1) ? $clog2(LISTS) : 1,
+    parameter int LISTS   = 2048,
+    parameter int NODES   = 4096,
+    parameter int LIST_W  = (LISTS > 1) ? $clog2(LISTS) : 1,
     parameter int INDEX_W = (NODES > 1) ? $clog2(NODES) : 1
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    output logic                  o_init_done,
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    output logic                         o_init_done,
     // Lookup for the pick pipeline, answered in the next cycle
-    input  logic                  i_look_en,
-    input  logic [    LIST_W-1:0] i_look_list,
-    output stm_list_state_t       o_look_state,
+    input  logic                         i_look_en,
+    input  logic            [LIST_W-1:0] i_look_list,
+    output stm_list_state_t              o_look_state,
     // Pick operation on the head of a list
-    input  logic                  i_pick_valid,
-    input  logic [    LIST_W-1:0] i_pick_list,
-    input  stm_list_state_t       i_pick_state,
-    input  logic                  i_pick_pop,
-    input  logic                  i_pick_push,
-    input  logic [    NODE_W-1:0] i_pick_node,
+    input  logic                         i_pick_valid,
+    input  logic            [LIST_W-1:0] i_pick_list,
+    input  stm_list_state_t              i_pick_state,
+    input  logic                         i_pick_pop,
+    input  logic                         i_pick_push,
+    input  logic            [NODE_W-1:0] i_pick_node,
     // Activation push, looked up one cycle ahead
-    input  logic                  i_act_look,
-    input  logic [    LIST_W-1:0] i_act_look_list,
-    input  logic                  i_act_valid,
-    input  logic [    LIST_W-1:0] i_act_list,
-    input  logic [    NODE_W-1:0] i_act_node,
+    input  logic                         i_act_look,
+    input  logic            [LIST_W-1:0] i_act_look_list,
+    input  logic                         i_act_valid,
+    input  logic            [LIST_W-1:0] i_act_list,
+    input  logic            [NODE_W-1:0] i_act_node,
     // States written in this cycle
-    output logic                  o_new_pick_valid,
-    output logic [    LIST_W-1:0] o_new_pick_list,
-    output stm_list_state_t       o_new_pick_state,
-    output logic                  o_new_act_valid,
-    output logic [    LIST_W-1:0] o_new_act_list,
-    output stm_list_state_t       o_new_act_state
+    output logic                         o_new_pick_valid,
+    output logic            [LIST_W-1:0] o_new_pick_list,
+    output stm_list_state_t              o_new_pick_state,
+    output logic                         o_new_act_valid,
+    output logic            [LIST_W-1:0] o_new_act_list,
+    output stm_list_state_t              o_new_act_state
 );
 
   localparam int PICK = 0;
@@ -44,54 +44,56 @@ module stm_sched_list
 
   // Delayed state write of one writer
   typedef struct packed {
-    logic                  valid;
-    logic [LIST_W-1:0]     list;
-    stm_list_state_t       state;
-    logic                  patch;
-    logic [LANE_W-1:0]     patch_lane;
+    logic              valid;
+    logic [LIST_W-1:0] list;
+    stm_list_state_t   state;
+    logic              patch;
+    logic [LANE_W-1:0] patch_lane;
   } pending_t;
 
   // Initialization sweep
-  logic [LIST_W:0] init_count_r;
-  logic            init_done_r;
+  logic            [        LIST_W:0] init_count_r;
+  logic                               init_done_r;
 
   // Banks and live-value table
-  logic [LIST_STATE_W-1:0] bank_rd_data[WRITERS][WRITERS];
-  logic                    bank_wr_en[WRITERS];
-  logic [      LIST_W-1:0] bank_wr_addr[WRITERS];
-  stm_list_state_t         bank_wr_data[WRITERS];
-  logic [       LISTS-1:0] live_r;
-  logic                    look_live_r;
-  logic                    act_live_r;
-  logic [      LIST_W-1:0] look_list_r;
+  logic            [LIST_STATE_W-1:0] bank_rd_data     [WRITERS] [WRITERS];
+  logic                               bank_wr_en       [WRITERS];
+  logic            [      LIST_W-1:0] bank_wr_addr     [WRITERS];
+  stm_list_state_t                    bank_wr_data     [WRITERS];
+  logic            [       LISTS-1:0] live_r;
+  logic                               look_live_r;
+  logic                               act_live_r;
+  logic            [      LIST_W-1:0] look_list_r;
+  logic                               bank_wr_ready    [WRITERS] [WRITERS];
+  logic                               link_wr_ready    [WRITERS];
 
   // Links
-  logic [NODE_W-1:0] link_rd_data[WRITERS];
-  logic              link_wr_en[WRITERS];
-  logic [NODE_W-1:0] link_wr_addr[WRITERS];
-  logic [NODE_W-1:0] link_wr_data[WRITERS];
-  logic              link_rd_en;
-  logic [NODE_W-1:0] link_rd_addr;
-  logic [ NODES-1:0] link_owner_r;
-  logic              link_owner_sel_r;
-  logic [NODE_W-1:0] link_value;
+  logic            [      NODE_W-1:0] link_rd_data     [WRITERS];
+  logic                               link_wr_en       [WRITERS];
+  logic            [      NODE_W-1:0] link_wr_addr     [WRITERS];
+  logic            [      NODE_W-1:0] link_wr_data     [WRITERS];
+  logic                               link_rd_en;
+  logic            [      NODE_W-1:0] link_rd_addr;
+  logic            [       NODES-1:0] link_owner_r;
+  logic                               link_owner_sel_r;
+  logic            [      NODE_W-1:0] link_value;
 
   // Operations of this cycle
-  pending_t          pick_d1_r;
-  pending_t          pick_d2_r;
-  pending_t          act_d1_r;
-  pending_t          act_d2_r;
-  stm_list_state_t   pick_d1_patched;
-  stm_list_state_t   pick_in;
-  stm_list_state_t   pick_new;
-  stm_list_state_t   act_in;
-  stm_list_state_t   act_new;
-  stm_list_state_t   look_ram;
-  stm_list_state_t   act_ram;
-  logic              merged;
-  logic              act_alone;
-  logic              pick_patch;
-  logic [LANE_W-1:0] pick_patch_lane;
+  pending_t                           pick_d1_r;
+  pending_t                           pick_d2_r;
+  pending_t                           act_d1_r;
+  pending_t                           act_d2_r;
+  stm_list_state_t                    pick_d1_patched;
+  stm_list_state_t                    pick_in;
+  stm_list_state_t                    pick_new;
+  stm_list_state_t                    act_in;
+  stm_list_state_t                    act_new;
+  stm_list_state_t                    look_ram;
+  stm_list_state_t                    act_ram;
+  logic                               merged;
+  logic                               act_alone;
+  logic                               pick_patch;
+  logic            [      LANE_W-1:0] pick_patch_lane;
 
   // Push one node behind the list tail
   function automatic void push_node(inout stm_list_state_t state, input logic [NODE_W-1:0] node,
@@ -108,10 +110,10 @@ module stm_sched_list
   endfunction
 
   // Take a later state over an older one
-  function automatic stm_list_state_t forward(input stm_list_state_t ram_state,
-                                              input logic [LIST_W-1:0] list, input pending_t d1,
-                                              input stm_list_state_t d1_state, input pending_t d1_act,
-                                              input pending_t d2, input pending_t d2_act);
+  function automatic stm_list_state_t forward(
+      input stm_list_state_t ram_state, input logic [LIST_W-1:0] list, input pending_t d1,
+      input stm_list_state_t d1_state, input pending_t d1_act, input pending_t d2,
+      input pending_t d2_act);
     stm_list_state_t state;
     state = ram_state;
     if (d2_act.valid && d2_act.list == list) state = d2_act.state;
@@ -135,7 +137,7 @@ module stm_sched_list
   assign o_init_done = init_done_r;
 
   // Fill the popped lane head from the link read
-  assign link_value = link_owner_sel_r ? link_rd_data[ACT] : link_rd_data[PICK];
+  assign link_value  = link_owner_sel_r ? link_rd_data[ACT] : link_rd_data[PICK];
 
   always_comb begin
     pick_d1_patched = pick_d1_r.state;
@@ -146,7 +148,7 @@ module stm_sched_list
 
   // Select the live bank of each reader
   assign look_ram = stm_list_state_t'(look_live_r ? bank_rd_data[ACT][0] : bank_rd_data[PICK][0]);
-  assign act_ram  = stm_list_state_t'(act_live_r ? bank_rd_data[ACT][1] : bank_rd_data[PICK][1]);
+  assign act_ram = stm_list_state_t'(act_live_r ? bank_rd_data[ACT][1] : bank_rd_data[PICK][1]);
 
   assign o_look_state = forward(
       look_ram, look_list_r, pick_d1_r, pick_d1_patched, act_d1_r, pick_d2_r, act_d2_r
@@ -157,7 +159,7 @@ module stm_sched_list
   );
 
   // Apply the pick, then a push of the same list
-  assign merged    = i_pick_valid && i_act_valid && (i_act_list == i_pick_list);
+  assign merged = i_pick_valid && i_act_valid && (i_act_list == i_pick_list);
   assign act_alone = i_act_valid && !merged;
 
   always_comb begin
@@ -165,17 +167,17 @@ module stm_sched_list
     if (pick_d1_r.valid && pick_d1_r.list == i_pick_list && pick_d1_r.patch) begin
       pick_in.head[pick_d1_r.patch_lane] = link_value;
     end
-    pick_new          = pick_in;
-    pick_patch        = 1'b0;
-    pick_patch_lane   = pick_in.pop_lane;
-    link_rd_en        = 1'b0;
-    link_rd_addr      = pick_in.head[pick_in.pop_lane];
-    link_wr_en[PICK]  = 1'b0;
+    pick_new           = pick_in;
+    pick_patch         = 1'b0;
+    pick_patch_lane    = pick_in.pop_lane;
+    link_rd_en         = 1'b0;
+    link_rd_addr       = pick_in.head[pick_in.pop_lane];
+    link_wr_en[PICK]   = 1'b0;
     link_wr_addr[PICK] = '0;
     link_wr_data[PICK] = i_pick_node;
-    link_wr_en[ACT]   = 1'b0;
-    link_wr_addr[ACT] = '0;
-    link_wr_data[ACT] = i_act_node;
+    link_wr_en[ACT]    = 1'b0;
+    link_wr_addr[ACT]  = '0;
+    link_wr_data[ACT]  = i_act_node;
 
     if (i_pick_valid && i_pick_pop) begin
       pick_patch        = (pick_new.count > LIST_COUNT_W'(LANES));
@@ -287,7 +289,7 @@ module stm_sched_list
           .i_wr_en(bank_wr_en[writer]),
           .i_wr_addr(bank_wr_addr[writer]),
           .i_wr_data(bank_wr_data[writer]),
-          .o_wr_ready()
+          .o_wr_ready(bank_wr_ready[writer][reader])
       );
     end
 
@@ -303,7 +305,7 @@ module stm_sched_list
         .i_wr_en(link_wr_en[writer]),
         .i_wr_addr(link_wr_addr[writer][INDEX_W-1:0]),
         .i_wr_data(link_wr_data[writer]),
-        .o_wr_ready()
+        .o_wr_ready(link_wr_ready[writer])
     );
   end
 
@@ -335,6 +337,12 @@ module stm_sched_list
   ops_after_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_pick_valid || i_act_valid || i_look_en || i_act_look) |-> init_done_r);
+
+  // Refused RAM writes are not handled in this release
+  ram_writes_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bank_wr_ready[0][0] && bank_wr_ready[0][1] && bank_wr_ready[1][0] && bank_wr_ready[1][1] &&
+      link_wr_ready[0] && link_wr_ready[1]);
 
   links_disjoint :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

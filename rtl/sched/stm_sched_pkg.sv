@@ -14,10 +14,10 @@ package stm_sched_pkg;
 
   // State of one striped list
   typedef struct packed {
-    logic [LIST_COUNT_W-1:0]       count;
-    logic [LANE_W-1:0]             pop_lane;
-    logic [LANES-1:0][NODE_W-1:0]  head;
-    logic [LANES-1:0][NODE_W-1:0]  tail;
+    logic [LIST_COUNT_W-1:0]      count;
+    logic [LANE_W-1:0]            pop_lane;
+    logic [LANES-1:0][NODE_W-1:0] head;
+    logic [LANES-1:0][NODE_W-1:0] tail;
   } stm_list_state_t;
 
   localparam int LIST_STATE_W = $bits(stm_list_state_t);

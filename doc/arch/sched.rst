@@ -1,0 +1,148 @@
+Scheduler (queue level)
+=======================
+
+``stm_sched`` makes one pick per cycle for the port that the pacer offers. It
+chooses the next group of that port round robin, then the head queue of the
+group's lowest non-empty class, and sends the queue to the buffer manager.
+Every offer is answered on ``o_offer_done`` exactly four cycles after it
+arrives, taken or not, so answers come in offer order. The shaper, the wheel
+and group-level classes are not built in this release.
+
+Lists
+-----
+
+Eligible nodes are kept in striped lists (``stm_sched_list``). Element n of a
+list sits in lane n mod 4, each lane is a singly linked list, and a list is
+described by its count, the lane to pop next, and a head and a tail per lane.
+Because consecutive pops touch different lanes, the link read that finds a
+lane's next head has four pops to complete. Two instances are used:
+
+============== ============================ =============================
+Instance       Lists                        Nodes
+============== ============================ =============================
+``u_queue_lists`` group x class (GROUPS x 8) queues
+``u_port_lists``  one per port                 groups
+============== ============================ =============================
+
+Each instance takes per cycle one pick operation (pop the head, optionally
+push a node at the tail) and one activation push. A pick and an activation
+on the same list are merged into one state update. The list state has two
+writers and two readers, so it is held in four banks with a live-value table
+that records per list which writer wrote last. Links have two banks and a
+live bit per node for the same reason. A popped lane's new head arrives from
+the link read one cycle after the pop, so each state is written one cycle late
+and readers take the two newest writes of each writer from pipeline
+registers.
+
+Pick pipeline
+-------------
+
+======= ==============================================================
+Stage   Work
+======= ==============================================================
+0       Offer arrives. Look up the port's list.
+1       Head group of the port. Pop it, and push it back unless it has no
+        listed queue. Choose the lowest busy class and look up that list.
+2       Apply the pick and activation of this cycle to the list state,
+        take the head queue and read its counts, deficit and quantum.
+3       Decide: stay at the head, rotate, or leave. Update the list,
+        counts and deficit. Register the pick and the offer answer.
+======= ==============================================================
+
+The decision in stage 3 feeds stage 2 of the next pick in the same cycle.
+This is the one loop that closes in a single cycle, and it runs from the
+backlog and deficit compares through the list update to the queue RAM read
+address.
+
+Backlog and deficit
+-------------------
+
+Backlog is kept as a notice count, written only by the notice path, and a
+pick count, written only by stage 3. Stage 3 takes the notice count from a
+RAM copy and forwards the notice writes of the previous and the current
+cycle, so the backlog it sees is exact and a listed queue always has
+backlog. A pick that leaves the backlog at zero takes the queue off its list.
+
+The DWRR deficit is the sum of a pick-side credit and a result-side refund.
+Every pick subtracts 9,216 bytes from the credit. Every result adds back
+9,216 less the real length (all 9,216 for an empty result). A head whose
+estimate is no longer positive after its pick is rotated and gains its
+quantum. Because the quantum is at least 9,216 bytes, a rotated queue reaches
+the head again with a positive estimate, and overshoot carries into the next
+round. A queue that empties keeps a negative remainder, drops a positive one,
+and is given one quantum for its next round. After reset every credit holds
+9,216.
+
+Activations
+-----------
+
+A notice reads and increments the notice count, and if the queue is not
+listed it marks it listed, counts it in its group and queues an activation
+with its class (its priority in SP mode, 0 in DWRR). Activations are pushed
+into the class list from a 16-entry FIFO at one per cycle. The first listed
+queue of a group also pushes the group onto its port's list.
+
+Hazards
+-------
+
+* A notice and the removal of the same queue in one cycle: the removal sees
+  the notice through forwarding, so the queue is not removed, and the notice
+  sees the queue as listed.
+* A group whose last queue empties is still on its port's list. It is popped
+  without a pick when the port next reaches it, which costs that offer.
+* A pick that finds its class emptied by an earlier pick in flight makes no
+  pick. This happens once per class change of one group.
+* A pick and an activation on the same list in one cycle are merged.
+
+Memories
+--------
+
+=================== ================================= ==================
+Memory              Entries x bits                    Copies
+=================== ================================= ==================
+List state banks    GROUPS x 8 x 111                  4
+Queue links         QUEUES x 12                       2
+Port list state     PORTS x 111                       4
+Group links         GROUPS x 12                       2
+Notice count        QUEUES x 17                       2
+Pick count, credit  QUEUES x 41                       1
+Refund              QUEUES x 24                       2
+Priority            QUEUES x 3                        1
+Priority, quantum   QUEUES x 23                       1
+=================== ================================= ==================
+
+All are cleared by a sweep of QUEUES cycles after reset, and
+``o_init_done`` rises when the sweep ends.
+
+Tables
+------
+
+``QUEUE_SCHED`` and ``GROUP_SCHED`` are served in a slot of the pick pipeline,
+so an access costs exactly one offer, which is answered not taken. You will
+see these writes refused: a quantum below 9,216, a new priority while the
+queue has backlog, mode 2 or 3, a port beyond ``PORTS``, and a new mode or
+port while the group has a listed queue or is still on its port's list.
+
+Assertions
+----------
+
+================== =====================================================
+Assertion          Checks
+================== =====================================================
+no_empty_pick      No pick of a queue whose backlog is zero
+offer_answered     Every offer is answered four cycles later
+answer_has_offer   Every answer has an offer
+taken_means_pick   A taken answer comes with a pick
+activated_once     An activated queue is in no list
+picked_from_list   A picked queue is in a list
+pop_needs_node     No pop of an empty list
+push_has_room      No push into a full list
+links_disjoint     The two link writes of a cycle differ
+ram_writes_taken   No RAM write is refused
+================== =====================================================
+
+Limits
+------
+
+A write refused by a RAM wrapper is not handled and fires
+``ram_writes_taken``.
