@@ -17,12 +17,12 @@ described by its count, the lane to pop next, and a head and a tail per lane.
 Because consecutive pops touch different lanes, the link read that finds a
 lane's next head has four pops to complete. Two instances are used:
 
-============== ============================ =============================
-Instance       Lists                        Nodes
-============== ============================ =============================
-``u_queue_lists`` group x class (GROUPS x 8) queues
+================= ============================ ======
+Instance          Lists                        Nodes
+================= ============================ ======
+``u_queue_lists`` group x class (GROUPS x 8)   queues
 ``u_port_lists``  one per port                 groups
-============== ============================ =============================
+================= ============================ ======
 
 Each instance takes per cycle one pick operation (pop the head, optionally
 push a node at the tail) and one activation push. A pick and an activation
