@@ -1,0 +1,200 @@
+// Banked RAM checker
+
+module ram_checker #(
+    parameter int DEPTH = 1024,
+    parameter int WIDTH = 72,
+    parameter int CYCLES = 20000,
+    parameter string NAME = "ram"
+) (
+    input  logic i_clk,
+    input  logic i_rst_n,
+    output logic o_done,
+    output int   o_errors
+);
+
+  localparam int ADDR_W = $clog2(DEPTH);
+  localparam int POOL = 16;
+
+  logic              rd_en;
+  logic [ADDR_W-1:0] rd_addr;
+  logic [ WIDTH-1:0] rd_data;
+  logic              wr_en;
+  logic [ADDR_W-1:0] wr_addr;
+  logic [ WIDTH-1:0] wr_data;
+  logic              wr_ready;
+
+  stm_ram_banked #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) dut (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_rd_en   (rd_en),
+      .i_rd_addr (rd_addr),
+      .o_rd_data (rd_data),
+      .i_wr_en   (wr_en),
+      .i_wr_addr (wr_addr),
+      .i_wr_data (wr_data),
+      .o_wr_ready(wr_ready)
+  );
+
+  // Reference model
+  logic  [ WIDTH-1:0] model           [DEPTH];
+  bit                 known           [DEPTH];
+  logic  [ADDR_W-1:0] pool            [ POOL];
+  string              test;
+  int                 cycle;
+  int                 checked_reads;
+  int                 unknown_reads;
+  int                 buffer_reads;
+  int                 refused_writes;
+  int                 merged_writes;
+  int                 accepted_writes;
+  bit                 check_pending;
+  logic  [ WIDTH-1:0] expected;
+  logic  [ADDR_W-1:0] expected_addr;
+  bit                 hold_write;
+  logic  [ADDR_W-1:0] hot_bank;
+
+  function automatic logic [WIDTH-1:0] random_word();
+    logic [WIDTH-1:0] word;
+    for (int i = 0; i < WIDTH; i += 32) begin
+      word = (word << 32) | WIDTH'($urandom());
+    end
+    return word;
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] random_addr();
+    return ADDR_W'($urandom_range(DEPTH - 1, 0));
+  endfunction
+
+  function automatic int bank_count();
+    return 1 << dut.BANK_W;
+  endfunction
+
+  // Pick an address for the chosen test
+  function automatic logic [ADDR_W-1:0] pick_addr(input bit for_read);
+    int banks = bank_count();
+    logic [ADDR_W-1:0] addr;
+    case (test)
+      "hot": return ADDR_W'($urandom_range(7, 0) * 3);
+      "collide": begin
+        // Keep reads and most writes in one bank so that writes wait in the buffer
+        addr = ($urandom_range(1, 0) == 0) ? pool[$urandom_range(POOL-1, 0)] : random_addr();
+        if (for_read || $urandom_range(9, 0) < 8) begin
+          addr = (addr & ~ADDR_W'(banks - 1)) | (hot_bank & ADDR_W'(banks - 1));
+        end
+        return addr;
+      end
+      default: begin
+        return ($urandom_range(1, 0) == 0) ? pool[$urandom_range(POOL-1, 0)] : random_addr();
+      end
+    endcase
+  endfunction
+
+  // Forget everything, since buffered writes are lost in a reset
+  task automatic forget_all();
+    for (int i = 0; i < DEPTH; i++) begin
+      known[i] = 1'b0;
+    end
+    check_pending = 1'b0;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test)) begin
+      test = "random";
+    end
+    for (int i = 0; i < POOL; i++) begin
+      pool[i] = random_addr();
+    end
+    forget_all();
+    o_done = 1'b0;
+    o_errors = 0;
+    rd_en = 1'b0;
+    wr_en = 1'b0;
+    rd_addr = '0;
+    wr_addr = '0;
+    wr_data = '0;
+    hold_write = 1'b0;
+    hot_bank = '0;
+    $display("%s: %0d x %0d in %0d banks, test %s", NAME, DEPTH, WIDTH, bank_count(), test);
+  end
+
+  // Drive requests away from the sampling edge
+  always @(negedge i_clk) begin
+    if (!i_rst_n || o_done) begin
+      rd_en = 1'b0;
+      wr_en = 1'b0;
+    end else begin
+      if (cycle % 256 == 0) begin
+        hot_bank = random_addr();
+      end
+      rd_en   = ($urandom_range(9, 0) < 7);
+      rd_addr = pick_addr(1'b1);
+
+      // Retry a refused write or drop it
+      if (!hold_write) begin
+        wr_en   = ($urandom_range(9, 0) < 7);
+        wr_addr = pick_addr(1'b0);
+        wr_data = random_word();
+        if (wr_en && $urandom_range(3, 0) == 0) begin
+          pool[$urandom_range(POOL-1, 0)] = wr_addr;
+        end
+      end
+    end
+  end
+
+  // Check reads and follow accepted writes
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      forget_all();
+      hold_write = 1'b0;
+    end else if (!o_done) begin
+      cycle++;
+
+      if (check_pending) begin
+        checked_reads++;
+        if (rd_data !== expected) begin
+          o_errors++;
+          $error("%s: read of %0h gave %0h, expected %0h", NAME, expected_addr, rd_data, expected);
+        end
+      end
+
+      check_pending = rd_en && known[rd_addr];
+      expected = model[rd_addr];
+      expected_addr = rd_addr;
+      if (rd_en && !known[rd_addr]) begin
+        unknown_reads++;
+      end
+      if (rd_en && dut.rd_hit) begin
+        buffer_reads++;
+      end
+
+      hold_write = 1'b0;
+      if (wr_en && wr_ready) begin
+        accepted_writes++;
+        if (dut.wr_merge) begin
+          merged_writes++;
+        end
+        model[wr_addr] = wr_data;
+        known[wr_addr] = 1'b1;
+      end else if (wr_en) begin
+        refused_writes++;
+        hold_write = ($urandom_range(1, 0) == 0);
+      end
+
+      if (cycle % 5000 == 0) begin
+        $display("%s: cycle %0d, %0d reads checked, %0d from the buffer, %0d writes refused", NAME,
+                 cycle, checked_reads, buffer_reads, refused_writes);
+      end
+      if (cycle >= CYCLES) begin
+        $display(
+            "%s: done, %0d reads checked (%0d from the buffer), %0d writes (%0d merged, %0d refused), %0d reads of unwritten words",
+            NAME, checked_reads, buffer_reads, accepted_writes, merged_writes, refused_writes,
+            unknown_reads);
+        o_done = 1'b1;
+      end
+    end
+  end
+
+endmodule

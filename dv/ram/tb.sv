@@ -1,0 +1,118 @@
+// Banked RAM testbench
+
+module tb;
+
+  localparam int CYCLES = 20000;
+  localparam int WATCHDOG = 4 * CYCLES;
+
+  logic clk;
+  logic rst_n;
+  logic [2:0] done;
+  int errors[3];
+  string test;
+  int seed;
+  int reset_count;
+
+  ram_checker #(
+      .DEPTH (65536),
+      .WIDTH (72),
+      .CYCLES(CYCLES),
+      .NAME  ("desc")
+  ) u_large (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_done  (done[0]),
+      .o_errors(errors[0])
+  );
+
+  ram_checker #(
+      .DEPTH (1024),
+      .WIDTH (22),
+      .CYCLES(CYCLES),
+      .NAME  ("link")
+  ) u_medium (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_done  (done[1]),
+      .o_errors(errors[1])
+  );
+
+  ram_checker #(
+      .DEPTH (256),
+      .WIDTH (16),
+      .CYCLES(CYCLES),
+      .NAME  ("small")
+  ) u_small (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_done  (done[2]),
+      .o_errors(errors[2])
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // Sum the mismatches
+  function automatic int total_errors();
+    return errors[0] + errors[1] + errors[2];
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test)) begin
+      test = "random";
+    end
+    if (!$value$plusargs("SEED=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    $display("ram test %s, seed %0d", test, seed);
+
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+
+    fork
+      begin
+        wait (&done);
+      end
+      begin
+        // Reset in mid-traffic, then send requests in the first cycle after it
+        while (test == "reset") begin
+          repeat ($urandom_range(3000, 500)) @(posedge clk);
+          if (&done) break;
+          @(negedge clk);
+          rst_n = 1'b0;
+          repeat ($urandom_range(3, 1)) @(negedge clk);
+          rst_n = 1'b1;
+          reset_count++;
+          $display("reset %0d done", reset_count);
+        end
+        wait (0);
+      end
+      begin
+        repeat (WATCHDOG) @(posedge clk);
+        $display("TEST FAILED: watchdog after %0d cycles", WATCHDOG);
+        $finish;
+      end
+    join_any
+    disable fork;
+
+    if (total_errors() != 0) begin
+      $display("TEST FAILED: %0d read mismatches", total_errors());
+    end else if (u_large.checked_reads < 1000 || u_medium.checked_reads < 1000 || u_small.checked_reads < 1000) begin
+      $display("TEST FAILED: too few reads of written words were checked");
+    end else if (test == "collide" && (u_large.refused_writes == 0 || u_large.buffer_reads == 0)) begin
+      $display("TEST FAILED: no write was refused or no read came from the buffer");
+    end else if (test == "hot" && u_small.merged_writes == 0) begin
+      $display("TEST FAILED: no write merged into the buffer");
+    end else if (test == "reset" && reset_count == 0) begin
+      $display("TEST FAILED: no reset was applied");
+    end else begin
+      $display("TEST PASSED");
+    end
+    $finish;
+  end
+
+endmodule

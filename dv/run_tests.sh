@@ -1,0 +1,225 @@
+#!/usr/bin/env bash
+# Regression runner
+
+set -uo pipefail
+
+root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
+cd "$root" || exit 2
+
+sim_run=${SIM_RUN:-$root/tools/sim_run.sh}
+dv_dir=${DV_DIR:-dv}
+test_list=${TEST_LIST:-$dv_dir/tests.list}
+known_list=${KNOWN_FAILURES:-$dv_dir/known_failures.list}
+simulators=${SIMULATORS:-"sim verilator"}
+bench_filter=${BENCH:-}
+test_timeout=${TEST_TIMEOUT:-900}
+jobs=${JOBS:-$(nproc)}
+build=$root/build
+results=$build/tests
+
+rm -rf "$results"
+mkdir -p "$results"
+
+# Print the files of a list, following nested lists
+expand_list() {
+  local list=$1 line
+  [[ -f $list ]] || {
+    echo "missing file list $list" >&2
+    return 1
+  }
+  while read -r line || [[ -n $line ]]; do
+    line=${line%%//*}
+    line=${line%%#*}
+    read -r line <<<"$line"
+    case $line in
+      '') ;;
+      -f\ * | -F\ *) expand_list "${line#-? }" || return 1 ;;
+      -* | +*) ;;
+      *) echo "$line" ;;
+    esac
+  done <"$list"
+}
+
+# List the RTL modules that a bench pulls in
+dut_modules() {
+  local files
+  files=$(expand_list "$dv_dir/$1/files.f") || return 1
+  grep -h -oP '^\s*module\s+\K\w+' $(grep '^rtl/' <<<"$files") /dev/null |
+    sort -u | paste -sd, -
+}
+
+# Read the test list
+declare -a rows=()
+declare -A benches=()
+list_errors=0
+if [[ ! -f $test_list ]]; then
+  echo "missing test list $test_list"
+  list_errors=1
+else
+  line_number=0
+  while read -r line || [[ -n $line ]]; do
+    line_number=$((line_number + 1))
+    line=${line%%#*}
+    read -ra fields <<<"$line"
+    ((${#fields[@]} == 0)) && continue
+    if ((${#fields[@]} < 3)) || [[ ! ${fields[2]} =~ ^[1-9][0-9]*$ ]]; then
+      echo "$test_list:$line_number: cannot parse '$line' (bench, test, positive seed)"
+      list_errors=$((list_errors + 1))
+      continue
+    fi
+    [[ -n $bench_filter && ${fields[0]} != "$bench_filter" ]] && continue
+    rows+=("${fields[*]}")
+    benches[${fields[0]}]=1
+  done <"$test_list"
+fi
+
+# Read the known failures
+declare -A known=()
+if [[ -f $known_list ]]; then
+  while read -r bench test seed reason; do
+    [[ -z ${bench:-} || $bench == \#* ]] && continue
+    known["$bench $test $seed"]=${reason:-no reason given}
+  done <"$known_list"
+fi
+
+if ((${#rows[@]} == 0)); then
+  echo "no tests to run"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+echo "${#rows[@]} tests on ${#benches[@]} benches, simulators: $simulators"
+
+# Build one bench in Verilator
+build_bench() {
+  local bench=$1 model_dir=$build/verilator/$1 start=$SECONDS
+  mkdir -p "$model_dir"
+  rm -f "$model_dir/built"
+  if [[ -f $dv_dir/$bench/files.f ]] &&
+    verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
+      --x-initial unique --x-assign unique --top-module tb \
+      -f "$dv_dir/$bench/files.f" --Mdir "$model_dir" -o Vtb \
+      -j 2 >"$model_dir/build.log" 2>&1; then
+    touch "$model_dir/built"
+    echo "built $bench in Verilator ($((SECONDS - start)) s)"
+  else
+    echo "FAILED to build $bench in Verilator, see ${model_dir#"$root"/}/build.log"
+    grep -m 10 '%Error' "$model_dir/build.log" | sed 's/^/  /'
+  fi
+}
+
+# Build the benches two at a time per pair of cores
+if [[ " $simulators " == *" verilator "* ]]; then
+  for bench in "${!benches[@]}"; do
+    while (($(jobs -rp | wc -l) >= (jobs + 1) / 2)); do
+      wait -n
+    done
+    build_bench "$bench" &
+  done
+  wait
+fi
+build_failures=0
+for bench in "${!benches[@]}"; do
+  if [[ " $simulators " == *" verilator "* && ! -f $build/verilator/$bench/built ]]; then
+    build_failures=$((build_failures + 1))
+  fi
+done
+
+# Run one test and record its outcome
+run_one() {
+  local simulator=$1 bench=$2 test=$3 seed=$4
+  shift 4
+  local log=$results/$bench/${test}_${seed}_$simulator.log
+  local start=$SECONDS status verdict reason
+  mkdir -p "$results/$bench"
+
+  if [[ $simulator == verilator ]]; then
+    if [[ ! -f $build/verilator/$bench/built ]]; then
+      echo "bench did not build" >"$log"
+      status=255
+    else
+      timeout "$test_timeout" "$build/verilator/$bench/Vtb" \
+        +verilator+rand+reset+2 "+verilator+seed+$seed" \
+        "+TEST=$test" "+SEED=$seed" "$@" >"$log" 2>&1
+      status=$?
+    fi
+  else
+    local modules
+    if ! modules=$(dut_modules "$bench" 2>&1); then
+      echo "$modules" >"$log"
+      status=255
+    else
+      timeout "$test_timeout" "$sim_run" "$dv_dir/$bench/files.f" \
+        "$build/sim/$bench" "$seed" "$modules" \
+        "+TEST=$test" "+SEED=$seed" "$@" >"$log" 2>&1
+      status=$?
+    fi
+  fi
+
+  local passed failed
+  passed=$(grep -c '^TEST PASSED$' "$log")
+  failed=$(grep -c '^TEST FAILED' "$log")
+  if ((status == 124)); then
+    verdict=FAIL reason="wall-clock time-out after $test_timeout s"
+  elif ((status != 0)); then
+    verdict=FAIL reason="exit status $status"
+  elif ((failed > 0)); then
+    verdict=FAIL reason=$(grep -m1 '^TEST FAILED' "$log")
+  elif ((passed != 1)); then
+    verdict=FAIL reason="$passed TEST PASSED lines"
+  else
+    verdict=PASS reason=""
+  fi
+
+  local key="$bench $test $seed"
+  if [[ $verdict == FAIL && -n ${known[$key]:-} ]]; then
+    verdict=KNOWN
+  fi
+  printf '%-8s %-24s %-24s seed %-6s %-9s %4d s  %s\n' "$verdict" "$bench" \
+    "$test" "$seed" "$simulator" $((SECONDS - start)) "$reason"
+  echo "$verdict $simulator $key" >>"$results/$bench/outcomes_$simulator"
+}
+
+# Run the tests of one bench in one simulator, in list order
+run_bench() {
+  local simulator=$1 bench=$2 row
+  for row in "${rows[@]}"; do
+    read -ra fields <<<"$row"
+    [[ ${fields[0]} == "$bench" ]] || continue
+    run_one "$simulator" "${fields[@]}"
+  done
+}
+
+# Run benches in parallel, each bench's tests in sequence
+for simulator in $simulators; do
+  for bench in "${!benches[@]}"; do
+    while (($(jobs -rp | wc -l) >= jobs)); do
+      wait -n
+    done
+    run_bench "$simulator" "$bench" &
+  done
+done
+wait
+
+# Summarize
+cat "$results"/*/outcomes_* >"$results/outcomes" 2>/dev/null
+pass_count=$(grep -c '^PASS ' "$results/outcomes")
+fail_count=$(grep -c '^FAIL ' "$results/outcomes")
+known_count=$(grep -c '^KNOWN ' "$results/outcomes")
+expected=$((${#rows[@]} * $(wc -w <<<"$simulators")))
+missing=$((expected - pass_count - fail_count - known_count))
+
+if ((known_count > 0)); then
+  echo "known failures:"
+  grep '^KNOWN ' "$results/outcomes" | while read -r _ simulator bench test seed; do
+    echo "  $bench $test $seed ($simulator): ${known["$bench $test $seed"]}"
+  done
+fi
+((missing > 0)) && echo "$missing tests gave no outcome"
+((list_errors > 0)) && echo "$list_errors unparsed lines in $test_list"
+((build_failures > 0)) && echo "$build_failures benches failed to build"
+echo "logs in ${results#"$root"/}"
+
+fail_total=$((fail_count + missing + list_errors))
+echo "$pass_count passed, $fail_total failed"
+((fail_total == 0 && build_failures == 0))

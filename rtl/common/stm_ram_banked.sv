@@ -1,0 +1,248 @@
+// Banked one-read one-write RAM
+
+module stm_ram_banked #(
+    parameter int DEPTH = 1024,
+    parameter int WIDTH = 72,
+    parameter int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter int MACRO_DEPTH = (DEPTH >= 4096) ? 2048 : (DEPTH >= 512) ? 256 : 64,
+    parameter int MACRO_WIDTH = (DEPTH >= 4096) ? 39 : (DEPTH >= 512) ? 34 : 28,
+    parameter int BUFFER_DEPTH = 4
+) (
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_rd_en,
+    input  logic [ADDR_W-1:0] i_rd_addr,
+    output logic [ WIDTH-1:0] o_rd_data,
+    input  logic              i_wr_en,
+    input  logic [ADDR_W-1:0] i_wr_addr,
+    input  logic [ WIDTH-1:0] i_wr_data,
+    output logic              o_wr_ready
+);
+
+  // Each bank is one row of macros, and the low address bits pick the bank
+  localparam int MIN_BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int BANK_W = (MIN_BANKS > 2) ? $clog2(MIN_BANKS) : 1;
+  localparam int BANKS = 1 << BANK_W;
+  localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+  localparam int ROW_W = ADDR_W - BANK_W;
+  localparam int ENTRY_W = $clog2(BUFFER_DEPTH);
+
+  typedef logic [BANK_W-1:0] bank_t;
+  typedef logic [MACRO_ADDR_W-1:0] row_t;
+  typedef logic [COLUMNS*MACRO_WIDTH-1:0] line_t;
+
+  function automatic bank_t bank_of(input logic [ADDR_W-1:0] addr);
+    return addr[BANK_W-1:0];
+  endfunction
+
+  function automatic row_t row_of(input logic [ADDR_W-1:0] addr);
+    return MACRO_ADDR_W'(addr[ADDR_W-1:BANK_W]);
+  endfunction
+
+  // Write buffer
+  logic  [BUFFER_DEPTH-1:0] valid_r;
+  logic  [BUFFER_DEPTH-1:0] valid_nxt;
+  logic  [      ADDR_W-1:0] addr_r        [BUFFER_DEPTH];
+  logic  [       WIDTH-1:0] data_r        [BUFFER_DEPTH];
+
+  // Read side
+  logic  [BUFFER_DEPTH-1:0] rd_match;
+  logic                     rd_hit;
+  logic  [       WIDTH-1:0] rd_hit_data;
+  logic                     rd_pending_r;
+  logic                     rd_hit_r;
+  logic  [       WIDTH-1:0] rd_hit_data_r;
+  bank_t                    rd_bank_r;
+  logic  [       WIDTH-1:0] rd_hold_r;
+  line_t                    bank_rd_data  [       BANKS];
+
+  // Write side
+  logic                     wr_take;
+  logic  [BUFFER_DEPTH-1:0] wr_match;
+  logic                     wr_merge;
+  logic                     wr_direct;
+  logic                     wr_alloc;
+  logic  [     ENTRY_W-1:0] wr_slot;
+  logic  [     ENTRY_W-1:0] free_slot;
+  logic                     drain;
+  logic  [     ENTRY_W-1:0] drain_slot;
+  bank_t                    drain_bank;
+
+  // Macro controls
+  logic  [       BANKS-1:0] macro_enable;
+  logic  [       BANKS-1:0] macro_write;
+  row_t                     macro_addr    [       BANKS];
+  line_t                    macro_wr_data [       BANKS];
+
+  assign o_wr_ready = !(&valid_r);
+  assign wr_take    = i_wr_en && o_wr_ready;
+
+  // Search the buffer for the read; the same-cycle write is not yet visible
+  always_comb begin
+    rd_hit_data = '0;
+    for (int i = 0; i < BUFFER_DEPTH; i++) begin
+      rd_match[i] = valid_r[i] && (addr_r[i] == i_rd_addr);
+      if (rd_match[i]) begin
+        rd_hit_data = data_r[i];
+      end
+    end
+    rd_hit = |rd_match;
+  end
+
+  // Pick the first buffered write whose bank is not being read
+  always_comb begin
+    drain      = 1'b0;
+    drain_slot = '0;
+    for (int i = BUFFER_DEPTH - 1; i >= 0; i--) begin
+      if (valid_r[i] && !(i_rd_en && bank_of(addr_r[i]) == bank_of(i_rd_addr))) begin
+        drain      = 1'b1;
+        drain_slot = ENTRY_W'(i);
+      end
+    end
+    drain_bank = bank_of(addr_r[drain_slot]);
+  end
+
+  // Route the incoming write
+  always_comb begin
+    free_slot = '0;
+    for (int i = BUFFER_DEPTH - 1; i >= 0; i--) begin
+      if (!valid_r[i]) begin
+        free_slot = ENTRY_W'(i);
+      end
+    end
+
+    // A match that drains this cycle is leaving, so the write takes a new entry
+    wr_match = '0;
+    wr_slot  = free_slot;
+    for (int i = 0; i < BUFFER_DEPTH; i++) begin
+      wr_match[i] = valid_r[i] && (addr_r[i] == i_wr_addr) && !(drain && drain_slot == ENTRY_W'(i));
+      if (wr_match[i]) begin
+        wr_slot = ENTRY_W'(i);
+      end
+    end
+
+    wr_merge = wr_take && (|wr_match);
+    wr_direct = wr_take && !wr_merge && !(i_rd_en && bank_of(i_wr_addr) == bank_of(i_rd_addr)) &&
+        !(drain && drain_bank == bank_of(i_wr_addr));
+    wr_alloc = wr_take && !wr_merge && !wr_direct;
+  end
+
+  // Update the buffer
+  always_comb begin
+    valid_nxt = valid_r;
+    if (drain) begin
+      valid_nxt[drain_slot] = 1'b0;
+    end
+    if (wr_alloc) begin
+      valid_nxt[wr_slot] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wr_merge || wr_alloc) begin
+      addr_r[wr_slot] <= i_wr_addr;
+      data_r[wr_slot] <= i_wr_data;
+    end
+  end
+
+  // Drive the banks
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      macro_enable[b]  = 1'b0;
+      macro_write[b]   = 1'b0;
+      macro_addr[b]    = row_of(i_rd_addr);
+      macro_wr_data[b] = line_t'(i_wr_data);
+      if (i_rd_en && bank_of(i_rd_addr) == bank_t'(b)) begin
+        macro_enable[b] = 1'b1;
+      end else if (drain && drain_bank == bank_t'(b)) begin
+        macro_enable[b]  = 1'b1;
+        macro_write[b]   = 1'b1;
+        macro_addr[b]    = row_of(addr_r[drain_slot]);
+        macro_wr_data[b] = line_t'(data_r[drain_slot]);
+      end else if (wr_direct && bank_of(i_wr_addr) == bank_t'(b)) begin
+        macro_enable[b] = 1'b1;
+        macro_write[b]  = 1'b1;
+        macro_addr[b]   = row_of(i_wr_addr);
+      end
+    end
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+      stm_ram_macro #(
+          .DEPTH(MACRO_DEPTH),
+          .WIDTH(MACRO_WIDTH)
+      ) u_macro (
+          .i_clk    (i_clk),
+          .i_enable (macro_enable[b]),
+          .i_write  (macro_write[b]),
+          .i_addr   (macro_addr[b]),
+          .i_wr_data(macro_wr_data[b][c*MACRO_WIDTH+:MACRO_WIDTH]),
+          .o_rd_data(bank_rd_data[b][c*MACRO_WIDTH+:MACRO_WIDTH])
+      );
+    end
+  end
+
+  // Register the read's bank and buffer hit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_pending_r <= 1'b0;
+    end else begin
+      rd_pending_r <= i_rd_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_en) begin
+      rd_hit_r      <= rd_hit;
+      rd_hit_data_r <= rd_hit_data;
+      rd_bank_r     <= bank_of(i_rd_addr);
+    end
+  end
+
+  // Hold the last word between reads, as a macro output is lost on its next write
+  always_ff @(posedge i_clk) begin
+    if (rd_pending_r) begin
+      rd_hold_r <= o_rd_data;
+    end
+  end
+
+  always_comb begin
+    if (!rd_pending_r) begin
+      o_rd_data = rd_hold_r;
+    end else if (rd_hit_r) begin
+      o_rd_data = rd_hit_data_r;
+    end else begin
+      o_rd_data = WIDTH'(bank_rd_data[rd_bank_r]);
+    end
+  end
+
+  if (ROW_W > MACRO_ADDR_W) begin : g_bad_size
+    $error("stm_ram_banked: %0d words do not fit %0d banks of %0d", DEPTH, BANKS, MACRO_DEPTH);
+  end
+
+  one_entry_per_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> $onehot0(rd_match));
+
+  one_merge_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(wr_match));
+
+  no_write_when_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_alloc |-> !valid_r[wr_slot]);
+
+  wr_addr_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> (int'(i_wr_addr) < DEPTH));
+
+  rd_addr_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> (int'(i_rd_addr) < DEPTH));
+
+endmodule
