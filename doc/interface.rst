@@ -137,6 +137,13 @@ moment becomes its boundary ``B``, which you can read back from the table.
 A ticket ``t`` belongs to the new mode if ``(t - B) mod 4096 < 2048`` and to
 the old mode otherwise.
 
+The boundary stays in force for 2,048 tickets. When the flow issues ticket
+``B + 2048`` and no ordered ticket before ``B`` is outstanding, the boundary is
+retired, and from then on every ticket of the flow belongs to the current
+mode. While ordered tickets before ``B`` are still outstanding the boundary is
+kept, so tickets 2,048 or more past it are handled in the old mode. Without the
+stuck-ticket timeout such a flow can only recover through ``i_rst_n``.
+
 A flow that becomes ordered starts serving at ``B``. Tickets issued before the
 write and outstanding in the old unordered mode are handled as unordered
 completions.
