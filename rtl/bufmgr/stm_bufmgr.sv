@@ -1300,11 +1300,20 @@ module stm_bufmgr
       int'(free_count) + int'(queued_r) + int'(in_flight) == DESCRIPTORS);
 
   // A linked lane head implies that the lane holds an element
+  function automatic logic [COUNT_W-1:0] lane_offset(input int lane,
+                                                     input logic [LANE_W-1:0] first_lane);
+    logic [LANE_W-1:0] offset;
+    offset = LANE_W'(lane) - first_lane;
+    return COUNT_W'(offset);
+  endfunction
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_check
     linked_lane_not_empty :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (m_deq_r.valid && m_deq_r.in_range && dstate.linked[lane])
-        |-> (deq_len > COUNT_W'(LANE_W'(lane - int'(dstate.count[LANE_W-1:0])))));
+        |-> (deq_len > lane_offset(
+        lane, dstate.count[LANE_W-1:0]
+    )));
   end
 
   // Both pipelines see the same counts of a queue they meet on
@@ -1315,7 +1324,7 @@ module stm_bufmgr
   // An entry is never handed out while it is queued
   no_pick_of_new_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (deq_found && accept) |-> (deq_entry != free_entry));
+      (deq_found && free_pop) |-> (deq_entry != free_entry));
 
   // The group used for the reads is still the queue's group
   enq_group_stable :
