@@ -37,7 +37,10 @@ one read and one write port. A read returns its word in the cycle after
 ``i_rd_en``. A read in the same cycle as a write to the same address returns
 the old word. The write port has a ready, ``o_wr_ready``, which depends only on
 the wrapper's own state. A write is taken in a cycle with ``i_wr_en`` and
-``o_wr_ready`` both high. Every user treats a low ready as backpressure. The
+``o_wr_ready`` both high. Every user treats a low ready as backpressure. A unit whose inputs have no
+ready (the scheduler's notices and results, for example) keeps refused writes
+in a small write queue that reads search, and asserts that the queue never
+overflows. The
 simulation model can refuse writes at random and flip stored bits, both driven
 from the testbench.
 
