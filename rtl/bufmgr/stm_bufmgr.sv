@@ -1300,10 +1300,10 @@ module stm_bufmgr
       int'(free_count) + int'(queued_r) + int'(in_flight) == DESCRIPTORS);
 
   // A linked lane head implies that the lane holds an element
-  function automatic logic [COUNT_W-1:0] lane_offset(input int lane,
+  function automatic logic [COUNT_W-1:0] lane_offset(input logic [LANE_W-1:0] lane,
                                                      input logic [LANE_W-1:0] first_lane);
     logic [LANE_W-1:0] offset;
-    offset = LANE_W'(lane) - first_lane;
+    offset = lane - first_lane;
     return COUNT_W'(offset);
   endfunction
 
