@@ -313,6 +313,7 @@
   logic [CREDIT_W-1:0] egress_returned[PORTS];
   logic [CREDIT_W-1:0] block_consumed[PORTS];
   longint last_credit_event[PORTS];
+  longint earlier_credit_event[PORTS];
   longint outstanding_since[PORTS];
   longint sync_answer_at[PORTS];
   bit sync_answer_due[PORTS];
@@ -368,6 +369,7 @@
         egress_returned[port] = '0;
         block_consumed[port] = '0;
         last_credit_event[port] = cycle;
+        earlier_credit_event[port] = cycle;
         outstanding_since[port] = cycle;
         sync_answer_due[port] = 1'b0;
         port_sends[port] = 0;
@@ -388,6 +390,7 @@
       // Returns sampled by the block in this cycle
       if (crd_valid) begin
         block_consumed[crd_port] = crd_count;
+        earlier_credit_event[crd_port] = last_credit_event[crd_port];
         last_credit_event[crd_port] = cycle;
       end
 
@@ -395,6 +398,9 @@
       if (sync_valid) begin
         automatic int port = int'(sync_port);
         automatic longint quiet = cycle - last_credit_event[port];
+        // A return that reached the block in the last few cycles can meet a
+        // sync request already on its way, so measure from the event before it
+        if (quiet <= 3) quiet = cycle - earlier_credit_event[port];
         syncs_seen++;
         port_syncs[port]++;
         if (resync_interval == 0 && cycle > resync_changed_at + SYNC_SLACK)
@@ -403,6 +409,7 @@
           fail($sformatf("sync request on port %0d after %0d quiet cycles, interval %0d", port, quiet, resync_interval));
         if (credit_outstanding(egress_received[port], block_consumed[port]) == 0 && quiet > 4)
           fail($sformatf("sync request on port %0d with nothing outstanding", port));
+        earlier_credit_event[port] = last_credit_event[port];
         last_credit_event[port] = cycle;
         sync_answer_due[port] = 1'b1;
         sync_answer_at[port] = cycle + $urandom_range(sync_answer_delay, 1);

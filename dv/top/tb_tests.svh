@@ -204,6 +204,7 @@
 
   task automatic check_pool();
     logic [31:0] free;
+    wait_cycles(16);
     reg_read(REG_FREE_COUNT, free);
     if (!buf_model.balanced(int'(free)))
       fail($sformatf("FREE_COUNT %0d + %0d queued is not %0d", free, buf_model.queued, DESCRIPTORS));
@@ -529,7 +530,10 @@
     foreach (later[index]) complete_at(later[index], cycle + 1 + index);
     foreach (first[index]) if (index >= 10) complete_at(first[index], cycle + 1 + $urandom_range(40, 0));
 
-    // Ordered to unordered again while the new ordered tickets are outstanding
+    // Ordered to unordered again while the new ordered tickets are outstanding.
+    // Let the unordered completions of the previous era land first, because
+    // the boundary rule keeps only the latest boundary.
+    `WAIT_FOR(direct_items.size() == 0 && !cpl_valid, 2000, "unordered completions")
     note("ordered to unordered again");
     repeat (20) parser_script.push_back(flow);
     take_held(20, first);
@@ -556,10 +560,13 @@
     if (ports_used == 1) set_port_limit(0, 1);
     traffic_queues.delete();
     for (int index = 0; index < 128; index++) traffic_queues.push_back($urandom_range(groups_used * 16 - 1, 0));
-    run_tickets(1500);
-    drain(name);
-    for (int port = 0; port < ports_used; port++)
-      measure($sformatf("layout_%s_port%0d_sent", name, port), real'(port_sends[port]));
+    begin
+      longint start_sends = sends_seen;
+      longint start_cycle = cycle;
+      run_tickets(1500);
+      drain(name);
+      measure($sformatf("layout_%s_sent_per_cycle", name), real'(sends_seen - start_sends) / real'(cycle - start_cycle));
+    end
   endtask
 
   task automatic test_credit_layouts();
@@ -684,6 +691,22 @@
     wait_completions_done();
   endtask
 
+  function automatic string run_lengths(input int values[$], input int turns);
+    string text = "";
+    int count = 0;
+    int shown = 0;
+    foreach (values[index]) begin
+      count++;
+      if (index == values.size() - 1 || values[index+1] != values[index]) begin
+        text = {text, $sformatf(" %0dx%0d", values[index], count)};
+        count = 0;
+        shown++;
+        if (shown == turns) break;
+      end
+    end
+    return text;
+  endfunction
+
   task automatic test_sched_share();
     int flow = 200;
     int port = 3;
@@ -758,6 +781,7 @@
         if (!top_share_close(seen, share[index], tolerance))
           fail($sformatf("DWRR share of queue %0d is %0.3f, expected %0.3f", 48 + index, seen, share[index]));
       end
+      note($sformatf("first DWRR turns (queue x frames): %s", run_lengths(deq_log_queue, 12)));
     end
 
     // Groups of one port take turns
