@@ -1,0 +1,196 @@
+Buffer manager
+==============
+
+``stm_bufmgr`` admits descriptors, keeps them in per-queue linked lists and
+hands them out again in pick order. It runs two pipelines side by side, one for
+enqueues and one for picks. They share a stall and meet at one stage, M, which
+is the only place where the counts of a queue are compared and written.
+
+Each queue list is striped over four lanes. Element ``n`` of a queue lives in
+lane ``n mod 4``, and each lane is an ordinary singly linked list through the
+link memory. The enqueue count ``E`` and dequeue count ``D`` of the queue select
+the lane, and ``E - D`` is its length. Because consecutive elements sit in
+different lanes, a lane is touched at most once every four dequeues, which
+leaves four cycles for the link read, the SECDED correction and the write of
+the new lane head. One queue can therefore be dequeued every cycle.
+
+Pipeline
+--------
+
+Both pipelines advance together. Without a stall an enqueue that transfers in
+cycle ``t`` is at M in cycle ``t + 4`` and its notice or drop event appears in
+cycle ``t + 5``. A pick in cycle ``t`` gives its result and dequeue outputs in
+cycle ``t + 7``. A table request is answered in cycle ``t + 5``.
+
+===== ========================================== ==========================================
+Stage Enqueue pipeline                           Dequeue pipeline
+===== ========================================== ==========================================
+A     Take a table request, else the enqueue     Take the head of the pick buffer, read the
+      buffer head. Read the queue configuration. dequeue copy of the queue configuration.
+B     Read tails, enqueue count and lane starts, Read dequeue count and head sources, the
+      dequeue count, drop counter, group words  enqueue count and lane starts, four lane
+                                                 heads, group dequeue count
+C     Register the words read                    Register the words read
+M     Forward recent writes. Admit or drop, pop  Forward recent writes. Select the lane
+      a free entry, write descriptor, link,      head, write the dequeue count, read the
+      counts and group count, or run the table   descriptor and, if the lane holds another
+      access                                     element, its link
+R1    (none)                                     Correct both words, push the entry onto the
+                                                 free list, report ECC events
+R2    (none)                                     Write the new lane head, send the result
+                                                 and the dequeue outputs
+===== ========================================== ==========================================
+
+An enqueue enters through a two-entry buffer, and ``o_enq_ready`` is high while
+that buffer has room and the initialization sweep has ended. Picks enter a
+buffer of 16. ``o_pick_ready`` falls when it holds 8, so the 8 picks that the
+scheduler may still send after it falls always fit.
+
+Memories
+--------
+
+Every memory is an ``stm_ram_1r1w``. A word that both pipelines read is kept in
+two copies with the same writer, because each copy has one read port.
+
+======================== =============================== ===================== ==============
+Memory                   Entries x bits                  Read by               Written at
+======================== =============================== ===================== ==============
+Descriptor               ``DESCRIPTORS`` x 72 (SECDED)   dequeue, M            enqueue, M
+Link, copy 0             ``DESCRIPTORS`` x 22 (SECDED)   dequeue, M            enqueue, M
+Link, copy 1             ``DESCRIPTORS`` x 22 (SECDED)   not yet read          enqueue, M
+Free list, two banks     2 x ``DESCRIPTORS``/2 x 16      prefetch              dequeue, R1
+Queue configuration, x2  ``QUEUES`` x 43                 A of each pipeline    table write, M
+Lane tails               ``QUEUES`` x 64                 enqueue               enqueue, M
+Enqueue count and starts ``QUEUES`` x 81, two copies     B of each pipeline    enqueue, M
+Dequeue count and source ``QUEUES`` x 21, two copies     B of each pipeline    dequeue, M
+Lane heads               4 x ``QUEUES`` x 16             dequeue               dequeue, R2
+Queue drop counters      ``QUEUES`` x 32                 enqueue               enqueue, M
+Group maximum and count  ``GROUPS`` x 34                 enqueue               enqueue, M
+Group dequeue count      ``GROUPS`` x 17, two copies     B of each pipeline    dequeue, M
+======================== =============================== ===================== ==============
+
+Each per-queue and per-group field has exactly one writer. The enqueue side
+writes the enqueue count, tails, lane starts and the group's enqueue count. The
+dequeue side writes the dequeue count, the head sources, the lane heads and the
+group's dequeue count. A group's occupancy is the difference of its two counts,
+so an enqueue and a dequeue in the same group never share a read-modify-write.
+
+Lists and the free list
+-----------------------
+
+An enqueue of element ``n`` links it behind the tail of its lane when element
+``n - 4`` is still queued. Otherwise the lane is empty and the new entry is
+written as the lane start, a field of the enqueue side. The dequeue side keeps
+one source bit per lane. When element ``n`` is dequeued and element ``n + 4``
+is already queued, the link of ``n`` is read, corrected and written to the lane
+head, and the source bit is set. Otherwise the bit is cleared, and the next
+dequeue of that lane takes the lane start. The lane heads therefore need no
+initialization.
+
+The free list is a FIFO of entry numbers in two banks, so it takes two pushes
+per cycle. The dequeue uses the first push port and the second is reserved for
+the flush. After reset a counter hands out the never-used entries first, so
+the list needs no sweep. A four-entry prefetch buffer holds the next recycled
+entries, so a pop costs no read latency. ``FREE_COUNT`` counts the entries in
+the counter range, the banks and the prefetch buffer. A dequeued entry is
+counted again in the cycle after R1.
+
+Admission
+---------
+
+An enqueue is checked at M in the order of the admission table of the interface
+specification, with the queue length ``E - D`` and the group occupancy of the
+previous cycle. A descriptor whose queue id is at or beyond ``QUEUES`` is an
+``ERROR`` drop and is counted only in the global counter. The shared occupancy
+is a register that tracks the sum over all queues of the length above the
+reserved share. It is updated by every admission and dequeue and by a ``QUEUE``
+write that changes the reserved share of a queue that holds descriptors.
+
+When the pool holds free entries that are still on their way into the prefetch
+buffer, an admission waits at M for up to three cycles instead of dropping.
+
+Hazards
+-------
+
+Back-to-back operations on one queue
+   The per-queue and per-group words are read two cycles before M, and the
+   configuration three. Each memory has a small history of the writes of the
+   last two (configuration three) advancing cycles, and M replaces a word read
+   from the memory with the newest matching write. The history only moves when
+   the pipeline advances, and no memory is written while it is stalled, so a
+   stall changes nothing that the history has to cover.
+
+Enqueue and dequeue of one queue in one cycle
+   At M the dequeue is ordered first. It sees ``E`` without the new element,
+   and the enqueue decides between linking and starting its lane with ``D``
+   after the dequeue. The admission thresholds use ``D`` of the previous cycle,
+   which the interface specification allows.
+
+Enqueue into an empty lane racing the dequeue of its last element
+   The dequeue of element ``n - 4`` finds ``E = n``, so it reads no link and
+   clears the source bit. The enqueue of ``n`` sees ``D = n - 3`` and writes
+   its entry as the lane start. No link is written to the entry that is being
+   freed.
+
+Link chase
+   A link read at M is corrected at R1 and written to the lane head at R2.
+   The next dequeue of that lane is at least four cycles behind and reads the
+   head at B, so the history of the lane-head memory covers the write.
+
+Refused writes
+   When a memory that M, R1 or R2 must write holds ``o_wr_ready`` low, the
+   whole unit stalls for that cycle and writes nothing. A stalled stage reads
+   its own address again, so its data stay valid. ``o_enq_ready`` falls when
+   the enqueue buffer is full, and ``o_pick_ready`` when the pick buffer holds
+   eight picks.
+
+Group change of a queue
+   A ``QUEUE`` write that changes the group is refused while the queue holds
+   descriptors or while an enqueue or a pick of the queue is in stages A to C
+   behind the write, because those have already read the old group.
+
+Tables
+------
+
+A table request takes the enqueue slot at stage A for one cycle, so an
+access costs the enqueue side at most one cycle and the dequeue side none.
+The unit owns ``QUEUE``, ``QUEUE_STAT``, ``QUEUE_DROP`` and ``GROUP_ADM`` with
+the fields of the interface specification. An index beyond the table ends
+with an error. A ``QUEUE`` write whose group is at or beyond ``GROUPS`` is
+refused, as is any write to ``QUEUE_STAT``. A ``GROUP_ADM`` write sets only the
+maximum. Requests are taken only after the initialization sweep.
+
+After ``i_rst_n`` the sweep writes one queue (and one group, while the index is
+below ``GROUPS``) per cycle, ``QUEUES`` cycles in all when no write is refused,
+and then raises ``o_init_done``.
+
+Assertions
+----------
+
+========================= ========================================================
+Assertion                 Checks
+========================= ========================================================
+``conservation``          Free, queued and in-flight entries add up to
+                          ``DESCRIPTORS`` in every cycle
+``linked_lane_not_empty`` A lane whose head comes from a link holds an element
+``counts_agree``          Both pipelines see the same counts of a queue they meet on
+``no_pick_of_new_entry``  A dequeued entry is never the entry handed out in the
+                          same cycle
+``enq_group_stable``,     The group used for the group reads is still the queue's
+``deq_group_stable``      group at M
+``enq_held_until_taken``  An enqueue stays valid and stable until it transfers
+``pick_within_skid``      No pick arrives while the pick buffer is full
+``one_table_request``     No table request arrives while one is pending
+``outputs_paired``        Result and dequeue outputs are sent together
+``free_count_matches``    The free count equals counter range, banks, prefetch
+                          buffer and reads in flight
+``pop_needs_entry``       The free list is never popped without an entry
+========================= ========================================================
+
+Not built in this release
+-------------------------
+
+Link copy 1 is written but not read, and ``o_ecc_link1`` stays 0, until the
+flush and the scrub use it. A double-bit error is counted and reported on the
+ECC outputs, and nothing else is done. The flush and quarantine drop counters
+stay 0.
