@@ -35,7 +35,7 @@ widths at every parameter size.
 ``stm_ram_1r1w`` is the only place an array over 4,096 bits is declared. It has
 one read and one write port. A read returns its word in the cycle after
 ``i_rd_en``. A read in the same cycle as a write to the same address returns
-the old word. The write port has a ready, ``o_wr_ready``, which depends only on
+the old word. The read data is undefined in a cycle that follows no read. The write port has a ready, ``o_wr_ready``, which depends only on
 the wrapper's own state. A write is taken in a cycle with ``i_wr_en`` and
 ``o_wr_ready`` both high. Every user treats a low ready as backpressure. A unit whose inputs have no
 ready (the scheduler's notices and results, for example) keeps refused writes

@@ -229,6 +229,9 @@ the reason's global counter and in its queue's ``QUEUE_DROP`` counter.
     shared occupancy is at ``SHARED_MAX`` or more
 === ==================================================== =================
 
+A descriptor with a queue id at or beyond ``QUEUES``, possible only at a
+reduced size, is an ``ERROR`` drop counted only in the global counter.
+
 A queue's length is its accepted descriptors not yet dequeued. A group's
 occupancy is the sum of the lengths of its queues. The shared occupancy is the
 sum over all queues of the length above the queue's reserved share.
@@ -441,8 +444,9 @@ ID   Table            Index   Type  Fields
 
 Table writes that are refused in this release:
 
-* ``QUEUE`` with a new group while the queue's length is not 0. The whole write
-  is refused.
+* ``QUEUE`` with a new group while the queue's length is not 0, or while an
+  admission or pick of the queue is still in the buffer manager's pipeline, or
+  with a group at or beyond ``GROUPS``. The whole write is refused.
 * ``QUEUE_SCHED`` with a quantum below 9,216, or with a new priority while the
   queue has backlog.
 * ``GROUP_SCHED`` with mode 2 or 3, or with a new mode or port while any queue

@@ -44,6 +44,8 @@ module stm_ram_1r1w #(
     end
   end
 
+  // Testbench indices are plain integers, wider than the array needs
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic void flip_bit(input int unsigned addr, input int unsigned bit_index);
     mem[addr][bit_index] = ~mem[addr][bit_index];
   endfunction
@@ -51,6 +53,7 @@ module stm_ram_1r1w #(
   function automatic logic [WIDTH-1:0] peek(input int unsigned addr);
     return mem[addr];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 `else
   assign stall_r = 1'b0;
 `endif

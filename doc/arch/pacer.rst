@@ -1,0 +1,135 @@
+Port pacer
+==========
+
+``stm_pacer`` decides which port the scheduler may pick for in each cycle,
+keeps the egress credits of every port, and forwards the dequeued descriptors
+to the egress. It is a single module with no RAM, because all its state is
+per port or per calendar slot and fits in flip-flops.
+
+Every cycle the calendar pointer steps by one slot. The pacer looks at the port
+that the current slot names and offers it if the port qualifies. If not, it
+offers the port of the next qualifying slot in calendar order, so a cycle is
+lost only when no port qualifies at all. A port qualifies when it has backlog
+(``i_port_backlog``), its credit balance is above zero, ``i_pick_ready`` is
+high and the datapath has finished its initialization sweep.
+
+Pipeline
+--------
+
+The offer loop closes in one cycle. Everything else is registered once on the
+way in or out.
+
+============== ================================================ ==================
+Path           Work                                             Latency
+============== ================================================ ==================
+Offer          Qualify ports, search the calendar from the      1 cycle to
+               pointer, reserve a credit, register the offer    ``o_offer_valid``
+Release        Add one credit per refused offer                 Visible to the
+               (``i_offer_done`` with ``!i_offer_taken``) and   next offer
+               per empty pick (``i_deq_empty``)
+Send           Register ``i_deq_*`` onto ``o_deq_*``, count it  1 cycle
+               in the port's sent count and the ``sent`` counter
+Credit return  Register the return, take the step from the old  Offers see it 3
+               consumed count and store the new one, then add   cycles after
+               the step to the balance                          ``i_crd_valid``
+Limit write    Take the difference to the old limit, then write Applied 2 cycles
+               the limit and add the difference to the balance  after the request
+Sync request   Compare each port's idle time with the interval, 1 cycle to
+               grant one due port in turn                       ``o_sync_valid``
+Table access   Decode the request, read or write, answer        ``ack`` 1 cycle
+                                                                after the request
+============== ================================================ ==================
+
+Storage
+-------
+
+================ ============== ==========================================================
+State            Entries x bits Use
+================ ============== ==========================================================
+Calendar         16 x 4         Port of each slot (table ``CALENDAR``), reset slot ``i`` to port ``i``
+Limit            PORTS x 16     Credit limit (table ``PORT``), reset 32
+Sent             PORTS x 16     Descriptors sent, wrapping
+Consumed         PORTS x 16     Last count returned by the egress
+Reserved         PORTS x 16     Offers made whose pick has not been sent, refused or found empty
+Balance          PORTS x 18     Signed credits left for new offers
+Idle time        PORTS x 32     Cycles since the last return or sync, saturating
+================ ============== ==========================================================
+
+Credits
+-------
+
+The balance of a port always equals its limit, less its outstanding count
+``(sent - consumed) mod 65536``, less its reserved offers. It is kept as its own
+register so that the offer loop only has to test its sign. An offer subtracts
+one in the same cycle, so the next offer already sees it. Both candidate
+values of the new balance (with and without the offer) are formed before the
+search ends and the offer bit selects one of them, which keeps the adder out of
+the loop's tail.
+
+A send leaves the balance unchanged, because one reserved credit turns into one
+outstanding descriptor. A refused offer and an empty pick each give one credit
+back, and both can hit the same port in one cycle. A credit return adds the
+step between the new and the old consumed count, modulo 65,536, so a lost
+return is healed by the next one. A lowered limit can make the balance
+negative. The port then makes no offer until returns bring it above zero.
+
+Note that picks already in flight when a limit is lowered are still sent,
+because the buffer manager has already taken them from their queue.
+
+Resynchronization
+-----------------
+
+A port's idle time counts while the port has descriptors outstanding. It is
+held at zero while nothing is outstanding and cleared by every credit return
+and every sync request of the port. When it reaches ``RESYNC_INTERVAL``
+(``i_gcfg.resync_interval``, 0 disables), the port is due. One due port is
+granted per cycle, in turn from the port after the last one granted, and the
+grant raises ``o_sync_valid``, ``o_resync_evt`` and the ``resyncs`` counter.
+``o_sync_valid`` appears ``RESYNC_INTERVAL + 3`` cycles after the last
+``i_crd_valid`` of the port, or ``RESYNC_INTERVAL + 1`` cycles after its
+previous sync request or after the send that made its outstanding count
+non-zero. A port that waits for its turn keeps its request pending.
+
+Hazards
+-------
+
+============================================ ============================================================
+Case                                         Resolution
+============================================ ============================================================
+Offers in consecutive cycles for one port    The credit is reserved at the offer, inside the one-cycle
+with one credit left                         loop, so the second offer sees a zero balance.
+Credit return and offer for one port in a    The return adds its step and the offer subtracts one in the
+cycle                                        same update.
+Two credit returns of one port back to back  The consumed count is written in the stage that computes
+                                             the step, so the second step is taken from the first count.
+Limit write and credit return in one cycle   Both differences are added in the same update.
+Calendar write while traffic runs            The slot is written at once and the next search uses it.
+                                             Credits belong to ports, not slots, so nothing is lost.
+Several ports due for a sync at once         One grant per cycle, ports in turn.
+============================================ ============================================================
+
+Assertions
+----------
+
+=============================== ============================================================
+Assertion                       Checks
+=============================== ============================================================
+``balance_consistent``          For every port, the balance plus a return step not yet added
+                                equals limit less outstanding less reserved.
+``send_within_limit``           Every send leaves the outstanding count below the limit, except
+                                for picks in flight when the limit was lowered.
+``release_has_reservation``     A release or send never takes a credit that was not reserved.
+``one_offer_per_cycle``         At most one port is offered in a cycle.
+``offer_qualified``             An offer goes only to a port with backlog and a positive
+                                balance, while ``i_pick_ready`` and the datapath are ready.
+``offer_port_exists``           The offered port is below ``PORTS``.
+``sync_only_when_outstanding``  A sync request names a port with descriptors outstanding.
+``one_sync_per_cycle``          At most one sync request per cycle.
+=============================== ============================================================
+
+With ``PORTS`` below 16, calendar slots that name a missing port are never
+offered, and credit returns for such a port are ignored.
+
+The shadow calendar and the layout switch of a later release will sit beside the
+run-time calendar. The reserved counts are kept for it, because a switch waits
+until the picks of the leaving ports have been sent.
