@@ -77,9 +77,12 @@ module stm_top
   logic           reject_evt;
   logic           drop_evt;
   logic           resync_evt;
+  // Error addresses wait for the error monitor's logs
+  /* verilator lint_off UNUSEDSIGNAL */
   stm_ecc_evt_t   ecc_desc;
   stm_ecc_evt_t   ecc_link0;
   stm_ecc_evt_t   ecc_link1;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Enqueue path
   logic           enq_valid;
