@@ -1,0 +1,167 @@
+Registers
+=========
+
+You control Stettler-TM through 32-bit registers on its AXI4-Lite slave. Small
+settings and all counters are direct registers. Per-flow, per-queue, per-group
+and per-port settings are held in tables that you reach through a window of six
+registers. The C header ``sw/include/stm_regs.h`` gives every offset, field and
+table id below, with the prefix ``STM_``.
+
+Offsets are byte offsets of 32-bit words, and address bits [1:0] are ignored.
+Writes honour the byte strobes. An access to an unmapped offset, or a write to
+a read-only register, gets SLVERR and changes nothing, and a read with SLVERR
+returns 0. The slave takes one write and one read at a time and answers from
+the first cycle after reset.
+
+Direct registers
+----------------
+
+============ ======================= ==== ============ ================================================
+Offset       Name                    Type Reset        Fields
+============ ======================= ==== ============ ================================================
+0x0000       ``ID``                  RO   0x53544D31   Block identifier
+0x0004       ``CTRL``                RW   0            [0] ``SOFT_RESET``, not built, reads 0
+0x0008       ``STATUS``              RO   0            [0] ``INIT_DONE``, the initialization sweep has ended
+0x0010       ``IRQ_STATUS``          W1C  0            [5:0] interrupt events, see below
+0x0014       ``IRQ_ENABLE``          RW   0            [5:0] one enable per ``IRQ_STATUS`` bit
+0x0020       ``TIMEOUT``             RW   0x00004000   Stuck-ticket timeout in cycles (stored only)
+0x0024       ``RESYNC_INTERVAL``     RW   0x00000400   Credit resync interval in cycles, 0 disables
+0x0028       ``WATCHDOG_INTERVAL``   RW   0x00010000   Stuck-queue interval in cycles (stored only)
+0x002C       ``SHARED_MAX``          RW   0x00010000   [16:0] shared-pool maximum in descriptors
+0x0040       ``TBL_ID``              RW   0            [7:0] table id
+0x0044       ``TBL_INDEX``           RW   0            [15:0] entry index
+0x0048       ``TBL_DATA0``           RW   0            Entry bits [31:0]
+0x004C       ``TBL_DATA1``           RW   0            Entry bits [63:32]
+0x0050       ``TBL_CMD``             WO   --           [0] read, [1] write, reads 0
+0x0054       ``TBL_STATUS``          RO   0            [0] ``BUSY``, [1] ``ERROR``
+============ ======================= ==== ============ ================================================
+
+Unlisted bits read 0 and are ignored on write.
+
+Counters
+--------
+
+Every counter is read only, 32 bits wide, wraps, and is 0 after reset, except
+``FREE_COUNT``.
+
+============ ============================= ==============================================
+Offset       Name                          Counts
+============ ============================= ==============================================
+0x0100       ``CNT_TICKETS``               Tickets issued
+0x0104       ``CNT_COMPLETIONS``           Ordered completions accepted
+0x0108       ``CNT_DUPLICATES``            Duplicate completions
+0x010C       ``CNT_LATE``                  Late completions
+0x0110       ``CNT_OUT_OF_WINDOW``         Out-of-window completions
+0x0114       ``CNT_SKIPS``                 Skips dropped
+0x0118       ``CNT_RELEASED``              Ordered descriptors released
+0x011C       ``CNT_UNORDERED``             Unordered descriptors passed on
+0x0140       ``CNT_ACCEPTED``              Descriptors admitted
+0x0144       ``CNT_DEQUEUED``              Descriptors dequeued
+0x0148       ``CNT_DROP_QUEUE``            Drops for the queue maximum
+0x014C       ``CNT_DROP_GROUP``            Drops for the group maximum
+0x0150       ``CNT_DROP_SHARED``           Drops for the shared pool
+0x0154       ``CNT_DROP_POOL``             Drops for an empty pool
+0x0158       ``CNT_DROP_ERROR``            Drops for a bad length or a disabled queue
+0x015C       ``CNT_DROP_FLUSH``            Flush drops (not built)
+0x0160       ``CNT_DROP_QUARANTINE``       Quarantine drops (not built)
+0x0164       ``FREE_COUNT``                [16:0] free descriptors, ``DESCRIPTORS`` after the sweep
+0x0168       ``CNT_ECC_SINGLE``            Corrected single-bit errors
+0x016C       ``CNT_ECC_DOUBLE``            Detected double-bit errors
+0x0180       ``CNT_SENT``                  Descriptors sent on the dequeue stream
+0x0184       ``CNT_RESYNCS``               Credit sync requests
+============ ============================= ==============================================
+
+Interrupts
+----------
+
+An event sets its ``IRQ_STATUS`` bit, and you clear the bit by writing 1 to it.
+If the event happens in the same cycle as your clearing write, the bit stays
+set. ``o_irq`` is high while any bit is set in both ``IRQ_STATUS`` and
+``IRQ_ENABLE``.
+
+=== =============== ===============================================
+Bit Name            Event
+=== =============== ===============================================
+0   ``INIT_DONE``   The initialization sweep ended
+1   ``REJECT``      A duplicate, late or out-of-window completion
+2   ``DROP``        An admission drop of any reason
+3   ``RESYNC``      A credit sync request was sent
+4   ``ECC_SINGLE``  A corrected single-bit error
+5   ``ECC_DOUBLE``  A detected double-bit error
+=== =============== ===============================================
+
+Table window
+------------
+
+To read an entry, write ``TBL_ID`` and ``TBL_INDEX``, write 1 to ``TBL_CMD``,
+poll ``TBL_STATUS`` until ``BUSY`` is 0, and read ``TBL_DATA0`` and
+``TBL_DATA1``. To write an entry, also write the two data registers and then
+write 2 to ``TBL_CMD``. Only a successful read changes the data registers.
+
+A command that you issue during the initialization sweep stays busy until the
+sweep has ended. A command ends with ``ERROR`` for an unknown table, an index
+beyond the table, a write to a read-only table, a write that the table refuses,
+or no answer from the table within 64 cycles. While ``BUSY`` is 1, writes of
+``TBL_CMD``, ``TBL_ID``, ``TBL_INDEX``, ``TBL_DATA0`` and ``TBL_DATA1`` get
+SLVERR and are ignored, and so does a write of ``TBL_CMD`` with both bits set.
+Writing 0 to ``TBL_CMD`` does nothing.
+
+==== ================= ============ ===== ==========================================
+ID   Table             Entries      Type  Owner
+==== ================= ============ ===== ==========================================
+0x01 ``FLOW``          ``FLOWS``    RW    Ordered release
+0x02 ``QUEUE``         ``QUEUES``   RW    Buffer manager
+0x03 ``QUEUE_STAT``    ``QUEUES``   RO    Buffer manager
+0x04 ``QUEUE_DROP``    ``QUEUES``   RW    Buffer manager
+0x05 ``GROUP_ADM``     ``GROUPS``   RW    Buffer manager
+0x06 ``QUEUE_SCHED``   ``QUEUES``   RW    Scheduler
+0x07 ``GROUP_SCHED``   ``GROUPS``   RW    Scheduler
+0x08 ``PORT``          ``PORTS``    RW    Port pacer
+0x09 ``CALENDAR``      16           RW    Port pacer
+==== ================= ============ ===== ==========================================
+
+Table fields
+------------
+
+Bits are numbered in the 64-bit word ``{TBL_DATA1, TBL_DATA0}``. Fields marked
+RO are returned by a read and ignored on write. Fields not listed read 0.
+
+=============== ========= ============== ==== ===========================================
+Table           Bits      Field          Type Reset and meaning
+=============== ========= ============== ==== ===========================================
+``FLOW``        [0]       mode           RW   0 ordered, 1 unordered (reset 0)
+``FLOW``        [1]       pending        RO   Ordered tickets before the last boundary remain
+``FLOW``        [27:16]   next ticket    RO   Next ticket to issue
+``FLOW``        [43:32]   now serving    RO   Oldest outstanding ordered ticket
+``FLOW``        [59:48]   boundary       RO   Next ticket at the last mode write
+``QUEUE``       [0]       enable         RW   Reset 1
+``QUEUE``       [15:8]    group          RW   Reset ``q / (QUEUES / GROUPS)``
+``QUEUE``       [32:16]   maximum        RW   Reset 65,536
+``QUEUE``       [56:40]   reserved share RW   Reset 0
+``QUEUE_STAT``  [16:0]    length         RO   Descriptors queued
+``QUEUE_DROP``  [31:0]    drop count     RW   All reasons, a write sets it
+``GROUP_ADM``   [16:0]    maximum        RW   Reset 65,536
+``GROUP_ADM``   [48:32]   occupancy      RO   Descriptors queued in the group
+``QUEUE_SCHED`` [2:0]     priority       RW   0 highest to 7, reset 0
+``QUEUE_SCHED`` [35:16]   quantum        RW   Bytes, 9,216 or more, reset 9,216
+``GROUP_SCHED`` [1:0]     mode           RW   0 SP, 1 DWRR, reset 1
+``GROUP_SCHED`` [11:8]    port           RW   Reset ``g mod PORTS``
+``PORT``        [15:0]    limit          RW   Credit limit, reset 32
+``PORT``        [31:16]   sent           RO   Descriptors sent, wrapping
+``PORT``        [47:32]   consumed       RO   Last count returned by the egress
+``CALENDAR``    [3:0]     port           RW   Port of the slot, reset the slot number
+=============== ========= ============== ==== ===========================================
+
+The owners refuse these writes with ``ERROR`` and change nothing:
+
+* ``QUEUE`` with a new group while the queue's length is not 0.
+* ``QUEUE_SCHED`` with a quantum below 9,216, or a new priority while the queue
+  has backlog.
+* ``GROUP_SCHED`` with mode 2 or 3, or a new mode or port while any queue of the
+  group has backlog.
+* ``FLOW`` with a new mode while ``pending`` is 1.
+
+A ``PORT`` write changes the limit for new offers. Descriptors already picked
+for the port are still sent, so a lowered limit can be exceeded by those picks.
+A ``CALENDAR`` write applies to the next offer. A slot that names a port at or
+above ``PORTS`` is never offered.
