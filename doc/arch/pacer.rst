@@ -19,26 +19,40 @@ Pipeline
 The offer loop closes in one cycle. Everything else is registered once on the
 way in or out.
 
-============== ================================================ ==================
-Path           Work                                             Latency
-============== ================================================ ==================
-Offer          Qualify ports, search the calendar from the      1 cycle to
-               pointer, reserve a credit, register the offer    ``o_offer_valid``
-Release        Add one credit per refused offer                 Visible to the
-               (``i_offer_done`` with ``!i_offer_taken``) and   next offer
-               per empty pick (``i_deq_empty``)
-Send           Register ``i_deq_*`` onto ``o_deq_*``, count it  1 cycle
-               in the port's sent count and the ``sent`` counter
-Credit return  Register the return, take the step from the old  Offers see it 3
-               consumed count and store the new one, then add   cycles after
-               the step to the balance                          ``i_crd_valid``
-Limit write    Take the difference to the old limit, then write Applied 2 cycles
-               the limit and add the difference to the balance  after the request
-Sync request   Compare each port's idle time with the interval, 1 cycle to
-               grant one due port in turn                       ``o_sync_valid``
-Table access   Decode the request, read or write, answer        ``ack`` 1 cycle
-                                                                after the request
-============== ================================================ ==================
+.. list-table::
+   :header-rows: 1
+   :widths: 16 56 28
+
+   * - Path
+     - Work
+     - Latency
+   * - Offer
+     - Qualify ports, search the calendar from the pointer, reserve a credit,
+       register the offer
+     - 1 cycle to ``o_offer_valid``
+   * - Release
+     - Add one credit per refused offer (``i_offer_done`` with
+       ``!i_offer_taken``) and per empty pick (``i_deq_empty``)
+     - Seen by the next offer
+   * - Send
+     - Register ``i_deq_*`` onto ``o_deq_*``, count it in the port's sent count
+       and in the ``sent`` counter
+     - 1 cycle
+   * - Credit return
+     - Register the return, take the step from the old consumed count and
+       store the new one, then add the step to the balance
+     - Offers see it 3 cycles after ``i_crd_valid``
+   * - Limit write
+     - Take the difference to the old limit, then write the limit and add the
+       difference to the balance
+     - Applied 2 cycles after the request
+   * - Sync request
+     - Compare each port's idle time with the interval, grant one due port in
+       turn
+     - 1 cycle to ``o_sync_valid``
+   * - Table access
+     - Decode the request, read or write, answer
+     - ``ack`` 1 cycle after the request
 
 Storage
 -------
