@@ -285,7 +285,9 @@ Mixes         any assignment, for example 2x100G and 8x25G
 ============= ==================================================
 
 A calendar write takes effect for the next offer after it is applied.
-A port that no slot names is never offered. Rewriting the calendar while
+A port that no slot names is never offered. A slot may name a port at or
+beyond ``PORTS``, at a reduced size. It is stored and read back, and that slot
+offers nothing of its own. Rewriting the calendar while
 traffic runs loses and reorders nothing.
 
 Dequeue stream and credits
@@ -308,11 +310,17 @@ If a port has descriptors outstanding and has had no credit return for
 ``RESYNC_INTERVAL`` cycles, the pacer raises ``o_sync_valid`` for one cycle
 with the port, counts it in ``CNT_RESYNCS`` and sets ``IRQ_STATUS.RESYNC``.
 The egress answers a sync request with an ordinary credit return. The interval
-restarts at every return and every sync request. ``RESYNC_INTERVAL`` = 0
-disables sync requests.
+counts only while the port has descriptors outstanding, and it restarts at
+every return, every sync request and every send that makes the outstanding
+count non-zero. Sync requests of several ports go out one per cycle, ports in
+turn, so a request follows its interval by at most ``PORTS`` + 3 cycles.
+``RESYNC_INTERVAL`` = 0 disables sync requests.
 
-Lowering a limit below the outstanding count is allowed. The port then sends
-nothing until the outstanding count is below the new limit.
+A credit is reserved when the port is offered, a few cycles before the
+descriptor is sent. Lowering a limit below the outstanding count is allowed.
+Offers made before the new limit was applied are still sent, so the
+outstanding count can exceed the new limit by those picks. After them the port
+sends nothing until the outstanding count is below the new limit.
 
 AXI4-Lite slave
 ---------------
@@ -358,7 +366,7 @@ Offset       Name                   Type Reset        Description
 0x0044       ``TBL_INDEX``          RW   0            [15:0] table index
 0x0048       ``TBL_DATA0``          RW   0            Table word bits [31:0]
 0x004C       ``TBL_DATA1``          RW   0            Table word bits [63:32]
-0x0050       ``TBL_CMD``            WO   --           [0] read, [1] write
+0x0050       ``TBL_CMD``            WO   0            [0] read, [1] write; reads 0
 0x0054       ``TBL_STATUS``         RO   0            [0] ``BUSY``, [1] ``ERROR``
 0x0100       ``CNT_TICKETS``        RO   0            Tickets issued
 0x0104       ``CNT_COMPLETIONS``    RO   0            Ordered completions accepted
