@@ -113,8 +113,9 @@ tickets.
 A ticket of an ordered flow reserves a reorder-buffer (ROB) entry when it is
 issued. ``o_tkt_ready`` is low during initialization and while fewer than four
 ROB entries are free and unclaimed by requests still in the issue pipeline. It
-never depends on ``i_tkt_valid`` or ``i_tkt_flow``. At most ``ROB_ENTRIES``
-ordered tickets are outstanding at any time.
+depends on ``i_tkt_valid`` and ``i_tkt_flow`` only for that hold. At most ``ROB_ENTRIES``
+ordered tickets are outstanding at any time. A request may also be held
+while its flow would reissue a timed-out ticket number (see Timeout).
 
 Completions
 -----------
@@ -199,17 +200,40 @@ Unordered tickets are not checked for duplicates or windows.
 Timeout
 ~~~~~~~
 
-The stuck-ticket timeout is not built in this release. An ordered ticket that
-is never completed holds its flow, and its ROB entry, until ``i_rst_n``. The
-``TIMEOUT`` register is stored and read back.
+An ordered ticket that is not completed in time is skipped, so a lost
+completion or a dead engine never holds its flow for long. ``TIMEOUT`` is in
+cycles, and 0 disables the timeout. The block counts age in ticks of
+``TIMEOUT / 16`` cycles (rounded down, at least one cycle). A ticket has
+expired once 17 ticks have passed since its issue. With ``TIMEOUT`` a multiple
+of 16 it therefore expires between ``TIMEOUT`` and 17/16 of ``TIMEOUT`` cycles
+after issue.
 
-When the timeout is built, a ticket that is still incomplete at the head of
-its flow between ``TIMEOUT`` and 17/16 of ``TIMEOUT`` cycles after issue is
-skipped as if its engine had sent a skip, and logged. Its late completion is
-dropped as late. The flow records the timed-out ticket number and holds its
-ticket requests before that number is issued again, until the late completion
-has arrived or a maximum engine lifetime has passed, so a stale completion can
-never match a reissued ticket.
+An expired ticket that is incomplete is skipped once it is the flow's
+now-serving ticket. It is released as a skip exactly as an engine skip would
+be, counted in ``CNT_TIMEOUTS`` instead of ``CNT_SKIPS``, pushed into the
+timeout log with its flow, and it sets ``IRQ_STATUS.TIMEOUT``. A flow whose
+engine died therefore loses one ticket per cycle once its first ticket has
+expired, and the ROB does not fill with it. If a completion and the timeout of
+the same ticket take effect in the same cycle, the completion wins and the
+descriptor is released.
+
+The completion of a timed-out ticket arrives late. It is dropped and counted in
+``CNT_LATE``. Every late completion is also pushed into the late log.
+
+Both logs hold 16 entries. A read of ``TIMEOUT_LOG`` or ``LATE_LOG`` returns
+the oldest entry with bit 31 set and removes it, or 0 when the log is empty.
+An entry that finds its log full is lost and counted in the log's ``_LOST``
+register.
+
+A ticket number is reissued to a flow after 4,096 of its tickets. A late
+completion of a timed-out ticket must never be taken for the reissued one.
+The block therefore remembers each flow's timed-out tickets whose late
+completions have not yet arrived, for ``ENGINE_LIFETIME`` cycles after the
+timeout. While it remembers ticket ``t`` of flow ``f``, a request of flow ``f``
+that would be issued ``t`` is held with ``o_tkt_ready`` low. This hold is the
+one case in which ``o_tkt_ready`` depends on ``i_tkt_flow``. An engine must
+complete or abandon every ticket within ``ENGINE_LIFETIME`` cycles of its
+timeout.
 
 Admission and queues
 --------------------
@@ -358,10 +382,15 @@ Offset       Name                   Type Reset        Description
 0x0008       ``STATUS``             RO   0            [0] ``INIT_DONE``
 0x0010       ``IRQ_STATUS``         W1C  0            Interrupt events, bits below
 0x0014       ``IRQ_ENABLE``         RW   0            One enable per ``IRQ_STATUS`` bit
-0x0020       ``TIMEOUT``            RW   0x00004000   Stuck-ticket timeout (stored only)
+0x0020       ``TIMEOUT``            RW   0x00004000   Stuck-ticket timeout, 0 disables
 0x0024       ``RESYNC_INTERVAL``    RW   0x00000400   Credit resync interval
 0x0028       ``WATCHDOG_INTERVAL``  RW   0x00010000   Stuck-queue interval (stored only)
 0x002C       ``SHARED_MAX``         RW   0x00010000   Shared-pool maximum, bits [16:0]
+0x0030       ``ENGINE_LIFETIME``    RW   0x00010000   Longest wait for a late completion
+0x0060       ``TIMEOUT_LOG``        RO   0            Read removes: [31] valid, [27:16] flow, [11:0] ticket
+0x0064       ``TIMEOUT_LOG_LOST``   RO   0            Timeout log entries lost
+0x0068       ``LATE_LOG``           RO   0            Read removes: [31] valid, [27:16] flow, [11:0] ticket
+0x006C       ``LATE_LOG_LOST``      RO   0            Late log entries lost
 0x0040       ``TBL_ID``             RW   0            [7:0] table
 0x0044       ``TBL_INDEX``          RW   0            [15:0] table index
 0x0048       ``TBL_DATA0``          RW   0            Table word bits [31:0]
@@ -376,6 +405,7 @@ Offset       Name                   Type Reset        Description
 0x0114       ``CNT_SKIPS``          RO   0            Skips dropped
 0x0118       ``CNT_RELEASED``       RO   0            Ordered descriptors released
 0x011C       ``CNT_UNORDERED``      RO   0            Unordered descriptors passed on
+0x0120       ``CNT_TIMEOUTS``       RO   0            Tickets skipped by the timeout
 0x0140       ``CNT_ACCEPTED``       RO   0            Descriptors admitted
 0x0144       ``CNT_DEQUEUED``       RO   0            Descriptors dequeued
 0x0148       ``CNT_DROP_QUEUE``     RO   0            Drops, reason ``QUEUE``
@@ -412,9 +442,10 @@ Bit Name            Event
 3   ``RESYNC``      A sync request was sent
 4   ``ECC_SINGLE``  A corrected single-bit error
 5   ``ECC_DOUBLE``  A detected double-bit error
+6   ``TIMEOUT``     A ticket was skipped by the timeout
 === =============== ===============================================
 
-Bits 6 to 31 are reserved and read 0.
+Bits 7 to 31 are reserved and read 0.
 
 Table window
 ~~~~~~~~~~~~
