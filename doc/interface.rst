@@ -142,8 +142,8 @@ The boundary stays in force for 2,048 tickets. When the flow issues ticket
 ``B + 2048`` and no ordered ticket before ``B`` is outstanding, the boundary is
 retired, and from then on every ticket of the flow belongs to the current
 mode. While ordered tickets before ``B`` are still outstanding the boundary is
-kept, so tickets 2,048 or more past it are handled in the old mode. Without the
-stuck-ticket timeout such a flow can only recover through ``i_rst_n``.
+kept, so tickets 2,048 or more past it are handled in the old mode until the
+timeout has skipped the stuck tickets.
 
 A flow that becomes ordered starts serving at ``B``. Tickets issued before the
 write and outstanding in the old unordered mode are handled as unordered

@@ -689,6 +689,12 @@ module tb;
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("WATCHDOG=%d", watchdog_limit));
     full = $test$plusargs("FULL");
+
+    // A full_ prefix runs the test at full size
+    if (test_name.len() > 5 && test_name.substr(0, 4) == "full_") begin
+      full = 1'b1;
+      test_name = test_name.substr(5, test_name.len() - 1);
+    end
     void'($urandom(seed));
     queues = full ? FULL_QUEUES : SMALL_QUEUES;
     groups = full ? FULL_GROUPS : SMALL_GROUPS;

@@ -252,6 +252,12 @@ module tb;
   task automatic response_checker();
     forever begin
       @(posedge clk);
+      if (!rst_n) begin
+        while (response_queue.size() > 0 && response_queue[0].due <= cycle) begin
+          void'(response_queue.pop_front());
+        end
+        continue;
+      end
       if (response_queue.size() > 0 && response_queue[0].due == cycle) begin
         response_t expected = response_queue.pop_front();
         if (!rsp_valid) begin
@@ -412,7 +418,7 @@ module tb;
   task automatic event_monitor();
     forever begin
       @(posedge clk);
-      if (reject_evt === 1'b1) reject_pulses++;
+      if (rst_n && reject_evt === 1'b1) reject_pulses++;
       if (rst_n && !init_done && (tkt_ready !== 1'b0 || cpl_ready !== 1'b0)) begin
         fail("ticket or completion ready high before the sweep ended");
       end
@@ -930,6 +936,12 @@ module tb;
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("WATCHDOG=%d", watchdog_limit));
     full = $test$plusargs("FULL");
+
+    // A full_ prefix runs the test at full size
+    if (test_name.len() > 5 && test_name.substr(0, 4) == "full_") begin
+      full = 1'b1;
+      test_name = test_name.substr(5, test_name.len() - 1);
+    end
     void'($urandom(seed));
     flows = full ? FULL_FLOWS : SMALL_FLOWS;
     rob_entries = full ? FULL_ROB : SMALL_ROB;
