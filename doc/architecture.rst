@@ -153,6 +153,23 @@ CALENDAR    ``stm_pacer``
 Global settings (``stm_gcfg_t``), counters and events are plain signals between
 the register unit and the other units. Events are one-cycle pulses.
 
+Ordered release reports each timeout and each late completion to the register
+unit, which keeps the two logs.
+
+=================== ========= ==================================================
+Signal              Direction Meaning
+=================== ========= ==================================================
+``timeout_valid``   order out One ticket skipped by the timeout (a pulse)
+``timeout_flow``    order out Its flow
+``timeout_ticket``  order out Its ticket
+``late_valid``      order out One late completion dropped (a pulse)
+``late_flow``       order out Its flow
+``late_ticket``     order out Its ticket
+=================== ========= ==================================================
+
+``stm_order_cnt_t`` gains a ``timeouts`` counter and ``stm_gcfg_t`` an
+``engine_lifetime`` field with the timeout.
+
 Initialization
 ~~~~~~~~~~~~~~
 
