@@ -42,6 +42,9 @@ package stm_ref_pkg;
   localparam logic [15:0] REG_RESYNC_INTERVAL = 16'h0024;
   localparam logic [15:0] REG_WATCHDOG_INTERVAL = 16'h0028;
   localparam logic [15:0] REG_SHARED_MAX = 16'h002C;
+  localparam logic [15:0] REG_ENGINE_LIFETIME = 16'h0030;
+  localparam logic [15:0] REG_TIMEOUT_LOG = 16'h0060;
+  localparam logic [15:0] REG_LATE_LOG_LOST = 16'h006C;
   localparam logic [15:0] REG_TBL_ID = 16'h0040;
   localparam logic [15:0] REG_TBL_INDEX = 16'h0044;
   localparam logic [15:0] REG_TBL_DATA0 = 16'h0048;
@@ -49,7 +52,7 @@ package stm_ref_pkg;
   localparam logic [15:0] REG_TBL_CMD = 16'h0050;
   localparam logic [15:0] REG_TBL_STATUS = 16'h0054;
   localparam logic [15:0] REG_CNT_TICKETS = 16'h0100;
-  localparam logic [15:0] REG_CNT_UNORDERED = 16'h011C;
+  localparam logic [15:0] REG_CNT_TIMEOUTS = 16'h0120;
   localparam logic [15:0] REG_CNT_ACCEPTED = 16'h0140;
   localparam logic [15:0] REG_FREE_COUNT = 16'h0164;
   localparam logic [15:0] REG_CNT_ECC_DOUBLE = 16'h016C;
@@ -57,7 +60,7 @@ package stm_ref_pkg;
   localparam logic [15:0] REG_CNT_RESYNCS = 16'h0184;
 
   localparam logic [31:0] ID_VALUE = 32'h53544D31;
-  localparam int IRQ_BITS = 6;
+  localparam int IRQ_BITS = 7;
 
   // Interrupt bits
   localparam int IRQ_INIT_DONE = 0;
@@ -66,6 +69,7 @@ package stm_ref_pkg;
   localparam int IRQ_RESYNC = 3;
   localparam int IRQ_ECC_SINGLE = 4;
   localparam int IRQ_ECC_DOUBLE = 5;
+  localparam int IRQ_TIMEOUT = 6;
 
   // ---------------------------------------------------------------------------
   // Ticket arithmetic
@@ -97,6 +101,14 @@ package stm_ref_pkg;
     behind = ticket_distance(ticket, serving);
     if (behind >= 1 && behind <= TICKET_HALF) return CPL_LATE;
     return CPL_OUT_OF_WINDOW;
+  endfunction
+
+  // Cycles after issue within which an incomplete ticket expires
+  function automatic void timeout_window(input logic [31:0] timeout, output longint earliest,
+                                         output longint latest);
+    longint tick = (timeout / 16 == 0) ? 1 : longint'(timeout / 16);
+    earliest = 16 * tick;
+    latest = 17 * tick;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -138,6 +150,7 @@ package stm_ref_pkg;
     ref_flow flow_state[int];
     stm_order_cnt_t cnt;
     int rejects;
+    int timeouts;
     int ordered_outstanding;
     bit unordered_seen[int];
 
@@ -146,6 +159,7 @@ package stm_ref_pkg;
       this.rob_entries = rob_entries;
       cnt = '0;
       rejects = 0;
+      timeouts = 0;
       ordered_outstanding = 0;
     endfunction
 
@@ -158,6 +172,12 @@ package stm_ref_pkg;
     function automatic logic [TICKET_W-1:0] issue(input int flow, output stm_mode_e mode);
       ref_flow state = get(flow);
       logic [TICKET_W-1:0] ticket = state.next_ticket;
+
+      // Retire the boundary once the window has passed with nothing older held
+      if (state.old_mode != state.mode && ticket_distance(state.boundary, ticket) >= TICKET_HALF &&
+          !state.pending()) begin
+        state.old_mode = state.mode;
+      end
       mode = state.mode_of(ticket);
       state.next_ticket = ticket_add(ticket, 1);
       cnt.tickets++;
@@ -239,6 +259,16 @@ package stm_ref_pkg;
         if (state.serving != ordered_limit(state) && state.is_completed(state.serving)) left++;
       end
       return left;
+    endfunction
+
+    // Skip the flow's incomplete now-serving ticket on its timeout
+    function automatic bit time_out(input int flow);
+      ref_flow state = get(flow);
+      if (state.serving == ordered_limit(state) || state.is_completed(state.serving)) return 1'b0;
+      state.serving = ticket_add(state.serving, 1);
+      ordered_outstanding--;
+      timeouts++;
+      return 1'b1;
     endfunction
 
     // Apply a FLOW table mode write; returns 0 when refused
@@ -436,7 +466,7 @@ package stm_ref_pkg;
       ref_admit_t outcome;
       outcome.accept = 1'b0;
       outcome.reason = DROP_ERROR;
-      if (!len_ok(desc.len) || !enable[queue]) return outcome;
+      if (queue >= queues || !len_ok(desc.len) || !enable[queue]) return outcome;
       outcome.reason = DROP_POOL;
       if (free_count() == 0) return outcome;
       outcome.reason = DROP_QUEUE;
@@ -462,7 +492,7 @@ package stm_ref_pkg;
         cnt.accepted++;
       end else begin
         cnt.drops[outcome.reason]++;
-        queue_drops[queue]++;
+        if (queue < queues) queue_drops[queue]++;
       end
       cnt.free_count = COUNT_W'(free_count());
       return outcome;
@@ -493,7 +523,7 @@ package stm_ref_pkg;
                                        input logic [63:0] data);
       case (table_id)
         TBL_QUEUE: begin
-          if (index >= queues) return 1'b0;
+          if (index >= queues || int'(data[15:8]) >= groups) return 1'b0;
           if (int'(data[15:8]) != group_of[index] && length[index] != 0) return 1'b0;
           enable[index] = data[0];
           group_of[index] = int'(data[15:8]);
@@ -638,12 +668,14 @@ package stm_ref_pkg;
     case (word)
       REG_ID, REG_STATUS, REG_TBL_STATUS: return REG_RO;
       REG_CTRL, REG_IRQ_ENABLE, REG_TIMEOUT, REG_RESYNC_INTERVAL, REG_WATCHDOG_INTERVAL,
-      REG_SHARED_MAX, REG_TBL_ID, REG_TBL_INDEX, REG_TBL_DATA0, REG_TBL_DATA1:
+      REG_SHARED_MAX, REG_ENGINE_LIFETIME, REG_TBL_ID, REG_TBL_INDEX, REG_TBL_DATA0,
+      REG_TBL_DATA1:
       return REG_RW;
       REG_IRQ_STATUS: return REG_W1C;
       REG_TBL_CMD: return REG_WO;
       default: begin
-        if (word >= REG_CNT_TICKETS && word <= REG_CNT_UNORDERED) return REG_RO;
+        if (word >= REG_TIMEOUT_LOG && word <= REG_LATE_LOG_LOST) return REG_RO;
+        if (word >= REG_CNT_TICKETS && word <= REG_CNT_TIMEOUTS) return REG_RO;
         if (word >= REG_CNT_ACCEPTED && word <= REG_CNT_ECC_DOUBLE) return REG_RO;
         if (word == REG_CNT_SENT || word == REG_CNT_RESYNCS) return REG_RO;
         return REG_UNMAPPED;
@@ -658,6 +690,7 @@ package stm_ref_pkg;
       REG_RESYNC_INTERVAL: return 32'h0000_0400;
       REG_WATCHDOG_INTERVAL: return 32'h0001_0000;
       REG_SHARED_MAX: return 32'h0001_0000;
+      REG_ENGINE_LIFETIME: return 32'h0001_0000;
       REG_FREE_COUNT: return 32'(descriptors);
       default: return '0;
     endcase
@@ -668,7 +701,8 @@ package stm_ref_pkg;
     case ({address[15:2], 2'b00})
       REG_CTRL: return '0;
       REG_IRQ_ENABLE: return 32'((1 << IRQ_BITS) - 1);
-      REG_TIMEOUT, REG_RESYNC_INTERVAL, REG_WATCHDOG_INTERVAL, REG_TBL_DATA0, REG_TBL_DATA1:
+      REG_TIMEOUT, REG_RESYNC_INTERVAL, REG_WATCHDOG_INTERVAL, REG_ENGINE_LIFETIME, REG_TBL_DATA0,
+      REG_TBL_DATA1:
       return '1;
       REG_SHARED_MAX: return 32'h0001_FFFF;
       REG_TBL_ID: return 32'h0000_00FF;

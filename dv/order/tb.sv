@@ -36,10 +36,11 @@ module tb;
   logic cpl_skip = 1'b0;
   logic [DESC_W-1:0] cpl_desc = '0;
   logic enq_ready = 1'b0;
+  logic [31:0] timeout_cycles = 32'h0000_4000;
   stm_cfg_req_t cfg_req = '0;
   stm_gcfg_t gcfg;
 
-  assign gcfg.timeout = 32'h0000_4000;
+  assign gcfg.timeout = timeout_cycles;
   assign gcfg.resync_interval = 32'h0000_0400;
   assign gcfg.watchdog_interval = 32'h0001_0000;
   assign gcfg.shared_max = COUNT_W'(65536);
@@ -177,6 +178,8 @@ module tb;
   completion_t engine_pool[$];
   stm_desc_t unordered_expected[int][$];
   int release_cycle[int];
+  int issue_cycle[int];
+  bit timed_out[int];
   int complete_cycle[int];
   int released_order[$];
   int requests_done = 0;
@@ -217,6 +220,26 @@ module tb;
     return desc;
   endfunction
 
+  // Skip an incomplete head whose timeout has come; 0 when it is not due
+  function automatic bit expire_head(input int flow);
+    ref_flow state = model.get(flow);
+    longint earliest;
+    longint latest;
+    int key = key_of(flow, state.serving);
+    if (timeout_cycles == 0 || !issue_cycle.exists(key)) return 1'b0;
+    timeout_window(timeout_cycles, earliest, latest);
+    if (cycle - issue_cycle[key] < earliest) return 1'b0;
+    timed_out[key] = 1'b1;
+    return model.time_out(flow);
+  endfunction
+
+  // Skip every due head at a quiet point
+  function automatic void expire_all();
+    foreach (model.flow_state[flow]) begin
+      while (expire_head(flow)) void'(model.settle());
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Bus-functional models
 
@@ -229,6 +252,7 @@ module tb;
         response.flow = int'(tkt_flow);
         response.ticket = model.issue(int'(tkt_flow), mode);
         response.due = cycle + TICKET_LATENCY;
+        issue_cycle[key_of(response.flow, response.ticket)] = cycle;
         response_queue.push_back(response);
         if (request_queue.size() > 0) void'(request_queue.pop_front());
         requests_done++;
@@ -297,8 +321,8 @@ module tb;
         if (outcome == CPL_UNORDERED && !item.skip) begin
           unordered_expected[key_of(item.flow, item.ticket)].push_back(item.desc);
         end
-        if (item.desc.ptr[7:0] != STRAY_TAG && outcome != CPL_ACCEPT && outcome != CPL_UNORDERED)
-        begin
+        if (item.desc.ptr[7:0] != STRAY_TAG && outcome != CPL_ACCEPT && outcome != CPL_UNORDERED &&
+            !(outcome == CPL_LATE && timed_out.exists(key_of(item.flow, item.ticket)))) begin
           fail($sformatf("testbench completed flow %0d ticket %0d twice (%s)", item.flow,
                          item.ticket, outcome.name()));
         end
@@ -403,7 +427,11 @@ module tb;
         end else begin
           logic [TICKET_W-1:0] expected_ticket;
           stm_desc_t expected_desc;
-          if (!model.release_next(flow, expected_ticket, expected_desc)) begin
+          bit found = model.release_next(flow, expected_ticket, expected_desc);
+          while (!found && expire_head(flow)) begin
+            found = model.release_next(flow, expected_ticket, expected_desc);
+          end
+          if (!found) begin
             fail($sformatf("flow %0d released ticket %0d with nothing releasable", flow, ticket));
           end else if (expected_ticket != ticket || expected_desc != enq_desc) begin
             fail($sformatf("flow %0d released ticket %0d (%h), expected ticket %0d (%h)", flow,
@@ -881,6 +909,55 @@ module tb;
     check_quiet_state();
   endtask
 
+  // Stuck tickets skipped by the timeout
+  task automatic test_timeout();
+    longint earliest;
+    longint latest;
+    int gap;
+    timeout_cycles = 32'd64;
+    timeout_window(timeout_cycles, earliest, latest);
+
+    // One lost completion ahead of completed ones
+    request(4, 6);
+    wait_requests();
+    for (int ticket = 1; ticket < 6; ticket++) complete(4, TICKET_W'(ticket));
+    wait_quiet(int'(latest) + 20);
+    expire_all();
+    if (!release_cycle.exists(key_of(4, 12'd1))) begin
+      fail("no release after a timed-out ticket");
+      gap = -1;
+    end else begin
+      gap = release_cycle[key_of(4, 12'd1)] - issue_cycle[key_of(4, 12'd0)];
+    end
+    $display("ticket 1 released %0d cycles after ticket 0 was issued (window %0d to %0d)", gap,
+             earliest, latest);
+    if (gap >= 0 && (gap < earliest || gap > latest + 8)) begin
+      fail($sformatf("timed-out ticket skipped %0d cycles after issue, window %0d to %0d", gap,
+                     earliest, latest));
+    end
+
+    // Its completion is late
+    complete(4, 12'd0);
+    wait_quiet();
+
+    // A dead engine loses its whole flow
+    request(10, 8);
+    wait_requests();
+    repeat (int'(latest) + 40) @(posedge clk);
+    expire_all();
+    wait_quiet();
+    request(10, 2);
+    wait_requests();
+    complete(10, 12'd8);
+    complete(10, 12'd9, 1'b1);
+    wait_quiet();
+    check_quiet_state();
+    $display("%0d tickets timed out", model.timeouts);
+    if (model.timeouts != 9) fail($sformatf("%0d tickets timed out, expected 9", model.timeouts));
+    check_flow_entry(4);
+    check_flow_entry(10);
+  endtask
+
   // Reset in mid-traffic, then start again from ticket 0
   task automatic test_reset();
     engine_on = 1'b1;
@@ -974,6 +1051,7 @@ module tb;
       "row2": test_row2(rob_entries - 4);
       "target_c": test_target_c(full ? 8 : 4, full ? 12 : 3);
       "reset": test_reset();
+      "timeout": test_timeout();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
