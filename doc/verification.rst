@@ -1,0 +1,149 @@
+Verification plan
+=================
+
+Stettler-TM is verified by module-based SystemVerilog testbenches that drive
+the units and the top level through bus-functional tasks. Expected values come
+from one transaction-level reference model, the package ``stm_ref_pkg`` in
+``dv/model``. The model is written from the interface specification alone and
+does not follow the RTL. Where the two disagree, the specification decides
+which of them is fixed.
+
+Running the tests
+-----------------
+
+You run every listed test with ``make test``. Each test runs in the simulator
+and in the Verilator build of its bench, and the run ends with a line
+``N passed, N failed``. To run one test by hand, give the bench's file list,
+the top ``tb``, the test and the seed:
+
+.. code-block:: sh
+
+   verilator --binary --timing --top-module tb -f dv/order/files.f --Mdir build/order -o Vtb
+   build/order/Vtb +TEST=random +SEED=2
+
+A test prints its progress and ends with ``TEST PASSED`` or
+``TEST FAILED: <reason>``. A test name with the prefix ``full_`` runs the same
+test on the full-size instance of the unit (for example ``full_random``).
+Tests listed in ``dv/known_failures.list`` are reported but do not fail the
+run.
+
+Reference model
+---------------
+
+The package holds small classes that you create once per testbench and update
+as transfers happen. Every function takes the transfer as the design sees it,
+so a scoreboard calls the model at the cycle of the handshake.
+
+================== ==============================================================
+Class or function  What it predicts
+================== ==============================================================
+``ref_order``      Tickets per flow, the mode of each ticket, completion outcomes,
+                   in-order release with skips, the timeout skip, mode writes and
+                   the ``FLOW`` entry, the counters of ordered release
+``classify``       Accepted, duplicate, late or out of window, from now-serving
+                   and next ticket
+``ref_bufmgr``     Admission in rule order, per-queue FIFO contents, queue, group
+                   and shared occupancy, free count, per-reason and per-queue drops,
+                   the admission tables and their refusals
+``expected_share`` Long-run byte share of the queues of one group under SP or DWRR
+``calendar_offer`` The port offered from a calendar slot
+``ref_port``       Credit outstanding count, may-send and the resync request
+``reg_*``          Register kind, reset value, writable bits, W1C update and
+                   ``o_irq``
+``pack_*``         Field packing of each table
+================== ==============================================================
+
+The order scoreboard knows now-serving only as far as the released
+descriptors show it. A stray completion is therefore sent only where its
+outcome does not depend on release timing: a duplicate behind an incomplete
+ticket, a late ticket behind the last seen release, or an out-of-window ticket
+at least 200 tickets ahead of the next ticket.
+
+Unit testbenches
+----------------
+
+Each unit bench contains a reduced instance and a full-size instance of the
+unit. Only the instance that the test selects gets a clock.
+
+=========== ======================================================== ==========================
+Bench       Reduced size                                             Full size
+=========== ======================================================== ==========================
+``order``   ``FLOWS`` = 16, ``ROB_ENTRIES`` = 16                     4,096 flows, 1,024 entries
+``bufmgr``  ``QUEUES`` = 64, ``GROUPS`` = 8, ``DESCRIPTORS`` = 1,024 Default parameters
+=========== ======================================================== ==========================
+
+Ordered release
+~~~~~~~~~~~~~~~
+
+The bench issues tickets through a parser model, completes them through an
+engine model that returns tickets in random order with skips, and takes
+``o_enq_*`` with random backpressure. Each descriptor carries its flow and
+ticket in the pointer field, so the scoreboard checks per-flow ticket order,
+exactly-once release and the unchanged descriptor. Counters and reject events
+are compared at quiet points.
+
+============ =================================================== ===================================
+Test         What it checks                                      Specification rule
+============ =================================================== ===================================
+smoke        Four flows released in order, ``FLOW`` entries      Ticket requests, Ordered completions
+random       Random traffic on hot flows with skips, strays,     Ordered completions, Unordered
+             two unordered flows and backpressure; every         completions
+             counter and every ``FLOW`` entry at the end
+reject       Duplicates, late and out-of-window completions at   Ordered completions
+             the window edges (distance 2,048 and 2,049)
+mode         Boundary, pending, refusal of a further write,      Release mode and the boundary
+             unordered tickets passing held ordered ones, a
+             write of the current mode, a write beyond the table
+rob_full     Ready falls when fewer than four entries are free,  Ticket requests, Completions
+             completion ready stays high, one request goes in
+             per release
+wrap         4,160 tickets of one flow with a skip at 4,095      Ordered completions (wrap)
+row1         Consecutive tickets completed 0 to 8 cycles apart,  Design review row 1
+             forward and reverse, and around the predecessor's
+             release
+row2         One flow completed in order releases one            Design review row 2, Ordered
+             descriptor per cycle, also when streaming (full)    completions
+target_c     Release gap after the predecessor with one to four  Ordered completions (target c),
+             contending flows (at most 4), and beyond four (at   design review row 12
+             most one per other flow, distribution printed)
+reset        Reset in traffic, readies low, then a new start     Reset and initialization
+timeout      A stuck ticket skipped within its window after      Timeout
+             issue, its completion late, a dead flow drained
+============ =================================================== ===================================
+
+Buffer manager
+~~~~~~~~~~~~~~
+
+The bench enqueues with random gaps, picks only queues whose backlog from
+notices less picks is above zero, and keeps picking after ``o_pick_ready``
+falls for at most ``PICK_SKID`` picks. Pick results and dequeued descriptors
+are matched in pick order against the model's FIFO of each queue. A probe bound
+into every ``stm_ram_1r1w`` follows the bench's write-refusal rate and flips one
+bit in every word of the RAM with the requested width and depth, so the bench
+needs no path into the unit.
+
+============ =================================================== ===================================
+Test         What it checks                                      Specification rule
+============ =================================================== ===================================
+smoke        Forty descriptors in four queues, in and out        Admission and queues
+random       Random traffic with error drops (bad length,        Admission and queues
+             disabled queues), FIFO order and exactly-once,
+             notices with the group, pool balance
+stall        As random, with 20 % of RAM writes refused          Shared pieces (RAM ready)
+admission    Queue, group, shared and pool thresholds with no    Admission and queues, Table window
+             dequeue, per-reason and per-queue drops,
+             ``QUEUE_STAT``, ``GROUP_ADM``, the ``QUEUE_DROP``
+             write and a refused group change
+rate         One queue dequeued every cycle                      Admission and queues
+same_queue   Enqueue and dequeue of one queue in the same        Admission and queues
+             cycles, including an empty lane racing its last
+             element
+ecc_desc     One flipped bit in every descriptor word, corrected Interrupts (``ECC_SINGLE``)
+             with no loss, exactly one count per descriptor
+ecc_link     One flipped bit in every link word, corrected with  Interrupts (``ECC_SINGLE``)
+             no loss and counted
+reset        Reset in traffic, then a new start                  Reset and initialization
+============ =================================================== ===================================
+
+Top-level tests
+---------------
