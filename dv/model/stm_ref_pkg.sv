@@ -734,6 +734,7 @@ package stm_ref_pkg;
     return |(status & enable & 32'((1 << IRQ_BITS) - 1));
   endfunction
 
+  `include "stm_ref_timeout.svh"
   `include "stm_ref_top.svh"
 
 endpackage
