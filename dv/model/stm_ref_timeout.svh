@@ -71,7 +71,12 @@
     function automatic logic [TICKET_W-1:0] issue(input int flow, input longint cycle,
                                                   output stm_mode_e mode);
       logic [TICKET_W-1:0] ticket = order.issue(flow, mode);
-      issue_cycle[key_of(flow, ticket)] = cycle;
+      int key = key_of(flow, ticket);
+      issue_cycle[key] = cycle;
+
+      // A reissued number ends the memory of its timed-out predecessor
+      timed_out.delete(key);
+      timeout_cycle.delete(key);
       return ticket;
     endfunction
 
@@ -176,35 +181,47 @@
       return outcome;
     endfunction
 
+    // Pass one completed skip or timed-out ticket at the head of a flow
+    function automatic bit pass_skip(input int flow);
+      ref_flow state = order.get(flow);
+      int slot = int'(state.serving);
+      int key = key_of(flow, state.serving);
+      if (state.serving == order.ordered_limit(state) || !state.is_completed(state.serving) ||
+          !state.held_skip[slot]) begin
+        return 1'b0;
+      end
+      state.held.delete(slot);
+      state.held_skip.delete(slot);
+      state.held_desc.delete(slot);
+      state.serving = ticket_add(state.serving, 1);
+      order.ordered_outstanding--;
+      issue_cycle.delete(key);
+      if (skipped.exists(key)) skipped.delete(key);
+      else order.cnt.skips++;
+      return 1'b1;
+    endfunction
+
     // Take the next releasable descriptor; timed-out tickets count in neither skips nor releases
     function automatic bit release_next(input int flow, output logic [TICKET_W-1:0] ticket,
                                         output stm_desc_t desc);
       ref_flow state = order.get(flow);
-      while (state.serving != order.ordered_limit(state) && state.is_completed(state.serving)) begin
-        int slot = int'(state.serving);
-        int key = key_of(flow, state.serving);
-        bit skip = state.held_skip[slot];
-        bit expired = skipped.exists(key);
-        ticket = state.serving;
-        desc = state.held_desc.exists(slot) ? state.held_desc[slot] : '0;
-        state.held.delete(slot);
-        state.held_skip.delete(slot);
-        state.held_desc.delete(slot);
-        state.serving = ticket_add(state.serving, 1);
-        order.ordered_outstanding--;
-        issue_cycle.delete(key);
-        if (expired) begin
-          skipped.delete(key);
-          continue;
-        end
-        if (skip) begin
-          order.cnt.skips++;
-        end else begin
-          order.cnt.released++;
-          return 1'b1;
-        end
+      int slot;
+      while (pass_skip(flow)) begin
       end
-      return 1'b0;
+      if (state.serving == order.ordered_limit(state) || !state.is_completed(state.serving)) begin
+        return 1'b0;
+      end
+      slot = int'(state.serving);
+      ticket = state.serving;
+      desc = state.held_desc[slot];
+      state.held.delete(slot);
+      state.held_skip.delete(slot);
+      state.held_desc.delete(slot);
+      issue_cycle.delete(key_of(flow, ticket));
+      state.serving = ticket_add(state.serving, 1);
+      order.ordered_outstanding--;
+      order.cnt.released++;
+      return 1'b1;
     endfunction
 
     // Pass over the completed skips and timeouts at the head of every flow
@@ -212,11 +229,7 @@
       int left = 0;
       foreach (order.flow_state[flow]) begin
         ref_flow state = order.flow_state[flow];
-        while (state.serving != order.ordered_limit(state) && state.is_completed(state.serving) &&
-               state.held_skip[int'(state.serving)]) begin
-          logic [TICKET_W-1:0] ticket;
-          stm_desc_t desc;
-          void'(release_next(flow, ticket, desc));
+        while (pass_skip(flow)) begin
         end
         if (state.serving != order.ordered_limit(state) && state.is_completed(state.serving)) left++;
       end

@@ -1,0 +1,1598 @@
+// Ordered release timeout testbench
+
+module tb;
+  import stm_pkg::*;
+  import stm_ref_pkg::*;
+
+  localparam int SMALL_FLOWS = 16;
+  localparam int SMALL_ROB = 16;
+  localparam int FULL_FLOWS = FLOWS_MAX;
+  localparam int FULL_ROB = ROB_MAX;
+  localparam int FLOW_SHIFT = 20;
+  localparam int TICKET_SHIFT = 8;
+  localparam logic [7:0] STRAY_TAG = 8'hEE;
+  localparam int LOST = -1;
+
+  // Completions this close to the earliest expiry are decided by what the unit reports
+  localparam int RACE_MARGIN = 4;
+  localparam int DECIDE_CYCLES = 16;
+  localparam int HOLD_SLACK = 8;
+  localparam int REPORT_SLACK = 6;
+
+  // Clock, reset and size select
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  bit full = 1'b0;
+  logic clk_small;
+  logic clk_full;
+  longint cycle = 0;
+
+  always #1 clk = ~clk;
+  assign clk_small = clk & ~full;
+  assign clk_full = clk & full;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Driven inputs
+  logic tkt_valid = 1'b0;
+  logic [FLOW_W-1:0] tkt_flow = '0;
+  logic cpl_valid = 1'b0;
+  logic [FLOW_W-1:0] cpl_flow = '0;
+  logic [TICKET_W-1:0] cpl_ticket = '0;
+  logic cpl_skip = 1'b0;
+  logic [DESC_W-1:0] cpl_desc = '0;
+  logic enq_ready = 1'b0;
+  logic [31:0] timeout_cycles = 32'h0000_4000;
+  logic [31:0] lifetime_cycles = 32'h0001_0000;
+  stm_cfg_req_t cfg_req = '0;
+  stm_gcfg_t gcfg;
+
+  always_comb begin
+    gcfg = '0;
+    gcfg.timeout = timeout_cycles;
+    gcfg.resync_interval = 32'h0000_0400;
+    gcfg.watchdog_interval = 32'h0001_0000;
+    gcfg.shared_max = COUNT_W'(65536);
+    gcfg.engine_lifetime = lifetime_cycles;
+  end
+
+  // Outputs of both sizes
+  logic small_init_done, full_init_done;
+  logic small_tkt_ready, full_tkt_ready;
+  logic small_rsp_valid, full_rsp_valid;
+  logic [FLOW_W-1:0] small_rsp_flow, full_rsp_flow;
+  logic [TICKET_W-1:0] small_rsp_ticket, full_rsp_ticket;
+  logic small_cpl_ready, full_cpl_ready;
+  logic small_enq_valid, full_enq_valid;
+  stm_desc_t small_enq_desc, full_enq_desc;
+  stm_cfg_rsp_t small_cfg_rsp, full_cfg_rsp;
+  stm_order_cnt_t small_cnt, full_cnt;
+  logic small_reject, full_reject;
+  logic small_timeout_valid, full_timeout_valid;
+  logic [FLOW_W-1:0] small_timeout_flow, full_timeout_flow;
+  logic [TICKET_W-1:0] small_timeout_ticket, full_timeout_ticket;
+  logic small_late_valid, full_late_valid;
+  logic [FLOW_W-1:0] small_late_flow, full_late_flow;
+  logic [TICKET_W-1:0] small_late_ticket, full_late_ticket;
+
+  stm_order #(
+      .FLOWS(SMALL_FLOWS),
+      .ROB_ENTRIES(SMALL_ROB)
+  ) u_small (
+      .i_clk(clk_small),
+      .i_rst_n(rst_n),
+      .i_datapath_ready(small_init_done),
+      .o_init_done(small_init_done),
+      .i_tkt_valid(tkt_valid),
+      .i_tkt_flow(tkt_flow),
+      .o_tkt_ready(small_tkt_ready),
+      .o_tkt_rsp_valid(small_rsp_valid),
+      .o_tkt_rsp_flow(small_rsp_flow),
+      .o_tkt_rsp_ticket(small_rsp_ticket),
+      .i_cpl_valid(cpl_valid),
+      .o_cpl_ready(small_cpl_ready),
+      .i_cpl_flow(cpl_flow),
+      .i_cpl_ticket(cpl_ticket),
+      .i_cpl_skip(cpl_skip),
+      .i_cpl_desc(cpl_desc),
+      .o_enq_valid(small_enq_valid),
+      .o_enq_desc(small_enq_desc),
+      .i_enq_ready(enq_ready),
+      .i_cfg_req(cfg_req),
+      .o_cfg_rsp(small_cfg_rsp),
+      .i_gcfg(gcfg),
+      .o_cnt(small_cnt),
+      .o_reject_evt(small_reject),
+      .o_timeout_valid(small_timeout_valid),
+      .o_timeout_flow(small_timeout_flow),
+      .o_timeout_ticket(small_timeout_ticket),
+      .o_late_valid(small_late_valid),
+      .o_late_flow(small_late_flow),
+      .o_late_ticket(small_late_ticket)
+  );
+
+  stm_order #(
+      .FLOWS(FULL_FLOWS),
+      .ROB_ENTRIES(FULL_ROB)
+  ) u_full (
+      .i_clk(clk_full),
+      .i_rst_n(rst_n),
+      .i_datapath_ready(full_init_done),
+      .o_init_done(full_init_done),
+      .i_tkt_valid(tkt_valid),
+      .i_tkt_flow(tkt_flow),
+      .o_tkt_ready(full_tkt_ready),
+      .o_tkt_rsp_valid(full_rsp_valid),
+      .o_tkt_rsp_flow(full_rsp_flow),
+      .o_tkt_rsp_ticket(full_rsp_ticket),
+      .i_cpl_valid(cpl_valid),
+      .o_cpl_ready(full_cpl_ready),
+      .i_cpl_flow(cpl_flow),
+      .i_cpl_ticket(cpl_ticket),
+      .i_cpl_skip(cpl_skip),
+      .i_cpl_desc(cpl_desc),
+      .o_enq_valid(full_enq_valid),
+      .o_enq_desc(full_enq_desc),
+      .i_enq_ready(enq_ready),
+      .i_cfg_req(cfg_req),
+      .o_cfg_rsp(full_cfg_rsp),
+      .i_gcfg(gcfg),
+      .o_cnt(full_cnt),
+      .o_reject_evt(full_reject),
+      .o_timeout_valid(full_timeout_valid),
+      .o_timeout_flow(full_timeout_flow),
+      .o_timeout_ticket(full_timeout_ticket),
+      .o_late_valid(full_late_valid),
+      .o_late_flow(full_late_flow),
+      .o_late_ticket(full_late_ticket)
+  );
+
+  // Register block beside the small unit, for the logs
+  logic axil_awvalid = 1'b0;
+  logic axil_awready;
+  logic [15:0] axil_awaddr = '0;
+  logic axil_wvalid = 1'b0;
+  logic axil_wready;
+  logic [31:0] axil_wdata = '0;
+  logic axil_bvalid;
+  logic [1:0] axil_bresp;
+  logic axil_arvalid = 1'b0;
+  logic axil_arready;
+  logic [15:0] axil_araddr = '0;
+  logic axil_rvalid;
+  logic [31:0] axil_rdata;
+  logic [1:0] axil_rresp;
+  logic irq;
+  stm_cfg_req_t regs_cfg_req;
+  stm_gcfg_t regs_gcfg;
+
+  stm_regs #(
+      .FLOWS(SMALL_FLOWS),
+      .QUEUES(64),
+      .GROUPS(8),
+      .PORTS(4),
+      .DESCRIPTORS(1024)
+  ) u_regs (
+      .i_clk(clk_small),
+      .i_rst_n(rst_n),
+      .i_axil_awvalid(axil_awvalid),
+      .o_axil_awready(axil_awready),
+      .i_axil_awaddr(axil_awaddr),
+      .i_axil_awprot(3'b000),
+      .i_axil_wvalid(axil_wvalid),
+      .o_axil_wready(axil_wready),
+      .i_axil_wdata(axil_wdata),
+      .i_axil_wstrb(4'hF),
+      .o_axil_bvalid(axil_bvalid),
+      .i_axil_bready(1'b1),
+      .o_axil_bresp(axil_bresp),
+      .i_axil_arvalid(axil_arvalid),
+      .o_axil_arready(axil_arready),
+      .i_axil_araddr(axil_araddr),
+      .i_axil_arprot(3'b000),
+      .o_axil_rvalid(axil_rvalid),
+      .i_axil_rready(1'b1),
+      .o_axil_rdata(axil_rdata),
+      .o_axil_rresp(axil_rresp),
+      .o_irq(irq),
+      .o_cfg_req(regs_cfg_req),
+      .i_cfg_rsp('0),
+      .o_gcfg(regs_gcfg),
+      .i_init_done(small_init_done),
+      .i_order_cnt(small_cnt),
+      .i_buf_cnt('0),
+      .i_pacer_cnt('0),
+      .i_reject_evt(small_reject),
+      .i_drop_evt(1'b0),
+      .i_resync_evt(1'b0),
+      .i_ecc_single_evt(1'b0),
+      .i_ecc_double_evt(1'b0),
+      .i_timeout_valid(small_timeout_valid),
+      .i_timeout_flow(small_timeout_flow),
+      .i_timeout_ticket(small_timeout_ticket),
+      .i_late_valid(small_late_valid),
+      .i_late_flow(small_late_flow),
+      .i_late_ticket(small_late_ticket)
+  );
+
+  // Selected outputs
+  logic init_done;
+  logic tkt_ready;
+  logic rsp_valid;
+  logic [FLOW_W-1:0] rsp_flow;
+  logic [TICKET_W-1:0] rsp_ticket;
+  logic cpl_ready;
+  logic enq_valid;
+  stm_desc_t enq_desc;
+  stm_cfg_rsp_t cfg_rsp;
+  stm_order_cnt_t cnt;
+  logic reject_evt;
+  logic timeout_valid;
+  logic [FLOW_W-1:0] timeout_flow;
+  logic [TICKET_W-1:0] timeout_ticket;
+  logic late_valid;
+  logic [FLOW_W-1:0] late_flow;
+  logic [TICKET_W-1:0] late_ticket;
+
+  assign init_done = full ? full_init_done : small_init_done;
+  assign tkt_ready = full ? full_tkt_ready : small_tkt_ready;
+  assign rsp_valid = full ? full_rsp_valid : small_rsp_valid;
+  assign rsp_flow = full ? full_rsp_flow : small_rsp_flow;
+  assign rsp_ticket = full ? full_rsp_ticket : small_rsp_ticket;
+  assign cpl_ready = full ? full_cpl_ready : small_cpl_ready;
+  assign enq_valid = full ? full_enq_valid : small_enq_valid;
+  assign enq_desc = full ? full_enq_desc : small_enq_desc;
+  assign cfg_rsp = full ? full_cfg_rsp : small_cfg_rsp;
+  assign cnt = full ? full_cnt : small_cnt;
+  assign reject_evt = full ? full_reject : small_reject;
+  assign timeout_valid = full ? full_timeout_valid : small_timeout_valid;
+  assign timeout_flow = full ? full_timeout_flow : small_timeout_flow;
+  assign timeout_ticket = full ? full_timeout_ticket : small_timeout_ticket;
+  assign late_valid = full ? full_late_valid : small_late_valid;
+  assign late_flow = full ? full_late_flow : small_late_flow;
+  assign late_ticket = full ? full_late_ticket : small_late_ticket;
+
+  // Test state
+  typedef struct {
+    int flow;
+    logic [TICKET_W-1:0] ticket;
+    bit skip;
+    stm_desc_t desc;
+    longint due;
+    bit exact;
+  } completion_t;
+
+  typedef struct {
+    int flow;
+    int delay;
+  } request_t;
+
+  typedef struct {
+    longint due;
+    int flow;
+    logic [TICKET_W-1:0] ticket;
+  } response_t;
+
+  // A completion whose outcome waits for the unit's reports
+  typedef struct {
+    completion_t item;
+    longint cycle;
+    bit late_seen;
+  } undecided_t;
+
+  typedef struct {
+    int flow;
+    logic [TICKET_W-1:0] ticket;
+    longint cycle;
+  } report_t;
+
+  ref_order model;
+  ref_order_timeout tmodel;
+  string test_name;
+  int seed = 1;
+  int flows;
+  int rob_entries;
+  int errors = 0;
+  string first_error = "";
+  longint watchdog_limit = 400000;
+
+  request_t request_queue[$];
+  response_t response_queue[$];
+  completion_t engine_queue[$];
+  completion_t sent_queue[$];
+  undecided_t undecided[int];
+  report_t late_expected[$];
+  stm_desc_t unordered_expected[int][$];
+  int plan[int];
+  bit plan_skip[int];
+  longint release_cycle[int];
+  longint timeout_report[int];
+  longint late_report[int];
+  longint transfer_cycle[int];
+  int requests_done = 0;
+  int completions_done = 0;
+  int outputs_seen = 0;
+  int reject_pulses = 0;
+  int timeout_pulses = 0;
+  int late_pulses = 0;
+  longint last_activity_cycle = 0;
+  bit trace = 1'b0;
+  bit plan_exact = 1'b0;
+
+  // Engine settings
+  bit engine_on = 1'b1;
+  int engines = 4;
+  int dead_engine = -1;
+  int lost_percent = 0;
+  int late_percent = 0;
+  int skip_percent = 0;
+  int delay_min = 1;
+  int delay_max = 4;
+  int late_extra = 40;
+  int stray_percent = 0;
+  int enq_ready_percent = 80;
+  int request_gap_percent = 0;
+  int lost_count = 0;
+  int late_count = 0;
+
+  // Timeout age statistics of one batch
+  longint age_min = 0;
+  longint age_max = 0;
+  int age_count = 0;
+  bit tkt_ready_watch = 1'b0;
+  int tkt_ready_drops = 0;
+
+  // Report a mismatch
+  function automatic void fail(input string message);
+    errors++;
+    if (first_error == "") first_error = message;
+    $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic int key_of(input int flow, input logic [TICKET_W-1:0] ticket);
+    return flow * TICKET_SPACE + int'(ticket);
+  endfunction
+
+  function automatic stm_desc_t make_desc(input int flow, input logic [TICKET_W-1:0] ticket,
+                                          input logic [7:0] tag);
+    stm_desc_t desc;
+    desc.queue = QUEUE_W'($urandom());
+    desc.len = LEN_W'($urandom_range(LEN_MAX, LEN_MIN));
+    desc.flags = FLAGS_W'($urandom());
+    desc.ptr = (PTR_W'(flow) << FLOW_SHIFT) | (PTR_W'(ticket) << TICKET_SHIFT) | PTR_W'(tag);
+    return desc;
+  endfunction
+
+  function automatic void reset_age_stats();
+    age_min = 64'h7FFF_FFFF_FFFF;
+    age_max = 0;
+    age_count = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Outcome bookkeeping
+
+  // Apply a completion to the model and expect its late report
+  function automatic ref_cpl_e apply_completion(input completion_t item, input longint when);
+    ref_cpl_e outcome = tmodel.complete(item.flow, item.ticket, item.skip, item.desc, when);
+    if (outcome == CPL_UNORDERED && !item.skip) begin
+      unordered_expected[key_of(item.flow, item.ticket)].push_back(item.desc);
+    end
+    if (outcome == CPL_LATE) begin
+      report_t report;
+      report.flow = item.flow;
+      report.ticket = item.ticket;
+      report.cycle = when;
+      late_expected.push_back(report);
+    end
+    if (item.desc.ptr[7:0] != STRAY_TAG && outcome != CPL_ACCEPT && outcome != CPL_UNORDERED &&
+        outcome != CPL_LATE) begin
+      fail($sformatf("flow %0d ticket %0d completed by the engine came out %s", item.flow,
+                     item.ticket, outcome.name()));
+    end
+    return outcome;
+  endfunction
+
+  // Settle an undecided completion as accepted
+  function automatic void accept_undecided(input int key);
+    undecided_t entry = undecided[key];
+    ref_cpl_e outcome;
+    undecided.delete(key);
+    if (entry.late_seen) begin
+      fail($sformatf("flow %0d ticket %0d reported late with no timeout", entry.item.flow,
+                     entry.item.ticket));
+    end
+    outcome = apply_completion(entry.item, entry.cycle);
+    if (outcome != CPL_ACCEPT) begin
+      fail($sformatf("flow %0d ticket %0d was %s when its race settled", entry.item.flow,
+                     entry.item.ticket, outcome.name()));
+    end
+  endfunction
+
+  // Accept the undecided completions of a flow that precede a ticket
+  function automatic void accept_before(input int flow, input logic [TICKET_W-1:0] ticket,
+                                        input bit inclusive);
+    ref_flow state = model.get(flow);
+    int limit = ticket_distance(state.serving, ticket);
+    int keys[$];
+    foreach (undecided[key]) begin
+      if (undecided[key].item.flow == flow) begin
+        int distance = ticket_distance(state.serving, undecided[key].item.ticket);
+        if (distance < limit || (inclusive && distance == limit)) keys.push_back(key);
+      end
+    end
+    keys.sort(entry_key) with (ticket_distance(state.serving, undecided[entry_key].item.ticket));
+    foreach (keys[index]) accept_undecided(keys[index]);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Bus-functional models
+
+  task automatic ticket_driver();
+    forever begin
+      @(posedge clk);
+      if (tkt_valid && rst_n && tkt_ready_watch && tkt_ready !== 1'b1) tkt_ready_drops++;
+      if (tkt_valid && tkt_ready && rst_n) begin
+        stm_mode_e mode;
+        response_t response;
+        int flow = int'(tkt_flow);
+        ref_flow state = model.get(flow);
+        int key = key_of(flow, state.next_ticket);
+        if (tmodel.remembers(flow, state.next_ticket, cycle) &&
+            cycle < tmodel.timeout_cycle[key] + lifetime_cycles - HOLD_SLACK) begin
+          fail($sformatf("flow %0d reissued ticket %0d %0d cycles after its timeout", flow,
+                         state.next_ticket, cycle - tmodel.timeout_cycle[key]));
+        end
+        response.flow = flow;
+        response.ticket = tmodel.issue(flow, cycle + TICKET_LATENCY, mode);
+        if (trace) $display("%0d: ticket flow %0d ticket %0d", cycle, flow, response.ticket);
+        response.due = cycle + TICKET_LATENCY;
+        response_queue.push_back(response);
+        transfer_cycle[key_of(flow, response.ticket)] = cycle;
+        if (request_queue.size() > 0) void'(request_queue.pop_front());
+        requests_done++;
+        last_activity_cycle = cycle;
+        tkt_valid <= 1'b0;
+      end
+      if (!(tkt_valid && !tkt_ready) && request_queue.size() > 0) begin
+        if (request_queue[0].delay > 0) begin
+          request_queue[0].delay--;
+          tkt_valid <= 1'b0;
+        end else if ($urandom_range(99, 0) >= request_gap_percent) begin
+          tkt_valid <= 1'b1;
+          tkt_flow <= FLOW_W'(request_queue[0].flow);
+        end else begin
+          tkt_valid <= 1'b0;
+        end
+      end
+    end
+  endtask
+
+  // Decide what the engine does with a ticket
+  function automatic void engine_take(input int flow, input logic [TICKET_W-1:0] ticket,
+                                      input longint issued);
+    int key = key_of(flow, ticket);
+    completion_t item;
+    longint earliest;
+    longint latest;
+    int delay;
+    timeout_window(timeout_cycles, earliest, latest);
+    item.flow = flow;
+    item.ticket = ticket;
+    item.skip = ($urandom_range(99, 0) < skip_percent);
+    item.desc = make_desc(flow, ticket, 8'($urandom_range(8'hED, 0)));
+    item.exact = 1'b0;
+    if (plan_skip.exists(key)) begin
+      item.skip = 1'b1;
+      plan_skip.delete(key);
+    end
+    if (plan.exists(key)) begin
+      delay = plan[key];
+      item.exact = plan_exact;
+      plan.delete(key);
+    end else if (dead_engine >= 0 && flow % engines == dead_engine) begin
+      delay = LOST;
+    end else if ($urandom_range(99, 0) < lost_percent) begin
+      delay = LOST;
+    end else if (timeout_cycles != 0 && $urandom_range(99, 0) < late_percent) begin
+      delay = int'(latest) + $urandom_range(late_extra, 1);
+      late_count++;
+    end else begin
+      delay = $urandom_range(delay_max, delay_min);
+    end
+    if (delay == LOST) begin
+      lost_count++;
+      return;
+    end
+    item.due = issued + delay;
+    engine_queue.push_back(item);
+  endfunction
+
+  task automatic response_checker();
+    forever begin
+      @(posedge clk);
+      if (response_queue.size() > 0 && response_queue[0].due == cycle) begin
+        response_t expected = response_queue.pop_front();
+        if (!rsp_valid) begin
+          fail($sformatf("no ticket response for flow %0d ticket %0d", expected.flow,
+                         expected.ticket));
+        end else if (int'(rsp_flow) != expected.flow || rsp_ticket != expected.ticket) begin
+          fail($sformatf("ticket response flow %0d ticket %0d, expected flow %0d ticket %0d",
+                         rsp_flow, rsp_ticket, expected.flow, expected.ticket));
+        end else if (engine_on) begin
+          engine_take(expected.flow, expected.ticket, expected.due - TICKET_LATENCY);
+        end
+      end else if (rsp_valid && rst_n) begin
+        fail($sformatf("unexpected ticket response flow %0d ticket %0d", rsp_flow, rsp_ticket));
+      end
+    end
+  endtask
+
+  // Index of the earliest due completion, or -1
+  function automatic int next_completion(input longint by_cycle);
+    int best = -1;
+    foreach (engine_queue[index]) begin
+      if (engine_queue[index].due <= by_cycle &&
+          (best < 0 || engine_queue[index].due < engine_queue[best].due)) begin
+        best = index;
+      end
+    end
+    return best;
+  endfunction
+
+  // Build a stray late completion of a released ticket
+  function automatic bit make_stray(output completion_t item);
+    int flow = $urandom_range(flows - 1, 0);
+    ref_flow state = model.get(flow);
+    int room = TICKET_HALF - ticket_distance(state.serving, state.next_ticket);
+    int behind;
+    if (state.mode != MODE_ORDERED || state.old_mode != MODE_ORDERED || room < 2) return 1'b0;
+    behind = $urandom_range((room > 300) ? 300 : room - 1, 1);
+    if (behind > int'(model.cnt.tickets)) return 1'b0;
+    item.flow = flow;
+    item.ticket = ticket_add(state.serving, -behind);
+    item.skip = $urandom_range(3, 0) == 0;
+    item.desc = make_desc(flow, item.ticket, STRAY_TAG);
+    item.exact = 1'b0;
+    item.due = cycle;
+    return 1'b1;
+  endfunction
+
+  task automatic completion_driver();
+    forever begin
+      @(posedge clk);
+      if (cpl_valid && cpl_ready && rst_n) begin
+        completion_t item = sent_queue.pop_front();
+        int key = key_of(item.flow, item.ticket);
+        ref_flow state = model.get(item.flow);
+        bit open_ticket = state.mode_of(item.ticket) == MODE_ORDERED &&
+            ticket_distance(state.serving, item.ticket) <
+            ticket_distance(state.serving, model.ordered_limit(state)) &&
+            !state.is_completed(item.ticket);
+        if (item.exact && cycle != item.due) begin
+          fail($sformatf("completion of flow %0d ticket %0d went at cycle %0d, planned %0d",
+                         item.flow, item.ticket, cycle, item.due));
+        end
+        if (open_ticket && tmodel.may_have_expired(item.flow, item.ticket, cycle + RACE_MARGIN))
+        begin
+          undecided_t entry;
+          entry.item = item;
+          entry.cycle = cycle;
+          entry.late_seen = 1'b0;
+          undecided[key] = entry;
+        end else begin
+          void'(apply_completion(item, cycle));
+        end
+        if (trace) $display("%0d: completion flow %0d ticket %0d skip %0d%s", cycle, item.flow,
+                            item.ticket, item.skip, undecided.exists(key) ? " undecided" : "");
+        completions_done++;
+        last_activity_cycle = cycle;
+        cpl_valid <= 1'b0;
+      end
+      if (!(cpl_valid && !cpl_ready)) begin
+        int index = next_completion(cycle + 1);
+        completion_t item;
+        bit found = 1'b0;
+        if (index >= 0) begin
+          item = engine_queue[index];
+          engine_queue.delete(index);
+          found = 1'b1;
+        end else if (stray_percent > 0 && $urandom_range(99, 0) < stray_percent) begin
+          found = make_stray(item);
+        end
+        if (found) begin
+          sent_queue.push_back(item);
+          cpl_valid <= 1'b1;
+          cpl_flow <= FLOW_W'(item.flow);
+          cpl_ticket <= item.ticket;
+          cpl_skip <= item.skip;
+          cpl_desc <= item.desc;
+        end else begin
+          cpl_valid <= 1'b0;
+        end
+      end
+    end
+  endtask
+
+  // Timeout and late reports
+  task automatic report_monitor();
+    forever begin
+      @(posedge clk);
+      if (!rst_n) continue;
+      if (reject_evt === 1'b1) reject_pulses++;
+
+      if (late_valid === 1'b1) begin
+        int key = key_of(int'(late_flow), late_ticket);
+        int found = -1;
+        late_pulses++;
+        late_report[key] = cycle;
+        if (trace) $display("%0d: late report flow %0d ticket %0d", cycle, late_flow, late_ticket);
+        foreach (late_expected[index]) begin
+          if (found < 0 && late_expected[index].flow == int'(late_flow) &&
+              late_expected[index].ticket == late_ticket) begin
+            found = index;
+          end
+        end
+        if (found >= 0) late_expected.delete(found);
+        else if (undecided.exists(key) && !undecided[key].late_seen) undecided[key].late_seen = 1'b1;
+        else fail($sformatf("unexpected late report flow %0d ticket %0d", late_flow, late_ticket));
+      end
+
+      if (timeout_valid === 1'b1) begin
+        int flow = int'(timeout_flow);
+        int key = key_of(flow, timeout_ticket);
+        longint age = tmodel.age(flow, timeout_ticket, cycle);
+        string problem;
+        timeout_pulses++;
+        timeout_report[key] = cycle;
+        if (trace) $display("%0d: timeout report flow %0d ticket %0d", cycle, flow, timeout_ticket);
+        accept_before(flow, timeout_ticket, 1'b0);
+        problem = tmodel.time_out(flow, timeout_ticket, cycle);
+        if (problem != "") begin
+          fail($sformatf("flow %0d ticket %0d: %s", flow, timeout_ticket, problem));
+        end else begin
+          if (age < age_min) age_min = age;
+          if (age > age_max) age_max = age;
+          age_count++;
+        end
+        if (undecided.exists(key)) begin
+          undecided_t entry = undecided[key];
+          undecided.delete(key);
+          if (apply_completion(entry.item, entry.cycle) != CPL_LATE) begin
+            fail($sformatf("completion of timed-out flow %0d ticket %0d was not late", flow,
+                           timeout_ticket));
+          end
+
+          // Its late report may have come first
+          if (entry.late_seen) void'(late_expected.pop_back());
+        end
+      end
+
+      // Settle races that got no report, and late reports that never came
+      begin
+        int keys[$];
+        foreach (undecided[key]) begin
+          if (cycle - undecided[key].cycle > DECIDE_CYCLES && !undecided[key].late_seen) begin
+            keys.push_back(key);
+          end else if (cycle - undecided[key].cycle > 4 * DECIDE_CYCLES + 2000) begin
+            fail($sformatf("flow %0d ticket %0d reported late with no timeout",
+                           undecided[key].item.flow, undecided[key].item.ticket));
+            undecided.delete(key);
+          end
+        end
+        foreach (keys[index]) accept_undecided(keys[index]);
+      end
+      while (late_expected.size() > 0 && cycle - late_expected[0].cycle > DECIDE_CYCLES) begin
+        fail($sformatf("no late report for flow %0d ticket %0d", late_expected[0].flow,
+                       late_expected[0].ticket));
+        void'(late_expected.pop_front());
+      end
+    end
+  endtask
+
+  task automatic enqueue_sink();
+    forever begin
+      @(posedge clk);
+      if (enq_valid && enq_ready && rst_n) begin
+        int flow = int'(enq_desc.ptr[31:FLOW_SHIFT]);
+        logic [TICKET_W-1:0] ticket = enq_desc.ptr[FLOW_SHIFT-1:TICKET_SHIFT];
+        int key = key_of(flow, ticket);
+        outputs_seen++;
+        last_activity_cycle = cycle;
+        release_cycle[key] = cycle;
+        if (trace) $display("%0d: output flow %0d ticket %0d", cycle, flow, ticket);
+        if (flow >= flows) begin
+          fail($sformatf("released descriptor names flow %0d", flow));
+        end else if (unordered_expected.exists(key)) begin
+          if (unordered_expected[key][0] != enq_desc) begin
+            fail($sformatf("unordered flow %0d ticket %0d: descriptor %h, expected %h", flow,
+                           ticket, enq_desc, unordered_expected[key][0]));
+          end
+          void'(unordered_expected[key].pop_front());
+          if (unordered_expected[key].size() == 0) unordered_expected.delete(key);
+        end else begin
+          logic [TICKET_W-1:0] expected_ticket;
+          stm_desc_t expected_desc;
+          accept_before(flow, ticket, 1'b1);
+          if (!tmodel.release_next(flow, expected_ticket, expected_desc)) begin
+            fail($sformatf("flow %0d released ticket %0d with nothing releasable", flow, ticket));
+          end else if (expected_ticket != ticket || expected_desc != enq_desc) begin
+            fail($sformatf("flow %0d released ticket %0d (%h), expected ticket %0d (%h)", flow,
+                           ticket, enq_desc, expected_ticket, expected_desc));
+          end
+        end
+      end
+      enq_ready <= ($urandom_range(99, 0) < enq_ready_percent);
+    end
+  endtask
+
+  // Send one config request and wait for its acknowledge
+  task automatic cfg_access(input bit write, input logic [7:0] table_id, input int index,
+                            input logic [63:0] data, output bit error,
+                            output logic [63:0] read_data);
+    stm_cfg_req_t request;
+    request.valid = 1'b1;
+    request.write = write;
+    request.table_id = table_id;
+    request.index = 16'(index);
+    request.data = data;
+    @(posedge clk);
+    cfg_req <= request;
+    @(posedge clk);
+    cfg_req <= '0;
+    for (int wait_cycles = 0; wait_cycles <= CFG_ACK_TIMEOUT; wait_cycles++) begin
+      if (cfg_rsp.ack) begin
+        error = cfg_rsp.error;
+        read_data = cfg_rsp.data;
+        return;
+      end
+      @(posedge clk);
+    end
+    fail($sformatf("no config acknowledge for table %0d index %0d", table_id, index));
+    error = 1'b1;
+    read_data = '0;
+  endtask
+
+  task automatic write_mode(input int flow, input stm_mode_e mode);
+    bit error;
+    logic [63:0] read_data;
+    bit accepted = model.write_mode(flow, mode);
+    cfg_access(1'b1, TBL_FLOW, flow, 64'(mode), error, read_data);
+    if (error == accepted) begin
+      fail($sformatf("flow %0d mode write %s: error %0d, expected %0d", flow, mode.name(), error,
+                     !accepted));
+    end
+  endtask
+
+  // Compare a FLOW entry at a drained point
+  task automatic check_flow_entry(input int flow);
+    bit error;
+    logic [63:0] seen;
+    logic [63:0] expected = model.flow_word(flow);
+    logic [63:0] mask = 64'h0FFF_0FFF_0FFF_0003;
+    cfg_access(1'b0, TBL_FLOW, flow, '0, error, seen);
+    if (error) fail($sformatf("FLOW read of flow %0d gave an error", flow));
+    else if ((seen & mask) != (expected & mask)) begin
+      fail($sformatf("FLOW entry %0d: %h, expected %h", flow, seen, expected));
+    end
+  endtask
+
+  // Read one register of the register block
+  task automatic reg_read(input logic [15:0] address, output logic [31:0] data);
+    @(posedge clk);
+    axil_arvalid <= 1'b1;
+    axil_araddr <= address;
+    do @(posedge clk); while (!axil_arready);
+    axil_arvalid <= 1'b0;
+    while (!axil_rvalid) @(posedge clk);
+    data = axil_rdata;
+    if (axil_rresp != 2'b00) fail($sformatf("read of %h got response %0d", address, axil_rresp));
+  endtask
+
+  task automatic reg_write(input logic [15:0] address, input logic [31:0] data);
+    bit address_done = 1'b0;
+    bit data_done = 1'b0;
+    @(posedge clk);
+    axil_awvalid <= 1'b1;
+    axil_awaddr <= address;
+    axil_wvalid <= 1'b1;
+    axil_wdata <= data;
+    while (!(address_done && data_done)) begin
+      @(posedge clk);
+      if (axil_awready) begin
+        address_done = 1'b1;
+        axil_awvalid <= 1'b0;
+      end
+      if (axil_wready) begin
+        data_done = 1'b1;
+        axil_wvalid <= 1'b0;
+      end
+    end
+    while (!axil_bvalid) @(posedge clk);
+    if (axil_bresp != 2'b00) fail($sformatf("write of %h got response %0d", address, axil_bresp));
+  endtask
+
+  // Compare a register with its expected value
+  task automatic check_register(input string name, input logic [15:0] address,
+                                input logic [31:0] expected);
+    logic [31:0] seen;
+    reg_read(address, seen);
+    if (seen !== expected) fail($sformatf("%s reads %h, expected %h", name, seen, expected));
+  endtask
+
+  // Drain one log through its register and compare every entry
+  task automatic check_log(input string name, input logic [15:0] address, ref_event_log log);
+    int entries = log.entries.size();
+    for (int index = 0; index <= entries; index++) begin
+      check_register($sformatf("%s entry %0d", name, index), address, log.read());
+    end
+    $display("cycle %0d: %s drained, %0d entries", cycle, name, entries);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test helpers
+
+  task automatic request(input int flow, input int count = 1, input int delay = 0);
+    for (int index = 0; index < count; index++) begin
+      request_t item;
+      item.flow = flow;
+      item.delay = (index == 0) ? delay : 0;
+      request_queue.push_back(item);
+    end
+  endtask
+
+  task automatic wait_requests(input int limit = 20000);
+    longint start = cycle;
+    while (request_queue.size() > 0 || response_queue.size() > 0) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        fail("ticket requests stalled");
+        request_queue.delete();
+        return;
+      end
+    end
+  endtask
+
+  // Plan the completion of the flow's next tickets, a delay after each transfer
+  function automatic void plan_next(input int flow, input int offset, input int delay);
+    plan[key_of(flow, ticket_add(model.get(flow).next_ticket, offset))] = delay;
+  endfunction
+
+  task automatic complete_now(input int flow, input logic [TICKET_W-1:0] ticket,
+                              input bit skip = 1'b0, input bit stray = 1'b0);
+    completion_t item;
+    item.flow = flow;
+    item.ticket = ticket;
+    item.skip = skip;
+    item.desc = make_desc(flow, ticket, stray ? STRAY_TAG : 8'($urandom_range(8'hED, 0)));
+    item.due = cycle;
+    item.exact = 1'b0;
+    engine_queue.push_back(item);
+  endtask
+
+  function automatic bit settled();
+    return request_queue.size() == 0 && response_queue.size() == 0 && engine_queue.size() == 0 &&
+        sent_queue.size() == 0 && !cpl_valid && !tkt_valid && undecided.size() == 0 &&
+        late_expected.size() == 0;
+  endfunction
+
+  // Wait until every ordered ticket is released or timed out and nothing moved for a while
+  task automatic wait_drained(input int idle_cycles = 40, input int limit = 100000);
+    longint start = cycle;
+    forever begin
+      @(posedge clk);
+      void'(tmodel.settle());
+      if (settled() && model.total_outstanding() == 0 && unordered_expected.size() == 0 &&
+          cycle - last_activity_cycle > idle_cycles && cycle - start > idle_cycles) begin
+        break;
+      end
+      if (cycle - start > limit) begin
+        fail($sformatf("traffic did not drain, %0d ordered tickets outstanding",
+                       model.total_outstanding()));
+        return;
+      end
+    end
+  endtask
+
+  // Wait for a number of cycles
+  task automatic idle(input int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // Compare counters and report counts at a drained point
+  task automatic check_counts();
+    stm_order_cnt_t expected = model.cnt;
+    expected.timeouts = tmodel.timeouts;
+    if (cnt != expected) begin
+      fail($sformatf(
+           "counters tkt %0d cpl %0d dup %0d late %0d oow %0d skip %0d rel %0d unord %0d tmo %0d, expected %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+           cnt.tickets, cnt.completions, cnt.duplicates, cnt.late, cnt.out_of_window, cnt.skips,
+           cnt.released, cnt.unordered, cnt.timeouts, expected.tickets, expected.completions,
+           expected.duplicates, expected.late, expected.out_of_window, expected.skips,
+           expected.released, expected.unordered, expected.timeouts));
+    end
+    if (reject_pulses != model.rejects) begin
+      fail($sformatf("%0d reject events, expected %0d", reject_pulses, model.rejects));
+    end
+    if (timeout_pulses != int'(tmodel.timeouts)) begin
+      fail($sformatf("%0d timeout reports, expected %0d", timeout_pulses, tmodel.timeouts));
+    end
+    if (late_pulses != int'(tmodel.late_reports)) begin
+      fail($sformatf("%0d late reports, expected %0d", late_pulses, tmodel.late_reports));
+    end
+    if (tkt_ready !== (rob_entries - model.total_outstanding() >= 4) && !tkt_valid) begin
+      fail($sformatf("ticket ready %0d with %0d of %0d entries outstanding", tkt_ready,
+                     model.total_outstanding(), rob_entries));
+    end
+    $display("cycle %0d: drained, %0d tickets, %0d completions, %0d released, %0d timeouts, %0d late",
+             cycle, cnt.tickets, completions_done, outputs_seen, tmodel.timeouts,
+             tmodel.late_reports);
+  endtask
+
+  task automatic set_timeout(input logic [31:0] value);
+    longint earliest;
+    longint latest;
+    @(posedge clk);
+    timeout_cycles <= value;
+    tmodel.timeout = value;
+    @(posedge clk);
+    timeout_window(value, earliest, latest);
+    $display("cycle %0d: TIMEOUT %0d, expiry %0d to %0d cycles after issue", cycle, value,
+             earliest, latest);
+  endtask
+
+  task automatic set_lifetime(input logic [31:0] value);
+    @(posedge clk);
+    lifetime_cycles <= value;
+    tmodel.engine_lifetime = value;
+    @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+
+  // Engines that lose completions, deliver some late, and one that dies
+  task automatic test_engines(input int tickets);
+    set_timeout(32'd32);
+    lost_percent = 3;
+    late_percent = 4;
+    skip_percent = 8;
+    delay_max = 12;
+    late_extra = 60;
+    enq_ready_percent = 75;
+    request_gap_percent = 10;
+    for (int index = 0; index < tickets; index++) begin
+      if (index == tickets / 3) begin
+        dead_engine = 2;
+        $display("cycle %0d: engine 2 dies, flows 2, 6, 10 and 14 lose every completion", cycle);
+      end
+      request($urandom_range(flows - 1, 0));
+      if (index % 500 == 499) begin
+        wait_requests();
+        $display("cycle %0d: %0d tickets, %0d out, %0d timeouts, %0d late", cycle, index + 1,
+                 outputs_seen, tmodel.timeouts, tmodel.late_reports);
+      end
+    end
+    wait_requests();
+    wait_drained();
+    check_counts();
+    for (int flow = 0; flow < flows; flow++) check_flow_entry(flow);
+    $display("%0d lost, %0d delivered late, %0d timeouts, %0d late reports", lost_count,
+             late_count, tmodel.timeouts, tmodel.late_reports);
+    if (tmodel.timeouts == 0 || tmodel.late_reports == 0) fail("no timeout or no late completion");
+  endtask
+
+  // Corner case (a): engine skip and timeout skip at ticket 4,095
+  task automatic test_wrap_skip();
+    int skip_flow = 6;
+    int timeout_flow_id = 7;
+    set_timeout(32'd16);
+    delay_max = 3;
+    enq_ready_percent = 85;
+    for (int round = 0; round < TICKET_SPACE + 8; round++) begin
+      if (round == 4000) begin
+        wait_requests();
+        plan[key_of(timeout_flow_id, 12'd4095)] = LOST;
+        plan[key_of(timeout_flow_id, 12'd0)] = LOST;
+        plan[key_of(skip_flow, 12'd4095)] = 5;
+        plan_skip[key_of(skip_flow, 12'd4095)] = 1'b1;
+      end
+      request(skip_flow);
+      request(timeout_flow_id);
+      if (round % 8 == 7) wait_requests();
+      if (round % 1024 == 1023) $display("cycle %0d: %0d tickets per flow", cycle, round + 1);
+    end
+
+    // Engine skip at 4,095, completed out of order around the wrap
+    wait_requests();
+    wait_drained();
+    $display("cycle %0d: flow %0d wrapped, %0d timeouts", cycle, timeout_flow_id,
+             tmodel.timeouts);
+    if (!timeout_report.exists(key_of(timeout_flow_id, 12'd4095)) ||
+        !timeout_report.exists(key_of(timeout_flow_id, 12'd0))) begin
+      fail("tickets 4095 and 0 were not both timed out");
+    end
+
+    // Late completions of the two timed-out tickets
+    complete_now(timeout_flow_id, 12'd4095);
+    complete_now(timeout_flow_id, 12'd0, 1'b1);
+    wait_drained();
+    check_counts();
+    check_flow_entry(skip_flow);
+    check_flow_entry(timeout_flow_id);
+  endtask
+
+  // One test point of the race sweep; returns 1 when the completion won
+  task automatic race_point(input int flow, input bit behind, input int delay, output bit won);
+    logic [TICKET_W-1:0] ticket;
+    int key;
+    if (behind) begin
+      plan_next(flow, 0, LOST);
+      plan_next(flow, 1, delay);
+      ticket = ticket_add(model.get(flow).next_ticket, 1);
+      request(flow, 2);
+    end else begin
+      plan_next(flow, 0, delay);
+      ticket = model.get(flow).next_ticket;
+      request(flow);
+    end
+    key = key_of(flow, ticket);
+    wait_requests();
+    wait_drained(20);
+    won = release_cycle.exists(key) || (!timeout_report.exists(key) && !late_report.exists(key));
+    if (release_cycle.exists(key) == timeout_report.exists(key)) begin
+      fail($sformatf("flow %0d ticket %0d completed %0d cycles after issue: released %0d, timed out %0d",
+                     flow, ticket, delay - TICKET_LATENCY, release_cycle.exists(key),
+                     timeout_report.exists(key)));
+    end
+    if (timeout_report.exists(key) != late_report.exists(key)) begin
+      fail($sformatf("flow %0d ticket %0d: timeout reported %0d, late reported %0d", flow, ticket,
+                     timeout_report.exists(key), late_report.exists(key)));
+    end
+
+    // Clear the lost ticket ahead of it
+    if (behind) begin
+      complete_now(flow, ticket_add(ticket, -1));
+      wait_drained(10);
+    end
+  endtask
+
+  // A completion meeting its own timeout, a cycle before and a cycle after
+  task automatic test_race();
+    longint earliest;
+    longint latest;
+    enq_ready_percent = 70;
+    plan_exact = 1'b1;
+    set_timeout(32'd16);
+    timeout_window(timeout_cycles, earliest, latest);
+    for (int behind = 0; behind < 2; behind++) begin
+      int last_won = -1;
+      int first_lost = -1;
+      for (int delay = 3; delay <= 25; delay++) begin
+        bit won;
+        race_point(behind ? 9 : 8, behind, delay + TICKET_LATENCY, won);
+        $display("cycle %0d: %s completion %0d cycles after issue %s", cycle,
+                 behind ? "second" : "lone", delay, won ? "released" : "late");
+        if (won) begin
+          last_won = delay;
+          if (first_lost >= 0) fail($sformatf("completion at %0d won after one at %0d lost", delay,
+                                              first_lost));
+        end else if (first_lost < 0) begin
+          first_lost = delay;
+        end
+      end
+      $display("MEASURE race %s ticket: last completion released %0d cycles after issue, first late %0d (TIMEOUT %0d, window %0d to %0d)",
+               behind ? "second" : "lone", last_won, first_lost, timeout_cycles, earliest, latest);
+      if (first_lost < earliest || first_lost > latest + 1 || first_lost != last_won + 1) begin
+        fail($sformatf("race boundary %0d/%0d outside the expiry window %0d to %0d", last_won,
+                       first_lost, earliest, latest));
+      end
+    end
+    check_counts();
+  endtask
+
+  // A dead engine's flow at full rate next to live flows
+  task automatic test_dead_flow(input int count);
+    int dead_flow = 100;
+    int dead_issued = 0;
+    int worst_outstanding = 0;
+    longint first_timeout = 0;
+    longint last_timeout = 0;
+    longint earliest;
+    longint latest;
+    set_timeout(32'd256);
+    timeout_window(timeout_cycles, earliest, latest);
+    engines = 128;
+    dead_engine = dead_flow;
+    delay_max = 40;
+    enq_ready_percent = 85;
+    reset_age_stats();
+    tkt_ready_watch = 1'b1;
+    for (int index = 0; index < count; index++) begin
+      if (index % 4 == 3) request($urandom_range(7, 0));
+      else request(dead_flow);
+    end
+    fork
+      wait_requests(count * 4);
+      while (request_queue.size() > 0) begin
+        int outstanding;
+        @(posedge clk);
+        outstanding = ticket_distance(model.get(dead_flow).serving,
+                                      model.get(dead_flow).next_ticket);
+        void'(tmodel.settle());
+        if (outstanding > worst_outstanding) worst_outstanding = outstanding;
+      end
+    join
+    tkt_ready_watch = 1'b0;
+    wait_drained(40, 20000);
+    foreach (timeout_report[key]) begin
+      if (key / TICKET_SPACE == dead_flow) begin
+        if (first_timeout == 0 || timeout_report[key] < first_timeout) first_timeout = timeout_report[key];
+        if (timeout_report[key] > last_timeout) last_timeout = timeout_report[key];
+      end
+    end
+    dead_issued = model.get(dead_flow).next_ticket;
+    $display("MEASURE dead flow: %0d tickets timed out in %0d cycles, ages %0d to %0d (window %0d to %0d), at most %0d outstanding",
+             tmodel.timeouts, last_timeout - first_timeout + 1, age_min, age_max, earliest, latest,
+             worst_outstanding);
+    $display("MEASURE dead flow: ticket ready low in %0d request cycles", tkt_ready_drops);
+    if (tkt_ready_drops != 0) fail($sformatf("ticket ready fell %0d times", tkt_ready_drops));
+    if (int'(tmodel.timeouts) != dead_issued) begin
+      fail($sformatf("%0d timeouts for %0d dead tickets", tmodel.timeouts, dead_issued));
+    end
+    if (age_max > latest + 64) fail($sformatf("dead ticket skipped %0d cycles after issue", age_max));
+    if (worst_outstanding > int'(latest) + 64) begin
+      fail($sformatf("dead flow held %0d entries", worst_outstanding));
+    end
+    check_counts();
+    check_flow_entry(dead_flow);
+  endtask
+
+  // Reorder buffer filled by a lost flow, then freed by the timeouts
+  task automatic test_rob_full();
+    int stuck_flow = 5;
+    int first_batch = rob_entries - 3;
+    int total = rob_entries + 6;
+    longint earliest;
+    longint latest;
+    set_timeout(32'd256);
+    timeout_window(timeout_cycles, earliest, latest);
+    reset_age_stats();
+    for (int index = 0; index < first_batch; index++) plan_next(stuck_flow, index, LOST);
+    request(stuck_flow, total);
+    request(3, 2);
+    idle(200);
+    $display("cycle %0d: %0d tickets issued, ticket ready %0d, completion ready %0d", cycle,
+             requests_done, tkt_ready, cpl_ready);
+    if (requests_done != first_batch) begin
+      fail($sformatf("%0d tickets issued into an empty reorder buffer of %0d, expected %0d",
+                     requests_done, rob_entries, first_batch));
+    end
+    if (tkt_ready !== 1'b0) fail("ticket ready high with the reorder buffer full");
+    if (cpl_ready !== 1'b1) fail("completion ready low with the reorder buffer full");
+    wait_requests();
+    $display("MEASURE rob full: freed by timeouts, last request issued at cycle %0d, ages %0d to %0d (window %0d to %0d)",
+             cycle, age_min, age_max, earliest, latest);
+    if (age_count != first_batch) begin
+      fail($sformatf("%0d timeouts freed the buffer, expected %0d", age_count, first_batch));
+    end
+    if (age_max > latest + REPORT_SLACK + first_batch) begin
+      fail($sformatf("stuck ticket skipped %0d cycles after issue, latest %0d", age_max, latest));
+    end
+    wait_drained();
+    for (int index = 0; index < first_batch; index++) complete_now(stuck_flow, TICKET_W'(index));
+    wait_drained();
+    check_counts();
+    check_flow_entry(stuck_flow);
+  endtask
+
+  // Timeout ages of lone lost tickets against TIMEOUT and 17/16 of TIMEOUT
+  task automatic test_measure();
+    int values[] = '{16, 1, 48, 100, 256, 1000, 4000};
+    int batch = 8;
+    foreach (values[index]) begin
+      longint earliest;
+      longint latest;
+      int base;
+      set_timeout(values[index]);
+      timeout_window(timeout_cycles, earliest, latest);
+      reset_age_stats();
+      for (int flow = 0; flow < batch; flow++) begin
+        plan_next(flow, 0, LOST);
+        request(flow, 1, $urandom_range(int'(timeout_tick(timeout_cycles)) + 2, 1));
+      end
+      wait_requests();
+      idle(int'(latest) + 20);
+      wait_drained();
+      $display("MEASURE TIMEOUT %0d: skipped %0d to %0d cycles after issue, %.3f to %.3f of TIMEOUT (expected %0d to %0d)",
+               timeout_cycles, age_min, age_max, real'(age_min) / real'(timeout_cycles),
+               real'(age_max) / real'(timeout_cycles), earliest, latest);
+      if (age_count != batch) fail($sformatf("%0d of %0d lost tickets timed out", age_count, batch));
+      if (age_max > latest + REPORT_SLACK + batch) begin
+        fail($sformatf("TIMEOUT %0d: skipped %0d cycles after issue, latest %0d", timeout_cycles,
+                       age_max, latest));
+      end
+
+      // Late completions clear the remembered tickets
+      for (int flow = 0; flow < batch; flow++) begin
+        complete_now(flow, ticket_add(model.get(flow).next_ticket, -1));
+      end
+      wait_drained();
+    end
+
+    // TIMEOUT 0 holds a lost ticket for good
+    set_timeout(32'd0);
+    plan_next(11, 0, LOST);
+    request(11, 3);
+    wait_requests();
+    idle(5000);
+    if (timeout_pulses != int'(tmodel.timeouts)) fail("timeout reported with TIMEOUT at 0");
+    if (release_cycle.exists(key_of(11, ticket_add(model.get(11).next_ticket, -2)))) begin
+      fail("flow 11 moved with its first ticket lost and TIMEOUT at 0");
+    end
+    complete_now(11, ticket_add(model.get(11).next_ticket, -3));
+    wait_drained();
+    check_counts();
+  endtask
+
+  // Late completions dropped, counted and reported; timeouts reported and counted
+  task automatic test_late();
+    logic [TICKET_W-1:0] base;
+    set_timeout(32'd32);
+    enq_ready_percent = 60;
+
+    // Lost tickets 0 and 2 of flow 1, completed after their timeouts
+    plan_next(1, 0, LOST);
+    plan_next(1, 2, LOST);
+    request(1, 6);
+    wait_requests();
+    wait_drained();
+    complete_now(1, 12'd0);
+    complete_now(1, 12'd2, 1'b1);
+    wait_drained();
+
+    // Late completions of released tickets, a duplicate and an out-of-window one
+    complete_now(1, 12'd3, 1'b0, 1'b1);
+    complete_now(1, 12'd5, 1'b1, 1'b1);
+    complete_now(1, 12'd2000, 1'b0, 1'b1);
+    base = model.get(1).next_ticket;
+    plan_next(1, 0, LOST);
+    plan_next(1, 1, 3);
+    request(1, 2);
+    wait_requests();
+    idle(4);
+    complete_now(1, ticket_add(base, 1), 1'b0, 1'b1);
+    wait_drained();
+    complete_now(1, base);
+    wait_drained();
+
+    // A burst of timeouts on one flow, then a burst of their late completions
+    base = model.get(4).next_ticket;
+    for (int index = 0; index < 12; index++) plan_next(4, index, LOST);
+    request(4, 12);
+    wait_requests();
+    wait_drained();
+    for (int index = 0; index < 12; index++) complete_now(4, ticket_add(base, index), index % 2);
+    wait_drained();
+
+    // Late completions on every flow in consecutive cycles
+    for (int flow = 0; flow < flows; flow++) begin
+      plan_next(flow, 0, LOST);
+      request(flow);
+    end
+    wait_requests();
+    wait_drained();
+    enq_ready_percent = 100;
+    for (int flow = 0; flow < flows; flow++) begin
+      complete_now(flow, ticket_add(model.get(flow).next_ticket, -1));
+    end
+    wait_drained();
+    check_counts();
+    if (tmodel.timeouts != 16 + 12 + 3 || tmodel.late_reports != 16 + 12 + 5) begin
+      fail($sformatf("%0d timeouts and %0d late reports, planned 31 and 33", tmodel.timeouts,
+                     tmodel.late_reports));
+    end
+    for (int flow = 0; flow < 5; flow++) check_flow_entry(flow);
+  endtask
+
+  // Lose the flow's next ticket and wait for its timeout
+  task automatic lose_one(input int flow);
+    set_timeout(32'd16);
+    delay_max = 2;
+    enq_ready_percent = 90;
+    plan_next(flow, 0, LOST);
+    request(flow, 1);
+    wait_requests();
+    wait_drained();
+    if (!timeout_report.exists(key_of(flow, ticket_add(model.get(flow).next_ticket, -1)))) begin
+      fail($sformatf("flow %0d ticket %0d did not time out", flow,
+                     ticket_add(model.get(flow).next_ticket, -1)));
+    end
+  endtask
+
+  // Issue tickets of one flow until its next ticket is reached
+  task automatic run_flow_to(input int flow, input logic [TICKET_W-1:0] target);
+    while (model.get(flow).next_ticket != target) begin
+      int count = ticket_distance(model.get(flow).next_ticket, target);
+      request(flow, (count > 64) ? 64 : count);
+      wait_requests();
+      if (model.get(flow).next_ticket % 1024 == 0) begin
+        $display("cycle %0d: flow %0d at ticket %0d", cycle, flow, model.get(flow).next_ticket);
+      end
+    end
+    wait_drained();
+  endtask
+
+  // Other flows pass while one flow waits to reissue a remembered ticket
+  task automatic check_others_pass(input int first_flow);
+    for (int index = 0; index < 4; index++) begin
+      longint start = cycle;
+      request(first_flow + index);
+      wait_requests();
+      if (cycle - start > TICKET_LATENCY + 4) begin
+        fail($sformatf("flow %0d waited %0d cycles beside a held flow", first_flow + index,
+                       cycle - start));
+      end
+    end
+    wait_drained();
+  endtask
+
+  // Ask for the flow's next ticket and wait for its transfer, checking the hold meanwhile
+  task automatic watch_hold(input int flow, input longint expected_by, input longint give_up,
+                            output longint released);
+    int issued = requests_done;
+    bit late_noted = 1'b0;
+    request(flow, 1);
+    while (requests_done == issued) begin
+      @(posedge clk);
+      if (tkt_valid && tkt_ready !== 1'b0 && tmodel.holds(flow, cycle + HOLD_SLACK)) begin
+        fail($sformatf("ticket ready high for held flow %0d", flow));
+      end
+      if (cycle > expected_by && !late_noted) begin
+        fail($sformatf("flow %0d still held at cycle %0d, expected by %0d", flow, cycle,
+                       expected_by));
+        late_noted = 1'b1;
+      end
+      if (cycle > give_up) begin
+        fail($sformatf("flow %0d held for good", flow));
+        break;
+      end
+    end
+    released = cycle - 1;
+    wait_requests(100);
+  endtask
+
+  // Hold released by the engine lifetime
+  task automatic test_hold_lifetime();
+    int flow = 2;
+    longint timed_out_at;
+    longint released;
+    set_lifetime(32'd9000);
+    lose_one(flow);
+    timed_out_at = timeout_report[key_of(flow, 12'd0)];
+    run_flow_to(flow, 12'd0);
+    check_others_pass(8);
+    $display("cycle %0d: flow %0d asks for ticket 0 again, %0d cycles after its timeout", cycle,
+             flow, cycle - timed_out_at);
+    if (cycle > timed_out_at + lifetime_cycles - 200) fail("wrap took longer than the lifetime");
+    watch_hold(flow, timed_out_at + lifetime_cycles + HOLD_SLACK, timed_out_at + 3 * lifetime_cycles,
+               released);
+    $display("MEASURE hold: ticket 0 reissued %0d cycles after its timeout (ENGINE_LIFETIME %0d)",
+             released - timed_out_at, lifetime_cycles);
+    wait_drained();
+    check_counts();
+    check_flow_entry(flow);
+  endtask
+
+  // Hold released by the late completion, wherever the flow stands
+  task automatic test_hold_late();
+    longint timed_out_at;
+    longint late_at;
+    longint released;
+    set_lifetime(32'd20000);
+
+    // Late completion while the flow waits at the reissue
+    lose_one(2);
+    timed_out_at = timeout_report[key_of(2, 12'd0)];
+    run_flow_to(2, 12'd0);
+    fork
+      watch_hold(2, cycle + 300 + 2 * HOLD_SLACK, timed_out_at + 2 * lifetime_cycles, released);
+      begin
+        idle(300);
+        late_at = cycle;
+        complete_now(2, 12'd0);
+      end
+    join
+    $display("MEASURE hold: ticket 0 of flow 2 reissued %0d cycles after its late completion was sent",
+             released - late_at);
+    if (released < late_at) fail("ticket 0 reissued before its late completion");
+    if (!late_report.exists(key_of(2, 12'd0))) fail("no late report for the old ticket 0 of flow 2");
+    wait_drained();
+
+    // Late completion 3,000 tickets on, then no hold at the wrap
+    lose_one(13);
+    run_flow_to(13, 12'd3001);
+    complete_now(13, 12'd0);
+    wait_drained();
+    if (!late_report.exists(key_of(13, 12'd0))) fail("no late report for ticket 0 of flow 13");
+    run_flow_to(13, 12'd0);
+    watch_hold(13, cycle + TICKET_LATENCY + 8, cycle + 2 * lifetime_cycles, released);
+
+    // Late completion at once, then no hold at the wrap
+    lose_one(12);
+    complete_now(12, 12'd0);
+    wait_drained();
+    run_flow_to(12, 12'd0);
+    watch_hold(12, cycle + TICKET_LATENCY + 8, cycle + 2 * lifetime_cycles, released);
+    wait_drained();
+    check_counts();
+    check_flow_entry(2);
+    check_flow_entry(12);
+    check_flow_entry(13);
+  endtask
+
+  // Timeout and late logs of the register block: 16 entries, then lost counts
+  task automatic test_logs();
+    logic [31:0] status;
+    set_timeout(32'd16);
+    enq_ready_percent = 70;
+
+    // Twenty timeouts in two batches, then twenty late completions
+    for (int batch = 0; batch < 2; batch++) begin
+      for (int flow = 0; flow < 10; flow++) begin
+        plan_next(flow, 0, LOST);
+        request(flow);
+      end
+      wait_requests();
+      wait_drained();
+    end
+    for (int flow = 0; flow < 10; flow++) complete_now(flow, 12'd0);
+    for (int flow = 0; flow < 10; flow++) complete_now(flow, 12'd1, 1'b1);
+    wait_drained();
+    check_counts();
+
+    check_register("CNT_TIMEOUTS", REG_CNT_TIMEOUTS, tmodel.timeouts);
+    check_register("CNT_LATE", 16'h010C, model.cnt.late);
+    check_register("TIMEOUT_LOG_LOST", REG_TIMEOUT_LOG_LOST, tmodel.timeout_log.lost);
+    check_register("LATE_LOG_LOST", REG_LATE_LOG_LOST, tmodel.late_log.lost);
+    reg_read(REG_IRQ_STATUS, status);
+    if (!status[IRQ_TIMEOUT] || !status[IRQ_REJECT]) begin
+      fail($sformatf("IRQ_STATUS %h lacks TIMEOUT or REJECT", status));
+    end
+    check_log("TIMEOUT_LOG", REG_TIMEOUT_LOG, tmodel.timeout_log);
+    check_log("LATE_LOG", REG_LATE_LOG, tmodel.late_log);
+
+    // The logs take entries again once read
+    reg_write(REG_IRQ_STATUS, 32'(1 << IRQ_TIMEOUT));
+    check_register("IRQ_STATUS.TIMEOUT after clearing", REG_IRQ_STATUS,
+                   32'(1 << IRQ_INIT_DONE) | 32'(1 << IRQ_REJECT) | (status & 32'h3C));
+    plan_next(3, 0, LOST);
+    request(3);
+    wait_requests();
+    wait_drained();
+    complete_now(3, ticket_add(model.get(3).next_ticket, -1));
+    wait_drained();
+    reg_read(REG_IRQ_STATUS, status);
+    if (!status[IRQ_TIMEOUT]) fail("IRQ_STATUS.TIMEOUT not set again by a new timeout");
+    check_log("TIMEOUT_LOG", REG_TIMEOUT_LOG, tmodel.timeout_log);
+    check_log("LATE_LOG", REG_LATE_LOG, tmodel.late_log);
+    check_register("TIMEOUT_LOG_LOST", REG_TIMEOUT_LOG_LOST, tmodel.timeout_log.lost);
+    check_register("LATE_LOG_LOST", REG_LATE_LOG_LOST, tmodel.late_log.lost);
+    check_counts();
+  endtask
+
+  // Random traffic with lost and late completions
+  task automatic test_random(input int tickets, input int hot_flows);
+    int values[] = '{16, 32, 64, 100};
+    set_timeout(full ? 32'd256 : values[$urandom_range(values.size() - 1, 0)]);
+    lost_percent = $urandom_range(5, 1);
+    late_percent = $urandom_range(5, 1);
+    skip_percent = 10;
+    delay_max = int'(timeout_cycles) / 4;
+    late_extra = int'(timeout_cycles);
+    enq_ready_percent = $urandom_range(95, 60);
+    request_gap_percent = $urandom_range(30, 0);
+    stray_percent = 2;
+    dead_engine = (seed % 2 == 1) ? $urandom_range(engines - 1, 0) : -1;
+    $display("lost %0d%%, late %0d%%, ready %0d%%, dead engine %0d", lost_percent, late_percent,
+             enq_ready_percent, dead_engine);
+
+    // Two unordered flows before traffic
+    write_mode(flows - 1, MODE_UNORDERED);
+    write_mode(flows - 2, MODE_UNORDERED);
+
+    for (int index = 0; index < tickets; index++) begin
+      int flow = ($urandom_range(3, 0) == 0) ? $urandom_range(flows - 1, 0) :
+          $urandom_range(hot_flows - 1, 0);
+      request(flow);
+      if (index % 500 == 499) begin
+        wait_requests();
+        $display("cycle %0d: %0d tickets, %0d out, %0d timeouts, %0d late", cycle, index + 1,
+                 outputs_seen, tmodel.timeouts, tmodel.late_reports);
+      end
+    end
+    wait_requests();
+    stray_percent = 0;
+    wait_drained();
+    check_counts();
+    for (int flow = 0; flow < flows && flow < 32; flow++) check_flow_entry(flow);
+    if (tmodel.timeouts == 0 || tmodel.late_reports == 0) fail("no timeout or no late completion");
+  endtask
+
+  task automatic wait_init();
+    longint start = cycle;
+    while (init_done !== 1'b1) begin
+      @(posedge clk);
+      if (cycle - start > 5000) begin
+        fail("initialization sweep did not end");
+        return;
+      end
+    end
+    $display("cycle %0d: initialization done after %0d cycles", cycle, cycle - start);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "race";
+    void'($value$plusargs("SEED=%d", seed));
+    void'($value$plusargs("WATCHDOG=%d", watchdog_limit));
+    full = $test$plusargs("FULL");
+    trace = $test$plusargs("TRACE");
+
+    // A full_ prefix runs the test at full size
+    if (test_name.len() > 5 && test_name.substr(0, 4) == "full_") begin
+      full = 1'b1;
+      test_name = test_name.substr(5, test_name.len() - 1);
+    end
+    void'($urandom(seed));
+    flows = full ? FULL_FLOWS : SMALL_FLOWS;
+    rob_entries = full ? FULL_ROB : SMALL_ROB;
+    model = new(flows, rob_entries);
+    tmodel = new(model);
+    $display("order timeout test %s seed %0d, %0d flows, %0d entries", test_name, seed, flows,
+             rob_entries);
+
+    fork
+      ticket_driver();
+      response_checker();
+      completion_driver();
+      report_monitor();
+      enqueue_sink();
+    join_none
+
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    wait_init();
+
+    case (test_name)
+      "engines": test_engines(3000);
+      "wrap_skip": test_wrap_skip();
+      "race": test_race();
+      "dead_flow": test_dead_flow(3000);
+      "rob_full": test_rob_full();
+      "measure": test_measure();
+      "late": test_late();
+      "hold_lifetime": test_hold_lifetime();
+      "hold_late": test_hold_late();
+      "logs": test_logs();
+      "random": test_random(full ? 3000 : 2500, full ? 64 : 6);
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %s (%0d errors)", first_error, errors);
+    $finish;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > watchdog_limit) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+endmodule
