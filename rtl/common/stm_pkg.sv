@@ -108,6 +108,7 @@ package stm_pkg;
     logic [31:0]        resync_interval;
     logic [31:0]        watchdog_interval;
     logic [COUNT_W-1:0] shared_max;
+    logic [31:0]        engine_lifetime;
   } stm_gcfg_t;
 
   // Ordered release counters
@@ -120,6 +121,7 @@ package stm_pkg;
     logic [31:0] skips;
     logic [31:0] released;
     logic [31:0] unordered;
+    logic [31:0] timeouts;
   } stm_order_cnt_t;
 
   // Buffer manager counters

@@ -34,7 +34,14 @@ module stm_order
     output stm_cfg_rsp_t                  o_cfg_rsp,
     input  stm_gcfg_t                     i_gcfg,
     output stm_order_cnt_t                o_cnt,
-    output logic                          o_reject_evt
+    output logic                          o_reject_evt,
+    // Timeout and late reports
+    output logic                          o_timeout_valid,
+    output logic           [  FLOW_W-1:0] o_timeout_flow,
+    output logic           [TICKET_W-1:0] o_timeout_ticket,
+    output logic                          o_late_valid,
+    output logic           [  FLOW_W-1:0] o_late_flow,
+    output logic           [TICKET_W-1:0] o_late_ticket
 );
 
   localparam int FLOW_IDX_W = (FLOWS > 1) ? $clog2(FLOWS) : 1;
@@ -48,6 +55,11 @@ module stm_order
   localparam int OUT_DEPTH = 8;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH) + 1;
   localparam int TICKET_RESERVE = 4;
+  localparam int MQ_DEPTH = 6;
+  localparam int MQ_COUNT_W = $clog2(MQ_DEPTH + 1);
+  localparam int AGE_W = 5;
+  localparam int HOLD_RANGES = 16;
+  localparam int HOLD_COUNT_W = $clog2(HOLD_RANGES + 1);
 
   typedef enum logic [2:0] {
     CFG_IDLE,
@@ -57,156 +69,183 @@ module stm_order
     CFG_REPLY
   } cfg_state_e;
 
-  // The stuck-ticket timeout is the only reader of the global settings
-  /* verilator lint_off UNUSEDSIGNAL */
-  stm_gcfg_t gcfg_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign gcfg_unused = i_gcfg;
-
   // Initialization sweep
-  logic                              sweep_done_r;
-  logic            [ FLOW_IDX_W-1:0] sweep_addr_r;
-  logic                              sweep_step;
-  logic                              running;
+  logic                               sweep_done_r;
+  logic            [  FLOW_IDX_W-1:0] sweep_addr_r;
+  logic                               sweep_step;
+  logic                               running;
 
   // Issue pipeline
-  logic                              tkt_fire;
-  logic                              cfg_issue_slot;
-  logic                              cfg_issue_fire;
-  logic                              issue_fire;
-  logic            [ FLOW_IDX_W-1:0] issue_addr;
-  logic                              i1_valid_r;
-  logic                              i1_cfg_r;
-  logic            [     FLOW_W-1:0] i1_flow_r;
-  logic            [ FLOW_IDX_W-1:0] i1_index;
-  stm_flow_issue_t                   issue_ram_data;
-  stm_flow_issue_t                   issue_fwd_data;
-  logic                              issue_fwd_hit;
-  stm_flow_issue_t                   issue_record;
-  stm_flow_issue_t                   issue_update;
-  logic                              issue_push;
-  logic            [   TICKET_W-1:0] issue_ticket;
-  logic                              issue_ordered;
-  logic                              i2_valid_r;
-  logic                              i2_alloc_r;
-  logic            [     FLOW_W-1:0] i2_flow_r;
-  logic            [   TICKET_W-1:0] i2_ticket_r;
-  logic            [    ENTRY_W-1:0] i2_entry_r;
-  logic            [    ENTRY_W-1:0] i2_pred_r;
-  logic                              rsp_valid_r;
-  logic            [     FLOW_W-1:0] rsp_flow_r;
-  logic            [   TICKET_W-1:0] rsp_ticket_r;
-  logic            [ WQ_COUNT_W-1:0] wq_count;
-  logic                              wq_room;
-  logic                              rob_room;
-  logic            [      ENTRY_W:0] rob_claims;
+  logic                               tkt_fire;
+  logic                               cfg_issue_slot;
+  logic                               cfg_issue_fire;
+  logic                               issue_fire;
+  logic            [  FLOW_IDX_W-1:0] issue_addr;
+  logic                               i1_valid_r;
+  logic                               i1_cfg_r;
+  logic            [      FLOW_W-1:0] i1_flow_r;
+  logic            [  FLOW_IDX_W-1:0] i1_index;
+  stm_flow_issue_t                    issue_ram_data;
+  stm_flow_issue_t                    issue_fwd_data;
+  logic                               issue_fwd_hit;
+  stm_flow_issue_t                    issue_record;
+  stm_flow_issue_t                    issue_update;
+  logic                               issue_push;
+  logic            [    TICKET_W-1:0] issue_ticket;
+  logic                               issue_ordered;
+  logic                               flow_pending;
+  logic                               retire;
+  logic            [    TICKET_W-1:0] boundary_distance;
+  logic                               i2_retire_r;
+  stm_flow_mode_t                     i2_mode_r;
+  logic            [       AGE_W-1:0] i2_age_r;
+  logic                               hold;
+  logic                               i2_valid_r;
+  logic                               i2_alloc_r;
+  logic            [      FLOW_W-1:0] i2_flow_r;
+  logic            [    TICKET_W-1:0] i2_ticket_r;
+  logic            [     ENTRY_W-1:0] i2_entry_r;
+  logic            [     ENTRY_W-1:0] i2_pred_r;
+  logic                               rsp_valid_r;
+  logic            [      FLOW_W-1:0] rsp_flow_r;
+  logic            [    TICKET_W-1:0] rsp_ticket_r;
+  logic            [  WQ_COUNT_W-1:0] wq_count;
+  logic                               wq_room;
+  logic                               rob_room;
+  logic            [       ENTRY_W:0] rob_claims;
 
   // Issue RAM ports
-  logic                              issue_wr_en;
-  logic            [ FLOW_IDX_W-1:0] issue_wr_addr;
-  logic            [    ISSUE_W-1:0] issue_wr_data;
-  logic                              issue_wr_ready;
-  logic                              wq_wr_en;
-  logic            [ FLOW_IDX_W-1:0] wq_wr_addr;
-  logic            [    ISSUE_W-1:0] wq_wr_data;
+  logic                               issue_wr_en;
+  logic            [  FLOW_IDX_W-1:0] issue_wr_addr;
+  logic            [     ISSUE_W-1:0] issue_wr_data;
+  logic                               issue_wr_ready;
+  logic                               wq_wr_en;
+  logic            [  FLOW_IDX_W-1:0] wq_wr_addr;
+  logic            [     ISSUE_W-1:0] wq_wr_data;
 
   // Completion pipeline
-  logic                              cpl_fire;
-  logic                              c1_valid_r;
-  logic            [ FLOW_IDX_W-1:0] c1_flow_r;
-  logic            [   TICKET_W-1:0] c1_ticket_r;
-  logic                              c1_skip_r;
-  logic            [     DESC_W-1:0] c1_desc_r;
-  stm_flow_mode_t                    c1_mode_record;
-  logic                              c1_ordered;
-  logic            [   TICKET_W-1:0] c1_serving;
-  logic                              c2_valid_r;
-  logic                              c2_ordered_r;
-  logic                              c2_skip_r;
-  logic            [ FLOW_IDX_W-1:0] c2_flow_r;
-  logic            [     DESC_W-1:0] c2_desc_r;
-  logic            [   TICKET_W-1:0] c2_serving_r;
-  logic            [   TICKET_W-1:0] c2_serving;
-  logic                              unordered_pass;
-  logic                              unordered_skip;
-  logic            [ DQ_COUNT_W-1:0] dq_count;
+  logic                               cpl_fire;
+  logic                               c1_valid_r;
+  logic            [  FLOW_IDX_W-1:0] c1_flow_r;
+  logic            [    TICKET_W-1:0] c1_ticket_r;
+  logic            [    TICKET_W-1:0] c2_ticket_r;
+  logic                               c1_skip_r;
+  logic            [      DESC_W-1:0] c1_desc_r;
+  stm_flow_mode_t                     c1_mode_record;
+  logic                               c1_ordered;
+  logic            [    TICKET_W-1:0] c1_serving;
+  logic                               c2_valid_r;
+  logic                               c2_ordered_r;
+  logic                               c2_skip_r;
+  logic            [  FLOW_IDX_W-1:0] c2_flow_r;
+  logic            [      DESC_W-1:0] c2_desc_r;
+  logic            [    TICKET_W-1:0] c2_serving_r;
+  logic            [    TICKET_W-1:0] c2_serving;
+  logic                               unordered_pass;
+  logic                               unordered_skip;
+  logic            [  DQ_COUNT_W-1:0] dq_count;
 
   // Mode and now-serving RAM ports
-  logic                              flow_rd_en;
-  logic            [ FLOW_IDX_W-1:0] flow_rd_addr;
-  logic                              mode_wr_en;
-  logic            [     MODE_W-1:0] mode_wr_data;
-  logic                              mode_wr_ready;
-  logic            [     MODE_W-1:0] mode_rd_data;
-  logic                              serving_wr_en;
-  logic            [ FLOW_IDX_W-1:0] serving_wr_addr;
-  logic            [   TICKET_W-1:0] serving_wr_data;
-  logic                              serving_wr_ready;
-  logic            [   TICKET_W-1:0] serving_rd_data;
-  logic                              hist0_valid_r;
-  logic            [ FLOW_IDX_W-1:0] hist0_flow_r;
-  logic            [   TICKET_W-1:0] hist0_serving_r;
+  logic                               flow_rd_en;
+  logic            [  FLOW_IDX_W-1:0] flow_rd_addr;
+  logic                               mode_wr_en;
+  logic            [  FLOW_IDX_W-1:0] mode_wr_addr;
+  logic            [      MODE_W-1:0] mode_wr_data;
+  logic                               mode_push;
+  logic            [  FLOW_IDX_W-1:0] mode_push_addr;
+  stm_flow_mode_t                     mode_push_data;
+  logic            [  MQ_COUNT_W-1:0] mq_count;
+  logic                               mq_room;
+  logic                               mq_wr_en;
+  logic            [  FLOW_IDX_W-1:0] mq_wr_addr;
+  logic            [      MODE_W-1:0] mq_wr_data;
+  logic                               mode_fwd_hit;
+  logic            [      MODE_W-1:0] mode_fwd_data;
+  logic                               mode_wr_ready;
+  logic            [      MODE_W-1:0] mode_rd_data;
+  logic                               serving_wr_en;
+  logic            [  FLOW_IDX_W-1:0] serving_wr_addr;
+  logic            [    TICKET_W-1:0] serving_wr_data;
+  logic                               serving_wr_ready;
+  logic            [    TICKET_W-1:0] serving_rd_data;
+  logic                               hist0_valid_r;
+  logic            [  FLOW_IDX_W-1:0] hist0_flow_r;
+  logic            [    TICKET_W-1:0] hist0_serving_r;
 
   // Reorder buffer
-  logic            [    ENTRY_W-1:0] free_entry;
-  logic            [      ENTRY_W:0] free_count;
-  logic                              probe_valid;
-  logic            [ FLOW_IDX_W-1:0] probe_flow;
-  logic            [   TICKET_W-1:0] probe_ticket;
-  logic                              rob_accepted;
-  logic                              rob_duplicate;
-  logic                              rob_late;
-  logic                              rob_out_of_window;
-  logic                              release_allow;
-  logic                              release_fire;
-  logic            [ FLOW_IDX_W-1:0] release_flow;
-  logic            [   TICKET_W-1:0] release_ticket;
-  logic                              release_skip;
-  logic            [            1:0] desc_inflight;
-  logic                              desc_valid;
-  stm_desc_t                         desc;
+  logic            [     ENTRY_W-1:0] free_entry;
+  logic            [       ENTRY_W:0] free_count;
+  logic                               probe_valid;
+  logic            [  FLOW_IDX_W-1:0] probe_flow;
+  logic            [    TICKET_W-1:0] probe_ticket;
+  logic                               rob_accepted;
+  logic                               rob_duplicate;
+  logic                               rob_late;
+  logic                               rob_out_of_window;
+  logic                               release_allow;
+  logic                               release_fire;
+  logic            [  FLOW_IDX_W-1:0] release_flow;
+  logic            [    TICKET_W-1:0] release_ticket;
+  logic                               release_skip;
+  logic                               release_timeout;
+  logic            [       ENTRY_W:0] marked_count;
+  logic                               timeout_enable;
+  logic                               timeout_tick;
+  logic                               timeout_allow;
+  logic                               lifetime_enable;
+  logic                               lifetime_tick;
+  logic            [HOLD_COUNT_W-1:0] hold_free;
+  logic                               timeout_valid_r;
+  logic            [  FLOW_IDX_W-1:0] timeout_flow_r;
+  logic            [    TICKET_W-1:0] timeout_ticket_r;
+  logic                               late_valid_r;
+  logic            [  FLOW_IDX_W-1:0] late_flow_r;
+  logic            [    TICKET_W-1:0] late_ticket_r;
+  logic            [             1:0] desc_inflight;
+  logic                               desc_valid;
+  stm_desc_t                          desc;
 
   // Output
-  logic                              ordered_pop;
-  logic                              ordered_empty;
-  logic                              ordered_full;
-  logic            [OUT_COUNT_W-1:0] ordered_count;
-  stm_desc_t                         ordered_head;
-  logic                              unordered_pop;
-  logic                              unordered_empty;
-  logic                              unordered_full;
-  logic            [OUT_COUNT_W-1:0] unordered_count;
-  stm_desc_t                         unordered_head;
-  logic                              out_load;
-  logic                              out_take_unordered;
-  logic                              prefer_unordered_r;
-  logic                              enq_valid_r;
-  stm_desc_t                         enq_desc_r;
+  logic                               ordered_pop;
+  logic                               ordered_empty;
+  logic                               ordered_full;
+  logic            [ OUT_COUNT_W-1:0] ordered_count;
+  stm_desc_t                          ordered_head;
+  logic                               unordered_pop;
+  logic                               unordered_empty;
+  logic                               unordered_full;
+  logic            [ OUT_COUNT_W-1:0] unordered_count;
+  stm_desc_t                          unordered_head;
+  logic                               out_load;
+  logic                               out_take_unordered;
+  logic                               prefer_unordered_r;
+  logic                               enq_valid_r;
+  stm_desc_t                          enq_desc_r;
 
   // Config access
-  cfg_state_e                        cfg_state_r;
-  cfg_state_e                        cfg_state_nxt;
-  logic                              cfg_request;
-  logic                              cfg_bad_index;
-  logic                              cfg_write_r;
-  stm_mode_e                         cfg_mode_r;
-  logic            [ FLOW_IDX_W-1:0] cfg_flow_r;
-  logic                              cfg_pending;
-  logic                              cfg_change;
-  logic                              cfg_apply_r;
-  logic                              cfg_refused_r;
-  logic                              cfg_pending_r;
-  stm_flow_mode_t                    cfg_record_r;
-  logic            [   TICKET_W-1:0] cfg_next_r;
-  logic                              cfg_serve_fire;
-  logic                              cfg_set_serving;
-  logic            [   TICKET_W-1:0] cfg_serving;
-  stm_cfg_rsp_t                      cfg_rsp_r;
-  stm_cfg_rsp_t                      cfg_rsp_nxt;
+  cfg_state_e                         cfg_state_r;
+  cfg_state_e                         cfg_state_nxt;
+  logic                               cfg_request;
+  logic                               cfg_bad_index;
+  logic                               cfg_write_r;
+  stm_mode_e                          cfg_mode_r;
+  logic            [  FLOW_IDX_W-1:0] cfg_flow_r;
+  logic                               cfg_pending;
+  logic                               cfg_change;
+  logic                               cfg_apply_r;
+  logic                               cfg_refused_r;
+  logic                               cfg_pending_r;
+  stm_flow_mode_t                     cfg_record_r;
+  logic            [    TICKET_W-1:0] cfg_next_r;
+  logic                               cfg_serve_fire;
+  logic                               cfg_set_serving;
+  logic            [    TICKET_W-1:0] cfg_serving;
+  stm_cfg_rsp_t                       cfg_rsp_r;
+  stm_cfg_rsp_t                       cfg_rsp_nxt;
 
   // Counters
-  stm_order_cnt_t                    cnt_r;
-  logic                              reject_r;
+  stm_order_cnt_t                     cnt_r;
+  logic                               reject_r;
 
   // Sweep the per-flow RAMs after reset
   assign sweep_step = !sweep_done_r && issue_wr_ready && mode_wr_ready && serving_wr_ready;
@@ -224,7 +263,7 @@ module stm_order
   end
 
   assign o_init_done = sweep_done_r;
-  assign running = sweep_done_r && i_datapath_ready;
+  assign running = i_rst_n && sweep_done_r && i_datapath_ready;
 
   // Gate ticket requests
   assign rob_claims = (ENTRY_W + 1)'(i1_valid_r && !i1_cfg_r) + (ENTRY_W + 1)'(i2_valid_r && i2_alloc_r);
@@ -232,7 +271,8 @@ module stm_order
   assign wq_room = (int'(wq_count) + int'(i1_valid_r) + 1 <= WQ_DEPTH);
   assign cfg_issue_slot = sweep_done_r && (cfg_state_r == CFG_ISSUE);
   assign cfg_issue_fire = cfg_issue_slot && wq_room;
-  assign o_tkt_ready = running && !cfg_issue_slot && wq_room && rob_room;
+  assign mq_room = (int'(mq_count) + 4 <= MQ_DEPTH);
+  assign o_tkt_ready = running && !cfg_issue_slot && wq_room && rob_room && mq_room && !hold;
   assign tkt_fire = i_tkt_valid && o_tkt_ready;
   assign issue_fire = tkt_fire || cfg_issue_fire;
   assign issue_addr = cfg_issue_fire ? cfg_flow_r : i_tkt_flow[FLOW_IDX_W-1:0];
@@ -299,14 +339,29 @@ module stm_order
   always_comb begin
     issue_record = issue_fwd_hit ? issue_fwd_data : issue_ram_data;
     issue_ticket = issue_record.next_ticket;
-    issue_ordered = (ticket_mode(mode_view(issue_record.switched, issue_record.mode,
-                                           issue_record.boundary), issue_ticket) == MODE_ORDERED);
 
-    cfg_pending = (issue_record.mode == MODE_UNORDERED) && probe_valid && (probe_flow == i1_index)
-               && (probe_ticket == issue_record.boundary - 1'b1);
+    // An ordered ticket in the half window before the boundary is still in the ROB
+    flow_pending = (issue_record.mode == MODE_UNORDERED) && probe_valid && (probe_flow == i1_index)
+                && TICKET_W'(probe_ticket - issue_record.boundary) >= HALF_TICKETS;
+
+    // Retire the boundary once the ticket is half the ticket space past it
+    boundary_distance = issue_ticket - issue_record.boundary;
+    retire = !i1_cfg_r && issue_record.switched && (boundary_distance >= HALF_TICKETS)
+          && !flow_pending;
+    issue_ordered = (ticket_mode(
+      mode_view(
+        issue_record.switched && !retire, issue_record.mode, issue_record.boundary
+      ),
+      issue_ticket
+    ) == MODE_ORDERED);
+
+    cfg_pending = flow_pending;
     cfg_change = cfg_write_r && (cfg_mode_r != issue_record.mode);
 
     issue_update = issue_record;
+    if (retire) begin
+      issue_update.switched = 1'b0;
+    end
     if (i1_cfg_r) begin
       issue_update.mode     = cfg_mode_r;
       issue_update.boundary = issue_record.next_ticket;
@@ -318,6 +373,20 @@ module stm_order
       end
     end
     issue_push = i1_valid_r && (!i1_cfg_r || (cfg_change && !cfg_pending));
+  end
+
+  // Carry the retirement to the mode copy and the ticks seen since the transfer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      i2_retire_r <= 1'b0;
+    end else begin
+      i2_retire_r <= i1_valid_r && retire;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    i2_mode_r <= mode_view(1'b0, issue_record.mode, issue_record.boundary);
+    i2_age_r  <= AGE_W'(timeout_tick);
   end
 
   always_ff @(posedge i_clk) begin
@@ -354,8 +423,35 @@ module stm_order
   assign flow_rd_en = cpl_fire || (cfg_state_r == CFG_SERVE);
   assign flow_rd_addr = (cfg_state_r == CFG_SERVE) ? cfg_flow_r : i_cpl_flow[FLOW_IDX_W-1:0];
 
-  assign mode_wr_en = !sweep_done_r || (cfg_serve_fire && cfg_apply_r);
-  assign mode_wr_data = sweep_done_r ? MODE_W'(cfg_record_r) : '0;
+  // Queue retirements and mode writes in front of the mode RAM
+  assign mode_push = (i2_valid_r && i2_retire_r) || (cfg_serve_fire && cfg_apply_r);
+  assign mode_push_addr = (i2_valid_r && i2_retire_r) ? i2_flow_r[FLOW_IDX_W-1:0] : cfg_flow_r;
+  assign mode_push_data = (i2_valid_r && i2_retire_r) ? i2_mode_r : cfg_record_r;
+
+  stm_order_wbuf #(
+      .DEPTH(MQ_DEPTH),
+      .ADDR_W(FLOW_IDX_W),
+      .DATA_W(MODE_W),
+      .KEEP_LAST(1'b1)
+  ) u_mode_wbuf (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push(mode_push),
+      .i_push_addr(mode_push_addr),
+      .i_push_data(MODE_W'(mode_push_data)),
+      .o_count(mq_count),
+      .o_wr_en(mq_wr_en),
+      .o_wr_addr(mq_wr_addr),
+      .o_wr_data(mq_wr_data),
+      .i_wr_ready(mode_wr_ready && sweep_done_r),
+      .i_lookup_addr(c1_flow_r),
+      .o_lookup_hit(mode_fwd_hit),
+      .o_lookup_data(mode_fwd_data)
+  );
+
+  assign mode_wr_en   = sweep_done_r ? mq_wr_en : 1'b1;
+  assign mode_wr_addr = sweep_done_r ? mq_wr_addr : sweep_addr_r;
+  assign mode_wr_data = sweep_done_r ? mq_wr_data : '0;
 
   stm_ram_1r1w #(
       .DEPTH(FLOWS),
@@ -367,7 +463,7 @@ module stm_order
       .i_rd_addr(flow_rd_addr),
       .o_rd_data(mode_rd_data),
       .i_wr_en(mode_wr_en),
-      .i_wr_addr(sweep_done_r ? cfg_flow_r : sweep_addr_r),
+      .i_wr_addr(mode_wr_addr),
       .i_wr_data(mode_wr_data),
       .o_wr_ready(mode_wr_ready)
   );
@@ -438,7 +534,7 @@ module stm_order
     end
   end
 
-  assign c1_mode_record = stm_flow_mode_t'(mode_rd_data);
+  assign c1_mode_record = stm_flow_mode_t'(mode_fwd_hit ? mode_fwd_data : mode_rd_data);
   assign c1_ordered = (ticket_mode(c1_mode_record, c1_ticket_r) == MODE_ORDERED);
 
   // Forward the now-serving writes made since the read
@@ -453,6 +549,7 @@ module stm_order
     c2_ordered_r <= c1_ordered;
     c2_skip_r    <= c1_skip_r;
     c2_flow_r    <= c1_flow_r;
+    c2_ticket_r  <= c1_ticket_r;
     c2_desc_r    <= c1_desc_r;
     c2_serving_r <= c1_serving;
   end
@@ -466,6 +563,30 @@ module stm_order
 
   assign unordered_pass = c2_valid_r && !c2_ordered_r && !c2_skip_r;
   assign unordered_skip = c2_valid_r && !c2_ordered_r && c2_skip_r;
+
+  // Other units read the remaining global settings
+  logic unused_gcfg;
+  assign unused_gcfg = ^{i_gcfg.resync_interval, i_gcfg.watchdog_interval, i_gcfg.shared_max};
+
+  // Age ticks of the timeout and of the hold
+  stm_order_tick u_timeout_tick (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_interval(i_gcfg.timeout),
+      .o_enable(timeout_enable),
+      .o_tick(timeout_tick)
+  );
+
+  stm_order_tick u_lifetime_tick (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_interval(i_gcfg.engine_lifetime),
+      .o_enable(lifetime_enable),
+      .o_tick(lifetime_tick)
+  );
+
+  // Mark a timeout only while the hold can take two more tickets
+  assign timeout_allow = (int'(hold_free) >= int'(marked_count) + int'(timeout_valid_r) + 2);
 
   // Reorder buffer
   assign release_allow = sweep_done_r && serving_wr_ready && !(cfg_serve_fire && cfg_set_serving)
@@ -490,6 +611,7 @@ module stm_order
       .i_alloc_flow(i2_flow_r[FLOW_IDX_W-1:0]),
       .i_alloc_ticket(i2_ticket_r),
       .i_alloc_pred(i2_pred_r),
+      .i_alloc_age(i2_age_r + AGE_W'(timeout_tick)),
       .i_cpl_valid(c1_valid_r && c1_ordered),
       .i_cpl_flow(c1_flow_r),
       .i_cpl_ticket(c1_ticket_r),
@@ -501,14 +623,66 @@ module stm_order
       .o_duplicate(rob_duplicate),
       .o_late(rob_late),
       .o_out_of_window(rob_out_of_window),
+      .i_tick(timeout_tick),
+      .i_timeout_enable(timeout_enable),
+      .i_timeout_allow(timeout_allow),
+      .o_marked_count(marked_count),
       .i_release_allow(release_allow),
       .o_release(release_fire),
       .o_release_flow(release_flow),
       .o_release_ticket(release_ticket),
       .o_release_skip(release_skip),
+      .o_release_timeout(release_timeout),
       .o_desc_inflight(desc_inflight),
       .o_desc_valid(desc_valid),
       .o_desc(desc)
+  );
+
+  // Report timeouts at release and every late completion
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      timeout_valid_r <= 1'b0;
+      late_valid_r    <= 1'b0;
+    end else begin
+      timeout_valid_r <= release_fire && release_timeout;
+      late_valid_r    <= rob_late;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    timeout_flow_r   <= release_flow;
+    timeout_ticket_r <= release_ticket;
+    late_flow_r      <= c2_flow_r;
+    late_ticket_r    <= c2_ticket_r;
+  end
+
+  assign o_timeout_valid  = timeout_valid_r;
+  assign o_timeout_flow   = FLOW_W'(timeout_flow_r);
+  assign o_timeout_ticket = timeout_ticket_r;
+  assign o_late_valid     = late_valid_r;
+  assign o_late_flow      = FLOW_W'(late_flow_r);
+  assign o_late_ticket    = late_ticket_r;
+
+  // Remember timed-out tickets until their late completions come
+  stm_order_hold #(
+      .FLOW_IDX_W(FLOW_IDX_W),
+      .RANGES(HOLD_RANGES)
+  ) u_hold (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_tick(lifetime_tick),
+      .i_record_valid(timeout_valid_r && lifetime_enable),
+      .i_record_flow(timeout_flow_r),
+      .i_record_ticket(timeout_ticket_r),
+      .i_late_valid(late_valid_r),
+      .i_late_flow(late_flow_r),
+      .i_late_ticket(late_ticket_r),
+      .i_issue_valid(i1_valid_r && !i1_cfg_r),
+      .i_issue_flow(i1_index),
+      .i_issue_ticket(issue_ticket),
+      .i_request_flow(i_tkt_flow[FLOW_IDX_W-1:0]),
+      .o_hold(hold),
+      .o_free_count(hold_free)
   );
 
   // Output queues, one per source
@@ -577,7 +751,8 @@ module stm_order
   assign cfg_request = i_cfg_req.valid && (i_cfg_req.table_id == TBL_FLOW);
   assign cfg_bad_index = int'(i_cfg_req.index) >= FLOWS;
   assign cfg_set_serving = cfg_apply_r && (cfg_record_r.mode == MODE_ORDERED);
-  assign cfg_serve_fire = (cfg_state_r == CFG_SERVE) && (!cfg_apply_r || mode_wr_ready)
+  assign cfg_serve_fire = (cfg_state_r == CFG_SERVE)
+                       && (!cfg_apply_r || (mq_room && !(i2_valid_r && i2_retire_r)))
                        && (!cfg_set_serving || serving_wr_ready);
 
   always_comb begin
@@ -665,15 +840,17 @@ module stm_order
       cnt_r    <= '0;
       reject_r <= 1'b0;
     end else begin
-      cnt_r.tickets       <= cnt_r.tickets + 32'(i2_valid_r);
-      cnt_r.completions   <= cnt_r.completions + 32'(rob_accepted);
-      cnt_r.duplicates    <= cnt_r.duplicates + 32'(rob_duplicate);
-      cnt_r.late          <= cnt_r.late + 32'(rob_late);
+      cnt_r.tickets <= cnt_r.tickets + 32'(i2_valid_r);
+      cnt_r.completions <= cnt_r.completions + 32'(rob_accepted);
+      cnt_r.duplicates <= cnt_r.duplicates + 32'(rob_duplicate);
+      cnt_r.late <= cnt_r.late + 32'(rob_late);
       cnt_r.out_of_window <= cnt_r.out_of_window + 32'(rob_out_of_window);
-      cnt_r.skips         <= cnt_r.skips + 32'(release_fire && release_skip) + 32'(unordered_skip);
-      cnt_r.released      <= cnt_r.released + 32'(release_fire && !release_skip);
-      cnt_r.unordered     <= cnt_r.unordered + 32'(unordered_pass);
-      reject_r            <= rob_duplicate || rob_late || rob_out_of_window;
+      cnt_r.skips         <= cnt_r.skips + 32'(release_fire && release_skip && !release_timeout)
+                           + 32'(unordered_skip);
+      cnt_r.timeouts <= cnt_r.timeouts + 32'(release_fire && release_timeout);
+      cnt_r.released <= cnt_r.released + 32'(release_fire && !release_skip);
+      cnt_r.unordered <= cnt_r.unordered + 32'(unordered_pass);
+      reject_r <= rob_duplicate || rob_late || rob_out_of_window;
     end
   end
 
@@ -706,6 +883,22 @@ module stm_order
 
   issue_write_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(wq_count) <= WQ_DEPTH);
+
+  mode_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(mq_count) <= MQ_DEPTH);
+
+  // The retirement reaches the mode copy before any completion of its ticket
+  retire_after_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i1_valid_r && retire |-> issue_record.switched && !i1_cfg_r && !flow_pending);
+
+  timeout_hold_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(hold_free) >= int'(marked_count) + int'(timeout_valid_r));
+
+  // A held request is never taken
+  held_request_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold |-> !o_tkt_ready);
 
   serving_write_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -8,7 +8,8 @@ module stm_order_rob
     parameter int FLOW_IDX_W = 12,
     parameter int ENTRY_W = (ROB_ENTRIES > 1) ? $clog2(ROB_ENTRIES) : 1,
     parameter int DQ_DEPTH = 4,
-    parameter int DQ_COUNT_W = $clog2(DQ_DEPTH + 1)
+    parameter int DQ_COUNT_W = $clog2(DQ_DEPTH + 1),
+    parameter int AGE_W = 5
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
@@ -26,6 +27,7 @@ module stm_order_rob
     input  logic      [FLOW_IDX_W-1:0] i_alloc_flow,
     input  logic      [  TICKET_W-1:0] i_alloc_ticket,
     input  logic      [   ENTRY_W-1:0] i_alloc_pred,
+    input  logic      [     AGE_W-1:0] i_alloc_age,
     // Ordered completion, tag match stage
     input  logic                       i_cpl_valid,
     input  logic      [FLOW_IDX_W-1:0] i_cpl_flow,
@@ -39,105 +41,130 @@ module stm_order_rob
     output logic                       o_duplicate,
     output logic                       o_late,
     output logic                       o_out_of_window,
+    // Timeout
+    input  logic                       i_tick,
+    input  logic                       i_timeout_enable,
+    input  logic                       i_timeout_allow,
+    output logic      [     ENTRY_W:0] o_marked_count,
     // Release
     input  logic                       i_release_allow,
     output logic                       o_release,
     output logic      [FLOW_IDX_W-1:0] o_release_flow,
     output logic      [  TICKET_W-1:0] o_release_ticket,
     output logic                       o_release_skip,
+    output logic                       o_release_timeout,
     output logic      [           1:0] o_desc_inflight,
     output logic                       o_desc_valid,
     output stm_desc_t                  o_desc
 );
 
   localparam int CODE_W = DESC_W + stm_secded_pkg::check_bits(DESC_W);
+  localparam logic [AGE_W-1:0] AGE_EXPIRED = AGE_W'(17);
+  localparam int GROUP_SIZE = 32;
+  localparam int GROUPS = (ROB_ENTRIES + GROUP_SIZE - 1) / GROUP_SIZE;
+  localparam int SLOT_W = $clog2(GROUP_SIZE);
 
   // Entry state bits
-  logic [ROB_ENTRIES-1:0] valid_r;
-  logic [ROB_ENTRIES-1:0] valid_nxt;
-  logic [ROB_ENTRIES-1:0] complete_r;
-  logic [ROB_ENTRIES-1:0] complete_nxt;
-  logic [ROB_ENTRIES-1:0] head_r;
-  logic [ROB_ENTRIES-1:0] head_nxt;
-  logic [ROB_ENTRIES-1:0] skip_r;
-  logic [ROB_ENTRIES-1:0] skip_nxt;
-  logic [ROB_ENTRIES-1:0] link_valid_r;
-  logic [ROB_ENTRIES-1:0] link_valid_nxt;
+  logic [      ROB_ENTRIES-1:0] valid_r;
+  logic [      ROB_ENTRIES-1:0] valid_nxt;
+  logic [      ROB_ENTRIES-1:0] complete_r;
+  logic [      ROB_ENTRIES-1:0] complete_nxt;
+  logic [      ROB_ENTRIES-1:0] head_r;
+  logic [      ROB_ENTRIES-1:0] head_nxt;
+  logic [      ROB_ENTRIES-1:0] skip_r;
+  logic [      ROB_ENTRIES-1:0] skip_nxt;
+  logic [      ROB_ENTRIES-1:0] link_valid_r;
+  logic [      ROB_ENTRIES-1:0] link_valid_nxt;
+  logic [      ROB_ENTRIES-1:0] timed_out_r;
+  logic [      ROB_ENTRIES-1:0] timed_out_nxt;
 
   // Entry tags and links
-  logic [ FLOW_IDX_W-1:0] flow_r           [ROB_ENTRIES];
-  logic [   TICKET_W-1:0] ticket_r         [ROB_ENTRIES];
-  logic [    ENTRY_W-1:0] link_r           [ROB_ENTRIES];
-  logic [    ENTRY_W-1:0] ready_next_r     [ROB_ENTRIES];
+  logic [       FLOW_IDX_W-1:0] flow_r            [ROB_ENTRIES];
+  logic [         TICKET_W-1:0] ticket_r          [ROB_ENTRIES];
+  logic [          ENTRY_W-1:0] link_r            [ROB_ENTRIES];
+  logic [          ENTRY_W-1:0] ready_next_r      [ROB_ENTRIES];
+  logic [            AGE_W-1:0] age_r             [ROB_ENTRIES];
 
-  logic [      ENTRY_W:0] free_count_r;
-  logic [      ENTRY_W:0] free_count_nxt;
+  logic [            ENTRY_W:0] free_count_r;
+  logic [            ENTRY_W:0] free_count_nxt;
 
   // Ready list
-  logic [    ENTRY_W-1:0] ready_head_r;
-  logic [    ENTRY_W-1:0] ready_head_nxt;
-  logic [    ENTRY_W-1:0] ready_tail_r;
-  logic [    ENTRY_W-1:0] ready_tail_nxt;
-  logic [      ENTRY_W:0] ready_count_r;
-  logic [      ENTRY_W:0] ready_count_nxt;
-  logic [      ENTRY_W:0] ready_left;
-  logic                   push_first;
-  logic                   push_second;
-  logic [    ENTRY_W-1:0] push_first_entry;
-  logic                   link_tail;
+  logic [          ENTRY_W-1:0] ready_head_r;
+  logic [          ENTRY_W-1:0] ready_head_nxt;
+  logic [          ENTRY_W-1:0] ready_tail_r;
+  logic [          ENTRY_W-1:0] ready_tail_nxt;
+  logic [            ENTRY_W:0] ready_count_r;
+  logic [            ENTRY_W:0] ready_count_nxt;
+  logic [            ENTRY_W:0] ready_left;
+  logic [                  1:0] push_count;
+  logic [          ENTRY_W-1:0] push_entry        [          3];
+  logic                         link_tail;
 
   // Tag match stage
-  logic [ROB_ENTRIES-1:0] cam_match;
-  logic [    ENTRY_W-1:0] cam_entry;
-  logic [     CODE_W-1:0] cpl_code;
+  logic [      ROB_ENTRIES-1:0] cam_match;
+  logic [          ENTRY_W-1:0] cam_entry;
+  logic [           CODE_W-1:0] cpl_code;
 
   // Ordering stage
-  logic                   c2_valid_r;
-  logic [ROB_ENTRIES-1:0] c2_match_r;
-  logic [    ENTRY_W-1:0] c2_entry_r;
-  logic [   TICKET_W-1:0] c2_ticket_r;
-  logic                   c2_skip_r;
-  logic [     CODE_W-1:0] c2_code_r;
-  logic [ROB_ENTRIES-1:0] match_live;
-  logic                   hit;
-  logic                   duplicate;
-  logic                   accept;
-  logic                   miss;
-  logic                   late;
+  logic                         c2_valid_r;
+  logic [      ROB_ENTRIES-1:0] c2_match_r;
+  logic [          ENTRY_W-1:0] c2_entry_r;
+  logic [         TICKET_W-1:0] c2_ticket_r;
+  logic                         c2_skip_r;
+  logic [           CODE_W-1:0] c2_code_r;
+  logic [      ROB_ENTRIES-1:0] match_live;
+  logic                         hit;
+  logic                         duplicate;
+  logic                         accept;
+  logic                         miss;
+  logic                         late_window;
+  logic                         hit_timed_out;
+  logic                         late;
 
   // Allocation
-  logic [ROB_ENTRIES-1:0] busy;
-  logic                   pred_live;
+  logic [      ROB_ENTRIES-1:0] busy;
+  logic                         pred_live;
 
   // Release
-  logic                   release_fire;
-  logic [    ENTRY_W-1:0] release_entry;
-  logic                   successor_valid;
-  logic [    ENTRY_W-1:0] successor;
-  logic                   successor_ready;
-  logic                   head_ready;
+  logic                         release_fire;
+  logic [          ENTRY_W-1:0] release_entry;
+  logic                         successor_valid;
+  logic [          ENTRY_W-1:0] successor;
+  logic                         successor_ready;
+  logic                         head_ready;
+
+  // Timeout
+  logic [      ROB_ENTRIES-1:0] expired;
+  logic [GROUPS*GROUP_SIZE-1:0] candidates;
+  logic [           GROUPS-1:0] group_any_r;
+  logic [           SLOT_W-1:0] group_slot_r      [     GROUPS];
+  logic                         pick_valid_r;
+  logic [          ENTRY_W-1:0] pick_entry_r;
+  logic                         pick_timeout;
+  logic                         successor_timeout;
+  logic [            ENTRY_W:0] marked_count_r;
 
   // Descriptor read pipeline
-  logic                   desc_push;
-  logic                   desc_wr_en;
-  logic [    ENTRY_W-1:0] desc_wr_addr;
-  logic [     CODE_W-1:0] desc_wr_data;
-  logic                   desc_wr_ready;
-  logic [     CODE_W-1:0] desc_rd_data;
-  logic                   desc_fwd_hit;
-  logic [     CODE_W-1:0] desc_fwd_data;
-  logic                   read1_valid_r;
-  logic                   read1_fwd_r;
-  logic [     CODE_W-1:0] read1_fwd_data_r;
-  logic [     CODE_W-1:0] read1_code;
-  logic [     DESC_W-1:0] read1_desc;
+  logic                         desc_push;
+  logic                         desc_wr_en;
+  logic [          ENTRY_W-1:0] desc_wr_addr;
+  logic [           CODE_W-1:0] desc_wr_data;
+  logic                         desc_wr_ready;
+  logic [           CODE_W-1:0] desc_rd_data;
+  logic                         desc_fwd_hit;
+  logic [           CODE_W-1:0] desc_fwd_data;
+  logic                         read1_valid_r;
+  logic                         read1_fwd_r;
+  logic [           CODE_W-1:0] read1_fwd_data_r;
+  logic [           CODE_W-1:0] read1_code;
+  logic [           DESC_W-1:0] read1_desc;
   // The ECC flags have no event port yet, so they are left unread
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                   read1_single;
-  logic                   read1_double;
+  logic                         read1_single;
+  logic                         read1_double;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                   read2_valid_r;
-  logic [     DESC_W-1:0] read2_desc_r;
+  logic                         read2_valid_r;
+  logic [           DESC_W-1:0] read2_desc_r;
 
   // Pick the lowest free entry, leaving out the one allocated this cycle
   always_comb begin
@@ -194,18 +221,20 @@ module stm_order_rob
 
   // Classify at the ordering stage
   always_comb begin
-    match_live = c2_match_r & valid_r;
-    hit        = c2_valid_r && (match_live != '0);
-    duplicate  = hit && ((match_live & complete_r) != '0);
-    accept     = hit && !duplicate;
-    miss       = c2_valid_r && !hit;
-    late       = miss && ticket_late(i_serving, c2_ticket_r);
+    match_live    = c2_match_r & valid_r;
+    hit           = c2_valid_r && (match_live != '0);
+    hit_timed_out = hit && ((match_live & timed_out_r) != '0);
+    accept        = hit && ((match_live & complete_r) == '0);
+    duplicate     = hit && !accept && !hit_timed_out;
+    miss          = c2_valid_r && !hit;
+    late_window   = ticket_late(i_serving, c2_ticket_r);
+    late          = (miss && late_window) || hit_timed_out;
   end
 
   assign o_accepted = accept;
   assign o_duplicate = duplicate;
   assign o_late = late;
-  assign o_out_of_window = miss && !late;
+  assign o_out_of_window = miss && !late_window;
 
   // Select the release
   assign release_entry = ready_head_r;
@@ -213,20 +242,71 @@ module stm_order_rob
   assign successor_valid = link_valid_r[release_entry];
   assign successor = link_r[release_entry];
 
+  // Find expired heads, lowest entry first, in two registered steps of 32. An entry
+  // counts as expired in the cycle of its seventeenth tick to save a cycle.
+  always_comb begin
+    for (int i = 0; i < ROB_ENTRIES; i++) begin
+      expired[i] = i_timeout_enable && ((age_r[i] >= AGE_EXPIRED)
+                                     || (i_tick && (age_r[i] == AGE_EXPIRED - 1'b1)));
+    end
+    candidates = '0;
+    candidates[ROB_ENTRIES-1:0] = valid_r & head_r & ~complete_r & expired;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int g = 0; g < GROUPS; g++) begin
+      group_any_r[g]  <= |candidates[g*GROUP_SIZE+:GROUP_SIZE];
+      group_slot_r[g] <= '0;
+      for (int j = GROUP_SIZE - 1; j >= 0; j--) begin
+        if (candidates[g*GROUP_SIZE+j]) begin
+          group_slot_r[g] <= SLOT_W'(j);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r <= 1'b0;
+    end else begin
+      pick_valid_r <= |group_any_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pick_entry_r <= '0;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (group_any_r[g]) begin
+        pick_entry_r <= ENTRY_W'(g * GROUP_SIZE + int'(group_slot_r[g]));
+      end
+    end
+  end
+
+  // Recheck the pick against the present state; a completion in the same cycle wins
+  assign pick_timeout = pick_valid_r && i_timeout_allow && valid_r[pick_entry_r]
+                     && head_r[pick_entry_r] && !complete_r[pick_entry_r] && expired[pick_entry_r]
+                     && !(accept && (c2_entry_r == pick_entry_r));
+
+  // An expired successor is skipped as soon as it becomes head
+  assign successor_timeout = release_fire && successor_valid && i_timeout_allow
+                          && !complete_r[successor] && expired[successor]
+                          && !(accept && (c2_entry_r == successor));
+
   // A successor that completes in this cycle becomes ready through the release side
   assign successor_ready = release_fire && successor_valid
-                        && (complete_r[successor] || (accept && (c2_entry_r == successor)));
+                        && (complete_r[successor] || (accept && (c2_entry_r == successor))
+                            || successor_timeout);
   assign head_ready = accept && head_r[c2_entry_r];
 
   assign o_release = release_fire;
   assign o_release_flow = flow_r[release_entry];
   assign o_release_ticket = ticket_r[release_entry];
   assign o_release_skip = skip_r[release_entry];
+  assign o_release_timeout = timed_out_r[release_entry];
 
-  // Link behind the predecessor unless it is gone or leaving now
+  // Link behind the flow's newest entry unless it is gone or leaving now
   assign pred_live = i_alloc_valid && valid_r[i_alloc_pred]
                   && (flow_r[i_alloc_pred] == i_alloc_flow)
-                  && (ticket_r[i_alloc_pred] == i_alloc_ticket - 1'b1)
                   && !(release_fire && (release_entry == i_alloc_pred));
 
   // Update entry bits
@@ -236,6 +316,7 @@ module stm_order_rob
     head_nxt       = head_r;
     skip_nxt       = skip_r;
     link_valid_nxt = link_valid_r;
+    timed_out_nxt  = timed_out_r;
 
     if (i_alloc_valid) begin
       valid_nxt[i_alloc_entry]      = 1'b1;
@@ -243,6 +324,7 @@ module stm_order_rob
       head_nxt[i_alloc_entry]       = !pred_live;
       skip_nxt[i_alloc_entry]       = 1'b0;
       link_valid_nxt[i_alloc_entry] = 1'b0;
+      timed_out_nxt[i_alloc_entry]  = 1'b0;
     end
     if (pred_live) begin
       link_valid_nxt[i_alloc_pred] = 1'b1;
@@ -253,12 +335,24 @@ module stm_order_rob
       skip_nxt[c2_entry_r]     = c2_skip_r;
     end
 
+    if (pick_timeout) begin
+      complete_nxt[pick_entry_r]  = 1'b1;
+      skip_nxt[pick_entry_r]      = 1'b1;
+      timed_out_nxt[pick_entry_r] = 1'b1;
+    end
+    if (successor_timeout) begin
+      complete_nxt[successor]  = 1'b1;
+      skip_nxt[successor]      = 1'b1;
+      timed_out_nxt[successor] = 1'b1;
+    end
+
     if (release_fire) begin
       valid_nxt[release_entry]      = 1'b0;
       complete_nxt[release_entry]   = 1'b0;
       head_nxt[release_entry]       = 1'b0;
       skip_nxt[release_entry]       = 1'b0;
       link_valid_nxt[release_entry] = 1'b0;
+      timed_out_nxt[release_entry]  = 1'b0;
       if (successor_valid) begin
         head_nxt[successor] = 1'b1;
       end
@@ -272,14 +366,40 @@ module stm_order_rob
       head_r       <= '0;
       skip_r       <= '0;
       link_valid_r <= '0;
+      timed_out_r  <= '0;
     end else begin
       valid_r      <= valid_nxt;
       complete_r   <= complete_nxt;
       head_r       <= head_nxt;
       skip_r       <= skip_nxt;
       link_valid_r <= link_valid_nxt;
+      timed_out_r  <= timed_out_nxt;
     end
   end
+
+  // Step the age of every incomplete entry at each tick
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < ROB_ENTRIES; i++) begin
+      if (i_alloc_valid && (int'(i_alloc_entry) == i)) begin
+        age_r[i] <= i_alloc_age;
+      end else if (i_tick && valid_r[i] && !complete_r[i] && (age_r[i] < AGE_EXPIRED)) begin
+        age_r[i] <= age_r[i] + 1'b1;
+      end
+    end
+  end
+
+  // Count entries marked by the timeout and not yet released
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      marked_count_r <= '0;
+    end else begin
+      marked_count_r <= marked_count_r + (ENTRY_W + 1)'(pick_timeout)
+                      + (ENTRY_W + 1)'(successor_timeout)
+                      - (ENTRY_W + 1)'(release_fire && o_release_timeout);
+    end
+  end
+
+  assign o_marked_count = marked_count_r;
 
   // Write tags and links
   always_ff @(posedge i_clk) begin
@@ -303,31 +423,34 @@ module stm_order_rob
     end
   end
 
-  // Append newly releasable entries to the ready list
+  // Append newly releasable entries to the ready list, at most three per cycle
   always_comb begin
-    push_first       = head_ready || successor_ready;
-    push_second      = head_ready && successor_ready;
-    push_first_entry = head_ready ? c2_entry_r : successor;
-    ready_left       = ready_count_r - (ENTRY_W + 1)'(release_fire);
-    link_tail        = push_first && (ready_left != '0);
+    push_count     = 2'(head_ready) + 2'(successor_ready) + 2'(pick_timeout);
+    push_entry[0]  = head_ready ? c2_entry_r : (successor_ready ? successor : pick_entry_r);
+    push_entry[1]  = (head_ready && successor_ready) ? successor : pick_entry_r;
+    push_entry[2]  = pick_entry_r;
+    ready_left     = ready_count_r - (ENTRY_W + 1)'(release_fire);
+    link_tail      = (push_count != '0) && (ready_left != '0);
 
-    ready_head_nxt   = ready_head_r;
+    ready_head_nxt = ready_head_r;
     if (ready_left == '0) begin
-      if (push_first) begin
-        ready_head_nxt = push_first_entry;
+      if (push_count != '0) begin
+        ready_head_nxt = push_entry[0];
       end
     end else if (release_fire) begin
       ready_head_nxt = ready_next_r[release_entry];
     end
 
     ready_tail_nxt = ready_tail_r;
-    if (push_second) begin
-      ready_tail_nxt = successor;
-    end else if (push_first) begin
-      ready_tail_nxt = push_first_entry;
+    if (push_count != '0) begin
+      unique case (push_count)
+        2'd1: ready_tail_nxt = push_entry[0];
+        2'd2: ready_tail_nxt = push_entry[1];
+        default: ready_tail_nxt = push_entry[2];
+      endcase
     end
 
-    ready_count_nxt = ready_left + (ENTRY_W + 1)'(push_first) + (ENTRY_W + 1)'(push_second);
+    ready_count_nxt = ready_left + (ENTRY_W + 1)'(push_count);
   end
 
   always_ff @(posedge i_clk) begin
@@ -344,10 +467,13 @@ module stm_order_rob
 
   always_ff @(posedge i_clk) begin
     if (link_tail) begin
-      ready_next_r[ready_tail_r] <= push_first_entry;
+      ready_next_r[ready_tail_r] <= push_entry[0];
     end
-    if (push_second) begin
-      ready_next_r[c2_entry_r] <= successor;
+    if (push_count >= 2'd2) begin
+      ready_next_r[push_entry[0]] <= push_entry[1];
+    end
+    if (push_count == 2'd3) begin
+      ready_next_r[push_entry[1]] <= push_entry[2];
     end
   end
 
@@ -430,7 +556,7 @@ module stm_order_rob
   // Only a valid entry holds state bits
   bits_need_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((~valid_r) & (complete_r | head_r | link_valid_r | skip_r)) == '0);
+      ((~valid_r) & (complete_r | head_r | link_valid_r | skip_r | timed_out_r)) == '0);
 
   // The ready list holds exactly the releasable entries
   ready_list_count :
@@ -457,6 +583,34 @@ module stm_order_rob
   successor_not_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       release_fire && successor_valid |-> !head_r[successor] && valid_r[successor]);
+
+  // A timed-out entry is a complete skip
+  timed_out_is_skip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (timed_out_r & ~(complete_r & skip_r)) == '0);
+
+  marked_count_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(marked_count_r) == $countones(
+      timed_out_r
+  ));
+
+  // Only an expired incomplete head is skipped, and never one that completes now
+  timeout_needs_expired_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_timeout |-> head_r[pick_entry_r] && !complete_r[pick_entry_r] && expired[pick_entry_r]);
+
+  timeouts_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_timeout && successor_timeout |-> pick_entry_r != successor);
+
+  completion_beats_timeout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept |-> !(pick_timeout && (pick_entry_r == c2_entry_r))
+                 && !(successor_timeout && (successor == c2_entry_r)));
+
+  age_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc_valid |-> i_alloc_age < AGE_EXPIRED);
 
   completion_outcome_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
