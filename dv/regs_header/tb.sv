@@ -44,6 +44,12 @@ module tb;
   logic                        pacer_resync_evt;
   logic                        ecc_single_evt;
   logic                        ecc_double_evt;
+  logic                        timeout_valid;
+  logic           [      11:0] timeout_flow;
+  logic           [      11:0] timeout_ticket;
+  logic                        late_valid;
+  logic           [      11:0] late_flow;
+  logic           [      11:0] late_ticket;
   logic                        offer_valid;
   logic           [PORT_W-1:0] offer_port;
   logic                        deq_valid;
@@ -98,7 +104,13 @@ module tb;
       .i_drop_evt(drop_evt),
       .i_resync_evt(resync_evt),
       .i_ecc_single_evt(ecc_single_evt),
-      .i_ecc_double_evt(ecc_double_evt)
+      .i_ecc_double_evt(ecc_double_evt),
+      .i_timeout_valid(timeout_valid),
+      .i_timeout_flow(timeout_flow),
+      .i_timeout_ticket(timeout_ticket),
+      .i_late_valid(late_valid),
+      .i_late_flow(late_flow),
+      .i_late_ticket(late_ticket)
   );
 
   // The pacer owns the PORT and CALENDAR tables
@@ -148,6 +160,7 @@ module tb;
     order_cnt.skips = pattern('h114);
     order_cnt.released = pattern('h118);
     order_cnt.unordered = pattern('h11C);
+    order_cnt.timeouts = pattern('h120);
     buf_cnt.accepted = pattern('h140);
     buf_cnt.dequeued = pattern('h144);
     buf_cnt.drops[DROP_QUEUE] = pattern('h148);
@@ -268,10 +281,63 @@ module tb;
       3: resync_evt = 1'b1;
       4: ecc_single_evt = 1'b1;
       5: ecc_double_evt = 1'b1;
+      6: timeout_valid = 1'b1;
       default: ;
     endcase
     @(negedge i_clk);
-    {reject_evt, drop_evt, resync_evt, ecc_single_evt, ecc_double_evt} = '0;
+    {reject_evt, drop_evt, resync_evt, ecc_single_evt, ecc_double_evt, timeout_valid} = '0;
+  endtask
+
+  // Send one report to a log
+  task automatic report(input bit late, input logic [11:0] flow, input logic [11:0] ticket);
+    @(negedge i_clk);
+    if (late) begin
+      late_valid  = 1'b1;
+      late_flow   = flow;
+      late_ticket = ticket;
+    end else begin
+      timeout_valid  = 1'b1;
+      timeout_flow   = flow;
+      timeout_ticket = ticket;
+    end
+    @(negedge i_clk);
+    {timeout_valid, late_valid} = '0;
+  endtask
+
+  function automatic logic [31:0] log_entry(input logic [11:0] flow, input logic [11:0] ticket);
+    return 32'(hdr("STM_LOG_VALID")) | ((32'(flow) & 32'(hdr("STM_LOG_FLOW_MASK"))) << hdr(
+        "STM_LOG_FLOW_SHIFT")) | ((32'(ticket) & 32'(hdr("STM_LOG_TICKET_MASK"))) << hdr(
+        "STM_LOG_TICKET_SHIFT"));
+  endfunction
+
+  // Fill a log past its depth and read it back in order
+  task automatic check_log(input bit late);
+    string log_name;
+    string lost_name;
+    int depth;
+    logic [11:0] flows[$];
+    logic [11:0] tickets[$];
+    log_name = late ? "STM_REG_LATE_LOG" : "STM_REG_TIMEOUT_LOG";
+    lost_name = late ? "STM_REG_LATE_LOG_LOST" : "STM_REG_TIMEOUT_LOG_LOST";
+    depth = int'(hdr("STM_LOG_DEPTH"));
+    expect_read(log_name, 32'h0);
+    for (int index = 0; index < depth + 3; index++) begin
+      logic [11:0] flow = 12'($urandom());
+      logic [11:0] ticket = 12'($urandom());
+      report(late, flow, ticket);
+      if (index < depth) begin
+        flows.push_back(flow);
+        tickets.push_back(ticket);
+      end
+    end
+    expect_read(lost_name, 32'd3);
+    for (int index = 0; index < depth; index++) begin
+      expect_read(log_name, log_entry(flows[index], tickets[index]));
+    end
+    expect_read(log_name, 32'h0);
+    report(late, 12'hABC, 12'h123);
+    expect_read(log_name, log_entry(12'hABC, 12'h123));
+    expect_write(log_name, 32'h0, 2'b10);
   endtask
 
   // RTL values that the header must repeat
@@ -285,12 +351,17 @@ module tb;
     rtl["STM_REG_RESYNC_INTERVAL"] = 64'(REG_RESYNC_INTERVAL);
     rtl["STM_REG_WATCHDOG_INTERVAL"] = 64'(REG_WATCHDOG_INTERVAL);
     rtl["STM_REG_SHARED_MAX"] = 64'(REG_SHARED_MAX);
+    rtl["STM_REG_ENGINE_LIFETIME"] = 64'(REG_ENGINE_LIFETIME);
     rtl["STM_REG_TBL_ID"] = 64'(REG_TBL_ID);
     rtl["STM_REG_TBL_INDEX"] = 64'(REG_TBL_INDEX);
     rtl["STM_REG_TBL_DATA0"] = 64'(REG_TBL_DATA0);
     rtl["STM_REG_TBL_DATA1"] = 64'(REG_TBL_DATA1);
     rtl["STM_REG_TBL_CMD"] = 64'(REG_TBL_CMD);
     rtl["STM_REG_TBL_STATUS"] = 64'(REG_TBL_STATUS);
+    rtl["STM_REG_TIMEOUT_LOG"] = 64'(REG_TIMEOUT_LOG);
+    rtl["STM_REG_TIMEOUT_LOG_LOST"] = 64'(REG_TIMEOUT_LOG_LOST);
+    rtl["STM_REG_LATE_LOG"] = 64'(REG_LATE_LOG);
+    rtl["STM_REG_LATE_LOG_LOST"] = 64'(REG_LATE_LOG_LOST);
     rtl["STM_REG_CNT_TICKETS"] = 64'(REG_CNT_TICKETS);
     rtl["STM_REG_CNT_COMPLETIONS"] = 64'(REG_CNT_COMPLETIONS);
     rtl["STM_REG_CNT_DUPLICATES"] = 64'(REG_CNT_DUPLICATES);
@@ -299,6 +370,7 @@ module tb;
     rtl["STM_REG_CNT_SKIPS"] = 64'(REG_CNT_SKIPS);
     rtl["STM_REG_CNT_RELEASED"] = 64'(REG_CNT_RELEASED);
     rtl["STM_REG_CNT_UNORDERED"] = 64'(REG_CNT_UNORDERED);
+    rtl["STM_REG_CNT_TIMEOUTS"] = 64'(REG_CNT_TIMEOUTS);
     rtl["STM_REG_CNT_ACCEPTED"] = 64'(REG_CNT_ACCEPTED);
     rtl["STM_REG_CNT_DEQUEUED"] = 64'(REG_CNT_DEQUEUED);
     rtl["STM_REG_CNT_DROP_QUEUE"] = 64'(REG_CNT_DROP_QUEUE);
@@ -318,6 +390,7 @@ module tb;
     rtl["STM_RESYNC_INTERVAL_RESET"] = 64'(RESYNC_INTERVAL_RESET);
     rtl["STM_WATCHDOG_INTERVAL_RESET"] = 64'(WATCHDOG_INTERVAL_RESET);
     rtl["STM_SHARED_MAX_RESET"] = 64'(SHARED_MAX_RESET);
+    rtl["STM_ENGINE_LIFETIME_RESET"] = 64'(ENGINE_LIFETIME_RESET);
     rtl["STM_CTRL_SOFT_RESET_SHIFT"] = 64'(CTRL_SOFT_RESET);
     rtl["STM_CTRL_SOFT_RESET_MASK"] = 64'(1) << CTRL_SOFT_RESET;
     rtl["STM_STATUS_INIT_DONE_SHIFT"] = 64'(STATUS_INIT_DONE);
@@ -328,14 +401,22 @@ module tb;
     rtl["STM_IRQ_RESYNC_SHIFT"] = 64'(IRQ_RESYNC);
     rtl["STM_IRQ_ECC_SINGLE_SHIFT"] = 64'(IRQ_ECC_SINGLE);
     rtl["STM_IRQ_ECC_DOUBLE_SHIFT"] = 64'(IRQ_ECC_DOUBLE);
+    rtl["STM_IRQ_TIMEOUT_SHIFT"] = 64'(IRQ_TIMEOUT);
     rtl["STM_IRQ_INIT_DONE"] = 64'(1) << IRQ_INIT_DONE;
     rtl["STM_IRQ_REJECT"] = 64'(1) << IRQ_REJECT;
     rtl["STM_IRQ_DROP"] = 64'(1) << IRQ_DROP;
     rtl["STM_IRQ_RESYNC"] = 64'(1) << IRQ_RESYNC;
     rtl["STM_IRQ_ECC_SINGLE"] = 64'(1) << IRQ_ECC_SINGLE;
     rtl["STM_IRQ_ECC_DOUBLE"] = 64'(1) << IRQ_ECC_DOUBLE;
+    rtl["STM_IRQ_TIMEOUT"] = 64'(1) << IRQ_TIMEOUT;
     rtl["STM_IRQ_ALL"] = (64'(1) << IRQ_BITS) - 1;
     rtl["STM_SHARED_MAX_MASK"] = (64'(1) << SHARED_MAX_W) - 1;
+    rtl["STM_LOG_DEPTH"] = 64'(LOG_DEPTH);
+    rtl["STM_LOG_VALID"] = 64'(1) << LOG_VALID;
+    rtl["STM_LOG_FLOW_SHIFT"] = 64'(LOG_FLOW_LSB);
+    rtl["STM_LOG_FLOW_MASK"] = 64'('hFFF);
+    rtl["STM_LOG_TICKET_SHIFT"] = 64'(LOG_TICKET_LSB);
+    rtl["STM_LOG_TICKET_MASK"] = 64'('hFFF);
     rtl["STM_TBL_ID_MASK"] = (64'(1) << TBL_ID_W) - 1;
     rtl["STM_TBL_INDEX_MASK"] = (64'(1) << TBL_INDEX_W) - 1;
     rtl["STM_TBL_CMD_READ"] = 64'(1) << TBL_CMD_READ;
@@ -403,6 +484,7 @@ module tb;
     expect_read("STM_REG_RESYNC_INTERVAL", 32'(hdr("STM_RESYNC_INTERVAL_RESET")));
     expect_read("STM_REG_WATCHDOG_INTERVAL", 32'(hdr("STM_WATCHDOG_INTERVAL_RESET")));
     expect_read("STM_REG_SHARED_MAX", 32'(hdr("STM_SHARED_MAX_RESET")));
+    expect_read("STM_REG_ENGINE_LIFETIME", 32'(hdr("STM_ENGINE_LIFETIME_RESET")));
     expect_read("STM_REG_STATUS", 32'(hdr("STM_STATUS_INIT_DONE_MASK")));
     foreach (header[name]) begin
       if ((name.substr(0, 11) == "STM_REG_CNT_") || (name == "STM_REG_FREE_COUNT")) begin
@@ -417,6 +499,11 @@ module tb;
     expect_read("STM_REG_SHARED_MAX", 32'(hdr("STM_SHARED_MAX_MASK")));
     expect_write("STM_REG_IRQ_ENABLE", 32'hFFFF_FFFF, 2'b00);
     expect_read("STM_REG_IRQ_ENABLE", 32'(hdr("STM_IRQ_ALL")));
+    expect_write("STM_REG_ENGINE_LIFETIME", 32'h1234_5678, 2'b00);
+    expect_read("STM_REG_ENGINE_LIFETIME", 32'h1234_5678);
+    if (gcfg.engine_lifetime != 32'h1234_5678) fail("ENGINE_LIFETIME does not reach o_gcfg");
+    expect_write("STM_REG_TIMEOUT", 32'h0000_0040, 2'b00);
+    if (gcfg.timeout != 32'h0000_0040) fail("TIMEOUT does not reach o_gcfg");
     expect_write("STM_REG_TBL_ID", 32'hFFFF_FFFF, 2'b00);
     expect_read("STM_REG_TBL_ID", 32'(hdr("STM_TBL_ID_MASK")));
     expect_write("STM_REG_TBL_INDEX", 32'hFFFF_FFFF, 2'b00);
@@ -429,16 +516,17 @@ module tb;
     expect_write("STM_REG_IRQ_STATUS", 32'(hdr("STM_IRQ_ALL")), 2'b00);
     expect_read("STM_REG_IRQ_STATUS", 32'h0);
     begin
-      string bit_names[6];
+      string bit_names[7];
       bit_names = '{
           "",
           "STM_IRQ_REJECT",
           "STM_IRQ_DROP",
           "STM_IRQ_RESYNC",
           "STM_IRQ_ECC_SINGLE",
-          "STM_IRQ_ECC_DOUBLE"
+          "STM_IRQ_ECC_DOUBLE",
+          "STM_IRQ_TIMEOUT"
       };
-      for (int which = 1; which < 6; which++) begin
+      for (int which = 1; which < 7; which++) begin
         pulse_event(which);
         expect_read("STM_REG_IRQ_STATUS", 32'(hdr(bit_names[which])));
         if (!irq) fail($sformatf("%s did not raise the interrupt", bit_names[which]));
@@ -446,6 +534,16 @@ module tb;
         expect_read("STM_REG_IRQ_STATUS", 32'h0);
       end
     end
+
+    $display("timeout and late logs");
+    expect_write("STM_REG_IRQ_STATUS", 32'(hdr("STM_IRQ_ALL")), 2'b00);
+    while (1) begin
+      logic [31:0] drained;
+      axi_read(16'(hdr("STM_REG_TIMEOUT_LOG")), drained, response);
+      if (drained == 0) break;
+    end
+    check_log(1'b0);
+    check_log(1'b1);
 
     $display("table window through PORT and CALENDAR");
     limit_shift = hdr("STM_PORT_LIMIT_SHIFT");
@@ -490,6 +588,8 @@ module tb;
     wdata = '0;
     wstrb = '0;
     {reject_evt, drop_evt, resync_evt, ecc_single_evt, ecc_double_evt} = '0;
+    {timeout_valid, late_valid} = '0;
+    {timeout_flow, timeout_ticket, late_flow, late_ticket} = '0;
     init_done = 1'b0;
     i_rst_n = 1'b0;
     repeat (4) @(negedge i_clk);

@@ -46,11 +46,20 @@ module stm_regs
     input  logic                  i_drop_evt,
     input  logic                  i_resync_evt,
     input  logic                  i_ecc_single_evt,
-    input  logic                  i_ecc_double_evt
+    input  logic                  i_ecc_double_evt,
+    // Timeout and late reports
+    input  logic                  i_timeout_valid,
+    input  logic           [11:0] i_timeout_flow,
+    input  logic           [11:0] i_timeout_ticket,
+    input  logic                  i_late_valid,
+    input  logic           [11:0] i_late_flow,
+    input  logic           [11:0] i_late_ticket
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam int LOG_W = 24;
+  localparam int LOG_COUNT_W = $clog2(LOG_DEPTH) + 1;
 
   // Which register an address selects and how it may be accessed
   function automatic stm_access_e access_of(input logic [ADDR_W-1:0] address);
@@ -58,19 +67,30 @@ module stm_regs
     word = address & ~ADDR_W'(3);
     case (word)
       REG_CTRL, REG_IRQ_ENABLE, REG_TIMEOUT, REG_RESYNC_INTERVAL, REG_WATCHDOG_INTERVAL,
-          REG_SHARED_MAX, REG_TBL_ID, REG_TBL_INDEX, REG_TBL_DATA0, REG_TBL_DATA1:
+          REG_SHARED_MAX, REG_ENGINE_LIFETIME, REG_TBL_ID, REG_TBL_INDEX, REG_TBL_DATA0, REG_TBL_DATA1:
       return ACCESS_RW;
       REG_IRQ_STATUS: return ACCESS_W1C;
       REG_TBL_CMD: return ACCESS_WO;
       REG_ID, REG_STATUS, REG_TBL_STATUS, REG_CNT_TICKETS, REG_CNT_COMPLETIONS,
           REG_CNT_DUPLICATES, REG_CNT_LATE, REG_CNT_OUT_OF_WINDOW, REG_CNT_SKIPS,
-          REG_CNT_RELEASED, REG_CNT_UNORDERED, REG_CNT_ACCEPTED, REG_CNT_DEQUEUED,
+          REG_CNT_RELEASED, REG_CNT_UNORDERED, REG_CNT_TIMEOUTS, REG_TIMEOUT_LOG,
+          REG_TIMEOUT_LOG_LOST, REG_LATE_LOG, REG_LATE_LOG_LOST, REG_CNT_ACCEPTED, REG_CNT_DEQUEUED,
           REG_CNT_DROP_QUEUE, REG_CNT_DROP_GROUP, REG_CNT_DROP_SHARED, REG_CNT_DROP_POOL,
           REG_CNT_DROP_ERROR, REG_CNT_DROP_FLUSH, REG_CNT_DROP_QUARANTINE, REG_FREE_COUNT,
           REG_CNT_ECC_SINGLE, REG_CNT_ECC_DOUBLE, REG_CNT_SENT, REG_CNT_RESYNCS:
       return ACCESS_RO;
       default: return ACCESS_NONE;
     endcase
+  endfunction
+
+  // Pack a log entry for reading
+  function automatic logic [DATA_W-1:0] log_word(input logic valid, input logic [23:0] entry);
+    logic [DATA_W-1:0] word;
+    word                     = '0;
+    word[LOG_VALID]          = valid;
+    word[LOG_FLOW_LSB+:12]   = valid ? entry[23:12] : '0;
+    word[LOG_TICKET_LSB+:12] = valid ? entry[11:0] : '0;
+    return word;
   endfunction
 
   // Merge written bytes into a register
@@ -104,6 +124,7 @@ module stm_regs
   logic        [      DATA_W-1:0] resync_interval_r;
   logic        [      DATA_W-1:0] watchdog_interval_r;
   logic        [SHARED_MAX_W-1:0] shared_max_r;
+  logic        [      DATA_W-1:0] engine_lifetime_r;
   logic        [    TBL_ID_W-1:0] tbl_id_r;
   logic        [ TBL_INDEX_W-1:0] tbl_index_r;
   logic        [      DATA_W-1:0] tbl_data0_r;
@@ -127,6 +148,22 @@ module stm_regs
   logic                           ar_take;
   stm_access_e                    read_access;
   logic        [      DATA_W-1:0] read_value;
+
+  // Timeout and late logs
+  logic                           timeout_log_push;
+  logic                           timeout_log_pop;
+  logic        [       LOG_W-1:0] timeout_log_head;
+  logic                           timeout_log_empty;
+  logic                           timeout_log_full;
+  logic        [ LOG_COUNT_W-1:0] timeout_log_count;
+  logic        [      DATA_W-1:0] timeout_log_lost_r;
+  logic                           late_log_push;
+  logic                           late_log_pop;
+  logic        [       LOG_W-1:0] late_log_head;
+  logic                           late_log_empty;
+  logic                           late_log_full;
+  logic        [ LOG_COUNT_W-1:0] late_log_count;
+  logic        [      DATA_W-1:0] late_log_lost_r;
 
   // Table engine
   logic                           tbl_busy;
@@ -209,6 +246,7 @@ module stm_regs
   assign irq_event[IRQ_RESYNC] = i_resync_evt;
   assign irq_event[IRQ_ECC_SINGLE] = i_ecc_single_evt;
   assign irq_event[IRQ_ECC_DOUBLE] = i_ecc_double_evt;
+  assign irq_event[IRQ_TIMEOUT] = i_timeout_valid;
 
   // Update the register file
   always_ff @(posedge i_clk) begin
@@ -220,6 +258,7 @@ module stm_regs
       resync_interval_r   <= RESYNC_INTERVAL_RESET;
       watchdog_interval_r <= WATCHDOG_INTERVAL_RESET;
       shared_max_r        <= SHARED_MAX_RESET[SHARED_MAX_W-1:0];
+      engine_lifetime_r   <= ENGINE_LIFETIME_RESET;
       tbl_id_r            <= '0;
       tbl_index_r         <= '0;
       tbl_data0_r         <= '0;
@@ -241,6 +280,9 @@ module stm_regs
           end
           REG_SHARED_MAX: begin
             shared_max_r <= SHARED_MAX_W'(merge(DATA_W'(shared_max_r), w_data_r, w_strb_r));
+          end
+          REG_ENGINE_LIFETIME: begin
+            engine_lifetime_r <= merge(engine_lifetime_r, w_data_r, w_strb_r);
           end
           REG_TBL_ID: tbl_id_r <= TBL_ID_W'(merge(DATA_W'(tbl_id_r), w_data_r, w_strb_r));
           REG_TBL_INDEX: begin
@@ -273,6 +315,11 @@ module stm_regs
       REG_RESYNC_INTERVAL: read_value = resync_interval_r;
       REG_WATCHDOG_INTERVAL: read_value = watchdog_interval_r;
       REG_SHARED_MAX: read_value = DATA_W'(shared_max_r);
+      REG_ENGINE_LIFETIME: read_value = engine_lifetime_r;
+      REG_TIMEOUT_LOG: read_value = log_word(!timeout_log_empty, timeout_log_head);
+      REG_TIMEOUT_LOG_LOST: read_value = timeout_log_lost_r;
+      REG_LATE_LOG: read_value = log_word(!late_log_empty, late_log_head);
+      REG_LATE_LOG_LOST: read_value = late_log_lost_r;
       REG_TBL_ID: read_value = DATA_W'(tbl_id_r);
       REG_TBL_INDEX: read_value = DATA_W'(tbl_index_r);
       REG_TBL_DATA0: read_value = tbl_data0_r;
@@ -289,6 +336,7 @@ module stm_regs
       REG_CNT_SKIPS: read_value = i_order_cnt.skips;
       REG_CNT_RELEASED: read_value = i_order_cnt.released;
       REG_CNT_UNORDERED: read_value = i_order_cnt.unordered;
+      REG_CNT_TIMEOUTS: read_value = i_order_cnt.timeouts;
       REG_CNT_ACCEPTED: read_value = i_buf_cnt.accepted;
       REG_CNT_DEQUEUED: read_value = i_buf_cnt.dequeued;
       REG_CNT_DROP_QUEUE: read_value = i_buf_cnt.drops[DROP_QUEUE];
@@ -305,6 +353,55 @@ module stm_regs
       REG_CNT_RESYNCS: read_value = i_pacer_cnt.resyncs;
       default: read_value = '0;
     endcase
+  end
+
+  // Keep the oldest 16 reports of each kind; a read of the log removes its oldest entry
+  assign timeout_log_pop = ar_take && !timeout_log_empty
+                        && ({i_axil_araddr[ADDR_W-1:2], 2'b00} == REG_TIMEOUT_LOG);
+  assign timeout_log_push = i_timeout_valid && (!timeout_log_full || timeout_log_pop);
+  assign late_log_pop = ar_take && !late_log_empty
+                     && ({i_axil_araddr[ADDR_W-1:2], 2'b00} == REG_LATE_LOG);
+  assign late_log_push = i_late_valid && (!late_log_full || late_log_pop);
+
+  stm_fifo #(
+      .WIDTH(LOG_W),
+      .DEPTH(LOG_DEPTH)
+  ) u_timeout_log (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (timeout_log_push),
+      .i_data ({i_timeout_flow, i_timeout_ticket}),
+      .i_pop  (timeout_log_pop),
+      .o_data (timeout_log_head),
+      .o_empty(timeout_log_empty),
+      .o_full (timeout_log_full),
+      .o_count(timeout_log_count)
+  );
+
+  stm_fifo #(
+      .WIDTH(LOG_W),
+      .DEPTH(LOG_DEPTH)
+  ) u_late_log (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (late_log_push),
+      .i_data ({i_late_flow, i_late_ticket}),
+      .i_pop  (late_log_pop),
+      .o_data (late_log_head),
+      .o_empty(late_log_empty),
+      .o_full (late_log_full),
+      .o_count(late_log_count)
+  );
+
+  // Count reports that found their log full
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      timeout_log_lost_r <= '0;
+      late_log_lost_r    <= '0;
+    end else begin
+      timeout_log_lost_r <= timeout_log_lost_r + DATA_W'(i_timeout_valid && !timeout_log_push);
+      late_log_lost_r    <= late_log_lost_r + DATA_W'(i_late_valid && !late_log_push);
+    end
   end
 
   // Capture the read reply at acceptance
@@ -359,6 +456,7 @@ module stm_regs
   assign o_gcfg.resync_interval = resync_interval_r;
   assign o_gcfg.watchdog_interval = watchdog_interval_r;
   assign o_gcfg.shared_max = shared_max_r;
+  assign o_gcfg.engine_lifetime = engine_lifetime_r;
 
 `ifndef SYNTHESIS
   // Master side of the handshakes
@@ -413,6 +511,15 @@ module stm_regs
   free_count_within_pool :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       int'(i_buf_cnt.free_count) <= DESCRIPTORS);
+
+  log_count_bounds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (int'(timeout_log_count) <= LOG_DEPTH) && (int'(late_log_count) <= LOG_DEPTH));
+
+  // A report is either logged or counted as lost
+  timeout_log_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_timeout_valid && !timeout_log_push |-> timeout_log_full && !timeout_log_pop);
 
   slverr_reads_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

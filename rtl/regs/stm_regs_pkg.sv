@@ -15,12 +15,17 @@ package stm_regs_pkg;
   localparam logic [ADDR_W-1:0] REG_RESYNC_INTERVAL = 16'h0024;
   localparam logic [ADDR_W-1:0] REG_WATCHDOG_INTERVAL = 16'h0028;
   localparam logic [ADDR_W-1:0] REG_SHARED_MAX = 16'h002C;
+  localparam logic [ADDR_W-1:0] REG_ENGINE_LIFETIME = 16'h0030;
   localparam logic [ADDR_W-1:0] REG_TBL_ID = 16'h0040;
   localparam logic [ADDR_W-1:0] REG_TBL_INDEX = 16'h0044;
   localparam logic [ADDR_W-1:0] REG_TBL_DATA0 = 16'h0048;
   localparam logic [ADDR_W-1:0] REG_TBL_DATA1 = 16'h004C;
   localparam logic [ADDR_W-1:0] REG_TBL_CMD = 16'h0050;
   localparam logic [ADDR_W-1:0] REG_TBL_STATUS = 16'h0054;
+  localparam logic [ADDR_W-1:0] REG_TIMEOUT_LOG = 16'h0060;
+  localparam logic [ADDR_W-1:0] REG_TIMEOUT_LOG_LOST = 16'h0064;
+  localparam logic [ADDR_W-1:0] REG_LATE_LOG = 16'h0068;
+  localparam logic [ADDR_W-1:0] REG_LATE_LOG_LOST = 16'h006C;
 
   // Counter offsets
   localparam logic [ADDR_W-1:0] REG_CNT_TICKETS = 16'h0100;
@@ -31,6 +36,7 @@ package stm_regs_pkg;
   localparam logic [ADDR_W-1:0] REG_CNT_SKIPS = 16'h0114;
   localparam logic [ADDR_W-1:0] REG_CNT_RELEASED = 16'h0118;
   localparam logic [ADDR_W-1:0] REG_CNT_UNORDERED = 16'h011C;
+  localparam logic [ADDR_W-1:0] REG_CNT_TIMEOUTS = 16'h0120;
   localparam logic [ADDR_W-1:0] REG_CNT_ACCEPTED = 16'h0140;
   localparam logic [ADDR_W-1:0] REG_CNT_DEQUEUED = 16'h0144;
   localparam logic [ADDR_W-1:0] REG_CNT_DROP_QUEUE = 16'h0148;
@@ -52,6 +58,7 @@ package stm_regs_pkg;
   localparam logic [DATA_W-1:0] RESYNC_INTERVAL_RESET = 32'h0000_0400;
   localparam logic [DATA_W-1:0] WATCHDOG_INTERVAL_RESET = 32'h0001_0000;
   localparam logic [DATA_W-1:0] SHARED_MAX_RESET = 32'h0001_0000;
+  localparam logic [DATA_W-1:0] ENGINE_LIFETIME_RESET = 32'h0001_0000;
 
   // Field positions
   localparam int CTRL_SOFT_RESET = 0;
@@ -63,6 +70,10 @@ package stm_regs_pkg;
   localparam int TBL_ID_W = 8;
   localparam int TBL_INDEX_W = 16;
   localparam int SHARED_MAX_W = 17;
+  localparam int LOG_DEPTH = 16;
+  localparam int LOG_VALID = 31;
+  localparam int LOG_FLOW_LSB = 16;
+  localparam int LOG_TICKET_LSB = 0;
 
   // Interrupt bits
   localparam int IRQ_INIT_DONE = 0;
@@ -71,7 +82,8 @@ package stm_regs_pkg;
   localparam int IRQ_RESYNC = 3;
   localparam int IRQ_ECC_SINGLE = 4;
   localparam int IRQ_ECC_DOUBLE = 5;
-  localparam int IRQ_BITS = 6;
+  localparam int IRQ_TIMEOUT = 6;
+  localparam int IRQ_BITS = 7;
 
   // Access types of the decoder
   typedef enum logic [2:0] {

@@ -77,6 +77,12 @@ module stm_top
   logic           reject_evt;
   logic           drop_evt;
   logic           resync_evt;
+  logic           timeout_valid;
+  logic [FLOW_W-1:0] timeout_flow;
+  logic [TICKET_W-1:0] timeout_ticket;
+  logic           late_valid;
+  logic [FLOW_W-1:0] late_flow;
+  logic [TICKET_W-1:0] late_ticket;
   // Error addresses wait for the error monitor's logs
   /* verilator lint_off UNUSEDSIGNAL */
   stm_ecc_evt_t   ecc_desc;
@@ -142,7 +148,13 @@ module stm_top
       .o_cfg_rsp(order_cfg_rsp),
       .i_gcfg(gcfg),
       .o_cnt(order_cnt),
-      .o_reject_evt(reject_evt)
+      .o_reject_evt(reject_evt),
+      .o_timeout_valid(timeout_valid),
+      .o_timeout_flow(timeout_flow),
+      .o_timeout_ticket(timeout_ticket),
+      .o_late_valid(late_valid),
+      .o_late_flow(late_flow),
+      .o_late_ticket(late_ticket)
   );
 
   stm_bufmgr #(
@@ -281,7 +293,13 @@ module stm_top
       .i_drop_evt(drop_evt),
       .i_resync_evt(resync_evt),
       .i_ecc_single_evt(ecc_desc.single || ecc_link0.single || ecc_link1.single),
-      .i_ecc_double_evt(ecc_desc.double || ecc_link0.double || ecc_link1.double)
+      .i_ecc_double_evt(ecc_desc.double || ecc_link0.double || ecc_link1.double),
+      .i_timeout_valid(timeout_valid),
+      .i_timeout_flow(timeout_flow),
+      .i_timeout_ticket(timeout_ticket),
+      .i_late_valid(late_valid),
+      .i_late_flow(late_flow),
+      .i_late_ticket(late_ticket)
   );
 
   // Top-level handshakes

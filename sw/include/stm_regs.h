@@ -13,12 +13,17 @@
 #define STM_REG_RESYNC_INTERVAL      0x0024u
 #define STM_REG_WATCHDOG_INTERVAL    0x0028u
 #define STM_REG_SHARED_MAX           0x002Cu
+#define STM_REG_ENGINE_LIFETIME      0x0030u
 #define STM_REG_TBL_ID               0x0040u
 #define STM_REG_TBL_INDEX            0x0044u
 #define STM_REG_TBL_DATA0            0x0048u
 #define STM_REG_TBL_DATA1            0x004Cu
 #define STM_REG_TBL_CMD              0x0050u
 #define STM_REG_TBL_STATUS           0x0054u
+#define STM_REG_TIMEOUT_LOG          0x0060u
+#define STM_REG_TIMEOUT_LOG_LOST     0x0064u
+#define STM_REG_LATE_LOG             0x0068u
+#define STM_REG_LATE_LOG_LOST        0x006Cu
 
 /* Counters, 32 bits, wrapping */
 #define STM_REG_CNT_TICKETS          0x0100u
@@ -29,6 +34,7 @@
 #define STM_REG_CNT_SKIPS            0x0114u
 #define STM_REG_CNT_RELEASED         0x0118u
 #define STM_REG_CNT_UNORDERED        0x011Cu
+#define STM_REG_CNT_TIMEOUTS         0x0120u
 #define STM_REG_CNT_ACCEPTED         0x0140u
 #define STM_REG_CNT_DEQUEUED         0x0144u
 #define STM_REG_CNT_DROP_QUEUE       0x0148u
@@ -50,6 +56,7 @@
 #define STM_RESYNC_INTERVAL_RESET    0x00000400u
 #define STM_WATCHDOG_INTERVAL_RESET  0x00010000u
 #define STM_SHARED_MAX_RESET         0x00010000u
+#define STM_ENGINE_LIFETIME_RESET    0x00010000u
 
 /* CTRL */
 #define STM_CTRL_SOFT_RESET_SHIFT    0u
@@ -66,16 +73,26 @@
 #define STM_IRQ_RESYNC_SHIFT         3u
 #define STM_IRQ_ECC_SINGLE_SHIFT     4u
 #define STM_IRQ_ECC_DOUBLE_SHIFT     5u
+#define STM_IRQ_TIMEOUT_SHIFT        6u
 #define STM_IRQ_INIT_DONE            (1u << STM_IRQ_INIT_DONE_SHIFT)
 #define STM_IRQ_REJECT               (1u << STM_IRQ_REJECT_SHIFT)
 #define STM_IRQ_DROP                 (1u << STM_IRQ_DROP_SHIFT)
 #define STM_IRQ_RESYNC               (1u << STM_IRQ_RESYNC_SHIFT)
 #define STM_IRQ_ECC_SINGLE           (1u << STM_IRQ_ECC_SINGLE_SHIFT)
 #define STM_IRQ_ECC_DOUBLE           (1u << STM_IRQ_ECC_DOUBLE_SHIFT)
-#define STM_IRQ_ALL                  0x0000003Fu
+#define STM_IRQ_TIMEOUT              (1u << STM_IRQ_TIMEOUT_SHIFT)
+#define STM_IRQ_ALL                  0x0000007Fu
 
 /* SHARED_MAX */
 #define STM_SHARED_MAX_MASK          0x0001FFFFu
+
+/* TIMEOUT_LOG and LATE_LOG entries; a read removes the entry */
+#define STM_LOG_DEPTH                16u
+#define STM_LOG_VALID                0x80000000u
+#define STM_LOG_FLOW_SHIFT           16u
+#define STM_LOG_FLOW_MASK            0x00000FFFu
+#define STM_LOG_TICKET_SHIFT         0u
+#define STM_LOG_TICKET_MASK          0x00000FFFu
 
 /* Table window */
 #define STM_TBL_ID_MASK              0x000000FFu
