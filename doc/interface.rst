@@ -235,6 +235,22 @@ one case in which ``o_tkt_ready`` depends on ``i_tkt_flow``. An engine must
 complete or abandon every ticket within ``ENGINE_LIFETIME`` cycles of its
 timeout.
 
+The timed-out tickets are remembered in a table of 16 ranges. A range holds
+one flow and the tickets from its first to its last timed-out ticket, and every
+ticket in it is held, including those between that were completed in time. A
+timed-out ticket joins a range of its flow when it lies 1 to 16 tickets past
+the range's last ticket and less than 1,024 past its first. Otherwise it takes
+a free range. The lifetime is counted in ticks of ``ENGINE_LIFETIME / 16``
+cycles (rounded down, at least one cycle), and a range is dropped 17 ticks
+after the last ticket joined it. A late completion of the first or the last
+ticket of a range removes that ticket from the range. With
+``ENGINE_LIFETIME`` = 0 nothing is remembered.
+
+A ticket is skipped only while at least two ranges are free, where a ticket
+that has been skipped but not yet entered in the table counts as using one.
+When the table is that full, expired tickets wait and are skipped once ranges
+are dropped, so the timeout is delayed rather than a ticket forgotten.
+
 Admission and queues
 --------------------
 

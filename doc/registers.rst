@@ -22,21 +22,36 @@ Offset       Name                    Type Reset        Fields
 0x0000       ``ID``                  RO   0x53544D31   Block identifier
 0x0004       ``CTRL``                RW   0            [0] ``SOFT_RESET``, not built, reads 0
 0x0008       ``STATUS``              RO   0            [0] ``INIT_DONE``, the initialization sweep has ended
-0x0010       ``IRQ_STATUS``          W1C  0            [5:0] interrupt events, see below
-0x0014       ``IRQ_ENABLE``          RW   0            [5:0] one enable per ``IRQ_STATUS`` bit
-0x0020       ``TIMEOUT``             RW   0x00004000   Stuck-ticket timeout in cycles (stored only)
+0x0010       ``IRQ_STATUS``          W1C  0            [6:0] interrupt events, see below
+0x0014       ``IRQ_ENABLE``          RW   0            [6:0] one enable per ``IRQ_STATUS`` bit
+0x0020       ``TIMEOUT``             RW   0x00004000   Stuck-ticket timeout in cycles, 0 disables
 0x0024       ``RESYNC_INTERVAL``     RW   0x00000400   Credit resync interval in cycles, 0 disables
 0x0028       ``WATCHDOG_INTERVAL``   RW   0x00010000   Stuck-queue interval in cycles (stored only)
 0x002C       ``SHARED_MAX``          RW   0x00010000   [16:0] shared-pool maximum in descriptors
+0x0030       ``ENGINE_LIFETIME``     RW   0x00010000   Cycles a timed-out ticket number is held back
 0x0040       ``TBL_ID``              RW   0            [7:0] table id
 0x0044       ``TBL_INDEX``           RW   0            [15:0] entry index
 0x0048       ``TBL_DATA0``           RW   0            Entry bits [31:0]
 0x004C       ``TBL_DATA1``           RW   0            Entry bits [63:32]
 0x0050       ``TBL_CMD``             WO   --           [0] read, [1] write, reads 0
 0x0054       ``TBL_STATUS``          RO   0            [0] ``BUSY``, [1] ``ERROR``
+0x0060       ``TIMEOUT_LOG``         RO   0            [31] valid, [27:16] flow, [11:0] ticket
+0x0064       ``TIMEOUT_LOG_LOST``    RO   0            Timeout reports that found the log full
+0x0068       ``LATE_LOG``            RO   0            [31] valid, [27:16] flow, [11:0] ticket
+0x006C       ``LATE_LOG_LOST``       RO   0            Late reports that found the log full
 ============ ======================= ==== ============ ================================================
 
 Unlisted bits read 0 and are ignored on write.
+
+Timeout and late logs
+---------------------
+
+The timeout log holds the flow and ticket of each ticket skipped by the
+timeout, and the late log those of each late completion. Each log keeps 16
+entries, oldest first. A read of ``TIMEOUT_LOG`` or ``LATE_LOG`` returns the
+oldest entry with bit 31 set and removes it, or 0 when the log is empty, so you
+drain a log by reading until bit 31 is clear. A report that finds its log
+full is dropped and counted in the log's ``_LOST`` register.
 
 Counters
 --------
@@ -55,6 +70,7 @@ Offset       Name                          Counts
 0x0114       ``CNT_SKIPS``                 Skips dropped
 0x0118       ``CNT_RELEASED``              Ordered descriptors released
 0x011C       ``CNT_UNORDERED``             Unordered descriptors passed on
+0x0120       ``CNT_TIMEOUTS``              Tickets skipped by the timeout
 0x0140       ``CNT_ACCEPTED``              Descriptors admitted
 0x0144       ``CNT_DEQUEUED``              Descriptors dequeued
 0x0148       ``CNT_DROP_QUEUE``            Drops for the queue maximum
@@ -88,6 +104,7 @@ Bit Name            Event
 3   ``RESYNC``      A credit sync request was sent
 4   ``ECC_SINGLE``  A corrected single-bit error
 5   ``ECC_DOUBLE``  A detected double-bit error
+6   ``TIMEOUT``     A ticket was skipped by the timeout
 === =============== ===============================================
 
 Table window

@@ -4,8 +4,9 @@ Ordered release
 ``stm_order`` issues tickets, holds every outstanding ordered ticket in a
 reorder buffer (ROB) and releases the completed descriptors of each flow in
 ticket order to the buffer manager. Completions of unordered tickets bypass the
-ROB and go straight to the enqueue output. The unit is built from three
-modules:
+ROB and go straight to the enqueue output. An ordered ticket that is not
+completed in time is skipped by the stuck-ticket timeout. The unit is built
+from these modules:
 
 ================== ==========================================================
 Module             Contents
@@ -17,6 +18,8 @@ Module             Contents
                    release, descriptor RAM
 ``stm_order_wbuf`` Small write queue in front of a RAM write port, with a
                    lookup of the newest queued write to an address
+``stm_order_tick`` Age tick of ``interval / 16`` cycles, at least one cycle
+``stm_order_hold`` Table of timed-out ticket ranges and the request hold
 ================== ==========================================================
 
 ``stm_order_pkg`` holds the per-flow record types and the two window
@@ -52,6 +55,11 @@ C1        Completion            Route by ticket mode, match the tag
 C2        Completion            Classify and set ``complete`` (ordering
                                 point), queue the descriptor write, or push
                                 an unordered descriptor to its output queue
+T0        Timeout               Find the lowest expired incomplete head in
+                                each group of 32 entries
+T1        Timeout               Pick the lowest group
+T2        Timeout               Recheck the pick and mark it timed out
+                                (ordering point)
 R0        Release               Pop the ready list, free the entry, set
                                 ``head`` on the successor, write now-serving,
                                 read the descriptor RAM (ordering point)
@@ -72,12 +80,15 @@ Array               Entries x bits               Contents
 Issue RAM           ``FLOWS`` x 36               Next ticket (12), last entry (10),
                                                  switched (1), mode (1), boundary (12)
 Mode RAM            ``FLOWS`` x 14               Copy of switched, mode and boundary for
-                                                 the completion path
+                                                 the completion path, written through a
+                                                 six-entry write queue
 Now-serving RAM     ``FLOWS`` x 12               Ticket after the last one released
 Descriptor RAM      ``ROB_ENTRIES`` x 72         Descriptor with SECDED (64 + 8)
-Entry flip-flops    ``ROB_ENTRIES`` x 49         valid, complete, head, skip, link valid,
-                                                 link (10), flow (12), ticket (12),
-                                                 ready-list link (10)
+Entry flip-flops    ``ROB_ENTRIES`` x 55         valid, complete, head, skip, timed out,
+                                                 link valid, link (10), flow (12),
+                                                 ticket (12), ready-list link (10), age (5)
+Hold table          16 x 54                      valid, flow (12), first (12), last (12),
+                                                 next ticket (12), age (5)
 =================== ============================ =========================================
 
 All RAMs are ``stm_ram_1r1w`` instances. The skip bit is kept in a flip-flop
@@ -108,9 +119,37 @@ linked behind it. Otherwise the predecessor has been released (or was
 unordered), and the new entry starts as the flow's head.
 
 ``o_tkt_ready`` is low while fewer than four entries are free after the
-claims of requests in I1 and I2, while the issue write queue could
-overflow, and in the one cycle a FLOW table access takes the I0 slot. It
-depends only on internal state.
+claims of requests in I1 and I2, while the issue or mode write queue could
+overflow, and in the one cycle a FLOW table access takes the I0 slot. Apart
+from the hold of timed-out tickets (see Timeout) it depends only on internal
+state.
+
+Boundary retirement
+~~~~~~~~~~~~~~~~~~~
+
+A ticket at ``B + 2048`` or beyond, issued while the flow's ``switched`` bit
+is set, retires the boundary unless the flow is pending. The flow is pending
+when it is unordered and its last entry is still valid, belongs to the flow
+and holds a ticket in the half window before ``B``. Such an entry is an
+ordered ticket before the boundary, or one issued in the old mode after
+``B + 2048`` while the boundary was kept, which counts as before ``B``
+because tickets are compared modulo 4,096. The retiring ticket itself
+already takes the current mode. The issue record is written back with
+``switched`` cleared, and in I2 the cleared record is pushed into the mode
+write queue, where the completion path finds it (C1 looks up the queue and the
+last write that reached the RAM ahead of the RAM word). A completion of the
+retiring ticket reaches C1 at least four cycles after I1, so it always sees
+the retirement.
+
+A FLOW table write pushes its record into the same queue in its C0 slot. A
+retirement in I2 takes the queue first, and the table write waits a cycle.
+The two never concern the same flow, because a write leaves the flow at
+distance 0 from its new boundary.
+
+A new ordered entry is linked behind the flow's last entry whenever that entry
+is still valid and belongs to the flow. The last entry always holds the flow's
+newest ordered ticket, so a ticket issued in the old mode past ``B + 2048``
+waits behind the stuck tickets before ``B``.
 
 Completions
 ~~~~~~~~~~~
@@ -126,8 +165,9 @@ C2 result                 Action
 ========================= ===============================================
 Match, not complete       Accepted: set ``complete`` and ``skip``, queue
                           the descriptor write, count ``completions``
+Match, timed out          Late: dropped, counted, reported
 Match, complete           Duplicate: dropped, counted
-No match, late window     Late: dropped, counted
+No match, late window     Late: dropped, counted, reported
 No match, otherwise       Out of window: dropped, counted
 ========================= ===============================================
 
@@ -148,10 +188,11 @@ Release
 
 An entry is releasable when it is valid, ``head`` and ``complete``. Releasable
 entries are kept in a ready list, a linked list threaded through the entries'
-ready-list links, in the order in which they became releasable. At most two
-entries join per cycle: an accepted completion of a head entry, and the
-successor of the entry released in that cycle when the successor is
-complete (or is completed in that same cycle). Release pops the list head.
+ready-list links, in the order in which they became releasable. At most three
+entries join per cycle: an accepted completion of a head entry, the successor
+of the entry released in that cycle when the successor is complete (or is
+completed or timed out in that same cycle), and a head marked by the timeout
+picker. Release pops the list head.
 
 Each flow has at most one releasable entry (its head), so first-ready
 first-served is round robin over the flows with releasable tickets. A flow
@@ -192,6 +233,17 @@ Duplicate of a ticket being released          The entry is still valid and compl
                                               so it is a duplicate.
 Descriptor write still queued at release      The release reads the write queue in R0 and
                                               takes its newest word over the RAM word.
+Completion and timeout of one entry in one    The completion is accepted and the mark is
+cycle                                         dropped, in both the picker and the
+                                              successor path.
+Completion after the mark, before the         The timed-out bit turns the match into a late
+release                                       completion.
+Timeout pick that is two cycles old           T2 rechecks valid, head, complete and expired
+                                              on the present bits.
+Retirement and mode write in one cycle        The retirement is queued first and the table
+                                              write waits one cycle.
+Request while the same flow is in I1          The hold compares the next-ticket copy plus
+                                              one.
 RAM write refused                             Issue and descriptor writes wait in small
                                               queues that gate the readies. Now-serving and
                                               mode writes are made only when the port is
@@ -223,24 +275,71 @@ forwarded now-serving and the boundary. An index at or beyond ``FLOWS`` is
 answered at once with ``error``. A command that arrives during the sweep waits
 for it.
 
-Note that the boundary rule is applied exactly as the interface
-specification states it. A flow that has issued 2,048 or more tickets since
-its last mode change sees the rest of the half window routed to its old mode.
 
-Later features
---------------
+Timeout
+-------
 
-The stuck-ticket timeout needs an age count per entry and an encoder that
-finds an expired head. Its skip is one more event that sets ``complete`` at
-the C2 edge, with ``skip`` set, so a completion, a release and a timeout of
-one entry meeting in one cycle still have one outcome, and the ready list
-takes it like any other completion. Its late completion then misses the tag
-match and is dropped. Once the timeout exists, a flow can wrap and reissue
-the number of a ticket that was skipped, and a very late completion of the
-old ticket then matches the new entry. The completion carries only 12 bits,
-so the tag cannot tell the two apart. This needs a rule in the specification
-(for example, that the engines never hold a ticket longer than a fixed
-bound), and the check belongs in C2 beside the late test.
+``stm_order_tick`` divides ``TIMEOUT`` by 16 (at least one cycle) and ticks
+once per period. Each entry has a 5-bit age that is loaded at allocation with
+the ticks seen in I1 and I2, steps at every tick while the entry is incomplete
+and stops at 17. An entry counts as expired from the cycle of its 17th tick.
+``TIMEOUT`` = 0 clears the expired bits, so nothing is skipped.
+
+The picker finds the lowest valid, ``head``, incomplete and expired entry in
+two registered steps: the lowest candidate of each group of 32 entries (T0),
+then the lowest group (T1). In T2, at the ordering stage, the pick is checked
+against the present bits. It is marked unless it has become complete, and a
+completion accepted for it in the same cycle wins. A marked entry gets
+``complete``, ``skip`` and ``timed out`` and joins the ready list at once,
+because it is a head. It is released as a skip from the next cycle on.
+
+A release whose successor is already expired and not completing marks the
+successor in the same edge that makes it head, and the successor joins the
+ready list there. A flow whose engine died therefore loses one entry per
+cycle once the first has expired, without the picker. The picker marks an
+expired head at most two cycles after its 17th tick.
+
+A completion that matches a timed-out entry before its release is late, not
+a duplicate. The release of a timed-out entry counts ``timeouts`` instead of
+``skips`` and drives ``o_timeout_valid``, ``o_timeout_flow`` and
+``o_timeout_ticket`` in the next cycle. Every late completion drives
+``o_late_valid``, ``o_late_flow`` and ``o_late_ticket`` the cycle after C2.
+
+Hold of timed-out tickets
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``stm_order_hold`` keeps 16 ranges in flip-flops. A range holds a flow, the
+first and last ticket of a run of timed-out tickets, a copy of the flow's next
+ticket and a 5-bit age in ticks of ``ENGINE_LIFETIME / 16`` cycles. Each
+reported timeout is recorded in the cycle after its report:
+
+* It extends a range of its flow when it is 1 to 16 tickets past the range's
+  last ticket and less than 1,024 past its first. The age restarts.
+* Otherwise it takes the lowest free range.
+* With ``ENGINE_LIFETIME`` = 0 it is not recorded.
+
+A range is dropped at its 17th tick. A late completion of its first ticket
+moves the first ticket on (and drops a range of one ticket), and one of its
+last ticket moves the last ticket back. A late completion inside the range is
+ignored, which holds more than needed and is safe.
+
+The next-ticket copy follows every ticket of the flow in I1. A request in I0
+is held when a range of its flow covers the copy, or the copy plus one when
+I1 holds a ticket of the same flow, so the check needs only ``i_tkt_flow``,
+16 comparators and registered range bits. A new range starts with the copy
+one past its ticket. The copy can then lag the real next ticket, but both lie
+outside the range, and the next ticket of the flow in I1 makes it exact. The
+ticket number cannot come round again before the range is recorded, because
+the entry stays in the ROB until it is released and at most 1,024 ordered and
+2,048 unordered tickets can follow it there.
+
+The picker and the successor path mark only while the table has at least two
+free ranges beyond the entries already marked and the report on its way to the
+table. Every timeout therefore finds a range, and with a full table the timeout
+waits instead of forgetting a ticket.
+
+Soft reset
+----------
 
 A soft reset must keep each flow's next ticket and set now-serving to it.
 The next ticket lives in the issue RAM and now-serving in its own RAM, so a
@@ -280,4 +379,20 @@ Assertion                                Checks
 ``one_config_request``                   A FLOW request arrives only when the unit is idle.
 ``serving_write_ready``                  A release happens only when its now-serving write
                                          is taken.
+``timed_out_is_skip``                    A timed-out entry is complete and a skip.
+``marked_count_matches``                 The marked count equals the timed-out entries.
+``timeout_needs_expired_head``           Only an expired, incomplete head is marked.
+``timeouts_distinct``                    The picker and the successor path never mark one
+                                         entry together.
+``completion_beats_timeout``             An accepted completion is never also marked.
+``age_in_range``                         An entry starts with fewer than 17 ticks.
+``retire_after_window``                  Only a switched, non-pending flow retires.
+``mode_queue_room``                      The mode write queue never overflows.
+``timeout_hold_room``                    The hold table has a free range for every marked
+                                         entry and report.
+``held_request_waits``                   A held request is never taken.
+``record_has_room``, ``record_one_slot`` A record finds exactly one range.
+``free_count_matches`` (hold)            The hold table's free count is exact.
+``range_span``                           No range spans 1,024 tickets or more.
+``count_settles``                        The tick counter restarts after a tick.
 ======================================== ==================================================

@@ -70,6 +70,17 @@ clearing write keeps the bit set. ``INIT_DONE`` is the rising edge of
 when the sweep is already over in the first cycle after reset. ``o_irq`` is
 the OR of status AND enable, taken from flip-flops.
 
+Timeout and late logs
+---------------------
+
+Each log is a 16-entry ``stm_fifo`` of 24 bits (flow and ticket), pushed by
+the report pulses of ordered release (``i_timeout_valid``, ``i_late_valid``).
+A read accepted at ``TIMEOUT_LOG`` or ``LATE_LOG`` captures the oldest entry
+with bit 31 set and pops it in the same edge, or captures 0 when the log is
+empty. A report that finds the log full is pushed only if a read pops the log
+in the same cycle. Otherwise it is counted in the log's ``_LOST`` register,
+which wraps at 32 bits. ``i_timeout_valid`` also sets ``IRQ_STATUS.TIMEOUT``.
+
 Table window
 ------------
 
@@ -115,4 +126,7 @@ Assertion                     Checks
 ``request_needs_init``        No config request is sent before the sweep has ended.
 ``start_only_when_idle``      A command starts only when the sequencer is idle.
 ``quiet_bus_when_idle``       No response arrives while no request is outstanding.
+``log_count_bounds``          Neither log holds more than 16 entries.
+``timeout_log_lost``          A timeout report is dropped only when the log is full and not
+                              read in that cycle.
 ============================= ==============================================================
