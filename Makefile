@@ -1,0 +1,68 @@
+# Stettler-TM
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+BUILD := $(ROOT)/build
+
+include $(ROOT)/tools/tools.mk
+
+TOP := stm_top
+TOP_LIST := rtl/stm_top.f
+LINT_WAIVERS := rtl/lint/verilator.vlt
+MURPHI_DIR := dv/murphi
+MURPHI_CFLAGS := -O2 -mcx16
+MODEL_TIMEOUT := 300
+
+.DEFAULT_GOAL := help
+.PHONY: help lint lint-verilator lint-slang test elab model mutants
+
+help:
+	@echo "Targets:"
+	@echo "  lint     Verilator -Wall and slang on the shipped build"
+	@echo "  test     every test of dv/tests.list in the simulator and in Verilator"
+	@echo "  elab     design-rule read of the shipped build by synthesis"
+	@echo "  model    the Murphi models of dv/murphi"
+	@echo "  mutants  the mutants of the units in dv/mutants/units_in_ci.txt"
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	cd $(ROOT) && verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(TOP_LIST)
+
+# Fail on warnings too, because slang only warns on many real faults
+lint-slang:
+	cd $(ROOT) && slang --top $(TOP) -f $(TOP_LIST) -Werror
+
+test:
+	cd $(ROOT) && SIM_RUN=$(SIM_RUN) dv/run_tests.sh
+
+elab:
+	cd $(ROOT) && $(call ELAB,$(TOP),$(TOP_LIST))
+
+# Run the models' own build where it exists, else check each model here
+model:
+	@command -v rumur >/dev/null || $$([[ $$(id -u) == 0 ]] || echo sudo) apt-get install -y rumur
+	@if [[ -f $(MURPHI_DIR)/Makefile ]]; then \
+	  $(MAKE) -C $(MURPHI_DIR) CFLAGS="$(MURPHI_CFLAGS)"; \
+	else \
+	  models=$$(ls $(MURPHI_DIR)/*.m 2>/dev/null); \
+	  [[ -n $$models ]] || { echo "no Murphi models in $(MURPHI_DIR)"; exit 1; }; \
+	  mkdir -p $(BUILD)/murphi; \
+	  for model in $$models; do \
+	    name=$$(basename $$model .m); \
+	    echo "model $$name"; \
+	    rumur $$model --output $(BUILD)/murphi/$$name.c || exit 1; \
+	    cc $(MURPHI_CFLAGS) -o $(BUILD)/murphi/$$name $(BUILD)/murphi/$$name.c -lpthread || exit 1; \
+	    timeout $(MODEL_TIMEOUT) $(BUILD)/murphi/$$name >$(BUILD)/murphi/$$name.log 2>&1; \
+	    status=$$?; \
+	    tail -n 5 $(BUILD)/murphi/$$name.log; \
+	    if (( status == 124 )); then echo "model $$name FAILED: over $(MODEL_TIMEOUT) s"; exit 1; fi; \
+	    grep -q 'No error found' $(BUILD)/murphi/$$name.log || \
+	    { echo "model $$name FAILED"; exit 1; }; \
+	  done; \
+	fi
+
+mutants:
+	cd $(ROOT) && dv/mutants/run.sh --units dv/mutants/units_in_ci.txt
+

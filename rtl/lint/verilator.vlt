@@ -1,0 +1,13 @@
+`verilator_config
+
+// Field names such as queue and double only clash with C++ words inside the
+// generated model, which Verilator renames on its own.
+lint_off -rule SYMRSVDWORD -file "*rtl/common/stm_pkg.sv"
+
+// The package limits describe the full-size block for the testbenches and the
+// register header, so a build need not read every one.
+lint_off -rule UNUSEDPARAM -file "*rtl/common/stm_pkg.sv" -match "*_MAX'"
+
+// The model's testbench hooks take int arguments for any RAM size and use
+// only the low bits.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/stm_ram_1r1w.sv" -match "Bits of function variable are not used: *"
