@@ -501,6 +501,9 @@ module tb;
     for (int index = 0; index < count; index++) begin
       int queue = ($urandom_range(3, 0) == 0) ? $urandom_range(queues - 1, 0) :
           $urandom_range(7, 0);
+
+      // Name a queue beyond the reduced table now and then
+      if (!full && $urandom_range(99, 0) == 0) queue = $urandom_range(QUEUES_MAX - 1, queues);
       enqueue(queue, 1, 3);
       if (index % 1000 == 999) begin
         while (enqueue_queue.size() > 0) @(posedge clk);

@@ -191,6 +191,7 @@ module tb;
   int engine_percent = 0;
   int skip_percent = 0;
   int stray_percent = 0;
+  int stray_flows = 1;
   int strays_sent[5];
   bit engine_on = 1'b0;
   bit engine_in_order = 1'b0;
@@ -347,7 +348,8 @@ module tb;
 
   // Build a stray completion whose outcome does not depend on release timing
   function automatic bit make_stray(output completion_t item, output ref_cpl_e kind);
-    int flow = $urandom_range(flows - 1, 0);
+    int flow = ($urandom_range(3, 0) == 0) ? $urandom_range(flows - 1, 0) :
+        $urandom_range(stray_flows - 1, 0);
     ref_flow state = model.get(flow);
     int choice = $urandom_range(2, 0);
     if (state.mode != MODE_ORDERED || state.old_mode != MODE_ORDERED) return 1'b0;
@@ -635,6 +637,7 @@ module tb;
     engine_percent = 60;
     skip_percent = 10;
     stray_percent = 6;
+    stray_flows = hot_flows;
 
     // Make a few flows unordered before traffic
     for (int flow = flows - 2; flow < flows; flow++) write_mode(flow, MODE_UNORDERED);
