@@ -150,7 +150,6 @@ package stm_ref_pkg;
     ref_flow flow_state[int];
     stm_order_cnt_t cnt;
     int rejects;
-    int timeouts;
     int ordered_outstanding;
     bit unordered_seen[int];
 
@@ -159,7 +158,6 @@ package stm_ref_pkg;
       this.rob_entries = rob_entries;
       cnt = '0;
       rejects = 0;
-      timeouts = 0;
       ordered_outstanding = 0;
     endfunction
 
@@ -267,7 +265,7 @@ package stm_ref_pkg;
       if (state.serving == ordered_limit(state) || state.is_completed(state.serving)) return 1'b0;
       state.serving = ticket_add(state.serving, 1);
       ordered_outstanding--;
-      timeouts++;
+      cnt.timeouts++;
       return 1'b1;
     endfunction
 

@@ -37,6 +37,7 @@ module tb;
   logic [DESC_W-1:0] cpl_desc = '0;
   logic enq_ready = 1'b0;
   logic [31:0] timeout_cycles = 32'h0000_4000;
+  logic [31:0] engine_lifetime = 32'h0001_0000;
   stm_cfg_req_t cfg_req = '0;
   stm_gcfg_t gcfg;
 
@@ -44,6 +45,7 @@ module tb;
   assign gcfg.resync_interval = 32'h0000_0400;
   assign gcfg.watchdog_interval = 32'h0001_0000;
   assign gcfg.shared_max = COUNT_W'(65536);
+  assign gcfg.engine_lifetime = engine_lifetime;
 
   // Outputs of both sizes
   logic small_init_done, full_init_done;
@@ -57,6 +59,12 @@ module tb;
   stm_cfg_rsp_t small_cfg_rsp, full_cfg_rsp;
   stm_order_cnt_t small_cnt, full_cnt;
   logic small_reject, full_reject;
+  logic small_timeout_valid, full_timeout_valid;
+  logic [FLOW_W-1:0] small_timeout_flow, full_timeout_flow;
+  logic [TICKET_W-1:0] small_timeout_ticket, full_timeout_ticket;
+  logic small_late_valid, full_late_valid;
+  logic [FLOW_W-1:0] small_late_flow, full_late_flow;
+  logic [TICKET_W-1:0] small_late_ticket, full_late_ticket;
 
   stm_order #(
       .FLOWS(SMALL_FLOWS),
@@ -85,7 +93,13 @@ module tb;
       .o_cfg_rsp(small_cfg_rsp),
       .i_gcfg(gcfg),
       .o_cnt(small_cnt),
-      .o_reject_evt(small_reject)
+      .o_reject_evt(small_reject),
+      .o_timeout_valid(small_timeout_valid),
+      .o_timeout_flow(small_timeout_flow),
+      .o_timeout_ticket(small_timeout_ticket),
+      .o_late_valid(small_late_valid),
+      .o_late_flow(small_late_flow),
+      .o_late_ticket(small_late_ticket)
   );
 
   stm_order #(
@@ -115,7 +129,13 @@ module tb;
       .o_cfg_rsp(full_cfg_rsp),
       .i_gcfg(gcfg),
       .o_cnt(full_cnt),
-      .o_reject_evt(full_reject)
+      .o_reject_evt(full_reject),
+      .o_timeout_valid(full_timeout_valid),
+      .o_timeout_flow(full_timeout_flow),
+      .o_timeout_ticket(full_timeout_ticket),
+      .o_late_valid(full_late_valid),
+      .o_late_flow(full_late_flow),
+      .o_late_ticket(full_late_ticket)
   );
 
   // Selected outputs
@@ -130,6 +150,12 @@ module tb;
   stm_cfg_rsp_t cfg_rsp;
   stm_order_cnt_t cnt;
   logic reject_evt;
+  logic timeout_valid;
+  logic [FLOW_W-1:0] timeout_flow;
+  logic [TICKET_W-1:0] timeout_ticket;
+  logic late_valid;
+  logic [FLOW_W-1:0] late_flow;
+  logic [TICKET_W-1:0] late_ticket;
 
   assign init_done = full ? full_init_done : small_init_done;
   assign tkt_ready = full ? full_tkt_ready : small_tkt_ready;
@@ -142,6 +168,12 @@ module tb;
   assign cfg_rsp = full ? full_cfg_rsp : small_cfg_rsp;
   assign cnt = full ? full_cnt : small_cnt;
   assign reject_evt = full ? full_reject : small_reject;
+  assign timeout_valid = full ? full_timeout_valid : small_timeout_valid;
+  assign timeout_flow = full ? full_timeout_flow : small_timeout_flow;
+  assign timeout_ticket = full ? full_timeout_ticket : small_timeout_ticket;
+  assign late_valid = full ? full_late_valid : small_late_valid;
+  assign late_flow = full ? full_late_flow : small_late_flow;
+  assign late_ticket = full ? full_late_ticket : small_late_ticket;
 
   // Test state
   typedef struct {
@@ -186,6 +218,9 @@ module tb;
   int completions_done = 0;
   int outputs_seen = 0;
   int reject_pulses = 0;
+  int timeout_pulses = 0;
+  int late_expected[$];
+  int issue_hold_cycles = 0;
   int enq_ready_percent = 100;
   int request_gap_percent = 0;
   int engine_percent = 0;
@@ -232,6 +267,28 @@ module tb;
     if (cycle - issue_cycle[key] < earliest) return 1'b0;
     timed_out[key] = 1'b1;
     return model.time_out(flow);
+  endfunction
+
+  // Match a timeout report with the model, taking the skip if the scoreboard has not yet
+  function automatic void check_timeout(input int flow, input logic [TICKET_W-1:0] ticket);
+    ref_flow state = model.get(flow);
+    int key = key_of(flow, ticket);
+    longint earliest;
+    longint latest;
+    timeout_pulses++;
+    timeout_window(timeout_cycles, earliest, latest);
+    if (timed_out.exists(key)) return;
+    if (state.serving != ticket || state.is_completed(ticket) || !issue_cycle.exists(key)) begin
+      fail($sformatf("timeout of flow %0d ticket %0d, which is not an incomplete head", flow,
+                     ticket));
+      return;
+    end
+    if (cycle - issue_cycle[key] < earliest || cycle - issue_cycle[key] > latest + 8) begin
+      fail($sformatf("flow %0d ticket %0d timed out %0d cycles after issue, window %0d to %0d",
+                     flow, ticket, cycle - issue_cycle[key], earliest, latest));
+    end
+    timed_out[key] = 1'b1;
+    void'(model.time_out(flow));
   endfunction
 
   // Skip every due head at a quiet point
@@ -319,6 +376,7 @@ module tb;
         if (completion_queue.size() > 0) void'(completion_queue.pop_front());
         outcome = model.complete(item.flow, item.ticket, item.skip, item.desc);
         complete_cycle[key_of(item.flow, item.ticket)] = cycle;
+        if (outcome == CPL_LATE) late_expected.push_back(key_of(item.flow, item.ticket));
         if (outcome == CPL_UNORDERED && !item.skip) begin
           unordered_expected[key_of(item.flow, item.ticket)].push_back(item.desc);
         end
@@ -449,6 +507,15 @@ module tb;
     forever begin
       @(posedge clk);
       if (rst_n && reject_evt === 1'b1) reject_pulses++;
+      if (rst_n && late_valid === 1'b1) begin
+        int key = key_of(int'(late_flow), late_ticket);
+        if (late_expected.size() == 0 || late_expected[0] != key) begin
+          fail($sformatf("late report flow %0d ticket %0d not expected", late_flow, late_ticket));
+        end else begin
+          void'(late_expected.pop_front());
+        end
+      end
+      if (rst_n && timeout_valid === 1'b1) check_timeout(int'(timeout_flow), timeout_ticket);
       if (rst_n && !init_done && (tkt_ready !== 1'b0 || cpl_ready !== 1'b0)) begin
         fail("ticket or completion ready high before the sweep ended");
       end
@@ -583,11 +650,17 @@ module tb;
     stm_order_cnt_t expected = model.cnt;
     if (cnt != expected) begin
       fail($sformatf(
-           "counters tickets %0d cpl %0d dup %0d late %0d oow %0d skip %0d rel %0d unord %0d, expected %0d %0d %0d %0d %0d %0d %0d %0d",
+           "counters tickets %0d cpl %0d dup %0d late %0d oow %0d skip %0d rel %0d unord %0d tmo %0d, expected %0d %0d %0d %0d %0d %0d %0d %0d %0d",
            cnt.tickets, cnt.completions, cnt.duplicates, cnt.late, cnt.out_of_window, cnt.skips,
-           cnt.released, cnt.unordered, expected.tickets, expected.completions,
+           cnt.released, cnt.unordered, cnt.timeouts, expected.tickets, expected.completions,
            expected.duplicates, expected.late, expected.out_of_window, expected.skips,
-           expected.released, expected.unordered));
+           expected.released, expected.unordered, expected.timeouts));
+    end
+    if (timeout_pulses != int'(model.cnt.timeouts)) begin
+      fail($sformatf("%0d timeout reports, expected %0d", timeout_pulses, model.cnt.timeouts));
+    end
+    if (late_expected.size() != 0) begin
+      fail($sformatf("%0d late completions were not reported", late_expected.size()));
     end
     if (reject_pulses != model.rejects) begin
       fail($sformatf("%0d reject events, expected %0d", reject_pulses, model.rejects));
@@ -955,8 +1028,10 @@ module tb;
     complete(10, 12'd9, 1'b1);
     wait_quiet();
     check_quiet_state();
-    $display("%0d tickets timed out", model.timeouts);
-    if (model.timeouts != 9) fail($sformatf("%0d tickets timed out, expected 9", model.timeouts));
+    $display("%0d tickets timed out", model.cnt.timeouts);
+    if (model.cnt.timeouts != 9) begin
+      fail($sformatf("%0d tickets timed out, expected 9", model.cnt.timeouts));
+    end
     check_flow_entry(4);
     check_flow_entry(10);
   endtask
@@ -989,7 +1064,11 @@ module tb;
     model = new(flows, rob_entries);
     unordered_expected.delete();
     release_cycle.delete();
+    issue_cycle.delete();
+    timed_out.delete();
+    late_expected.delete();
     reject_pulses = 0;
+    timeout_pulses = 0;
     @(posedge clk);
     if (enq_valid === 1'b1 || tkt_ready !== 1'b0) fail("traffic right after reset");
     wait_init();
