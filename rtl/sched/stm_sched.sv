@@ -57,6 +57,9 @@ module stm_sched
   localparam int ACTIVATION_W = $bits(activation_t);
   localparam int ACTIVATION_DEPTH = 16;
 
+  // Results keep arriving for the whole buffer manager pipeline after picks pause
+  localparam int RESULT_QUEUE_DEPTH = 16;
+
   // Per-queue pick-side state
   typedef struct packed {
     logic [COUNT_W-1:0] picks;
@@ -70,8 +73,14 @@ module stm_sched
   } qcfg_t;
 
   // Initialization sweep
-  logic            [  QINDEX_W:0]               init_count_r;
-  logic                                         sweep_done_r;
+  logic            [         6:0]               ram_init_done;
+
+  // Write queue levels
+  logic            [         6:0]               ram_hold;
+  logic                                         port_list_hold;
+  logic                                         queue_list_hold;
+  logic                                         pick_hold_r;
+  logic                                         pick_hold;
   logic                                         init_done;
   logic                                         port_list_done;
   logic                                         queue_list_done;
@@ -202,12 +211,9 @@ module stm_sched
   logic            [ QLIST_W-1:0]               queue_new_act_list;
   stm_list_state_t                              queue_new_act_state;
 
-  // RAM write ports
-  logic            [         6:0]               ram_wr_ready;
+  // Activation FIFO fill
   logic                                         activations_full;
   logic            [         4:0]               activations_count;
-  logic                                         sweep;
-  logic            [QINDEX_W-1:0]               sweep_index;
 
   // Lowest busy class of a group
   function automatic logic [CLASS_W-1:0] lowest_class(input logic [CLASSES-1:0] busy);
@@ -219,20 +225,27 @@ module stm_sched
     return class_id;
   endfunction
 
-  // Sweep the queue RAMs after reset
+  // Decline offers while a write queue behind the picks fills. Results follow the picks, so
+  // the refund queues count here although results cannot be paused themselves.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      init_count_r <= '0;
-      sweep_done_r <= 1'b0;
-    end else if (!sweep_done_r) begin
-      init_count_r <= init_count_r + 1'b1;
-      sweep_done_r <= (int'(init_count_r) == QUEUES - 1);
+      pick_hold_r <= 1'b0;
+    end else begin
+      pick_hold_r <= ram_hold[3] || ram_hold[4] || ram_hold[5];
     end
   end
 
-  assign sweep       = !sweep_done_r;
-  assign sweep_index = init_count_r[QINDEX_W-1:0];
-  assign init_done   = sweep_done_r && port_list_done && queue_list_done;
+  assign pick_hold = pick_hold_r || queue_list_hold || port_list_hold;
+
+  // Wait for every RAM sweep
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_done <= 1'b0;
+    end else begin
+      init_done <= (&ram_init_done) && port_list_done && queue_list_done;
+    end
+  end
+
   assign o_init_done = init_done;
 
   // ---------------------------------------------------------------------------
@@ -283,49 +296,52 @@ module stm_sched
         (group_mode_r[notice1_group_r[GINDEX_W-1:0]] == 2'(ARB_SP)) ? notice_prio_rd : '0;
   end
 
-  stm_ram_1r1w #(
+  stm_sched_ram #(
       .DEPTH(QUEUES),
       .WIDTH(COUNT_W)
   ) u_enq_notice (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .o_init_done(ram_init_done[0]),
       .i_rd_en(i_notice_valid),
       .i_rd_addr(i_notice_queue[QINDEX_W-1:0]),
       .o_rd_data(notice_enq_rd),
-      .i_wr_en(notice1_valid_r || sweep),
-      .i_wr_addr(sweep ? sweep_index : notice1_queue_r[QINDEX_W-1:0]),
-      .i_wr_data(sweep ? '0 : notice_enq_new),
-      .o_wr_ready(ram_wr_ready[0])
+      .i_wr_en(notice1_valid_r),
+      .i_wr_addr(notice1_queue_r[QINDEX_W-1:0]),
+      .i_wr_data(notice_enq_new),
+      .o_hold(ram_hold[0])
   );
 
-  stm_ram_1r1w #(
+  stm_sched_ram #(
       .DEPTH(QUEUES),
       .WIDTH(COUNT_W)
   ) u_enq_pick (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .o_init_done(ram_init_done[1]),
       .i_rd_en(stage2_pickable),
       .i_rd_addr(stage2_queue[QINDEX_W-1:0]),
       .o_rd_data(pick_enq_rd),
-      .i_wr_en(notice1_valid_r || sweep),
-      .i_wr_addr(sweep ? sweep_index : notice1_queue_r[QINDEX_W-1:0]),
-      .i_wr_data(sweep ? '0 : notice_enq_new),
-      .o_wr_ready(ram_wr_ready[1])
+      .i_wr_en(notice1_valid_r),
+      .i_wr_addr(notice1_queue_r[QINDEX_W-1:0]),
+      .i_wr_data(notice_enq_new),
+      .o_hold(ram_hold[1])
   );
 
-  stm_ram_1r1w #(
+  stm_sched_ram #(
       .DEPTH(QUEUES),
       .WIDTH(PRIO_W)
   ) u_prio (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .o_init_done(ram_init_done[2]),
       .i_rd_en(i_notice_valid),
       .i_rd_addr(i_notice_queue[QINDEX_W-1:0]),
       .o_rd_data(notice_prio_rd),
-      .i_wr_en(cfg_write_queue || sweep),
-      .i_wr_addr(sweep ? sweep_index : cfg_queue[QINDEX_W-1:0]),
-      .i_wr_data(sweep ? '0 : cfg_qcfg_new.prio),
-      .o_wr_ready(ram_wr_ready[2])
+      .i_wr_en(cfg_write_queue),
+      .i_wr_addr(cfg_queue[QINDEX_W-1:0]),
+      .i_wr_data(cfg_qcfg_new.prio),
+      .o_hold(ram_hold[2])
   );
 
   // ---------------------------------------------------------------------------
@@ -346,7 +362,7 @@ module stm_sched
       .o_count(activations_count)
   );
 
-  assign act_pop = !act_empty && init_done;
+  assign act_pop = !act_empty && init_done && !queue_list_hold && !port_list_hold;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -394,41 +410,47 @@ module stm_sched
     refund_new = refund_new + result1_refund_r;
   end
 
-  stm_ram_1r1w #(
+  stm_sched_ram #(
       .DEPTH(QUEUES),
-      .WIDTH(DEFICIT_W)
+      .WIDTH(DEFICIT_W),
+      .QUEUE_DEPTH(RESULT_QUEUE_DEPTH),
+      .HOLD_LEVEL(4)
   ) u_refund_result (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .o_init_done(ram_init_done[3]),
       .i_rd_en(i_result_valid),
       .i_rd_addr(i_result_queue[QINDEX_W-1:0]),
       .o_rd_data(refund_rd_a),
-      .i_wr_en(result1_valid_r || sweep),
-      .i_wr_addr(sweep ? sweep_index : result1_queue_r[QINDEX_W-1:0]),
-      .i_wr_data(sweep ? '0 : refund_new),
-      .o_wr_ready(ram_wr_ready[3])
+      .i_wr_en(result1_valid_r),
+      .i_wr_addr(result1_queue_r[QINDEX_W-1:0]),
+      .i_wr_data(refund_new),
+      .o_hold(ram_hold[3])
   );
 
-  stm_ram_1r1w #(
+  stm_sched_ram #(
       .DEPTH(QUEUES),
-      .WIDTH(DEFICIT_W)
+      .WIDTH(DEFICIT_W),
+      .QUEUE_DEPTH(RESULT_QUEUE_DEPTH),
+      .HOLD_LEVEL(4)
   ) u_refund_pick (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .o_init_done(ram_init_done[4]),
       .i_rd_en(stage2_pickable),
       .i_rd_addr(stage2_queue[QINDEX_W-1:0]),
       .o_rd_data(pick_refund_rd),
-      .i_wr_en(result1_valid_r || sweep),
-      .i_wr_addr(sweep ? sweep_index : result1_queue_r[QINDEX_W-1:0]),
-      .i_wr_data(sweep ? '0 : refund_new),
-      .o_wr_ready(ram_wr_ready[4])
+      .i_wr_en(result1_valid_r),
+      .i_wr_addr(result1_queue_r[QINDEX_W-1:0]),
+      .i_wr_data(refund_new),
+      .o_hold(ram_hold[4])
   );
 
   // ---------------------------------------------------------------------------
   // Config requests
 
   assign cfg_busy   = stage1_cfg_r || stage2_cfg_r || stage3_cfg_r;
-  assign cfg_inject = cfg_pending_r && init_done && !cfg_busy;
+  assign cfg_inject = cfg_pending_r && init_done && !cfg_busy && !ram_hold[2] && !ram_hold[6];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -466,7 +488,7 @@ module stm_sched
 
   // Drop a group whose last queue emptied after its last turn
   always_comb begin
-    stage1_live = stage1_offer_r && !stage1_cfg_r && (port_look.count != '0);
+    stage1_live = stage1_offer_r && !stage1_cfg_r && !pick_hold && (port_look.count != '0);
     stage1_group = list_head(port_look);
     stage1_stale = (group_count_r[stage1_group[GINDEX_W-1:0]] == '0);
     stage1_pickable = stage1_live && !stage1_stale &&
@@ -483,6 +505,7 @@ module stm_sched
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .o_init_done(port_list_done),
+      .o_hold(port_list_hold),
       .i_look_en(i_offer_valid),
       .i_look_list(i_offer_port[PINDEX_W-1:0]),
       .o_look_state(port_look),
@@ -547,6 +570,7 @@ module stm_sched
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .o_init_done(queue_list_done),
+      .o_hold(queue_list_hold),
       .i_look_en(stage1_pickable),
       .i_look_list(stage1_list),
       .o_look_state(queue_look),
@@ -569,37 +593,39 @@ module stm_sched
       .o_new_act_state(queue_new_act_state)
   );
 
-  stm_ram_1r1w #(
+  stm_sched_ram #(
       .DEPTH(QUEUES),
-      .WIDTH(QSTATE_W)
+      .WIDTH(QSTATE_W),
+      .SWEEP_VALUE(QSTATE_W'(QUANTUM_MIN))
   ) u_qstate (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .o_init_done(ram_init_done[5]),
       .i_rd_en(stage2_pickable),
       .i_rd_addr(stage2_queue[QINDEX_W-1:0]),
       .o_rd_data(pick_qstate_rd),
-      .i_wr_en(pick_take || sweep),
-      .i_wr_addr(sweep ? sweep_index : stage3_queue_r[QINDEX_W-1:0]),
-      .i_wr_data(sweep ? qstate_t
-'{picks: '0, credit: DEFICIT_W'(QUANTUM_MIN)}
-      : pick_qstate_new),
-      .o_wr_ready(ram_wr_ready[5])
+      .i_wr_en(pick_take),
+      .i_wr_addr(stage3_queue_r[QINDEX_W-1:0]),
+      .i_wr_data(pick_qstate_new),
+      .o_hold(ram_hold[5])
   );
 
   // The config slot reads the table entry in the pick's place
-  stm_ram_1r1w #(
+  stm_sched_ram #(
       .DEPTH(QUEUES),
-      .WIDTH(QCFG_W)
+      .WIDTH(QCFG_W),
+      .SWEEP_VALUE(QCFG_W'(QUANTUM_MIN))
   ) u_qcfg (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .o_init_done(ram_init_done[6]),
       .i_rd_en(stage2_pickable || stage2_cfg_r),
       .i_rd_addr(stage2_cfg_r ? cfg_r.index[QINDEX_W-1:0] : stage2_queue[QINDEX_W-1:0]),
       .o_rd_data(pick_qcfg_rd),
-      .i_wr_en(cfg_write_queue || sweep),
-      .i_wr_addr(sweep ? sweep_index : cfg_queue[QINDEX_W-1:0]),
-      .i_wr_data(sweep ? qcfg_t'{prio: '0, quantum: QUANTUM_W'(QUANTUM_MIN)} : cfg_qcfg_new),
-      .o_wr_ready(ram_wr_ready[6])
+      .i_wr_en(cfg_write_queue),
+      .i_wr_addr(cfg_queue[QINDEX_W-1:0]),
+      .i_wr_data(cfg_qcfg_new),
+      .o_hold(ram_hold[6])
   );
 
   // ---------------------------------------------------------------------------
@@ -854,10 +880,6 @@ module stm_sched
   result_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_result_valid |-> int'(i_result_queue) < QUEUES);
-
-  // Refused RAM writes are not handled in this release
-  ram_writes_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) &ram_wr_ready);
 
   activation_count_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

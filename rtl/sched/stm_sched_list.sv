@@ -12,6 +12,7 @@ module stm_sched_list
     input  logic                         i_clk,
     input  logic                         i_rst_n,
     output logic                         o_init_done,
+    output logic                         o_hold,
     // Lookup for the pick pipeline, answered in the next cycle
     input  logic                         i_look_en,
     input  logic            [LIST_W-1:0] i_look_list,
@@ -51,8 +52,14 @@ module stm_sched_list
     logic [LANE_W-1:0] patch_lane;
   } pending_t;
 
+  // Write queue levels
+  logic            [     WRITERS-1:0] bank_hold        [WRITERS];
+  logic            [     WRITERS-1:0] link_hold;
+  logic            [     WRITERS-1:0] link_init_done;
+  logic                               hold_r;
+
   // Initialization sweep
-  logic            [        LIST_W:0] init_count_r;
+  logic            [     WRITERS-1:0] bank_init_done   [WRITERS];
   logic                               init_done_r;
 
   // Banks and live-value table
@@ -64,8 +71,6 @@ module stm_sched_list
   logic                               look_live_r;
   logic                               act_live_r;
   logic            [      LIST_W-1:0] look_list_r;
-  logic                               bank_wr_ready    [WRITERS] [WRITERS];
-  logic                               link_wr_ready    [WRITERS];
 
   // Links
   logic            [      NODE_W-1:0] link_rd_data     [WRITERS];
@@ -123,14 +128,12 @@ module stm_sched_list
     return state;
   endfunction
 
-  // Sweep every list to empty after reset
+  // Wait for the sweep of the pick banks, which start live
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      init_count_r <= '0;
-      init_done_r  <= 1'b0;
-    end else if (!init_done_r) begin
-      init_count_r <= init_count_r + 1'b1;
-      init_done_r  <= (int'(init_count_r) == LISTS - 1);
+      init_done_r <= 1'b0;
+    end else begin
+      init_done_r <= (&bank_init_done[PICK]) && (&bank_init_done[ACT]) && (&link_init_done);
     end
   end
 
@@ -239,11 +242,11 @@ module stm_sched_list
     act_d2_r.patch_lane  <= '0;
   end
 
-  // Write the banks, or clear them during the sweep
+  // Write the banks
   always_comb begin
-    bank_wr_en[PICK]   = pick_d1_r.valid || !init_done_r;
-    bank_wr_addr[PICK] = init_done_r ? pick_d1_r.list : init_count_r[LIST_W-1:0];
-    bank_wr_data[PICK] = init_done_r ? pick_d1_patched : '0;
+    bank_wr_en[PICK]   = pick_d1_r.valid;
+    bank_wr_addr[PICK] = pick_d1_r.list;
+    bank_wr_data[PICK] = pick_d1_patched;
     bank_wr_en[ACT]    = act_d1_r.valid;
     bank_wr_addr[ACT]  = act_d1_r.list;
     bank_wr_data[ACT]  = act_d1_r.state;
@@ -277,37 +280,52 @@ module stm_sched_list
 
   for (genvar writer = 0; writer < WRITERS; writer++) begin : g_writer
     for (genvar reader = 0; reader < WRITERS; reader++) begin : g_reader
-      stm_ram_1r1w #(
+      stm_sched_ram #(
           .DEPTH(LISTS),
-          .WIDTH(LIST_STATE_W)
+          .WIDTH(LIST_STATE_W),
+          .SWEEP(writer == PICK)
       ) u_bank (
           .i_clk(i_clk),
           .i_rst_n(i_rst_n),
+          .o_init_done(bank_init_done[writer][reader]),
           .i_rd_en((reader == 0) ? i_look_en : i_act_look),
           .i_rd_addr((reader == 0) ? i_look_list : i_act_look_list),
           .o_rd_data(bank_rd_data[writer][reader]),
           .i_wr_en(bank_wr_en[writer]),
           .i_wr_addr(bank_wr_addr[writer]),
           .i_wr_data(bank_wr_data[writer]),
-          .o_wr_ready(bank_wr_ready[writer][reader])
+          .o_hold(bank_hold[writer][reader])
       );
     end
 
-    stm_ram_1r1w #(
+    stm_sched_ram #(
         .DEPTH(NODES),
-        .WIDTH(NODE_W)
+        .WIDTH(NODE_W),
+        .SWEEP(1'b0)
     ) u_link (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
+        .o_init_done(link_init_done[writer]),
         .i_rd_en(link_rd_en),
         .i_rd_addr(link_rd_addr[INDEX_W-1:0]),
         .o_rd_data(link_rd_data[writer]),
         .i_wr_en(link_wr_en[writer]),
         .i_wr_addr(link_wr_addr[writer][INDEX_W-1:0]),
         .i_wr_data(link_wr_data[writer]),
-        .o_wr_ready(link_wr_ready[writer])
+        .o_hold(link_hold[writer])
     );
   end
+
+  // Pause picks and activations while a write queue fills
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= 1'b0;
+    end else begin
+      hold_r <= (|bank_hold[PICK]) || (|bank_hold[ACT]) || (|link_hold);
+    end
+  end
+
+  assign o_hold = hold_r;
 
   // Record which bank holds each link
   always_ff @(posedge i_clk) begin
@@ -337,12 +355,6 @@ module stm_sched_list
   ops_after_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_pick_valid || i_act_valid || i_look_en || i_act_look) |-> init_done_r);
-
-  // Refused RAM writes are not handled in this release
-  ram_writes_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      bank_wr_ready[0][0] && bank_wr_ready[0][1] && bank_wr_ready[1][0] && bank_wr_ready[1][1] &&
-      link_wr_ready[0] && link_wr_ready[1]);
 
   links_disjoint :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
