@@ -7,3 +7,6 @@ SIM_RUN := $(TOOLS_DIR)/sim_run.sh
 
 # Design-rule read of a whole build: $(call ELAB,top,file_list)
 ELAB = gatesyn lint --top $(1) --rules chip --no-latches -f $(2)
+
+# Compile check of a bench without a run
+SIM_CHECK := $(TOOLS_DIR)/sim_check.sh
