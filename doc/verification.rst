@@ -65,12 +65,14 @@ Unit testbenches
 Each unit bench contains a reduced instance and a full-size instance of the
 unit. Only the instance that the test selects gets a clock.
 
-=========== ======================================================== ==========================
-Bench       Reduced size                                             Full size
-=========== ======================================================== ==========================
-``order``   ``FLOWS`` = 16, ``ROB_ENTRIES`` = 16                     4,096 flows, 1,024 entries
-``bufmgr``  ``QUEUES`` = 64, ``GROUPS`` = 8, ``DESCRIPTORS`` = 1,024 Default parameters
-=========== ======================================================== ==========================
+================= ======================================================== ==========================
+Bench             Reduced size                                             Full size
+================= ======================================================== ==========================
+``order``         ``FLOWS`` = 16, ``ROB_ENTRIES`` = 16                     4,096 flows, 1,024 entries
+``bufmgr``        ``QUEUES`` = 64, ``GROUPS`` = 8, ``DESCRIPTORS`` = 1,024 Default parameters
+``order_timeout`` ``FLOWS`` = 16, ``ROB_ENTRIES`` = 16, with the register   4,096 flows, 1,024 entries
+                  block for the logs
+================= ======================================================== ==========================
 
 Ordered release
 ~~~~~~~~~~~~~~~
@@ -109,6 +111,41 @@ target_c     Release gap after the predecessor with one to four  Ordered complet
 reset        Reset in traffic, readies low, then a new start     Reset and initialization
 timeout      A stuck ticket skipped within its window after      Timeout
              issue, its completion late, a dead flow drained
+race         ``order_timeout``: one completion per ticket swept  Timeout, design review row 1
+             from 6 to 28 cycles after the request with
+             ``TIMEOUT`` = 16, alone and behind a lost ticket.
+             Exactly one outcome each, one switch point, the
+             completion winning up to it
+measure      ``order_timeout``: timeout age of lost tickets for  Timeout
+             ``TIMEOUT`` from 1 to 4,000 against ``TIMEOUT`` and
+             17/16 of it (printed), no timeout at 0
+late         ``order_timeout``: late completions of timed-out    Timeout, Ordered completions
+             and released tickets dropped, counted and reported
+             on ``o_late_*``, timeouts on ``o_timeout_*``,
+             bursts of both, duplicates and out-of-window ones
+             not reported late
+rob_timeout  ``order_timeout``: a lost flow fills the reorder    Timeout, Ticket requests
+             buffer, the timeouts free it and the waiting
+             requests go in
+wrap_skip    ``order_timeout``: an engine skip at ticket 4,095   Timeout, Ordered completions (wrap)
+             on one flow and timeouts of 4,095 and 0 on another
+hold_expiry  ``order_timeout``: a flow issues 4,096 tickets      Timeout (hold of timed-out tickets)
+             after a lost one, other flows pass, the reissue is
+             held until ``ENGINE_LIFETIME`` after the timeout
+hold_late    ``order_timeout``: the hold ends when the late      Timeout (hold of timed-out tickets)
+             completion arrives, at the reissue, 3,000 tickets
+             on or at once
+logs         ``order_timeout``: ``TIMEOUT_LOG`` and ``LATE_LOG`` Timeout, Registers, Interrupts
+             with 20 events each, 16 entries in order, the
+             ``_LOST`` counts, ``IRQ_STATUS.TIMEOUT``
+engines      ``order_timeout``: engines that lose completions,   Timeout
+             deliver some after their timeout and one that dies
+lost_random  ``order_timeout``: random traffic with lost, late   Timeout, Ordered completions
+             and stray completions, unordered flows and
+             backpressure, ``TIMEOUT`` chosen by the seed
+dead_flow    ``order_timeout`` at full size: a dead engine's     Timeout, design review row 2
+             flow takes three requests in four, ticket ready
+             stays high and the flow loses one entry per request
 ============ =================================================== ===================================
 
 Buffer manager

@@ -17,7 +17,11 @@ module tb;
   localparam int RACE_MARGIN = 4;
   localparam int DECIDE_CYCLES = 16;
   localparam int HOLD_SLACK = 8;
-  localparam int REPORT_SLACK = 6;
+  localparam int STUCK_SLACK = 96;
+
+  // Ages count from the request transfer. The skip may count from the response instead, and its
+  // report follows the skip by a few cycles.
+  localparam int REPORT_SLACK = TICKET_LATENCY + 6;
 
   // Clock, reset and size select
   logic clk = 1'b0;
@@ -318,6 +322,7 @@ module tb;
   longint last_activity_cycle = 0;
   bit trace = 1'b0;
   bit plan_exact = 1'b0;
+  bit stuck_flagged[int];
 
   // Engine settings
   bit engine_on = 1'b1;
@@ -347,6 +352,12 @@ module tb;
     errors++;
     if (first_error == "") first_error = message;
     $display("ERROR cycle %0d: %s", cycle, message);
+
+    // Stop early once the unit is clearly broken, to keep the regression short
+    if (errors == 10) begin
+      $display("TEST FAILED: %s (%0d errors, stopped)", first_error, errors);
+      $finish;
+    end
   endfunction
 
   function automatic int key_of(input int flow, input logic [TICKET_W-1:0] ticket);
@@ -444,7 +455,7 @@ module tb;
                          state.next_ticket, cycle - tmodel.timeout_cycle[key]));
         end
         response.flow = flow;
-        response.ticket = tmodel.issue(flow, cycle + TICKET_LATENCY, mode);
+        response.ticket = tmodel.issue(flow, cycle, mode);
         if (trace) $display("%0d: ticket flow %0d ticket %0d", cycle, flow, response.ticket);
         response.due = cycle + TICKET_LATENCY;
         response_queue.push_back(response);
@@ -665,6 +676,23 @@ module tb;
 
           // Its late report may have come first
           if (entry.late_seen) void'(late_expected.pop_back());
+        end
+      end
+
+      // Flag an incomplete head left well past its expiry
+      if (cycle % 16 == 0 && timeout_cycles != 0) begin
+        longint earliest;
+        longint latest;
+        timeout_window(timeout_cycles, earliest, latest);
+        foreach (model.flow_state[flow]) begin
+          int open = tmodel.first_open(flow);
+          int key = key_of(flow, TICKET_W'(open));
+          if (open >= 0 && !undecided.exists(key) && !stuck_flagged.exists(key) &&
+              tmodel.age(flow, TICKET_W'(open), cycle) > latest + STUCK_SLACK) begin
+            stuck_flagged[key] = 1'b1;
+            fail($sformatf("flow %0d ticket %0d not timed out %0d cycles after the request", flow,
+                           open, tmodel.age(flow, TICKET_W'(open), cycle)));
+          end
         end
       end
 
@@ -937,7 +965,7 @@ module tb;
     tmodel.timeout = value;
     @(posedge clk);
     timeout_window(value, earliest, latest);
-    $display("cycle %0d: TIMEOUT %0d, expiry %0d to %0d cycles after issue", cycle, value,
+    $display("cycle %0d: TIMEOUT %0d, expiry %0d to %0d cycles after the request", cycle, value,
              earliest, latest);
   endtask
 
@@ -1041,8 +1069,8 @@ module tb;
     wait_drained(20);
     won = release_cycle.exists(key) || (!timeout_report.exists(key) && !late_report.exists(key));
     if (release_cycle.exists(key) == timeout_report.exists(key)) begin
-      fail($sformatf("flow %0d ticket %0d completed %0d cycles after issue: released %0d, timed out %0d",
-                     flow, ticket, delay - TICKET_LATENCY, release_cycle.exists(key),
+      fail($sformatf("flow %0d ticket %0d completed %0d cycles after the request: released %0d, timed out %0d",
+                     flow, ticket, delay, release_cycle.exists(key),
                      timeout_report.exists(key)));
     end
     if (timeout_report.exists(key) != late_report.exists(key)) begin
@@ -1068,10 +1096,10 @@ module tb;
     for (int behind = 0; behind < 2; behind++) begin
       int last_won = -1;
       int first_lost = -1;
-      for (int delay = 3; delay <= 25; delay++) begin
+      for (int delay = 6; delay <= 28; delay++) begin
         bit won;
-        race_point(behind ? 9 : 8, behind, delay + TICKET_LATENCY, won);
-        $display("cycle %0d: %s completion %0d cycles after issue %s", cycle,
+        race_point(behind ? 9 : 8, behind, delay, won);
+        $display("cycle %0d: %s completion %0d cycles after the request %s", cycle,
                  behind ? "second" : "lone", delay, won ? "released" : "late");
         if (won) begin
           last_won = delay;
@@ -1081,9 +1109,11 @@ module tb;
           first_lost = delay;
         end
       end
-      $display("MEASURE race %s ticket: last completion released %0d cycles after issue, first late %0d (TIMEOUT %0d, window %0d to %0d)",
-               behind ? "second" : "lone", last_won, first_lost, timeout_cycles, earliest, latest);
-      if (first_lost < earliest || first_lost > latest + 1 || first_lost != last_won + 1) begin
+      $display("MEASURE race %s ticket: last completion released %0d cycles after the request, first late %0d (TIMEOUT %0d, first late allowed %0d to %0d)",
+               behind ? "second" : "lone", last_won, first_lost, timeout_cycles, earliest,
+               latest + 1 + TICKET_LATENCY);
+      if (first_lost < earliest || first_lost > latest + 1 + TICKET_LATENCY ||
+          first_lost != last_won + 1) begin
         fail($sformatf("race boundary %0d/%0d outside the expiry window %0d to %0d", last_won,
                        first_lost, earliest, latest));
       end
@@ -1140,7 +1170,7 @@ module tb;
     if (int'(tmodel.timeouts) != dead_issued) begin
       fail($sformatf("%0d timeouts for %0d dead tickets", tmodel.timeouts, dead_issued));
     end
-    if (age_max > latest + 64) fail($sformatf("dead ticket skipped %0d cycles after issue", age_max));
+    if (age_max > latest + 64) fail($sformatf("dead ticket skipped %0d cycles after the request", age_max));
     if (worst_outstanding > int'(latest) + 64) begin
       fail($sformatf("dead flow held %0d entries", worst_outstanding));
     end
@@ -1177,7 +1207,7 @@ module tb;
       fail($sformatf("%0d timeouts freed the buffer, expected %0d", age_count, first_batch));
     end
     if (age_max > latest + REPORT_SLACK + first_batch) begin
-      fail($sformatf("stuck ticket skipped %0d cycles after issue, latest %0d", age_max, latest));
+      fail($sformatf("stuck ticket skipped %0d cycles after the request, latest %0d", age_max, latest));
     end
     wait_drained();
     for (int index = 0; index < first_batch; index++) complete_now(stuck_flow, TICKET_W'(index));
@@ -1204,12 +1234,12 @@ module tb;
       wait_requests();
       idle(int'(latest) + 20);
       wait_drained();
-      $display("MEASURE TIMEOUT %0d: skipped %0d to %0d cycles after issue, %.3f to %.3f of TIMEOUT (expected %0d to %0d)",
+      $display("MEASURE TIMEOUT %0d: skipped %0d to %0d cycles after the request, %.3f to %.3f of TIMEOUT (expected %0d to %0d)",
                timeout_cycles, age_min, age_max, real'(age_min) / real'(timeout_cycles),
                real'(age_max) / real'(timeout_cycles), earliest, latest);
       if (age_count != batch) fail($sformatf("%0d of %0d lost tickets timed out", age_count, batch));
       if (age_max > latest + REPORT_SLACK + batch) begin
-        fail($sformatf("TIMEOUT %0d: skipped %0d cycles after issue, latest %0d", timeout_cycles,
+        fail($sformatf("TIMEOUT %0d: skipped %0d cycles after the request, latest %0d", timeout_cycles,
                        age_max, latest));
       end
 
@@ -1572,13 +1602,13 @@ module tb;
       "wrap_skip": test_wrap_skip();
       "race": test_race();
       "dead_flow": test_dead_flow(3000);
-      "rob_full": test_rob_full();
+      "rob_timeout": test_rob_full();
       "measure": test_measure();
       "late": test_late();
-      "hold_lifetime": test_hold_lifetime();
+      "hold_expiry": test_hold_lifetime();
       "hold_late": test_hold_late();
       "logs": test_logs();
-      "random": test_random(full ? 3000 : 2500, full ? 64 : 6);
+      "lost_random": test_random(full ? 3000 : 2500, full ? 64 : 6);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
