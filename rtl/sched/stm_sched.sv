@@ -740,7 +740,7 @@ module stm_sched
     cfg_queue_in_flight = listed_r[cfg_r.index[QINDEX_W-1:0]] ||
                           (notice1_valid_r && notice1_queue_r == cfg_queue) ||
                           (i_notice_valid && i_notice_queue == cfg_queue);
-    cfg_group_in_flight = (group_count_r[cfg_group] != '0) || on_port_list_r[cfg_group] ||
+    cfg_group_in_flight = (group_count_r[cfg_group] != '0) ||
                           (notice1_valid_r && notice1_group_r[GINDEX_W-1:0] == cfg_group) ||
                           (i_notice_valid && i_notice_group[GINDEX_W-1:0] == cfg_group);
 
@@ -752,8 +752,11 @@ module stm_sched
     if (cfg_r.write && cfg_group_table && cfg_index_ok) begin
       if (cfg_r.data[1:0] > 2'(ARB_DWRR)) cfg_error = 1'b1;
       if (int'(cfg_r.data[8+:PORT_W]) >= PORTS) cfg_error = 1'b1;
-      if ((cfg_r.data[1:0] != group_mode_r[cfg_group] ||
-           cfg_r.data[8+:PORT_W] != group_port_r[cfg_group]) && cfg_group_in_flight) begin
+      if (cfg_r.data[1:0] != group_mode_r[cfg_group] && cfg_group_in_flight) cfg_error = 1'b1;
+
+      // Keep the port while the group is still listed there after its last queue emptied
+      if (cfg_r.data[8+:PORT_W] != group_port_r[cfg_group] &&
+          (cfg_group_in_flight || on_port_list_r[cfg_group])) begin
         cfg_error = 1'b1;
       end
     end
