@@ -53,6 +53,11 @@ Class or function  What it predicts
 ``pack_*``         Field packing of each table
 ================== ==============================================================
 
+The order bench matches every timeout report against the model when it
+arrives. The report may follow the expiry by up to 8 cycles of pipeline, so a
+report from ``TIMEOUT`` to 17/16 of ``TIMEOUT`` plus 8 cycles after the issue
+passes.
+
 The order scoreboard knows now-serving only as far as the released
 descriptors show it. A stray completion is therefore sent only where its
 outcome does not depend on release timing: a duplicate behind an incomplete
@@ -110,7 +115,8 @@ target_c     Release gap after the predecessor with one to four  Ordered complet
              most one per other flow, distribution printed)
 reset        Reset in traffic, readies low, then a new start     Reset and initialization
 timeout      A stuck ticket skipped within its window after      Timeout
-             issue, its completion late, a dead flow drained
+             issue and reported, its completion late and
+             reported, a dead flow drained
 race         ``order_timeout``: one completion per ticket swept  Timeout, design review row 1
              from 6 to 28 cycles after the request with
              ``TIMEOUT`` = 16, alone and behind a lost ticket.
