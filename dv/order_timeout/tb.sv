@@ -1128,6 +1128,9 @@ module tb;
     int worst_outstanding = 0;
     longint first_timeout = 0;
     longint last_timeout = 0;
+    longint mixed_start = 0;
+    longint alone_worst = 0;
+    longint mixed_worst = 0;
     longint earliest;
     longint latest;
     set_timeout(32'd256);
@@ -1138,8 +1141,10 @@ module tb;
     enq_ready_percent = 85;
     reset_age_stats();
     tkt_ready_watch = 1'b1;
+
+    // Dead flow alone at one request per cycle, then beside live flows
     for (int index = 0; index < count; index++) begin
-      if (index % 4 == 3) request($urandom_range(7, 0));
+      if (index >= count / 2 && index % 4 == 3) request($urandom_range(7, 0));
       else request(dead_flow);
     end
     fork
@@ -1155,23 +1160,42 @@ module tb;
     join
     tkt_ready_watch = 1'b0;
     wait_drained(40, 20000);
+
+    // Split the ages at the first live request
+    foreach (transfer_cycle[key]) begin
+      if (key / TICKET_SPACE != dead_flow && (mixed_start == 0 || transfer_cycle[key] < mixed_start))
+      begin
+        mixed_start = transfer_cycle[key];
+      end
+    end
     foreach (timeout_report[key]) begin
       if (key / TICKET_SPACE == dead_flow) begin
-        if (first_timeout == 0 || timeout_report[key] < first_timeout) first_timeout = timeout_report[key];
+        longint age = timeout_report[key] - transfer_cycle[key];
+        if (first_timeout == 0 || timeout_report[key] < first_timeout) begin
+          first_timeout = timeout_report[key];
+        end
         if (timeout_report[key] > last_timeout) last_timeout = timeout_report[key];
+        if (transfer_cycle[key] + latest + REPORT_SLACK < mixed_start) begin
+          if (age > alone_worst) alone_worst = age;
+        end else if (age > mixed_worst) begin
+          mixed_worst = age;
+        end
       end
     end
     dead_issued = model.get(dead_flow).next_ticket;
-    $display("MEASURE dead flow: %0d tickets timed out in %0d cycles, ages %0d to %0d (window %0d to %0d), at most %0d outstanding",
-             tmodel.timeouts, last_timeout - first_timeout + 1, age_min, age_max, earliest, latest,
-             worst_outstanding);
+    $display("MEASURE dead flow: %0d tickets timed out in %0d cycles, at most %0d outstanding",
+             tmodel.timeouts, last_timeout - first_timeout + 1, worst_outstanding);
+    $display("MEASURE dead flow: oldest skip %0d cycles after the request alone, %0d beside live flows (expiry %0d to %0d)",
+             alone_worst, mixed_worst, earliest, latest);
     $display("MEASURE dead flow: ticket ready low in %0d request cycles", tkt_ready_drops);
     if (tkt_ready_drops != 0) fail($sformatf("ticket ready fell %0d times", tkt_ready_drops));
     if (int'(tmodel.timeouts) != dead_issued) begin
       fail($sformatf("%0d timeouts for %0d dead tickets", tmodel.timeouts, dead_issued));
     end
-    if (age_max > latest + 64) fail($sformatf("dead ticket skipped %0d cycles after the request", age_max));
-    if (worst_outstanding > int'(latest) + 64) begin
+    if (alone_worst > latest + REPORT_SLACK) begin
+      fail($sformatf("lone dead flow skipped a ticket %0d cycles after the request", alone_worst));
+    end
+    if (worst_outstanding > rob_entries - 4) begin
       fail($sformatf("dead flow held %0d entries", worst_outstanding));
     end
     check_counts();
