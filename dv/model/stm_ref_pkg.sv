@@ -240,21 +240,26 @@ package stm_ref_pkg;
       return 1'b0;
     endfunction
 
+    // Drop the completed skips at the head of one flow; 1 when a descriptor is then releasable
+    function automatic bit settle_flow(input int flow);
+      ref_flow state = get(flow);
+      while (state.serving != ordered_limit(state) && state.is_completed(state.serving) &&
+             state.held_skip[int'(state.serving)]) begin
+        state.held.delete(int'(state.serving));
+        state.held_skip.delete(int'(state.serving));
+        state.held_desc.delete(int'(state.serving));
+        state.serving = ticket_add(state.serving, 1);
+        ordered_outstanding--;
+        cnt.skips++;
+      end
+      return state.serving != ordered_limit(state) && state.is_completed(state.serving);
+    endfunction
+
     // Drop the completed skips at the head of every flow
     function automatic int settle();
       int left = 0;
       foreach (flow_state[flow]) begin
-        ref_flow state = flow_state[flow];
-        while (state.serving != ordered_limit(state) && state.is_completed(state.serving) &&
-               state.held_skip[int'(state.serving)]) begin
-          state.held.delete(int'(state.serving));
-          state.held_skip.delete(int'(state.serving));
-          state.held_desc.delete(int'(state.serving));
-          state.serving = ticket_add(state.serving, 1);
-          ordered_outstanding--;
-          cnt.skips++;
-        end
-        if (state.serving != ordered_limit(state) && state.is_completed(state.serving)) left++;
+        if (settle_flow(flow)) left++;
       end
       return left;
     endfunction

@@ -278,6 +278,12 @@ module tb;
     timeout_pulses++;
     timeout_window(timeout_cycles, earliest, latest);
     if (timed_out.exists(key)) return;
+
+    // Skips ahead of the ticket were released before it timed out
+    if (model.settle_flow(flow)) begin
+      fail($sformatf("timeout of flow %0d ticket %0d with a descriptor still to release", flow,
+                     ticket));
+    end
     if (state.serving != ticket || state.is_completed(ticket) || !issue_cycle.exists(key)) begin
       fail($sformatf("timeout of flow %0d ticket %0d, which is not an incomplete head", flow,
                      ticket));
