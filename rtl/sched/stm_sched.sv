@@ -75,8 +75,11 @@ module stm_sched
   // Initialization sweep
   logic            [         6:0]               ram_init_done;
 
-  // Write queue levels
+  // Write queue levels. Notices cannot be paused, so the levels of the two notice count
+  // RAMs go unused and queue_fits in each RAM catches an overflow.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic            [         6:0]               ram_hold;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                         port_list_hold;
   logic                                         queue_list_hold;
   logic                                         pick_hold_r;
@@ -127,6 +130,7 @@ module stm_sched
   deficit_t                                     refund_wr_value_r;
 
   // Config slot
+  logic                                         cfg_request;
   logic                                         cfg_pending_r;
   stm_cfg_req_t                                 cfg_r;
   logic                                         cfg_inject;
@@ -200,10 +204,13 @@ module stm_sched
   // List memories
   logic                                         port_new_pick_valid;
   logic            [PINDEX_W-1:0]               port_new_pick_list;
-  stm_list_state_t                              port_new_pick_state;
   logic                                         port_new_act_valid;
   logic            [PINDEX_W-1:0]               port_new_act_list;
+  // Only the count of a new port list state is needed, for the port backlog flags
+  /* verilator lint_off UNUSEDSIGNAL */
+  stm_list_state_t                              port_new_pick_state;
   stm_list_state_t                              port_new_act_state;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                         queue_new_pick_valid;
   logic            [ QLIST_W-1:0]               queue_new_pick_list;
   stm_list_state_t                              queue_new_pick_state;
@@ -455,16 +462,18 @@ module stm_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cfg_pending_r <= 1'b0;
-    end else if (i_cfg_req.valid && (i_cfg_req.table_id == TBL_QUEUE_SCHED ||
-                                     i_cfg_req.table_id == TBL_GROUP_SCHED)) begin
+    end else if (cfg_request) begin
       cfg_pending_r <= 1'b1;
     end else if (cfg_inject) begin
       cfg_pending_r <= 1'b0;
     end
   end
 
+  assign cfg_request = i_cfg_req.valid &&
+      (i_cfg_req.table_id == TBL_QUEUE_SCHED || i_cfg_req.table_id == TBL_GROUP_SCHED);
+
   always_ff @(posedge i_clk) begin
-    if (i_cfg_req.valid) begin
+    if (cfg_request) begin
       cfg_r <= i_cfg_req;
     end
   end
@@ -489,7 +498,7 @@ module stm_sched
   // Drop a group whose last queue emptied after its last turn
   always_comb begin
     stage1_live = stage1_offer_r && !stage1_cfg_r && !pick_hold && (port_look.count != '0);
-    stage1_group = list_head(port_look);
+    stage1_group = list_head(port_look.head, port_look.pop_lane);
     stage1_stale = (group_count_r[stage1_group[GINDEX_W-1:0]] == '0);
     stage1_pickable = stage1_live && !stage1_stale &&
                       (class_busy_r[stage1_group[GINDEX_W-1:0]] != '0);
@@ -558,7 +567,7 @@ module stm_sched
     if (queue_new_pick_valid && queue_new_pick_list == stage2_list_r) begin
       stage2_state = queue_new_pick_state;
     end
-    stage2_queue    = list_head(stage2_state);
+    stage2_queue    = list_head(stage2_state.head, stage2_state.pop_lane);
     stage2_pickable = stage2_live_r && (stage2_state.count != '0);
   end
 
@@ -869,6 +878,9 @@ module stm_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_offer_done |-> $past(
       i_offer_valid, 4
   ));
+
+  cfg_slot_has_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage3_cfg_r |-> cfg_r.valid);
 
   taken_means_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_offer_taken == o_pick_valid);

@@ -48,43 +48,44 @@ module stm_sched_list
     logic              valid;
     logic [LIST_W-1:0] list;
     stm_list_state_t   state;
-    logic              patch;
-    logic [LANE_W-1:0] patch_lane;
   } pending_t;
 
   // Write queue levels
-  logic            [     WRITERS-1:0] bank_hold        [WRITERS];
+  logic            [     WRITERS-1:0] bank_hold            [WRITERS];
   logic            [     WRITERS-1:0] link_hold;
   logic            [     WRITERS-1:0] link_init_done;
   logic                               hold_r;
 
   // Initialization sweep
-  logic            [     WRITERS-1:0] bank_init_done   [WRITERS];
+  logic            [     WRITERS-1:0] bank_init_done       [WRITERS];
   logic                               init_done_r;
 
   // Banks and live-value table
-  logic            [LIST_STATE_W-1:0] bank_rd_data     [WRITERS] [WRITERS];
-  logic                               bank_wr_en       [WRITERS];
-  logic            [      LIST_W-1:0] bank_wr_addr     [WRITERS];
-  stm_list_state_t                    bank_wr_data     [WRITERS];
+  logic            [LIST_STATE_W-1:0] bank_rd_data         [WRITERS] [WRITERS];
+  logic                               bank_wr_en           [WRITERS];
+  logic            [      LIST_W-1:0] bank_wr_addr         [WRITERS];
+  stm_list_state_t                    bank_wr_data         [WRITERS];
   logic            [       LISTS-1:0] live_r;
   logic                               look_live_r;
   logic                               act_live_r;
   logic            [      LIST_W-1:0] look_list_r;
 
   // Links
-  logic            [      NODE_W-1:0] link_rd_data     [WRITERS];
-  logic                               link_wr_en       [WRITERS];
-  logic            [      NODE_W-1:0] link_wr_addr     [WRITERS];
-  logic            [      NODE_W-1:0] link_wr_data     [WRITERS];
+  logic            [      NODE_W-1:0] link_rd_data         [WRITERS];
+  logic                               link_wr_en           [WRITERS];
+  logic            [      NODE_W-1:0] link_wr_addr         [WRITERS];
+  logic            [      NODE_W-1:0] link_wr_data         [WRITERS];
   logic                               link_rd_en;
-  logic            [      NODE_W-1:0] link_rd_addr;
+  logic            [     INDEX_W-1:0] link_rd_addr;
   logic            [       NODES-1:0] link_owner_r;
   logic                               link_owner_sel_r;
   logic            [      NODE_W-1:0] link_value;
 
   // Operations of this cycle
   pending_t                           pick_d1_r;
+  logic                               pick_d1_patch_r;
+  logic            [      LANE_W-1:0] pick_d1_patch_lane_r;
+  pending_t                           pick_d1_view;
   pending_t                           pick_d2_r;
   pending_t                           act_d1_r;
   pending_t                           act_d2_r;
@@ -117,14 +118,13 @@ module stm_sched_list
   // Take a later state over an older one
   function automatic stm_list_state_t forward(
       input stm_list_state_t ram_state, input logic [LIST_W-1:0] list, input pending_t d1,
-      input stm_list_state_t d1_state, input pending_t d1_act, input pending_t d2,
-      input pending_t d2_act);
+      input pending_t d1_act, input pending_t d2, input pending_t d2_act);
     stm_list_state_t state;
     state = ram_state;
     if (d2_act.valid && d2_act.list == list) state = d2_act.state;
     if (d2.valid && d2.list == list) state = d2.state;
     if (d1_act.valid && d1_act.list == list) state = d1_act.state;
-    if (d1.valid && d1.list == list) state = d1_state;
+    if (d1.valid && d1.list == list) state = d1.state;
     return state;
   endfunction
 
@@ -144,22 +144,20 @@ module stm_sched_list
 
   always_comb begin
     pick_d1_patched = pick_d1_r.state;
-    if (pick_d1_r.patch) begin
-      pick_d1_patched.head[pick_d1_r.patch_lane] = link_value;
+    if (pick_d1_patch_r) begin
+      pick_d1_patched.head[pick_d1_patch_lane_r] = link_value;
     end
   end
+
+  assign pick_d1_view = '{valid: pick_d1_r.valid, list: pick_d1_r.list, state: pick_d1_patched};
 
   // Select the live bank of each reader
   assign look_ram = stm_list_state_t'(look_live_r ? bank_rd_data[ACT][0] : bank_rd_data[PICK][0]);
   assign act_ram = stm_list_state_t'(act_live_r ? bank_rd_data[ACT][1] : bank_rd_data[PICK][1]);
 
-  assign o_look_state = forward(
-      look_ram, look_list_r, pick_d1_r, pick_d1_patched, act_d1_r, pick_d2_r, act_d2_r
-  );
+  assign o_look_state = forward(look_ram, look_list_r, pick_d1_view, act_d1_r, pick_d2_r, act_d2_r);
 
-  assign act_in = forward(
-      act_ram, i_act_list, pick_d1_r, pick_d1_patched, act_d1_r, pick_d2_r, act_d2_r
-  );
+  assign act_in = forward(act_ram, i_act_list, pick_d1_view, act_d1_r, pick_d2_r, act_d2_r);
 
   // Apply the pick, then a push of the same list
   assign merged = i_pick_valid && i_act_valid && (i_act_list == i_pick_list);
@@ -167,14 +165,14 @@ module stm_sched_list
 
   always_comb begin
     pick_in = i_pick_state;
-    if (pick_d1_r.valid && pick_d1_r.list == i_pick_list && pick_d1_r.patch) begin
-      pick_in.head[pick_d1_r.patch_lane] = link_value;
+    if (pick_d1_r.valid && pick_d1_r.list == i_pick_list && pick_d1_patch_r) begin
+      pick_in.head[pick_d1_patch_lane_r] = link_value;
     end
     pick_new           = pick_in;
     pick_patch         = 1'b0;
     pick_patch_lane    = pick_in.pop_lane;
     link_rd_en         = 1'b0;
-    link_rd_addr       = pick_in.head[pick_in.pop_lane];
+    link_rd_addr       = INDEX_W'(pick_in.head[pick_in.pop_lane]);
     link_wr_en[PICK]   = 1'b0;
     link_wr_addr[PICK] = '0;
     link_wr_data[PICK] = i_pick_node;
@@ -226,20 +224,14 @@ module stm_sched_list
   always_ff @(posedge i_clk) begin
     pick_d1_r.list       <= i_pick_list;
     pick_d1_r.state      <= pick_new;
-    pick_d1_r.patch      <= pick_patch;
-    pick_d1_r.patch_lane <= pick_patch_lane;
+    pick_d1_patch_r      <= pick_patch;
+    pick_d1_patch_lane_r <= pick_patch_lane;
     act_d1_r.list        <= i_act_list;
     act_d1_r.state       <= act_new;
-    act_d1_r.patch       <= 1'b0;
-    act_d1_r.patch_lane  <= '0;
     pick_d2_r.list       <= pick_d1_r.list;
     pick_d2_r.state      <= pick_d1_patched;
-    pick_d2_r.patch      <= 1'b0;
-    pick_d2_r.patch_lane <= '0;
     act_d2_r.list        <= act_d1_r.list;
     act_d2_r.state       <= act_d1_r.state;
-    act_d2_r.patch       <= 1'b0;
-    act_d2_r.patch_lane  <= '0;
   end
 
   // Write the banks
@@ -307,7 +299,7 @@ module stm_sched_list
         .i_rst_n(i_rst_n),
         .o_init_done(link_init_done[writer]),
         .i_rd_en(link_rd_en),
-        .i_rd_addr(link_rd_addr[INDEX_W-1:0]),
+        .i_rd_addr(link_rd_addr),
         .o_rd_data(link_rd_data[writer]),
         .i_wr_en(link_wr_en[writer]),
         .i_wr_addr(link_wr_addr[writer][INDEX_W-1:0]),
@@ -335,7 +327,7 @@ module stm_sched_list
     end else begin
       if (link_wr_en[PICK]) link_owner_r[link_wr_addr[PICK][INDEX_W-1:0]] <= 1'b0;
       if (link_wr_en[ACT]) link_owner_r[link_wr_addr[ACT][INDEX_W-1:0]] <= 1'b1;
-      if (link_rd_en) link_owner_sel_r <= link_owner_r[link_rd_addr[INDEX_W-1:0]];
+      if (link_rd_en) link_owner_sel_r <= link_owner_r[link_rd_addr];
     end
   end
 

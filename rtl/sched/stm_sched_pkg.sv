@@ -28,8 +28,9 @@ package stm_sched_pkg;
   localparam int UNKNOWN_LEN = LEN_MAX;
 
   // Head of the lane that is popped next
-  function automatic logic [NODE_W-1:0] list_head(input stm_list_state_t state);
-    return state.head[state.pop_lane];
+  function automatic logic [NODE_W-1:0] list_head(input logic [LANES-1:0][NODE_W-1:0] head,
+                                                  input logic [LANE_W-1:0] pop_lane);
+    return head[pop_lane];
   endfunction
 
 endpackage
