@@ -4,8 +4,8 @@ Scheduler (queue level)
 ``stm_sched`` makes one pick per cycle for the port that the pacer offers. It
 chooses the next group of that port round robin, then the head queue of the
 group's lowest non-empty class, and sends the queue to the buffer manager.
-Every offer is answered on ``o_offer_done`` exactly four cycles after it
-arrives, taken or not, so answers come in offer order. The shaper, the wheel
+Every offer is answered on ``o_offer_done`` four cycles after it arrives,
+taken or not, so answers come in offer order. The shaper, the wheel
 and group-level classes are not built in this release.
 
 Lists
@@ -43,6 +43,7 @@ Stage   Work
 0       Offer arrives. Look up the port's list.
 1       Head group of the port. Pop it, and push it back unless it has no
         listed queue. Choose the lowest busy class and look up that list.
+        Nothing is popped while writes are paused (see below).
 2       Apply the pick and activation of this cycle to the list state,
         take the head queue and read its counts, deficit and quantum.
 3       Decide: stay at the head, rotate, or leave. Update the list,
@@ -97,52 +98,104 @@ Hazards
 Memories
 --------
 
-=================== ================================= ==================
-Memory              Entries x bits                    Copies
-=================== ================================= ==================
-List state banks    GROUPS x 8 x 111                  4
-Queue links         QUEUES x 12                       2
-Port list state     PORTS x 111                       4
-Group links         GROUPS x 12                       2
-Notice count        QUEUES x 17                       2
-Pick count, credit  QUEUES x 41                       1
-Refund              QUEUES x 24                       2
-Priority            QUEUES x 3                        1
-Priority, quantum   QUEUES x 23                       1
-=================== ================================= ==================
+Every memory is a ``stm_sched_ram``, which is a ``stm_ram_1r1w`` with a write
+queue and a clear sweep of its own.
 
-All are cleared by a sweep of QUEUES cycles after reset, and
-``o_init_done`` rises when the sweep ends.
+=================== ================================= ====== ===========
+Memory              Entries x bits                    Copies Write queue
+=================== ================================= ====== ===========
+List state banks    GROUPS x 8 x 111                  4      8
+Queue links         QUEUES x 12                       2      8
+Port list state     PORTS x 111                       4      8
+Group links         GROUPS x 12                       2      8
+Notice count        QUEUES x 17                       2      8
+Pick count, credit  QUEUES x 41                       1      8
+Refund              QUEUES x 24                       2      16
+Priority            QUEUES x 3                        1      8
+Priority, quantum   QUEUES x 23                       1      8
+=================== ================================= ====== ===========
+
+After reset each RAM that needs it writes its clear value into every entry,
+one entry per accepted write. The list state banks of the pick writer and the
+per-queue RAMs are swept. Credits and quanta start at 9,216. The sweep takes
+QUEUES cycles when no write is refused, and one more cycle for each refused
+write. ``o_init_done`` rises one cycle after the last sweep ends.
+
+Refused RAM writes
+------------------
+
+A RAM can refuse a write (``o_wr_ready`` low), and the notices and results
+that cause most writes have no ready. Each ``stm_sched_ram`` therefore keeps
+refused writes in a small write queue and drains one entry into the RAM in
+each cycle in which the RAM is ready. A new write goes straight to the RAM
+only when the queue is empty. Otherwise it joins the queue, so the queue never
+holds two entries for one address. A write to an address that is already
+queued replaces the queued word. If that entry drains in the same cycle, the
+new word is written instead. A read searches the queue along with the RAM
+and returns the queued word on a hit. The wrapper therefore behaves like a RAM
+that never refuses, with the same read-first timing, as long as the queue does
+not overflow.
+
+A queue shrinks only in a ready cycle without a new write to another address.
+At one write per cycle, random refusals would fill any queue, so the unit
+pauses the writers that it can pause once a queue holds 4 or more entries:
+
+================================ ===============================================
+Queues at 4 or more              Paused
+================================ ===============================================
+List banks and links, either     New picks (offers answered not taken) and
+level                            activation pushes
+Pick count and credit, refunds   New picks
+Priority, quantum                Config table accesses
+Notice counts                    Nothing, because notices cannot be paused
+================================ ===============================================
+
+Results follow picks, so pausing picks also relieves the refund queues. Those
+queues are 16 deep, because results keep arriving for as long as the buffer
+manager holds picks. With 10% of writes refused on every RAM, the testbench
+sees about 76% of offers taken when every offer could make a pick (rotation
+over 4,096 queues, or 256 groups under one port). One queue alone keeps one
+pick per cycle, because its writes merge in the queues.
 
 Tables
 ------
 
 ``QUEUE_SCHED`` and ``GROUP_SCHED`` are served in a slot of the pick pipeline,
-so an access costs exactly one offer, which is answered not taken. You will
-see these writes refused: a quantum below 9,216, a new priority while the
-queue has backlog, mode 2 or 3, a port beyond ``PORTS``, and a new mode or
-port while the group has a listed queue or is still on its port's list.
+so an access costs one offer, which is answered not taken. You will see
+these writes refused:
+
+* a quantum below 9,216,
+* a new priority while the queue has backlog,
+* mode 2 or 3, or a port beyond ``PORTS``,
+* a new mode or port while a queue of the group has backlog,
+* a new port while the group is still on its old port's list after its last
+  queue emptied. The group leaves that list when the port is next offered.
 
 Assertions
 ----------
 
-================== =====================================================
-Assertion          Checks
-================== =====================================================
-no_empty_pick      No pick of a queue whose backlog is zero
-offer_answered     Every offer is answered four cycles later
-answer_has_offer   Every answer has an offer
-taken_means_pick   A taken answer comes with a pick
-activated_once     An activated queue is in no list
-picked_from_list   A picked queue is in a list
-pop_needs_node     No pop of an empty list
-push_has_room      No push into a full list
-links_disjoint     The two link writes of a cycle differ
-ram_writes_taken   No RAM write is refused
-================== =====================================================
+===================== =====================================================
+Assertion             Checks
+===================== =====================================================
+no_empty_pick         No pick of a queue whose backlog is zero
+offer_answered        Every offer is answered four cycles later
+answer_has_offer      Every answer has an offer
+taken_means_pick      A taken answer comes with a pick
+cfg_slot_has_request  A config slot carries a captured request
+activations_fit       No activation is pushed into a full FIFO
+activated_once        An activated queue is in no list
+picked_from_list      A picked queue is in a list
+pop_needs_node        No pop of an empty list
+push_has_room         No push into a full list
+links_disjoint        The two link writes of a cycle differ
+queue_fits            No write finds its RAM's write queue full
+one_entry_per_address A write matches at most one queued entry
+writes_after_sweep    No write reaches a RAM before its sweep ends
+===================== =====================================================
 
 Limits
 ------
 
-A write refused by a RAM wrapper is not handled and fires
-``ram_writes_taken``.
+Notices cannot be paused. A long run of notices at one per cycle to different
+queues, while the notice count RAMs refuse writes, can overflow their queues
+and fires ``queue_fits``.
