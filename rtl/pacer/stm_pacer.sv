@@ -375,7 +375,8 @@ module stm_pacer
 
   // Only the resync interval is used here
   logic unused_gcfg;
-  assign unused_gcfg = ^{i_gcfg.timeout, i_gcfg.watchdog_interval, i_gcfg.shared_max};
+  assign unused_gcfg = ^{i_gcfg.timeout, i_gcfg.watchdog_interval, i_gcfg.shared_max,
+                         i_gcfg.engine_lifetime};
 
   // Outputs
   assign o_offer_valid = offer_valid_r;
