@@ -20,13 +20,10 @@
     return credit_outstanding(received, returned) > limit;
   endfunction
 
-  // Earliest and latest cycle of a sync request after the last return or sync
-  function automatic bit top_sync_early(input longint quiet, input logic [31:0] interval, input int slack);
-    return quiet + slack < longint'(interval);
-  endfunction
-
-  function automatic bit top_sync_missing(input longint quiet, input logic [31:0] interval, input int slack);
-    return (interval != 0) && (quiet > longint'(interval) + slack);
+  // A sync request is due once the port has been quiet for the interval, and
+  // goes out within its turn among the ports
+  function automatic bit top_sync_missing(input longint since_expiry, input int early, input int slack);
+    return since_expiry > longint'(early + slack);
   endfunction
 
   // Port of a queue through the queue and group maps

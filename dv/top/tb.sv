@@ -16,7 +16,8 @@ module tb;
   localparam int ENGINES = 32;
   localparam int WHEEL = 4096;
   localparam int SWEEP_LIMIT = 4096 + 16;
-  localparam int SYNC_SLACK = 24;
+  localparam int SYNC_EARLY = 4;
+  localparam int SYNC_SLACK = PORTS + 3 + 8;
   localparam int MAX_PRINTED_ERRORS = 30;
 
   // Clock, reset and cycle count

@@ -178,9 +178,20 @@
     table_write(TBL_GROUP_ADM, group, word, !accepted, "GROUP_ADM");
   endtask
 
+  // A new port may be refused until the old port is next offered, so retry
   task automatic set_group_sched(input int group, input int mode, input int port);
     bit refused = (mode > 1);
-    table_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(mode), PORT_W'(port)), refused, "GROUP_SCHED");
+    bit error;
+    logic [63:0] unused;
+    int attempts = 0;
+    do begin
+      if (attempts != 0) wait_cycles(300);
+      table_access(TBL_GROUP_SCHED, group, 1'b1, pack_group_sched(2'(mode), PORT_W'(port)), unused, error);
+      attempts++;
+    end while (error && !refused && int'(group_port[group]) != port && attempts < 8);
+    if (error != refused)
+      fail($sformatf("GROUP_SCHED: group %0d write %s after %0d attempts, expected %s", group,
+                     error ? "refused" : "accepted", attempts, refused ? "refused" : "accepted"));
     if (!refused) group_port[group] = PORT_W'(port);
   endtask
 

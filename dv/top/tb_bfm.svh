@@ -313,7 +313,9 @@
   logic [CREDIT_W-1:0] egress_returned[PORTS];
   logic [CREDIT_W-1:0] block_consumed[PORTS];
   longint last_credit_event[PORTS];
-  longint earlier_credit_event[PORTS];
+  longint expiry_at[PORTS];
+  bit expiry_open[PORTS];
+  bit expiry_optional[PORTS];
   longint outstanding_since[PORTS];
   longint sync_answer_at[PORTS];
   bit sync_answer_due[PORTS];
@@ -369,7 +371,7 @@
         egress_returned[port] = '0;
         block_consumed[port] = '0;
         last_credit_event[port] = cycle;
-        earlier_credit_event[port] = cycle;
+        expiry_open[port] = 1'b0;
         outstanding_since[port] = cycle;
         sync_answer_due[port] = 1'b0;
         port_sends[port] = 0;
@@ -388,28 +390,40 @@
       end
 
       // Returns sampled by the block in this cycle
+      // A return after the expiry may cancel the request that is waiting for its turn
       if (crd_valid) begin
         block_consumed[crd_port] = crd_count;
-        earlier_credit_event[crd_port] = last_credit_event[crd_port];
         last_credit_event[crd_port] = cycle;
+        if (expiry_open[crd_port]) expiry_optional[crd_port] = 1'b1;
       end
 
-      // Sync requests
+      // Interval expiry, counted from the last return, sync request or first send
+      for (int port = 0; port < PORTS; port++) begin
+        automatic longint restart = (last_credit_event[port] > outstanding_since[port]) ? last_credit_event[port] :
+            outstanding_since[port];
+        if (resync_interval != 0 && credit_outstanding(egress_received[port], block_consumed[port]) != 0 &&
+            cycle - restart == longint'(resync_interval) - SYNC_EARLY) begin
+          expiry_at[port] = cycle;
+          expiry_open[port] = 1'b1;
+          expiry_optional[port] = 1'b0;
+        end
+      end
+
+      // Sync requests, each after an expiry and within its turn among the ports
       if (sync_valid) begin
         automatic int port = int'(sync_port);
-        automatic longint quiet = cycle - last_credit_event[port];
-        // A return that reached the block in the last few cycles can meet a
-        // sync request already on its way, so measure from the event before it
-        if (quiet <= 3) quiet = cycle - earlier_credit_event[port];
         syncs_seen++;
         port_syncs[port]++;
-        if (resync_interval == 0 && cycle > resync_changed_at + SYNC_SLACK)
-          fail($sformatf("sync request on port %0d with RESYNC_INTERVAL 0", port));
-        else if (cycle > resync_changed_at + SYNC_SLACK && top_sync_early(quiet, resync_interval, 4))
-          fail($sformatf("sync request on port %0d after %0d quiet cycles, interval %0d", port, quiet, resync_interval));
-        if (credit_outstanding(egress_received[port], block_consumed[port]) == 0 && quiet > 4)
-          fail($sformatf("sync request on port %0d with nothing outstanding", port));
-        earlier_credit_event[port] = last_credit_event[port];
+        if (cycle > resync_changed_at + SYNC_SLACK) begin
+          if (resync_interval == 0)
+            fail($sformatf("sync request on port %0d with RESYNC_INTERVAL 0", port));
+          else if (!expiry_open[port])
+            fail($sformatf("sync request on port %0d before its interval of %0d quiet cycles", port, resync_interval));
+          else if (top_sync_missing(cycle - expiry_at[port], SYNC_EARLY, SYNC_SLACK))
+            fail($sformatf("sync request on port %0d came %0d cycles after its interval", port,
+                           cycle - expiry_at[port] - SYNC_EARLY));
+        end
+        expiry_open[port] = 1'b0;
         last_credit_event[port] = cycle;
         sync_answer_due[port] = 1'b1;
         sync_answer_at[port] = cycle + $urandom_range(sync_answer_delay, 1);
@@ -418,15 +432,12 @@
 
       // Missing sync requests
       for (int port = 0; port < PORTS; port++) begin
-        if (credit_outstanding(egress_received[port], block_consumed[port]) != 0 &&
-            cycle > resync_changed_at + resync_interval + SYNC_SLACK) begin
-          automatic longint start = (last_credit_event[port] > outstanding_since[port]) ? last_credit_event[port] :
-              outstanding_since[port];
-          if (top_sync_missing(cycle - start, resync_interval, SYNC_SLACK)) begin
-            fail($sformatf("port %0d outstanding %0d for %0d cycles without a return or sync request", port,
-                           credit_outstanding(egress_received[port], block_consumed[port]), cycle - start));
-            last_credit_event[port] = cycle;
-          end
+        if (expiry_open[port] && !expiry_optional[port] && cycle > resync_changed_at + SYNC_SLACK &&
+            top_sync_missing(cycle - expiry_at[port], SYNC_EARLY, SYNC_SLACK + 4)) begin
+          fail($sformatf("port %0d outstanding %0d with no return and no sync request %0d cycles after its interval",
+                         port, credit_outstanding(egress_received[port], block_consumed[port]),
+                         cycle - expiry_at[port] - SYNC_EARLY));
+          expiry_open[port] = 1'b0;
         end
       end
 

@@ -188,6 +188,7 @@
     reg_expect(16'h0114, order_model.cnt.skips, "CNT_SKIPS");
     reg_expect(16'h0118, order_model.cnt.released, "CNT_RELEASED");
     reg_expect(16'h011C, order_model.cnt.unordered, "CNT_UNORDERED");
+    reg_expect(REG_CNT_TIMEOUTS, order_model.cnt.timeouts, "CNT_TIMEOUTS");
     reg_expect(16'h0140, buf_model.cnt.accepted, "CNT_ACCEPTED");
     reg_expect(16'h0144, buf_model.cnt.dequeued, "CNT_DEQUEUED");
     for (int reason = 0; reason < DROP_REASONS; reason++) begin
@@ -1007,8 +1008,10 @@
   // Register map, reset values, W1C and SLVERR
   task automatic test_registers();
     logic [15:0] mapped[$];
-    logic [15:0] unmapped[$] = '{16'h000C, 16'h0018, 16'h001C, 16'h0030, 16'h003C, 16'h0058, 16'h00FC, 16'h0120,
-                                 16'h013C, 16'h0170, 16'h017C, 16'h0188, 16'h0200, 16'h1000, 16'hFFFC};
+    logic [15:0] candidates[$] = '{16'h000C, 16'h0018, 16'h001C, 16'h0034, 16'h003C, 16'h0058, 16'h005C, 16'h0070,
+                                   16'h00FC, 16'h0124, 16'h013C, 16'h0170, 16'h017C, 16'h0188, 16'h0200, 16'h1000,
+                                   16'hFFFC};
+    logic [15:0] unmapped[$];
     logic [15:0] writable[$] = '{16'h0004, 16'h0014, 16'h0020, 16'h0024, 16'h0028, 16'h002C, 16'h0040, 16'h0044,
                                  16'h0048, 16'h004C};
     logic [31:0] value[logic [15:0]];
@@ -1037,6 +1040,8 @@
 
     // Unmapped addresses
     note("unmapped addresses");
+    foreach (candidates[index]) if (reg_kind(candidates[index]) == REG_UNMAPPED) unmapped.push_back(candidates[index]);
+    if (unmapped.size() < 10) fail($sformatf("only %0d unmapped addresses left to try", unmapped.size()));
     foreach (unmapped[index]) begin
       reg_expect(unmapped[index], 32'h0, "unmapped read");
       reg_write(unmapped[index], $urandom);
