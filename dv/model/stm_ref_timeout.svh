@@ -1,5 +1,4 @@
-  // ---------------------------------------------------------------------------
-  // Stuck-ticket timeout
+  // Stuck-ticket timeout model
 
   localparam int TIMEOUT_TICKS = 17;
   localparam int TIMEOUT_SLICES = 16;
@@ -234,10 +233,5 @@
         if (state.serving != order.ordered_limit(state) && state.is_completed(state.serving)) left++;
       end
       return left;
-    endfunction
-
-    // Outstanding ordered tickets of one flow, timed-out ones not yet passed included
-    function automatic int flow_outstanding(input int flow);
-      return order.get(flow).outstanding();
     endfunction
   endclass

@@ -910,6 +910,7 @@ module tb;
     forever begin
       @(posedge clk);
       void'(tmodel.settle());
+      tmodel.forget(cycle);
       if (settled() && model.total_outstanding() == 0 && unordered_expected.size() == 0 &&
           cycle - last_activity_cycle > idle_cycles && cycle - start > idle_cycles) begin
         break;
