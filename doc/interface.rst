@@ -204,9 +204,11 @@ An ordered ticket that is not completed in time is skipped, so a lost
 completion or a dead engine never holds its flow for long. ``TIMEOUT`` is in
 cycles, and 0 disables the timeout. The block counts age in ticks of
 ``TIMEOUT / 16`` cycles (rounded down, at least one cycle). A ticket has
-expired once 17 ticks have passed since its issue. With ``TIMEOUT`` a multiple
-of 16 it therefore expires between ``TIMEOUT`` and 17/16 of ``TIMEOUT`` cycles
-after issue.
+expired once 17 ticks have passed since its issue, the cycle of its request
+transfer. With ``TIMEOUT`` a multiple of 16 it therefore expires between
+``TIMEOUT`` and 17/16 of ``TIMEOUT`` cycles after issue. An expired head is
+skipped within 8 cycles, and expired heads of different flows are skipped at
+a rate of at least one every 4 cycles.
 
 An expired ticket that is incomplete is skipped once it is the flow's
 now-serving ticket. It is released as a skip exactly as an engine skip would
@@ -218,7 +220,9 @@ the same ticket take effect in the same cycle, the completion wins and the
 descriptor is released.
 
 The completion of a timed-out ticket arrives late. It is dropped and counted in
-``CNT_LATE``. Every late completion is also pushed into the late log.
+``CNT_LATE`` even where the window rule alone would call it out of window,
+because the block still remembers the ticket (see below). Every late
+completion is also pushed into the late log.
 
 Both logs hold 16 entries. A read of ``TIMEOUT_LOG`` or ``LATE_LOG`` returns
 the oldest entry with bit 31 set and removes it, or 0 when the log is empty.
@@ -228,28 +232,31 @@ register.
 A ticket number is reissued to a flow after 4,096 of its tickets. A late
 completion of a timed-out ticket must never be taken for the reissued one.
 The block therefore remembers each flow's timed-out tickets whose late
-completions have not yet arrived, for ``ENGINE_LIFETIME`` cycles after the
-timeout. While it remembers ticket ``t`` of flow ``f``, a request of flow ``f``
+completions have not yet arrived, for at least ``ENGINE_LIFETIME`` cycles
+after the timeout and at most 17/16 of it after the last timeout of the same
+range (see below). While it remembers ticket ``t`` of flow ``f``, a request of flow ``f``
 that would be issued ``t`` is held with ``o_tkt_ready`` low. This hold is the
 one case in which ``o_tkt_ready`` depends on ``i_tkt_flow``. An engine must
 complete or abandon every ticket within ``ENGINE_LIFETIME`` cycles of its
 timeout.
 
-The timed-out tickets are remembered in a table of 16 ranges. A range holds
+The timed-out tickets are remembered in a table of ranges. A range holds
 one flow and the tickets from its first to its last timed-out ticket, and every
 ticket in it is held, including those between that were completed in time. A
 timed-out ticket joins a range of its flow when it lies 1 to 16 tickets past
 the range's last ticket and less than 1,024 past its first. Otherwise it takes
 a free range. The lifetime is counted in ticks of ``ENGINE_LIFETIME / 16``
 cycles (rounded down, at least one cycle), and a range is dropped 17 ticks
-after the last ticket joined it. A late completion of the first or the last
-ticket of a range removes that ticket from the range. With
-``ENGINE_LIFETIME`` = 0 nothing is remembered.
+after the last ticket joined it. A late completion of any ticket of a range is
+counted late, and one of the first or the last ticket removes that ticket from
+the range. With ``ENGINE_LIFETIME`` = 0 nothing is remembered.
 
-A ticket is skipped only while at least two ranges are free, where a ticket
-that has been skipped but not yet entered in the table counts as using one.
-When the table is that full, expired tickets wait and are skipped once ranges
-are dropped, so the timeout is delayed rather than a ticket forgotten.
+The timeout never waits for the table. When a timed-out ticket needs a range
+and none is free, the range with the least lifetime left is dropped early and
+counted in ``HOLD_DROPPED``. A late completion of a ticket of a dropped range
+can then be taken for a reissued ticket, if its flow has issued 4,096 tickets
+since. The size of the table is given in the unit's design notes and in the
+register guide.
 
 Admission and queues
 --------------------
@@ -407,6 +414,7 @@ Offset       Name                   Type Reset        Description
 0x0064       ``TIMEOUT_LOG_LOST``   RO   0            Timeout log entries lost
 0x0068       ``LATE_LOG``           RO   0            Read removes: [31] valid, [27:16] flow, [11:0] ticket
 0x006C       ``LATE_LOG_LOST``      RO   0            Late log entries lost
+0x0070       ``HOLD_DROPPED``       RO   0            Ranges of timed-out tickets dropped early
 0x0040       ``TBL_ID``             RW   0            [7:0] table
 0x0044       ``TBL_INDEX``          RW   0            [15:0] table index
 0x0048       ``TBL_DATA0``          RW   0            Table word bits [31:0]
