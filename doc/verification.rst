@@ -190,3 +190,99 @@ reset        Reset in traffic, then a new start                  Reset and initi
 
 Top-level tests
 ---------------
+
+The top-level bench ``dv/top`` drives ``stm_top`` at full size through its own
+ports only. All configuration goes over AXI4-Lite, with the table window for
+the tables, so no test reaches into the design to set it up. The one
+hierarchical probe is a monitor on the documented interface from ordered
+release to the buffer manager (``u_order.o_enq_valid``), which checks release
+order and measures release rates.
+
+The bench is built from these models, each an ``always`` block or a set of
+tasks in ``dv/top``:
+
+================ ==============================================================
+Model            What it does
+================ ==============================================================
+Parser           Requests tickets on random or scripted flows and checks every
+                 response exactly ``TICKET_LATENCY`` cycles after its request
+Engines          32 engines complete each ticket after up to 900 cycles, with
+                 random skips, illegal lengths, resent and out-of-window
+                 completions. Every descriptor carries a unique pointer, so it
+                 can be traced from completion to egress
+Egress           Consumes with random stalls, returns running counts one port
+                 per cycle, loses returns at random and answers sync requests
+AXI4-Lite master Register reads and writes with random channel order and
+                 delays, and the table window commands
+Scoreboards      Release order per flow, admission and FIFO order per queue,
+                 exactly-once delivery, the port of each descriptor, the credit
+                 limit of each port, sync request timing and every counter
+================ ==============================================================
+
+A descriptor that reaches the egress while its port holds its credit limit or
+more outstanding, counted against the last return the block has seen, fails
+the test at once. Counters are compared with the model at quiet points, after
+every request, completion and credit return has settled. ``CNT_DUPLICATES`` and
+``CNT_LATE`` are checked as a sum, because whether a resent completion is
+a duplicate or late depends on release timing that the top level does not
+see. ``FREE_COUNT`` plus the model's queued descriptors must equal
+``DESCRIPTORS`` at every quiet point.
+
+You run one test by hand as for the unit benches, for example:
+
+.. code-block:: sh
+
+   build/top/Vtb +TEST=mode_switch +SEED=2
+
+================ ================================================ ===================================
+Test             What it checks                                   Specification rule
+================ ================================================ ===================================
+smoke            300 tickets on eight flows, in and out           Ticket requests, Completions
+registers        Reset value of every register, SLVERR and read   Registers, Interrupts, Table window
+                 data 0 on unmapped addresses, byte strobes,
+                 refused writes to read-only registers, W1C and
+                 ``o_irq``, table reset values, read-only fields
+                 and every refused table write
+random_mixed     5,000 tickets on 64 flows, eight unordered,      Completions, Admission and queues,
+                 with skips, illegal lengths, resent and          Dequeue stream and credits
+                 out-of-window completions, disabled queues,
+                 egress stalls and lost returns. A quiet point
+                 with every port stopped checks the pool and the
+                 queue tables
+cpl_spacing      Chains of four tickets completed 1 to 4 cycles   Ordered completions (design review
+                 apart in both orders, with skips, and pairs      row 1)
+                 whose second ticket meets the release of the
+                 first
+single_flow_rate One ordered flow requested every cycle with      Ordered completions (row 2)
+                 completions in order, at least 0.99 releases
+                 per cycle
+contention       1 to 4 flows released together keep every gap    Ordered completions (row 12)
+                 at 4 cycles or less, 5 and 8 flows at most one
+                 release per other flow
+mode_switch      Ordered to unordered and back with tickets       Release mode and the boundary
+                 outstanding and completions in flight, the       (row 9)
+                 refused write while tickets are pending, the
+                 boundary read back
+credit_layouts   16x25G, 4x100G and 1x400G calendars with limits  The port calendar, Dequeue stream
+                 of 1 to 6 and heavy egress stalls                and credits (row 5)
+credit_resync    Lost returns healed by sync requests at          Dequeue stream and credits
+                 ``RESYNC_INTERVAL`` = 150, then no sync request
+                 at all with the interval at 0
+queue_rate       Every queue holds two descriptors, then at       Admission and queues (target a)
+                 least 0.98 enqueues and 0.98 dequeues per cycle
+sched_share      Strict priority order, DWRR byte share against   Scheduling
+                 the quanta, and groups of one port in turn
+admission        Queue, group, shared and error drops with the    Admission and queues
+                 ports stopped, per-queue drops, ``QUEUE_STAT``,
+                 ``GROUP_ADM``, ``IRQ_STATUS.DROP`` and a
+                 refused regroup
+reset_traffic    ``i_rst_n`` in mid-traffic, then a ticket,       Reset and initialization
+                 a completion, a credit return and both AXI
+                 channels in the first cycle after it, a table
+                 command during the sweep, and traffic after it
+================ ================================================ ===================================
+
+The ``POOL`` drop is not reached at the top level, because filling 65,536
+descriptors would take most of the run time. The buffer manager bench covers
+it at a reduced size. The top-level tests do not exercise the stuck-ticket
+timeout, since every engine completes within 900 cycles.
