@@ -85,7 +85,9 @@ Reset and initialization
 ``i_rst_n`` resets the whole block, registers and tables included. The reset is
 synchronous, so it must be held low for at least one rising edge. After it
 ends, the block clears its RAM-held state with a sweep of at most 4,096 cycles.
-Until the sweep ends, ``o_tkt_ready`` and ``o_cpl_ready`` are low, no
+In every cycle with ``i_rst_n`` low, ``o_tkt_ready`` and ``o_cpl_ready`` are
+low and the AXI4-Lite slave accepts nothing. Until the sweep ends,
+``o_tkt_ready`` and ``o_cpl_ready`` are low, no
 descriptor is sent and no sync request is made, and ``STATUS.INIT_DONE`` reads
 0. ``IRQ_STATUS.INIT_DONE`` is set when the sweep ends.
 
@@ -139,8 +141,8 @@ A ticket ``t`` belongs to the new mode if ``(t - B) mod 4096 < 2048`` and to
 the old mode otherwise.
 
 The boundary stays in force for 2,048 tickets. When the flow issues ticket
-``B + 2048`` and no ordered ticket before ``B`` is outstanding, the boundary is
-retired, and from then on every ticket of the flow belongs to the current
+``B + 2048`` or any later ticket while no ordered ticket before ``B`` is
+outstanding, the boundary is retired, and from then on every ticket of the flow belongs to the current
 mode. While ordered tickets before ``B`` are still outstanding the boundary is
 kept, so tickets 2,048 or more past it are handled in the old mode until the
 timeout has skipped the stuck tickets.
@@ -492,7 +494,8 @@ write.
 ID   Table            Index   Type  Fields
 ==== ================ ======= ===== =====================================================
 0x01 ``FLOW``         flow    RW    [0] mode (0 ordered, 1 unordered); read only: [1] pending,
-                                    [27:16] next ticket, [43:32] now serving, [59:48] boundary
+                                    [27:16] next ticket, [43:32] now serving (ordered flows only),
+                                    [59:48] boundary
 0x02 ``QUEUE``        queue   RW    [0] enable (reset 1), [15:8] group, [32:16] maximum (reset
                                     65,536), [56:40] reserved share (reset 0)
 0x03 ``QUEUE_STAT``   queue   RO    [16:0] length
