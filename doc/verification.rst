@@ -241,7 +241,8 @@ smoke            300 tickets on eight flows, in and out           Ticket request
 registers        Reset value of every register, SLVERR and read   Registers, Interrupts, Table window
                  data 0 on unmapped addresses, byte strobes,
                  refused writes to read-only registers, W1C and
-                 ``o_irq``, table reset values, read-only fields
+                 ``o_irq``, reads that meet a write of the same
+                 register, table reset values, read-only fields
                  and every refused table write
 random_mixed     5,000 tickets on 64 flows, eight unordered,      Completions, Admission and queues,
                  with skips, illegal lengths, resent and          Dequeue stream and credits
@@ -276,13 +277,14 @@ admission        Queue, group, shared and error drops with the    Admission and 
                  ports stopped, per-queue drops, ``QUEUE_STAT``,
                  ``GROUP_ADM``, ``IRQ_STATUS.DROP`` and a
                  refused regroup
+pool             Every one of the 65,536 descriptors queued with  Admission and queues
+                 the ports stopped, then ``POOL`` drops,
+                 ``FREE_COUNT`` 0 and a full drain
 reset_traffic    ``i_rst_n`` in mid-traffic, then a ticket,       Reset and initialization
                  a completion, a credit return and both AXI
                  channels in the first cycle after it, a table
                  command during the sweep, and traffic after it
 ================ ================================================ ===================================
 
-The ``POOL`` drop is not reached at the top level, because filling 65,536
-descriptors would take most of the run time. The buffer manager bench covers
-it at a reduced size. The top-level tests do not exercise the stuck-ticket
-timeout, since every engine completes within 900 cycles.
+The top-level tests do not exercise the stuck-ticket timeout, since every
+engine completes within 900 cycles.

@@ -1,7 +1,5 @@
 // Stettler-TM top-level testbench
 
-`timescale 1ns / 1ps
-
 module tb;
   import stm_pkg::*;
   import stm_ref_pkg::*;

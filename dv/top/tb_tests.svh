@@ -1005,6 +1005,47 @@
     check_pool();
   endtask
 
+  // Handshake cycles of the AXI4-Lite channels
+  longint aw_taken_at = 0;
+  longint w_taken_at = 0;
+  longint ar_taken_at = 0;
+
+  always @(posedge clk) begin
+    if (axil_awvalid && axil_awready) aw_taken_at = cycle;
+    if (axil_wvalid && axil_wready) w_taken_at = cycle;
+    if (axil_arvalid && axil_arready) ar_taken_at = cycle;
+  end
+
+  // A read that meets the write of the same register returns the old value
+  task automatic read_meets_write(input int offset);
+    logic [31:0] old_value;
+    logic [31:0] new_value;
+    logic [31:0] data;
+    logic [1:0] write_resp;
+    logic [1:0] read_resp;
+    longint received;
+    reg_read(REG_WATCHDOG_INTERVAL, old_value);
+    new_value = old_value ^ 32'h0000_5A5A;
+    axil_delay_max = 0;
+    fork
+      axil_write(REG_WATCHDOG_INTERVAL, new_value, 4'hF, write_resp);
+      begin
+        repeat (offset) @(posedge clk);
+        axil_read(REG_WATCHDOG_INTERVAL, data, read_resp);
+      end
+    join
+    axil_delay_max = 2;
+    received = (aw_taken_at > w_taken_at) ? aw_taken_at : w_taken_at;
+    note($sformatf("read accepted %0d cycles after the write data, returned %h", ar_taken_at - received, data));
+    if (ar_taken_at >= received + 2) begin
+      if (data !== new_value) fail($sformatf("read accepted %0d cycles after the write data returned %h, expected the new %h",
+                                         ar_taken_at - received, data, new_value));
+    end else if (data !== old_value) begin
+      fail($sformatf("read accepted %0d cycles after the write data returned %h, expected the old %h",
+                     ar_taken_at - received, data, old_value));
+    end
+  endtask
+
   // Register map, reset values, W1C and SLVERR
   task automatic test_registers();
     logic [15:0] mapped[$];
@@ -1117,6 +1158,10 @@
     if (irq) fail("o_irq high with only REJECT set and DROP enabled");
     reg_write(REG_IRQ_ENABLE, 32'h0);
 
+    // Reads that meet a write of the same register
+    note("reads against writes");
+    for (int offset = 0; offset < 5; offset++) read_meets_write(offset);
+
     // CTRL.SOFT_RESET is not built
     reg_write(REG_CTRL, 32'h1);
     reg_expect(REG_CTRL, 32'h0, "CTRL after writing SOFT_RESET");
@@ -1168,6 +1213,26 @@
     check_counters();
   endtask
 
+  // Every descriptor of the pool in use, then POOL drops
+  task automatic test_pool();
+    int extra = 12;
+    start_block();
+    traffic_defaults();
+    pick_flows(256);
+    latency_fixed = 20;
+    engine_by_flow = 1'b1;
+    hold_ports();
+    note("filling the pool");
+    run_tickets(DESCRIPTORS + extra);
+    wait_completions_done();
+    if (buf_model.cnt.drops[DROP_POOL] == 0) fail("the model saw no POOL drop");
+    reg_expect(REG_FREE_COUNT, 32'(buf_model.free_count()), "FREE_COUNT with the pool full");
+    check_counters();
+    open_ports(32);
+    drain("pool");
+    check_counters();
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "smoke": test_smoke();
@@ -1183,6 +1248,7 @@
       "admission": test_admission();
       "reset_traffic": test_reset_traffic();
       "registers": test_registers();
+      "pool": test_pool();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
