@@ -211,9 +211,12 @@
     port_limit_relax_until[port] = cycle + 64;
   endtask
 
+  // Offers made before the write may still send on the old port for a while
   task automatic set_calendar(input int slot, input int port);
+    calendar_relax_until = cycle + 100000;
     table_write(TBL_CALENDAR, slot, pack_calendar(PORT_W'(port)), 1'b0, "CALENDAR");
     calendar[slot] = PORT_W'(port);
+    calendar_relax_until = cycle + 64;
   endtask
 
   // Mode write with the refusal and the boundary checked against the model

@@ -321,6 +321,7 @@
   bit sync_answer_due[PORTS];
   bit sync_answer_lost[PORTS];
   int return_turn = 0;
+  longint calendar_relax_until = 0;
   longint port_sends[PORTS];
   longint port_syncs[PORTS];
 
@@ -348,7 +349,7 @@
     if (port != int'(group_port[buf_model.group_of[queue]]))
       fail($sformatf("queue %0d of group %0d sent on port %0d, expected port %0d", queue, buf_model.group_of[queue],
                      port, group_port[buf_model.group_of[queue]]));
-    if (!port_named(port)) fail($sformatf("port %0d sent although no calendar slot names it", port));
+    if (cycle >= calendar_relax_until && !port_named(port)) fail($sformatf("port %0d sent although no calendar slot names it", port));
     if (packet.exists(pointer)) begin
       if (packet[pointer].sent) fail($sformatf("pointer %0d sent twice", pointer));
       packet[pointer].sent = 1'b1;

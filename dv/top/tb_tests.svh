@@ -580,6 +580,20 @@
     stall_toggle_permille = 20;
     pick_flows(32);
     layout_phase("16x25G", 16, 32);
+
+    // Rewrite the calendar to a mix of 2x100G and 8x25G and back, in traffic
+    note("calendar rewrites in traffic");
+    fork
+      run_tickets(1500);
+      repeat (2) begin
+        wait_cycles(400);
+        for (int slot = 0; slot < CALENDAR_SLOTS; slot++) set_calendar(slot, (slot < 8) ? slot % 2 : slot);
+        wait_cycles(400);
+        for (int slot = 0; slot < CALENDAR_SLOTS; slot++) set_calendar(slot, slot);
+      end
+    join
+    drain("calendar rewrites");
+
     random_traffic_knobs();
     resend_percent = 0;
     out_of_window_percent = 0;
