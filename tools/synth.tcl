@@ -1,0 +1,111 @@
+# Synthesis at the slow corner
+#
+# gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR UNIT..
+
+if {[llength $argv] < 4} {
+  puts stderr "usage: gatesyn synth.tcl TOP FILE_LIST SDC OUT_DIR UNIT.."
+  exit 2
+}
+lassign $argv top file_list sdc out_dir
+set units [lrange $argv 4 end]
+file mkdir $out_dir
+
+# Read the ASAP7 RVT cells and the fakeram macros at the slow corner
+set lib_dir $env(FLOW_HOME)/platforms/asap7/lib/NLDM
+set cell_libs {}
+foreach group {AO INVBUF OA SIMPLE} {
+  lappend cell_libs {*}[glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib.gz]
+}
+lappend cell_libs {*}[glob $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib]
+set macro_libs [lsort [glob $lib_dir/fakeram7_*.lib]]
+puts "synth: reading [llength $cell_libs] cell and [llength $macro_libs] macro libraries"
+read_liberty {*}$cell_libs {*}$macro_libs
+
+# Bar the cells that the platform bars
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# Read the design
+set sources {}
+set list_dir [file dirname $file_list]
+proc read_list {path sources_name} {
+  upvar $sources_name sources
+  set channel [open $path]
+  foreach line [split [read $channel] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
+      continue
+    }
+    if {[lindex $line 0] eq "-f"} {
+      read_list [lindex $line 1] sources
+    } else {
+      lappend sources $line
+    }
+  }
+  close $channel
+}
+read_list $file_list sources
+puts "synth: reading [llength $sources] sources for $top"
+read_rtl -top $top -ignore_assertions {*}$sources
+
+# Allow the reorder buffer's tag arrays as registers. They are compared in
+# full every cycle, so they cannot be RAMs, and they hold 12,288 bits each.
+set_memory_limit 16384
+
+# Keep registers as written, so that equivalence needs no inverted pairs
+set_design_rules -same_polarity
+
+set_thread_count 8
+link_design $top
+read_sdc $sdc
+report_memories > $out_dir/memories.rpt
+
+puts "synth: synthesizing"
+synthesize -effort medium
+
+# Write the netlist and the whole-design reports
+write_netlist $out_dir/$top.v
+report_results > $out_dir/results.rpt
+report_cell_usage -flat > $out_dir/cells.rpt
+report_checks -path_count 20 > $out_dir/timing.rpt
+report_checks -path_count 100000 -format end > $out_dir/endpoints.rpt
+report_wns -max > $out_dir/wns.rpt
+report_tns -max > $out_dir/tns.rpt
+
+# Write one summary and one path report per unit
+set summary [open $out_dir/units.rpt w]
+puts $summary [format "%-12s %10s %10s %8s" unit cells registers macros]
+set all_cells [get_cells *]
+set register_cells [all_registers -cells]
+set register_pins [all_registers -data_pins]
+foreach unit $units {
+  set cell_count 0
+  set macro_count 0
+  set macro_pins {}
+  foreach cell $all_cells {
+    if {[string match "$unit.*" [get_full_name $cell]]} {
+      incr cell_count
+      if {[get_property $cell is_memory] || [get_property $cell is_macro]} {
+        incr macro_count
+      }
+    }
+  }
+  set register_count 0
+  foreach cell $register_cells {
+    if {[string match "$unit.*" [get_full_name $cell]]} {
+      incr register_count
+    }
+  }
+  set endpoints {}
+  foreach pin $register_pins {
+    if {[string match "$unit.*" [get_full_name $pin]]} {
+      lappend endpoints $pin
+    }
+  }
+  puts $summary [format "%-12s %10d %10d %8d" $unit $cell_count $register_count $macro_count]
+  puts "synth: $unit has $cell_count cells and $register_count registers"
+  if {[llength $endpoints] > 0} {
+    report_checks -to $endpoints -path_count 5 > $out_dir/timing_$unit.rpt
+  }
+}
+close $summary
+puts "synth: reports in $out_dir"
