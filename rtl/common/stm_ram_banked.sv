@@ -32,6 +32,8 @@ module stm_ram_banked #(
   typedef logic [MACRO_ADDR_W-1:0] row_t;
   typedef logic [COLUMNS*MACRO_WIDTH-1:0] line_t;
 
+  // Each helper reads only its own part of the address
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic bank_t bank_of(input logic [ADDR_W-1:0] addr);
     return addr[BANK_W-1:0];
   endfunction
@@ -39,6 +41,7 @@ module stm_ram_banked #(
   function automatic row_t row_of(input logic [ADDR_W-1:0] addr);
     return MACRO_ADDR_W'(addr[ADDR_W-1:BANK_W]);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Write buffer
   logic  [BUFFER_DEPTH-1:0] valid_r;
