@@ -16,6 +16,42 @@ module stm_ram_1r1w #(
     output logic              o_wr_ready
 );
 
+`ifdef STM_RAM_MACROS
+  // Map arrays over 4,096 bits onto the PDK's single-port macros
+  if (DEPTH * WIDTH > 4096) begin : g_banked
+    stm_ram_banked #(
+        .DEPTH (DEPTH),
+        .WIDTH (WIDTH),
+        .ADDR_W(ADDR_W)
+    ) u_banked (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_rd_en   (i_rd_en),
+        .i_rd_addr (i_rd_addr),
+        .o_rd_data (o_rd_data),
+        .i_wr_en   (i_wr_en),
+        .i_wr_addr (i_wr_addr),
+        .i_wr_data (i_wr_data),
+        .o_wr_ready(o_wr_ready)
+    );
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge i_clk) begin
+      if (i_rd_en) begin
+        o_rd_data <= mem[i_rd_addr];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_wr_en) begin
+        mem[i_wr_addr] <= i_wr_data;
+      end
+    end
+
+    assign o_wr_ready = 1'b1;
+  end
+`else
   logic [WIDTH-1:0] mem[DEPTH];
   logic             stall_r;
 
@@ -59,6 +95,7 @@ module stm_ram_1r1w #(
 `endif
 
   assign o_wr_ready = !stall_r;
+`endif
 
   wr_addr_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> (int'(i_wr_addr) < DEPTH));

@@ -1,0 +1,2 @@
+rtl/common/stm_ram_macro.sv
+rtl/common/stm_ram_banked.sv
