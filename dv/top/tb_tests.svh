@@ -297,6 +297,17 @@
       end
     end
     for (int port = 0; port < PORTS; port++) set_port_limit(port, $urandom_range(32, 4));
+
+    // Move some queues to other groups and vary the scheduling of their groups
+    note("random queue maps and scheduling");
+    for (int index = 4; index < 20; index++) begin
+      int queue = traffic_queues[index];
+      int group = $urandom_range(GROUPS - 1, 0);
+      set_queue(queue, 1'b1, group, 65536, 0);
+      set_group_sched(group, $urandom_range(1, 0), int'(group_port[group]));
+    end
+    for (int index = 4; index < 36; index++)
+      set_queue_sched(traffic_queues[index], $urandom_range(CLASSES - 1, 0), $urandom_range(40000, QUANTUM_MIN));
     note("random traffic, first half");
     run_tickets(2500);
     quiet_point();
