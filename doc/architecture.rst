@@ -186,3 +186,51 @@ Initialization
 Each unit with RAM-held state raises ``o_init_done`` when its sweep after
 reset has ended. The top ANDs them into ``datapath_ready``. Ordered release
 holds both of its readies low and the pacer makes no offer until it is high.
+
+Calendar wheel
+--------------
+
+``stm_wheel`` parks nodes that are out of tokens and returns them at their due
+time. One instance serves each scheduler level, with ``NODES`` set to 4,096,
+256 or 16. It is built and tested as a unit in this release and is not yet
+instantiated at the top.
+
+The wheel has 1,024 fine slots of 64 cycles and 1,024 coarse slots of 65,536
+cycles, so a due time up to 2\ :sup:`26` cycles ahead fits. That covers a
+9,216-byte frame at 1 Mb/s (about 33 million cycles at 450 MHz). Time is the
+top's free-running 32-bit cycle count ``i_now``, and due times are absolute
+values of the same count, compared modulo 2\ :sup:`32`.
+
+=================== ========= ======================================================
+Signal              Direction Meaning
+=================== ========= ======================================================
+``i_now``           in        Free-running cycle count, one step per cycle
+``i_park_valid``    in        Park a node
+``i_park_node``     in        The node
+``i_park_due``      in        Its due time, less than 2\ :sup:`26` cycles ahead
+``o_park_ready``    out       Level. A park is taken when valid and ready are high
+``i_unlink_valid``  in        Take a parked node off the wheel at once
+``i_unlink_node``   in        The node
+``o_unlink_ready``  out       Level, as for parks
+``o_unlink_done``   out       One pulse per unlink, in order
+``o_unlink_found``  out       The node was still parked and is now off the wheel
+``o_return_valid``  out       A node whose due time has come
+``o_return_node``   out       The node
+``i_return_ready``  in        The scheduler takes the return
+``o_init_done``     out       The sweep after reset has ended
+=================== ========= ======================================================
+
+A node is parked at most once at a time, and only a parked node is unlinked.
+At most one park and one unlink are presented per cycle, and one node is
+returned per cycle. A node is returned no earlier than the start of the fine
+slot that holds its due time, ``due - (due mod 64)``. A node whose due time has
+already passed when it is parked is returned as soon as the drain reaches it.
+Nodes are returned in the order of their fine slots, and in the order they
+were parked within one slot. A slot that still holds nodes when the next slot
+comes due keeps draining first, so nothing is lost and nothing overtakes. The
+latest return time in an uncongested wheel, and how coarse slots move into
+the fine wheel, are given in the unit's design notes, ``doc/arch/wheel.rst``.
+
+An unlink and the return of the same node can meet in one cycle. Exactly one
+of them takes effect. Either the node is returned and the unlink reports not
+found, or it is unlinked and never returned.
