@@ -4,8 +4,12 @@
   localparam int TIMEOUT_SLICES = 16;
   localparam int LOG_DEPTH = 16;
   localparam int LOG_VALID_BIT = 31;
+  localparam int HOLD_RANGES = 16;
+  localparam int RANGE_STEP_MAX = 16;
+  localparam int RANGE_SPAN_MAX = 1024;
   localparam logic [15:0] REG_TIMEOUT_LOG_LOST = 16'h0064;
   localparam logic [15:0] REG_LATE_LOG = 16'h0068;
+  localparam logic [15:0] REG_HOLD_DROPPED = 16'h0070;
 
   // Cycles per age tick
   function automatic longint timeout_tick(input logic [31:0] timeout);
@@ -42,19 +46,63 @@
     endfunction
   endclass
 
+  // One range of timed-out tickets of a flow
+  class ref_hold_range;
+    int flow;
+    logic [TICKET_W-1:0] first;
+    logic [TICKET_W-1:0] last;
+    longint last_join;
+    longint first_timeout;
+
+    // Set when an early drop could have taken this range instead of another
+    bit tied = 1'b0;
+
+    function new(input int flow, input logic [TICKET_W-1:0] ticket, input longint cycle);
+      this.flow = flow;
+      first = ticket;
+      last = ticket;
+      last_join = cycle;
+      first_timeout = cycle;
+    endfunction
+
+    function automatic bit covers(input int flow, input logic [TICKET_W-1:0] ticket);
+      return flow == this.flow && ticket_distance(first, ticket) <= ticket_distance(first, last);
+    endfunction
+
+    function automatic bit may_join(input logic [TICKET_W-1:0] ticket);
+      int past_last = ticket_distance(last, ticket);
+      return past_last >= 1 && past_last <= RANGE_STEP_MAX &&
+          ticket_distance(first, ticket) < RANGE_SPAN_MAX;
+    endfunction
+  endclass
+
   // Ordered release with the timeout: wraps ref_order and keeps the timed-out tickets
   class ref_order_timeout;
     ref_order order;
     logic [31:0] timeout = 32'h0000_4000;
     longint engine_lifetime = 32'h0001_0000;
+    int hold_ranges = HOLD_RANGES;
     logic [31:0] timeouts = '0;
     logic [31:0] late_reports = '0;
     ref_event_log timeout_log;
     ref_event_log late_log;
     longint issue_cycle[int];
-    longint timeout_cycle[int];
-    bit timed_out[int];
     bit skipped[int];
+
+    // Hold table, early drops and how sure the model is of both
+    ref_hold_range ranges[$];
+    ref_hold_range ghosts[$];
+    logic [31:0] hold_dropped = '0;
+    int hold_dropped_maybe = 0;
+    int tied_drops = 0;
+    bit exact = 1'b1;
+    string inexact_reason = "";
+
+    // Cycles of slack around the hold ends, for the record and report latency
+    longint hold_slack = 8;
+
+    // Last cycle a late completion shrank or ended a range of each flow
+    longint range_shrunk[int];
 
     function new(input ref_order order);
       this.order = order;
@@ -66,16 +114,77 @@
       return flow * TICKET_SPACE + int'(ticket);
     endfunction
 
+    function automatic void lose_exactness(input string reason);
+      if (exact) inexact_reason = reason;
+      exact = 1'b0;
+    endfunction
+
+    // Hold bounds after the last join: at least the lifetime, at most 17 ticks
+    function automatic longint hold_min();
+      return engine_lifetime;
+    endfunction
+
+    function automatic longint hold_max();
+      return TIMEOUT_TICKS * timeout_tick(32'(engine_lifetime));
+    endfunction
+
+    // The range is held for certain, or may already be gone
+    function automatic bit surely_held(input ref_hold_range range, input longint cycle);
+      return cycle < range.last_join + hold_min() - hold_slack;
+    endfunction
+
+    function automatic bit surely_gone(input ref_hold_range range, input longint cycle);
+      return cycle > range.last_join + hold_max() + hold_slack;
+    endfunction
+
+    // Drop the ranges whose lifetime has certainly passed
+    function automatic void forget(input longint cycle);
+      for (int index = ranges.size() - 1; index >= 0; index--) begin
+        if (surely_gone(ranges[index], cycle)) ranges.delete(index);
+      end
+      for (int index = ghosts.size() - 1; index >= 0; index--) begin
+        if (surely_gone(ghosts[index], cycle)) ghosts.delete(index);
+      end
+      clear_ghosts();
+    endfunction
+
+    // Once no tied range is left, the unit has dropped the same ranges as the model
+    function automatic void clear_ghosts();
+      foreach (ranges[index]) if (ranges[index].tied) return;
+      ghosts.delete();
+    endfunction
+
+    // Index of the range holding the ticket, or -1; touching a doubtful range ends exactness
+    function automatic int find_range(input int flow, input logic [TICKET_W-1:0] ticket);
+      int found = -1;
+      foreach (ranges[index]) begin
+        if (found < 0 && ranges[index].covers(flow, ticket)) found = index;
+      end
+      if (found >= 0 && ranges[found].tied) begin
+        lose_exactness($sformatf("flow %0d ticket %0d lies in a range an early drop may have taken",
+                                 flow, ticket));
+      end
+      foreach (ghosts[index]) begin
+        if (ghosts[index].covers(flow, ticket)) begin
+          lose_exactness($sformatf("flow %0d ticket %0d lies in a range an early drop may have kept",
+                                   flow, ticket));
+        end
+      end
+      return found;
+    endfunction
+
     // Issue a ticket and note its cycle
     function automatic logic [TICKET_W-1:0] issue(input int flow, input longint cycle,
                                                   output stm_mode_e mode);
       logic [TICKET_W-1:0] ticket = order.issue(flow, mode);
-      int key = key_of(flow, ticket);
-      issue_cycle[key] = cycle;
+      int found = find_range(flow, ticket);
+      issue_cycle[key_of(flow, ticket)] = cycle;
 
-      // A reissued number ends the memory of its timed-out predecessor
-      timed_out.delete(key);
-      timeout_cycle.delete(key);
+      // A reissued number shows that its range has ended in the unit
+      if (found >= 0) begin
+        ranges.delete(found);
+        clear_ghosts();
+      end
       return ticket;
     endfunction
 
@@ -106,6 +215,76 @@
       return -1;
     endfunction
 
+    // Open ticket at the head once the completed skips before it are passed, or -1
+    function automatic int open_head(input int flow);
+      ref_flow state = order.get(flow);
+      logic [TICKET_W-1:0] limit = order.ordered_limit(state);
+      for (logic [TICKET_W-1:0] ticket = state.serving; ticket != limit; ticket++) begin
+        if (!state.is_completed(ticket)) return int'(ticket);
+        if (!state.held_skip[int'(ticket)]) return -1;
+      end
+      return -1;
+    endfunction
+
+    // Record a timeout in the hold table
+    function automatic void record(input int flow, input logic [TICKET_W-1:0] ticket,
+                                   input longint cycle);
+      ref_hold_range fresh;
+      int oldest = -1;
+      if (engine_lifetime == 0) return;
+      forget(cycle);
+
+      // Join a range of the flow
+      foreach (ghosts[index]) begin
+        if (ghosts[index].flow == flow && ghosts[index].may_join(ticket)) begin
+          lose_exactness($sformatf("flow %0d ticket %0d may join a range an early drop took", flow,
+                                   ticket));
+        end
+      end
+      foreach (ranges[index]) begin
+        if (ranges[index].flow == flow && ranges[index].may_join(ticket)) begin
+          if (ranges[index].tied) begin
+            lose_exactness($sformatf("flow %0d ticket %0d joins a range an early drop may have taken",
+                                     flow, ticket));
+          end
+          if (!surely_held(ranges[index], cycle)) begin
+            lose_exactness($sformatf("flow %0d ticket %0d joins a range near its end", flow,
+                                     ticket));
+          end
+          ranges[index].last = ticket;
+          ranges[index].last_join = cycle;
+          return;
+        end
+      end
+
+      // Drop the range with the least lifetime left when the table is full
+      if (ranges.size() >= hold_ranges) begin
+        longint tick = timeout_tick(32'(engine_lifetime));
+        int candidates = 0;
+        foreach (ranges[index]) begin
+          if (oldest < 0 || ranges[index].last_join < ranges[oldest].last_join) oldest = index;
+        end
+
+        // Ranges joined within one tick of the oldest may have the same age in ticks
+        foreach (ranges[index]) begin
+          if (ranges[index].last_join < ranges[oldest].last_join + tick) candidates++;
+        end
+        if (!surely_held(ranges[oldest], cycle)) hold_dropped_maybe++;
+        else hold_dropped++;
+        if (candidates > 1) begin
+          tied_drops++;
+          foreach (ranges[index]) begin
+            if (ranges[index].last_join < ranges[oldest].last_join + tick) ranges[index].tied = 1'b1;
+          end
+          ghosts.push_back(ranges[oldest]);
+        end
+        ranges.delete(oldest);
+        clear_ghosts();
+      end
+      fresh = new(flow, ticket, cycle);
+      ranges.push_back(fresh);
+    endfunction
+
     // Apply a timeout seen at the output; returns an empty string or what was wrong
     function automatic string time_out(input int flow, input logic [TICKET_W-1:0] ticket,
                                        input longint cycle);
@@ -128,48 +307,67 @@
       // Complete it as a skip that the release passes over without counting
       state.held[key % TICKET_SPACE] = 1'b1;
       state.held_skip[key % TICKET_SPACE] = 1'b1;
-      timed_out[key] = 1'b1;
       skipped[key] = 1'b1;
-      timeout_cycle[key] = cycle;
       timeouts++;
       timeout_log.push(flow, ticket);
+      record(flow, ticket, cycle);
       return "";
     endfunction
 
-    // The block still remembers the timed-out ticket
+    // The block still remembers the ticket
     function automatic bit remembers(input int flow, input logic [TICKET_W-1:0] ticket,
                                      input longint cycle);
-      int key = key_of(flow, ticket);
-      return timed_out.exists(key) && cycle < timeout_cycle[key] + engine_lifetime;
+      forget(cycle);
+      return find_range(flow, ticket) >= 0;
     endfunction
 
-    // A request of the flow is held now
-    function automatic bit holds(input int flow, input longint cycle);
-      return remembers(flow, order.get(flow).next_ticket, cycle);
+    // A request of the flow is held for certain, or may be held
+    function automatic bit surely_holds(input int flow, input longint cycle);
+      int found;
+      forget(cycle);
+      found = find_range(flow, order.get(flow).next_ticket);
+      return found >= 0 && surely_held(ranges[found], cycle);
     endfunction
 
-    // Forget the timed-out tickets whose lifetime has passed
-    function automatic void forget(input longint cycle);
-      foreach (timed_out[key]) begin
-        if (cycle >= timeout_cycle[key] + engine_lifetime) begin
-          timed_out.delete(key);
-          timeout_cycle.delete(key);
-        end
-      end
+    function automatic bit may_hold(input int flow, input longint cycle);
+      forget(cycle);
+      if (range_shrunk.exists(flow) && cycle <= range_shrunk[flow] + 2 * hold_slack) return 1'b1;
+      return find_range(flow, order.get(flow).next_ticket) >= 0;
     endfunction
 
-    // Classify a completion; a remembered timed-out ticket is late whatever the window says
+    // Range that holds the flow's next ticket, or null
+    function automatic ref_hold_range holding(input int flow);
+      int found = find_range(flow, order.get(flow).next_ticket);
+      return (found >= 0) ? ranges[found] : null;
+    endfunction
+
+    // Classify a completion; a remembered ticket is late whatever the window says
     function automatic ref_cpl_e complete(input int flow, input logic [TICKET_W-1:0] ticket,
                                           input bit skip, input stm_desc_t desc,
                                           input longint cycle);
-      int key = key_of(flow, ticket);
       ref_cpl_e outcome;
-      if (remembers(flow, ticket, cycle) && order.get(flow).mode_of(ticket) == MODE_ORDERED) begin
-        timed_out.delete(key);
-        timeout_cycle.delete(key);
+      int found;
+      forget(cycle);
+      pass_timeouts(flow);
+      found = (order.get(flow).mode_of(ticket) == MODE_ORDERED) ? find_range(flow, ticket) : -1;
+      if (found >= 0) begin
+        ref_hold_range range = ranges[found];
+        if (!surely_held(range, cycle) && classify(order.get(flow).serving,
+                                                   order.ordered_limit(order.get(flow)), ticket,
+                                                   1'b0) != CPL_LATE) begin
+          lose_exactness($sformatf("flow %0d ticket %0d completed while its range may end", flow,
+                                   ticket));
+        end
         order.cnt.late++;
         order.rejects++;
         outcome = CPL_LATE;
+
+        // The first or last ticket leaves the range
+        if (ticket == range.first || ticket == range.last) range_shrunk[flow] = cycle;
+        if (range.first == range.last && ticket == range.first) ranges.delete(found);
+        else if (ticket == range.first) range.first = ticket_add(range.first, 1);
+        else if (ticket == range.last) range.last = ticket_add(range.last, -1);
+        clear_ghosts();
       end else begin
         outcome = order.complete(flow, ticket, skip, desc);
       end
@@ -200,6 +398,14 @@
       return 1'b1;
     endfunction
 
+    // Pass the timed-out tickets at the head, which the unit has released before their reports
+    function automatic void pass_timeouts(input int flow);
+      ref_flow state = order.get(flow);
+      while (state.serving != order.ordered_limit(state) &&
+             skipped.exists(key_of(flow, state.serving)) && pass_skip(flow)) begin
+      end
+    endfunction
+
     // Take the next releasable descriptor; timed-out tickets count in neither skips nor releases
     function automatic bit release_next(input int flow, output logic [TICKET_W-1:0] ticket,
                                         output stm_desc_t desc);
@@ -223,13 +429,17 @@
       return 1'b1;
     endfunction
 
-    // Pass over the completed skips and timeouts at the head of every flow
+    // Pass over the completed skips and timeouts at the head of one flow or of every flow
+    function automatic void settle_flow(input int flow);
+      while (pass_skip(flow)) begin
+      end
+    endfunction
+
     function automatic int settle();
       int left = 0;
       foreach (order.flow_state[flow]) begin
         ref_flow state = order.flow_state[flow];
-        while (pass_skip(flow)) begin
-        end
+        settle_flow(flow);
         if (state.serving != order.ordered_limit(state) && state.is_completed(state.serving)) left++;
       end
       return left;

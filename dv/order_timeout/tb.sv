@@ -19,9 +19,13 @@ module tb;
   localparam int HOLD_SLACK = 8;
   localparam int STUCK_SLACK = 96;
 
-  // Ages count from the request transfer. The skip may count from the response instead, and its
-  // report follows the skip by a few cycles.
-  localparam int REPORT_SLACK = TICKET_LATENCY + 6;
+  // Skip latency after expiry, and the skip spacing while several heads have expired
+  localparam int SKIP_CYCLES = 8;
+  localparam int SKIP_SPACING = 4;
+
+  // The timeout report follows the skip by one cycle
+  localparam int REPORT_DELAY = 1;
+  localparam int REPORT_SLACK = SKIP_CYCLES + REPORT_DELAY;
 
   // Clock, reset and size select
   logic clk = 1'b0;
@@ -324,6 +328,23 @@ module tb;
   bit plan_exact = 1'b0;
   bit stuck_flagged[int];
 
+  // Skip latency and spacing
+  longint last_timeout_cycle = 0;
+  bit open_flows[int];
+  int head_ticket[int];
+  longint head_since[int];
+  bit overdue_flagged[longint];
+  longint last_completion[int];
+
+  // Recent ROB departures, which the unit may not have seen yet
+  int departures[16];
+  int overdue_worst = 0;
+  int overdue_gap_worst = 0;
+
+  // Ticket requests held with nothing remembered
+  bit hold_watch = 1'b1;
+  bit stray_hold_flagged[int];
+
   // Engine settings
   bit engine_on = 1'b1;
   int engines = 4;
@@ -436,6 +457,18 @@ module tb;
     foreach (keys[index]) accept_undecided(keys[index]);
   endfunction
 
+  // Flag a request held while the model remembers nothing for it and the ROB has room
+  function automatic void check_stray_hold(input int flow);
+    int key = key_of(flow, model.get(flow).next_ticket);
+    int recent = outputs_seen + int'(model.cnt.skips) + timeout_pulses -
+        departures[(cycle + 1) % 16];
+    if (!hold_watch || !tmodel.exact || stray_hold_flagged.exists(key)) return;
+    if (rob_entries - model.total_outstanding() - recent < 4 || tmodel.may_hold(flow, cycle)) return;
+    stray_hold_flagged[key] = 1'b1;
+    fail($sformatf("request of flow %0d for ticket %0d held with no remembered ticket, %0d of %0d ROB entries outstanding",
+                   flow, model.get(flow).next_ticket, model.total_outstanding(), rob_entries));
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Bus-functional models
 
@@ -443,16 +476,16 @@ module tb;
     forever begin
       @(posedge clk);
       if (tkt_valid && rst_n && tkt_ready_watch && tkt_ready !== 1'b1) tkt_ready_drops++;
+      if (tkt_valid && rst_n && init_done && tkt_ready === 1'b0) check_stray_hold(int'(tkt_flow));
       if (tkt_valid && tkt_ready && rst_n) begin
         stm_mode_e mode;
         response_t response;
         int flow = int'(tkt_flow);
         ref_flow state = model.get(flow);
-        int key = key_of(flow, state.next_ticket);
-        if (tmodel.remembers(flow, state.next_ticket, cycle) &&
-            cycle < tmodel.timeout_cycle[key] + lifetime_cycles - HOLD_SLACK) begin
-          fail($sformatf("flow %0d reissued ticket %0d %0d cycles after its timeout", flow,
-                         state.next_ticket, cycle - tmodel.timeout_cycle[key]));
+        if (tmodel.surely_holds(flow, cycle)) begin
+          ref_hold_range range = tmodel.holding(flow);
+          fail($sformatf("flow %0d reissued ticket %0d %0d cycles after the last timeout of its range",
+                         flow, state.next_ticket, cycle - range.last_join));
         end
         response.flow = flow;
         response.ticket = tmodel.issue(flow, cycle, mode);
@@ -460,6 +493,7 @@ module tb;
         response.due = cycle + TICKET_LATENCY;
         response_queue.push_back(response);
         transfer_cycle[key_of(flow, response.ticket)] = cycle;
+        if (mode == MODE_ORDERED) open_flows[flow] = 1'b1;
         if (request_queue.size() > 0) void'(request_queue.pop_front());
         requests_done++;
         last_activity_cycle = cycle;
@@ -597,6 +631,7 @@ module tb;
         if (trace) $display("%0d: completion flow %0d ticket %0d skip %0d%s", cycle, item.flow,
                             item.ticket, item.skip, undecided.exists(key) ? " undecided" : "");
         completions_done++;
+        last_completion[item.flow] = cycle;
         last_activity_cycle = cycle;
         cpl_valid <= 1'b0;
       end
@@ -624,6 +659,69 @@ module tb;
       end
     end
   endtask
+
+  // Expired heads overdue by more than the skip latency must see a skip every few cycles
+  function automatic void check_skip_latency();
+    longint earliest;
+    longint latest;
+    int overdue = 0;
+    int worst_flow = -1;
+    int worst_ticket = 0;
+    longint worst_deadline = 0;
+    int flows_done[$];
+    timeout_window(timeout_cycles, earliest, latest);
+    foreach (open_flows[flow]) begin
+      int open;
+      int key;
+      longint deadline;
+      if (tmodel.first_open(flow) < 0) begin
+        flows_done.push_back(flow);
+        continue;
+      end
+      open = tmodel.open_head(flow);
+      if (open < 0) continue;
+
+      // Note when the ticket became the head
+      if (!head_ticket.exists(flow) || head_ticket[flow] != open) begin
+        head_ticket[flow] = open;
+        head_since[flow] = cycle;
+      end
+      key = key_of(flow, TICKET_W'(open));
+      if (undecided.exists(key)) continue;
+      deadline = transfer_cycle[key] + latest;
+      if (head_since[flow] > deadline) deadline = head_since[flow];
+
+      // An engine skip ahead of it leaves the unit at a time the bench cannot see
+      if (last_completion.exists(flow) && last_completion[flow] + DECIDE_CYCLES > deadline) begin
+        deadline = last_completion[flow] + DECIDE_CYCLES;
+      end
+      deadline += REPORT_SLACK;
+      if (cycle > deadline) begin
+        overdue++;
+        if (worst_flow < 0 || deadline < worst_deadline) begin
+          worst_flow = flow;
+          worst_ticket = open;
+          worst_deadline = deadline;
+        end
+        if (cycle - deadline > overdue_worst) overdue_worst = int'(cycle - deadline);
+      end
+    end
+    foreach (flows_done[index]) begin
+      open_flows.delete(flows_done[index]);
+      head_ticket.delete(flows_done[index]);
+    end
+    if (overdue > 0 && cycle - last_timeout_cycle > overdue_gap_worst) begin
+      overdue_gap_worst = int'(cycle - last_timeout_cycle);
+    end
+    if (overdue > 0 && cycle - last_timeout_cycle > SKIP_SPACING) begin
+      if (!overdue_flagged.exists(last_timeout_cycle)) begin
+        overdue_flagged[last_timeout_cycle] = 1'b1;
+        fail($sformatf("%0d expired heads overdue, no timeout for %0d cycles, flow %0d ticket %0d requested at cycle %0d",
+                       overdue, cycle - last_timeout_cycle, worst_flow, worst_ticket,
+                       transfer_cycle[key_of(worst_flow, TICKET_W'(worst_ticket))]));
+      end
+    end
+  endfunction
 
   // Timeout and late reports
   task automatic report_monitor();
@@ -656,6 +754,7 @@ module tb;
         string problem;
         timeout_pulses++;
         timeout_report[key] = cycle;
+        last_timeout_cycle = cycle;
         if (trace) $display("%0d: timeout report flow %0d ticket %0d", cycle, flow, timeout_ticket);
         accept_before(flow, timeout_ticket, 1'b0);
         problem = tmodel.time_out(flow, timeout_ticket, cycle);
@@ -678,6 +777,9 @@ module tb;
           if (entry.late_seen) void'(late_expected.pop_back());
         end
       end
+
+      if (timeout_cycles != 0) check_skip_latency();
+      departures[cycle % 16] = outputs_seen + int'(model.cnt.skips) + timeout_pulses;
 
       // Flag an incomplete head left well past its expiry
       if (cycle % 16 == 0 && timeout_cycles != 0) begin
@@ -932,13 +1034,29 @@ module tb;
   task automatic check_counts();
     stm_order_cnt_t expected = model.cnt;
     expected.timeouts = tmodel.timeouts;
+    expected.hold_dropped = tmodel.hold_dropped;
+
+    // Early drops near a range's own end, or after a tied choice, leave the count open
+    if (!tmodel.exact || tmodel.hold_dropped_maybe > 0) begin
+      longint low = tmodel.exact ? longint'(tmodel.hold_dropped) : 0;
+      longint high = tmodel.exact ? longint'(tmodel.hold_dropped) + tmodel.hold_dropped_maybe :
+          longint'(tmodel.timeouts);
+      if (cnt.hold_dropped < low || cnt.hold_dropped > high) begin
+        fail($sformatf("hold_dropped %0d, expected %0d to %0d", cnt.hold_dropped, low, high));
+      end
+      $display("cycle %0d: hold_dropped %0d checked against %0d to %0d only (%s)", cycle,
+               cnt.hold_dropped, low, high, tmodel.exact ? "drops near a range end" :
+               tmodel.inexact_reason);
+      expected.hold_dropped = cnt.hold_dropped;
+    end
     if (cnt != expected) begin
       fail($sformatf(
-           "counters tkt %0d cpl %0d dup %0d late %0d oow %0d skip %0d rel %0d unord %0d tmo %0d, expected %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+           "counters tkt %0d cpl %0d dup %0d late %0d oow %0d skip %0d rel %0d unord %0d tmo %0d drop %0d, expected %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
            cnt.tickets, cnt.completions, cnt.duplicates, cnt.late, cnt.out_of_window, cnt.skips,
-           cnt.released, cnt.unordered, cnt.timeouts, expected.tickets, expected.completions,
-           expected.duplicates, expected.late, expected.out_of_window, expected.skips,
-           expected.released, expected.unordered, expected.timeouts));
+           cnt.released, cnt.unordered, cnt.timeouts, cnt.hold_dropped, expected.tickets,
+           expected.completions, expected.duplicates, expected.late, expected.out_of_window,
+           expected.skips, expected.released, expected.unordered, expected.timeouts,
+           expected.hold_dropped));
     end
     if (reject_pulses != model.rejects) begin
       fail($sformatf("%0d reject events, expected %0d", reject_pulses, model.rejects));
@@ -953,9 +1071,11 @@ module tb;
       fail($sformatf("ticket ready %0d with %0d of %0d entries outstanding", tkt_ready,
                      model.total_outstanding(), rob_entries));
     end
-    $display("cycle %0d: drained, %0d tickets, %0d completions, %0d released, %0d timeouts, %0d late",
+    $display("cycle %0d: drained, %0d tickets, %0d completions, %0d released, %0d timeouts, %0d late, %0d ranges dropped",
              cycle, cnt.tickets, completions_done, outputs_seen, tmodel.timeouts,
-             tmodel.late_reports);
+             tmodel.late_reports, cnt.hold_dropped);
+    $display("MEASURE skips: expired heads at most %0d cycles past their deadline, longest wait for a skip while one was overdue %0d cycles",
+             overdue_worst, overdue_gap_worst);
   endtask
 
   task automatic set_timeout(input logic [31:0] value);
@@ -1112,11 +1232,11 @@ module tb;
       end
       $display("MEASURE race %s ticket: last completion released %0d cycles after the request, first late %0d (TIMEOUT %0d, first late allowed %0d to %0d)",
                behind ? "second" : "lone", last_won, first_lost, timeout_cycles, earliest,
-               latest + 1 + TICKET_LATENCY);
-      if (first_lost < earliest || first_lost > latest + 1 + TICKET_LATENCY ||
+               latest + SKIP_CYCLES + 1);
+      if (first_lost < earliest || first_lost > latest + SKIP_CYCLES + 1 ||
           first_lost != last_won + 1) begin
         fail($sformatf("race boundary %0d/%0d outside the expiry window %0d to %0d", last_won,
-                       first_lost, earliest, latest));
+                       first_lost, earliest, latest + SKIP_CYCLES + 1));
       end
     end
     check_counts();
@@ -1263,7 +1383,7 @@ module tb;
                timeout_cycles, age_min, age_max, real'(age_min) / real'(timeout_cycles),
                real'(age_max) / real'(timeout_cycles), earliest, latest);
       if (age_count != batch) fail($sformatf("%0d of %0d lost tickets timed out", age_count, batch));
-      if (age_max > latest + REPORT_SLACK + batch) begin
+      if (age_max > latest + REPORT_SLACK + SKIP_SPACING * (batch - 1)) begin
         fail($sformatf("TIMEOUT %0d: skipped %0d cycles after the request, latest %0d", timeout_cycles,
                        age_max, latest));
       end
@@ -1400,7 +1520,8 @@ module tb;
     request(flow, 1);
     while (requests_done == issued) begin
       @(posedge clk);
-      if (tkt_valid && tkt_ready !== 1'b0 && tmodel.holds(flow, cycle + HOLD_SLACK)) begin
+      if (requests_done == issued && tkt_valid && tkt_ready !== 1'b0 &&
+          tmodel.surely_holds(flow, cycle)) begin
         fail($sformatf("ticket ready high for held flow %0d", flow));
       end
       if (cycle > expected_by && !late_noted) begin
@@ -1430,10 +1551,15 @@ module tb;
     $display("cycle %0d: flow %0d asks for ticket 0 again, %0d cycles after its timeout", cycle,
              flow, cycle - timed_out_at);
     if (cycle > timed_out_at + lifetime_cycles - 200) fail("wrap took longer than the lifetime");
-    watch_hold(flow, timed_out_at + lifetime_cycles + HOLD_SLACK, timed_out_at + 3 * lifetime_cycles,
-               released);
-    $display("MEASURE hold: ticket 0 reissued %0d cycles after its timeout (ENGINE_LIFETIME %0d)",
-             released - timed_out_at, lifetime_cycles);
+    watch_hold(flow, timed_out_at + (17 * longint'(lifetime_cycles)) / 16 + HOLD_SLACK,
+               timed_out_at + 3 * lifetime_cycles, released);
+    $display("MEASURE hold: ticket 0 reissued %0d cycles after its timeout (ENGINE_LIFETIME %0d, allowed %0d to %0d)",
+             released - timed_out_at, lifetime_cycles, lifetime_cycles,
+             (17 * longint'(lifetime_cycles)) / 16);
+    if (released - timed_out_at < lifetime_cycles - HOLD_SLACK) begin
+      fail($sformatf("ticket 0 of flow %0d reissued %0d cycles after its timeout", flow,
+                     released - timed_out_at));
+    end
     wait_drained();
     check_counts();
     check_flow_entry(flow);
@@ -1533,7 +1659,162 @@ module tb;
     check_log("LATE_LOG", REG_LATE_LOG, tmodel.late_log);
     check_register("TIMEOUT_LOG_LOST", REG_TIMEOUT_LOG_LOST, tmodel.timeout_log.lost);
     check_register("LATE_LOG_LOST", REG_LATE_LOG_LOST, tmodel.late_log.lost);
+    check_register("HOLD_DROPPED", REG_HOLD_DROPPED, tmodel.hold_dropped);
     check_counts();
+
+    // Fill the hold table, then take one range more
+    for (int flow = 0; flow < flows; flow++) lose_first(flow, 1);
+    wait_requests();
+    wait_drained();
+    plan_next(0, RANGE_STEP_MAX + 3, LOST);
+    request(0, RANGE_STEP_MAX + 4);
+    wait_requests();
+    wait_drained();
+    $display("cycle %0d: %0d ranges, %0d dropped early", cycle, tmodel.ranges.size(),
+             tmodel.hold_dropped);
+    if (tmodel.hold_dropped != 1) fail("the table fill did not need an early drop");
+    check_register("HOLD_DROPPED", REG_HOLD_DROPPED, tmodel.hold_dropped);
+    check_counts();
+  endtask
+
+  // Lose the flow's next ticket and complete the rest of a short run
+  task automatic lose_first(input int flow, input int count);
+    plan_next(flow, 0, LOST);
+    request(flow, count);
+  endtask
+
+  // Range of a flow in the model, or null
+  function automatic ref_hold_range range_of(input int flow);
+    foreach (tmodel.ranges[index]) if (tmodel.ranges[index].flow == flow) return tmodel.ranges[index];
+    return null;
+  endfunction
+
+  // Refresh the ranges of a set of flows with one more lost ticket each
+  task automatic refresh_ranges(input int first_flow, input int count);
+    for (int flow = first_flow; flow < first_flow + count; flow++) lose_first(flow, 1);
+  endtask
+
+  // Ordered traffic on flows that never lose a completion
+  task automatic live_traffic(input int first_flow);
+    for (int flow = first_flow; flow < first_flow + 8; flow++) request(flow, 6);
+  endtask
+
+  // More flows lose completions than the hold table has ranges
+  task automatic test_hold_table();
+    int old_flow = 200;
+    int new_flow = 400;
+    int live_flow = 300;
+    int dropped_flow = old_flow;
+    int kept_flow = old_flow + 8;
+    int phase_heads[3] = '{HOLD_RANGES, 4, 4};
+    longint tick;
+    longint earliest;
+    longint latest;
+    longint released;
+    longint late_at;
+    ref_hold_range range;
+    if (!full) begin
+      fail("the hold table test needs more flows than ranges, run it at full size");
+      return;
+    end
+    set_timeout(32'd64);
+    set_lifetime(32'd16000);
+    tick = timeout_tick(lifetime_cycles);
+    timeout_window(timeout_cycles, earliest, latest);
+    delay_max = 4;
+    enq_ready_percent = 90;
+
+    // Sixteen flows lose their first ticket and fill the table
+    reset_age_stats();
+    for (int flow = old_flow; flow < old_flow + HOLD_RANGES; flow++) lose_first(flow, 4);
+    live_traffic(live_flow);
+    wait_requests();
+    wait_drained();
+    report_fill(0, phase_heads[0], latest);
+
+    // Refresh all but the first four, then four new flows each need a range
+    idle(int'(3 * tick));
+    refresh_ranges(old_flow + 4, HOLD_RANGES - 4);
+    wait_requests();
+    wait_drained();
+    reset_age_stats();
+    for (int flow = new_flow; flow < new_flow + 4; flow++) lose_first(flow, 4);
+    live_traffic(live_flow);
+    wait_requests();
+    wait_drained();
+    report_fill(1, phase_heads[1], latest);
+
+    // Again, so that the next four old flows lose their ranges
+    idle(int'(3 * tick));
+    refresh_ranges(old_flow + 8, HOLD_RANGES - 8);
+    refresh_ranges(new_flow, 4);
+    wait_requests();
+    wait_drained();
+    reset_age_stats();
+    for (int flow = new_flow + 4; flow < new_flow + 8; flow++) lose_first(flow, 4);
+    live_traffic(live_flow);
+    wait_requests();
+    wait_drained();
+    report_fill(2, phase_heads[2], latest);
+    check_counts();
+    if (!tmodel.exact || tmodel.hold_dropped != 8 || range_of(dropped_flow) != null ||
+        range_of(kept_flow) == null) begin
+      fail($sformatf("table fill went off plan: %0d dropped, exact %0d", tmodel.hold_dropped,
+                     tmodel.exact));
+      return;
+    end
+
+    // A flow whose range was dropped reissues its timed-out ticket at once
+    run_flow_to(dropped_flow, 12'd0);
+    watch_hold(dropped_flow, cycle + TICKET_LATENCY + 8, cycle + 2 * lifetime_cycles, released);
+
+    // A kept flow is held until the late completion of its first ticket
+    run_flow_to(kept_flow, 12'd0);
+    fork
+      watch_hold(kept_flow, cycle + 200 + 2 * HOLD_SLACK, cycle + 2 * lifetime_cycles, released);
+      begin
+        idle(200);
+        late_at = cycle;
+        complete_now(kept_flow, 12'd0);
+      end
+    join
+    $display("MEASURE hold table: flow %0d reissued ticket 0 %0d cycles after its late completion",
+             kept_flow, released - late_at);
+    if (released < late_at) fail("ticket 0 reissued before its late completion");
+
+    // Ticket 1 was completed in time but lies in the range, so it waits for the range to end
+    range = range_of(kept_flow);
+    if (range == null) begin
+      fail("the kept range ended with its first ticket");
+    end else begin
+      longint last_join = range.last_join;
+      watch_hold(kept_flow, last_join + (17 * longint'(lifetime_cycles)) / 16 + HOLD_SLACK,
+                 last_join + 3 * lifetime_cycles, released);
+      $display("MEASURE hold table: flow %0d reissued ticket 1 %0d cycles after the last timeout of its range (ENGINE_LIFETIME %0d)",
+               kept_flow, released - last_join, lifetime_cycles);
+      if (released - last_join < lifetime_cycles - HOLD_SLACK) begin
+        fail($sformatf("ticket 1 of flow %0d held only %0d cycles", kept_flow,
+                       released - last_join));
+      end
+    end
+    wait_drained();
+    check_counts();
+    check_flow_entry(dropped_flow);
+    check_flow_entry(kept_flow);
+  endtask
+
+  // Report one phase of the table fill and bound its timeout ages
+  task automatic report_fill(input int phase, input int heads, input longint latest);
+    longint limit = latest + REPORT_SLACK + SKIP_SPACING * (heads - 1);
+    $display("MEASURE hold table phase %0d: %0d timeouts %0d to %0d cycles after the request (at most %0d), %0d ranges, %0d dropped early, HOLD_DROPPED %0d",
+             phase, age_count, age_min, age_max, limit, tmodel.ranges.size(),
+             tmodel.hold_dropped, cnt.hold_dropped);
+    if (age_count < heads) fail($sformatf("phase %0d: %0d timeouts, expected %0d or more", phase,
+                                          age_count, heads));
+    if (age_max > limit) begin
+      fail($sformatf("phase %0d: a timeout came %0d cycles after its request, at most %0d", phase,
+                     age_max, limit));
+    end
   endtask
 
   // Random traffic with lost and late completions
@@ -1633,6 +1914,7 @@ module tb;
       "hold_expiry": test_hold_lifetime();
       "hold_late": test_hold_late();
       "logs": test_logs();
+      "hold_table": test_hold_table();
       "lost_random": test_random(full ? 3000 : 2500, full ? 64 : 6);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
