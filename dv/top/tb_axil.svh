@@ -228,7 +228,7 @@
     table_write(TBL_FLOW, flow, 64'(mode), !accepted, "FLOW mode");
     table_read(TBL_FLOW, flow, word);
     expected = order_model.flow_word(flow);
-    if (compare_serving) mask = 64'h0FFF_0FFF_0FFF_0003;
+    if (compare_serving) mask = (mode == MODE_ORDERED) ? 64'h0FFF_0FFF_0FFF_0003 : 64'h0FFF_0000_0FFF_0003;
     if ((word & mask) !== (expected & mask))
       fail($sformatf("flow %0d table word %h after mode write, expected %h (mask %h)", flow, word, expected, mask));
     note($sformatf("flow %0d mode write %s %s, boundary %0d", flow, mode.name(), accepted ? "accepted" : "refused",

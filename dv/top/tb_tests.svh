@@ -3,13 +3,11 @@
 
   longint reset_end_cycle = 0;
   longint first_ready_cycle = -1;
-  logic rst_q = 1'b0;
 
   always @(posedge clk) begin
-    rst_q <= rst_n;
     if (!rst_n) begin
       first_ready_cycle = -1;
-      if (!rst_q && (tkt_ready || cpl_ready || axil_awready || axil_wready || axil_arready))
+      if (tkt_ready || cpl_ready || axil_awready || axil_wready || axil_arready)
         fail("a port is ready while the block is in reset");
     end else begin
       if (first_ready_cycle < 0 && (tkt_ready || cpl_ready)) first_ready_cycle = cycle;
@@ -491,6 +489,12 @@
     repeat (count) taken.push_back(held_items.pop_front());
   endtask
 
+  // Now-serving is defined for ordered flows only
+  function automatic logic [63:0] flow_mask(input int flow);
+    if (order_model.get(flow).mode == MODE_UNORDERED) return 64'h0FFF_0000_0FFF_0003;
+    return 64'h0FFF_0FFF_0FFF_0003;
+  endfunction
+
   task automatic test_mode_switch();
     int flow = 33;
     item_t first[$];
@@ -526,7 +530,7 @@
     parser_on = 1'b0;
     wait_completions_done();
     void'(order_model.settle());
-    table_expect(TBL_FLOW, flow, order_model.flow_word(flow), 64'h0FFF_0FFF_0FFF_0003, "FLOW after release");
+    table_expect(TBL_FLOW, flow, order_model.flow_word(flow), flow_mask(flow), "FLOW after release");
 
     // Unordered to ordered with unordered tickets outstanding
     note("unordered to ordered with unordered tickets outstanding");
@@ -559,7 +563,7 @@
     complete_at(head, cycle + 60);
     parser_on = 1'b0;
     drain("mode switch");
-    table_expect(TBL_FLOW, flow, order_model.flow_word(flow), 64'h0FFF_0FFF_0FFF_0003, "FLOW at the end");
+    table_expect(TBL_FLOW, flow, order_model.flow_word(flow), flow_mask(flow), "FLOW at the end");
     check_counters();
   endtask
 
@@ -1074,7 +1078,7 @@
   // Register map, reset values, W1C and SLVERR
   task automatic test_registers();
     logic [15:0] mapped[$];
-    logic [15:0] candidates[$] = '{16'h000C, 16'h0018, 16'h001C, 16'h0034, 16'h003C, 16'h0058, 16'h005C, 16'h0070,
+    logic [15:0] candidates[$] = '{16'h000C, 16'h0018, 16'h001C, 16'h0034, 16'h003C, 16'h0058, 16'h005C, 16'h0074,
                                    16'h00FC, 16'h0124, 16'h013C, 16'h0170, 16'h017C, 16'h0188, 16'h0200, 16'h1000,
                                    16'hFFFC};
     logic [15:0] unmapped[$];
