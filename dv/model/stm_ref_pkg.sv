@@ -737,6 +737,7 @@ package stm_ref_pkg;
     return |(status & enable & 32'((1 << IRQ_BITS) - 1));
   endfunction
 
+  `include "stm_ref_sched.svh"
   `include "stm_ref_timeout.svh"
   `include "stm_ref_top.svh"
 

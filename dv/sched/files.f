@@ -1,0 +1,6 @@
+-f rtl/common.f
+-f rtl/sched.f
++incdir+dv/model
+dv/model/stm_ref_pkg.sv
+dv/sched/stm_sched_stall_probe.sv
+dv/sched/tb.sv

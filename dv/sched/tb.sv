@@ -1,0 +1,1290 @@
+// Scheduler testbench
+
+module tb;
+  import stm_pkg::*;
+  import stm_ref_pkg::*;
+
+  localparam int SMALL_QUEUES = 64;
+  localparam int SMALL_GROUPS = 8;
+  localparam int SMALL_PORTS = 4;
+  localparam int FULL_QUEUES = QUEUES_MAX;
+  localparam int FULL_GROUPS = GROUPS_MAX;
+  localparam int FULL_PORTS = PORTS_MAX;
+  localparam int ANSWER_LIMIT = 16;
+  localparam int SETTLE_CYCLES = 40;
+  localparam int FAIR_SLOTS = 1 << 15;
+
+  // Offer policies of the pacer model
+  typedef enum int {
+    OFFER_OFF,
+    OFFER_FIXED,
+    OFFER_RANDOM,
+    OFFER_BACKLOG,
+    OFFER_MODEL
+  } offer_mode_e;
+
+  // Clock, reset and size select
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  bit full = 1'b0;
+  logic clk_small;
+  logic clk_full;
+  int cycle = 0;
+
+  always #1 clk = ~clk;
+  assign clk_small = clk & ~full;
+  assign clk_full = clk & full;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // RAM write refusals
+  int unsigned ram_stall_percent = 0;
+
+  bind stm_ram_1r1w stm_sched_stall_probe u_stall_probe (.i_clk(i_clk));
+
+  // Driven inputs
+  logic notice_valid = 1'b0;
+  logic [QUEUE_W-1:0] notice_queue = '0;
+  logic [GROUP_W-1:0] notice_group = '0;
+  logic offer_valid = 1'b0;
+  logic [PORT_W-1:0] offer_port = '0;
+  logic result_valid = 1'b0;
+  logic [QUEUE_W-1:0] result_queue = '0;
+  logic [LEN_W-1:0] result_len = '0;
+  logic result_empty = 1'b0;
+  stm_cfg_req_t cfg_req = '0;
+
+  // Outputs of both sizes
+  typedef struct packed {
+    logic                 init_done;
+    logic                 offer_done;
+    logic                 offer_taken;
+    logic [PORT_W-1:0]    offer_port;
+    logic [PORTS_MAX-1:0] port_backlog;
+    logic                 pick_valid;
+    logic [QUEUE_W-1:0]   pick_queue;
+    logic [PORT_W-1:0]    pick_port;
+    stm_cfg_rsp_t         cfg_rsp;
+  } dut_out_t;
+
+  dut_out_t small_out;
+  dut_out_t full_out;
+  dut_out_t dut;
+  logic [SMALL_PORTS-1:0] small_backlog;
+
+  assign small_out.port_backlog = PORTS_MAX'(small_backlog);
+  assign dut = full ? full_out : small_out;
+
+  stm_sched #(
+      .QUEUES(SMALL_QUEUES),
+      .GROUPS(SMALL_GROUPS),
+      .PORTS (SMALL_PORTS)
+  ) u_small (
+      .i_clk(clk_small),
+      .i_rst_n(rst_n),
+      .o_init_done(small_out.init_done),
+      .i_notice_valid(notice_valid),
+      .i_notice_queue(notice_queue),
+      .i_notice_group(notice_group),
+      .i_offer_valid(offer_valid),
+      .i_offer_port(offer_port),
+      .o_offer_done(small_out.offer_done),
+      .o_offer_taken(small_out.offer_taken),
+      .o_offer_port(small_out.offer_port),
+      .o_port_backlog(small_backlog),
+      .o_pick_valid(small_out.pick_valid),
+      .o_pick_queue(small_out.pick_queue),
+      .o_pick_port(small_out.pick_port),
+      .i_result_valid(result_valid),
+      .i_result_queue(result_queue),
+      .i_result_len(result_len),
+      .i_result_empty(result_empty),
+      .i_cfg_req(cfg_req),
+      .o_cfg_rsp(small_out.cfg_rsp)
+  );
+
+  stm_sched #(
+      .QUEUES(FULL_QUEUES),
+      .GROUPS(FULL_GROUPS),
+      .PORTS (FULL_PORTS)
+  ) u_full (
+      .i_clk(clk_full),
+      .i_rst_n(rst_n),
+      .o_init_done(full_out.init_done),
+      .i_notice_valid(notice_valid),
+      .i_notice_queue(notice_queue),
+      .i_notice_group(notice_group),
+      .i_offer_valid(offer_valid),
+      .i_offer_port(offer_port),
+      .o_offer_done(full_out.offer_done),
+      .o_offer_taken(full_out.offer_taken),
+      .o_offer_port(full_out.offer_port),
+      .o_port_backlog(full_out.port_backlog),
+      .o_pick_valid(full_out.pick_valid),
+      .o_pick_queue(full_out.pick_queue),
+      .o_pick_port(full_out.pick_port),
+      .i_result_valid(result_valid),
+      .i_result_queue(result_queue),
+      .i_result_len(result_len),
+      .i_result_empty(result_empty),
+      .i_cfg_req(cfg_req),
+      .o_cfg_rsp(full_out.cfg_rsp)
+  );
+
+  // Test state
+  typedef struct {
+    int queue;
+    int group;
+    int len;
+  } notice_t;
+
+  typedef struct {
+    int port;
+    int cycle;
+  } offer_t;
+
+  typedef struct {
+    int queue;
+    int len;
+    int due;
+  } result_t;
+
+  ref_sched model;
+  string test_name;
+  int seed = 1;
+  int queues;
+  int groups;
+  int ports;
+  int errors = 0;
+  bit trace = 1'b0;
+  string first_error = "";
+  int watchdog_limit = 400000;
+
+  // Buffer manager side
+  notice_t notice_fifo[$];
+  int notice_gap_percent = 0;
+  int notice_len_now = 0;
+  int lengths[][$];
+  int pending_notices[];
+  int in_flight[];
+  result_t result_fifo[$];
+  int result_latency_min = 7;
+  int result_latency_max = 7;
+  int last_result_due = 0;
+
+  // Pacer side
+  offer_mode_e offer_mode = OFFER_OFF;
+  int offer_fixed_port = 0;
+  int offer_percent = 100;
+  offer_t offers_open[$];
+  bit track_listing = 1'b0;
+
+  // Config bus
+  stm_cfg_req_t cfg_request;
+  bit cfg_send = 1'b0;
+  bit cfg_busy = 1'b0;
+  bit cfg_acked = 1'b0;
+  int cfg_sent_cycle = 0;
+  stm_cfg_rsp_t cfg_answer;
+
+  // Scoreboard state
+  int notice_cycles[][$];
+  int last_event_cycle[];
+  int group_event_cycle[];
+  int mode_since[];
+  bit members[][int];
+  longint bytes[];
+  int picks_of[];
+  bit starved[];
+  int offers_made = 0;
+  int offers_taken = 0;
+  int offers_answered = 0;
+  int answers_at_last_take = 0;
+  int answer_latency_min = 1 << 30;
+  int answer_latency_max = 0;
+  int results_sent = 0;
+  int sp_checks = 0;
+  int last_activity_cycle = 0;
+  int pick_sequence[$];
+  int pick_cycles[$];
+
+  // FIFO fairness of one list, on queue or group ids
+  bit fair_on = 1'b0;
+  bit fair_by_group = 1'b0;
+  int fair_count = 0;
+  int fair_last[int];
+  bit fair_stayed[int];
+  int fair_tree[];
+  int fair_violations = 0;
+
+  function automatic void fail(input string message);
+    errors++;
+    if (first_error == "") first_error = message;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Fairness tree
+
+  function automatic void fair_reset();
+    fair_tree = new[2 * FAIR_SLOTS];
+    foreach (fair_tree[index]) fair_tree[index] = -1;
+    fair_last.delete();
+    fair_stayed.delete();
+    fair_count = 0;
+  endfunction
+
+  function automatic void fair_set(input int slot, input int value);
+    int node = slot + FAIR_SLOTS;
+    fair_tree[node] = value;
+    while (node > 1) begin
+      node = node / 2;
+      fair_tree[node] = (fair_tree[2*node] > fair_tree[2*node+1]) ? fair_tree[2*node] :
+          fair_tree[2*node+1];
+    end
+  endfunction
+
+  // Largest previous-pick index over slots first..last
+  function automatic int fair_max(input int first, input int last);
+    int result = -1;
+    int low = first + FAIR_SLOTS;
+    int high = last + FAIR_SLOTS + 1;
+    while (low < high) begin
+      if (low % 2 == 1) begin
+        if (fair_tree[low] > result) result = fair_tree[low];
+        low++;
+      end
+      if (high % 2 == 1) begin
+        high--;
+        if (fair_tree[high] > result) result = fair_tree[high];
+      end
+      low = low / 2;
+      high = high / 2;
+    end
+    return result;
+  endfunction
+
+  // A listed id goes behind every id listed before it, so no id is served twice between two of its turns
+  function automatic void fair_pick(input int id, input bit stays_listed);
+    int previous = fair_last.exists(id) ? fair_last[id] : -1;
+    if (fair_count >= FAIR_SLOTS) return;
+    if (previous >= 0 && fair_stayed[id] && previous + 1 < fair_count) begin
+      int overtaker = fair_max(previous + 1, fair_count - 1);
+      if (overtaker > previous) begin
+        fair_violations++;
+        fail($sformatf("%s %0d at pick %0d: another was served twice since its turn at pick %0d",
+                       fair_by_group ? "group" : "queue", id, fair_count, previous));
+      end
+    end
+    fair_set(fair_count, previous);
+    fair_last[id] = fair_count;
+    fair_stayed[id] = stays_listed;
+    fair_count++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard
+
+  function automatic void take_answer();
+    offer_t offer;
+    if (dut.offer_done !== 1'b1) begin
+      if (dut.pick_valid === 1'b1) fail("pick without an offer answer");
+      return;
+    end
+    offers_answered++;
+    last_activity_cycle = cycle;
+    if (offers_open.size() == 0) begin
+      fail("offer answer without an offer");
+      return;
+    end
+    offer = offers_open.pop_front();
+    if (int'(dut.offer_port) != offer.port) begin
+      fail($sformatf("answer for port %0d, oldest offer was port %0d", dut.offer_port,
+                     offer.port));
+    end
+    if (cycle - offer.cycle < answer_latency_min) answer_latency_min = cycle - offer.cycle;
+    if (cycle - offer.cycle > answer_latency_max) answer_latency_max = cycle - offer.cycle;
+    if (dut.offer_taken !== dut.pick_valid) begin
+      fail($sformatf("answer taken %0d with pick valid %0d", dut.offer_taken, dut.pick_valid));
+    end
+    if (dut.offer_taken === 1'b1) begin
+      offers_taken++;
+      answers_at_last_take = offers_answered;
+    end
+    if (dut.pick_valid === 1'b1) take_pick(offer.port);
+  endfunction
+
+  function automatic void take_pick(input int port);
+    int queue = int'(dut.pick_queue);
+    int group;
+    int len;
+    result_t result;
+    if (queue >= queues) begin
+      fail($sformatf("pick of queue %0d beyond the table", queue));
+      return;
+    end
+    group = model.queue_group[queue];
+    if (int'(dut.pick_port) != port) begin
+      fail($sformatf("pick of queue %0d for port %0d, offer was port %0d", queue, dut.pick_port,
+                     port));
+    end
+    if (model.group_port[group] != port) begin
+      fail($sformatf("pick of queue %0d of group %0d (port %0d) on an offer of port %0d", queue,
+                     group, model.group_port[group], port));
+    end
+    if (trace) $display("TRACE cycle %0d: pick queue %0d port %0d", cycle, queue, port);
+    if (model.backlog[queue] > 0) sp_check(queue);
+    if (!model.pick(queue)) begin
+      fail($sformatf("pick of queue %0d without backlog", queue));
+      return;
+    end
+    last_event_cycle[queue] = cycle;
+    group_event_cycle[group] = cycle;
+    if (model.backlog[queue] == 0) begin
+      members[group].delete(queue);
+      starved[queue] = 1'b1;
+    end
+
+    // Offers already in flight can take an emptied group off its port list
+    if (model.group_backlog[group] == 0) begin
+      foreach (offers_open[index]) begin
+        if (offers_open[index].port == port) model.offers_since_empty[group]++;
+      end
+    end
+    len = lengths[queue].pop_front();
+    void'(notice_cycles[queue].pop_front());
+    bytes[queue] += len;
+    picks_of[queue]++;
+    pick_sequence.push_back(queue);
+    pick_cycles.push_back(cycle);
+    if (fair_on) begin
+      if (fair_by_group) fair_pick(group, model.group_backlog[group] > 0);
+      else fair_pick(queue, model.backlog[queue] > 0);
+    end
+
+    // Schedule the result in pick order
+    result.queue = queue;
+    result.len = len;
+    result.due = cycle + $urandom_range(result_latency_max, result_latency_min);
+    if (result.due <= last_result_due) result.due = last_result_due + 1;
+    last_result_due = result.due;
+    result_fifo.push_back(result);
+    in_flight[queue]++;
+  endfunction
+
+  // No element of a higher class may wait in an SP group once its notice has settled
+  function automatic void sp_check(input int queue);
+    int group = model.queue_group[queue];
+    bit waiting[int];
+    if (model.group_mode[group] != int'(ARB_SP) || cycle - mode_since[group] < SETTLE_CYCLES) return;
+    waiting = members[group];
+    foreach (waiting[other]) begin
+      if (other != queue && model.priority_level[other] < model.priority_level[queue] &&
+          cycle - notice_cycles[other][0] >= SETTLE_CYCLES) begin
+        fail($sformatf("SP group %0d picked queue %0d (priority %0d) while queue %0d (priority %0d) holds an element noticed %0d cycles ago",
+                       group, queue, model.priority_level[queue], other,
+                       model.priority_level[other], cycle - notice_cycles[other][0]));
+        return;
+      end
+    end
+    sp_checks++;
+  endfunction
+
+  function automatic void take_config();
+    if (dut.cfg_rsp.ack === 1'b1) begin
+      if (!cfg_busy || cfg_acked) fail("config acknowledge without a request");
+      cfg_answer = dut.cfg_rsp;
+      cfg_acked = 1'b1;
+    end else if (dut.cfg_rsp !== '0) begin
+      fail($sformatf("config response %h without an acknowledge", dut.cfg_rsp));
+    end
+  endfunction
+
+  // Inputs that the unit takes at this edge
+  function automatic void take_inputs();
+    if (notice_valid) begin
+      int queue = int'(notice_queue);
+      int group = int'(notice_group);
+      if (model.backlog[queue] == 0) members[group][queue] = 1'b1;
+      notice_cycles[queue].push_back(cycle);
+      model.notice(queue, group);
+      if (trace) $display("TRACE cycle %0d: notice queue %0d group %0d", cycle, queue, group);
+      lengths[queue].push_back(notice_len_now);
+      pending_notices[queue]--;
+      last_event_cycle[queue] = cycle;
+      group_event_cycle[group] = cycle;
+      last_activity_cycle = cycle;
+    end
+    if (offer_valid) begin
+      offer_t offer;
+      offer.port = int'(offer_port);
+      offer.cycle = cycle;
+      offers_open.push_back(offer);
+      offers_made++;
+      if (track_listing) begin
+        model.offer(offer.port, (ram_stall_percent != 0) ? (1 << 30) :
+                    2 * model.listed_at(offer.port) + 16);
+      end
+    end
+    if (result_valid) results_sent++;
+  endfunction
+
+  function automatic int choose_port();
+    int candidates[$];
+    case (offer_mode)
+      OFFER_FIXED: return offer_fixed_port;
+      OFFER_RANDOM: return $urandom_range(ports - 1, 0);
+      OFFER_BACKLOG: begin
+        for (int port = 0; port < ports; port++) if (dut.port_backlog[port]) candidates.push_back(port);
+        if (candidates.size() == 0 || $urandom_range(9, 0) == 0) return $urandom_range(ports - 1, 0);
+        return candidates[$urandom_range(candidates.size() - 1, 0)];
+      end
+      OFFER_MODEL: begin
+        for (int port = 0; port < ports; port++) begin
+          if (model.port_has_backlog(port)) candidates.push_back(port);
+        end
+        if (candidates.size() == 0) return -1;
+        return candidates[$urandom_range(candidates.size() - 1, 0)];
+      end
+      default: return -1;
+    endcase
+  endfunction
+
+  // One process drives every input, so each signal gets exactly one assignment per edge
+  always @(posedge clk) begin
+    logic next_notice_valid;
+    logic next_offer_valid;
+    logic next_result_valid;
+    stm_cfg_req_t next_cfg;
+    next_notice_valid = 1'b0;
+    next_offer_valid = 1'b0;
+    next_result_valid = 1'b0;
+    next_cfg = '0;
+    if (rst_n) begin
+      take_answer();
+      if (offers_open.size() > 0 && cycle - offers_open[0].cycle > ANSWER_LIMIT) begin
+        fail($sformatf("offer of port %0d from cycle %0d not answered", offers_open[0].port,
+                       offers_open[0].cycle));
+        void'(offers_open.pop_front());
+      end
+      take_config();
+      take_inputs();
+
+      // Notice
+      if (notice_fifo.size() > 0 && $urandom_range(99, 0) >= notice_gap_percent) begin
+        automatic notice_t item = notice_fifo.pop_front();
+        next_notice_valid = 1'b1;
+        notice_queue <= QUEUE_W'(item.queue);
+        notice_group <= GROUP_W'(item.group);
+        notice_len_now = item.len;
+      end
+
+      // Offer
+      if (offer_mode != OFFER_OFF && dut.init_done && $urandom_range(99, 0) < offer_percent) begin
+        automatic int port = choose_port();
+        if (port >= 0) begin
+          next_offer_valid = 1'b1;
+          offer_port <= PORT_W'(port);
+        end
+      end
+
+      // Result
+      if (result_fifo.size() > 0 && result_fifo[0].due <= cycle) begin
+        automatic result_t item = result_fifo.pop_front();
+        next_result_valid = 1'b1;
+        in_flight[item.queue]--;
+        result_queue <= QUEUE_W'(item.queue);
+        result_len <= LEN_W'(item.len);
+        result_empty <= 1'b0;
+      end
+
+      // Config request
+      if (cfg_send) begin
+        next_cfg = cfg_request;
+        cfg_send = 1'b0;
+        cfg_sent_cycle = cycle + 1;
+      end
+    end
+    notice_valid <= next_notice_valid;
+    offer_valid <= next_offer_valid;
+    result_valid <= next_result_valid;
+    cfg_req <= next_cfg;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bus-functional tasks
+
+  task automatic step(input int count = 1);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic notice(input int queue, input int count = 1, input int len = LEN_MAX,
+                        input int group = -1);
+    for (int index = 0; index < count; index++) begin
+      notice_t item;
+      item.queue = queue;
+      item.group = (group >= 0) ? group : model.queue_group[queue];
+      item.len = (len > 0) ? len : $urandom_range(LEN_MAX, LEN_MIN);
+      notice_fifo.push_back(item);
+      pending_notices[queue]++;
+    end
+  endtask
+
+  task automatic wait_notices();
+    while (notice_fifo.size() > 0) step();
+    step(2);
+  endtask
+
+  // Send one config request and wait for its acknowledge
+  task automatic cfg_access(input bit write, input logic [7:0] table_id, input int index,
+                            input logic [63:0] data, output bit acked, output bit error,
+                            output logic [63:0] read_data);
+    cfg_request.valid = 1'b1;
+    cfg_request.write = write;
+    cfg_request.table_id = table_id;
+    cfg_request.index = 16'(index);
+    cfg_request.data = data;
+    cfg_acked = 1'b0;
+    cfg_busy = 1'b1;
+    cfg_send = 1'b1;
+    while (cfg_send) step();
+    while (!cfg_acked && cycle - cfg_sent_cycle <= CFG_ACK_TIMEOUT) step();
+    step();
+    cfg_busy = 1'b0;
+    acked = cfg_acked;
+    error = cfg_answer.error;
+    read_data = cfg_answer.data;
+  endtask
+
+  // Write a table entry and compare the outcome with the model
+  task automatic table_write(input logic [7:0] table_id, input int index, input logic [63:0] data,
+                             output bit error);
+    ref_verdict_e verdict;
+    ref_verdict_e verdict_acked;
+    int sent = cycle;
+    int target;
+    bit acked;
+    logic [63:0] read_data;
+    bit moved;
+    verdict = (table_id == TBL_QUEUE_SCHED) ? model.queue_sched_verdict(index, data) :
+        model.group_sched_verdict(index, data);
+    cfg_access(1'b1, table_id, index, data, acked, error, read_data);
+    verdict_acked = (table_id == TBL_QUEUE_SCHED) ? model.queue_sched_verdict(index, data) :
+        model.group_sched_verdict(index, data);
+
+    // Backlog that moved around the request makes the outcome timing dependent
+    if (table_id == TBL_QUEUE_SCHED) moved = index < queues && last_event_cycle[index] >= sent - 8;
+    else moved = index < groups && group_event_cycle[index] >= sent - 8;
+    if (moved || verdict != verdict_acked) verdict = VERDICT_EITHER;
+    if (!acked) begin
+      fail($sformatf("no acknowledge for table %0d index %0d", table_id, index));
+      error = 1'b1;
+      return;
+    end
+    if (verdict == VERDICT_ACCEPT && error) begin
+      fail($sformatf("table %0d index %0d write %h refused, expected accepted", table_id, index,
+                     data));
+    end
+    if (verdict == VERDICT_REFUSE && !error) begin
+      if (table_id == TBL_QUEUE_SCHED) begin
+        fail($sformatf("table %0d index %0d write %h accepted, expected refused (backlog %0d, priority %0d)",
+                       table_id, index, data, model.backlog[index], model.priority_level[index]));
+      end else begin
+        fail($sformatf("table %0d index %0d write %h accepted, expected refused (backlog %0d, mode %0d, port %0d, listed %0d, %0d offers since it emptied)",
+                       table_id, index, data, model.group_backlog[index], model.group_mode[index],
+                       model.group_port[index], model.group_listed[index],
+                       model.offers_since_empty[index]));
+      end
+    end
+    if (trace) begin
+      $display("TRACE cycle %0d: table %0d index %0d write %h sent %0d error %0d verdict %s",
+               cycle, table_id, index, data, sent, error, verdict.name());
+    end
+    if (!error && index < ((table_id == TBL_QUEUE_SCHED) ? queues : groups)) begin
+      if (table_id == TBL_GROUP_SCHED && int'(data[1:0]) != model.group_mode[index]) begin
+        mode_since[index] = cycle;
+      end
+      model.table_apply(table_id, index, data);
+    end
+  endtask
+
+  task automatic expect_write(input logic [7:0] table_id, input int index,
+                              input logic [63:0] data, input bit refused);
+    bit error;
+    table_write(table_id, index, data, error);
+    if (error != refused) begin
+      fail($sformatf("table %0d index %0d write %h: error %0d, expected %0d", table_id, index,
+                     data, error, refused));
+    end
+  endtask
+
+  task automatic table_check(input logic [7:0] table_id, input int index);
+    bit acked;
+    bit error;
+    logic [63:0] seen;
+    logic [63:0] expected = model.table_read(table_id, index);
+    cfg_access(1'b0, table_id, index, '0, acked, error, seen);
+    if (!acked || error) begin
+      fail($sformatf("table %0d index %0d read: acknowledge %0d error %0d", table_id, index,
+                     acked, error));
+    end else if (seen != expected) begin
+      fail($sformatf("table %0d index %0d reads %h, expected %h", table_id, index, seen,
+                     expected));
+    end
+  endtask
+
+  task automatic set_queue(input int queue, input int priority_level, input int quantum);
+    expect_write(TBL_QUEUE_SCHED, queue, pack_queue_sched(PRIO_W'(priority_level),
+                                                          QUANTUM_W'(quantum)), 1'b0);
+  endtask
+
+  task automatic set_group(input int group, input int mode, input int port);
+    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(mode), PORT_W'(port)), 1'b0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test helpers
+
+  // Offer until every notice is picked and every result is back
+  task automatic drain(input string label, input int limit = 200000);
+    int start = cycle;
+    offer_mode = OFFER_MODEL;
+    offer_percent = 100;
+    forever begin
+      step();
+      if (notice_fifo.size() == 0 && model.picks == model.notices && offers_open.size() == 0 &&
+          result_fifo.size() == 0 && !notice_valid && !result_valid)
+        break;
+      if (cycle - start > limit) begin
+        fail($sformatf("%s: %0d notices not picked after %0d cycles", label,
+                       model.notices - model.picks, limit));
+        break;
+      end
+    end
+    offer_mode = OFFER_OFF;
+    step(4);
+    $display("cycle %0d: %s drained, %0d notices, %0d picks, %0d of %0d offers taken", cycle,
+             label, model.notices, model.picks, offers_taken, offers_made);
+  endtask
+
+  // Port backlog must agree with the picks still possible once everything is still
+  task automatic check_port_backlog();
+    step(SETTLE_CYCLES);
+
+    // Offer stale ports as the pacer would, because an emptied group leaves its port list only then
+    for (int round = 0; round < groups + 4; round++) begin
+      for (int port = 0; port < ports; port++) begin
+        if (dut.port_backlog[port] && !model.port_has_backlog(port)) begin
+          offer_mode = OFFER_FIXED;
+          offer_fixed_port = port;
+          offer_percent = 100;
+          step();
+          offer_mode = OFFER_OFF;
+          step(ANSWER_LIMIT);
+        end
+      end
+    end
+    step(SETTLE_CYCLES);
+    for (int port = 0; port < ports; port++) begin
+      if (dut.port_backlog[port] !== model.port_has_backlog(port)) begin
+        fail($sformatf("port %0d backlog bit %0d, expected %0d", port, dut.port_backlog[port],
+                       model.port_has_backlog(port)));
+      end
+    end
+  endtask
+
+  task automatic check_end();
+    if (model.picks != model.notices) begin
+      fail($sformatf("%0d notices, %0d picks", model.notices, model.picks));
+    end
+    if (offers_answered != offers_made) begin
+      fail($sformatf("%0d offers, %0d answers", offers_made, offers_answered));
+    end
+    if (results_sent != model.picks) fail($sformatf("%0d picks, %0d results", model.picks, results_sent));
+    $display("answer latency %0d to %0d cycles, %0d strict-priority checks", answer_latency_min,
+             answer_latency_max, sp_checks);
+  endtask
+
+  function automatic void clear_stats();
+    foreach (bytes[queue]) begin
+      bytes[queue] = 0;
+      picks_of[queue] = 0;
+      starved[queue] = 1'b0;
+    end
+    pick_sequence.delete();
+    pick_cycles.delete();
+  endfunction
+
+  // Keep every member queue backlogged with random lengths
+  task automatic keep_backlog(input int members_list[], input int target, input int len,
+                              input int picks_wanted);
+    longint first = model.picks;
+    while (model.picks - first < picks_wanted) begin
+      if (notice_fifo.size() < 2) begin
+        int best = -1;
+        int best_level = target;
+        foreach (members_list[index]) begin
+          int queue = members_list[index];
+          int level = model.backlog[queue] + pending_notices[queue];
+          if (level < best_level) begin
+            best = queue;
+            best_level = level;
+          end
+        end
+        if (best >= 0) notice(best, 1, len);
+      end
+      step();
+    end
+  endtask
+
+  // Compare byte shares of queues kept backlogged with the model
+  task automatic check_shares(input string label, input int members_list[], input real tolerance);
+    real expected[];
+    longint total = 0;
+    model.shares(members_list, expected);
+    foreach (members_list[index]) total += bytes[members_list[index]];
+    foreach (members_list[index]) begin
+      int queue = members_list[index];
+      real seen = (total > 0) ? real'(bytes[queue]) / real'(total) : 0.0;
+      $display("MEASURE %s queue %0d quantum %0d priority %0d picks %0d bytes %0d share %.4f expected %.4f",
+               label, queue, model.quantum[queue], model.priority_level[queue], picks_of[queue],
+               bytes[queue], seen, expected[index]);
+      if (starved[queue]) fail($sformatf("%s: queue %0d ran out of backlog during the measurement",
+                                         label, queue));
+      if (expected[index] == 0.0 && bytes[queue] != 0) begin
+        fail($sformatf("%s: queue %0d got %0d bytes, expected none", label, queue, bytes[queue]));
+      end
+      if (expected[index] > 0.0 && (seen < expected[index] * (1.0 - tolerance) ||
+                                    seen > expected[index] * (1.0 + tolerance))) begin
+        fail($sformatf("%s: queue %0d byte share %.4f, expected %.4f within %.0f%%", label,
+                       queue, seen, expected[index], tolerance * 100.0));
+      end
+    end
+  endtask
+
+  // Picks per offer up to the last pick
+  task automatic measure_rate(input string label, input int offers_at_start,
+                              input int taken_at_start, input real minimum);
+    int offers = answers_at_last_take - offers_at_start;
+    real rate = (offers > 0) ? real'(offers_taken - taken_at_start) / real'(offers) : 0.0;
+    $display("MEASURE %s picks_per_offer %.4f (%0d picks, %0d offers, %0d%% RAM writes refused)",
+             label, rate, offers_taken - taken_at_start, offers,
+             ram_stall_percent);
+    if (ram_stall_percent == 0 && rate < minimum) begin
+      fail($sformatf("%s: %.4f picks per offer, expected at least %.2f", label, rate, minimum));
+    end
+  endtask
+
+  // Offer one port until a given number of picks, counting only offers while picks remain
+  task automatic offer_until(input int port, input longint picks_target, input int limit);
+    int start = cycle;
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = port;
+    offer_percent = 100;
+    while (model.picks < picks_target && cycle - start < limit) step();
+    offer_mode = OFFER_OFF;
+    if (model.picks < picks_target) fail($sformatf("only %0d of %0d picks after %0d cycles",
+                                                   model.picks, picks_target, limit));
+    step(ANSWER_LIMIT);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+
+  task automatic test_smoke();
+    for (int queue = 0; queue < queues; queue += queues / 16) notice(queue, 3, 0);
+    wait_notices();
+    check_port_backlog();
+    drain("smoke");
+    check_port_backlog();
+    for (int queue = 0; queue < 4; queue++) table_check(TBL_QUEUE_SCHED, queue);
+    for (int group = 0; group < 4; group++) table_check(TBL_GROUP_SCHED, group);
+  endtask
+
+  // One port, one group, one queue: a pick for every offer
+  task automatic test_one_queue(input int count);
+    int offers_at_start;
+    int taken_at_start;
+    int first_pick;
+    int gaps = 0;
+    notice(0, 64, 0);
+    wait_notices();
+    notice(0, count - 64, 0);
+    offers_at_start = offers_answered;
+    taken_at_start = offers_taken;
+    clear_stats();
+    offer_until(0, count, 4 * count);
+
+    // Every offer from the first pick to the last must be taken
+    first_pick = pick_cycles[0];
+    for (int index = 1; index < pick_cycles.size(); index++) begin
+      if (pick_cycles[index] != pick_cycles[index-1] + 1) gaps++;
+    end
+    $display("MEASURE one_queue picks %0d in %0d cycles, %0d gaps", pick_cycles.size(),
+             pick_cycles[pick_cycles.size()-1] - first_pick + 1, gaps);
+    if (ram_stall_percent == 0 && gaps != 0) fail($sformatf("one queue: %0d gaps between picks", gaps));
+    measure_rate("one_queue", offers_at_start, taken_at_start, 0.99);
+    drain("one queue");
+  endtask
+
+  // Every queue of one group, each pick rotating to the next queue
+  task automatic test_rotate(input int rounds);
+    int offers_at_start;
+    int taken_at_start;
+    for (int round = 0; round < rounds; round++) begin
+      for (int queue = 0; queue < queues; queue++) notice(queue, 1, LEN_MAX, 0);
+    end
+    $display("cycle %0d: %0d notices to one group", cycle, rounds * queues);
+    wait_notices();
+    step(SETTLE_CYCLES);
+    clear_stats();
+    fair_reset();
+    fair_on = 1'b1;
+    offers_at_start = offers_answered;
+    taken_at_start = offers_taken;
+    offer_until(0, longint'(rounds) * queues, 20 * rounds * queues);
+    measure_rate($sformatf("rotate_%0d", queues), offers_at_start, taken_at_start, 0.98);
+
+    // Each round serves every queue once in the order of the first
+    for (int index = 0; index < pick_sequence.size(); index++) begin
+      if (index >= queues && pick_sequence[index] != pick_sequence[index-queues]) begin
+        fail($sformatf("pick %0d is queue %0d, one round earlier it was queue %0d", index,
+                       pick_sequence[index], pick_sequence[index-queues]));
+        break;
+      end
+    end
+    for (int queue = 0; queue < queues; queue++) begin
+      if (picks_of[queue] != rounds) begin
+        fail($sformatf("queue %0d picked %0d times in %0d rounds", queue, picks_of[queue], rounds));
+        break;
+      end
+    end
+    fair_on = 1'b0;
+    drain("rotate");
+    check_port_backlog();
+  endtask
+
+  // Every group under one port, served one pick per turn
+  task automatic test_port_groups(input int rounds);
+    int offers_at_start;
+    int taken_at_start;
+    int group_sequence[$];
+    int per_group = queues / groups;
+    for (int group = 0; group < groups; group++) if (group % ports != 0) set_group(group, 1, 0);
+    for (int round = 0; round < rounds; round++) begin
+      for (int group = 0; group < groups; group++) notice(group * per_group + round % 2, 1);
+    end
+    wait_notices();
+    step(SETTLE_CYCLES);
+    clear_stats();
+    fair_reset();
+    fair_on = 1'b1;
+    fair_by_group = 1'b1;
+    offers_at_start = offers_answered;
+    taken_at_start = offers_taken;
+    offer_until(0, longint'(rounds) * groups, 20 * rounds * groups);
+    measure_rate($sformatf("port_groups_%0d", groups), offers_at_start, taken_at_start, 0.98);
+    foreach (pick_sequence[index]) group_sequence.push_back(model.queue_group[pick_sequence[index]]);
+    for (int index = groups; index < group_sequence.size(); index++) begin
+      if (group_sequence[index] != group_sequence[index-groups]) begin
+        fail($sformatf("pick %0d is of group %0d, one turn earlier group %0d", index,
+                       group_sequence[index], group_sequence[index-groups]));
+        break;
+      end
+    end
+    fair_on = 1'b0;
+    fair_by_group = 1'b0;
+    drain("port groups");
+    check_port_backlog();
+  endtask
+
+  // One pop, one rotation push and one activation push on one list in every cycle
+  task automatic test_list_push();
+    int offers_at_start;
+    int taken_at_start;
+    int busy = 16;
+    int pushes = queues - busy;
+    for (int queue = 0; queue < busy; queue++) notice(queue, 2 * pushes / busy + 8, LEN_MAX, 0);
+    wait_notices();
+    step(SETTLE_CYCLES);
+    clear_stats();
+    fair_reset();
+    fair_on = 1'b1;
+    offers_at_start = offers_answered;
+    taken_at_start = offers_taken;
+
+    // New queues arrive one per cycle while the busy ones rotate
+    for (int queue = busy; queue < queues; queue++) notice(queue, 1, LEN_MAX, 0);
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = 0;
+    offer_percent = 100;
+    while (notice_fifo.size() > 0) step();
+    step(SETTLE_CYCLES);
+    offer_mode = OFFER_OFF;
+    step(ANSWER_LIMIT);
+    measure_rate("list_push", offers_at_start, taken_at_start, 0.98);
+    $display("MEASURE list_push %0d activations during %0d picks, %0d fairness checks",
+             pushes, pick_sequence.size(), fair_count);
+    fair_on = 1'b0;
+    drain("list push");
+  endtask
+
+  // DWRR byte shares in proportion to the quanta
+  task automatic test_dwrr_share(input int picks_wanted);
+    int members_list[] = '{0, 1, 2, 3};
+    int quanta[] = '{9216, 18432, 27648, 46080};
+    foreach (members_list[index]) set_queue(members_list[index], 0, quanta[index]);
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = 0;
+    offer_percent = 50;
+    keep_backlog(members_list, 48, 0, 200);
+    clear_stats();
+    keep_backlog(members_list, 48, 0, picks_wanted);
+    offer_mode = OFFER_OFF;
+    check_shares("dwrr", members_list, 0.02);
+    drain("dwrr");
+  endtask
+
+  // Strict priority order, preemption and DWRR within one priority
+  task automatic test_priority(input int picks_wanted);
+    int priorities[] = '{3, 1, 7, 0, 5, 1, 2, 6};
+    int previous = -1;
+    int equal_members[] = '{0, 1, 5};
+    int all_members[] = '{0, 1, 4, 5};
+    int low_picks;
+    set_group(0, int'(ARB_SP), 0);
+    foreach (priorities[queue]) set_queue(queue, priorities[queue], LEN_MAX);
+
+    // Everything queued first, then served class by class
+    foreach (priorities[queue]) notice(queue, 12, 0);
+    wait_notices();
+    step(SETTLE_CYCLES);
+    clear_stats();
+    offer_until(0, model.notices, 20000);
+    foreach (pick_sequence[index]) begin
+      int level = model.priority_level[pick_sequence[index]];
+      if (level < previous) begin
+        fail($sformatf("pick %0d of queue %0d at priority %0d after priority %0d", index,
+                       pick_sequence[index], level, previous));
+        break;
+      end
+      previous = level;
+    end
+    drain("priority order");
+
+    // A higher class that wakes up takes over
+    notice(2, 400, 0);
+    wait_notices();
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = 0;
+    offer_percent = 50;
+    step(100);
+    notice(3, 30, 0);
+    wait_notices();
+    step(SETTLE_CYCLES);
+    low_picks = picks_of[2];
+    while (model.backlog[3] > 0) step();
+    $display("queue 3 woke and drained while queue 2 took %0d picks", picks_of[2] - low_picks);
+    drain("preemption");
+
+    // Equal priorities share by quantum, a lower class waits
+    set_queue(0, 1, 9216);
+    set_queue(1, 1, 27648);
+    set_queue(5, 1, 18432);
+    set_queue(4, 5, 9216);
+    clear_stats();
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = 0;
+    offer_percent = 50;
+    keep_backlog(all_members, 48, 0, 200);
+    clear_stats();
+    keep_backlog(all_members, 48, 0, picks_wanted);
+    offer_mode = OFFER_OFF;
+    check_shares("priority_dwrr", equal_members, 0.02);
+    if (bytes[4] != 0) fail($sformatf("queue 4 at priority 5 got %0d bytes", bytes[4]));
+    drain("equal priority");
+  endtask
+
+  // Quanta of 9,216 with 9,000-byte and 100-byte frames share bytes equally
+  task automatic test_row16(input int rounds);
+    int members_list[] = '{0, 1};
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = 0;
+    offer_percent = 70;
+    notice(0, 40, 9000);
+    notice(1, 800, 100);
+    wait_notices();
+    clear_stats();
+    while (picks_of[0] < rounds) begin
+      if (notice_fifo.size() < 2) begin
+        if (model.backlog[0] + pending_notices[0] < 40) notice(0, 1, 9000);
+        else if (model.backlog[1] + pending_notices[1] < 800) notice(1, 1, 100);
+      end
+      step();
+    end
+    offer_mode = OFFER_OFF;
+    check_shares("row16", members_list, 0.04);
+    drain("row16");
+  endtask
+
+  // Table refusals and accepted writes taking effect
+  task automatic test_tables();
+    int group = 1;
+    int queue = group * (queues / groups);
+    int other = queue + 1;
+    int new_port = (model.group_port[group] + 1) % ports;
+    int old_port = model.group_port[group];
+    int wrong_picks;
+    bit acked;
+    bit error;
+    logic [63:0] seen;
+    track_listing = 1'b1;
+
+    // Reset values
+    for (int index = 0; index < queues; index += queues / 8) table_check(TBL_QUEUE_SCHED, index);
+    for (int index = 0; index < groups; index += groups / 8) table_check(TBL_GROUP_SCHED, index);
+
+    // Quantum bounds and indices beyond the tables
+    expect_write(TBL_QUEUE_SCHED, queue, pack_queue_sched(3'd2, 20'(QUANTUM_MIN - 1)), 1'b1);
+    expect_write(TBL_QUEUE_SCHED, queue, pack_queue_sched(3'd2, 20'd0), 1'b1);
+    table_check(TBL_QUEUE_SCHED, queue);
+    expect_write(TBL_QUEUE_SCHED, queue, pack_queue_sched(3'd2, 20'(QUANTUM_MIN)), 1'b0);
+    expect_write(TBL_QUEUE_SCHED, queue, pack_queue_sched(3'd2, 20'hFFFFF), 1'b0);
+    table_check(TBL_QUEUE_SCHED, queue);
+    expect_write(TBL_QUEUE_SCHED, queues, pack_queue_sched(3'd1, 20'(QUANTUM_MIN)), 1'b1);
+    expect_write(TBL_GROUP_SCHED, groups, pack_group_sched(2'd1, 4'd0), 1'b1);
+    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'd2, PORT_W'(old_port)), 1'b1);
+    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'd3, PORT_W'(old_port)), 1'b1);
+    if (ports < PORTS_MAX) begin
+      expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'd1, PORT_W'(ports)), 1'b1);
+    end
+    table_check(TBL_GROUP_SCHED, group);
+
+    // Writes of tables the unit does not own get no response
+    cfg_access(1'b0, TBL_PORT, 0, '0, acked, error, seen);
+    if (acked) fail("the scheduler answered a PORT table read");
+    cfg_access(1'b1, TBL_QUEUE, 0, 64'h1, acked, error, seen);
+    if (acked) fail("the scheduler answered a QUEUE table write");
+
+    // Backlogged queue: priority refused, quantum alone accepted
+    notice(queue, 6, 0);
+    wait_notices();
+    expect_write(TBL_QUEUE_SCHED, queue, pack_queue_sched(3'd4, 20'(QUANTUM_MIN)), 1'b1);
+    expect_write(TBL_QUEUE_SCHED, queue, pack_queue_sched(3'd2, 20'd20000), 1'b0);
+    table_check(TBL_QUEUE_SCHED, queue);
+
+    // Backlogged group: mode and port refused, the same values accepted
+    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_SP), PORT_W'(old_port)), 1'b1);
+    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_DWRR), PORT_W'(new_port)), 1'b1);
+    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_DWRR), PORT_W'(old_port)), 1'b0);
+    table_check(TBL_GROUP_SCHED, group);
+
+    // Empty the group by single offers, then the port change finds it still listed
+    while (model.group_backlog[group] > 0) begin
+      offer_mode = OFFER_FIXED;
+      offer_fixed_port = old_port;
+      offer_percent = 100;
+      step();
+      offer_mode = OFFER_OFF;
+      step(ANSWER_LIMIT);
+    end
+    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_DWRR), PORT_W'(new_port)), 1'b1);
+    table_check(TBL_GROUP_SCHED, group);
+
+    // One offer of the old port takes the group off its list
+    for (int index = 0; index < 3; index++) begin
+      offer_mode = OFFER_FIXED;
+      offer_fixed_port = old_port;
+      step();
+      offer_mode = OFFER_OFF;
+      step(ANSWER_LIMIT);
+    end
+    if (model.offers_since_empty[group] == 0) fail("no offer counted after the group emptied");
+    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_DWRR), PORT_W'(new_port)), 1'b0);
+    table_check(TBL_GROUP_SCHED, group);
+
+    // The moved group is served on its new port only
+    notice(queue, 10, 0);
+    notice(other, 10, 0);
+    wait_notices();
+    check_port_backlog();
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = old_port;
+    wrong_picks = int'(model.picks);
+    step(50);
+    offer_mode = OFFER_OFF;
+    step(ANSWER_LIMIT);
+    if (model.picks != wrong_picks) fail("the moved group was picked on its old port");
+    offer_until(new_port, model.notices, 2000);
+
+    // Priority and mode writes on an empty group take effect
+    expect_write(TBL_QUEUE_SCHED, queue, pack_queue_sched(3'd6, 20'(QUANTUM_MIN)), 1'b0);
+    expect_write(TBL_QUEUE_SCHED, other, pack_queue_sched(3'd1, 20'(QUANTUM_MIN)), 1'b0);
+    step(SETTLE_CYCLES);
+    for (int index = 0; index < 3; index++) begin
+      offer_mode = OFFER_FIXED;
+      offer_fixed_port = new_port;
+      step();
+      offer_mode = OFFER_OFF;
+      step(ANSWER_LIMIT);
+    end
+    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_SP), PORT_W'(new_port)), 1'b0);
+    table_check(TBL_QUEUE_SCHED, queue);
+    table_check(TBL_QUEUE_SCHED, other);
+    table_check(TBL_GROUP_SCHED, group);
+    notice(queue, 10, 0);
+    notice(other, 10, 0);
+    wait_notices();
+    step(SETTLE_CYCLES);
+    clear_stats();
+    offer_until(new_port, model.notices, 2000);
+    for (int index = 0; index < 10; index++) begin
+      if (pick_sequence[index] != other) begin
+        fail($sformatf("SP group: pick %0d is queue %0d, expected queue %0d at priority 1",
+                       index, pick_sequence[index], other));
+        break;
+      end
+    end
+    drain("tables");
+    check_port_backlog();
+    track_listing = 1'b0;
+  endtask
+
+  // Random notices, offers, result latencies and table writes
+  task automatic test_random(input int cycles);
+    int start = cycle;
+    track_listing = 1'b1;
+    result_latency_min = 2;
+    result_latency_max = 24;
+    offer_mode = OFFER_BACKLOG;
+    offer_percent = 70;
+    notice_gap_percent = (ram_stall_percent != 0) ? 75 : 40;
+    while (cycle - start < cycles) begin
+      int choice = $urandom_range(999, 0);
+      if (notice_fifo.size() < 4) begin
+        int queue = ($urandom_range(3, 0) == 0) ? $urandom_range(queues - 1, 0) :
+            $urandom_range(15, 0);
+        int group = model.queue_group[queue];
+
+        // Move an idle queue to another group now and then
+        if (model.backlog[queue] == 0 && pending_notices[queue] == 0 && in_flight[queue] == 0 &&
+            $urandom_range(19, 0) == 0) begin
+          group = $urandom_range(groups - 1, 0);
+        end
+        notice(queue, $urandom_range(3, 1), 0, group);
+      end
+      if (choice < 4) begin
+        int queue = $urandom_range(queues - 1, 0);
+        bit error;
+        int quantum = ($urandom_range(4, 0) == 0) ? $urandom_range(QUANTUM_MIN, 0) :
+            $urandom_range(4 * QUANTUM_MIN, QUANTUM_MIN);
+        table_write(TBL_QUEUE_SCHED, queue, pack_queue_sched(PRIO_W'($urandom_range(7, 0)),
+                                                             QUANTUM_W'(quantum)), error);
+      end else if (choice < 8) begin
+        int group = $urandom_range(groups - 1, 0);
+        bit error;
+        int port = ($urandom_range(9, 0) == 0) ? $urandom_range(15, 0) : $urandom_range(ports - 1, 0);
+        table_write(TBL_GROUP_SCHED, group, pack_group_sched(2'($urandom_range(3, 0) == 0 ?
+                                                                $urandom_range(3, 0) :
+                                                                $urandom_range(1, 0)),
+                                                             PORT_W'(port)), error);
+      end else if (choice < 10) begin
+        int queue = $urandom_range(queues - 1, 0);
+        table_check(TBL_QUEUE_SCHED, queue);
+      end
+      step();
+      if ((cycle - start) % 5000 == 0) begin
+        $display("cycle %0d: %0d notices, %0d picks, %0d of %0d offers taken", cycle,
+                 model.notices, model.picks, offers_taken, offers_made);
+      end
+    end
+    drain("random");
+    check_port_backlog();
+    for (int queue = 0; queue < queues; queue += (full ? 97 : 1)) table_check(TBL_QUEUE_SCHED, queue);
+    for (int group = 0; group < groups; group += (full ? 13 : 1)) table_check(TBL_GROUP_SCHED, group);
+    track_listing = 1'b0;
+  endtask
+
+  task automatic wait_init();
+    int start = cycle;
+    while (dut.init_done !== 1'b1) begin
+      step();
+      if (cycle - start > 3 * QUEUES_MAX) begin
+        fail("initialization sweep did not end");
+        return;
+      end
+    end
+    $display("cycle %0d: initialization done after %0d cycles", cycle, cycle - start);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+    void'($value$plusargs("SEED=%d", seed));
+    void'($value$plusargs("WATCHDOG=%d", watchdog_limit));
+    void'($value$plusargs("STALL=%d", ram_stall_percent));
+    full = $test$plusargs("FULL");
+    trace = $test$plusargs("TRACE");
+
+    // A full_ prefix runs the test at full size
+    if (test_name.len() > 5 && test_name.substr(0, 4) == "full_") begin
+      full = 1'b1;
+      test_name = test_name.substr(5, test_name.len() - 1);
+    end
+    void'($urandom(seed));
+    queues = full ? FULL_QUEUES : SMALL_QUEUES;
+    groups = full ? FULL_GROUPS : SMALL_GROUPS;
+    ports = full ? FULL_PORTS : SMALL_PORTS;
+    model = new(queues, groups, ports);
+    lengths = new[QUEUES_MAX];
+    pending_notices = new[QUEUES_MAX];
+    in_flight = new[QUEUES_MAX];
+    notice_cycles = new[QUEUES_MAX];
+    last_event_cycle = new[QUEUES_MAX];
+    bytes = new[QUEUES_MAX];
+    picks_of = new[QUEUES_MAX];
+    starved = new[QUEUES_MAX];
+    group_event_cycle = new[GROUPS_MAX];
+    mode_since = new[GROUPS_MAX];
+    members = new[GROUPS_MAX];
+    foreach (last_event_cycle[queue]) last_event_cycle[queue] = -1000;
+    foreach (group_event_cycle[group]) group_event_cycle[group] = -1000;
+    $display("sched test %s seed %0d, %0d queues, %0d groups, %0d ports, %0d%% RAM writes refused",
+             test_name, seed, queues, groups, ports, ram_stall_percent);
+
+    rst_n = 1'b0;
+    step(4);
+    rst_n = 1'b1;
+    wait_init();
+
+    case (test_name)
+      "smoke": test_smoke();
+      "one_queue": test_one_queue(full ? 3000 : 2000);
+      "rotate": test_rotate(full ? 3 : 40);
+      "port_groups": test_port_groups(full ? 4 : 64);
+      "list_push": test_list_push();
+      "dwrr_share": test_dwrr_share(12000);
+      "priority": test_priority(8000);
+      "row16": test_row16(150);
+      "tables": test_tables();
+      "random": test_random(full ? 20000 : 30000);
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    check_end();
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %s (%0d errors)", first_error, errors);
+    $finish;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > watchdog_limit) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+endmodule
