@@ -58,6 +58,22 @@ arrives. The report may follow the expiry by up to 8 cycles of pipeline, so a
 report from ``TIMEOUT`` to 17/16 of ``TIMEOUT`` plus 8 cycles after the issue
 passes.
 
+``ref_order_timeout`` wraps ``ref_order`` with the timeout, the two logs and
+the hold table of timed-out ranges. The table is modelled with 16 ranges, the
+join rule and the early drop of the range with the least lifetime left. A
+range counts as held until ``ENGINE_LIFETIME`` after its last join and as
+ended 17 ticks after it, each with 8 cycles of slack, and a reissue of a held
+number ends it in the model. Ranges joined within one tick of each other have
+the same age in ticks, so an early drop may take any of them. The model marks
+such ranges, and once a later event touches one it checks ``hold_dropped``
+only against ``CNT_TIMEOUTS`` as an upper bound and prints why.
+
+The timeout bench checks the skip latency every cycle. A head that has been
+expired for more than 8 cycles, plus one cycle for its report, must see a
+timeout report at least every 4 cycles until it is skipped. A request that is
+held while the model remembers nothing for its flow fails the test when at
+least four ROB entries are free beyond the departures of the last 16 cycles.
+
 The order scoreboard knows now-serving only as far as the released
 descriptors show it. A stray completion is therefore sent only where its
 outcome does not depend on release timing: a duplicate behind an incomplete
@@ -121,10 +137,13 @@ race         ``order_timeout``: one completion per ticket swept  Timeout, design
              from 6 to 28 cycles after the request with
              ``TIMEOUT`` = 16, alone and behind a lost ticket.
              Exactly one outcome each, one switch point, the
-             completion winning up to it
+             completion winning up to it, and the switch from
+             ``TIMEOUT`` to 8 cycles past 17/16 of it
 measure      ``order_timeout``: timeout age of lost tickets for  Timeout
-             ``TIMEOUT`` from 1 to 4,000 against ``TIMEOUT`` and
-             17/16 of it (printed), no timeout at 0
+             ``TIMEOUT`` from 1 to 4,000, from ``TIMEOUT`` to 8
+             cycles past 17/16 of it, one more spacing of 4
+             cycles per other lost ticket of the batch
+             (printed), no timeout at 0
 late         ``order_timeout``: late completions of timed-out    Timeout, Ordered completions
              and released tickets dropped, counted and reported
              on ``o_late_*``, timeouts on ``o_timeout_*``,
@@ -137,13 +156,16 @@ wrap_skip    ``order_timeout``: an engine skip at ticket 4,095   Timeout, Ordere
              on one flow and timeouts of 4,095 and 0 on another
 hold_expiry  ``order_timeout``: a flow issues 4,096 tickets      Timeout (hold of timed-out tickets)
              after a lost one, other flows pass, the reissue is
-             held until ``ENGINE_LIFETIME`` after the timeout
+             held for at least ``ENGINE_LIFETIME`` after the
+             timeout and at most 17/16 of it
 hold_late    ``order_timeout``: the hold ends when the late      Timeout (hold of timed-out tickets)
              completion arrives, at the reissue, 3,000 tickets
-             on or at once
+             on (counted late, not out of window) or at once
 logs         ``order_timeout``: ``TIMEOUT_LOG`` and ``LATE_LOG`` Timeout, Registers, Interrupts
              with 20 events each, 16 entries in order, the
-             ``_LOST`` counts, ``IRQ_STATUS.TIMEOUT``
+             ``_LOST`` counts, ``IRQ_STATUS.TIMEOUT``, and
+             ``HOLD_DROPPED`` after one range more than the
+             table holds
 engines      ``order_timeout``: engines that lose completions,   Timeout
              deliver some after their timeout and one that dies
 lost_random  ``order_timeout``: random traffic with lost, late   Timeout, Ordered completions
@@ -152,6 +174,13 @@ lost_random  ``order_timeout``: random traffic with lost, late   Timeout, Ordere
 dead_flow    ``order_timeout`` at full size: a dead engine's     Timeout, design review row 2
              flow takes three requests in four, ticket ready
              stays high and the flow loses one entry per request
+hold_table   ``order_timeout`` at full size: 24 flows lose       Timeout (hold of timed-out tickets)
+             completions in three rounds against 16 ranges. The
+             timeouts keep their latency, the oldest ranges are
+             dropped and counted in ``hold_dropped``, a dropped
+             flow reissues at once, a kept flow is held until
+             its late completion and then for a ticket completed
+             in time until the range ends
 ============ =================================================== ===================================
 
 Buffer manager
