@@ -738,6 +738,7 @@ package stm_ref_pkg;
   endfunction
 
   `include "stm_ref_sched.svh"
+  `include "stm_ref_wheel.svh"
   `include "stm_ref_timeout.svh"
   `include "stm_ref_top.svh"
 
