@@ -48,6 +48,9 @@ Class or function  What it predicts
 ``expected_share`` Long-run byte share of the queues of one group under SP or DWRR
 ``calendar_offer`` The port offered from a calendar slot
 ``ref_port``       Credit outstanding count, may-send and the resync request
+``ref_sched``      Backlog per queue and group from notices less picks, the
+                   ``QUEUE_SCHED`` and ``GROUP_SCHED`` entries and their refusals,
+                   the port of each group, byte shares of a group's queues
 ``reg_*``          Register kind, reset value, writable bits, W1C update and
                    ``o_irq``
 ``pack_*``         Field packing of each table
@@ -93,6 +96,7 @@ Bench             Reduced size                                             Full 
 ``bufmgr``        ``QUEUES`` = 64, ``GROUPS`` = 8, ``DESCRIPTORS`` = 1,024 Default parameters
 ``order_timeout`` ``FLOWS`` = 16, ``ROB_ENTRIES`` = 16, with the register   4,096 flows, 1,024 entries
                   block for the logs
+``sched``         ``QUEUES`` = 64, ``GROUPS`` = 8, ``PORTS`` = 4             Default parameters
 ================= ======================================================== ==========================
 
 Ordered release
@@ -215,6 +219,81 @@ ecc_desc     One flipped bit in every descriptor word, corrected Interrupts (``E
 ecc_link     One flipped bit in every link word, corrected with  Interrupts (``ECC_SINGLE``)
              no loss and counted
 reset        Reset in traffic, then a new start                  Reset and initialization
+regroup      A ``QUEUE`` write with a new group and new limits   Table window (refused writes),
+             on a queue holding descriptors is refused whole,    design review row 15
+             and ``GROUP_ADM`` of both groups is unchanged. Once
+             the queue is empty the same move is accepted, and
+             later admissions, group drops and dequeues count in
+             the new group
+============ =================================================== ===================================
+
+Scheduler
+~~~~~~~~~
+
+The bench acts as the pacer and the buffer manager around ``stm_sched``. It
+makes offers, takes exactly one answer per offer in offer order, and expects a
+pick in the cycle of every taken answer, for the offered port and for a queue
+whose group belongs to that port. It sends notices with the queue's group and
+a frame length, and returns one result per pick in pick order, with the length
+of the element picked. A pick of a queue whose backlog from notices less picks
+is zero fails the test. The config bus writes and reads ``QUEUE_SCHED`` and
+``GROUP_SCHED``, and every outcome is compared with ``ref_sched``. A write
+whose queue or group gained or lost backlog around the request may go either
+way, and the model then follows the unit.
+
+Two checks hold in every test:
+
+* In an SP group, no queue is picked while a queue of a higher priority holds
+  an element noticed 40 or more cycles earlier. The 40 cycles cover the
+  activation of a queue.
+* Where every pick rotates its queue or group (quantum and frame length both
+  9,216 bytes), no queue or group is served twice between two turns of another
+  that stayed listed.
+
+``o_port_backlog`` is compared with the model at quiet points, after the bench
+has offered every port whose bit is still set, because an emptied group leaves
+its port list only at an offer. A test with ``+STALL=10`` refuses 10 % of RAM
+writes through a probe bound into every ``stm_ram_1r1w`` and sends notices at a
+quarter of the rate, because notices cannot be paused. Such a test prints the
+picks per offer without a bound.
+
+============ =================================================== ===================================
+Test         What it checks                                      Specification rule
+============ =================================================== ===================================
+smoke        Three notices in each of 16 queues, drained over    Scheduling
+             every port, ``o_port_backlog``, table reset values
+one_queue    One port, group and queue: a pick for every offer   Scheduling
+             and no gap between picks
+rotate       Every queue in group 0, each pick rotating: every   Scheduling (DWRR), design review
+             round serves every queue once in the order of the   row 4
+             first, picks per offer (4,096 queues at full size)
+port_groups  Every group under port 0: every turn serves every   Scheduling (groups of one port)
+             group once in the same order, picks per offer
+list_push    16 busy queues rotate while a new queue is          Design review row 4 (queue level)
+             activated in every cycle, so the class list takes
+             a pop, a rotation push and an activation push per
+             cycle. Fairness and picks per offer
+dwrr_share   Four queues with quanta 1:2:3:5 and random lengths  Scheduling (DWRR)
+             keep their byte shares within 2 %
+dwrr_fixed   As dwrr_share with 1,024-byte frames                Scheduling (DWRR)
+priority     Strict order of eight priorities, a priority-0      Scheduling (SP)
+             queue taking over from a priority-7 queue, three
+             priority-1 queues sharing by quantum within 2 %
+             while a priority-5 queue gets nothing
+row16        Equal quanta of 9,216 bytes, 9,000-byte frames      Design review row 16
+             against 100-byte frames: equal byte shares within
+             4 % over 150 rounds
+tables       Reset values, quanta below 9,216, indices beyond    Table window (refused writes)
+             the tables, modes 2 and 3, a port beyond
+             ``PORTS``, priority, mode and port changes of
+             backlogged queues and groups, a port change while
+             the emptied group is still listed, no answer for
+             tables of other units, and that an accepted port,
+             priority and mode change takes effect
+random       Random notices, offers to random ports, result      Scheduling, Table window
+             latencies from 2 to 24 cycles, table writes of
+             random values and queues moved between groups
+             while idle
 ============ =================================================== ===================================
 
 Top-level tests

@@ -672,6 +672,105 @@ module tb;
     test_smoke();
   endtask
 
+  // Read one table entry as the unit reports it
+  task automatic table_read(input logic [7:0] table_id, input int index, output logic [63:0] seen);
+    bit error;
+    cfg_access(1'b0, table_id, index, '0, error, seen);
+    if (error) fail($sformatf("table %0d index %0d read gave an error", table_id, index));
+  endtask
+
+  // Pick one queue until it is empty and let the picks settle
+  task automatic empty_queue(input int queue);
+    int start = cycle;
+    hot_queue = queue;
+    pick_percent = 100;
+    while (backlog[queue] != 0 && cycle - start < 10000) @(posedge clk);
+    pick_percent = 0;
+    hot_queue = -1;
+    wait_quiet();
+  endtask
+
+  // Group change of a queue: refused whole while it holds descriptors, then counted in the new group
+  task automatic test_regroup();
+    int queue = 5;
+    int old_group = model.group_of[queue];
+    int new_group = (old_group + 3) % groups;
+    int neighbour = new_group * (queues / groups);
+    logic [63:0] old_before;
+    logic [63:0] new_before;
+    logic [63:0] old_after;
+    logic [63:0] new_after;
+    logic [63:0] queue_before;
+    logic [63:0] queue_after;
+    pick_percent = 0;
+
+    // Fill the queue and a queue of the target group
+    enqueue(queue, 10);
+    enqueue(neighbour, 3);
+    wait_quiet();
+    table_read(TBL_GROUP_ADM, old_group, old_before);
+    table_read(TBL_GROUP_ADM, new_group, new_before);
+    table_read(TBL_QUEUE, queue, queue_before);
+    $display("cycle %0d: queue %0d holds %0d in group %0d (occupancy %0d), group %0d occupancy %0d",
+             cycle, queue, model.length[queue], old_group, old_before[48:32], new_group,
+             new_before[48:32]);
+
+    // A new group with new limits is refused whole
+    table_write(TBL_QUEUE, queue, pack_queue(1'b0, GROUP_W'(new_group), COUNT_W'(4), COUNT_W'(2)));
+    table_read(TBL_QUEUE, queue, queue_after);
+    table_read(TBL_GROUP_ADM, old_group, old_after);
+    table_read(TBL_GROUP_ADM, new_group, new_after);
+    if (queue_after != queue_before) begin
+      fail($sformatf("refused QUEUE write changed the entry from %h to %h", queue_before,
+                     queue_after));
+    end
+    if (old_after != old_before || new_after != new_before) begin
+      fail($sformatf("refused QUEUE write moved occupancy: group %0d %0d to %0d, group %0d %0d to %0d",
+                     old_group, old_before[48:32], old_after[48:32], new_group,
+                     new_before[48:32], new_after[48:32]));
+    end
+    table_check(TBL_QUEUE, queue);
+    table_check(TBL_GROUP_ADM, old_group);
+    table_check(TBL_GROUP_ADM, new_group);
+
+    // Admissions after the refusal still count in the old group
+    enqueue(queue, 2);
+    wait_quiet();
+    table_check(TBL_GROUP_ADM, old_group);
+    table_check(TBL_GROUP_ADM, new_group);
+
+    // Empty the queue, keep the neighbour, then move
+    empty_queue(queue);
+    if (model.length[queue] != 0) fail($sformatf("queue %0d still holds %0d", queue, model.length[queue]));
+    table_write(TBL_QUEUE, queue, pack_queue(1'b1, GROUP_W'(new_group), COUNT_W'(65536), '0));
+    table_check(TBL_QUEUE, queue);
+    table_check(TBL_GROUP_ADM, old_group);
+    table_check(TBL_GROUP_ADM, new_group);
+
+    // Later admissions count against the new group and its maximum
+    enqueue(queue, 6);
+    wait_quiet();
+    table_check(TBL_GROUP_ADM, old_group);
+    table_check(TBL_GROUP_ADM, new_group);
+    table_write(TBL_GROUP_ADM, new_group, pack_group_adm(COUNT_W'(model.occupancy[new_group] + 2), '0));
+    enqueue(queue, 5);
+    wait_quiet();
+    if (model.cnt.drops[DROP_GROUP] == 0) fail("the new group's maximum dropped nothing");
+    check_quiet_state(1'b0);
+    table_check(TBL_GROUP_ADM, old_group);
+    table_check(TBL_GROUP_ADM, new_group);
+    table_check(TBL_QUEUE_DROP, queue);
+
+    // Dequeues count against the new group
+    empty_queue(queue);
+    table_check(TBL_GROUP_ADM, old_group);
+    table_check(TBL_GROUP_ADM, new_group);
+    $display("cycle %0d: group %0d occupancy %0d, group %0d occupancy %0d after the dequeues",
+             cycle, old_group, model.occupancy[old_group], new_group, model.occupancy[new_group]);
+    drain();
+    check_quiet_state();
+  endtask
+
   task automatic wait_init();
     int start = cycle;
     while (dut.init_done !== 1'b1) begin
@@ -730,6 +829,7 @@ module tb;
       "ecc_desc": test_ecc(DESC_WORD_W, descriptors / 2);
       "ecc_link": test_ecc(LINK_WORD_W, descriptors / 2);
       "reset": test_reset();
+      "regroup": test_regroup();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

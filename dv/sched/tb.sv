@@ -166,6 +166,7 @@ module tb;
   int notice_len_now = 0;
   int lengths[][$];
   int pending_notices[];
+  int next_group[];
   int in_flight[];
   result_t result_fifo[$];
   int result_latency_min = 7;
@@ -471,7 +472,8 @@ module tb;
       take_inputs();
 
       // Notice
-      if (notice_fifo.size() > 0 && $urandom_range(99, 0) >= notice_gap_percent) begin
+      if (notice_fifo.size() > 0 && $urandom_range(99, 0) >= notice_gap_percent &&
+          (ram_stall_percent == 0 || $urandom_range(3, 0) == 0)) begin
         automatic notice_t item = notice_fifo.pop_front();
         next_notice_valid = 1'b1;
         notice_queue <= QUEUE_W'(item.queue);
@@ -523,7 +525,8 @@ module tb;
     for (int index = 0; index < count; index++) begin
       notice_t item;
       item.queue = queue;
-      item.group = (group >= 0) ? group : model.queue_group[queue];
+      item.group = (group >= 0) ? group : next_group[queue];
+      next_group[queue] = item.group;
       item.len = (len > 0) ? len : $urandom_range(LEN_MAX, LEN_MIN);
       notice_fifo.push_back(item);
       pending_notices[queue]++;
@@ -930,18 +933,18 @@ module tb;
   endtask
 
   // DWRR byte shares in proportion to the quanta
-  task automatic test_dwrr_share(input int picks_wanted);
+  task automatic test_dwrr_share(input int picks_wanted, input int len);
     int members_list[] = '{0, 1, 2, 3};
     int quanta[] = '{9216, 18432, 27648, 46080};
     foreach (members_list[index]) set_queue(members_list[index], 0, quanta[index]);
     offer_mode = OFFER_FIXED;
     offer_fixed_port = 0;
     offer_percent = 50;
-    keep_backlog(members_list, 48, 0, 200);
+    keep_backlog(members_list, 48, len, 200);
     clear_stats();
-    keep_backlog(members_list, 48, 0, picks_wanted);
+    keep_backlog(members_list, 48, len, picks_wanted);
     offer_mode = OFFER_OFF;
-    check_shares("dwrr", members_list, 0.02);
+    check_shares((len > 0) ? $sformatf("dwrr_%0d", len) : "dwrr", members_list, 0.02);
     drain("dwrr");
   endtask
 
@@ -1158,13 +1161,13 @@ module tb;
     result_latency_max = 24;
     offer_mode = OFFER_BACKLOG;
     offer_percent = 70;
-    notice_gap_percent = (ram_stall_percent != 0) ? 75 : 40;
+    notice_gap_percent = 40;
     while (cycle - start < cycles) begin
       int choice = $urandom_range(999, 0);
       if (notice_fifo.size() < 4) begin
         int queue = ($urandom_range(3, 0) == 0) ? $urandom_range(queues - 1, 0) :
             $urandom_range(15, 0);
-        int group = model.queue_group[queue];
+        int group = next_group[queue];
 
         // Move an idle queue to another group now and then
         if (model.backlog[queue] == 0 && pending_notices[queue] == 0 && in_flight[queue] == 0 &&
@@ -1241,6 +1244,8 @@ module tb;
     lengths = new[QUEUES_MAX];
     pending_notices = new[QUEUES_MAX];
     in_flight = new[QUEUES_MAX];
+    next_group = new[QUEUES_MAX];
+    foreach (next_group[queue]) next_group[queue] = queue / (queues / groups);
     notice_cycles = new[QUEUES_MAX];
     last_event_cycle = new[QUEUES_MAX];
     bytes = new[QUEUES_MAX];
@@ -1265,7 +1270,8 @@ module tb;
       "rotate": test_rotate(full ? 3 : 40);
       "port_groups": test_port_groups(full ? 4 : 64);
       "list_push": test_list_push();
-      "dwrr_share": test_dwrr_share(12000);
+      "dwrr_share": test_dwrr_share(12000, 0);
+      "dwrr_fixed": test_dwrr_share(30000, 1024);
       "priority": test_priority(8000);
       "row16": test_row16(150);
       "tables": test_tables();
