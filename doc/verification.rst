@@ -273,8 +273,9 @@ list_push    16 busy queues rotate while a new queue is          Design review r
              activated in every cycle, so the class list takes
              a pop, a rotation push and an activation push per
              cycle. Fairness and picks per offer
-dwrr_share   Four queues with quanta 1:2:3:5 and random lengths  Scheduling (DWRR)
-             keep their byte shares within 2 %
+dwrr_share   Four queues of a DWRR group with quanta 1:2:3:5,     Scheduling (DWRR)
+             different priorities and random lengths keep their
+             byte shares within 2 %
 dwrr_fixed   As dwrr_share with 1,024-byte frames                Scheduling (DWRR)
 priority     Strict order of eight priorities, a priority-0      Scheduling (SP)
              queue taking over from a priority-7 queue, three

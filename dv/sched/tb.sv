@@ -936,7 +936,10 @@ module tb;
   task automatic test_dwrr_share(input int picks_wanted, input int len);
     int members_list[] = '{0, 1, 2, 3};
     int quanta[] = '{9216, 18432, 27648, 46080};
-    foreach (members_list[index]) set_queue(members_list[index], 0, quanta[index]);
+    int priorities[] = '{3, 0, 7, 1};
+
+    // A DWRR group ignores the priorities
+    foreach (members_list[index]) set_queue(members_list[index], priorities[index], quanta[index]);
     offer_mode = OFFER_FIXED;
     offer_fixed_port = 0;
     offer_percent = 50;
