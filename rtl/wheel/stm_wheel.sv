@@ -1,0 +1,886 @@
+// Calendar wheel
+
+module stm_wheel #(
+    parameter int NODES         = 4096,
+    parameter int FINE_SLOTS    = 1024,
+    parameter int COARSE_SLOTS  = 1024,
+    parameter int FINE_CYCLES   = 64,
+    parameter int COARSE_CYCLES = 65536,
+    parameter int NODE_W        = (NODES > 1) ? $clog2(NODES) : 1,
+    parameter int TIME_W        = 32
+) (
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic [TIME_W-1:0] i_now,
+    input  logic              i_park_valid,
+    input  logic [NODE_W-1:0] i_park_node,
+    // Only the fine slot of a due time matters, so its low bits go unread
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [TIME_W-1:0] i_park_due,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic              o_park_ready,
+    input  logic              i_unlink_valid,
+    input  logic [NODE_W-1:0] i_unlink_node,
+    output logic              o_unlink_ready,
+    output logic              o_unlink_done,
+    output logic              o_unlink_found,
+    output logic              o_return_valid,
+    output logic [NODE_W-1:0] o_return_node,
+    input  logic              i_return_ready,
+    output logic              o_init_done
+);
+
+  localparam int FINE_SHIFT = $clog2(FINE_CYCLES);
+  localparam int SLOT_W = $clog2(FINE_SLOTS);
+  localparam int COARSE_W = $clog2(COARSE_SLOTS);
+  localparam int TICK_W = TIME_W - FINE_SHIFT;
+  localparam int SPAN_W = TICK_W - SLOT_W;
+  localparam int SEQ_W = TIME_W;
+  localparam int LISTS = FINE_SLOTS + COARSE_SLOTS + 1;
+  localparam int LIST_W = $clog2(LISTS);
+  localparam int STAGING = FINE_SLOTS + COARSE_SLOTS;
+  localparam int ENTRY_W = NODE_W + SEQ_W + SLOT_W;
+  localparam int INFO_W = LIST_W + 1;
+  localparam int OPS_DEPTH = 4;
+  localparam int OPS_W = $clog2(OPS_DEPTH);
+
+  typedef struct packed {
+    logic [NODE_W-1:0] node;
+    logic [SEQ_W-1:0]  seq;
+    logic [SLOT_W-1:0] slot;
+  } entry_t;
+
+  typedef struct packed {
+    entry_t [1:0]           head;
+    logic [1:0][NODE_W-1:0] tail;
+  } lists_t;
+
+  typedef struct packed {
+    logic [LIST_W-1:0] list;
+    logic              lane;
+  } info_t;
+
+  localparam int LISTS_W = $bits(lists_t);
+
+  typedef enum logic [1:0] {
+    OP_PARK   = 2'd0,
+    OP_MOVE   = 2'd1,
+    OP_UNLINK = 2'd2
+  } op_kind_e;
+
+  typedef struct packed {
+    op_kind_e          kind;
+    logic [NODE_W-1:0] node;
+    logic [TICK_W-1:0] due;
+    logic [SEQ_W-1:0]  seq;
+  } op_t;
+
+  // Slot upkeep: advance the drain, open and close the cascade
+  typedef enum logic [1:0] {
+    KEEP_IDLE = 2'd0,
+    KEEP_HOLD = 2'd1,
+    KEEP_LOAD = 2'd2
+  } keep_state_e;
+
+  typedef enum logic [1:0] {
+    JOB_ADVANCE = 2'd0,
+    JOB_OPEN    = 2'd1,
+    JOB_CLOSE   = 2'd2
+  } keep_job_e;
+
+  // Elaboration checks
+  if (COARSE_CYCLES != FINE_SLOTS * FINE_CYCLES) begin : g_bad_spans
+    $error("A coarse slot must span the fine wheel exactly");
+  end
+  if ((1 << FINE_SHIFT) != FINE_CYCLES || (1 << SLOT_W) != FINE_SLOTS ||
+      (1 << COARSE_W) != COARSE_SLOTS) begin : g_bad_powers
+    $error("Slot counts and lengths must be powers of two");
+  end
+
+  // Init
+  logic [5:0] ram_init_done;
+  logic init_done_r;
+
+  // Node state
+  logic [NODES-1:0] parked_r;
+  logic [LISTS-1:0] listed0_r;
+  logic [LISTS-1:0] listed1_r;
+  logic [LISTS-1:0] toggle_r;
+
+  // Op queue
+  op_t ops_r[OPS_DEPTH];
+  logic [OPS_W-1:0] ops_head_r;
+  logic [OPS_W-1:0] ops_tail_r;
+  logic [OPS_W:0] ops_count_r;
+  logic park_take;
+  logic unlink_take;
+  logic [OPS_W-1:0] unlink_slot;
+  op_t ops_head;
+
+  // Issue
+  logic move_valid_r;
+  entry_t move_entry_r;
+  logic issue;
+  logic issue_move;
+  logic issue_ops;
+  logic hazard;
+  logic ram_hold;
+  logic [5:0] ram_holds;
+  op_t issue_op;
+  logic [SLOT_W-1:0] issue_slot;
+
+  // Pipeline
+  logic b1_valid_r;
+  op_t b1_op_r;
+  logic [SLOT_W-1:0] b1_slot_r;
+  info_t info_rd;
+  logic [INFO_W-1:0] info_rd_raw;
+  logic [LIST_W-1:0] b1_list;
+  logic b1_lane;
+  logic b2_valid_r;
+  op_t b2_op_r;
+  logic [SLOT_W-1:0] b2_slot_r;
+  logic [LIST_W-1:0] b2_list_r;
+  logic b2_lane_r;
+  logic c_valid_r;
+  // The final stage no longer needs the due time carried in the op
+  /* verilator lint_off UNUSEDSIGNAL */
+  op_t c_op_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SLOT_W-1:0] c_slot_r;
+  logic [LIST_W-1:0] c_list_r;
+  logic c_lane_r;
+  logic pipe_empty;
+
+  // Park classification
+  logic [TICK_W-1:0] due_delta;
+  logic [SPAN_W-1:0] span_delta;
+  logic [SPAN_W-1:0] drain_span;
+  logic [SLOT_W-1:0] drain_slot;
+  logic drain_half;
+  logic [LIST_W-1:0] park_list;
+  logic [LIST_W-1:0] move_list;
+
+  // Drain and cascade
+  logic [TICK_W-1:0] drain_tick_r;
+  logic [TICK_W-1:0] now_tick;
+  logic [TICK_W-1:0] lag;
+  logic cascade_done_r;
+  logic cascade_open_r;
+  logic [LIST_W-1:0] cascade_list_r;
+  logic [LIST_W-1:0] cascade_source;
+  keep_state_e keep_state_r;
+  keep_job_e keep_job_r;
+  logic keep_stall;
+  logic advance_want;
+  logic open_want;
+  logic close_want;
+  logic keep_act;
+  logic keep_ok;
+  logic lists_rd_keep;
+  logic [LIST_W-1:0] keep_list;
+  logic drain_load;
+  logic cascade_load;
+  logic moves_in_flight;
+
+  // RAM ports
+  logic info_rd_en;
+  logic info_wr_en;
+  logic [NODE_W-1:0] info_wr_addr;
+  info_t info_wr_data;
+  logic lists_rd_en;
+  logic [LIST_W-1:0] lists_rd_addr;
+  lists_t lists_rd;
+  logic lists_wr_en;
+  logic [LIST_W-1:0] lists_wr_addr;
+  lists_t lists_wr_data;
+  logic prev_wr_en;
+  logic [NODE_W-1:0] prev_wr_addr;
+  logic [NODE_W-1:0] prev_wr_data;
+  logic [NODE_W-1:0] prev_rd;
+  logic next_wr_en;
+  logic [NODE_W-1:0] next_wr_addr;
+  entry_t next_wr_data;
+  entry_t next_rd;
+  logic drain_rd_en;
+  logic [NODE_W-1:0] drain_rd_addr;
+  logic [ENTRY_W-1:0] drain_rd_data;
+  logic cascade_rd_en;
+  logic [NODE_W-1:0] cascade_rd_addr;
+  logic [ENTRY_W-1:0] cascade_rd_data;
+
+  // Cursors
+  logic drain_pop;
+  logic drain_pop_ready;
+  // A return needs only the node of a popped entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ENTRY_W-1:0] drain_pop_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic drain_empty;
+  logic [1:0] drain_valid;
+  logic [1:0][NODE_W-1:0] drain_head;
+  logic [1:0][NODE_W-1:0] drain_tail;
+  logic cascade_pop;
+  logic cascade_pop_ready;
+  logic [ENTRY_W-1:0] cascade_pop_entry;
+  logic cascade_empty;
+  logic [1:0] cascade_valid;
+  logic [1:0][NODE_W-1:0] cascade_head;
+  logic [1:0][NODE_W-1:0] cascade_tail;
+  logic [1:0][ENTRY_W-1:0] load_head;
+  logic [1:0][NODE_W-1:0] load_tail;
+  logic [1:0] load_valid;
+
+  // Final stage
+  logic c_park;
+  logic c_move;
+  logic c_unlink;
+  logic c_append;
+  logic c_in_drain;
+  logic c_in_cascade;
+  logic c_open;
+  logic [1:0] c_valid;
+  logic [1:0][NODE_W-1:0] c_head;
+  logic [1:0][NODE_W-1:0] c_tail;
+  logic c_park_lane;
+  entry_t c_entry;
+  logic c_found;
+  logic c_hit_return;
+  logic c_hit_move;
+  logic c_in_transit;
+  logic c_take_out;
+  logic c_is_head;
+  logic c_is_tail;
+  logic append_drain;
+  logic append_cascade;
+  logic unlink_drain;
+  logic unlink_cascade;
+  logic c_lane;
+
+  // Return stage
+  logic out_valid_r;
+  logic [NODE_W-1:0] out_node_r;
+  logic out_take;
+  logic unlink_done_r;
+  logic unlink_found_r;
+
+  // Init
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_done_r <= 1'b0;
+    end else begin
+      init_done_r <= &ram_init_done;
+    end
+  end
+
+  assign o_init_done    = init_done_r;
+
+  // Accept parks and unlinks into the op queue
+  assign o_park_ready   = init_done_r && (int'(ops_count_r) <= OPS_DEPTH - 2);
+  assign o_unlink_ready = o_park_ready;
+  assign park_take      = i_park_valid && o_park_ready;
+  assign unlink_take    = i_unlink_valid && o_unlink_ready;
+  assign unlink_slot    = park_take ? ops_tail_r + 1'b1 : ops_tail_r;
+  assign ops_head       = ops_r[ops_head_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ops_head_r  <= '0;
+      ops_tail_r  <= '0;
+      ops_count_r <= '0;
+    end else begin
+      ops_head_r <= ops_head_r + OPS_W'(issue_ops);
+      ops_tail_r <= ops_tail_r + OPS_W'(park_take) + OPS_W'(unlink_take);
+      ops_count_r <= ops_count_r + (OPS_W + 1)'(park_take) + (OPS_W + 1)'(unlink_take) -
+          (OPS_W + 1)'(issue_ops);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (park_take) begin
+      ops_r[ops_tail_r] <= '{
+          kind: OP_PARK,
+          node: i_park_node,
+          due: i_park_due[TIME_W-1:FINE_SHIFT],
+          seq: i_now
+      };
+    end
+    if (unlink_take) begin
+      ops_r[unlink_slot] <= '{kind: OP_UNLINK, node: i_unlink_node, due: '0, seq: i_now};
+    end
+  end
+
+  // Stall issue for RAM backpressure, slot upkeep and an unlink behind its own park
+  always_comb begin
+    ram_hold = |ram_holds;
+    hazard = (ops_head.kind == OP_UNLINK) &&
+        ((b1_valid_r && b1_op_r.kind != OP_UNLINK && b1_op_r.node == ops_head.node) ||
+         (b2_valid_r && b2_op_r.kind != OP_UNLINK && b2_op_r.node == ops_head.node));
+    issue_move = init_done_r && !ram_hold && !keep_stall && move_valid_r;
+    issue_ops = init_done_r && !ram_hold && !keep_stall && !move_valid_r &&
+        (ops_count_r != '0) && !hazard;
+    issue = issue_move || issue_ops;
+    if (issue_move) begin
+      issue_op   = '{kind: OP_MOVE, node: move_entry_r.node, due: '0, seq: move_entry_r.seq};
+      issue_slot = move_entry_r.slot;
+    end else begin
+      issue_op   = ops_head;
+      issue_slot = ops_head.due[SLOT_W-1:0];
+    end
+  end
+
+  // Read the node's list and lane for an unlink
+  assign info_rd_en = issue_ops && ops_head.kind == OP_UNLINK;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b1_valid_r <= 1'b0;
+      b2_valid_r <= 1'b0;
+      c_valid_r  <= 1'b0;
+    end else begin
+      b1_valid_r <= issue;
+      b2_valid_r <= b1_valid_r;
+      c_valid_r  <= b2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    b1_op_r   <= issue_op;
+    b1_slot_r <= issue_slot;
+    b2_op_r   <= b1_op_r;
+    b2_slot_r <= b1_slot_r;
+    b2_list_r <= b1_list;
+    b2_lane_r <= b1_lane;
+    c_op_r    <= b2_op_r;
+    c_slot_r  <= b2_slot_r;
+    c_list_r  <= b2_list_r;
+    c_lane_r  <= b2_lane_r;
+  end
+
+  assign pipe_empty = !b1_valid_r && !b2_valid_r && !c_valid_r;
+
+  // Classify a park against the drain position
+  always_comb begin
+    drain_span = drain_tick_r[TICK_W-1:SLOT_W];
+    drain_slot = drain_tick_r[SLOT_W-1:0];
+    drain_half = drain_slot[SLOT_W-1];
+    due_delta  = b1_op_r.due - drain_tick_r;
+    span_delta = b1_op_r.due[TICK_W-1:SLOT_W] - drain_span;
+
+    if (due_delta[TICK_W-1] || due_delta == '0) begin
+      park_list = LIST_W'(drain_slot);
+    end else if (span_delta == '0) begin
+      if (b1_slot_r[SLOT_W-1] && !drain_half && !cascade_done_r) park_list = LIST_W'(STAGING);
+      else park_list = LIST_W'(b1_slot_r);
+    end else if (span_delta == SPAN_W'(1) && drain_half && cascade_done_r) begin
+      park_list = b1_slot_r[SLOT_W-1] ? LIST_W'(STAGING) : LIST_W'(b1_slot_r);
+    end else begin
+      park_list = LIST_W'(FINE_SLOTS) + LIST_W'(b1_op_r.due[SLOT_W+COARSE_W-1:SLOT_W]);
+    end
+
+    // A move in the second half goes to the staging list while its slot is
+    // still taken by the current span
+    if (drain_half && b1_slot_r[SLOT_W-1]) move_list = LIST_W'(STAGING);
+    else move_list = LIST_W'(b1_slot_r);
+
+    info_rd = '0;
+    case (b1_op_r.kind)
+      OP_PARK: begin
+        b1_list = park_list;
+        b1_lane = 1'b0;
+      end
+      OP_MOVE: begin
+        b1_list = move_list;
+        b1_lane = 1'b0;
+      end
+      default: begin
+        info_rd = info_t'(info_rd_raw);
+        b1_list = info_rd.list;
+        b1_lane = info_rd.lane;
+      end
+    endcase
+  end
+
+  // Read the list word for the op in B2, or for the slot upkeep
+  assign lists_rd_en   = (b2_valid_r && !lists_rd_keep) || lists_rd_keep;
+  assign lists_rd_addr = lists_rd_keep ? keep_list : b2_list_r;
+
+  // Final stage decode
+  always_comb begin
+    c_park       = c_valid_r && c_op_r.kind == OP_PARK;
+    c_move       = c_valid_r && c_op_r.kind == OP_MOVE;
+    c_unlink     = c_valid_r && c_op_r.kind == OP_UNLINK;
+    c_append     = c_park || (c_move && parked_r[c_op_r.node]);
+
+    c_in_drain   = c_list_r == LIST_W'(drain_slot);
+    c_in_cascade = cascade_open_r && c_list_r == cascade_list_r;
+    c_open       = c_in_drain || c_in_cascade;
+    if (c_in_drain) begin
+      c_valid = drain_valid;
+      c_head  = drain_head;
+      c_tail  = drain_tail;
+    end else if (c_in_cascade) begin
+      c_valid = cascade_valid;
+      c_head  = cascade_head;
+      c_tail  = cascade_tail;
+    end else begin
+      c_valid = {listed1_r[c_list_r], listed0_r[c_list_r]};
+      for (int lane = 0; lane < 2; lane++) begin
+        c_head[lane] = lists_rd.head[lane].node;
+      end
+      c_tail = lists_rd.tail;
+    end
+
+    c_park_lane = toggle_r[c_list_r];
+    c_lane = c_append ? c_park_lane : c_lane_r;
+    c_entry = '{node: c_op_r.node, seq: c_op_r.seq, slot: c_slot_r};
+
+    // An unlink and a return of the same node in one cycle: the return wins
+    c_take_out = out_take && out_node_r == c_op_r.node;
+    c_found = c_unlink && parked_r[c_op_r.node] && !c_take_out;
+    c_hit_return = out_valid_r && out_node_r == c_op_r.node;
+    c_hit_move = move_valid_r && move_entry_r.node == c_op_r.node;
+    c_in_transit = c_hit_return || c_hit_move ||
+        (b1_valid_r && b1_op_r.kind == OP_MOVE && b1_op_r.node == c_op_r.node) ||
+        (b2_valid_r && b2_op_r.kind == OP_MOVE && b2_op_r.node == c_op_r.node);
+    c_is_head = c_head[c_lane] == c_op_r.node;
+    c_is_tail = c_tail[c_lane] == c_op_r.node;
+
+    append_drain = c_append && c_in_drain;
+    append_cascade = c_append && !c_in_drain && c_in_cascade;
+    unlink_drain = c_found && !c_in_transit && c_in_drain;
+    unlink_cascade = c_found && !c_in_transit && !c_in_drain && c_in_cascade;
+  end
+
+  // Write the links of the final stage
+  always_comb begin
+    info_wr_en    = c_append;
+    info_wr_addr  = c_op_r.node;
+    info_wr_data  = '{list: c_list_r, lane: c_park_lane};
+
+    next_wr_en    = 1'b0;
+    next_wr_addr  = c_tail[c_lane];
+    next_wr_data  = c_entry;
+    prev_wr_en    = 1'b0;
+    prev_wr_addr  = c_op_r.node;
+    prev_wr_data  = c_tail[c_lane];
+
+    lists_wr_en   = 1'b0;
+    lists_wr_addr = c_list_r;
+    lists_wr_data = lists_rd;
+
+    if (c_append) begin
+      if (c_valid[c_lane]) begin
+        next_wr_en = 1'b1;
+        prev_wr_en = 1'b1;
+      end
+      if (!c_open) begin
+        lists_wr_en = 1'b1;
+        lists_wr_data.tail[c_lane] = c_op_r.node;
+        if (!c_valid[c_lane]) lists_wr_data.head[c_lane] = c_entry;
+      end
+    end else if (c_found && !c_in_transit) begin
+      if (!c_is_head && !c_is_tail) begin
+        next_wr_en   = 1'b1;
+        next_wr_addr = prev_rd;
+        next_wr_data = next_rd;
+        prev_wr_en   = 1'b1;
+        prev_wr_addr = next_rd.node;
+        prev_wr_data = prev_rd;
+      end
+      if (!c_open && !(c_is_head && c_is_tail)) begin
+        lists_wr_en = c_is_head || c_is_tail;
+        if (c_is_head) lists_wr_data.head[c_lane] = next_rd;
+        if (c_is_tail) lists_wr_data.tail[c_lane] = prev_rd;
+      end
+    end
+  end
+
+  // Keep the listed and lane bits of closed lists
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      listed0_r <= '0;
+      listed1_r <= '0;
+      toggle_r  <= '0;
+    end else begin
+      if (c_append) toggle_r[c_list_r] <= !c_park_lane;
+      if (c_append && !c_open) begin
+        if (c_lane) listed1_r[c_list_r] <= 1'b1;
+        else listed0_r[c_list_r] <= 1'b1;
+      end
+      if (c_found && !c_in_transit && !c_open && c_is_head && c_is_tail) begin
+        if (c_lane) listed1_r[c_list_r] <= 1'b0;
+        else listed0_r[c_list_r] <= 1'b0;
+      end
+      if (drain_load || cascade_load) begin
+        listed0_r[keep_list] <= 1'b0;
+        listed1_r[keep_list] <= 1'b0;
+      end
+    end
+  end
+
+  // Track which nodes the wheel holds
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      parked_r <= '0;
+    end else begin
+      if (out_take) parked_r[out_node_r] <= 1'b0;
+      if (c_found) parked_r[c_op_r.node] <= 1'b0;
+      if (park_take) parked_r[i_park_node] <= 1'b1;
+    end
+  end
+
+  // Report unlinks in order
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unlink_done_r  <= 1'b0;
+      unlink_found_r <= 1'b0;
+    end else begin
+      unlink_done_r  <= c_unlink;
+      unlink_found_r <= c_found;
+    end
+  end
+
+  assign o_unlink_done   = unlink_done_r;
+  assign o_unlink_found  = unlink_found_r;
+
+  // Present returns
+  assign out_take        = out_valid_r && i_return_ready;
+  assign drain_pop_ready = (!out_valid_r || i_return_ready) && !c_unlink;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (drain_pop) begin
+      out_valid_r <= 1'b1;
+    end else if (out_take || (c_found && c_hit_return)) begin
+      out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (drain_pop) out_node_r <= drain_pop_entry[ENTRY_W-1-:NODE_W];
+  end
+
+  assign o_return_valid = out_valid_r;
+  assign o_return_node = out_node_r;
+
+  // Hold a moved node until it issues
+  assign cascade_pop_ready = (!move_valid_r || issue_move) && !c_unlink;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      move_valid_r <= 1'b0;
+    end else if (cascade_pop) begin
+      move_valid_r <= 1'b1;
+    end else if (issue_move || (c_found && c_hit_move)) begin
+      move_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cascade_pop) move_entry_r <= entry_t'(cascade_pop_entry);
+  end
+
+  // Decide the next slot upkeep job
+  always_comb begin
+    now_tick = i_now[TIME_W-1:FINE_SHIFT];
+    lag = now_tick - drain_tick_r;
+    moves_in_flight = move_valid_r ||
+        (b1_valid_r && b1_op_r.kind == OP_MOVE) ||
+        (b2_valid_r && b2_op_r.kind == OP_MOVE) ||
+        (c_valid_r && c_op_r.kind == OP_MOVE);
+    cascade_source = drain_half ?
+        LIST_W'(FINE_SLOTS) + LIST_W'(COARSE_W'(drain_span + 1'b1)) : LIST_W'(STAGING);
+
+    // The drain leaves the last slot of a half only once that half's cascade is done
+    advance_want = drain_empty && !lag[TICK_W-1] && lag != '0 &&
+        (cascade_done_r || drain_slot[SLOT_W-2:0] != '1);
+    close_want = cascade_open_r && cascade_empty && !moves_in_flight;
+    open_want = !cascade_open_r && !cascade_done_r;
+
+    keep_ok = 1'b0;
+    case (keep_job_r)
+      JOB_ADVANCE: keep_ok = drain_empty;
+      JOB_CLOSE: keep_ok = cascade_empty && !moves_in_flight;
+      default: keep_ok = 1'b1;
+    endcase
+    keep_act = keep_state_r == KEEP_HOLD && pipe_empty;
+    keep_stall = keep_state_r == KEEP_HOLD;
+    lists_rd_keep = keep_act && keep_ok && keep_job_r != JOB_CLOSE;
+    if (keep_state_r == KEEP_LOAD) begin
+      keep_list = (keep_job_r == JOB_ADVANCE) ? LIST_W'(drain_slot) : cascade_list_r;
+    end else begin
+      keep_list = (keep_job_r == JOB_ADVANCE) ? LIST_W'(SLOT_W'(drain_slot + 1'b1)) : cascade_source;
+    end
+    drain_load   = keep_state_r == KEEP_LOAD && keep_job_r == JOB_ADVANCE;
+    cascade_load = keep_state_r == KEEP_LOAD && keep_job_r == JOB_OPEN;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      keep_state_r   <= KEEP_IDLE;
+      keep_job_r     <= JOB_ADVANCE;
+      drain_tick_r   <= '0;
+      cascade_done_r <= 1'b1;
+      cascade_open_r <= 1'b0;
+      cascade_list_r <= '0;
+    end else if (!init_done_r) begin
+      drain_tick_r <= now_tick;
+    end else begin
+      case (keep_state_r)
+        KEEP_IDLE: begin
+          if (advance_want) begin
+            keep_state_r <= KEEP_HOLD;
+            keep_job_r   <= JOB_ADVANCE;
+          end else if (close_want) begin
+            keep_state_r <= KEEP_HOLD;
+            keep_job_r   <= JOB_CLOSE;
+          end else if (open_want) begin
+            keep_state_r <= KEEP_HOLD;
+            keep_job_r   <= JOB_OPEN;
+          end
+        end
+        KEEP_HOLD: begin
+          if (keep_act) begin
+            if (!keep_ok) begin
+              keep_state_r <= KEEP_IDLE;
+            end else if (keep_job_r == JOB_CLOSE) begin
+              keep_state_r   <= KEEP_IDLE;
+              cascade_open_r <= 1'b0;
+              cascade_done_r <= 1'b1;
+            end else begin
+              keep_state_r <= KEEP_LOAD;
+              if (keep_job_r == JOB_ADVANCE) begin
+                drain_tick_r <= drain_tick_r + 1'b1;
+                // Entering a new half starts its cascade
+                if (drain_slot[SLOT_W-2:0] == '1) cascade_done_r <= 1'b0;
+              end else begin
+                cascade_open_r <= 1'b1;
+                cascade_list_r <= cascade_source;
+              end
+            end
+          end
+        end
+        default: keep_state_r <= KEEP_IDLE;
+      endcase
+    end
+  end
+
+  // Load a cursor from the list word read in the cycle before
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      load_head[lane] = lists_rd.head[lane];
+    end
+    load_tail  = lists_rd.tail;
+    load_valid = {listed1_r[keep_list], listed0_r[keep_list]};
+  end
+
+  stm_wheel_cursor #(
+      .NODE_W(NODE_W),
+      .SEQ_W (SEQ_W),
+      .SLOT_W(SLOT_W)
+  ) u_drain (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear       (!init_done_r),
+      .i_load        (drain_load),
+      .i_load_head   (load_head),
+      .i_load_tail   (load_tail),
+      .i_load_valid  (load_valid),
+      .i_append      (append_drain),
+      .i_append_lane (c_park_lane),
+      .i_append_entry(c_entry),
+      .i_unlink      (unlink_drain),
+      .i_unlink_lane (c_lane_r),
+      .i_unlink_node (c_op_r.node),
+      .i_unlink_prev (prev_rd),
+      .i_unlink_next (next_rd),
+      .i_pop_ready   (drain_pop_ready),
+      .o_pop         (drain_pop),
+      .o_pop_entry   (drain_pop_entry),
+      .o_empty       (drain_empty),
+      .o_valid       (drain_valid),
+      .o_head_node   (drain_head),
+      .o_tail        (drain_tail),
+      .o_rd_en       (drain_rd_en),
+      .o_rd_addr     (drain_rd_addr),
+      .i_rd_data     (drain_rd_data)
+  );
+
+  stm_wheel_cursor #(
+      .NODE_W(NODE_W),
+      .SEQ_W (SEQ_W),
+      .SLOT_W(SLOT_W)
+  ) u_cascade (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear       (!init_done_r),
+      .i_load        (cascade_load),
+      .i_load_head   (load_head),
+      .i_load_tail   (load_tail),
+      .i_load_valid  (load_valid),
+      .i_append      (append_cascade),
+      .i_append_lane (c_park_lane),
+      .i_append_entry(c_entry),
+      .i_unlink      (unlink_cascade),
+      .i_unlink_lane (c_lane_r),
+      .i_unlink_node (c_op_r.node),
+      .i_unlink_prev (prev_rd),
+      .i_unlink_next (next_rd),
+      .i_pop_ready   (cascade_pop_ready),
+      .o_pop         (cascade_pop),
+      .o_pop_entry   (cascade_pop_entry),
+      .o_empty       (cascade_empty),
+      .o_valid       (cascade_valid),
+      .o_head_node   (cascade_head),
+      .o_tail        (cascade_tail),
+      .o_rd_en       (cascade_rd_en),
+      .o_rd_addr     (cascade_rd_addr),
+      .i_rd_data     (cascade_rd_data)
+  );
+
+  // Node list and lane
+  stm_wheel_ram #(
+      .DEPTH(NODES),
+      .WIDTH(INFO_W)
+  ) u_info (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .o_init_done(ram_init_done[0]),
+      .i_rd_en    (info_rd_en),
+      .i_rd_addr  (ops_head.node),
+      .o_rd_data  (info_rd_raw),
+      .i_wr_en    (info_wr_en),
+      .i_wr_addr  (info_wr_addr),
+      .i_wr_data  (info_wr_data),
+      .o_hold     (ram_holds[0])
+  );
+
+  // Previous links
+  stm_wheel_ram #(
+      .DEPTH(NODES),
+      .WIDTH(NODE_W)
+  ) u_prev (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .o_init_done(ram_init_done[1]),
+      .i_rd_en    (b2_valid_r),
+      .i_rd_addr  (b2_op_r.node),
+      .o_rd_data  (prev_rd),
+      .i_wr_en    (prev_wr_en),
+      .i_wr_addr  (prev_wr_addr),
+      .i_wr_data  (prev_wr_data),
+      .o_hold     (ram_holds[1])
+  );
+
+  // Next links, one copy per reader
+  stm_wheel_ram #(
+      .DEPTH(NODES),
+      .WIDTH(ENTRY_W)
+  ) u_next (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .o_init_done(ram_init_done[2]),
+      .i_rd_en    (b2_valid_r),
+      .i_rd_addr  (b2_op_r.node),
+      .o_rd_data  (next_rd),
+      .i_wr_en    (next_wr_en),
+      .i_wr_addr  (next_wr_addr),
+      .i_wr_data  (next_wr_data),
+      .o_hold     (ram_holds[2])
+  );
+
+  stm_wheel_ram #(
+      .DEPTH(NODES),
+      .WIDTH(ENTRY_W)
+  ) u_next_drain (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .o_init_done(ram_init_done[3]),
+      .i_rd_en    (drain_rd_en),
+      .i_rd_addr  (drain_rd_addr),
+      .o_rd_data  (drain_rd_data),
+      .i_wr_en    (next_wr_en),
+      .i_wr_addr  (next_wr_addr),
+      .i_wr_data  (next_wr_data),
+      .o_hold     (ram_holds[3])
+  );
+
+  stm_wheel_ram #(
+      .DEPTH(NODES),
+      .WIDTH(ENTRY_W)
+  ) u_next_cascade (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .o_init_done(ram_init_done[4]),
+      .i_rd_en    (cascade_rd_en),
+      .i_rd_addr  (cascade_rd_addr),
+      .o_rd_data  (cascade_rd_data),
+      .i_wr_en    (next_wr_en),
+      .i_wr_addr  (next_wr_addr),
+      .i_wr_data  (next_wr_data),
+      .o_hold     (ram_holds[4])
+  );
+
+  // Slot heads and tails
+  stm_wheel_ram #(
+      .DEPTH(LISTS),
+      .WIDTH(LISTS_W)
+  ) u_lists (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .o_init_done(ram_init_done[5]),
+      .i_rd_en    (lists_rd_en),
+      .i_rd_addr  (lists_rd_addr),
+      .o_rd_data  (lists_rd),
+      .i_wr_en    (lists_wr_en),
+      .i_wr_addr  (lists_wr_addr),
+      .i_wr_data  (lists_wr_data),
+      .o_hold     (ram_holds[5])
+  );
+
+  // Assertions
+  park_of_free_node :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) park_take |-> !parked_r[i_park_node]);
+
+  unlink_of_parked_node :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unlink_take |-> parked_r[i_unlink_node]);
+
+  return_of_parked_node :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_return_valid |-> parked_r[o_return_node]);
+
+  return_held_until_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_return_valid && !i_return_ready && !(c_found && c_hit_return) |=>
+      o_return_valid && $stable(
+      o_return_node
+  ));
+
+  ops_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(ops_count_r) + int'(park_take) + int'(unlink_take) <= OPS_DEPTH);
+
+  unlink_of_listed_node :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (c_found && !c_in_transit) |-> c_valid[c_lane]);
+
+  append_to_own_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (c_append && !c_open && c_valid[c_lane]) |-> lists_rd.tail[c_lane] != c_op_r.node);
+
+  coarse_within_horizon :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (b1_valid_r && b1_op_r.kind == OP_PARK && int'(b1_list) >= FINE_SLOTS &&
+       int'(b1_list) < STAGING) |-> (span_delta != '0 && int'(span_delta) <= COARSE_SLOTS));
+
+  drain_not_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !init_done_r) !lag[TICK_W-1]);
+
+  move_into_free_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (b1_valid_r && b1_op_r.kind == OP_MOVE && b1_list != LIST_W'(STAGING)) |->
+      b1_list != LIST_W'(drain_slot));
+
+endmodule

@@ -1,0 +1,203 @@
+// Wheel RAM with write queue
+
+module stm_wheel_ram #(
+    parameter int DEPTH       = 4096,
+    parameter int WIDTH       = 16,
+    parameter int ADDR_W      = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter int QUEUE_DEPTH = 8,
+    parameter int HOLD_LEVEL  = QUEUE_DEPTH / 2
+) (
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    output logic              o_init_done,
+    input  logic              i_rd_en,
+    input  logic [ADDR_W-1:0] i_rd_addr,
+    output logic [ WIDTH-1:0] o_rd_data,
+    input  logic              i_wr_en,
+    input  logic [ADDR_W-1:0] i_wr_addr,
+    input  logic [ WIDTH-1:0] i_wr_data,
+    output logic              o_hold
+);
+
+  localparam int SLOT_W = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
+
+  // Clear sweep
+  logic [       ADDR_W:0] sweep_count_r;
+  logic                   sweep_done_r;
+
+  // Write queue, at most one entry per address
+  logic [QUEUE_DEPTH-1:0] valid_r;
+  logic [     ADDR_W-1:0] addr_r        [QUEUE_DEPTH];
+  logic [      WIDTH-1:0] data_r        [QUEUE_DEPTH];
+  logic [QUEUE_DEPTH-1:0] wr_match;
+  logic [QUEUE_DEPTH-1:0] free;
+  logic                   queue_busy;
+  logic                   drain;
+  logic [     SLOT_W-1:0] drain_slot;
+  logic                   direct;
+  logic                   merge;
+  logic [     SLOT_W-1:0] merge_slot;
+  logic                   absorbed;
+  logic                   alloc;
+  logic                   alloc_ok;
+  logic [     SLOT_W-1:0] alloc_slot;
+
+  // Read search
+  logic [QUEUE_DEPTH-1:0] rd_match;
+  logic                   rd_hit;
+  logic [      WIDTH-1:0] rd_hit_data;
+  logic                   rd_hit_r;
+  logic [      WIDTH-1:0] rd_hit_data_r;
+  logic [      WIDTH-1:0] ram_rd_data;
+
+  // RAM write port
+  logic                   ram_wr_en;
+  logic [     ADDR_W-1:0] ram_wr_addr;
+  logic [      WIDTH-1:0] ram_wr_data;
+  logic                   ram_wr_ready;
+
+  // Clear every word once after reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_count_r <= '0;
+      sweep_done_r  <= 1'b0;
+    end else if (!sweep_done_r && ram_wr_ready) begin
+      sweep_count_r <= sweep_count_r + 1'b1;
+      sweep_done_r  <= (int'(sweep_count_r) == DEPTH - 1);
+    end
+  end
+
+  assign o_init_done = sweep_done_r;
+
+  // Pause the writer while the queue is half full
+  always_comb begin
+    o_hold = 1'b0;
+    if ($countones(valid_r) >= HOLD_LEVEL) o_hold = 1'b1;
+  end
+
+  // Pick the entry to drain and a free entry
+  always_comb begin
+    queue_busy = |valid_r;
+    drain_slot = '0;
+    for (int slot = QUEUE_DEPTH - 1; slot >= 0; slot--) begin
+      if (valid_r[slot]) drain_slot = SLOT_W'(slot);
+    end
+    drain = queue_busy && ram_wr_ready && sweep_done_r;
+
+    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      wr_match[slot] = valid_r[slot] && (addr_r[slot] == i_wr_addr);
+      free[slot]     = !valid_r[slot] || (drain && SLOT_W'(slot) == drain_slot);
+    end
+
+    merge_slot = '0;
+    alloc_slot = '0;
+    for (int slot = QUEUE_DEPTH - 1; slot >= 0; slot--) begin
+      if (wr_match[slot]) merge_slot = SLOT_W'(slot);
+      if (free[slot]) alloc_slot = SLOT_W'(slot);
+    end
+    alloc_ok = |free;
+
+    // A write to the entry being drained goes out with the drain instead
+    direct   = i_wr_en && !queue_busy && ram_wr_ready;
+    merge    = i_wr_en && !direct && (|wr_match);
+    absorbed = merge && drain && (merge_slot == drain_slot);
+    alloc    = i_wr_en && !direct && !merge;
+  end
+
+  // Drain the queue ahead of new writes
+  always_comb begin
+    ram_wr_en   = 1'b0;
+    ram_wr_addr = i_wr_addr;
+    ram_wr_data = i_wr_data;
+    if (!sweep_done_r) begin
+      ram_wr_en   = 1'b1;
+      ram_wr_addr = sweep_count_r[ADDR_W-1:0];
+      ram_wr_data = '0;
+    end else if (drain) begin
+      ram_wr_en   = 1'b1;
+      ram_wr_addr = addr_r[drain_slot];
+      ram_wr_data = absorbed ? i_wr_data : data_r[drain_slot];
+    end else if (direct) begin
+      ram_wr_en = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      if (drain) valid_r[drain_slot] <= 1'b0;
+      if (alloc && alloc_ok) valid_r[alloc_slot] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (merge && !absorbed) begin
+      data_r[merge_slot] <= i_wr_data;
+    end
+    if (alloc) begin
+      addr_r[alloc_slot] <= i_wr_addr;
+      data_r[alloc_slot] <= i_wr_data;
+    end
+  end
+
+  // Search the queue and the write of the same cycle, so a read sees every
+  // write up to and including its own cycle
+  always_comb begin
+    rd_hit      = 1'b0;
+    rd_hit_data = i_wr_data;
+    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      rd_match[slot] = valid_r[slot] && (addr_r[slot] == i_rd_addr);
+      if (rd_match[slot]) begin
+        rd_hit      = 1'b1;
+        rd_hit_data = data_r[slot];
+      end
+    end
+    if (i_wr_en && (i_wr_addr == i_rd_addr)) begin
+      rd_hit      = 1'b1;
+      rd_hit_data = i_wr_data;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_hit_r <= 1'b0;
+    end else if (i_rd_en) begin
+      rd_hit_r <= rd_hit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_en && rd_hit) begin
+      rd_hit_data_r <= rd_hit_data;
+    end
+  end
+
+  assign o_rd_data = rd_hit_r ? rd_hit_data_r : ram_rd_data;
+
+  stm_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_ram (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rd_en(i_rd_en),
+      .i_rd_addr(i_rd_addr),
+      .o_rd_data(ram_rd_data),
+      .i_wr_en(ram_wr_en),
+      .i_wr_addr(ram_wr_addr),
+      .i_wr_data(ram_wr_data),
+      .o_wr_ready(ram_wr_ready)
+  );
+
+  // Assertions
+  queue_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> alloc_ok);
+
+  writes_after_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> sweep_done_r);
+
+  one_entry_per_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(wr_match));
+
+endmodule
