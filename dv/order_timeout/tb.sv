@@ -1662,12 +1662,13 @@ module tb;
     check_register("HOLD_DROPPED", REG_HOLD_DROPPED, tmodel.hold_dropped);
     check_counts();
 
-    // Fill the hold table, then take one range more
-    for (int flow = 0; flow < flows; flow++) lose_first(flow, 1);
-    wait_requests();
-    wait_drained();
-    plan_next(0, RANGE_STEP_MAX + 3, LOST);
-    request(0, RANGE_STEP_MAX + 4);
+    // Fill the hold table with ranges too far apart to join, then take one range more
+    for (int round = 0; round < HOLD_RANGES / flows; round++) begin
+      for (int flow = 0; flow < flows; flow++) lose_first(flow, RANGE_STEP_MAX + 2);
+      wait_requests();
+      wait_drained();
+    end
+    lose_first(0, 1);
     wait_requests();
     wait_drained();
     $display("cycle %0d: %0d ranges, %0d dropped early", cycle, tmodel.ranges.size(),
