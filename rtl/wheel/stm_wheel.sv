@@ -39,6 +39,7 @@ module stm_wheel #(
   localparam int LISTS = FINE_SLOTS + COARSE_SLOTS + 1;
   localparam int LIST_W = $clog2(LISTS);
   localparam int STAGING = FINE_SLOTS + COARSE_SLOTS;
+  localparam int LIST_SPACE = 1 << LIST_W;
   localparam int ENTRY_W = NODE_W + SEQ_W + SLOT_W;
   localparam int INFO_W = LIST_W + 1;
   localparam int OPS_DEPTH = 4;
@@ -103,9 +104,9 @@ module stm_wheel #(
 
   // Node state
   logic [NODES-1:0] parked_r;
-  logic [LISTS-1:0] listed0_r;
-  logic [LISTS-1:0] listed1_r;
-  logic [LISTS-1:0] toggle_r;
+  logic [LIST_SPACE-1:0] listed0_r;
+  logic [LIST_SPACE-1:0] listed1_r;
+  logic [LIST_SPACE-1:0] toggle_r;
 
   // Op queue
   op_t ops_r[OPS_DEPTH];
