@@ -143,7 +143,7 @@ Add one cycle for every cycle that ``i_return_ready`` is low and for every
 unlink that reaches stage C while the node waits, because the drain pauses
 then. A node parked in a coarse slot has the same bounds, since the cascade
 finishes before its slot starts. A full slot of 4,096 nodes is therefore
-drained within 4,104 cycles of its start. The coarse horizon holds a due time
+drained within 4,103 cycles of its start. The coarse horizon holds a due time
 up to 2\ :sup:`26` cycles ahead provided the drain is less than 512 slots
 behind the time.
 
