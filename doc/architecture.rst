@@ -107,7 +107,8 @@ Signal         Direction  Meaning
 ============== ========== ======================================================
 
 The scheduler never picks a queue whose backlog, counted from notices less
-picks, is zero.
+picks, is zero. A notice makes its queue pickable within 16 cycles. An offer
+that is taken is answered in the same cycle as its pick.
 
 Pacer and scheduler
 ~~~~~~~~~~~~~~~~~~~

@@ -515,7 +515,8 @@ Table writes that are refused in this release:
   with a group at or beyond ``GROUPS``. The whole write is refused.
 * ``QUEUE_SCHED`` with a quantum below 9,216, or with a new priority while the
   queue has backlog.
-* ``GROUP_SCHED`` with mode 2 or 3, or with a new mode or port while any queue
+* ``GROUP_SCHED`` with mode 2 or 3, with a port at or beyond ``PORTS``, or with
+  a new mode or port while any queue
   of the group has backlog. A new port is also refused while the group is
   still listed at its old port after its last queue emptied, which lasts until
   that port is next offered. Retry the write after a few hundred cycles.
