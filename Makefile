@@ -15,7 +15,7 @@ MURPHI_CFLAGS := -O2 -mcx16
 MODEL_TIMEOUT := 300
 
 .DEFAULT_GOAL := help
-.PHONY: help lint lint-verilator lint-slang test elab model mutants
+.PHONY: help lint lint-verilator lint-slang lint-units test elab model mutants
 
 help:
 	@echo "Targets:"
@@ -25,10 +25,21 @@ help:
 	@echo "  model    the Murphi models of dv/murphi"
 	@echo "  mutants  the mutants of the units in dv/mutants/units_in_ci.txt"
 
-lint: lint-verilator lint-slang
+# Units built and tested alone until the top instantiates them
+UNIT_BUILDS := stm_wheel:rtl/wheel.f
+
+lint: lint-verilator lint-slang lint-units
 
 lint-verilator:
 	cd $(ROOT) && verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(TOP_LIST)
+
+lint-units:
+	cd $(ROOT) && for build in $(UNIT_BUILDS); do \
+	  top=$${build%%:*}; list=$${build#*:}; \
+	  echo "lint $$top"; \
+	  verilator --lint-only -Wall --top-module $$top $(LINT_WAIVERS) -f rtl/common.f -f $$list || exit 1; \
+	  slang --top $$top -f rtl/common.f -f $$list -Werror || exit 1; \
+	done
 
 # Fail on warnings too, because slang only warns on many real faults
 lint-slang:
@@ -39,6 +50,12 @@ test:
 
 elab:
 	cd $(ROOT) && $(call ELAB,$(TOP),$(TOP_LIST))
+	cd $(ROOT) && mkdir -p $(BUILD)/elab && for build in $(UNIT_BUILDS); do \
+	  top=$${build%%:*}; list=$${build#*:}; \
+	  printf -- '-f rtl/common.f\n-f %s\n' $$list > $(BUILD)/elab/$$top.f; \
+	  echo "elab $$top"; \
+	  $(call ELAB,$$top,$(BUILD)/elab/$$top.f) || exit 1; \
+	done
 
 # Run the models' own build where it exists, else check each model here
 model:

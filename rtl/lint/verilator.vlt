@@ -4,9 +4,9 @@
 // generated model, which Verilator renames on its own.
 lint_off -rule SYMRSVDWORD -file "*rtl/common/stm_pkg.sv"
 
-// The package limits describe the full-size block for the testbenches and the
-// register header, so a build need not read every one.
-lint_off -rule UNUSEDPARAM -file "*rtl/common/stm_pkg.sv" -match "*_MAX'"
+// The package's constants serve every unit, the testbenches and the register
+// header, so a build of one unit need not read each one.
+lint_off -rule UNUSEDPARAM -file "*rtl/common/stm_pkg.sv"
 
 // The model's testbench hooks take int arguments for any RAM size and use
 // only the low bits.
