@@ -7,6 +7,13 @@ Stettler-TM
    interface
    registers
    architecture
+   arch/order
+   arch/bufmgr
+   arch/sched
+   arch/pacer
+   arch/regs
+   arch/wheel
+   implementation
    design_review
    verification
    model_checking
