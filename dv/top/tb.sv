@@ -138,19 +138,16 @@ module tb;
   int unsigned seed = 1;
 
   function automatic void fail(input string message);
-    /* verilator no_inline_task */
     if (errors == 0) first_error = message;
     errors++;
     if (errors <= MAX_PRINTED_ERRORS) $display("ERROR [%0d] %s", cycle, message);
   endfunction
 
   function automatic void note(input string message);
-    /* verilator no_inline_task */
     $display("[%0d] %s", cycle, message);
   endfunction
 
   function automatic void measure(input string name, input real value);
-    /* verilator no_inline_task */
     $display("MEASURE %s %0.4f", name, value);
   endfunction
 

@@ -22,7 +22,6 @@
 
   task automatic axil_write(input logic [15:0] address, input logic [31:0] data, input logic [3:0] strobe,
                             output logic [1:0] resp);
-    /* verilator no_inline_task */
     int address_delay = $urandom_range(axil_delay_max, 0);
     int data_delay = $urandom_range(axil_delay_max, 0);
     int reply_delay = $urandom_range(axil_delay_max, 0);
@@ -52,7 +51,6 @@
   endtask
 
   task automatic axil_read(input logic [15:0] address, output logic [31:0] data, output logic [1:0] resp);
-    /* verilator no_inline_task */
     int address_delay = $urandom_range(axil_delay_max, 0);
     int reply_delay = $urandom_range(axil_delay_max, 0);
     repeat (address_delay) @(posedge clk);
@@ -76,7 +74,6 @@
   endfunction
 
   task automatic reg_write(input logic [15:0] address, input logic [31:0] data);
-    /* verilator no_inline_task */
     logic [1:0] resp;
     axil_write(address, data, 4'hF, resp);
     if (resp !== expected_write_resp(address))
@@ -88,7 +85,6 @@
   endtask
 
   task automatic reg_read(input logic [15:0] address, output logic [31:0] data);
-    /* verilator no_inline_task */
     logic [1:0] resp;
     axil_read(address, data, resp);
     if (reg_kind(address) == REG_UNMAPPED) begin
@@ -100,7 +96,6 @@
   endtask
 
   task automatic reg_expect(input logic [15:0] address, input logic [31:0] expected, input string what);
-    /* verilator no_inline_task */
     logic [31:0] data;
     reg_read(address, data);
     if (data !== expected) fail($sformatf("%s (0x%04h) reads %0d (0x%h), expected %0d (0x%h)", what, address, data,
@@ -111,7 +106,6 @@
   // Table window
 
   task automatic table_wait(output logic [31:0] status);
-    /* verilator no_inline_task */
     longint start = cycle;
     do begin
       reg_read(REG_TBL_STATUS, status);
@@ -124,7 +118,6 @@
 
   task automatic table_access(input logic [7:0] table_id, input int index, input bit write, input logic [63:0] wdata,
                               output logic [63:0] rdata, output bit error);
-    /* verilator no_inline_task */
     logic [31:0] status;
     logic [31:0] low;
     logic [31:0] high;
@@ -147,7 +140,6 @@
 
   task automatic table_write(input logic [7:0] table_id, input int index, input logic [63:0] data,
                              input bit expect_error, input string what);
-    /* verilator no_inline_task */
     logic [63:0] unused;
     bit error;
     table_access(table_id, index, 1'b1, data, unused, error);
@@ -157,7 +149,6 @@
   endtask
 
   task automatic table_read(input logic [7:0] table_id, input int index, output logic [63:0] data);
-    /* verilator no_inline_task */
     bit error;
     table_access(table_id, index, 1'b0, '0, data, error);
     if (error) fail($sformatf("read of table 0x%02h index %0d ended with ERROR", table_id, index));
@@ -165,7 +156,6 @@
 
   task automatic table_expect(input logic [7:0] table_id, input int index, input logic [63:0] expected,
                               input logic [63:0] mask, input string what);
-    /* verilator no_inline_task */
     logic [63:0] data;
     table_read(table_id, index, data);
     if ((data & mask) !== (expected & mask))
@@ -177,14 +167,12 @@
   // Configuration through the window, mirrored in the model
 
   task automatic set_queue(input int queue, input bit enable, input int group, input int maximum, input int reserved);
-    /* verilator no_inline_task */
     logic [63:0] word = pack_queue(enable, GROUP_W'(group), COUNT_W'(maximum), COUNT_W'(reserved));
     bit accepted = buf_model.table_write(TBL_QUEUE, queue, word);
     table_write(TBL_QUEUE, queue, word, !accepted, "QUEUE");
   endtask
 
   task automatic set_group_max(input int group, input int maximum);
-    /* verilator no_inline_task */
     logic [63:0] word = pack_group_adm(COUNT_W'(maximum), '0);
     bit accepted = buf_model.table_write(TBL_GROUP_ADM, group, word);
     table_write(TBL_GROUP_ADM, group, word, !accepted, "GROUP_ADM");
@@ -192,7 +180,6 @@
 
   // A new port may be refused until the old port is next offered, so retry
   task automatic set_group_sched(input int group, input int mode, input int port);
-    /* verilator no_inline_task */
     bit refused = (mode > 1);
     bit error;
     logic [63:0] unused;
@@ -209,14 +196,12 @@
   endtask
 
   task automatic set_queue_sched(input int queue, input int priority_level, input int quantum);
-    /* verilator no_inline_task */
     bit refused = (quantum < QUANTUM_MIN);
     table_write(TBL_QUEUE_SCHED, queue, pack_queue_sched(PRIO_W'(priority_level), QUANTUM_W'(quantum)), refused,
                 "QUEUE_SCHED");
   endtask
 
   task automatic set_port_limit(input int port, input int limit);
-    /* verilator no_inline_task */
     // Keep the larger limit in force for a while, because offers made before
     // the write may still send against the old limit
     port_limit_relaxed[port] = (limit > port_limit[port]) ? limit : port_limit[port];
@@ -228,7 +213,6 @@
 
   // Offers made before the write may still send on the old port for a while
   task automatic set_calendar(input int slot, input int port);
-    /* verilator no_inline_task */
     calendar_relax_until = cycle + 100000;
     table_write(TBL_CALENDAR, slot, pack_calendar(PORT_W'(port)), 1'b0, "CALENDAR");
     calendar[slot] = PORT_W'(port);
@@ -237,7 +221,6 @@
 
   // Mode write with the refusal and the boundary checked against the model
   task automatic set_flow_mode(input int flow, input stm_mode_e mode, input bit compare_serving);
-    /* verilator no_inline_task */
     bit accepted = order_model.write_mode(flow, mode);
     logic [63:0] word;
     logic [63:0] expected;

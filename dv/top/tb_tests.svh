@@ -21,7 +21,6 @@
 
   // Poll STATUS until the sweep ends, checking that no ready came early
   task automatic wait_init();
-    /* verilator no_inline_task */
     logic [31:0] status;
     longint start = cycle;
     do begin
@@ -43,7 +42,6 @@
   endtask
 
   task automatic start_block();
-    /* verilator no_inline_task */
     rst_n <= 1'b0;
     wait_cycles(4);
     reset_models();
@@ -58,7 +56,6 @@
   // Traffic helpers
 
   task automatic traffic_defaults();
-    /* verilator no_inline_task */
     parser_on = 1'b0;
     parser_percent = 100;
     parser_flows.delete();
@@ -103,7 +100,6 @@
   endtask
 
   task automatic run_tickets(input longint count);
-    /* verilator no_inline_task */
     longint target = tickets_sent + count;
     longint step = count / 4;
     longint next_report = tickets_sent + step;
@@ -132,7 +128,6 @@
     end
 
   task automatic wait_completions_done();
-    /* verilator no_inline_task */
     `WAIT_FOR(parser_script.size() == 0 && !tkt_valid && pending_rsp.size() == 0, 20000, "ticket requests")
     `WAIT_FOR(items_waiting == 0 && direct_items.size() == 0 && !cpl_valid, 40000, "completions")
     `WAIT_FOR(pending_release == 0, 40000, $sformatf("releases (%0d missing)", pending_release))
@@ -146,7 +141,6 @@
   endfunction
 
   task automatic drain(input string where);
-    /* verilator no_inline_task */
     int left;
     note($sformatf("draining (%s)", where));
     parser_on = 1'b0;
@@ -176,7 +170,6 @@
   // Counter and pool checks
 
   task automatic check_counters();
-    /* verilator no_inline_task */
     logic [31:0] duplicates;
     logic [31:0] late;
     logic [15:0] drop_address;
@@ -209,7 +202,6 @@
   endtask
 
   task automatic check_pool();
-    /* verilator no_inline_task */
     logic [31:0] free;
     wait_cycles(16);
     reg_read(REG_FREE_COUNT, free);
@@ -219,7 +211,6 @@
   endtask
 
   task automatic check_queue_tables(input int queue);
-    /* verilator no_inline_task */
     int group = buf_model.group_of[queue];
     table_expect(TBL_QUEUE_STAT, queue, buf_model.table_read(TBL_QUEUE_STAT, queue), '1, "QUEUE_STAT");
     table_expect(TBL_QUEUE_DROP, queue, buf_model.table_read(TBL_QUEUE_DROP, queue), '1, "QUEUE_DROP");
@@ -228,7 +219,6 @@
 
   // Stop every port and wait until nothing more is sent
   task automatic hold_ports();
-    /* verilator no_inline_task */
     longint last;
     for (int port = 0; port < PORTS; port++) set_port_limit(port, 0);
     last = sends_seen;
@@ -237,13 +227,11 @@
   endtask
 
   task automatic open_ports(input int limit);
-    /* verilator no_inline_task */
     for (int port = 0; port < PORTS; port++) set_port_limit(port, limit);
   endtask
 
   // Quiet point with the queues held: pool balance and queue tables
   task automatic quiet_point();
-    /* verilator no_inline_task */
     int shown = 0;
     note("quiet point");
     parser_on = 1'b0;
@@ -277,7 +265,6 @@
 
   // Random traffic with every kind of error and backpressure
   task automatic random_traffic_knobs();
-    /* verilator no_inline_task */
     traffic_defaults();
     skip_percent = 10;
     illegal_percent = 3;
@@ -419,7 +406,6 @@
 
   // Release gaps of one to eight contending flows
   task automatic contention_round(input int flows, output int worst, output real mean);
-    /* verilator no_inline_task */
     int flow_ids[$];
     item_t heads[$];
     longint last_release[int];
@@ -492,14 +478,12 @@
 
   // Mode switches with tickets outstanding and completions in flight
   task automatic complete_held_random(input int spread);
-    /* verilator no_inline_task */
     held_items.shuffle();
     foreach (held_items[index]) complete_at(held_items[index], cycle + 1 + $urandom_range(spread, 0));
     held_items.delete();
   endtask
 
   task automatic take_held(input int count, output item_t taken[$]);
-    /* verilator no_inline_task */
     taken.delete();
     `WAIT_FOR(held_items.size() >= count, 1000, "held tickets")
     repeat (count) taken.push_back(held_items.pop_front());
@@ -585,7 +569,6 @@
 
   // Credit limits under egress stalls in each port layout
   task automatic layout_phase(input string name, input int ports_used, input int groups_used);
-    /* verilator no_inline_task */
     note($sformatf("layout %s", name));
     for (int slot = 0; slot < CALENDAR_SLOTS; slot++) set_calendar(slot, slot % ports_used);
     for (int group = 0; group < groups_used; group++) set_group_sched(group, 1, group % ports_used);
@@ -728,7 +711,6 @@
 
   // Strict priority, DWRR share and group round robin on one port
   task automatic load_script(input int flow, input int queues[$], input int per_queue, input int len);
-    /* verilator no_inline_task */
     for (int round = 0; round < per_queue; round++) begin
       foreach (queues[index]) begin
         desc_script_queue.push_back(queues[index]);
@@ -1065,7 +1047,6 @@
 
   // A read that meets the write of the same register returns the old value
   task automatic read_meets_write(input int offset);
-    /* verilator no_inline_task */
     logic [31:0] old_value;
     logic [31:0] new_value;
     logic [31:0] data;
