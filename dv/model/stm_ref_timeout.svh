@@ -52,7 +52,6 @@
     logic [TICKET_W-1:0] first;
     logic [TICKET_W-1:0] last;
     longint last_join;
-    longint first_timeout;
 
     // Set when an early drop could have taken this range instead of another
     bit tied = 1'b0;
@@ -62,7 +61,6 @@
       first = ticket;
       last = ticket;
       last_join = cycle;
-      first_timeout = cycle;
     endfunction
 
     function automatic bit covers(input int flow, input logic [TICKET_W-1:0] ticket);
