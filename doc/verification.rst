@@ -51,6 +51,10 @@ Class or function  What it predicts
 ``ref_sched``      Backlog per queue and group from notices less picks, the
                    ``QUEUE_SCHED`` and ``GROUP_SCHED`` entries and their refusals,
                    the port of each group, byte shares of a group's queues
+``ref_wheel``      Parked nodes of the calendar wheel, the earliest return of each
+                   (the start of its fine slot), the return order by fine slot and
+                   park order, the outcome of an unlink that meets a return
+``wheel_*``        Fine and coarse slot of a due time, fine or coarse placement
 ``reg_*``          Register kind, reset value, writable bits, W1C update and
                    ``o_irq``
 ``pack_*``         Field packing of each table
@@ -97,6 +101,7 @@ Bench             Reduced size                                             Full 
 ``order_timeout`` ``FLOWS`` = 16, ``ROB_ENTRIES`` = 16, with the register   4,096 flows, 1,024 entries
                   block for the logs
 ``sched``         ``QUEUES`` = 64, ``GROUPS`` = 8, ``PORTS`` = 4             Default parameters
+``wheel``         ``NODES`` = 64                                           4,096 nodes
 ================= ======================================================== ==========================
 
 Ordered release
@@ -296,6 +301,59 @@ random       Random notices, offers to random ports, result      Scheduling, Tab
              random values and queues moved between groups
              while idle
 ============ =================================================== ===================================
+
+Calendar wheel
+~~~~~~~~~~~~~~
+
+The bench drives ``i_now`` from its own free-running count, which a test
+starts at any value, for example just before a coarse slot boundary or 2\ :sup:`32`.
+It parks nodes with due times before the park, inside the fine horizon, in
+the coarse wheel and up to 2\ :sup:`26` cycles ahead, unlinks random parked
+nodes, holds ``i_return_ready`` low at random and refuses RAM writes through a
+probe bound into every ``stm_ram_1r1w``. An unlink can also be sent in the
+cycle that meets a node shown on the return port.
+
+Every node shown on ``o_return_valid`` must be parked and must have reached the
+start of the fine slot of its due time. Each park ends in exactly one return
+or one unlink reported found, and an unlink that reports not found must be
+matched by a return. Nodes with a due time still ahead at their park return in
+the order of their fine slots, and in park order within a slot. Nodes already
+due at their park are placed in the slot being drained, so they are checked in
+park order among themselves only. At the end of every test each node still
+parked is unlinked and the wheel must stay quiet for 300 cycles.
+
+Where a test checks the return bound, a node parked before its slot starts
+must return within 8 cycles of the slot start for each slot the drain enters,
+plus one cycle for each node returned since its slot started and one for each
+cycle of ready low. The lateness figures (cycles from the slot start, or from
+the park if that is later) are printed as ``MEASURE`` lines.
+
+============= =================================================== ===================================
+Test          What it checks                                      Specification rule
+============= =================================================== ===================================
+smoke         Eighteen nodes in the fine wheel in reverse slot    Calendar wheel
+              order and one already due
+random        Random parks over every horizon, unlinks, unlinks   Calendar wheel
+              meeting returns and backpressure
+stall         As random, with 40 % of RAM writes refused          Calendar wheel, Shared pieces
+coarse        Coarse parks whose slot comes due in the run, fine  Calendar wheel (coarse slots)
+              parks into the same slots later, parks near the
+              horizon that must not return
+wrap          As coarse, across the wrap of ``i_now``             Calendar wheel
+overflow      Corner case (c): 40 nodes in one slot and 24 in the Calendar wheel (full slot), corner
+              next with ready at 35 %, carried forward in order   case (c)
+              within the return bound, then a whole wheel in one
+              slot drained at one node per cycle
+race          Unlinks swept from 6 cycles before to 12 after the  Calendar wheel (unlink and return)
+              slot start, one switch point, then unlinks meeting
+              the shown node with ready high or low
+current_slot  A park into the draining slot at every cycle of it  Calendar wheel (order)
+              returns ahead of an earlier park of the next slot
+lateness      Sparse parks with ready high, every return within   Calendar wheel (return times)
+              the bound
+reset         Reset with nodes parked, a park from the first      Reset and initialization
+              cycle after it, no stale return
+============= =================================================== ===================================
 
 Top-level tests
 ---------------

@@ -134,6 +134,7 @@ module tb;
   string first_error = "";
   longint watchdog_limit = 400000;
   longint test_start = 0;
+  int trace_node = -1;
 
   // Random stimulus settings
   int park_percent = 0;
@@ -166,7 +167,11 @@ module tb;
 
   // Lateness records
   bit lateness_check = 1'b0;
-  longint lateness_bound = 0;
+  bit lateness_record = 1'b1;
+  longint time_base = 0;
+  longint ready_low_count[$];
+  longint return_log_time[$];
+  longint return_log_slot[$];
   longint lateness_fine[$];
   longint lateness_coarse[$];
   longint lateness_past[$];
@@ -235,6 +240,34 @@ module tb;
     else lateness_fine.push_back(lateness);
   endfunction
 
+  // Latest return of a node parked ahead of its slot: 8 cycles for each slot the
+  // drain enters, one for each node returned ahead of it since its slot started,
+  // and one for each cycle of ready low meanwhile
+  function automatic longint return_bound(input longint slot_start, input longint now);
+    longint ahead = 0;
+    longint slots = 1;
+    longint previous_slot = -1;
+    longint stalled = 0;
+    for (int index = return_log_time.size() - 1; index >= 0; index--) begin
+      if (return_log_time[index] < slot_start) break;
+      ahead++;
+      if (return_log_slot[index] != previous_slot) slots++;
+      previous_slot = return_log_slot[index];
+    end
+    if (slot_start >= time_base && now - time_base < ready_low_count.size())
+      stalled = ready_low_count[now - time_base] - ready_low_count[slot_start - time_base];
+    return 8 * slots + ahead + stalled;
+  endfunction
+
+  // Count the cycles of ready low
+  always @(posedge clk) begin
+    if (rst_n && model != null) begin
+      if (ready_low_count.size() == 0) time_base = time_now;
+      ready_low_count.push_back(((ready_low_count.size() == 0) ? 0 :
+                                 ready_low_count[$]) + (return_ready ? 0 : 1));
+    end
+  end
+
   // Monitor and drive, once per cycle
   always @(posedge clk) begin
     bit park_taken;
@@ -246,6 +279,7 @@ module tb;
     longint lateness;
     bit past;
     bit coarse;
+    longint slot_start;
     park_request_t park_item;
     unlink_request_t unlink_item;
 
@@ -261,6 +295,9 @@ module tb;
       // Take a park
       if (park_taken) begin
         note(model.park(int'(park_node), park_due, time_now));
+        if (int'(park_node) == trace_node)
+          $display("trace: node %0d parked at %0d due %0d, %0d parked nodes due", trace_node, time_now,
+                   model.due_of(trace_node), model.due_by(time_now));
         reserved[park_node] = 1'b0;
         outcome[park_node] = OUTCOME_NONE;
       end
@@ -277,17 +314,29 @@ module tb;
       if (dut.return_valid) begin
         node = int'(dut.return_node);
         if (return_taken) begin
+          if (node == trace_node) $display("trace: node %0d returned at %0d", node, time_now);
           past = 1'b0;
           coarse = 1'b0;
           if (model.is_parked(node)) begin
             past = model.entry[node].past_due;
             coarse = wheel_is_coarse(model.entry[node].due, model.entry[node].parked_at);
           end
+          if (lateness_check && model.is_parked(node) &&
+              model.entry[node].parked_at < wheel_earliest(model.entry[node].due)) begin
+            slot_start = wheel_earliest(model.entry[node].due);
+            if (time_now - slot_start > return_bound(slot_start, time_now))
+              note($sformatf("node %0d returned %0d cycles after its slot start, bound %0d", node,
+                             time_now - slot_start, return_bound(slot_start, time_now)));
+          end
+          if (model.is_parked(node)) begin
+            return_log_time.push_back(time_now);
+            return_log_slot.push_back(wheel_fine_number(model.entry[node].due));
+          end
           note(model.return_node(node, time_now, lateness));
-          record_lateness(lateness, past, coarse);
-          if (lateness_check && lateness > lateness_bound)
-            note($sformatf("node %0d returned %0d cycles late, bound %0d", node, lateness,
-                           lateness_bound));
+          if (lateness > 100 && trace_node == -2)
+            $display("trace: node %0d returned %0d cycles late at %0d, %0d parked nodes due", node,
+                     lateness, time_now, model.due_by(time_now));
+          if (lateness_record) record_lateness(lateness, past, coarse);
           outcome[node] = OUTCOME_RETURNED;
           returned_at[node] = time_now;
           if (first_return_time < 0) first_return_time = time_now;
@@ -440,6 +489,9 @@ module tb;
     race_percent = 0;
     ready_force = 1;
     wait_scripts_done();
+
+    // Leave the unlink burst out of the lateness figures
+    lateness_record = 1'b0;
     wait_cycles(64);
     foreach (model.entry[node]) begin
       if (unlinkable(node)) unlink_script.push_back('{node: node, at: 0});
@@ -541,6 +593,7 @@ module tb;
   task automatic test_random(input bit use_full, input longint cycles, input int stall);
     start(use_full, {$urandom(), $urandom()} & 64'h0000_0000_FFFF_FFFF);
     ram_stall_percent = stall;
+    void'($value$plusargs("STALL=%d", ram_stall_percent));
     weight_past = 10;
     weight_near = 40;
     weight_fine = 30;
@@ -600,6 +653,7 @@ module tb;
     longint burst_start;
     longint burst_returns;
     start(use_full, 64'h0000_7000);
+    lateness_check = 1'b1;
     first_count = use_full ? 3000 : 40;
     second_count = use_full ? 1000 : 24;
     slot = slot_start_after(time_now, use_full ? 80 : 5);
@@ -666,6 +720,29 @@ module tb;
     drain_and_check();
   endtask
 
+  // Parks into the slot that is draining, at every cycle of the slot, behind a node of the next slot
+  task automatic test_current_slot();
+    longint slot;
+    longint worst = 0;
+    start(1'b0, 64'h0040_0000);
+    ready_force = 1;
+    for (int offset = 0; offset < WHEEL_FINE_CYCLES; offset++) begin
+      slot = slot_start_after(time_now, 2);
+      script_park(1, slot + WHEEL_FINE_CYCLES + 3);
+      wait_scripts_done();
+      while (time_now < slot + offset - 1) @(negedge clk);
+      script_park(2, slot + 63);
+      script_park(3, slot - 200);
+      wait_parked_at_most(0, 1000);
+      if (returned_at[2] - (slot + offset) > worst) worst = returned_at[2] - (slot + offset);
+      if (returned_at[2] >= slot + WHEEL_FINE_CYCLES)
+        $display("park at slot offset %0d: returned %0d cycles after the slot ends", offset,
+                 returned_at[2] - slot - WHEEL_FINE_CYCLES);
+    end
+    $display("MEASURE current_slot worst return %0d cycles after the park", worst);
+    drain_and_check();
+  endtask
+
   // Lateness in an uncongested wheel against the documented bound
   task automatic test_lateness(input bit use_full);
     start(use_full, 64'h0123_4000);
@@ -717,18 +794,20 @@ module tb;
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     void'($value$plusargs("SEED=%d", seed));
+    void'($value$plusargs("TRACE_NODE=%d", trace_node));
     void'($urandom(seed));
     model = new(SMALL_NODES);
 
     case (test_name)
       "smoke": test_smoke();
       "random": test_random(1'b0, 30000, 0);
-      "stall": test_random(1'b0, 30000, 25);
+      "stall": test_random(1'b0, 30000, 40);
       "coarse": test_coarse(64'h0004_0000 - 3000);
       "wrap": test_coarse(64'h1_0000_0000 - WHEEL_FINE_SPAN - 4000);
       "overflow": test_overflow(1'b0);
       "race": test_race();
       "lateness": test_lateness(1'b0);
+      "current_slot": test_current_slot();
       "reset": test_reset();
       "full_random": test_random(1'b1, 20000, 10);
       "full_overflow": test_overflow(1'b1);
