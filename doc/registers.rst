@@ -39,6 +39,7 @@ Offset       Name                    Type Reset        Fields
 0x0064       ``TIMEOUT_LOG_LOST``    RO   0            Timeout reports that found the log full
 0x0068       ``LATE_LOG``            RO   0            [31] valid, [27:16] flow, [11:0] ticket
 0x006C       ``LATE_LOG_LOST``       RO   0            Late reports that found the log full
+0x0070       ``HOLD_DROPPED``        RO   0            Ranges of timed-out tickets dropped early
 ============ ======================= ==== ============ ================================================
 
 Unlisted bits read 0 and are ignored on write.
@@ -52,6 +53,12 @@ entries, oldest first. A read of ``TIMEOUT_LOG`` or ``LATE_LOG`` returns the
 oldest entry with bit 31 set and removes it, or 0 when the log is empty, so you
 drain a log by reading until bit 31 is clear. A report that finds its log
 full is dropped and counted in the log's ``_LOST`` register.
+
+Timed-out ticket numbers are held back from reissue in a table of 16 ranges.
+When a timed-out ticket needs a range and all 16 are taken, the range with the
+least lifetime left is dropped early and counted in ``HOLD_DROPPED``, which
+wraps at 32 bits like the counters. A count above 0 tells you that a late
+completion may have been taken for a reissued ticket.
 
 Counters
 --------
