@@ -50,17 +50,18 @@ I2        Ticket issue          Allocate the entry and link it behind the
 I3        Ticket issue          Ticket response on ``o_tkt_rsp_*``
 C0        Completion            Accept, read the mode RAM and now-serving RAM
 C1        Completion            Route by ticket mode, match the tag
-                                {flow, ticket} against every entry, encode
-                                the descriptor (SECDED)
+                                {flow, ticket} against every entry and the
+                                hold table, encode the descriptor (SECDED)
 C2        Completion            Classify and set ``complete`` (ordering
                                 point), queue the descriptor write, or push
                                 an unordered descriptor to its output queue
 T0        Timeout               Find the lowest expired incomplete head in
-                                each group of 32 entries
+                                each group of 32 entries, leaving out the
+                                picks in T1 and T2
 T1        Timeout               Pick the lowest group
 T2        Timeout               Recheck the pick and mark it timed out
                                 (ordering point)
-R0        Release               Pop the ready list, free the entry, set
+R0        Release               Pop the ready or skip list, free the entry, set
                                 ``head`` on the successor, write now-serving,
                                 read the descriptor RAM (ordering point)
 R1        Release               Take a queued write over the RAM word, decode
@@ -168,14 +169,17 @@ Match, not complete       Accepted: set ``complete`` and ``skip``, queue
 Match, timed out          Late: dropped, counted, reported
 Match, complete           Duplicate: dropped, counted
 No match, late window     Late: dropped, counted, reported
+No match, held ticket     Late: dropped, counted, reported
 No match, otherwise       Out of window: dropped, counted
 ========================= ===============================================
 
 A completion is late when ``(S - t) mod 4096`` is from 1 to 2,048, where
 ``S`` is the flow's now-serving ticket. ``S`` is read from the now-serving
 RAM in C0. A release that writes ``S`` in C0 or C1 is forwarded from a
-register that keeps the last write, so ``S`` in C2 is exact. Every rejection
-also pulses ``o_reject_evt``.
+register that keeps the last write, so ``S`` in C2 is exact. A ticket that the
+hold table still covers is late whatever its window, because it timed out and
+its number has not been issued again. Every rejection also pulses
+``o_reject_evt``.
 
 An unordered completion is pushed to the unordered output queue in C2, or
 counted as a skip and dropped. ``o_cpl_ready`` is low when the unordered
@@ -188,11 +192,11 @@ Release
 
 An entry is releasable when it is valid, ``head`` and ``complete``. Releasable
 entries are kept in a ready list, a linked list threaded through the entries'
-ready-list links, in the order in which they became releasable. At most three
-entries join per cycle: an accepted completion of a head entry, the successor
-of the entry released in that cycle when the successor is complete (or is
-completed or timed out in that same cycle), and a head marked by the timeout
-picker. Release pops the list head.
+ready-list links, in the order in which they became releasable. At most two
+entries join per cycle: an accepted completion of a head entry, and the
+successor of the entry released in that cycle when the successor is complete
+or is completed in that same cycle. Release pops the list head. Timed-out
+heads wait in a second list, the skip list (see Timeout).
 
 Each flow has at most one releasable entry (its head), so first-ready
 first-served is round robin over the flows with releasable tickets. A flow
@@ -287,17 +291,28 @@ and stops at 17. An entry counts as expired from the cycle of its 17th tick.
 
 The picker finds the lowest valid, ``head``, incomplete and expired entry in
 two registered steps: the lowest candidate of each group of 32 entries (T0),
-then the lowest group (T1). In T2, at the ordering stage, the pick is checked
-against the present bits. It is marked unless it has become complete, and a
-completion accepted for it in the same cycle wins. A marked entry gets
-``complete``, ``skip`` and ``timed out`` and joins the ready list at once,
+then the lowest group (T1). An entry stays incomplete until T2 marks it, so T0
+leaves out the entry that T1 is choosing and the one in T2, and the picker can
+mark a different head every cycle. In T2, at the ordering stage, the pick is
+checked against the present bits. It is marked unless it has become complete,
+and a completion accepted for it in the same cycle wins. A marked entry gets
+``complete``, ``skip`` and ``timed out`` and joins the skip list at once,
 because it is a head. It is released as a skip from the next cycle on.
 
 A release whose successor is already expired and not completing marks the
 successor in the same edge that makes it head, and the successor joins the
-ready list there. A flow whose engine died therefore loses one entry per
-cycle once the first has expired, without the picker. The picker marks an
-expired head at most two cycles after its 17th tick.
+skip list there. A flow whose engine died therefore loses a ticket every
+other cycle or faster once the first has expired, without the picker.
+
+The skip list is threaded through the same links as the ready list, because an
+entry is on one list at most. While both lists hold entries, the release
+alternates between them. A timed-out head therefore waits for at most one
+ordinary release per skip ahead of it, however long the ready list is, and a
+dead flow still leaves every other release to the live flows. The picker marks
+an expired head two cycles after its 17th tick, and the timeout report follows
+two cycles later when nothing else is waiting. Heads that expire together are
+marked one per cycle, lowest entry first, and are skipped at least every
+other cycle.
 
 A completion that matches a timed-out entry before its release is late, not
 a duplicate. The release of a timed-out entry counts ``timeouts`` instead of
@@ -316,27 +331,43 @@ reported timeout is recorded in the cycle after its report:
 * It extends a range of its flow when it is 1 to 16 tickets past the range's
   last ticket and less than 1,024 past its first. The age restarts.
 * Otherwise it takes the lowest free range.
+* With no free range, it takes the range with the least lifetime left (the
+  highest age, the lowest range among equals), which is dropped early and
+  counted in ``hold_dropped``.
 * With ``ENGINE_LIFETIME`` = 0 it is not recorded.
+
+The range to drop is found without comparing ages. A 16 x 16 matrix of
+flip-flops records, for every pair of ranges, which one joined last, and the
+range that joined before all others has the highest age. Ticks age every range
+alike, so this order never changes between records. A full table has recorded
+into every range since reset, so the matrix is complete whenever it is used
+and it is not reset. A drop in the cycle in which that range would age out
+anyway is not counted.
 
 A range is dropped at its 17th tick. A late completion of its first ticket
 moves the first ticket on (and drops a range of one ticket), and one of its
 last ticket moves the last ticket back. A late completion inside the range is
-ignored, which holds more than needed and is safe.
+counted late but leaves the range as it is, which holds more than needed and
+is safe. The completion path looks up {flow, ticket} in every range in C1 and
+registers the result for C2.
 
 The next-ticket copy follows every ticket of the flow in I1. A request in I0
 is held when a range of its flow covers the copy, or the copy plus one when
 I1 holds a ticket of the same flow, so the check needs only ``i_tkt_flow``,
-16 comparators and registered range bits. A new range starts with the copy
+16 comparators and registered range bits. This is the only path from an
+input to ``o_tkt_ready``, and it sets the size of the table. With 16 ranges
+the flow compare and the OR over the ranges fit in the time left between the
+input and output delays of the ports. With 32 they would not. A new range starts with the copy
 one past its ticket. The copy can then lag the real next ticket, but both lie
 outside the range, and the next ticket of the flow in I1 makes it exact. The
 ticket number cannot come round again before the range is recorded, because
 the entry stays in the ROB until it is released and at most 1,024 ordered and
 2,048 unordered tickets can follow it there.
 
-The picker and the successor path mark only while the table has at least two
-free ranges beyond the entries already marked and the report on its way to the
-table. Every timeout therefore finds a range, and with a full table the timeout
-waits instead of forgetting a ticket.
+The timeout never waits for the table. An early drop forgets the oldest
+tickets, and a late completion of one of them can then be taken for a
+reissued ticket once its flow has issued 4,096 more. You can see from
+``HOLD_DROPPED`` whether that risk was ever taken.
 
 Soft reset
 ----------
@@ -358,8 +389,10 @@ Assertion                                Checks
 ``release_is_ready``                     A released entry is valid, head and complete.
 ``bits_need_valid``                      Only a valid entry has complete, head, skip or a
                                          link.
-``ready_list_count``                     The ready list holds exactly the valid head and
-                                         complete entries.
+``ready_list_count``                     The ready and skip lists together hold exactly
+                                         the valid head and complete entries.
+``skip_list_count``,                     Only timed-out entries are on the skip list.
+``skip_list_timed_out``
 ``free_count_matches``,                  The free count equals the invalid entries and
 ``free_count_bounds``                    stays within ``ROB_ENTRIES``.
 ``alloc_free_entry``                     Allocation takes an invalid entry.
@@ -380,7 +413,6 @@ Assertion                                Checks
 ``serving_write_ready``                  A release happens only when its now-serving write
                                          is taken.
 ``timed_out_is_skip``                    A timed-out entry is complete and a skip.
-``marked_count_matches``                 The marked count equals the timed-out entries.
 ``timeout_needs_expired_head``           Only an expired, incomplete head is marked.
 ``timeouts_distinct``                    The picker and the successor path never mark one
                                          entry together.
@@ -388,11 +420,12 @@ Assertion                                Checks
 ``age_in_range``                         An entry starts with fewer than 17 ticks.
 ``retire_after_window``                  Only a switched, non-pending flow retires.
 ``mode_queue_room``                      The mode write queue never overflows.
-``timeout_hold_room``                    The hold table has a free range for every marked
-                                         entry and report.
 ``held_request_waits``                   A held request is never taken.
-``record_has_room``, ``record_one_slot`` A record finds exactly one range.
-``free_count_matches`` (hold)            The hold table's free count is exact.
+``record_one_slot``                      A record takes exactly one range.
+``drop_needs_full``                      A range is dropped early only when every range
+                                         is taken and none can be extended.
+``oldest_has_highest_age``               With a full table exactly one range joined before
+                                         all others, and it has the highest age.
 ``range_span``                           No range spans 1,024 tickets or more.
 ``count_settles``                        The tick counter restarts after a tick.
 ======================================== ==================================================

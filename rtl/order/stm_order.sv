@@ -59,7 +59,6 @@ module stm_order
   localparam int MQ_COUNT_W = $clog2(MQ_DEPTH + 1);
   localparam int AGE_W = 5;
   localparam int HOLD_RANGES = 16;
-  localparam int HOLD_COUNT_W = $clog2(HOLD_RANGES + 1);
 
   typedef enum logic [2:0] {
     CFG_IDLE,
@@ -70,182 +69,182 @@ module stm_order
   } cfg_state_e;
 
   // Initialization sweep
-  logic                               sweep_done_r;
-  logic            [  FLOW_IDX_W-1:0] sweep_addr_r;
-  logic                               sweep_step;
-  logic                               running;
+  logic                              sweep_done_r;
+  logic            [ FLOW_IDX_W-1:0] sweep_addr_r;
+  logic                              sweep_step;
+  logic                              running;
 
   // Issue pipeline
-  logic                               tkt_fire;
-  logic                               cfg_issue_slot;
-  logic                               cfg_issue_fire;
-  logic                               issue_fire;
-  logic            [  FLOW_IDX_W-1:0] issue_addr;
-  logic                               i1_valid_r;
-  logic                               i1_cfg_r;
-  logic            [      FLOW_W-1:0] i1_flow_r;
-  logic            [  FLOW_IDX_W-1:0] i1_index;
-  stm_flow_issue_t                    issue_ram_data;
-  stm_flow_issue_t                    issue_fwd_data;
-  logic                               issue_fwd_hit;
-  stm_flow_issue_t                    issue_record;
-  stm_flow_issue_t                    issue_update;
-  logic                               issue_push;
-  logic            [    TICKET_W-1:0] issue_ticket;
-  logic                               issue_ordered;
-  logic                               flow_pending;
-  logic                               retire;
-  logic            [    TICKET_W-1:0] boundary_distance;
-  logic                               i2_retire_r;
-  stm_flow_mode_t                     i2_mode_r;
-  logic            [       AGE_W-1:0] i2_age_r;
-  logic                               hold;
-  logic                               i2_valid_r;
-  logic                               i2_alloc_r;
-  logic            [      FLOW_W-1:0] i2_flow_r;
-  logic            [    TICKET_W-1:0] i2_ticket_r;
-  logic            [     ENTRY_W-1:0] i2_entry_r;
-  logic            [     ENTRY_W-1:0] i2_pred_r;
-  logic                               rsp_valid_r;
-  logic            [      FLOW_W-1:0] rsp_flow_r;
-  logic            [    TICKET_W-1:0] rsp_ticket_r;
-  logic            [  WQ_COUNT_W-1:0] wq_count;
-  logic                               wq_room;
-  logic                               rob_room;
-  logic            [       ENTRY_W:0] rob_claims;
+  logic                              tkt_fire;
+  logic                              cfg_issue_slot;
+  logic                              cfg_issue_fire;
+  logic                              issue_fire;
+  logic            [ FLOW_IDX_W-1:0] issue_addr;
+  logic                              i1_valid_r;
+  logic                              i1_cfg_r;
+  logic            [     FLOW_W-1:0] i1_flow_r;
+  logic            [ FLOW_IDX_W-1:0] i1_index;
+  stm_flow_issue_t                   issue_ram_data;
+  stm_flow_issue_t                   issue_fwd_data;
+  logic                              issue_fwd_hit;
+  stm_flow_issue_t                   issue_record;
+  stm_flow_issue_t                   issue_update;
+  logic                              issue_push;
+  logic            [   TICKET_W-1:0] issue_ticket;
+  logic                              issue_ordered;
+  logic                              flow_pending;
+  logic                              retire;
+  logic            [   TICKET_W-1:0] boundary_distance;
+  logic                              i2_retire_r;
+  stm_flow_mode_t                    i2_mode_r;
+  logic            [      AGE_W-1:0] i2_age_r;
+  logic                              hold;
+  logic                              i2_valid_r;
+  logic                              i2_alloc_r;
+  logic            [     FLOW_W-1:0] i2_flow_r;
+  logic            [   TICKET_W-1:0] i2_ticket_r;
+  logic            [    ENTRY_W-1:0] i2_entry_r;
+  logic            [    ENTRY_W-1:0] i2_pred_r;
+  logic                              rsp_valid_r;
+  logic            [     FLOW_W-1:0] rsp_flow_r;
+  logic            [   TICKET_W-1:0] rsp_ticket_r;
+  logic            [ WQ_COUNT_W-1:0] wq_count;
+  logic                              wq_room;
+  logic                              rob_room;
+  logic            [      ENTRY_W:0] rob_claims;
 
   // Issue RAM ports
-  logic                               issue_wr_en;
-  logic            [  FLOW_IDX_W-1:0] issue_wr_addr;
-  logic            [     ISSUE_W-1:0] issue_wr_data;
-  logic                               issue_wr_ready;
-  logic                               wq_wr_en;
-  logic            [  FLOW_IDX_W-1:0] wq_wr_addr;
-  logic            [     ISSUE_W-1:0] wq_wr_data;
+  logic                              issue_wr_en;
+  logic            [ FLOW_IDX_W-1:0] issue_wr_addr;
+  logic            [    ISSUE_W-1:0] issue_wr_data;
+  logic                              issue_wr_ready;
+  logic                              wq_wr_en;
+  logic            [ FLOW_IDX_W-1:0] wq_wr_addr;
+  logic            [    ISSUE_W-1:0] wq_wr_data;
 
   // Completion pipeline
-  logic                               cpl_fire;
-  logic                               c1_valid_r;
-  logic            [  FLOW_IDX_W-1:0] c1_flow_r;
-  logic            [    TICKET_W-1:0] c1_ticket_r;
-  logic            [    TICKET_W-1:0] c2_ticket_r;
-  logic                               c1_skip_r;
-  logic            [      DESC_W-1:0] c1_desc_r;
-  stm_flow_mode_t                     c1_mode_record;
-  logic                               c1_ordered;
-  logic            [    TICKET_W-1:0] c1_serving;
-  logic                               c2_valid_r;
-  logic                               c2_ordered_r;
-  logic                               c2_skip_r;
-  logic            [  FLOW_IDX_W-1:0] c2_flow_r;
-  logic            [      DESC_W-1:0] c2_desc_r;
-  logic            [    TICKET_W-1:0] c2_serving_r;
-  logic            [    TICKET_W-1:0] c2_serving;
-  logic                               unordered_pass;
-  logic                               unordered_skip;
-  logic            [  DQ_COUNT_W-1:0] dq_count;
+  logic                              cpl_fire;
+  logic                              c1_valid_r;
+  logic            [ FLOW_IDX_W-1:0] c1_flow_r;
+  logic            [   TICKET_W-1:0] c1_ticket_r;
+  logic            [   TICKET_W-1:0] c2_ticket_r;
+  logic                              c1_skip_r;
+  logic            [     DESC_W-1:0] c1_desc_r;
+  stm_flow_mode_t                    c1_mode_record;
+  logic                              c1_ordered;
+  logic            [   TICKET_W-1:0] c1_serving;
+  logic                              c2_valid_r;
+  logic                              c2_ordered_r;
+  logic                              c2_skip_r;
+  logic            [ FLOW_IDX_W-1:0] c2_flow_r;
+  logic            [     DESC_W-1:0] c2_desc_r;
+  logic            [   TICKET_W-1:0] c2_serving_r;
+  logic            [   TICKET_W-1:0] c2_serving;
+  logic                              unordered_pass;
+  logic                              unordered_skip;
+  logic            [ DQ_COUNT_W-1:0] dq_count;
 
   // Mode and now-serving RAM ports
-  logic                               flow_rd_en;
-  logic            [  FLOW_IDX_W-1:0] flow_rd_addr;
-  logic                               mode_wr_en;
-  logic            [  FLOW_IDX_W-1:0] mode_wr_addr;
-  logic            [      MODE_W-1:0] mode_wr_data;
-  logic                               mode_push;
-  logic            [  FLOW_IDX_W-1:0] mode_push_addr;
-  stm_flow_mode_t                     mode_push_data;
-  logic            [  MQ_COUNT_W-1:0] mq_count;
-  logic                               mq_room;
-  logic                               mq_wr_en;
-  logic            [  FLOW_IDX_W-1:0] mq_wr_addr;
-  logic            [      MODE_W-1:0] mq_wr_data;
-  logic                               mode_fwd_hit;
-  logic            [      MODE_W-1:0] mode_fwd_data;
-  logic                               mode_wr_ready;
-  logic            [      MODE_W-1:0] mode_rd_data;
-  logic                               serving_wr_en;
-  logic            [  FLOW_IDX_W-1:0] serving_wr_addr;
-  logic            [    TICKET_W-1:0] serving_wr_data;
-  logic                               serving_wr_ready;
-  logic            [    TICKET_W-1:0] serving_rd_data;
-  logic                               hist0_valid_r;
-  logic            [  FLOW_IDX_W-1:0] hist0_flow_r;
-  logic            [    TICKET_W-1:0] hist0_serving_r;
+  logic                              flow_rd_en;
+  logic            [ FLOW_IDX_W-1:0] flow_rd_addr;
+  logic                              mode_wr_en;
+  logic            [ FLOW_IDX_W-1:0] mode_wr_addr;
+  logic            [     MODE_W-1:0] mode_wr_data;
+  logic                              mode_push;
+  logic            [ FLOW_IDX_W-1:0] mode_push_addr;
+  stm_flow_mode_t                    mode_push_data;
+  logic            [ MQ_COUNT_W-1:0] mq_count;
+  logic                              mq_room;
+  logic                              mq_wr_en;
+  logic            [ FLOW_IDX_W-1:0] mq_wr_addr;
+  logic            [     MODE_W-1:0] mq_wr_data;
+  logic                              mode_fwd_hit;
+  logic            [     MODE_W-1:0] mode_fwd_data;
+  logic                              mode_wr_ready;
+  logic            [     MODE_W-1:0] mode_rd_data;
+  logic                              serving_wr_en;
+  logic            [ FLOW_IDX_W-1:0] serving_wr_addr;
+  logic            [   TICKET_W-1:0] serving_wr_data;
+  logic                              serving_wr_ready;
+  logic            [   TICKET_W-1:0] serving_rd_data;
+  logic                              hist0_valid_r;
+  logic            [ FLOW_IDX_W-1:0] hist0_flow_r;
+  logic            [   TICKET_W-1:0] hist0_serving_r;
 
   // Reorder buffer
-  logic            [     ENTRY_W-1:0] free_entry;
-  logic            [       ENTRY_W:0] free_count;
-  logic                               probe_valid;
-  logic            [  FLOW_IDX_W-1:0] probe_flow;
-  logic            [    TICKET_W-1:0] probe_ticket;
-  logic                               rob_accepted;
-  logic                               rob_duplicate;
-  logic                               rob_late;
-  logic                               rob_out_of_window;
-  logic                               release_allow;
-  logic                               release_fire;
-  logic            [  FLOW_IDX_W-1:0] release_flow;
-  logic            [    TICKET_W-1:0] release_ticket;
-  logic                               release_skip;
-  logic                               release_timeout;
-  logic            [       ENTRY_W:0] marked_count;
-  logic                               timeout_enable;
-  logic                               timeout_tick;
-  logic                               timeout_allow;
-  logic                               lifetime_enable;
-  logic                               lifetime_tick;
-  logic            [HOLD_COUNT_W-1:0] hold_free;
-  logic                               timeout_valid_r;
-  logic            [  FLOW_IDX_W-1:0] timeout_flow_r;
-  logic            [    TICKET_W-1:0] timeout_ticket_r;
-  logic                               late_valid_r;
-  logic            [  FLOW_IDX_W-1:0] late_flow_r;
-  logic            [    TICKET_W-1:0] late_ticket_r;
-  logic            [             1:0] desc_inflight;
-  logic                               desc_valid;
-  stm_desc_t                          desc;
+  logic            [    ENTRY_W-1:0] free_entry;
+  logic            [      ENTRY_W:0] free_count;
+  logic                              probe_valid;
+  logic            [ FLOW_IDX_W-1:0] probe_flow;
+  logic            [   TICKET_W-1:0] probe_ticket;
+  logic                              rob_accepted;
+  logic                              rob_duplicate;
+  logic                              rob_late;
+  logic                              rob_out_of_window;
+  logic                              release_allow;
+  logic                              release_fire;
+  logic            [ FLOW_IDX_W-1:0] release_flow;
+  logic            [   TICKET_W-1:0] release_ticket;
+  logic                              release_skip;
+  logic                              release_timeout;
+  logic                              timeout_enable;
+  logic                              timeout_tick;
+  logic                              lifetime_enable;
+  logic                              lifetime_tick;
+  logic                              hold_dropped;
+  logic                              c1_remembered;
+  logic                              c2_remembered_r;
+  logic                              timeout_valid_r;
+  logic            [ FLOW_IDX_W-1:0] timeout_flow_r;
+  logic            [   TICKET_W-1:0] timeout_ticket_r;
+  logic                              late_valid_r;
+  logic            [ FLOW_IDX_W-1:0] late_flow_r;
+  logic            [   TICKET_W-1:0] late_ticket_r;
+  logic            [            1:0] desc_inflight;
+  logic                              desc_valid;
+  stm_desc_t                         desc;
 
   // Output
-  logic                               ordered_pop;
-  logic                               ordered_empty;
-  logic                               ordered_full;
-  logic            [ OUT_COUNT_W-1:0] ordered_count;
-  stm_desc_t                          ordered_head;
-  logic                               unordered_pop;
-  logic                               unordered_empty;
-  logic                               unordered_full;
-  logic            [ OUT_COUNT_W-1:0] unordered_count;
-  stm_desc_t                          unordered_head;
-  logic                               out_load;
-  logic                               out_take_unordered;
-  logic                               prefer_unordered_r;
-  logic                               enq_valid_r;
-  stm_desc_t                          enq_desc_r;
+  logic                              ordered_pop;
+  logic                              ordered_empty;
+  logic                              ordered_full;
+  logic            [OUT_COUNT_W-1:0] ordered_count;
+  stm_desc_t                         ordered_head;
+  logic                              unordered_pop;
+  logic                              unordered_empty;
+  logic                              unordered_full;
+  logic            [OUT_COUNT_W-1:0] unordered_count;
+  stm_desc_t                         unordered_head;
+  logic                              out_load;
+  logic                              out_take_unordered;
+  logic                              prefer_unordered_r;
+  logic                              enq_valid_r;
+  stm_desc_t                         enq_desc_r;
 
   // Config access
-  cfg_state_e                         cfg_state_r;
-  cfg_state_e                         cfg_state_nxt;
-  logic                               cfg_request;
-  logic                               cfg_bad_index;
-  logic                               cfg_write_r;
-  stm_mode_e                          cfg_mode_r;
-  logic            [  FLOW_IDX_W-1:0] cfg_flow_r;
-  logic                               cfg_pending;
-  logic                               cfg_change;
-  logic                               cfg_apply_r;
-  logic                               cfg_refused_r;
-  logic                               cfg_pending_r;
-  stm_flow_mode_t                     cfg_record_r;
-  logic            [    TICKET_W-1:0] cfg_next_r;
-  logic                               cfg_serve_fire;
-  logic                               cfg_set_serving;
-  logic            [    TICKET_W-1:0] cfg_serving;
-  stm_cfg_rsp_t                       cfg_rsp_r;
-  stm_cfg_rsp_t                       cfg_rsp_nxt;
+  cfg_state_e                        cfg_state_r;
+  cfg_state_e                        cfg_state_nxt;
+  logic                              cfg_request;
+  logic                              cfg_bad_index;
+  logic                              cfg_write_r;
+  stm_mode_e                         cfg_mode_r;
+  logic            [ FLOW_IDX_W-1:0] cfg_flow_r;
+  logic                              cfg_pending;
+  logic                              cfg_change;
+  logic                              cfg_apply_r;
+  logic                              cfg_refused_r;
+  logic                              cfg_pending_r;
+  stm_flow_mode_t                    cfg_record_r;
+  logic            [   TICKET_W-1:0] cfg_next_r;
+  logic                              cfg_serve_fire;
+  logic                              cfg_set_serving;
+  logic            [   TICKET_W-1:0] cfg_serving;
+  stm_cfg_rsp_t                      cfg_rsp_r;
+  stm_cfg_rsp_t                      cfg_rsp_nxt;
 
   // Counters
-  stm_order_cnt_t                     cnt_r;
-  logic                               reject_r;
+  stm_order_cnt_t                    cnt_r;
+  logic                              reject_r;
 
   // Sweep the per-flow RAMs after reset
   assign sweep_step = !sweep_done_r && issue_wr_ready && mode_wr_ready && serving_wr_ready;
@@ -585,9 +584,6 @@ module stm_order
       .o_tick(lifetime_tick)
   );
 
-  // Mark a timeout only while the hold can take two more tickets
-  assign timeout_allow = (int'(hold_free) >= int'(marked_count) + int'(timeout_valid_r) + 2);
-
   // Reorder buffer
   assign release_allow = sweep_done_r && serving_wr_ready && !(cfg_serve_fire && cfg_set_serving)
                       && (int'(ordered_count) + int'(desc_inflight) + 1 <= OUT_DEPTH);
@@ -619,14 +615,13 @@ module stm_order
       .i_cpl_desc(c1_desc_r),
       .o_desc_queue_count(dq_count),
       .i_serving(c2_serving),
+      .i_remembered(c2_remembered_r),
       .o_accepted(rob_accepted),
       .o_duplicate(rob_duplicate),
       .o_late(rob_late),
       .o_out_of_window(rob_out_of_window),
       .i_tick(timeout_tick),
       .i_timeout_enable(timeout_enable),
-      .i_timeout_allow(timeout_allow),
-      .o_marked_count(marked_count),
       .i_release_allow(release_allow),
       .o_release(release_fire),
       .o_release_flow(release_flow),
@@ -674,16 +669,24 @@ module stm_order
       .i_record_valid(timeout_valid_r && lifetime_enable),
       .i_record_flow(timeout_flow_r),
       .i_record_ticket(timeout_ticket_r),
+      .o_dropped(hold_dropped),
       .i_late_valid(late_valid_r),
       .i_late_flow(late_flow_r),
       .i_late_ticket(late_ticket_r),
+      .i_lookup_flow(c1_flow_r),
+      .i_lookup_ticket(c1_ticket_r),
+      .o_lookup_hit(c1_remembered),
       .i_issue_valid(i1_valid_r && !i1_cfg_r),
       .i_issue_flow(i1_index),
       .i_issue_ticket(issue_ticket),
       .i_request_flow(i_tkt_flow[FLOW_IDX_W-1:0]),
-      .o_hold(hold),
-      .o_free_count(hold_free)
+      .o_hold(hold)
   );
+
+  // A remembered ticket is late whatever the window says
+  always_ff @(posedge i_clk) begin
+    c2_remembered_r <= c1_remembered;
+  end
 
   // Output queues, one per source
   stm_fifo #(
@@ -849,6 +852,7 @@ module stm_order
                            + 32'(unordered_skip);
       cnt_r.timeouts <= cnt_r.timeouts + 32'(release_fire && release_timeout);
       cnt_r.released <= cnt_r.released + 32'(release_fire && !release_skip);
+      cnt_r.hold_dropped <= cnt_r.hold_dropped + 32'(hold_dropped);
       cnt_r.unordered <= cnt_r.unordered + 32'(unordered_pass);
       reject_r <= rob_duplicate || rob_late || rob_out_of_window;
     end
@@ -891,10 +895,6 @@ module stm_order
   retire_after_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i1_valid_r && retire |-> issue_record.switched && !i1_cfg_r && !flow_pending);
-
-  timeout_hold_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(hold_free) >= int'(marked_count) + int'(timeout_valid_r));
 
   // A held request is never taken
   held_request_waits :

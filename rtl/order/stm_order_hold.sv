@@ -7,7 +7,6 @@ module stm_order_hold
     parameter int RANGES = 16,
     parameter int MERGE_GAP = 16,
     parameter int SPAN_MAX = 1024,
-    parameter int FREE_W = $clog2(RANGES + 1),
     parameter int AGE_W = 5
 ) (
     input  logic                  i_clk,
@@ -17,42 +16,53 @@ module stm_order_hold
     input  logic                  i_record_valid,
     input  logic [FLOW_IDX_W-1:0] i_record_flow,
     input  logic [  TICKET_W-1:0] i_record_ticket,
+    output logic                  o_dropped,
     // Late completion
     input  logic                  i_late_valid,
     input  logic [FLOW_IDX_W-1:0] i_late_flow,
     input  logic [  TICKET_W-1:0] i_late_ticket,
+    // Completion in its tag match stage
+    input  logic [FLOW_IDX_W-1:0] i_lookup_flow,
+    input  logic [  TICKET_W-1:0] i_lookup_ticket,
+    output logic                  o_lookup_hit,
     // Ticket taken from the issue record in I1
     input  logic                  i_issue_valid,
     input  logic [FLOW_IDX_W-1:0] i_issue_flow,
     input  logic [  TICKET_W-1:0] i_issue_ticket,
     // Request in I0
     input  logic [FLOW_IDX_W-1:0] i_request_flow,
-    output logic                  o_hold,
-    output logic [    FREE_W-1:0] o_free_count
+    output logic                  o_hold
 );
 
   localparam logic [AGE_W-1:0] AGE_EXPIRED = AGE_W'(17);
 
   logic [    RANGES-1:0] valid_r;
   logic [    RANGES-1:0] valid_nxt;
-  logic [FLOW_IDX_W-1:0] flow_r       [RANGES];
-  logic [  TICKET_W-1:0] first_r      [RANGES];
-  logic [  TICKET_W-1:0] last_r       [RANGES];
-  logic [  TICKET_W-1:0] next_r       [RANGES];
-  logic [     AGE_W-1:0] age_r        [RANGES];
-  logic [FLOW_IDX_W-1:0] flow_nxt     [RANGES];
-  logic [  TICKET_W-1:0] first_nxt    [RANGES];
-  logic [  TICKET_W-1:0] last_nxt     [RANGES];
-  logic [  TICKET_W-1:0] next_nxt     [RANGES];
-  logic [     AGE_W-1:0] age_nxt      [RANGES];
+  logic [FLOW_IDX_W-1:0] flow_r         [RANGES];
+  logic [  TICKET_W-1:0] first_r        [RANGES];
+  logic [  TICKET_W-1:0] last_r         [RANGES];
+  logic [  TICKET_W-1:0] next_r         [RANGES];
+  logic [     AGE_W-1:0] age_r          [RANGES];
+  logic [FLOW_IDX_W-1:0] flow_nxt       [RANGES];
+  logic [  TICKET_W-1:0] first_nxt      [RANGES];
+  logic [  TICKET_W-1:0] last_nxt       [RANGES];
+  logic [  TICKET_W-1:0] next_nxt       [RANGES];
+  logic [     AGE_W-1:0] age_nxt        [RANGES];
   logic [    RANGES-1:0] covers_next;
   logic [    RANGES-1:0] covers_after;
   logic [    RANGES-1:0] issue_same;
+  logic [    RANGES-1:0] lookup_hit;
   logic [    RANGES-1:0] merge_hit;
   logic [    RANGES-1:0] record_here;
+  logic [    RANGES-1:0] record_fresh;
   logic                  merge_any;
   logic                  free_any;
-  logic [    FREE_W-1:0] free_count_r;
+  logic [    RANGES-1:0] before_r       [RANGES];
+  logic [    RANGES-1:0] oldest;
+  logic [    RANGES-1:0] aging_out;
+  logic                  victim_leaving;
+  logic                  dropped;
+  logic                  dropped_r;
 
   function automatic logic in_range(input logic [TICKET_W-1:0] ticket,
                                     input logic [TICKET_W-1:0] first,
@@ -80,7 +90,42 @@ module stm_order_hold
     end
   end
 
-  // Extend a range of the same flow, else take the lowest free slot
+  // Look up a completion among the remembered tickets
+  always_comb begin
+    for (int k = 0; k < RANGES; k++) begin
+      lookup_hit[k] = valid_r[k] && (flow_r[k] == i_lookup_flow) &&
+          in_range(i_lookup_ticket, first_r[k], last_r[k]);
+    end
+  end
+
+  assign o_lookup_hit = (lookup_hit != '0);
+
+  // Track which range of every pair joined last. A full table has recorded into every range
+  // since reset, which makes the order complete, so the matrix needs no reset.
+  always_comb begin
+    for (int i = 0; i < RANGES; i++) begin
+      oldest[i] = 1'b1;
+      for (int j = 0; j < RANGES; j++) begin
+        if (i != j && !before_r[i][j]) begin
+          oldest[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < RANGES; i++) begin
+      for (int j = 0; j < RANGES; j++) begin
+        if (record_here[j]) begin
+          before_r[i][j] <= (i != j);
+        end else if (record_here[i]) begin
+          before_r[i][j] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Extend a range of the same flow, else take the lowest free range, else the oldest
   always_comb begin
     merge_hit = '0;
     for (int k = 0; k < RANGES; k++) begin
@@ -94,11 +139,29 @@ module stm_order_hold
     record_here = '0;
     for (int k = RANGES - 1; k >= 0; k--) begin
       if (merge_any ? merge_hit[k] : !valid_r[k]) begin
-        record_here = '0;
+        record_here    = '0;
         record_here[k] = i_record_valid;
       end
     end
+    if (!merge_any && !free_any) begin
+      record_here = i_record_valid ? oldest : '0;
+    end
+    record_fresh = merge_any ? '0 : record_here;
   end
+
+  // Count a range dropped early, not one that ages out in this cycle anyway
+  assign victim_leaving = i_tick && ((oldest & aging_out) != '0);
+  assign dropped = i_record_valid && !merge_any && !free_any && !victim_leaving;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dropped_r <= 1'b0;
+    end else begin
+      dropped_r <= dropped;
+    end
+  end
+
+  assign o_dropped = dropped_r;
 
   // Update every range
   always_comb begin
@@ -111,6 +174,7 @@ module stm_order_hold
       age_nxt[k]   = age_r[k];
 
       // Age out
+      aging_out[k] = (age_r[k] + 1'b1 >= AGE_EXPIRED);
       if (i_tick && valid_r[k]) begin
         age_nxt[k] = age_r[k] + 1'b1;
         if (age_r[k] + 1'b1 >= AGE_EXPIRED) begin
@@ -135,20 +199,17 @@ module stm_order_hold
         valid_nxt[k] = 1'b1;
         age_nxt[k]   = '0;
         last_nxt[k]  = i_record_ticket;
-        if (valid_r[k]) begin
-          if ((next_r[k] - last_r[k] - 1'b1) <= (i_record_ticket - last_r[k] - 1'b1)) begin
-            next_nxt[k] = i_record_ticket + 1'b1;
-          end
-        end else begin
+        if (record_fresh[k]) begin
           flow_nxt[k]  = i_record_flow;
           first_nxt[k] = i_record_ticket;
           next_nxt[k]  = i_record_ticket + 1'b1;
+        end else if ((next_r[k] - last_r[k] - 1'b1) <= (i_record_ticket - last_r[k] - 1'b1)) begin
+          next_nxt[k] = i_record_ticket + 1'b1;
         end
       end
 
       // Follow the flow's next ticket
-      if (i_issue_valid && ((record_here[k] && !valid_r[k]) ? (i_record_flow == i_issue_flow)
-                                                           : issue_same[k])) begin
+      if (i_issue_valid && (record_fresh[k] ? (i_record_flow == i_issue_flow) : issue_same[k])) begin
         next_nxt[k] = i_issue_ticket + 1'b1;
       end
     end
@@ -156,11 +217,9 @@ module stm_order_hold
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r      <= '0;
-      free_count_r <= FREE_W'(RANGES);
+      valid_r <= '0;
     end else begin
-      valid_r      <= valid_nxt;
-      free_count_r <= FREE_W'(RANGES - $countones(valid_nxt));
+      valid_r <= valid_nxt;
     end
   end
 
@@ -174,26 +233,27 @@ module stm_order_hold
     end
   end
 
-  assign o_free_count = free_count_r;
-
-  // A record always finds its range or a free slot
-  record_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_record_valid |-> merge_any || free_any);
-
+  // A record takes exactly one range
   record_one_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(record_here));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_record_valid |-> $onehot(record_here));
 
-  free_count_matches :
+  // Only a full table drops a range early
+  drop_needs_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(free_count_r) == RANGES - $countones(
-      valid_r
-  ));
+      dropped |-> (valid_r == '1) && !merge_any);
 
-  // Ranges stay short enough to tell apart from the next wrap
-  for (genvar k = 0; k < RANGES; k++) begin : g_span
+
+  for (genvar k = 0; k < RANGES; k++) begin : g_range
+    // Ranges stay short enough to tell apart from the next wrap
     range_span :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         valid_r[k] |-> int'(TICKET_W'(last_r[k] - first_r[k])) < SPAN_MAX);
+
+    // The range that joined first has the least lifetime left
+    oldest_has_highest_age :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (valid_r == '1) |-> $onehot(
+        oldest
+    ) && (!oldest[k] || (age_r[k] >= age_r[(k+1)%RANGES])));
   end
 
 endmodule

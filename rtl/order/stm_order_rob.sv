@@ -37,6 +37,7 @@ module stm_order_rob
     output logic      [DQ_COUNT_W-1:0] o_desc_queue_count,
     // Ordered completion, ordering stage
     input  logic      [  TICKET_W-1:0] i_serving,
+    input  logic                       i_remembered,
     output logic                       o_accepted,
     output logic                       o_duplicate,
     output logic                       o_late,
@@ -44,8 +45,6 @@ module stm_order_rob
     // Timeout
     input  logic                       i_tick,
     input  logic                       i_timeout_enable,
-    input  logic                       i_timeout_allow,
-    output logic      [     ENTRY_W:0] o_marked_count,
     // Release
     input  logic                       i_release_allow,
     output logic                       o_release,
@@ -96,9 +95,26 @@ module stm_order_rob
   logic [            ENTRY_W:0] ready_count_r;
   logic [            ENTRY_W:0] ready_count_nxt;
   logic [            ENTRY_W:0] ready_left;
-  logic [                  1:0] push_count;
-  logic [          ENTRY_W-1:0] push_entry        [          3];
-  logic                         link_tail;
+  logic [                  1:0] ready_push_count;
+  logic [          ENTRY_W-1:0] ready_push_entry  [          2];
+  logic                         ready_link_tail;
+  logic                         ready_any_r;
+
+  // Skip list of timed-out heads
+  logic [          ENTRY_W-1:0] skip_head_r;
+  logic [          ENTRY_W-1:0] skip_head_nxt;
+  logic [          ENTRY_W-1:0] skip_tail_r;
+  logic [          ENTRY_W-1:0] skip_tail_nxt;
+  logic [            ENTRY_W:0] skip_count_r;
+  logic [            ENTRY_W:0] skip_count_nxt;
+  logic [            ENTRY_W:0] skip_left;
+  logic [                  1:0] skip_push_count;
+  logic [          ENTRY_W-1:0] skip_push_entry   [          2];
+  logic                         skip_link_tail;
+  logic                         skip_any_r;
+  logic                         prefer_skip_r;
+  logic                         take_skip;
+  logic                         successor_plain;
 
   // Tag match stage
   logic [      ROB_ENTRIES-1:0] cam_match;
@@ -138,11 +154,12 @@ module stm_order_rob
   logic [GROUPS*GROUP_SIZE-1:0] candidates;
   logic [           GROUPS-1:0] group_any_r;
   logic [           SLOT_W-1:0] group_slot_r      [     GROUPS];
+  logic [           GROUPS-1:0] group_first;
+  logic [GROUPS*GROUP_SIZE-1:0] in_flight;
   logic                         pick_valid_r;
   logic [          ENTRY_W-1:0] pick_entry_r;
   logic                         pick_timeout;
   logic                         successor_timeout;
-  logic [            ENTRY_W:0] marked_count_r;
 
   // Descriptor read pipeline
   logic                         desc_push;
@@ -228,19 +245,43 @@ module stm_order_rob
     duplicate     = hit && !accept && !hit_timed_out;
     miss          = c2_valid_r && !hit;
     late_window   = ticket_late(i_serving, c2_ticket_r);
-    late          = (miss && late_window) || hit_timed_out;
+    late          = (miss && (late_window || i_remembered)) || hit_timed_out;
   end
 
   assign o_accepted = accept;
   assign o_duplicate = duplicate;
   assign o_late = late;
-  assign o_out_of_window = miss && !late_window;
+  assign o_out_of_window = miss && !late_window && !i_remembered;
 
   // Select the release
-  assign release_entry = ready_head_r;
-  assign release_fire = i_release_allow && (ready_count_r != '0);
+  // Alternate between the skip list and the ready list while both hold entries. A timed-out
+  // head waits at most one release, and a dead flow still leaves every other release free.
+  assign take_skip = skip_any_r && (!ready_any_r || prefer_skip_r);
+  assign release_entry = take_skip ? skip_head_r : ready_head_r;
+  assign release_fire = i_release_allow && (ready_any_r || skip_any_r);
   assign successor_valid = link_valid_r[release_entry];
   assign successor = link_r[release_entry];
+
+  // Mask the picks still in T1 and T2, which stay incomplete until T2 marks them, so the
+  // picker can take a new head every cycle
+  always_comb begin
+    group_first = '0;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (group_any_r[g]) begin
+        group_first    = '0;
+        group_first[g] = 1'b1;
+      end
+    end
+    in_flight = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int j = 0; j < GROUP_SIZE; j++) begin
+        in_flight[g*GROUP_SIZE+j] = group_first[g] && (group_slot_r[g] == SLOT_W'(j));
+      end
+    end
+    if (pick_valid_r) begin
+      in_flight[pick_entry_r] = 1'b1;
+    end
+  end
 
   // Find expired heads, lowest entry first, in two registered steps of 32. An entry
   // counts as expired in the cycle of its seventeenth tick to save a cycle.
@@ -251,6 +292,7 @@ module stm_order_rob
     end
     candidates = '0;
     candidates[ROB_ENTRIES-1:0] = valid_r & head_r & ~complete_r & expired;
+    candidates = candidates & ~in_flight;
   end
 
   always_ff @(posedge i_clk) begin
@@ -283,12 +325,12 @@ module stm_order_rob
   end
 
   // Recheck the pick against the present state; a completion in the same cycle wins
-  assign pick_timeout = pick_valid_r && i_timeout_allow && valid_r[pick_entry_r]
+  assign pick_timeout = pick_valid_r && valid_r[pick_entry_r]
                      && head_r[pick_entry_r] && !complete_r[pick_entry_r] && expired[pick_entry_r]
                      && !(accept && (c2_entry_r == pick_entry_r));
 
   // An expired successor is skipped as soon as it becomes head
-  assign successor_timeout = release_fire && successor_valid && i_timeout_allow
+  assign successor_timeout = release_fire && successor_valid
                           && !complete_r[successor] && expired[successor]
                           && !(accept && (c2_entry_r == successor));
 
@@ -388,19 +430,6 @@ module stm_order_rob
     end
   end
 
-  // Count entries marked by the timeout and not yet released
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      marked_count_r <= '0;
-    end else begin
-      marked_count_r <= marked_count_r + (ENTRY_W + 1)'(pick_timeout)
-                      + (ENTRY_W + 1)'(successor_timeout)
-                      - (ENTRY_W + 1)'(release_fire && o_release_timeout);
-    end
-  end
-
-  assign o_marked_count = marked_count_r;
-
   // Write tags and links
   always_ff @(posedge i_clk) begin
     if (i_alloc_valid) begin
@@ -423,34 +452,59 @@ module stm_order_rob
     end
   end
 
-  // Append newly releasable entries to the ready list, at most three per cycle
-  always_comb begin
-    push_count     = 2'(head_ready) + 2'(successor_ready) + 2'(pick_timeout);
-    push_entry[0]  = head_ready ? c2_entry_r : (successor_ready ? successor : pick_entry_r);
-    push_entry[1]  = (head_ready && successor_ready) ? successor : pick_entry_r;
-    push_entry[2]  = pick_entry_r;
-    ready_left     = ready_count_r - (ENTRY_W + 1)'(release_fire);
-    link_tail      = (push_count != '0) && (ready_left != '0);
+  // Append completed heads to the ready list and timed-out heads to the skip list
+  assign successor_plain = successor_ready && !successor_timeout;
 
-    ready_head_nxt = ready_head_r;
+  always_comb begin
+    ready_push_count    = 2'(head_ready) + 2'(successor_plain);
+    ready_push_entry[0] = head_ready ? c2_entry_r : successor;
+    ready_push_entry[1] = successor;
+    ready_left          = ready_count_r - (ENTRY_W + 1)'(release_fire && !take_skip);
+    ready_link_tail     = (ready_push_count != '0) && (ready_left != '0);
+
+    ready_head_nxt      = ready_head_r;
     if (ready_left == '0) begin
-      if (push_count != '0) begin
-        ready_head_nxt = push_entry[0];
+      if (ready_push_count != '0) begin
+        ready_head_nxt = ready_push_entry[0];
       end
-    end else if (release_fire) begin
+    end else if (release_fire && !take_skip) begin
       ready_head_nxt = ready_next_r[release_entry];
     end
 
     ready_tail_nxt = ready_tail_r;
-    if (push_count != '0) begin
-      unique case (push_count)
-        2'd1: ready_tail_nxt = push_entry[0];
-        2'd2: ready_tail_nxt = push_entry[1];
-        default: ready_tail_nxt = push_entry[2];
-      endcase
+    if (ready_push_count == 2'd1) begin
+      ready_tail_nxt = ready_push_entry[0];
+    end else if (ready_push_count == 2'd2) begin
+      ready_tail_nxt = ready_push_entry[1];
     end
 
-    ready_count_nxt = ready_left + (ENTRY_W + 1)'(push_count);
+    ready_count_nxt = ready_left + (ENTRY_W + 1)'(ready_push_count);
+  end
+
+  always_comb begin
+    skip_push_count    = 2'(pick_timeout) + 2'(successor_timeout);
+    skip_push_entry[0] = pick_timeout ? pick_entry_r : successor;
+    skip_push_entry[1] = successor;
+    skip_left          = skip_count_r - (ENTRY_W + 1)'(release_fire && take_skip);
+    skip_link_tail     = (skip_push_count != '0) && (skip_left != '0);
+
+    skip_head_nxt      = skip_head_r;
+    if (skip_left == '0) begin
+      if (skip_push_count != '0) begin
+        skip_head_nxt = skip_push_entry[0];
+      end
+    end else if (release_fire && take_skip) begin
+      skip_head_nxt = ready_next_r[release_entry];
+    end
+
+    skip_tail_nxt = skip_tail_r;
+    if (skip_push_count == 2'd1) begin
+      skip_tail_nxt = skip_push_entry[0];
+    end else if (skip_push_count == 2'd2) begin
+      skip_tail_nxt = skip_push_entry[1];
+    end
+
+    skip_count_nxt = skip_left + (ENTRY_W + 1)'(skip_push_count);
   end
 
   always_ff @(posedge i_clk) begin
@@ -458,22 +512,40 @@ module stm_order_rob
       ready_head_r  <= '0;
       ready_tail_r  <= '0;
       ready_count_r <= '0;
+      ready_any_r   <= 1'b0;
+      skip_head_r   <= '0;
+      skip_tail_r   <= '0;
+      skip_count_r  <= '0;
+      skip_any_r    <= 1'b0;
+      prefer_skip_r <= 1'b0;
     end else begin
       ready_head_r  <= ready_head_nxt;
       ready_tail_r  <= ready_tail_nxt;
       ready_count_r <= ready_count_nxt;
+      ready_any_r   <= (ready_count_nxt != '0);
+      skip_head_r   <= skip_head_nxt;
+      skip_tail_r   <= skip_tail_nxt;
+      skip_count_r  <= skip_count_nxt;
+      skip_any_r    <= (skip_count_nxt != '0);
+      if (release_fire) begin
+        prefer_skip_r <= !take_skip;
+      end
     end
   end
 
+  // Both lists are threaded through the same links, as an entry is on one list at most
   always_ff @(posedge i_clk) begin
-    if (link_tail) begin
-      ready_next_r[ready_tail_r] <= push_entry[0];
+    if (ready_link_tail) begin
+      ready_next_r[ready_tail_r] <= ready_push_entry[0];
     end
-    if (push_count >= 2'd2) begin
-      ready_next_r[push_entry[0]] <= push_entry[1];
+    if (ready_push_count == 2'd2) begin
+      ready_next_r[ready_push_entry[0]] <= ready_push_entry[1];
     end
-    if (push_count == 2'd3) begin
-      ready_next_r[push_entry[1]] <= push_entry[2];
+    if (skip_link_tail) begin
+      ready_next_r[skip_tail_r] <= skip_push_entry[0];
+    end
+    if (skip_push_count == 2'd2) begin
+      ready_next_r[skip_push_entry[0]] <= skip_push_entry[1];
     end
   end
 
@@ -558,11 +630,22 @@ module stm_order_rob
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((~valid_r) & (complete_r | head_r | link_valid_r | skip_r | timed_out_r)) == '0);
 
-  // The ready list holds exactly the releasable entries
+  // The two lists hold exactly the releasable entries
   ready_list_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(ready_count_r) == $countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(ready_count_r) + int'(skip_count_r) == $countones(
       valid_r & head_r & complete_r
   ));
+
+  skip_list_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(skip_count_r) <= $countones(
+      timed_out_r
+  ));
+
+  // Only timed-out entries take the skip list
+  skip_list_timed_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      release_fire && take_skip |-> timed_out_r[release_entry]);
 
   free_count_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_count_r) == $countones(
@@ -588,11 +671,6 @@ module stm_order_rob
   timed_out_is_skip :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (timed_out_r & ~(complete_r & skip_r)) == '0);
-
-  marked_count_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(marked_count_r) == $countones(
-      timed_out_r
-  ));
 
   // Only an expired incomplete head is skipped, and never one that completes now
   timeout_needs_expired_head :
