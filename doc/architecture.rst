@@ -234,4 +234,8 @@ the fine wheel, are given in the unit's design notes, ``doc/arch/wheel.rst``.
 
 An unlink and the return of the same node can meet in one cycle. Exactly one
 of them takes effect. Either the node is returned and the unlink reports not
-found, or it is unlinked and never returned.
+found, or it is unlinked and never returned. A park or unlink that has been
+presented is held until it is taken, and an unlink that waits while its node
+is returned reports not found. A node parked at or after the start of its fine
+slot, or already due, is returned within the same bound counted from its park.
+``i_now`` may hold any value when reset ends.
