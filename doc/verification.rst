@@ -66,7 +66,7 @@ report from ``TIMEOUT`` to 17/16 of ``TIMEOUT`` plus 8 cycles after the issue
 passes.
 
 ``ref_order_timeout`` wraps ``ref_order`` with the timeout, the two logs and
-the hold table of timed-out ranges. The table is modelled with 64 ranges, the
+the hold table of timed-out ranges. The table is modelled with 16 ranges, the
 join rule and the early drop of the range with the least lifetime left. A
 range counts as held until ``ENGINE_LIFETIME`` after its last join and as
 ended 17 ticks after it, each with 8 cycles of slack, and a reissue of a held
@@ -183,8 +183,8 @@ lost_random  ``order_timeout``: random traffic with lost, late   Timeout, Ordere
 dead_flow    ``order_timeout`` at full size: a dead engine's     Timeout, design review row 2
              flow takes three requests in four, ticket ready
              stays high and the flow loses one entry per request
-hold_table   ``order_timeout`` at full size: 72 flows lose       Timeout (hold of timed-out tickets)
-             completions in three rounds against 64 ranges. The
+hold_table   ``order_timeout`` at full size: 24 flows lose       Timeout (hold of timed-out tickets)
+             completions in three rounds against 16 ranges. The
              timeouts keep their latency, the oldest ranges are
              dropped and counted in ``hold_dropped``, a dropped
              flow reissues at once, a kept flow is held until
