@@ -74,6 +74,7 @@ module stm_wheel #(
     logic [NODE_W-1:0] node;
     logic [TICK_W-1:0] due;
     logic [SEQ_W-1:0]  seq;
+    logic              fresh;
   } op_t;
 
   // Slot upkeep: advance the drain, open and close the cascade
@@ -83,10 +84,9 @@ module stm_wheel #(
     KEEP_LOAD = 2'd2
   } keep_state_e;
 
-  typedef enum logic [1:0] {
-    JOB_ADVANCE = 2'd0,
-    JOB_OPEN    = 2'd1,
-    JOB_CLOSE   = 2'd2
+  typedef enum logic {
+    JOB_ADVANCE = 1'b0,
+    JOB_OPEN    = 1'b1
   } keep_job_e;
 
   // Elaboration checks
@@ -117,6 +117,15 @@ module stm_wheel #(
   logic unlink_take;
   logic [OPS_W-1:0] unlink_slot;
   op_t ops_head;
+  logic [TICK_W-1:0] park_tick;
+  logic [TICK_W-1:0] park_ahead;
+  logic [TICK_W-1:0] park_delta;
+  logic [OPS_DEPTH-1:0] ops_used;
+  logic [OPS_DEPTH-1:0] ops_due;
+  logic [OPS_DEPTH-1:0] ops_hold;
+  logic [TICK_W-1:0] ops_delta[OPS_DEPTH];
+  logic due_waiting;
+  logic drain_hold;
 
   // Issue
   logic move_valid_r;
@@ -173,11 +182,18 @@ module stm_wheel #(
   keep_state_e keep_state_r;
   keep_job_e keep_job_r;
   logic keep_stall;
+  logic slot_ending;
+  logic drain_idle;
+  logic load_empty_r;
   logic advance_want;
+  logic advance_ready;
   logic open_want;
   logic close_want;
+  logic keep_want;
   logic keep_act;
-  logic keep_ok;
+  logic pick_advance;
+  logic pick_open;
+  logic pick_close;
   logic lists_rd_keep;
   logic [LIST_W-1:0] keep_list;
   logic drain_load;
@@ -283,6 +299,8 @@ module stm_wheel #(
   assign unlink_take    = i_unlink_valid && o_unlink_ready;
   assign unlink_slot    = park_take ? ops_tail_r + 1'b1 : ops_tail_r;
   assign ops_head       = ops_r[ops_head_r];
+  assign park_tick      = i_park_due[TIME_W-1:FINE_SHIFT];
+  assign park_ahead     = park_tick - now_tick;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -302,13 +320,37 @@ module stm_wheel #(
       ops_r[ops_tail_r] <= '{
           kind: OP_PARK,
           node: i_park_node,
-          due: i_park_due[TIME_W-1:FINE_SHIFT],
-          seq: i_now
+          due: park_tick,
+          seq: i_now,
+          fresh: !park_ahead[TICK_W-1]
       };
     end
     if (unlink_take) begin
-      ops_r[unlink_slot] <= '{kind: OP_UNLINK, node: i_unlink_node, due: '0, seq: i_now};
+      ops_r[unlink_slot] <= '{
+          kind: OP_UNLINK,
+          node: i_unlink_node,
+          due: '0,
+          seq: i_now,
+          fresh: 1'b0
+      };
     end
+  end
+
+  // Find parks due at or before the drain slot, queued or arriving
+  always_comb begin
+    for (int index = 0; index < OPS_DEPTH; index++) begin
+      ops_used[index] = (OPS_W + 1)'(OPS_W'(index) - ops_head_r) < ops_count_r;
+      ops_delta[index] = ops_r[index].due - drain_tick_r;
+      ops_due[index] = ops_used[index] && ops_r[index].kind == OP_PARK &&
+          (ops_delta[index][TICK_W-1] || ops_delta[index] == '0);
+      ops_hold[index] = ops_due[index] && ops_r[index].fresh;
+    end
+    park_delta  = park_tick - drain_tick_r;
+
+    // A park made before its slot ended must be filed while the drain is
+    // still on that slot, or it would sort behind the next slot's nodes
+    drain_hold  = (|ops_hold) || (park_take && lag == '0 && park_delta == '0);
+    due_waiting = (|ops_due) || (park_take && (park_delta[TICK_W-1] || park_delta == '0));
   end
 
   // Stall issue for RAM backpressure, slot upkeep and an unlink behind its own park
@@ -317,12 +359,20 @@ module stm_wheel #(
     hazard = (ops_head.kind == OP_UNLINK) &&
         ((b1_valid_r && b1_op_r.kind != OP_UNLINK && b1_op_r.node == ops_head.node) ||
          (b2_valid_r && b2_op_r.kind != OP_UNLINK && b2_op_r.node == ops_head.node));
-    issue_move = init_done_r && !ram_hold && !keep_stall && move_valid_r;
-    issue_ops = init_done_r && !ram_hold && !keep_stall && !move_valid_r &&
-        (ops_count_r != '0) && !hazard;
+
+    // Due parks go ahead of moves, which never target the drain slot
+    issue_ops = init_done_r && !ram_hold && !keep_stall && (ops_count_r != '0) && !hazard &&
+        (!move_valid_r || (|ops_due));
+    issue_move = init_done_r && !ram_hold && !keep_stall && move_valid_r && !issue_ops;
     issue = issue_move || issue_ops;
     if (issue_move) begin
-      issue_op   = '{kind: OP_MOVE, node: move_entry_r.node, due: '0, seq: move_entry_r.seq};
+      issue_op = '{
+          kind: OP_MOVE,
+          node: move_entry_r.node,
+          due: '0,
+          seq: move_entry_r.seq,
+          fresh: 1'b0
+      };
       issue_slot = move_entry_r.slot;
     end else begin
       issue_op   = ops_head;
@@ -587,35 +637,57 @@ module stm_wheel #(
   always_comb begin
     now_tick = i_now[TIME_W-1:FINE_SHIFT];
     lag = now_tick - drain_tick_r;
+    slot_ending = &i_now[FINE_SHIFT-1:0];
     moves_in_flight = move_valid_r ||
         (b1_valid_r && b1_op_r.kind == OP_MOVE) ||
         (b2_valid_r && b2_op_r.kind == OP_MOVE) ||
         (c_valid_r && c_op_r.kind == OP_MOVE);
     cascade_source = drain_half ?
         LIST_W'(FINE_SLOTS) + LIST_W'(COARSE_W'(drain_span + 1'b1)) : LIST_W'(STAGING);
+    drain_load = keep_state_r == KEEP_LOAD && keep_job_r == JOB_ADVANCE;
+    cascade_load = keep_state_r == KEEP_LOAD && keep_job_r == JOB_OPEN;
 
-    // The drain leaves the last slot of a half only once that half's cascade is done
-    advance_want = drain_empty && !lag[TICK_W-1] && lag != '0 &&
+    drain_idle = drain_load ? load_empty_r : drain_empty;
+
+    // Ask for the advance in the last cycle of a slot, so the pipeline drains
+    // while the next slot starts. The drain leaves the last slot of a half only
+    // once that half's cascade is done.
+    advance_want = drain_idle && !drain_hold && !lag[TICK_W-1] && (lag != '0 || slot_ending) &&
         (cascade_done_r || drain_slot[SLOT_W-2:0] != '1);
+    advance_ready = advance_want && lag != '0;
     close_want = cascade_open_r && cascade_empty && !moves_in_flight;
     open_want = !cascade_open_r && !cascade_done_r;
+    keep_want = advance_want || ((close_want || open_want) && !due_waiting);
 
-    keep_ok = 1'b0;
-    case (keep_job_r)
-      JOB_ADVANCE: keep_ok = drain_empty;
-      JOB_CLOSE: keep_ok = cascade_empty && !moves_in_flight;
-      default: keep_ok = 1'b1;
-    endcase
+    // Pick the job once stages B1 to C are empty, the advance first
     keep_act = keep_state_r == KEEP_HOLD && pipe_empty;
-    keep_stall = keep_state_r == KEEP_HOLD;
-    lists_rd_keep = keep_act && keep_ok && keep_job_r != JOB_CLOSE;
+    pick_advance = keep_act && advance_ready;
+    pick_close = keep_act && !advance_ready && close_want;
+    pick_open = keep_act && !advance_ready && !close_want && open_want;
+    lists_rd_keep = pick_advance || pick_open;
+
+    // Issue resumes in the cycle of the job unless another advance follows at once
+    keep_stall = 1'b0;
+    case (keep_state_r)
+      KEEP_HOLD: begin
+        if (!keep_act) keep_stall = 1'b1;
+        else if (pick_advance) keep_stall = lag != TICK_W'(1);
+        else if (!pick_close && !pick_open) keep_stall = advance_want;
+      end
+      KEEP_LOAD: keep_stall = advance_want;
+      default:   keep_stall = 1'b0;
+    endcase
+
     if (keep_state_r == KEEP_LOAD) begin
       keep_list = (keep_job_r == JOB_ADVANCE) ? LIST_W'(drain_slot) : cascade_list_r;
     end else begin
-      keep_list = (keep_job_r == JOB_ADVANCE) ? LIST_W'(SLOT_W'(drain_slot + 1'b1)) : cascade_source;
+      keep_list = pick_advance ? LIST_W'(SLOT_W'(drain_slot + 1'b1)) : cascade_source;
     end
-    drain_load   = keep_state_r == KEEP_LOAD && keep_job_r == JOB_ADVANCE;
-    cascade_load = keep_state_r == KEEP_LOAD && keep_job_r == JOB_OPEN;
+  end
+
+  // Note whether the slot about to be loaded is empty
+  always_ff @(posedge i_clk) begin
+    load_empty_r <= !(|load_valid);
   end
 
   always_ff @(posedge i_clk) begin
@@ -631,39 +703,29 @@ module stm_wheel #(
     end else begin
       case (keep_state_r)
         KEEP_IDLE: begin
-          if (advance_want) begin
-            keep_state_r <= KEEP_HOLD;
-            keep_job_r   <= JOB_ADVANCE;
-          end else if (close_want) begin
-            keep_state_r <= KEEP_HOLD;
-            keep_job_r   <= JOB_CLOSE;
-          end else if (open_want) begin
-            keep_state_r <= KEEP_HOLD;
-            keep_job_r   <= JOB_OPEN;
-          end
+          if (keep_want) keep_state_r <= KEEP_HOLD;
         end
         KEEP_HOLD: begin
-          if (keep_act) begin
-            if (!keep_ok) begin
-              keep_state_r <= KEEP_IDLE;
-            end else if (keep_job_r == JOB_CLOSE) begin
-              keep_state_r   <= KEEP_IDLE;
+          if (pick_advance) begin
+            keep_state_r <= KEEP_LOAD;
+            keep_job_r   <= JOB_ADVANCE;
+            drain_tick_r <= drain_tick_r + 1'b1;
+            // Entering a new half starts its cascade
+            if (drain_slot[SLOT_W-2:0] == '1) cascade_done_r <= 1'b0;
+          end else if (pick_open) begin
+            keep_state_r   <= KEEP_LOAD;
+            keep_job_r     <= JOB_OPEN;
+            cascade_open_r <= 1'b1;
+            cascade_list_r <= cascade_source;
+          end else if (keep_act) begin
+            keep_state_r <= advance_want ? KEEP_HOLD : KEEP_IDLE;
+            if (pick_close) begin
               cascade_open_r <= 1'b0;
               cascade_done_r <= 1'b1;
-            end else begin
-              keep_state_r <= KEEP_LOAD;
-              if (keep_job_r == JOB_ADVANCE) begin
-                drain_tick_r <= drain_tick_r + 1'b1;
-                // Entering a new half starts its cascade
-                if (drain_slot[SLOT_W-2:0] == '1) cascade_done_r <= 1'b0;
-              end else begin
-                cascade_open_r <= 1'b1;
-                cascade_list_r <= cascade_source;
-              end
             end
           end
         end
-        default: keep_state_r <= KEEP_IDLE;
+        default: keep_state_r <= advance_want ? KEEP_HOLD : KEEP_IDLE;
       endcase
     end
   end

@@ -177,14 +177,15 @@ module stm_wheel_cursor #(
         end
       end
 
-      // Read a successor that is still unknown when the port is free
+      // Read a successor that is still unknown when the port is free, the
+      // lane that pops next first
       if (!o_rd_en && !i_unlink) begin
-        for (int lane = 1; lane >= 0; lane--) begin
-          if (valid_r[lane] && state_r[lane] == NEXT_PENDING &&
-              !(pop_ok && pop_lane == 1'(lane))) begin
-            chase_pending = 1'b1;
-            chase_lane    = 1'(lane);
-          end
+        if (valid_r[pop_lane] && state_r[pop_lane] == NEXT_PENDING) begin
+          chase_pending = 1'b1;
+          chase_lane    = pop_lane;
+        end else if (valid_r[!pop_lane] && state_r[!pop_lane] == NEXT_PENDING) begin
+          chase_pending = 1'b1;
+          chase_lane    = !pop_lane;
         end
         if (chase_pending) begin
           o_rd_en               = 1'b1;
