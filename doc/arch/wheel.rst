@@ -12,7 +12,8 @@ although a link read takes a cycle.
 
 The slot being drained and the list being cascaded are held open in two
 cursors (``stm_wheel_cursor``). A cursor keeps the head, the prefetched
-successor of the head and the tail of each lane in flip-flops. Parks into an
+successor of the head and the tail of each lane in flip-flops. When both lanes
+need a successor read, the lane that pops next is read first. Parks into an
 open list and unlinks from it update the cursor, and the RAM word of an open
 list is not used until the list is closed empty.
 
@@ -66,7 +67,9 @@ Pipeline
 
 Parks and unlinks enter a four-entry operation queue, and both readies are
 high while it has room for two. Moves from the cascade cursor take priority
-over the queue at issue.
+over the queue at issue, except while the queue holds a park due at or before
+the drain slot. Such a park goes to the drain slot, which a move never
+targets, so the order within a slot is kept.
 
 ===== ==================================================================
 Stage Work
@@ -114,19 +117,36 @@ Slot upkeep
 -----------
 
 The drain slot advances when it is empty and the time has reached the next
-slot. Upkeep stops the issue of new operations until stages B1 to C are empty,
-reads the list word of the next slot and loads it into the drain cursor one
-cycle later, which costs at most five cycles of park and unlink throughput per
-slot. Opening and closing the cascade cursor works in the same way. If a slot
+slot. The advance is requested in the last cycle of the drain slot, so that
+stages B1 to C empty while the next slot starts. Upkeep stops the issue of new
+operations until those stages are empty, then reads the list word of the next
+slot and loads it into the drain cursor one cycle later. Issue resumes in the
+cycle the list word is read, so an advance costs at most three cycles of park
+and unlink throughput. Opening and closing the cascade cursor works in the
+same way, and an advance that is due when upkeep acts goes first. If a slot
 still holds nodes when the next slot comes due, the drain stays on it, and
-later slots wait their turn.
+later slots wait their turn. When the drain is more than one slot behind,
+issue stays stopped between advances.
+
+A park whose due slot had not ended when it was accepted must be filed while
+the drain is still on that slot. The drain therefore does not leave slot ``D``
+while such a park due in ``D`` waits in the operation queue or is being
+accepted. Otherwise the park would be filed into the next slot behind nodes
+parked earlier and leave after them. Each queue entry keeps a bit that tells
+whether its due slot had ended at the park, because a park that was already
+due has no slot order to keep and must not hold the drain. Opening and closing
+the cascade also wait while a park due at or before the drain slot is
+queued.
 
 Return times
 ------------
 
 A node is never returned before the start of the fine slot of its due time.
-The drain enters a slot within 8 cycles of the slot's start, and then returns
-one node per cycle while ``i_return_ready`` is high.
+Once the drain has entered a slot it returns one node per cycle while
+``i_return_ready`` is high. The first node of a slot waits for the advance
+request (one cycle), the pipeline to empty (up to three cycles), the list word
+read and the load (two cycles), the successor read of its lane (up to two
+cycles) and the return register (one cycle), which gives the 8 cycles below.
 
 ================================= =====================================================
 Case                              Latest return, counted from the start of the node's
@@ -147,6 +167,16 @@ drained within 4,103 cycles of its start. The coarse horizon holds a due time
 up to 2\ :sup:`26` cycles ahead provided the drain is less than 512 slots
 behind the time.
 
+A node parked at or after the start of its own fine slot, or already due, has
+the bounds of the table counted from its park instead of its slot start, with
+the same additions. Alone, it takes 6 cycles from the park when no upkeep is
+under way (the queue, stages B1 to C, the cursor and the return register). An
+upkeep job that has stopped issue adds at most two cycles, because the node is
+issued in the cycle the job is taken. This bound assumes that the operation
+queue and stages B1 to C hold no other operation when the park is accepted and
+that every RAM write is taken at once. Each cycle that the park waits at issue
+behind another operation, a move or a refused write adds one cycle.
+
 Hazards
 -------
 
@@ -161,6 +191,9 @@ Hazards
   flight on the same lane is discarded and read again, because it may name the
   node just removed.
 * A pop and a park into the same lane in one cycle are merged in the cursor.
+* A park made before its slot ended that is still queued when the slot ends
+  holds the drain on that slot until it is filed, as described under Slot
+  upkeep.
 
 Assertions
 ----------
