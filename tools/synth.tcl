@@ -1,6 +1,4 @@
 # Synthesis at the slow corner
-#
-# gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR UNIT..
 
 if {[llength $argv] < 4} {
   puts stderr "usage: gatesyn synth.tcl TOP FILE_LIST SDC OUT_DIR UNIT.."
@@ -26,7 +24,6 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 # Read the design
 set sources {}
-set list_dir [file dirname $file_list]
 proc read_list {path sources_name} {
   upvar $sources_name sources
   set channel [open $path]
@@ -54,10 +51,14 @@ set_memory_limit 16384
 # Keep registers as written, so that equivalence needs no inverted pairs
 set_design_rules -same_polarity
 
+# Optimise across the module borders, then group the cells back into their
+# modules, so that each unit's cells can be counted. Borders that are kept as
+# written cost the units up to 470 ps of slack.
+set_keep_hierarchy -all -across
+
 set_thread_count 8
 link_design $top
 read_sdc $sdc
-report_memories > $out_dir/memories.rpt
 
 puts "synth: synthesizing"
 synthesize -effort medium
@@ -66,38 +67,37 @@ synthesize -effort medium
 write_netlist $out_dir/$top.v
 report_results > $out_dir/results.rpt
 report_cell_usage -flat > $out_dir/cells.rpt
-report_checks -path_count 20 > $out_dir/timing.rpt
+report_checks -path_count 50 > $out_dir/timing.rpt
 report_checks -path_count 100000 -format end > $out_dir/endpoints.rpt
 report_wns -max > $out_dir/wns.rpt
 report_tns -max > $out_dir/tns.rpt
+report_estimate -path_count 4 > $out_dir/estimate.rpt
 
 # Write one summary and one path report per unit
 set summary [open $out_dir/units.rpt w]
 puts $summary [format "%-12s %10s %10s %8s" unit cells registers macros]
 set all_cells [get_cells *]
-set register_cells [all_registers -cells]
+foreach cell [all_registers -cells] {
+  set is_register([get_full_name $cell]) 1
+}
 set register_pins [all_registers -data_pins]
 foreach unit $units {
   set cell_count 0
+  set register_count 0
   set macro_count 0
-  set macro_pins {}
   foreach cell $all_cells {
-    if {[string match "$unit.*" [get_full_name $cell]]} {
+    if {[string match "$unit/*" [get_full_name $cell]]} {
       incr cell_count
       if {[get_property $cell is_memory] || [get_property $cell is_macro]} {
         incr macro_count
+      } elseif {[info exists is_register([get_full_name $cell])]} {
+        incr register_count
       }
-    }
-  }
-  set register_count 0
-  foreach cell $register_cells {
-    if {[string match "$unit.*" [get_full_name $cell]]} {
-      incr register_count
     }
   }
   set endpoints {}
   foreach pin $register_pins {
-    if {[string match "$unit.*" [get_full_name $pin]]} {
+    if {[string match "$unit/*" [get_full_name $pin]]} {
       lappend endpoints $pin
     }
   }
