@@ -52,8 +52,7 @@ set_memory_limit 16384
 set_design_rules -same_polarity
 
 # Optimise across the module borders, then group the cells back into their
-# modules, so that each unit's cells can be counted. Borders that are kept as
-# written cost the units up to 470 ps of slack.
+# modules, so that each unit's cells can be counted
 set_keep_hierarchy -all -across
 
 set_thread_count 8
