@@ -1,0 +1,121 @@
+#!/usr/bin/env python3
+"""Synthesis summary per unit."""
+
+import re
+import sys
+from pathlib import Path
+
+PATHS_SHOWN = 3
+
+ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[0-9.]+)$")
+STARTPOINT = re.compile(r"^Startpoint (\S+), (rising|falling) edge of (\S+)$")
+RESULT = re.compile(r"^(cells|registers|worst slack|total negative slack) (-?[0-9.]+)$")
+UNIT_ROW = re.compile(r"^(\S+)\s+([0-9]+)\s+([0-9]+)\s+([0-9]+)$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    text = path.read_text()
+    if not text.strip():
+        raise ReportError(f"empty report {path}")
+    return [line for line in text.splitlines() if line.strip() and not line.startswith("#")]
+
+
+def short_name(pin):
+    # Drop the register suffix and pin that synthesis adds to a name
+    name = re.sub(r"\$_\w+_", "", pin)
+    return re.sub(r"/[A-Z]\w*$", "", name)
+
+
+def read_results(path):
+    results = {}
+    for line in read(path):
+        match = RESULT.match(line)
+        if match:
+            results[match.group(1)] = float(match.group(2))
+    for key in ("cells", "registers", "worst slack"):
+        if key not in results:
+            raise ReportError(f"{path}: no line for {key}")
+    return results
+
+
+def read_units(path):
+    lines = read(path)
+    if lines[0].split() != ["unit", "cells", "registers", "macros"]:
+        raise ReportError(f"{path}: unexpected heading: {lines[0]}")
+    units = {}
+    for line in lines[1:]:
+        match = UNIT_ROW.match(line)
+        if not match:
+            raise ReportError(f"{path}: cannot parse: {line}")
+        units[match.group(1)] = [int(match.group(n)) for n in (2, 3, 4)]
+    return units
+
+
+def read_paths(path):
+    """Return (slack, start, end) of each path, the worst first."""
+    paths = []
+    lines = read(path)
+    for number, line in enumerate(lines):
+        if not line.startswith("Endpoint"):
+            continue
+        match = ENDPOINT.match(line)
+        if not match:
+            raise ReportError(f"{path}: cannot parse: {line}")
+        start = STARTPOINT.match(lines[number + 1]) if number + 1 < len(lines) else None
+        if not start:
+            raise ReportError(f"{path}: no start point after: {line}")
+        paths.append((float(match.group(2)), start.group(1), match.group(1)))
+    if not paths:
+        raise ReportError(f"{path}: no paths")
+    return paths
+
+
+def main():
+    if len(sys.argv) < 3:
+        print("usage: report.py REPORT_DIR UNIT..", file=sys.stderr)
+        return 2
+    report_dir = Path(sys.argv[1])
+    unit_names = sys.argv[2:]
+
+    try:
+        results = read_results(report_dir / "results.rpt")
+        units = read_units(report_dir / "units.rpt")
+        design_paths = read_paths(report_dir / "timing.rpt")
+        unit_paths = {}
+        for unit in unit_names:
+            if unit not in units:
+                raise ReportError(f"units.rpt has no row for {unit}")
+            unit_paths[unit] = read_paths(report_dir / f"timing_{unit}.rpt")
+    except ReportError as error:
+        print(f"report: FAILED: {error}", file=sys.stderr)
+        return 1
+
+    # Print the figures per unit
+    print(f"{'unit':<10} {'slack ps':>10} {'cells':>9} {'registers':>10} {'macros':>7}")
+    for unit in unit_names:
+        cells, registers, macros = units[unit]
+        slack = unit_paths[unit][0][0]
+        print(f"{unit:<10} {slack:>10.1f} {cells:>9} {registers:>10} {macros:>7}")
+    print(f"{'total':<10} {results['worst slack']:>10.1f} {int(results['cells']):>9} "
+          f"{int(results['registers']):>10}")
+
+    # Print the worst paths of each unit
+    for unit in unit_names + ["total"]:
+        paths = design_paths if unit == "total" else unit_paths[unit]
+        print(f"\nworst paths of {unit}")
+        for slack, start, end in paths[:PATHS_SHOWN]:
+            print(f"  {slack:>9.1f}  {short_name(start)} -> {short_name(end)}")
+
+    failing = sum(1 for unit in unit_names if unit_paths[unit][0][0] < 0)
+    print(f"\nreport: {failing} of {len(unit_names)} units miss the clock")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

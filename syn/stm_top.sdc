@@ -1,0 +1,27 @@
+# Stettler-TM timing constraints
+
+# Core clock
+set clock_period 2222
+create_clock -name core_clk -period $clock_period [get_ports i_clk]
+set_clock_uncertainty 50 [get_clocks core_clk]
+
+# Port budgets
+# The blocks on the far side are taken to register their ports, and their own
+# register-to-port or port-to-register logic and wiring to use 40% of the
+# period (889 ps), which leaves 60% to this block. The minimum delay is the
+# clock-to-output of a register with no logic behind it (20 ps), so hold is
+# timed against a real register and not against zero.
+set port_max [expr {0.4 * $clock_period}]
+set port_min 20
+
+# The synchronous reset i_rst_n is timed as one more data input
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay -clock core_clk -max $port_max $data_inputs
+set_input_delay -clock core_clk -min $port_min $data_inputs
+set_output_delay -clock core_clk -max $port_max [all_outputs]
+set_output_delay -clock core_clk -min $port_min [all_outputs]
+
+# Port drive and load
+set_driving_cell -lib_cell BUFx4_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
