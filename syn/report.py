@@ -10,6 +10,7 @@ PATHS_SHOWN = 3
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[0-9.]+)$")
 STARTPOINT = re.compile(r"^Startpoint (\S+), (rising|falling) edge of (\S+)$")
 RESULT = re.compile(r"^(cells|registers|worst slack|total negative slack) (-?[0-9.]+)$")
+ENDPOINT_LINE = re.compile(r"^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)$")
 UNIT_ROW = re.compile(r"^(\S+)\s+([0-9]+)\s+([0-9]+)\s+([0-9]+)$")
 
 
@@ -76,6 +77,19 @@ def read_paths(path):
     return paths
 
 
+def read_failing(path):
+    """Count the endpoints with negative slack under each top-level name."""
+    failing = {}
+    for line in read(path):
+        match = ENDPOINT_LINE.match(line)
+        if not match:
+            raise ReportError(f"{path}: cannot parse: {line}")
+        if float(match.group(2)) < 0:
+            owner = match.group(1).split("/")[0]
+            failing[owner] = failing.get(owner, 0) + 1
+    return failing
+
+
 def main():
     if len(sys.argv) < 3:
         print("usage: report.py REPORT_DIR UNIT..", file=sys.stderr)
@@ -87,6 +101,7 @@ def main():
         results = read_results(report_dir / "results.rpt")
         units = read_units(report_dir / "units.rpt")
         design_paths = read_paths(report_dir / "timing.rpt")
+        failing = read_failing(report_dir / "endpoints.rpt")
         unit_paths = {}
         for unit in unit_names:
             if unit not in units:
@@ -97,13 +112,13 @@ def main():
         return 1
 
     # Print the figures per unit
-    print(f"{'unit':<10} {'slack ps':>10} {'cells':>9} {'registers':>10} {'macros':>7}")
+    print(f"{'unit':<10} {'slack ps':>10} {'failing':>8} {'cells':>9} {'registers':>10} {'macros':>7}")
     for unit in unit_names:
         cells, registers, macros = units[unit]
         slack = unit_paths[unit][0][0]
-        print(f"{unit:<10} {slack:>10.1f} {cells:>9} {registers:>10} {macros:>7}")
-    print(f"{'total':<10} {results['worst slack']:>10.1f} {int(results['cells']):>9} "
-          f"{int(results['registers']):>10}")
+        print(f"{unit:<10} {slack:>10.1f} {failing.get(unit, 0):>8} {cells:>9} {registers:>10} {macros:>7}")
+    print(f"{'total':<10} {results['worst slack']:>10.1f} {sum(failing.values()):>8} "
+          f"{int(results['cells']):>9} {int(results['registers']):>10}")
 
     # Print the worst paths of each unit
     for unit in unit_names + ["total"]:
@@ -112,8 +127,8 @@ def main():
         for slack, start, end in paths[:PATHS_SHOWN]:
             print(f"  {slack:>9.1f}  {short_name(start)} -> {short_name(end)}")
 
-    failing = sum(1 for unit in unit_names if unit_paths[unit][0][0] < 0)
-    print(f"\nreport: {failing} of {len(unit_names)} units miss the clock")
+    missing = sum(1 for unit in unit_names if unit_paths[unit][0][0] < 0)
+    print(f"\nreport: {missing} of {len(unit_names)} units miss the clock")
     return 0
 
 
