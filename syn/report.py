@@ -11,6 +11,7 @@ ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[0-9.]+)$")
 STARTPOINT = re.compile(r"^Startpoint (\S+), (rising|falling) edge of (\S+)$")
 RESULT = re.compile(r"^(cells|registers|worst slack|total negative slack) (-?[0-9.]+)$")
 ENDPOINT_LINE = re.compile(r"^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)$")
+ESTIMATE = re.compile(r"^Path from (\S+) to (\S+): starts at .*, slack (-?[0-9.]+)$")
 UNIT_ROW = re.compile(r"^(\S+)\s+([0-9]+)\s+([0-9]+)\s+([0-9]+)$")
 
 
@@ -90,6 +91,20 @@ def read_failing(path):
     return failing
 
 
+def read_estimate(path):
+    """Return (slack, start, end) of the paths after the layout estimate, the worst first."""
+    paths = []
+    for line in read(path):
+        if line.startswith("Path from"):
+            match = ESTIMATE.match(line)
+            if not match:
+                raise ReportError(f"{path}: cannot parse: {line}")
+            paths.append((float(match.group(3)), match.group(1), match.group(2)))
+    if not paths:
+        raise ReportError(f"{path}: no paths")
+    return sorted(paths)
+
+
 def main():
     if len(sys.argv) < 3:
         print("usage: report.py REPORT_DIR UNIT..", file=sys.stderr)
@@ -102,6 +117,7 @@ def main():
         units = read_units(report_dir / "units.rpt")
         design_paths = read_paths(report_dir / "timing.rpt")
         failing = read_failing(report_dir / "endpoints.rpt")
+        estimate = read_estimate(report_dir / "estimate.rpt")
         unit_paths = {}
         for unit in unit_names:
             if unit not in units:
@@ -126,6 +142,11 @@ def main():
         print(f"\nworst paths of {unit}")
         for slack, start, end in paths[:PATHS_SHOWN]:
             print(f"  {slack:>9.1f}  {short_name(start)} -> {short_name(end)}")
+
+    # Print the worst paths once wires and buffers of the layout are estimated
+    print("\nworst paths after the layout estimate")
+    for slack, start, end in estimate[:PATHS_SHOWN]:
+        print(f"  {slack:>9.1f}  {short_name(start)} -> {short_name(end)}")
 
     missing = sum(1 for unit in unit_names if unit_paths[unit][0][0] < 0)
     print(f"\nreport: {missing} of {len(unit_names)} units miss the clock")
