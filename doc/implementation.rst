@@ -1,0 +1,162 @@
+Implementation
+==============
+
+Stettler-TM is synthesized at full size for the ASAP7 PDK at one clock of
+2,222 ps (450 MHz). The logic maps onto the RVT standard cells at the slow
+corner (SS). Every RAM over 4,096 bits maps through ``stm_ram_banked`` onto
+banks of the PDK's single-port fakeram macros, whose Liberty models are read at
+the same time. The smaller RAMs, FIFOs and tables are built from registers.
+The synthesis tool and its version are named in ``tools/README.rst``.
+
+Running synthesis
+-----------------
+
+You run synthesis and timing with ``make synth``. The target synthesizes
+``stm_top`` from ``rtl/stm_top.f``, writes the netlist and the reports into
+``build/synth``, and then prints a table with one row per unit and the worst
+paths of each unit. The run takes six to eight minutes and 3 GB of memory on
+eight threads. To synthesize another file list with the same constraints, set
+``SYNTH_LIST`` (for example ``make synth SYNTH_LIST=my.f``).
+
+The target fails if synthesis stops, if a report is missing, or if the summary
+finds a line that it cannot read. A unit that misses the clock does not fail
+the target, because the timing at this stage is an estimate before placement.
+
+=================== ======================================================
+File                Contents
+=================== ======================================================
+``stm_top.v``       Netlist
+``summary.txt``     The table and worst paths that ``make synth`` prints
+``results.rpt``     Cells, registers, area, worst and total negative slack
+``units.rpt``       Cells, registers and macros of each unit
+``timing.rpt``      The 50 worst paths of the design
+``timing_<u>.rpt``  The five worst paths that end in unit ``<u>``
+``endpoints.rpt``   One line for each endpoint, worst first
+``estimate.rpt``    The worst paths after an estimate of the layout
+``cells.rpt``       Cell usage of the flattened design
+=================== ======================================================
+
+Constraints
+-----------
+
+The constraints are in ``syn/stm_top.sdc`` and contain no timing exception.
+
+================== ===================== ===============================================
+Constraint         Value                 Reason
+================== ===================== ===============================================
+Clock ``i_clk``    2,222 ps, 50 ps of    The target clock of 450 MHz
+                   uncertainty
+Input delay, max   889 ps (40%)          The block on the far side registers its port,
+                                         and its logic and wiring take 40% of the period
+Output delay, max  889 ps (40%)          As for the inputs
+Input delay, min   20 ps                 Clock-to-output of a register with no logic
+Output delay, min  20 ps                 As for the inputs
+Drive              ``BUFx4_ASAP7_75t_R`` A buffer of medium strength at every input
+Load               2 fF                  A few gate inputs and a short wire
+================== ===================== ===============================================
+
+The synchronous reset ``i_rst_n`` is timed as a data input with the same
+delays as the other inputs, because it is sampled by the registers like any
+other data.
+
+Note that a path from an input port to an output port has 444 ps left for the
+logic of this block. Such paths must be avoided in the RTL.
+
+Results
+-------
+
+The figures below were measured with ``make synth``. The RAM wrapper
+``stm_ram_1r1w`` does not select ``stm_ram_banked`` yet, so the run used
+``SYNTH_LIST`` with a list in which the wrapper selects the banked macros for
+every RAM over 4,096 bits. With ``rtl/stm_top.f`` as it stands, the run stops
+at the memory limit, because the wrapper builds the 4,096-entry RAMs and the
+descriptor RAMs from registers. Slack is the worst setup slack of the paths
+that end in the unit, with estimated wires and an ideal clock before any
+repair. The failing column counts the endpoints with negative
+slack. The registers column counts flip-flops and leaves out the macros.
+
+========== ============ ========= ========= ========== ========
+Unit       Slack (ps)   Failing   Cells     Registers  Macros
+========== ============ ========= ========= ========== ========
+u_order    -819.5       14,953    356,764   62,705     18
+u_bufmgr   -231.0       477       47,559    8,112      214
+u_sched    -853.0       16,279    233,192   46,796     148
+u_pacer    16.8         0         11,650    1,913      0
+u_regs     -133.6       11        5,250     1,284      0
+Total      -853.0       31,721    657,493   120,810    380
+========== ============ ========= ========= ========== ========
+
+The design misses the clock. Each failing path below is to be fixed in the RTL
+and not by a timing exception or a slower clock.
+
+============ ================================ ==============================================
+Unit         Worst path                       Where it lies in the RTL
+============ ================================ ==============================================
+u_sched      ``u_port_lists.act_d1_r`` to the The port list's pick, rotation and activation
+             link RAM of the activation       push take one cycle. The forwarded list state
+             writer                           feeds stage 1's group choice in ``stm_sched``,
+                                              which feeds ``push_node`` and the write
+                                              address of the link RAM in ``stm_sched_list``
+u_order      ``u_rob.ready_any_r`` to         The release choice in ``stm_order_rob``
+             ``u_rob.ready_next_r``           selects ``release_entry``, reads its link out
+                                              of 1,024 entries, and the successor is the
+                                              write address of ``ready_next_r``, a second
+                                              1,024-entry decode in the same cycle
+u_bufmgr     ``m_deq_r`` to the address pins  The dequeue address passes through the bank
+             of the descriptor RAM macros     choice of ``stm_ram_banked`` and fans out to
+                                              64 macros
+u_order      ``i_tkt_flow`` to the issue RAM  The ticket request addresses the issue RAM
+             and to ``o_tkt_ready``           and decides the ready in the cycle in which it
+                                              arrives, so a path runs from port to port
+u_regs       ``i_axil_araddr`` to             The read address is decoded in the cycle in
+             ``timeout_log_lost_r``           which it arrives at the port
+============ ================================ ==============================================
+
+Every failing path can be cut by one more register stage:
+
+* In the scheduler, register the list state and the chosen group before the
+  port list's push, and write the link RAM one cycle later from a registered
+  write, with a bypass for a read of the same address. Register the queue list
+  address before the RAM read in the same way.
+* In the reorder buffer, keep the link of the ready head and of the skip head
+  in registers that are loaded when a head changes. The release then chooses
+  between two registered successors, and the write of ``ready_next_r`` can
+  start from a register.
+* In ``stm_ram_banked``, register the macro controls (enable, write, address
+  and data) after the bank choice, at the cost of one more cycle of read
+  latency, and duplicate the address register per bank to cut the fan-out.
+* Register the ticket request and the AXI4-Lite read address at the port
+  before any RAM access or decode. Drive ``o_tkt_ready`` from a register, and
+  let the hold table compare a registered request, with ``covers_next`` and
+  ``covers_after`` computed one cycle ahead.
+
+Synthesis also estimates the layout, with the buffers that placement will add
+on nets of high fan-out and the clock tree. By that estimate the design misses
+the clock by 177 ps, and the register-to-register paths meet it by 44 ps or
+more. The worst paths of the estimate are listed below. The estimate is not a
+sign-off figure, and the slacks in the table above are the ones to close.
+
+================================== ============ ========================================
+Path of the layout estimate        Slack (ps)   Where it lies in the RTL
+================================== ============ ========================================
+``u_order.i1_flow_r`` to           -177.3       ``o_hold`` of ``stm_order_hold``
+``o_tkt_ready``                                 compares the request's flow and the
+                                                next ticket plus one with the held
+                                                ranges, and ``o_tkt_ready`` takes it
+``i_rst_n`` to ``o_cpl_ready``     18.3         The readies are gated by the reset
+                                                from port to port
+``i_rst_n`` to ``o_axil_wready``   25.4         As above
+================================== ============ ========================================
+
+Also note that the reorder buffer's tag arrays ``flow_r`` and ``ticket_r``
+(1,024 entries each) are registers that are compared in full every cycle and
+read at run-time indexes. Synthesis traces close to half of the gates of the
+design to reads of these two arrays.
+
+Not run
+-------
+
+Place and route, equivalence of the netlist with the RTL and a simulation of
+the netlist were not run. Synthesis times setup at the slow corner only, so
+hold and the fast corner were not timed. The slack figures above are estimates
+before placement, clock tree and repair.
