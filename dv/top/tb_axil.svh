@@ -20,7 +20,7 @@
     axil_arprot = '0;
   end
 
-  task automatic axil_write(input logic [15:0] address, input logic [31:0] data, input logic [3:0] strobe,
+  task automatic axil_write_bus(input logic [15:0] address, input logic [31:0] data, input logic [3:0] strobe,
                             output logic [1:0] resp);
     int address_delay = $urandom_range(axil_delay_max, 0);
     int data_delay = $urandom_range(axil_delay_max, 0);
@@ -50,7 +50,7 @@
     axil_bready <= 1'b0;
   endtask
 
-  task automatic axil_read(input logic [15:0] address, output logic [31:0] data, output logic [1:0] resp);
+  task automatic axil_read_bus(input logic [15:0] address, output logic [31:0] data, output logic [1:0] resp);
     int address_delay = $urandom_range(axil_delay_max, 0);
     int reply_delay = $urandom_range(axil_delay_max, 0);
     repeat (address_delay) @(posedge clk);
@@ -65,6 +65,78 @@
     data = axil_rdata;
     resp = axil_rresp;
     axil_rready <= 1'b0;
+  endtask
+
+  // One agent per direction runs the bus, so that a test's many register
+  // accesses compile to a request and a wait each. A write and a read can
+  // still overlap.
+  typedef struct {
+    logic [15:0] address;
+    logic [31:0] data;
+    logic [3:0]  strobe;
+  } axil_request_t;
+
+  axil_request_t write_requests[$];
+  axil_request_t read_requests[$];
+  logic [1:0] write_replies[int];
+  logic [31:0] read_data_replies[int];
+  logic [1:0] read_replies[int];
+  int writes_issued = 0;
+  int writes_done = 0;
+  int reads_issued = 0;
+  int reads_done = 0;
+
+  initial begin
+    forever begin
+      axil_request_t request;
+      logic [1:0] resp;
+      wait (write_requests.size() != 0);
+      request = write_requests.pop_front();
+      axil_write_bus(request.address, request.data, request.strobe, resp);
+      write_replies[writes_done] = resp;
+      writes_done++;
+    end
+  end
+
+  initial begin
+    forever begin
+      axil_request_t request;
+      logic [31:0] data;
+      logic [1:0] resp;
+      wait (read_requests.size() != 0);
+      request = read_requests.pop_front();
+      axil_read_bus(request.address, data, resp);
+      read_data_replies[reads_done] = data;
+      read_replies[reads_done] = resp;
+      reads_done++;
+    end
+  end
+
+  task automatic axil_write(input logic [15:0] address, input logic [31:0] data, input logic [3:0] strobe,
+                            output logic [1:0] resp);
+    int number = writes_issued++;
+    axil_request_t request;
+    request.address = address;
+    request.data = data;
+    request.strobe = strobe;
+    write_requests.push_back(request);
+    wait (writes_done > number);
+    resp = write_replies[number];
+    write_replies.delete(number);
+  endtask
+
+  task automatic axil_read(input logic [15:0] address, output logic [31:0] data, output logic [1:0] resp);
+    int number = reads_issued++;
+    axil_request_t request;
+    request.address = address;
+    request.data = '0;
+    request.strobe = '0;
+    read_requests.push_back(request);
+    wait (reads_done > number);
+    data = read_data_replies[number];
+    resp = read_replies[number];
+    read_data_replies.delete(number);
+    read_replies.delete(number);
   endtask
 
   // Register access with the response the register map calls for
