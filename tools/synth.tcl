@@ -1,11 +1,20 @@
 # Synthesis at the slow corner
 
-if {[llength $argv] < 4} {
-  puts stderr "usage: gatesyn synth.tcl TOP FILE_LIST SDC OUT_DIR UNIT.."
+set defines {}
+set words {}
+foreach word $argv {
+  if {[string match "-D*" $word]} {
+    lappend defines [string range $word 2 end]
+  } else {
+    lappend words $word
+  }
+}
+if {[llength $words] < 4} {
+  puts stderr "usage: gatesyn synth.tcl \[-DNAME..\] TOP FILE_LIST SDC OUT_DIR UNIT.."
   exit 2
 }
-lassign $argv top file_list sdc out_dir
-set units [lrange $argv 4 end]
+lassign $words top file_list sdc out_dir
+set units [lrange $words 4 end]
 file mkdir $out_dir
 
 # Read the ASAP7 RVT cells and the fakeram macros at the slow corner
@@ -41,8 +50,12 @@ proc read_list {path sources_name} {
   close $channel
 }
 read_list $file_list sources
-puts "synth: reading [llength $sources] sources for $top"
-read_rtl -top $top -ignore_assertions {*}$sources
+puts "synth: reading [llength $sources] sources for $top with defines {$defines}"
+set define_options {}
+foreach define $defines {
+  lappend define_options -define $define
+}
+read_rtl -top $top -ignore_assertions {*}$define_options {*}$sources
 
 # Allow the reorder buffer's tag arrays as registers. They are compared in
 # full every cycle, so they cannot be RAMs, and they hold 12,288 bits each.
