@@ -305,8 +305,12 @@ skip list there. A flow whose engine died therefore loses a ticket every
 other cycle or faster once the first has expired, without the picker.
 
 The skip list is threaded through the same links as the ready list, because an
-entry is on one list at most. While both lists hold entries, the release
-alternates between them. A timed-out head therefore waits for at most one
+entry is on one list at most. It takes one entry per cycle, so a pick that
+meets a successor mark in the same cycle is dropped and found again three
+cycles later. While both lists hold entries, the release alternates between
+them. The entry to release is chosen at the edge before, from the next heads
+of both lists, so the release step starts from a register as it would with one
+list. A timed-out head therefore waits for at most one
 ordinary release per skip ahead of it, however long the ready list is, and a
 dead flow still leaves every other release to the live flows. The picker marks
 an expired head two cycles after its 17th tick, and the timeout report follows
@@ -393,6 +397,8 @@ Assertion                                Checks
                                          the valid head and complete entries.
 ``skip_list_count``,                     Only timed-out entries are on the skip list.
 ``skip_list_timed_out``
+``release_select``                       The registered release choice and list flags
+                                         match the list heads and counts.
 ``free_count_matches``,                  The free count equals the invalid entries and
 ``free_count_bounds``                    stays within ``ROB_ENTRIES``.
 ``alloc_free_entry``                     Allocation takes an invalid entry.

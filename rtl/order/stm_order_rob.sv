@@ -94,7 +94,6 @@ module stm_order_rob
   logic [          ENTRY_W-1:0] ready_tail_nxt;
   logic [            ENTRY_W:0] ready_count_r;
   logic [            ENTRY_W:0] ready_count_nxt;
-  logic [            ENTRY_W:0] ready_left;
   logic [                  1:0] ready_push_count;
   logic [          ENTRY_W-1:0] ready_push_entry  [          2];
   logic                         ready_link_tail;
@@ -107,14 +106,26 @@ module stm_order_rob
   logic [          ENTRY_W-1:0] skip_tail_nxt;
   logic [            ENTRY_W:0] skip_count_r;
   logic [            ENTRY_W:0] skip_count_nxt;
-  logic [            ENTRY_W:0] skip_left;
-  logic [                  1:0] skip_push_count;
   logic [          ENTRY_W-1:0] skip_push_entry   [          2];
   logic                         skip_link_tail;
   logic                         skip_any_r;
   logic                         prefer_skip_r;
-  logic                         take_skip;
-  logic                         successor_plain;
+  logic                         take_skip_r;
+  logic                         take_skip_nxt;
+  logic                         prefer_skip_nxt;
+  logic                         ready_many_r;
+  logic                         skip_many_r;
+  logic                         ready_pop;
+  logic                         skip_pop;
+  logic                         ready_stays;
+  logic                         skip_stays;
+  logic                         ready_any_nxt;
+  logic                         skip_any_nxt;
+  logic [                  1:0] skip_push_count;
+  logic                         ready_many_nxt;
+  logic                         skip_many_nxt;
+  logic [          ENTRY_W-1:0] release_entry_r;
+  logic [          ENTRY_W-1:0] release_entry_nxt;
 
   // Tag match stage
   logic [      ROB_ENTRIES-1:0] cam_match;
@@ -254,11 +265,11 @@ module stm_order_rob
   assign o_out_of_window = miss && !late_window && !i_remembered;
 
   // Select the release
-  // Alternate between the skip list and the ready list while both hold entries. A timed-out
-  // head waits at most one release, and a dead flow still leaves every other release free.
-  assign take_skip = skip_any_r && (!ready_any_r || prefer_skip_r);
-  assign release_entry = take_skip ? skip_head_r : ready_head_r;
+  // Select the release, chosen at the previous edge
+  assign release_entry = release_entry_r;
   assign release_fire = i_release_allow && (ready_any_r || skip_any_r);
+  assign ready_pop = release_fire && !take_skip_r;
+  assign skip_pop = release_fire && take_skip_r;
   assign successor_valid = link_valid_r[release_entry];
   assign successor = link_r[release_entry];
 
@@ -336,8 +347,7 @@ module stm_order_rob
 
   // A successor that completes in this cycle becomes ready through the release side
   assign successor_ready = release_fire && successor_valid
-                        && (complete_r[successor] || (accept && (c2_entry_r == successor))
-                            || successor_timeout);
+                        && (complete_r[successor] || (accept && (c2_entry_r == successor)));
   assign head_ready = accept && head_r[c2_entry_r];
 
   assign o_release = release_fire;
@@ -452,22 +462,20 @@ module stm_order_rob
     end
   end
 
-  // Append completed heads to the ready list and timed-out heads to the skip list
-  assign successor_plain = successor_ready && !successor_timeout;
-
+  // Append completed heads to the ready list
   always_comb begin
-    ready_push_count    = 2'(head_ready) + 2'(successor_plain);
+    ready_push_count    = 2'(head_ready) + 2'(successor_ready);
     ready_push_entry[0] = head_ready ? c2_entry_r : successor;
     ready_push_entry[1] = successor;
-    ready_left          = ready_count_r - (ENTRY_W + 1)'(release_fire && !take_skip);
-    ready_link_tail     = (ready_push_count != '0) && (ready_left != '0);
+    ready_stays         = ready_pop ? ready_many_r : ready_any_r;
+    ready_link_tail     = (ready_push_count != '0) && ready_stays;
 
     ready_head_nxt      = ready_head_r;
-    if (ready_left == '0) begin
+    if (!ready_stays) begin
       if (ready_push_count != '0) begin
         ready_head_nxt = ready_push_entry[0];
       end
-    end else if (release_fire && !take_skip) begin
+    end else if (ready_pop) begin
       ready_head_nxt = ready_next_r[release_entry];
     end
 
@@ -478,22 +486,33 @@ module stm_order_rob
       ready_tail_nxt = ready_push_entry[1];
     end
 
-    ready_count_nxt = ready_left + (ENTRY_W + 1)'(ready_push_count);
+    // Take the flags from the present count, so the late push and pop only select
+    ready_count_nxt = ready_count_r - (ENTRY_W + 1)'(ready_pop) + (ENTRY_W + 1)'(ready_push_count);
+    ready_any_nxt   = (ready_push_count != '0) || ready_stays;
+    unique case ({
+      ready_push_count, ready_pop
+    })
+      3'b001: ready_many_nxt = (ready_count_r > (ENTRY_W + 1)'(2));
+      3'b000, 3'b011: ready_many_nxt = ready_many_r;
+      3'b010, 3'b101: ready_many_nxt = ready_any_r;
+      default: ready_many_nxt = 1'b1;
+    endcase
   end
 
+  // Append timed-out heads to the skip list
   always_comb begin
     skip_push_count    = 2'(pick_timeout) + 2'(successor_timeout);
     skip_push_entry[0] = pick_timeout ? pick_entry_r : successor;
     skip_push_entry[1] = successor;
-    skip_left          = skip_count_r - (ENTRY_W + 1)'(release_fire && take_skip);
-    skip_link_tail     = (skip_push_count != '0) && (skip_left != '0);
+    skip_stays         = skip_pop ? skip_many_r : skip_any_r;
+    skip_link_tail     = (skip_push_count != '0) && skip_stays;
 
     skip_head_nxt      = skip_head_r;
-    if (skip_left == '0) begin
+    if (!skip_stays) begin
       if (skip_push_count != '0) begin
         skip_head_nxt = skip_push_entry[0];
       end
-    end else if (release_fire && take_skip) begin
+    end else if (skip_pop) begin
       skip_head_nxt = ready_next_r[release_entry];
     end
 
@@ -504,32 +523,55 @@ module stm_order_rob
       skip_tail_nxt = skip_push_entry[1];
     end
 
-    skip_count_nxt = skip_left + (ENTRY_W + 1)'(skip_push_count);
+    skip_count_nxt = skip_count_r - (ENTRY_W + 1)'(skip_pop) + (ENTRY_W + 1)'(skip_push_count);
+    skip_any_nxt   = (skip_push_count != '0) || skip_stays;
+    unique case ({
+      skip_push_count, skip_pop
+    })
+      3'b001: skip_many_nxt = (skip_count_r > (ENTRY_W + 1)'(2));
+      3'b000, 3'b011: skip_many_nxt = skip_many_r;
+      3'b010, 3'b101: skip_many_nxt = skip_any_r;
+      default: skip_many_nxt = 1'b1;
+    endcase
+  end
+
+  // Alternate between the lists while both hold entries. A timed-out head waits for at most
+  // one ordinary release, and a dead flow still leaves every other release to the live flows.
+  always_comb begin
+    prefer_skip_nxt   = release_fire ? !take_skip_r : prefer_skip_r;
+    take_skip_nxt     = skip_any_nxt && (!ready_any_nxt || prefer_skip_nxt);
+    release_entry_nxt = take_skip_nxt ? skip_head_nxt : ready_head_nxt;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ready_head_r  <= '0;
-      ready_tail_r  <= '0;
-      ready_count_r <= '0;
-      ready_any_r   <= 1'b0;
-      skip_head_r   <= '0;
-      skip_tail_r   <= '0;
-      skip_count_r  <= '0;
-      skip_any_r    <= 1'b0;
-      prefer_skip_r <= 1'b0;
+      ready_head_r    <= '0;
+      ready_tail_r    <= '0;
+      ready_count_r   <= '0;
+      ready_any_r     <= 1'b0;
+      ready_many_r    <= 1'b0;
+      skip_head_r     <= '0;
+      skip_tail_r     <= '0;
+      skip_count_r    <= '0;
+      skip_any_r      <= 1'b0;
+      skip_many_r     <= 1'b0;
+      prefer_skip_r   <= 1'b0;
+      take_skip_r     <= 1'b0;
+      release_entry_r <= '0;
     end else begin
-      ready_head_r  <= ready_head_nxt;
-      ready_tail_r  <= ready_tail_nxt;
-      ready_count_r <= ready_count_nxt;
-      ready_any_r   <= (ready_count_nxt != '0);
-      skip_head_r   <= skip_head_nxt;
-      skip_tail_r   <= skip_tail_nxt;
-      skip_count_r  <= skip_count_nxt;
-      skip_any_r    <= (skip_count_nxt != '0);
-      if (release_fire) begin
-        prefer_skip_r <= !take_skip;
-      end
+      ready_head_r    <= ready_head_nxt;
+      ready_tail_r    <= ready_tail_nxt;
+      ready_count_r   <= ready_count_nxt;
+      ready_any_r     <= ready_any_nxt;
+      ready_many_r    <= ready_many_nxt;
+      skip_head_r     <= skip_head_nxt;
+      skip_tail_r     <= skip_tail_nxt;
+      skip_count_r    <= skip_count_nxt;
+      skip_any_r      <= skip_any_nxt;
+      skip_many_r     <= skip_many_nxt;
+      prefer_skip_r   <= prefer_skip_nxt;
+      take_skip_r     <= take_skip_nxt;
+      release_entry_r <= release_entry_nxt;
     end
   end
 
@@ -644,8 +686,15 @@ module stm_order_rob
 
   // Only timed-out entries take the skip list
   skip_list_timed_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skip_pop |-> timed_out_r[release_entry]);
+
+  // The registered selection follows the list heads and counts
+  release_select :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      release_fire && take_skip |-> timed_out_r[release_entry]);
+      (release_entry_r == (take_skip_r ? skip_head_r : ready_head_r))
+      && (take_skip_r == (skip_any_r && (!ready_any_r || prefer_skip_r)))
+      && (ready_any_r == (ready_count_r != '0)) && (skip_any_r == (skip_count_r != '0))
+      && (ready_many_r == (ready_count_r > 1)) && (skip_many_r == (skip_count_r > 1)));
 
   free_count_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_count_r) == $countones(
