@@ -305,12 +305,11 @@ skip list there. A flow whose engine died therefore loses a ticket every
 other cycle or faster once the first has expired, without the picker.
 
 The skip list is threaded through the same links as the ready list, because an
-entry is on one list at most. It takes one entry per cycle, so a pick that
-meets a successor mark in the same cycle is dropped and found again three
-cycles later. While both lists hold entries, the release alternates between
-them. The entry to release is chosen at the edge before, from the next heads
-of both lists, so the release step starts from a register as it would with one
-list. A timed-out head therefore waits for at most one
+entry is on one list at most. A pick and a successor mark can join it in the
+same cycle, so the links take four writes per cycle (two per list). While both
+lists hold entries, the release alternates between them. The entry to release
+is chosen at the edge before, from the next heads of both lists, so the
+release step starts from a register as it would with one list. A timed-out head therefore waits for at most one
 ordinary release per skip ahead of it, however long the ready list is, and a
 dead flow still leaves every other release to the live flows. The picker marks
 an expired head two cycles after its 17th tick, and the timeout report follows
