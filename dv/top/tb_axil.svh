@@ -188,8 +188,8 @@
     end while (status[0]);
   endtask
 
-  task automatic table_access(input logic [7:0] table_id, input int index, input bit write, input logic [63:0] wdata,
-                              output logic [63:0] rdata, output bit error);
+  task automatic table_access_bus(input logic [7:0] table_id, input int index, input bit write,
+                                  input logic [63:0] wdata, output logic [63:0] rdata, output bit error);
     logic [31:0] status;
     logic [31:0] low;
     logic [31:0] high;
@@ -208,6 +208,50 @@
       reg_read(REG_TBL_DATA1, high);
       rdata = {high, low};
     end
+  endtask
+
+  // Table commands run in their own process too, for the same reason
+  typedef struct {
+    logic [7:0]  table_id;
+    int          index;
+    bit          write;
+    logic [63:0] data;
+  } table_request_t;
+
+  table_request_t table_requests[$];
+  logic [63:0] table_data_replies[int];
+  bit table_error_replies[int];
+  int tables_issued = 0;
+  int tables_done = 0;
+
+  initial begin
+    forever begin
+      table_request_t request;
+      logic [63:0] data;
+      bit error;
+      wait (table_requests.size() != 0);
+      request = table_requests.pop_front();
+      table_access_bus(request.table_id, request.index, request.write, request.data, data, error);
+      table_data_replies[tables_done] = data;
+      table_error_replies[tables_done] = error;
+      tables_done++;
+    end
+  end
+
+  task automatic table_access(input logic [7:0] table_id, input int index, input bit write, input logic [63:0] wdata,
+                              output logic [63:0] rdata, output bit error);
+    int number = tables_issued++;
+    table_request_t request;
+    request.table_id = table_id;
+    request.index = index;
+    request.write = write;
+    request.data = wdata;
+    table_requests.push_back(request);
+    wait (tables_done > number);
+    rdata = table_data_replies[number];
+    error = table_error_replies[number];
+    table_data_replies.delete(number);
+    table_error_replies.delete(number);
   endtask
 
   task automatic table_write(input logic [7:0] table_id, input int index, input logic [63:0] data,

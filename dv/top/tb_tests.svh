@@ -169,7 +169,24 @@
   // ---------------------------------------------------------------------------
   // Counter and pool checks
 
+  // Counter checks run in their own process, so the bench compiles them once
+  int counter_checks_asked = 0;
+  int counter_checks_done = 0;
+
+  initial begin
+    forever begin
+      wait (counter_checks_asked > counter_checks_done);
+      check_counters_now();
+      counter_checks_done++;
+    end
+  end
+
   task automatic check_counters();
+    int number = counter_checks_asked++;
+    wait (counter_checks_done > number);
+  endtask
+
+  task automatic check_counters_now();
     logic [31:0] duplicates;
     logic [31:0] late;
     logic [15:0] drop_address;
