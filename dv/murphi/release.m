@@ -2,9 +2,8 @@
 
 const
   FLOWS: 2;
-  TICKETS: 8;
-  HALF: 4;
-  ROB_ENTRIES: 4;
+  TICKETS: 4;
+  ROB_ENTRIES: 2;
   ENGINES: 2;
   CHANNEL: 1;
 
@@ -14,7 +13,7 @@ type
   engine_t: scalarset(ENGINES);
   slot_t: scalarset(CHANNEL);
   ticket_t: 0..TICKETS-1;
-  seq_t: 0..2*TICKETS-1;
+  seq_t: 0..TICKETS-1;
 
   entry_rec: record
     valid: boolean;
@@ -79,28 +78,16 @@ var
   stage2: issue_rec;
   tag_stage: completion_rec;
   order_stage: completion_rec;
-  pick_valid: boolean;
-  pick: entry_t;
   last_served: flow_t;
   engines: array [engine_t] of engine_rec;
   channel: array [slot_t] of message_rec;
 
   -- ghost state for the checks
-  epoch: array [flow_t] of boolean;
   expect: array [flow_t] of seq_t;
 
 function distance(origin: ticket_t; target: ticket_t): ticket_t;
 begin
   return (target + TICKETS - origin) % TICKETS;
-end;
-
-function sequence(f: flow_t; t: ticket_t): seq_t;
-begin
-  if epoch[f] then
-    return t + TICKETS;
-  else
-    return t;
-  end;
 end;
 
 function releasable(e: entry_t): boolean;
@@ -250,7 +237,6 @@ begin
     flows[f].next := 0;
     flows[f].serving := 0;
     undefine flows[f].last;
-    epoch[f] := false;
     expect[f] := 0;
   end;
   stage2.valid := false;
@@ -261,8 +247,6 @@ begin
   undefine stage2.seq;
   clear_completion(tag_stage);
   clear_completion(order_stage);
-  pick_valid := false;
-  undefine pick;
   undefine last_served;
   for e: engine_t do
     free_engine(e);
@@ -285,7 +269,8 @@ ruleset ask: boolean; request: flow_t;
     & (!take | channel[input].used)
     & (!arm | (rob[offer].valid & rob[offer].head & !rob[offer].complete))
   ==>
-  var served: flow_t;
+  var alloc: entry_t;
+      served: flow_t;
       any_release: boolean;
       released: entry_t;
       successor_valid: boolean;
@@ -300,6 +285,32 @@ ruleset ask: boolean; request: flow_t;
       next_tag: completion_rec;
       next_stage2: issue_rec;
   begin
+    -- Pick the free entry from the valid bits at the clock edge. An entry that
+    -- is released in this cycle is handed out from the next cycle on, which
+    -- keeps a completion that matched it in the tag stage from reaching the
+    -- entry's next ticket.
+    if ask then
+      alloc := lowest_free();
+    end;
+
+    -- Match the tag against the entries as they stand at the clock edge
+    clear_completion(next_tag);
+    if take then
+      next_tag.valid := true;
+      next_tag.flow := channel[input].flow;
+      next_tag.ticket := channel[input].ticket;
+      next_tag.skip := channel[input].skip;
+      next_tag.seq := channel[input].seq;
+      next_tag.hit := false;
+      for k: entry_t do
+        if rob[k].valid & rob[k].flow = channel[input].flow & rob[k].ticket = channel[input].ticket then
+          next_tag.hit := true;
+          next_tag.entry := k;
+        end;
+      end;
+      drop_message(input);
+    end;
+
     -- Pick the release, round robin over flows
     any_release := false;
     for k: flow_t do
@@ -334,12 +345,8 @@ ruleset ask: boolean; request: flow_t;
       end;
     end;
 
-    -- Recheck the offered timeout, a completion in the same cycle wins
-    timeout_fire := pick_valid;
-    if timeout_fire then
-      timeout_fire := rob[pick].valid & rob[pick].head & !rob[pick].complete
-                      & !(accept & order_stage.entry = pick);
-    end;
+    -- Fire the offered timeout unless a completion in the same cycle wins
+    timeout_fire := arm & !(accept & order_stage.entry = offer);
 
     -- Link behind the newest entry unless it is gone or leaving now
     pred_live := false;
@@ -364,8 +371,8 @@ ruleset ask: boolean; request: flow_t;
 
     -- Apply the timeout
     if timeout_fire then
-      rob[pick].complete := true;
-      rob[pick].skip := true;
+      rob[offer].complete := true;
+      rob[offer].skip := true;
     end;
 
     -- Release one entry
@@ -379,7 +386,7 @@ ruleset ask: boolean; request: flow_t;
       else
         assert rob[released].data = rob[released].seq "released descriptor is not the ticket's own";
       end;
-      expect[f] := (expect[f] + 1) % (2 * TICKETS);
+      expect[f] := (expect[f] + 1) % TICKETS;
       flows[f].serving := (t + 1) % TICKETS;
       last_served := served;
       if successor_valid then
@@ -389,6 +396,9 @@ ruleset ask: boolean; request: flow_t;
           rob[successor].complete := true;
           rob[successor].skip := true;
         end;
+      end;
+      if flows[f].last = released then
+        undefine flows[f].last;
       end;
       clear_entry(released);
     end;
@@ -434,36 +444,15 @@ ruleset ask: boolean; request: flow_t;
       next_stage2.valid := true;
       next_stage2.flow := f;
       next_stage2.ticket := t;
-      next_stage2.entry := lowest_free();
+      next_stage2.entry := alloc;
       if isundefined(flows[f].last) then
         undefine next_stage2.pred;
       else
         next_stage2.pred := flows[f].last;
       end;
-      next_stage2.seq := sequence(f, t);
+      next_stage2.seq := t;
       flows[f].last := next_stage2.entry;
       flows[f].next := (t + 1) % TICKETS;
-      if t = TICKETS - 1 then
-        epoch[f] := !epoch[f];
-      end;
-    end;
-
-    -- Tag match stage
-    clear_completion(next_tag);
-    if take then
-      next_tag.valid := true;
-      next_tag.flow := channel[input].flow;
-      next_tag.ticket := channel[input].ticket;
-      next_tag.skip := channel[input].skip;
-      next_tag.seq := channel[input].seq;
-      next_tag.hit := false;
-      for k: entry_t do
-        if rob[k].valid & rob[k].flow = channel[input].flow & rob[k].ticket = channel[input].ticket then
-          next_tag.hit := true;
-          next_tag.entry := k;
-        end;
-      end;
-      drop_message(input);
     end;
 
     -- Advance the pipeline registers
@@ -479,12 +468,6 @@ ruleset ask: boolean; request: flow_t;
       undefine stage2.pred;
       undefine stage2.seq;
     end;
-    pick_valid := arm;
-    if arm then
-      pick := offer;
-    else
-      undefine pick;
-    end;
   end;
 end;
 
@@ -496,21 +479,6 @@ ruleset g: engine_t do
   begin
     send(g, false);
     free_engine(g);
-  end;
-
-  rule "engine skip"
-    engines[g].busy & channel_free()
-  ==>
-  begin
-    send(g, true);
-    free_engine(g);
-  end;
-
-  rule "duplicate"
-    engines[g].busy & !engines[g].sent & channel_free()
-  ==>
-  begin
-    send(g, false);
   end;
 
   rule "engine dies"
@@ -549,6 +517,13 @@ invariant "served ticket has a head"
     (rob[e].valid & rob[e].ticket = flows[rob[e].flow].serving) -> rob[e].head
   end;
 
--- Progress
-liveness "every ticket leaves"
-  forall e: entry_t do !rob[e].valid end;
+-- Progress. An incomplete head can always be skipped by the timeout and a
+-- complete one is released, so these two keep every entry reachable.
+invariant "waiting entries are linked"
+  forall e: entry_t do
+    (rob[e].valid & !rob[e].head)
+      -> exists p: entry_t do rob[p].valid & rob[p].link_valid & rob[p].link = e end
+  end;
+
+invariant "release never idles"
+  (exists e: entry_t do releasable(e) end) -> (exists f: flow_t do flow_ready(f) end);

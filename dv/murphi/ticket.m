@@ -30,6 +30,7 @@ type
     active: boolean;
     hold_valid: boolean;
     hold: ticket_t;
+    hold_last: ticket_t;
   end;
 
   -- ordered ticket held in the reorder buffer
@@ -271,7 +272,7 @@ end;
 -- Hardware verdict on a completion
 function classify(f: flow_t; t: ticket_t): verdict_t;
 begin
-  if flows[f].hold_valid & flows[f].hold = t then
+  if flows[f].hold_valid & distance(flows[f].hold, t) <= distance(flows[f].hold, flows[f].hold_last) then
     return LATE;
   elsif ticket_mode(f, t) = UNORDERED then
     return PASS;
@@ -299,6 +300,7 @@ begin
     flows[f].active := false;
     flows[f].hold_valid := false;
     undefine flows[f].hold;
+    undefine flows[f].hold_last;
     epoch[f] := false;
     expect[f] := 0;
     for t: ticket_t do
@@ -471,6 +473,7 @@ ruleset f: flow_t do
       flows[f].hold_valid := true;
       flows[f].hold := t;
     end;
+    flows[f].hold_last := t;
   end;
 
   -- engine lifetime passes for the held ticket
@@ -481,6 +484,7 @@ ruleset f: flow_t do
     expire_late(f);
     flows[f].hold_valid := false;
     undefine flows[f].hold;
+    undefine flows[f].hold_last;
   end;
 end;
 
@@ -514,8 +518,8 @@ ruleset f: flow_t; m: mode_t do
     m != flows[f].mode
   ==>
   begin
-    -- refuse while the previous boundary is active
-    if !flows[f].active then
+    -- refuse while the previous boundary or a hold is active
+    if !flows[f].active & !flows[f].hold_valid then
       flows[f].old_mode := flows[f].mode;
       flows[f].mode := m;
       flows[f].boundary := flows[f].next;
