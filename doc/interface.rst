@@ -142,26 +142,34 @@ the old mode otherwise.
 
 The boundary stays in force for 2,048 tickets. When the flow issues ticket
 ``B + 2048`` or any later ticket while no ordered ticket before ``B`` is
-outstanding, the boundary is retired, and from then on every ticket of the flow belongs to the current
-mode. While ordered tickets before ``B`` are still outstanding the boundary is
-kept, so tickets 2,048 or more past it are handled in the old mode until the
-timeout has skipped the stuck tickets.
+outstanding, the boundary is retired, and from then on every ticket of the
+flow belongs to the current mode. While ordered tickets before ``B`` are still
+outstanding the boundary is kept, so tickets 2,048 or more past it are handled
+in the old mode until the timeout has skipped the stuck tickets. Engines must
+therefore return every completion, duplicates included, before its flow has
+issued 2,048 further tickets. A completion that comes later can be handled in
+the wrong mode.
 
 A flow that becomes ordered starts serving at ``B``. Tickets issued before the
 write and outstanding in the old unordered mode are handled as unordered
 completions.
 
 A further mode write to the flow is refused, with ``TBL_STATUS.ERROR`` set and
-nothing changed, until every ordered ticket before the previous boundary has
-been released. The table's ``pending`` field shows this. Writing the mode a
-flow already has is accepted and changes nothing.
+nothing changed, while the previous boundary is still in force, in either
+direction, and while the flow has timed-out tickets remembered (see Timeout).
+The table's ``pending`` field shows this. Writing the mode a flow already has
+is accepted and changes nothing. Two quick mode writes would otherwise leave
+completions of the first mode's tickets to be judged against the second
+boundary.
 
 Ordered completions
 ~~~~~~~~~~~~~~~~~~~
 
 Every flow has a now-serving ticket ``S``. The flow's outstanding ordered
 tickets are exactly those from ``S`` up to, not including, its next ticket.
-A completion of an ordered ticket is classified as follows:
+A completion that matches a remembered timed-out ticket (see Timeout) is late,
+whatever the mode of its flow. Any other completion of an ordered ticket is
+classified as follows:
 
 * The ticket is outstanding and not yet completed. It is accepted and counted
   in ``CNT_COMPLETIONS``.
@@ -176,8 +184,10 @@ Every rejected completion also sets ``IRQ_STATUS.REJECT``.
 Accepted completions are released in ticket order per flow. A released
 descriptor goes to admission and is counted in ``CNT_RELEASED``. A released
 skip is dropped and counted in ``CNT_SKIPS``. Release takes one ticket per
-cycle from the whole block. Flows with releasable tickets are served round
-robin, and the release never idles while a ticket is releasable.
+cycle from the whole block. Flows with releasable tickets are served in the
+order in which their tickets became releasable, so each flow waits at most one
+release per other releasable flow, and the release never idles while a ticket
+is releasable.
 
 A ticket becomes releasable when it is completed and every earlier ticket of
 the flow has been released. A completed ticket leaves the ROB within 4 cycles
@@ -187,7 +197,9 @@ other releasable flow. A single flow whose completions arrive in order can
 release one descriptor every cycle.
 
 Completions of consecutive tickets may arrive in consecutive cycles and in any
-order. A completion that arrives in the same cycle in which its predecessor is
+order. A ticket issued in the cycle in which its flow's last outstanding ticket is
+released becomes the flow's now-serving ticket at once. A completion that
+arrives in the same cycle in which its predecessor is
 released is released after it, no earlier than the next cycle. Ticket numbers
 wrap from 4,095 to 0 with no special case, and a skip at 4,095 followed by
 ticket 0 is an ordinary step.
@@ -233,11 +245,11 @@ register.
 
 A ticket number is reissued to a flow after 4,096 of its tickets. A late
 completion of a timed-out ticket must never be taken for the reissued one.
-The block therefore remembers each flow's timed-out tickets whose late
-completions have not yet arrived, for at least ``ENGINE_LIFETIME`` cycles
-after the timeout and at most 17/16 of it after the last timeout of the same
-range (see below). While it remembers ticket ``t`` of flow ``f``, a request of flow ``f``
-that would be issued ``t`` is held with ``o_tkt_ready`` low. This hold is the
+The block therefore remembers each flow's timed-out tickets for at least
+``ENGINE_LIFETIME`` cycles after the timeout and at most 17/16 of it after the
+last timeout of the same range (see below). While it remembers ticket ``t`` of
+flow ``f``, a request of flow ``f`` that would be issued ``t`` is held with
+``o_tkt_ready`` low. This hold is the
 one case in which ``o_tkt_ready`` depends on ``i_tkt_flow``. An engine must
 complete or abandon every ticket within ``ENGINE_LIFETIME`` cycles of its
 timeout.
@@ -250,8 +262,9 @@ the range's last ticket and less than 1,024 past its first. Otherwise it takes
 a free range. The lifetime is counted in ticks of ``ENGINE_LIFETIME / 16``
 cycles (rounded down, at least one cycle), and a range is dropped 17 ticks
 after the last ticket joined it. A late completion of any ticket of a range is
-counted late, and one of the first or the last ticket removes that ticket from
-the range. With ``ENGINE_LIFETIME`` = 0 nothing is remembered.
+counted late. A late completion does not end the hold, because an engine may
+send a duplicate of it, so a range always lasts its full lifetime. With
+``ENGINE_LIFETIME`` = 0 nothing is remembered.
 
 The timeout never waits for the table. When a timed-out ticket needs a range
 and none is free, the range with the least lifetime left is dropped early and
