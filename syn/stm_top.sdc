@@ -3,6 +3,9 @@
 # Core clock
 set clock_period 2222
 create_clock -name core_clk -period $clock_period [get_ports i_clk]
+
+# Reserve 50 ps for jitter and for the skew of the clock tree, which is not
+# built before placement
 set_clock_uncertainty 50 [get_clocks core_clk]
 
 # Port budgets
