@@ -12,11 +12,13 @@ Running synthesis
 -----------------
 
 You run synthesis and timing with ``make synth``. The target synthesizes
-``stm_top`` from ``rtl/stm_top.f``, writes the netlist and the reports into
-``build/synth``, and then prints a table with one row per unit and the worst
-paths of each unit. The run takes six to eight minutes and 3 GB of memory on
-eight threads. To synthesize another file list with the same constraints, set
-``SYNTH_LIST`` (for example ``make synth SYNTH_LIST=my.f``).
+``stm_top`` from ``rtl/asap7.f`` and ``rtl/stm_top.f`` with the define
+``STM_RAM_MACROS``, which selects the macro mapping of the RAM wrapper. It
+writes the netlist and the reports into ``build/synth``, and then prints a
+table with one row per unit and the worst paths of each unit. The run takes six
+to eight minutes and 3 GB of memory on eight threads. To synthesize other file
+lists with the same constraints, set ``SYNTH_LISTS`` (for example
+``make synth SYNTH_LISTS="rtl/asap7.f my.f"``).
 
 The target fails if synthesis stops, if a report is missing, or if the summary
 finds a line that it cannot read. A unit that misses the clock does not fail
@@ -65,14 +67,9 @@ logic of this block. Such paths must be avoided in the RTL.
 Results
 -------
 
-The figures below were measured with ``make synth``. The RAM wrapper
-``stm_ram_1r1w`` does not select ``stm_ram_banked`` yet, so the run used
-``SYNTH_LIST`` with a list in which the wrapper selects the banked macros for
-every RAM over 4,096 bits. With ``rtl/stm_top.f`` as it stands, the run stops
-at the memory limit, because the wrapper builds the 4,096-entry RAMs and the
-descriptor RAMs from registers. Slack is the worst setup slack of the paths
-that end in the unit, with estimated wires and an ideal clock before any
-repair. The failing column counts the endpoints with negative
+The figures below were measured with ``make synth``. Slack is the worst setup
+slack of the paths that end in the unit, with estimated wires and an ideal
+clock before any repair. The failing column counts the endpoints with negative
 slack. The registers column counts flip-flops and leaves out the macros.
 
 ========== ============ ========= ========= ========== ========
