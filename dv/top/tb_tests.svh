@@ -1121,6 +1121,9 @@
       value[mapped[index]] = expected;
     end
 
+    // The write-only command register reads 0
+    reg_expect(REG_TBL_CMD, 32'h0, "TBL_CMD");
+
     // Low address bits are ignored
     reg_expect(16'h0001, ID_VALUE, "ID at byte offset 1");
     reg_expect(16'h0023, 32'h4000, "TIMEOUT at byte offset 3");
