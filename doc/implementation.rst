@@ -75,12 +75,12 @@ slack. The registers column counts flip-flops and leaves out the macros.
 ========== ============ ========= ========= ========== ========
 Unit       Slack (ps)   Failing   Cells     Registers  Macros
 ========== ============ ========= ========= ========== ========
-u_order    -819.5       14,953    356,764   62,705     18
-u_bufmgr   -231.0       477       47,559    8,112      214
-u_sched    -853.0       16,279    233,192   46,796     148
-u_pacer    16.8         0         11,650    1,913      0
-u_regs     -133.6       11        5,250     1,284      0
-Total      -853.0       31,721    657,493   120,810    380
+u_order    -693.7       14,189    360,198   62,717     18
+u_bufmgr   -143.7       628       46,989    8,133      214
+u_sched    -664.8       12,654    235,031   47,062     148
+u_pacer    31.0         0         11,501    1,914      0
+u_regs     -86.5        5         5,268     1,284      0
+Total      -693.7       27,477    662,075   121,110    380
 ========== ============ ========= ========= ========== ========
 
 The design misses the clock. Each failing path below is to be fixed in the RTL
@@ -89,16 +89,18 @@ and not by a timing exception or a slower clock.
 ============ ================================ ==============================================
 Unit         Worst path                       Where it lies in the RTL
 ============ ================================ ==============================================
-u_sched      ``u_port_lists.act_d1_r`` to the The port list's pick, rotation and activation
-             link RAM of the activation       push take one cycle. The forwarded list state
-             writer                           feeds stage 1's group choice in ``stm_sched``,
-                                              which feeds ``push_node`` and the write
-                                              address of the link RAM in ``stm_sched_list``
-u_order      ``u_rob.ready_any_r`` to         The release choice in ``stm_order_rob``
-             ``u_rob.ready_next_r``           selects ``release_entry``, reads its link out
-                                              of 1,024 entries, and the successor is the
-                                              write address of ``ready_next_r``, a second
-                                              1,024-entry decode in the same cycle
+u_order      ``u_rob.release_entry_r`` to     The registered release entry reads its link
+             ``u_rob.ready_count_r`` and      out of 1,024 entries in ``stm_order_rob``.
+             ``u_rob.ready_next_r``           The successor then sets the list counts and
+                                              is the write address of ``ready_next_r``, a
+                                              second 1,024-entry decode in the same cycle
+u_sched      ``u_port_lists.look_list_r`` to  The forwarded port list state feeds stage 1's
+             the queue list RAM macros and    group choice in ``stm_sched``. The chosen
+             the port list's link RAM         list is the read address of the queue list
+                                              RAM, through the bank choice of
+                                              ``stm_ram_banked``, and it feeds
+                                              ``push_node`` and the link RAM write of the
+                                              port list in the same cycle
 u_bufmgr     ``m_deq_r`` to the address pins  The dequeue address passes through the bank
              of the descriptor RAM macros     choice of ``stm_ram_banked`` and fans out to
                                               64 macros
@@ -106,7 +108,7 @@ u_order      ``i_tkt_flow`` to the issue RAM  The ticket request addresses the i
              and to ``o_tkt_ready``           and decides the ready in the cycle in which it
                                               arrives, so a path runs from port to port
 u_regs       ``i_axil_araddr`` to             The read address is decoded in the cycle in
-             ``timeout_log_lost_r``           which it arrives at the port
+             ``late_log_lost_r``              which it arrives at the port
 ============ ================================ ==============================================
 
 Every failing path can be cut by one more register stage:
@@ -116,9 +118,8 @@ Every failing path can be cut by one more register stage:
   write, with a bypass for a read of the same address. Register the queue list
   address before the RAM read in the same way.
 * In the reorder buffer, keep the link of the ready head and of the skip head
-  in registers that are loaded when a head changes. The release then chooses
-  between two registered successors, and the write of ``ready_next_r`` can
-  start from a register.
+  in registers that are loaded when a head changes, so that the release reads
+  no link array. The write of ``ready_next_r`` then starts from a register.
 * In ``stm_ram_banked``, register the macro controls (enable, write, address
   and data) after the bank choice, at the cost of one more cycle of read
   latency, and duplicate the address register per bank to cut the fan-out.
@@ -129,20 +130,20 @@ Every failing path can be cut by one more register stage:
 
 Synthesis also estimates the layout, with the buffers that placement will add
 on nets of high fan-out and the clock tree. By that estimate the design misses
-the clock by 177 ps, and the register-to-register paths meet it by 44 ps or
+the clock by 159 ps, and the register-to-register paths meet it by 33 ps or
 more. The worst paths of the estimate are listed below. The estimate is not a
 sign-off figure, and the slacks in the table above are the ones to close.
 
 ================================== ============ ========================================
 Path of the layout estimate        Slack (ps)   Where it lies in the RTL
 ================================== ============ ========================================
-``u_order.i1_flow_r`` to           -177.3       ``o_hold`` of ``stm_order_hold``
+``u_order.i1_flow_r`` to           -158.9       ``o_hold`` of ``stm_order_hold``
 ``o_tkt_ready``                                 compares the request's flow and the
                                                 next ticket plus one with the held
                                                 ranges, and ``o_tkt_ready`` takes it
-``i_rst_n`` to ``o_cpl_ready``     18.3         The readies are gated by the reset
+``i_rst_n`` to ``o_axil_wready``   10.3         The readies are gated by the reset
                                                 from port to port
-``i_rst_n`` to ``o_axil_wready``   25.4         As above
+``i_rst_n`` to ``o_axil_arready``  17.7         As above
 ================================== ============ ========================================
 
 Also note that the reorder buffer's tag arrays ``flow_r`` and ``ticket_r``
