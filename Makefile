@@ -9,6 +9,8 @@ include $(ROOT)/tools/tools.mk
 
 TOP := stm_top
 TOP_LIST := rtl/stm_top.f
+
+include $(ROOT)/syn/synth.mk
 LINT_WAIVERS := rtl/lint/verilator.vlt
 MURPHI_DIR := dv/murphi
 MURPHI_CFLAGS := -O2 -mcx16
@@ -24,6 +26,7 @@ help:
 	@echo "  elab     design-rule read of the shipped build by synthesis"
 	@echo "  model    the Murphi models of dv/murphi"
 	@echo "  mutants  the mutants of the units in dv/mutants/units_in_ci.txt"
+	@echo "  synth    full-size synthesis and timing at the slow corner"
 
 # Units built and tested alone until the top instantiates them
 UNIT_BUILDS := stm_wheel:rtl/wheel.f
