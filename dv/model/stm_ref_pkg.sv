@@ -124,13 +124,25 @@ package stm_ref_pkg;
     bit held_skip[int];
     stm_desc_t held_desc[int];
 
+    // Set by the timeout model while the flow has timed-out tickets remembered
+    bit remembered = 1'b0;
+
     function automatic stm_mode_e mode_of(input logic [TICKET_W-1:0] ticket);
       return ticket_mode(ticket, boundary, mode, old_mode);
     endfunction
 
     // Ordered tickets before the boundary still unreleased
-    function automatic bit pending();
+    function automatic bit stuck_before_boundary();
       return (mode == MODE_UNORDERED) && (old_mode == MODE_ORDERED) && (serving != boundary);
+    endfunction
+
+    function automatic bit boundary_in_force();
+      return old_mode != mode;
+    endfunction
+
+    // A mode change is refused: the FLOW table's pending field
+    function automatic bit pending();
+      return boundary_in_force() || remembered;
     endfunction
 
     function automatic int outstanding();
@@ -172,8 +184,8 @@ package stm_ref_pkg;
       logic [TICKET_W-1:0] ticket = state.next_ticket;
 
       // Retire the boundary once the window has passed with nothing older held
-      if (state.old_mode != state.mode && ticket_distance(state.boundary, ticket) >= TICKET_HALF &&
-          !state.pending()) begin
+      if (state.boundary_in_force() && ticket_distance(state.boundary, ticket) >= TICKET_HALF &&
+          !state.stuck_before_boundary()) begin
         state.old_mode = state.mode;
       end
       mode = state.mode_of(ticket);

@@ -99,9 +99,6 @@
     // Cycles of slack around the hold ends, for the record and report latency
     longint hold_slack = 8;
 
-    // Last cycle a late completion shrank or ended a range of each flow
-    longint range_shrunk[int];
-
     function new(input ref_order order);
       this.order = order;
       timeout_log = new();
@@ -329,8 +326,41 @@
 
     function automatic bit may_hold(input int flow, input longint cycle);
       forget(cycle);
-      if (range_shrunk.exists(flow) && cycle <= range_shrunk[flow] + 2 * hold_slack) return 1'b1;
       return find_range(flow, order.get(flow).next_ticket) >= 0;
+    endfunction
+
+    // The flow has timed-out tickets remembered; doubt when that depends on a range's end
+    function automatic bit flow_remembered(input int flow, input longint cycle, output bit doubt);
+      bit sure = 1'b0;
+      bit maybe = 1'b0;
+      forget(cycle);
+      foreach (ranges[index]) begin
+        if (ranges[index].flow == flow) begin
+          maybe = 1'b1;
+          if (surely_held(ranges[index], cycle) && !ranges[index].tied) sure = 1'b1;
+        end
+      end
+      foreach (ghosts[index]) if (ghosts[index].flow == flow) maybe = 1'b1;
+      doubt = maybe && !sure;
+      return sure;
+    endfunction
+
+    // Expected outcome of a mode write, without applying it
+    function automatic bit mode_write_allowed(input int flow, input stm_mode_e mode,
+                                              input longint cycle, output bit doubt);
+      ref_flow state = order.get(flow);
+      state.remembered = flow_remembered(flow, cycle, doubt);
+      if (mode == state.mode || state.boundary_in_force()) doubt = 1'b0;
+      return mode == state.mode || !state.pending();
+    endfunction
+
+    // Expected FLOW word, with doubt on the pending bit near a range's end
+    function automatic logic [63:0] flow_word(input int flow, input longint cycle,
+                                              output bit doubt);
+      ref_flow state = order.get(flow);
+      state.remembered = flow_remembered(flow, cycle, doubt);
+      if (state.boundary_in_force()) doubt = 1'b0;
+      return order.flow_word(flow);
     endfunction
 
     // Range that holds the flow's next ticket, or null
@@ -347,7 +377,7 @@
       int found;
       forget(cycle);
       pass_timeouts(flow);
-      found = (order.get(flow).mode_of(ticket) == MODE_ORDERED) ? find_range(flow, ticket) : -1;
+      found = find_range(flow, ticket);
       if (found >= 0) begin
         ref_hold_range range = ranges[found];
         if (!surely_held(range, cycle) && classify(order.get(flow).serving,
@@ -359,13 +389,6 @@
         order.cnt.late++;
         order.rejects++;
         outcome = CPL_LATE;
-
-        // The first or last ticket leaves the range
-        if (ticket == range.first || ticket == range.last) range_shrunk[flow] = cycle;
-        if (range.first == range.last && ticket == range.first) ranges.delete(found);
-        else if (ticket == range.first) range.first = ticket_add(range.first, 1);
-        else if (ticket == range.last) range.last = ticket_add(range.last, -1);
-        clear_ghosts();
       end else begin
         outcome = order.complete(flow, ticket, skip, desc);
       end

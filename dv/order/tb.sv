@@ -266,6 +266,7 @@ module tb;
     timeout_window(timeout_cycles, earliest, latest);
     if (cycle - issue_cycle[key] < earliest) return 1'b0;
     timed_out[key] = 1'b1;
+    if (engine_lifetime != 0) state.remembered = 1'b1;
     return model.time_out(flow);
   endfunction
 
@@ -294,6 +295,7 @@ module tb;
                      flow, ticket, cycle - issue_cycle[key], earliest, latest));
     end
     timed_out[key] = 1'b1;
+    if (engine_lifetime != 0) state.remembered = 1'b1;
     void'(model.time_out(flow));
   endfunction
 
@@ -807,21 +809,34 @@ module tb;
     write_mode(2, MODE_UNORDERED);
     check_flow_entry(2);
 
+    // Still refused once they are released, because the boundary is in force
     complete(2, 12'd0);
     complete(2, 12'd3);
+    complete(2, 12'd4);
     wait_quiet();
     check_flow_entry(2);
     write_mode(2, MODE_ORDERED);
     check_flow_entry(2);
 
-    // An old unordered ticket is still handled as unordered
-    complete(2, 12'd4);
+    // Retire the boundary with 2,048 unordered tickets
+    retire_boundary(2);
+    check_flow_entry(2);
+
+    // An unordered ticket outstanding at the switch is still handled as unordered
+    request(2, 1);
+    wait_requests();
+    write_mode(2, MODE_ORDERED);
+    check_flow_entry(2);
+    complete(2, ticket_add(model.get(2).next_ticket, -1));
     request(2, 4);
     wait_requests();
-    complete(2, 12'd11);
-    complete(2, 12'd9);
-    complete(2, 12'd10);
-    complete(2, 12'd8);
+    begin
+      logic [TICKET_W-1:0] base = model.get(2).boundary;
+      complete(2, ticket_add(base, 3));
+      complete(2, ticket_add(base, 1));
+      complete(2, ticket_add(base, 2));
+      complete(2, base);
+    end
     wait_quiet();
     write_mode(2, MODE_ORDERED);
     check_flow_entry(2);
@@ -830,6 +845,22 @@ module tb;
     // A write beyond the table is refused
     cfg_access(1'b1, TBL_FLOW, flows, 64'h1, error, read_data);
     if (!error) fail("FLOW write beyond the table was accepted");
+  endtask
+
+  // Issue unordered tickets, completing each, until the flow's boundary is retired
+  task automatic retire_boundary(input int flow);
+    int count = TICKET_HALF - ticket_distance(model.get(flow).boundary,
+                                              model.get(flow).next_ticket) + 1;
+    bit engine_was = engine_on;
+    engine_on = 1'b1;
+    engine_percent = 100;
+    request(flow, count);
+    wait_requests();
+    wait_quiet();
+    engine_on = engine_was;
+    $display("cycle %0d: flow %0d issued %0d tickets, boundary %s", cycle, flow, count,
+             model.get(flow).boundary_in_force() ? "still in force" : "retired");
+    if (model.get(flow).boundary_in_force()) fail("boundary not retired in the model");
   endtask
 
   task automatic test_rob_full();
@@ -1042,6 +1073,149 @@ module tb;
     check_flow_entry(10);
   endtask
 
+  // Second mode write while the first boundary is in force
+  task automatic test_mode_twice();
+    int flow = 5;
+    logic [TICKET_W-1:0] base;
+    int unordered_before;
+
+    // At once after the first write, both further changes are refused
+    write_mode(flow, MODE_UNORDERED);
+    request(flow, 4);
+    wait_requests();
+    write_mode(flow, MODE_ORDERED);
+    write_mode(flow, MODE_UNORDERED);
+    check_flow_entry(flow);
+    for (int ticket = 0; ticket < 4; ticket++) complete(flow, TICKET_W'(ticket));
+    wait_quiet();
+    check_quiet_state();
+
+    // With the first boundary retired, the switch back is refused while the new one is in force
+    retire_boundary(flow);
+    base = model.get(flow).next_ticket;
+    request(flow, 4);
+    wait_requests();
+    write_mode(flow, MODE_ORDERED);
+    check_flow_entry(flow);
+    write_mode(flow, MODE_UNORDERED);
+    check_flow_entry(flow);
+    unordered_before = int'(cnt.unordered);
+    for (int step = 3; step >= 0; step--) complete(flow, ticket_add(base, step));
+    wait_quiet();
+    check_quiet_state();
+    $display("cycle %0d: four held completions gave %0d unordered descriptors, %0d late", cycle,
+             int'(cnt.unordered) - unordered_before, cnt.late);
+    if (int'(cnt.unordered) - unordered_before != 4 || cnt.late != 0) begin
+      fail("held completions of the first mode did not all reach admission as unordered");
+    end
+    if (model.get(flow).mode != MODE_ORDERED) fail("the planned switch to ordered was refused");
+  endtask
+
+  // A completion held past 2,048 further tickets, then a switch to ordered
+  task automatic test_old_unordered();
+    int flow = 9;
+    int contrast = 10;
+    logic [TICKET_W-1:0] kept;
+    stm_order_cnt_t at_start;
+
+    // Within the limit: ticket 0 comes back after 2,047 further tickets, still unordered
+    write_mode(contrast, MODE_UNORDERED);
+    request(contrast, 1);
+    wait_requests();
+    engine_on = 1'b1;
+    engine_percent = 100;
+    request(contrast, TICKET_HALF - 1);
+    wait_requests();
+    wait_quiet();
+    engine_on = 1'b0;
+    at_start = cnt;
+    complete(contrast, 12'd0);
+    wait_quiet();
+    check_quiet_state();
+    if (cnt.unordered != at_start.unordered + 1) fail("ticket 0 within the limit was not admitted");
+
+    // Past the limit: the boundary retires, the flow turns ordered and ticket 0 falls in its window
+    write_mode(flow, MODE_UNORDERED);
+    request(flow, 1);
+    wait_requests();
+    kept = ticket_add(model.get(flow).next_ticket, -1);
+    retire_boundary(flow);
+    write_mode(flow, MODE_ORDERED);
+    check_flow_entry(flow);
+    at_start = cnt;
+    stray(flow, kept);
+    wait_quiet();
+    check_quiet_state();
+    $display("cycle %0d: ticket %0d of flow %0d after the switch: unordered +%0d, late +%0d, out of window +%0d",
+             cycle, kept, flow, cnt.unordered - at_start.unordered, cnt.late - at_start.late,
+             cnt.out_of_window - at_start.out_of_window);
+    if (cnt.unordered != at_start.unordered || cnt.released != at_start.released) begin
+      fail("a completion held past 2,048 tickets reached admission");
+    end
+    if (model.rejects == 0) fail("the late completion was not rejected in the model");
+    check_flow_entry(flow);
+  endtask
+
+  // Ticket issue meeting the release of the flow's last ticket
+  task automatic test_issue_release(input int first_offset, input int last_offset);
+    int flow = 11;
+    int baseline;
+    int offsets_seen[int];
+    logic [TICKET_W-1:0] ticket;
+    enq_ready_percent = 100;
+    repeat (2) @(posedge clk);
+
+    // Completion to output of a ticket with nothing ahead of it
+    ticket = model.get(flow).next_ticket;
+    request(flow);
+    wait_requests();
+    complete(flow, ticket);
+    wait_quiet(10);
+    baseline = release_cycle[key_of(flow, ticket)] - complete_cycle[key_of(flow, ticket)];
+    $display("cycle %0d: lone ticket out %0d cycles after its completion", cycle, baseline);
+
+    for (int offset = first_offset; offset <= last_offset; offset++) begin
+      logic [TICKET_W-1:0] first = model.get(flow).next_ticket;
+      logic [TICKET_W-1:0] second = ticket_add(first, 1);
+      int first_key = key_of(flow, first);
+      int second_key = key_of(flow, second);
+      int seen_offset;
+      int bound;
+      request(flow);
+      wait_requests();
+
+      // Request the second ticket offset cycles after the first one's completion
+      complete(flow, first, 1'b0, 4);
+      request(flow, 1, 4 + offset);
+      wait_requests();
+      complete(flow, second);
+      wait_quiet(10);
+
+      seen_offset = issue_cycle[second_key] - complete_cycle[first_key];
+      offsets_seen[seen_offset] = 1;
+      if (!release_cycle.exists(second_key)) begin
+        fail($sformatf("offset %0d: ticket %0d never released", seen_offset, second));
+        continue;
+      end
+      bound = complete_cycle[second_key] + baseline;
+      if (release_cycle[first_key] + 4 > bound) bound = release_cycle[first_key] + 4;
+      $display("offset %0d: ticket %0d requested %0d cycles after the output of ticket %0d, out %0d cycles after its completion (bound %0d)",
+               seen_offset, second, issue_cycle[second_key] - release_cycle[first_key], first,
+               release_cycle[second_key] - complete_cycle[second_key],
+               bound - complete_cycle[second_key]);
+      if (release_cycle[second_key] > bound) begin
+        fail($sformatf("offset %0d: ticket %0d out %0d cycles after its completion, bound %0d",
+                       seen_offset, second, release_cycle[second_key] - complete_cycle[second_key],
+                       bound - complete_cycle[second_key]));
+      end
+    end
+    for (int offset = first_offset; offset <= last_offset; offset++) begin
+      if (!offsets_seen.exists(offset)) fail($sformatf("offset %0d was not reached", offset));
+    end
+    check_quiet_state();
+    check_flow_entry(flow);
+  endtask
+
   // Reset in mid-traffic, then start again from ticket 0
   task automatic test_reset();
     engine_on = 1'b1;
@@ -1140,6 +1314,9 @@ module tb;
       "target_c": test_target_c(full ? 8 : 4, full ? 12 : 3);
       "reset": test_reset();
       "timeout": test_timeout();
+      "mode_twice": test_mode_twice();
+      "old_unordered": test_old_unordered();
+      "issue_release": test_issue_release(-4, 10);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -885,21 +885,32 @@ module tb;
 
   task automatic write_mode(input int flow, input stm_mode_e mode);
     bit error;
+    bit doubt;
     logic [63:0] read_data;
-    bit accepted = model.write_mode(flow, mode);
+    bit accepted = tmodel.mode_write_allowed(flow, mode, cycle, doubt);
     cfg_access(1'b1, TBL_FLOW, flow, 64'(mode), error, read_data);
-    if (error == accepted) begin
+    $display("cycle %0d: flow %0d mode write %s %s%s", cycle, flow, mode.name(),
+             error ? "refused" : "accepted", doubt ? " (a range may be ending)" : "");
+
+    // Near a range's end the unit decides, and the model follows it
+    if (doubt) begin
+      model.get(flow).remembered = error;
+      accepted = !error;
+    end else if (error == accepted) begin
       fail($sformatf("flow %0d mode write %s: error %0d, expected %0d", flow, mode.name(), error,
                      !accepted));
     end
+    if (accepted) void'(model.write_mode(flow, mode));
   endtask
 
   // Compare a FLOW entry at a drained point
   task automatic check_flow_entry(input int flow);
     bit error;
+    bit doubt;
     logic [63:0] seen;
-    logic [63:0] expected = model.flow_word(flow);
+    logic [63:0] expected = tmodel.flow_word(flow, cycle, doubt);
     logic [63:0] mask = 64'h0FFF_0FFF_0FFF_0003;
+    if (doubt) mask[1] = 1'b0;
     cfg_access(1'b0, TBL_FLOW, flow, '0, error, seen);
     if (error) fail($sformatf("FLOW read of flow %0d gave an error", flow));
     else if ((seen & mask) != (expected & mask)) begin
@@ -1388,7 +1399,7 @@ module tb;
                        age_max, latest));
       end
 
-      // Late completions clear the remembered tickets
+      // Send the late completions
       for (int flow = 0; flow < batch; flow++) begin
         complete_now(flow, ticket_add(model.get(flow).next_ticket, -1));
       end
@@ -1565,51 +1576,59 @@ module tb;
     check_flow_entry(flow);
   endtask
 
-  // Hold released by the late completion, wherever the flow stands
+  // Hold kept to its lifetime after late completions and a duplicate
   task automatic test_hold_late();
-    longint timed_out_at;
-    longint late_at;
-    longint released;
-    set_lifetime(32'd20000);
+    set_lifetime(32'd12000);
 
-    // Late completion while the flow waits at the reissue
-    lose_one(2);
-    timed_out_at = timeout_report[key_of(2, 12'd0)];
-    run_flow_to(2, 12'd0);
-    fork
-      watch_hold(2, cycle + 300 + 2 * HOLD_SLACK, timed_out_at + 2 * lifetime_cycles, released);
-      begin
-        idle(300);
-        late_at = cycle;
-        complete_now(2, 12'd0);
-      end
-    join
-    $display("MEASURE hold: ticket 0 of flow 2 reissued %0d cycles after its late completion was sent",
-             released - late_at);
-    if (released < late_at) fail("ticket 0 reissued before its late completion");
-    if (!late_report.exists(key_of(2, 12'd0))) fail("no late report for the old ticket 0 of flow 2");
-    wait_drained();
+    // Late completion at once, then a duplicate 1,000 tickets on
+    hold_after_late(2, 12'd0, 12'd1000);
 
-    // Late completion 3,000 tickets on, then no hold at the wrap
-    lose_one(13);
-    run_flow_to(13, 12'd3001);
-    complete_now(13, 12'd0);
-    wait_drained();
-    if (!late_report.exists(key_of(13, 12'd0))) fail("no late report for ticket 0 of flow 13");
-    run_flow_to(13, 12'd0);
-    watch_hold(13, cycle + TICKET_LATENCY + 8, cycle + 2 * lifetime_cycles, released);
+    // Late completion 2,000 tickets on
+    hold_after_late(13, 12'd2000, 12'd0);
 
-    // Late completion at once, then no hold at the wrap
-    lose_one(12);
-    complete_now(12, 12'd0);
-    wait_drained();
-    run_flow_to(12, 12'd0);
-    watch_hold(12, cycle + TICKET_LATENCY + 8, cycle + 2 * lifetime_cycles, released);
-    wait_drained();
+    // Late completion at once, no duplicate
+    hold_after_late(12, 12'd0, 12'd0);
     check_counts();
     check_flow_entry(2);
     check_flow_entry(12);
     check_flow_entry(13);
+  endtask
+
+  // Lose the flow's next ticket, complete it late at one point and again at another (0 for
+  // none), then ask for the reissue and expect the hold until the range's lifetime has passed
+  task automatic hold_after_late(input int flow, input logic [TICKET_W-1:0] late_at,
+                                 input logic [TICKET_W-1:0] again_at);
+    longint timed_out_at;
+    longint released;
+    logic [TICKET_W-1:0] lost;
+    lose_one(flow);
+    lost = ticket_add(model.get(flow).next_ticket, -1);
+    timed_out_at = timeout_report[key_of(flow, lost)];
+    if (late_at != 0) run_flow_to(flow, ticket_add(lost, int'(late_at)));
+    complete_now(flow, lost);
+    wait_drained();
+    if (!late_report.exists(key_of(flow, lost))) fail($sformatf("no late report for flow %0d", flow));
+    if (again_at != 0) begin
+      run_flow_to(flow, ticket_add(lost, int'(again_at)));
+      complete_now(flow, lost, 1'b0, 1'b1);
+      wait_drained();
+    end
+    run_flow_to(flow, lost);
+    $display("cycle %0d: flow %0d asks for ticket %0d again, %0d cycles after its timeout", cycle,
+             flow, lost, cycle - timed_out_at);
+    if (cycle > timed_out_at + lifetime_cycles - 200) fail("wrap took longer than the lifetime");
+    watch_hold(flow, timed_out_at + (17 * longint'(lifetime_cycles)) / 16 + HOLD_SLACK,
+               timed_out_at + 3 * lifetime_cycles, released);
+    $display("MEASURE hold: flow %0d reissued ticket %0d %0d cycles after its timeout (ENGINE_LIFETIME %0d)",
+             flow, lost, released - timed_out_at, lifetime_cycles);
+    if (released - timed_out_at < lifetime_cycles - HOLD_SLACK) begin
+      fail($sformatf("flow %0d reissued ticket %0d %0d cycles after its timeout, before the lifetime",
+                     flow, lost, released - timed_out_at));
+    end
+    wait_drained();
+    if (!release_cycle.exists(key_of(flow, lost))) begin
+      fail($sformatf("reissued ticket %0d of flow %0d did not release its descriptor", lost, flow));
+    end
   endtask
 
   // Timeout and late logs of the register block: 16 entries, then lost counts
@@ -1712,7 +1731,6 @@ module tb;
     longint earliest;
     longint latest;
     longint released;
-    longint late_at;
     ref_hold_range range;
     if (!full) begin
       fail("the hold table test needs more flows than ranges, run it at full size");
@@ -1769,32 +1787,21 @@ module tb;
     run_flow_to(dropped_flow, 12'd0);
     watch_hold(dropped_flow, cycle + TICKET_LATENCY + 8, cycle + 2 * lifetime_cycles, released);
 
-    // A kept flow is held until the late completion of its first ticket
-    run_flow_to(kept_flow, 12'd0);
-    fork
-      watch_hold(kept_flow, cycle + 200 + 2 * HOLD_SLACK, cycle + 2 * lifetime_cycles, released);
-      begin
-        idle(200);
-        late_at = cycle;
-        complete_now(kept_flow, 12'd0);
-      end
-    join
-    $display("MEASURE hold table: flow %0d reissued ticket 0 %0d cycles after its late completion",
-             kept_flow, released - late_at);
-    if (released < late_at) fail("ticket 0 reissued before its late completion");
-
-    // Ticket 1 was completed in time but lies in the range, so it waits for the range to end
+    // A kept flow stays held after the late completion of its first ticket, to its range's end
+    complete_now(kept_flow, 12'd0);
+    wait_drained();
     range = range_of(kept_flow);
     if (range == null) begin
-      fail("the kept range ended with its first ticket");
+      fail("the kept range ended with the late completion of its first ticket");
     end else begin
       longint last_join = range.last_join;
+      run_flow_to(kept_flow, 12'd0);
       watch_hold(kept_flow, last_join + (17 * longint'(lifetime_cycles)) / 16 + HOLD_SLACK,
                  last_join + 3 * lifetime_cycles, released);
-      $display("MEASURE hold table: flow %0d reissued ticket 1 %0d cycles after the last timeout of its range (ENGINE_LIFETIME %0d)",
+      $display("MEASURE hold table: flow %0d reissued ticket 0 %0d cycles after the last timeout of its range (ENGINE_LIFETIME %0d)",
                kept_flow, released - last_join, lifetime_cycles);
       if (released - last_join < lifetime_cycles - HOLD_SLACK) begin
-        fail($sformatf("ticket 1 of flow %0d held only %0d cycles", kept_flow,
+        fail($sformatf("ticket 0 of flow %0d held only %0d cycles", kept_flow,
                        released - last_join));
       end
     end
@@ -1815,6 +1822,250 @@ module tb;
     if (age_max > limit) begin
       fail($sformatf("phase %0d: a timeout came %0d cycles after its request, at most %0d", phase,
                      age_max, limit));
+    end
+  endtask
+
+  // Late completion of a timed-out ticket around mode writes
+  task automatic test_late_mode();
+    int flow = 3;
+    int early_flow = 4;
+    stm_order_cnt_t at_start;
+    set_lifetime(32'd30000);
+
+    // Timeout, 2,052 tickets, then a switch to unordered
+    lose_one(flow);
+    run_flow_to(flow, 12'd2052);
+    write_mode(flow, MODE_UNORDERED);
+    check_flow_entry(flow);
+    at_start = cnt;
+    complete_now(flow, 12'd0);
+    wait_drained();
+    check_counts();
+    if (cnt.unordered != at_start.unordered || cnt.late != at_start.late + 1) begin
+      fail($sformatf("ticket 0 of flow %0d after the mode write: unordered +%0d, late +%0d", flow,
+                     cnt.unordered - at_start.unordered, cnt.late - at_start.late));
+    end
+
+    // Switch while ticket 0 is outstanding, timeout, then the boundary retires
+    set_timeout(32'd64);
+    plan_next(early_flow, 0, LOST);
+    request(early_flow);
+    wait_requests();
+    write_mode(early_flow, MODE_UNORDERED);
+    wait_drained();
+    run_flow_to(early_flow, ticket_add(model.get(early_flow).boundary, TICKET_HALF + 4));
+    if (model.get(early_flow).boundary_in_force()) fail("the boundary was not retired");
+    if (model.get(early_flow).mode_of(12'd0) != MODE_UNORDERED) fail("ticket 0 is not unordered");
+    at_start = cnt;
+    complete_now(early_flow, 12'd0);
+    wait_drained();
+    check_counts();
+    $display("cycle %0d: ticket 0 of flow %0d in unordered mode: late +%0d, unordered +%0d",
+             cycle, early_flow, cnt.late - at_start.late, cnt.unordered - at_start.unordered);
+    if (cnt.unordered != at_start.unordered || cnt.late != at_start.late + 1) begin
+      fail("a remembered ticket in unordered mode was not counted late");
+    end
+    check_flow_entry(flow);
+    check_flow_entry(early_flow);
+  endtask
+
+  // Two copies of a late completion, then the wrap within the lifetime
+  task automatic test_late_twice();
+    int flow = 6;
+    set_lifetime(32'd12000);
+    hold_after_late(flow, 12'd0, 12'd1000);
+    if (!late_report.exists(key_of(flow, 12'd0))) fail("no late report for ticket 0");
+    check_counts();
+    if (tmodel.late_reports != 2) begin
+      fail($sformatf("%0d late completions, expected both copies", tmodel.late_reports));
+    end
+    check_flow_entry(flow);
+  endtask
+
+  // Completion swept around its own timeout, lone and behind a lost ticket
+  task automatic test_cpl_timeout();
+    longint earliest;
+    longint latest;
+    enq_ready_percent = 100;
+    plan_exact = 1'b1;
+    set_timeout(32'd8);
+    timeout_window(timeout_cycles, earliest, latest);
+    for (int behind = 0; behind < 2; behind++) begin
+      int first_lost = -1;
+      int last_won = -1;
+      int low = int'(earliest) - 6;
+      int high = int'(latest) + SKIP_CYCLES + 6;
+      for (int delay = low; delay <= high; delay++) begin
+        bit won;
+        race_point(behind ? 9 : 8, behind, delay, won);
+        $display("cycle %0d: %s completion %0d cycles after the request %s", cycle,
+                 behind ? "second" : "lone", delay, won ? "released" : "late");
+        if (won && first_lost >= 0) fail($sformatf("completion at %0d won after one at %0d lost",
+                                                   delay, first_lost));
+        if (won) last_won = delay;
+        else if (first_lost < 0) first_lost = delay;
+      end
+      $display("MEASURE completion against timeout, %s ticket: released up to %0d, late from %0d",
+               behind ? "second" : "lone", last_won, first_lost);
+      if (first_lost - 4 < low || first_lost + 4 > high || last_won + 1 != first_lost) begin
+        fail($sformatf("sweep %0d to %0d does not reach 4 cycles either side of the boundary %0d",
+                       low, high, first_lost));
+      end
+
+      // Every timeout logged, every late completion logged, nothing else
+      check_log("TIMEOUT_LOG", REG_TIMEOUT_LOG, tmodel.timeout_log);
+      check_log("LATE_LOG", REG_LATE_LOG, tmodel.late_log);
+    end
+    check_counts();
+  endtask
+
+  // Late completion and the next ticket's request around the release of the skip
+  task automatic test_reuse();
+    int flow = 5;
+    int distance;
+    longint calibrate_at;
+    int offsets_seen[int];
+    enq_ready_percent = 100;
+    set_timeout(32'd8);
+    delay_max = 2;
+
+    // Cycles from the request to the timeout report of a lost ticket
+    plan_next(flow, 0, LOST);
+    request(flow);
+    wait_requests();
+    calibrate_at = transfer_cycle[key_of(flow, ticket_add(model.get(flow).next_ticket, -1))];
+    wait_drained(20);
+    distance = int'(timeout_report[key_of(flow, ticket_add(model.get(flow).next_ticket, -1))] -
+                   calibrate_at) - REPORT_DELAY;
+    complete_now(flow, ticket_add(model.get(flow).next_ticket, -1));
+    wait_drained(20);
+    $display("cycle %0d: a lost ticket is released as a skip %0d cycles after its request", cycle,
+             distance);
+
+    plan_exact = 1'b1;
+    for (int offset = -4; offset <= 4; offset++) begin
+      for (int shift = -1; shift <= 1; shift++) begin
+        logic [TICKET_W-1:0] lost = model.get(flow).next_ticket;
+        logic [TICKET_W-1:0] next = ticket_add(lost, 1);
+        request_t item;
+        longint skip_at;
+        int seen;
+
+        // The late completion and the next request, offset from the skip's release
+        plan_next(flow, 0, distance + offset);
+        request(flow);
+        item.flow = flow;
+        item.delay = distance + offset + shift - 1;
+        request_queue.push_back(item);
+        wait_requests();
+        wait_drained(20);
+        if (!timeout_report.exists(key_of(flow, lost))) begin
+          $display("offset %0d: the completion won against the timeout", offset);
+          if (offset >= 0) fail($sformatf("offset %0d: ticket %0d was not timed out", offset, lost));
+          continue;
+        end
+        skip_at = timeout_report[key_of(flow, lost)] - REPORT_DELAY;
+        seen = int'(transfer_cycle[key_of(flow, next)] - skip_at);
+        offsets_seen[seen] = 1;
+        $display("offset %0d: late completion and request of ticket %0d %0d and %0d cycles from the skip",
+                 offset, next, int'(transfer_cycle[key_of(flow, lost)] + distance + offset - skip_at),
+                 seen);
+        if (!late_report.exists(key_of(flow, lost))) fail($sformatf("ticket %0d not late", lost));
+        if (!release_cycle.exists(key_of(flow, next))) begin
+          fail($sformatf("ticket %0d did not release its own descriptor", next));
+        end
+      end
+    end
+    for (int offset = -2; offset <= 2; offset++) begin
+      if (!offsets_seen.exists(offset)) fail($sformatf("request offset %0d not reached", offset));
+    end
+    check_counts();
+    check_flow_entry(flow);
+  endtask
+
+  // Two consecutive timed-out tickets and a switch to unordered
+  task automatic test_two_timeouts();
+    int flow = 7;
+    int early_flow = 8;
+    stm_order_cnt_t at_start;
+    set_timeout(32'd64);
+
+    // Switch after both timeouts
+    plan_next(flow, 0, LOST);
+    plan_next(flow, 1, LOST);
+    request(flow, 2);
+    wait_requests();
+    wait_drained();
+    write_mode(flow, MODE_UNORDERED);
+    check_flow_entry(flow);
+
+    // Switch before them
+    plan_next(early_flow, 0, LOST);
+    plan_next(early_flow, 1, LOST);
+    request(early_flow, 2);
+    wait_requests();
+    write_mode(early_flow, MODE_UNORDERED);
+    wait_drained();
+    write_mode(early_flow, MODE_ORDERED);
+    check_flow_entry(early_flow);
+
+    at_start = cnt;
+    for (int ticket = 0; ticket < 2; ticket++) begin
+      complete_now(flow, TICKET_W'(ticket));
+      complete_now(early_flow, TICKET_W'(ticket));
+    end
+    wait_drained();
+    check_counts();
+    $display("cycle %0d: four late completions: late +%0d, unordered +%0d", cycle,
+             cnt.late - at_start.late, cnt.unordered - at_start.unordered);
+    if (cnt.late != at_start.late + 4 || cnt.unordered != at_start.unordered) begin
+      fail("a late completion of two timed-out tickets reached admission");
+    end
+  endtask
+
+  // Mode writes between two timeouts of one flow
+  task automatic test_range_mode();
+    int flow = 9;
+    int later_flow = 10;
+    longint ended_by;
+    stm_order_cnt_t at_start;
+    set_lifetime(32'd1600);
+    set_timeout(32'd16);
+    delay_max = 2;
+
+    // Refused while ticket 0 is remembered, so ticket 1 stays ordered
+    lose_one(flow);
+    write_mode(flow, MODE_UNORDERED);
+    request(flow);
+    wait_requests();
+    wait_drained();
+    write_mode(flow, MODE_ORDERED);
+    lose_one(flow);
+    at_start = cnt;
+    complete_now(flow, 12'd1, 1'b0, 1'b1);
+    wait_drained();
+    check_counts();
+    if (cnt.late != at_start.late + 1) fail("copy of ticket 1 inside the range was not late");
+    check_flow_entry(flow);
+
+    // Once the range has ended, the switch is taken and the switch back refused
+    lose_one(later_flow);
+    ended_by = timeout_report[key_of(later_flow, 12'd0)] +
+        (17 * longint'(lifetime_cycles)) / 16 + 2 * HOLD_SLACK;
+    while (cycle < ended_by) @(posedge clk);
+    write_mode(later_flow, MODE_UNORDERED);
+    plan_next(later_flow, 0, LOST);
+    request(later_flow);
+    wait_requests();
+    write_mode(later_flow, MODE_ORDERED);
+    check_flow_entry(later_flow);
+    at_start = cnt;
+    complete_now(later_flow, 12'd1);
+    wait_drained();
+    check_counts();
+    if (model.get(later_flow).mode != MODE_UNORDERED) fail("the switch to unordered was refused");
+    if (cnt.unordered != at_start.unordered + 1 || cnt.late != at_start.late) begin
+      fail("unordered ticket 1 did not reach admission");
     end
   endtask
 
@@ -1916,6 +2167,12 @@ module tb;
       "hold_late": test_hold_late();
       "logs": test_logs();
       "hold_table": test_hold_table();
+      "late_mode": test_late_mode();
+      "late_twice": test_late_twice();
+      "cpl_timeout": test_cpl_timeout();
+      "reuse": test_reuse();
+      "two_timeouts": test_two_timeouts();
+      "range_mode": test_range_mode();
       "lost_random": test_random(full ? 3000 : 2500, full ? 64 : 6);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
