@@ -132,6 +132,7 @@ module stm_order
   logic            [     DESC_W-1:0] c1_desc_r;
   stm_flow_mode_t                    c1_mode_record;
   logic                              c1_ordered;
+  logic                              c1_to_rob;
   logic            [   TICKET_W-1:0] c1_serving;
   logic                              c2_valid_r;
   logic                              c2_ordered_r;
@@ -194,6 +195,7 @@ module stm_order
   logic                              hold_dropped;
   logic                              c1_remembered;
   logic                              c2_remembered_r;
+  logic                              config_held;
   logic                              timeout_valid_r;
   logic            [ FLOW_IDX_W-1:0] timeout_flow_r;
   logic            [   TICKET_W-1:0] timeout_ticket_r;
@@ -354,7 +356,8 @@ module stm_order
       issue_ticket
     ) == MODE_ORDERED);
 
-    cfg_pending = flow_pending;
+    // Refuse a mode change while the last boundary or a hold of the flow lasts
+    cfg_pending = issue_record.switched || config_held;
     cfg_change = cfg_write_r && (cfg_mode_r != issue_record.mode);
 
     issue_update = issue_record;
@@ -536,6 +539,9 @@ module stm_order
   assign c1_mode_record = stm_flow_mode_t'(mode_fwd_hit ? mode_fwd_data : mode_rd_data);
   assign c1_ordered = (ticket_mode(c1_mode_record, c1_ticket_r) == MODE_ORDERED);
 
+  // Send a remembered ticket to the ROB whatever its mode, so it is judged late there
+  assign c1_to_rob = c1_ordered || c1_remembered;
+
   // Forward the now-serving writes made since the read
   always_comb begin
     c1_serving = serving_rd_data;
@@ -545,7 +551,7 @@ module stm_order
   end
 
   always_ff @(posedge i_clk) begin
-    c2_ordered_r <= c1_ordered;
+    c2_ordered_r <= c1_to_rob;
     c2_skip_r    <= c1_skip_r;
     c2_flow_r    <= c1_flow_r;
     c2_ticket_r  <= c1_ticket_r;
@@ -608,7 +614,7 @@ module stm_order
       .i_alloc_ticket(i2_ticket_r),
       .i_alloc_pred(i2_pred_r),
       .i_alloc_age(i2_age_r + AGE_W'(timeout_tick)),
-      .i_cpl_valid(c1_valid_r && c1_ordered),
+      .i_cpl_valid(c1_valid_r && c1_to_rob),
       .i_cpl_flow(c1_flow_r),
       .i_cpl_ticket(c1_ticket_r),
       .i_cpl_skip(c1_skip_r),
@@ -670,9 +676,6 @@ module stm_order
       .i_record_flow(timeout_flow_r),
       .i_record_ticket(timeout_ticket_r),
       .o_dropped(hold_dropped),
-      .i_late_valid(late_valid_r),
-      .i_late_flow(late_flow_r),
-      .i_late_ticket(late_ticket_r),
       .i_lookup_flow(c1_flow_r),
       .i_lookup_ticket(c1_ticket_r),
       .o_lookup_hit(c1_remembered),
@@ -680,7 +683,9 @@ module stm_order
       .i_issue_flow(i1_index),
       .i_issue_ticket(issue_ticket),
       .i_request_flow(i_tkt_flow[FLOW_IDX_W-1:0]),
-      .o_hold(hold)
+      .o_hold(hold),
+      .i_config_flow(cfg_flow_r),
+      .o_config_held(config_held)
   );
 
   // A remembered ticket is late whatever the window says

@@ -17,10 +17,6 @@ module stm_order_hold
     input  logic [FLOW_IDX_W-1:0] i_record_flow,
     input  logic [  TICKET_W-1:0] i_record_ticket,
     output logic                  o_dropped,
-    // Late completion
-    input  logic                  i_late_valid,
-    input  logic [FLOW_IDX_W-1:0] i_late_flow,
-    input  logic [  TICKET_W-1:0] i_late_ticket,
     // Completion in its tag match stage
     input  logic [FLOW_IDX_W-1:0] i_lookup_flow,
     input  logic [  TICKET_W-1:0] i_lookup_ticket,
@@ -31,7 +27,10 @@ module stm_order_hold
     input  logic [  TICKET_W-1:0] i_issue_ticket,
     // Request in I0
     input  logic [FLOW_IDX_W-1:0] i_request_flow,
-    output logic                  o_hold
+    output logic                  o_hold,
+    // Mode write in I1
+    input  logic [FLOW_IDX_W-1:0] i_config_flow,
+    output logic                  o_config_held
 );
 
   localparam logic [AGE_W-1:0] AGE_EXPIRED = AGE_W'(17);
@@ -86,6 +85,16 @@ module stm_order_hold
       if (valid_r[k] && (flow_r[k] == i_request_flow)
           && (issue_same[k] ? covers_after[k] : covers_next[k])) begin
         o_hold = 1'b1;
+      end
+    end
+  end
+
+  // Refuse a mode write while its flow has ranges, counting the one recorded now
+  always_comb begin
+    o_config_held = i_record_valid && (i_record_flow == i_config_flow);
+    for (int k = 0; k < RANGES; k++) begin
+      if (valid_r[k] && (flow_r[k] == i_config_flow)) begin
+        o_config_held = 1'b1;
       end
     end
   end
@@ -179,18 +188,6 @@ module stm_order_hold
         age_nxt[k] = age_r[k] + 1'b1;
         if (age_r[k] + 1'b1 >= AGE_EXPIRED) begin
           valid_nxt[k] = 1'b0;
-        end
-      end
-
-      // Forget a ticket whose late completion came, from either end
-      if (i_late_valid && valid_r[k] && (flow_r[k] == i_late_flow)) begin
-        if (i_late_ticket == first_r[k]) begin
-          first_nxt[k] = first_r[k] + 1'b1;
-          if (first_r[k] == last_r[k]) begin
-            valid_nxt[k] = 1'b0;
-          end
-        end else if (i_late_ticket == last_r[k]) begin
-          last_nxt[k] = last_r[k] - 1'b1;
         end
       end
 

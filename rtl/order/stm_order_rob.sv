@@ -78,11 +78,11 @@ module stm_order_rob
   logic [      ROB_ENTRIES-1:0] timed_out_nxt;
 
   // Entry tags and links
-  logic [       FLOW_IDX_W-1:0] flow_r            [ROB_ENTRIES];
-  logic [         TICKET_W-1:0] ticket_r          [ROB_ENTRIES];
-  logic [          ENTRY_W-1:0] link_r            [ROB_ENTRIES];
-  logic [          ENTRY_W-1:0] ready_next_r      [ROB_ENTRIES];
-  logic [            AGE_W-1:0] age_r             [ROB_ENTRIES];
+  logic [       FLOW_IDX_W-1:0] flow_r              [ROB_ENTRIES];
+  logic [         TICKET_W-1:0] ticket_r            [ROB_ENTRIES];
+  logic [          ENTRY_W-1:0] link_r              [ROB_ENTRIES];
+  logic [          ENTRY_W-1:0] ready_next_r        [ROB_ENTRIES];
+  logic [            AGE_W-1:0] age_r               [ROB_ENTRIES];
 
   logic [            ENTRY_W:0] free_count_r;
   logic [            ENTRY_W:0] free_count_nxt;
@@ -95,7 +95,7 @@ module stm_order_rob
   logic [            ENTRY_W:0] ready_count_r;
   logic [            ENTRY_W:0] ready_count_nxt;
   logic [                  1:0] ready_push_count;
-  logic [          ENTRY_W-1:0] ready_push_entry  [          2];
+  logic [          ENTRY_W-1:0] ready_push_entry    [          2];
   logic                         ready_link_tail;
   logic                         ready_any_r;
 
@@ -106,7 +106,7 @@ module stm_order_rob
   logic [          ENTRY_W-1:0] skip_tail_nxt;
   logic [            ENTRY_W:0] skip_count_r;
   logic [            ENTRY_W:0] skip_count_nxt;
-  logic [          ENTRY_W-1:0] skip_push_entry   [          2];
+  logic [          ENTRY_W-1:0] skip_push_entry     [          2];
   logic                         skip_link_tail;
   logic                         skip_any_r;
   logic                         prefer_skip_r;
@@ -126,6 +126,10 @@ module stm_order_rob
   logic                         skip_many_nxt;
   logic [          ENTRY_W-1:0] release_entry_r;
   logic [          ENTRY_W-1:0] release_entry_nxt;
+  logic                         successor_valid_r;
+  logic                         successor_valid_nxt;
+  logic [          ENTRY_W-1:0] successor_r;
+  logic [          ENTRY_W-1:0] successor_nxt;
 
   // Tag match stage
   logic [      ROB_ENTRIES-1:0] cam_match;
@@ -164,7 +168,7 @@ module stm_order_rob
   logic [      ROB_ENTRIES-1:0] expired;
   logic [GROUPS*GROUP_SIZE-1:0] candidates;
   logic [           GROUPS-1:0] group_any_r;
-  logic [           SLOT_W-1:0] group_slot_r      [     GROUPS];
+  logic [           SLOT_W-1:0] group_slot_r        [     GROUPS];
   logic [           GROUPS-1:0] group_first;
   logic [GROUPS*GROUP_SIZE-1:0] in_flight;
   logic                         pick_valid_r;
@@ -256,7 +260,11 @@ module stm_order_rob
     duplicate     = hit && !accept && !hit_timed_out;
     miss          = c2_valid_r && !hit;
     late_window   = ticket_late(i_serving, c2_ticket_r);
-    late          = (miss && (late_window || i_remembered)) || hit_timed_out;
+    late          = c2_valid_r && (i_remembered || hit_timed_out || (miss && late_window));
+    if (i_remembered) begin
+      accept    = 1'b0;
+      duplicate = 1'b0;
+    end
   end
 
   assign o_accepted = accept;
@@ -264,14 +272,13 @@ module stm_order_rob
   assign o_late = late;
   assign o_out_of_window = miss && !late_window && !i_remembered;
 
-  // Select the release
-  // Select the release, chosen at the previous edge
+  // Take the release and its successor, both chosen at the previous edge
   assign release_entry = release_entry_r;
   assign release_fire = i_release_allow && (ready_any_r || skip_any_r);
   assign ready_pop = release_fire && !take_skip_r;
   assign skip_pop = release_fire && take_skip_r;
-  assign successor_valid = link_valid_r[release_entry];
-  assign successor = link_r[release_entry];
+  assign successor_valid = successor_valid_r;
+  assign successor = successor_r;
 
   // Mask the picks still in T1 and T2, which stay incomplete until T2 marks them, so the
   // picker can take a new head every cycle
@@ -543,6 +550,28 @@ module stm_order_rob
     release_entry_nxt = take_skip_nxt ? skip_head_nxt : ready_head_nxt;
   end
 
+  // Look up the successor of the next release a cycle ahead. This keeps the link lookup out
+  // of the path from the release through the successor's bits to the list links.
+  always_comb begin
+    successor_valid_nxt = link_valid_nxt[release_entry_nxt];
+    successor_nxt       = link_r[release_entry_nxt];
+    if (pred_live && (i_alloc_pred == release_entry_nxt)) begin
+      successor_nxt = i_alloc_entry;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      successor_valid_r <= 1'b0;
+    end else begin
+      successor_valid_r <= successor_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    successor_r <= successor_nxt;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_head_r    <= '0;
@@ -695,6 +724,11 @@ module stm_order_rob
       && (take_skip_r == (skip_any_r && (!ready_any_r || prefer_skip_r)))
       && (ready_any_r == (ready_count_r != '0)) && (skip_any_r == (skip_count_r != '0))
       && (ready_many_r == (ready_count_r > 1)) && (skip_many_r == (skip_count_r > 1)));
+
+  release_successor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (successor_valid_r == link_valid_r[release_entry_r])
+      && (!successor_valid_r || (successor_r == link_r[release_entry_r])));
 
   free_count_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_count_r) == $countones(
