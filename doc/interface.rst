@@ -84,7 +84,8 @@ Reset and initialization
 
 ``i_rst_n`` resets the whole block, registers and tables included. The reset is
 synchronous, so it must be held low for at least one rising edge. After it
-ends, the block clears its RAM-held state with a sweep of at most 4,096 cycles.
+ends, the block clears its RAM-held state with a sweep of at most 4,096 cycles,
+and the readies rise at most 4,100 cycles after reset ends.
 In every cycle with ``i_rst_n`` low, ``o_tkt_ready`` and ``o_cpl_ready`` are
 low and the AXI4-Lite slave accepts nothing. Until the sweep ends,
 ``o_tkt_ready`` and ``o_cpl_ready`` are low, no
@@ -376,7 +377,8 @@ counts only while the port has descriptors outstanding, and it restarts at
 every return, every sync request and every send that makes the outstanding
 count non-zero. Sync requests of several ports go out one per cycle, ports in
 turn, so a request follows its interval by at most ``PORTS`` + 3 cycles.
-``RESYNC_INTERVAL`` = 0 disables sync requests.
+``RESYNC_INTERVAL`` = 0 disables sync requests. A return that arrives while a
+due sync request waits for its turn may or may not cancel the request.
 
 A credit is reserved when the port is offered, a few cycles before the
 descriptor is sent. Lowering a limit below the outstanding count is allowed.
@@ -461,7 +463,8 @@ Offset       Name                   Type Reset        Description
 0x0184       ``CNT_RESYNCS``        RO   0            Sync requests
 ============ ====================== ==== ============ ============================================
 
-Counters are 32 bits and wrap. ``FREE_COUNT`` reads ``DESCRIPTORS`` after
+Counters are 32 bits and wrap. A counter, ``FREE_COUNT`` included, may trail
+the event it counts by up to 16 cycles. ``FREE_COUNT`` reads ``DESCRIPTORS`` after
 reset and after the sweep.
 
 Interrupts
@@ -496,7 +499,9 @@ write 1 to ``TBL_CMD``, poll ``TBL_STATUS`` until ``BUSY`` is 0, and read
 too and write 2 to ``TBL_CMD``. A command ends with ``ERROR`` set for an
 unknown table, an index beyond the table, a write that the table refuses, or
 a write to a read-only table. A write of ``TBL_CMD`` while ``BUSY`` is 1, or
-with both bits set, gets SLVERR and is ignored. So does a write of ``TBL_ID``,
+with both bits set, gets SLVERR and is ignored. A write of ``TBL_CMD`` with
+neither bit set, or without byte 0 in its strobes, gets OKAY and starts
+nothing. So does a write of ``TBL_ID``,
 ``TBL_INDEX`` or the data registers while ``BUSY`` is 1.
 
 A table access takes one slot of the owning unit's memory, so the datapath
