@@ -66,13 +66,57 @@ backlog. A pick that leaves the backlog at zero takes the queue off its list.
 
 The DWRR deficit is the sum of a pick-side credit and a result-side refund.
 Every pick subtracts 9,216 bytes from the credit. Every result adds back
-9,216 less the real length (all 9,216 for an empty result). A head whose
-estimate is no longer positive after its pick is rotated and gains its
-quantum. Because the quantum is at least 9,216 bytes, a rotated queue reaches
-the head again with a positive estimate, and overshoot carries into the next
-round. A queue that empties keeps a negative remainder, drops a positive one,
-and is given one quantum for its next round. After reset every credit holds
-9,216.
+9,216 less the real length (all 9,216 for an empty result). The estimate that
+a pick sees is therefore the real deficit less ``9,216 - length`` for each of
+the queue's picks still in flight. A head whose estimate is no longer
+positive after its pick is rotated and gains its quantum. Because the quantum
+is at least 9,216 bytes, a rotated queue reaches the head again with a
+positive estimate, and overshoot carries into the next round. After reset
+every credit holds 9,216.
+
+A queue that empties is given one quantum for its next round. A negative
+estimate after its last pick is kept. A positive one is dropped by setting the
+credit to the quantum less the refund read at that pick. The refunds of picks
+still in flight arrive after that and are kept, for the reason given below.
+
+Carried deficit
+---------------
+
+A turn ends when the estimate runs out, which is while the refunds of the
+queue's last picks are still in flight. Those refunds carry into the next
+round along with any overshoot. Once every turn is exactly one quantum long,
+the queue carries about ``min(n, L) x (9,216 - length)`` bytes from one turn
+to the next, where n is the number of frames per turn, L the number of the
+queue's picks in flight and all frames have one length. The table shows the
+steady state at the top level with 1,024-byte frames and a result 9 cycles
+after the pick (L = 9).
+
+========== ================ ========================
+Quantum    Frames per turn  Real deficit at the head
+========== ================ ========================
+9,216      9                82,944
+18,432     18               100,352
+27,648     27               109,568
+========== ================ ========================
+
+A queue that reaches the head with a different deficit takes longer or
+shorter turns until it settles. This happens after reset, when a queue
+returns with a different frame length, and when its quantum changes. Byte
+shares measured over a window are therefore exact only to within each
+queue's change in carry, which is at most about ``L x 9,216`` bytes plus one
+quantum per queue, and they converge to the quanta as the window grows. A queue
+builds its carry by the part of its quantum that it does not use in a turn,
+so a small quantum settles slowly. For example, queues of the table that start
+from 9,216 bytes take one frame each in their first turn, and the queue with
+quantum 9,216 still takes 8 frames per turn after 20 rounds. Queues that
+arrive with 96,256 bytes carried from 512-byte frames take 14 frames in their
+first turn, and the queue with quantum 9,216 takes 10 frames per turn until it
+settles in the tenth round.
+
+The refunds in flight are kept when a queue empties. Dropping them would make
+the queue build its carry again from one quantum, so its first turns of every
+new backlog would be short. With them kept, a queue that returns with the
+same frames resumes at the turn length it had.
 
 Activations
 -----------
