@@ -322,7 +322,12 @@ equal priority. A group in DWRR mode ignores priorities and serves all its
 backlogged queues by DWRR. In DWRR, a backlogged queue is served until it has
 used its quantum plus any carried-over deficit, and then goes behind the other
 backlogged queues of its class. Over many rounds, queues with constant backlog
-get bytes in proportion to their quanta. The quantum is 9,216 bytes or more,
+get bytes in proportion to their quanta. Because a frame's length is known only
+some cycles after its pick, each pick is first counted as 9,216 bytes and
+corrected later. Over any window, a queue's bytes therefore differ from its
+proportional share by at most one quantum plus 9,216 bytes for each of its
+picks in flight (at most 16), and the difference does not grow with the
+window. The quantum is 9,216 bytes or more,
 so a queue at the head of the round always has a positive deficit.
 
 The groups of one port are served round robin, one pick per turn. Group
