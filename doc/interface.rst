@@ -326,8 +326,9 @@ get bytes in proportion to their quanta. Because a frame's length is known only
 some cycles after its pick, each pick is first counted as 9,216 bytes and
 corrected later. Over any window, a queue's bytes therefore differ from its
 proportional share by at most one quantum plus 9,216 bytes for each of its
-picks in flight (at most 16), and the difference does not grow with the
-window. The quantum is 9,216 bytes or more,
+picks in flight, and the difference does not grow with the window. A pick's
+length is known at most 16 cycles after the pick, so a queue has at most 16
+picks in flight. The quantum is 9,216 bytes or more,
 so a queue at the head of the round always has a positive deficit.
 
 The groups of one port are served round robin, one pick per turn. Group
