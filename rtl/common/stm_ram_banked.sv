@@ -46,8 +46,8 @@ module stm_ram_banked #(
   // Write buffer
   logic  [BUFFER_DEPTH-1:0] valid_r;
   logic  [BUFFER_DEPTH-1:0] valid_nxt;
-  logic  [      ADDR_W-1:0] addr_r        [BUFFER_DEPTH];
-  logic  [       WIDTH-1:0] data_r        [BUFFER_DEPTH];
+  logic  [      ADDR_W-1:0] addr_r            [BUFFER_DEPTH];
+  logic  [       WIDTH-1:0] data_r            [BUFFER_DEPTH];
 
   // Read side
   logic  [BUFFER_DEPTH-1:0] rd_match;
@@ -58,7 +58,7 @@ module stm_ram_banked #(
   logic  [       WIDTH-1:0] rd_hit_data_r;
   bank_t                    rd_bank_r;
   logic  [       WIDTH-1:0] rd_hold_r;
-  line_t                    bank_rd_data  [       BANKS];
+  line_t                    bank_rd_data      [       BANKS];
 
   // Write side
   logic                     wr_take;
@@ -68,15 +68,28 @@ module stm_ram_banked #(
   logic                     wr_alloc;
   logic  [     ENTRY_W-1:0] wr_slot;
   logic  [     ENTRY_W-1:0] free_slot;
+  logic                     first_valid;
+  logic  [     ENTRY_W-1:0] first_slot;
+  bank_t                    first_bank;
+  logic                     second_valid;
+  logic  [     ENTRY_W-1:0] second_slot;
+  bank_t                    second_bank;
+  logic                     first_blocked;
   logic                     drain;
   logic  [     ENTRY_W-1:0] drain_slot;
   bank_t                    drain_bank;
 
   // Macro controls
+  logic  [       BANKS-1:0] bank_read;
+  logic  [       BANKS-1:0] bank_drain_first;
+  logic  [       BANKS-1:0] bank_drain_second;
+  logic  [       BANKS-1:0] bank_direct;
+  row_t                     write_row         [       BANKS];
+  line_t                    write_line        [       BANKS];
   logic  [       BANKS-1:0] macro_enable;
   logic  [       BANKS-1:0] macro_write;
-  row_t                     macro_addr    [       BANKS];
-  line_t                    macro_wr_data [       BANKS];
+  row_t                     macro_addr        [       BANKS];
+  line_t                    macro_wr_data     [       BANKS];
 
   assign o_wr_ready = !(&valid_r);
   assign wr_take    = i_wr_en && o_wr_ready;
@@ -93,17 +106,37 @@ module stm_ram_banked #(
     rd_hit = |rd_match;
   end
 
-  // Pick the first buffered write whose bank is not being read
+  // Find the drain candidates from the buffer state alone
   always_comb begin
-    drain      = 1'b0;
-    drain_slot = '0;
+    first_valid = 1'b0;
+    first_slot  = '0;
     for (int i = BUFFER_DEPTH - 1; i >= 0; i--) begin
-      if (valid_r[i] && !(i_rd_en && bank_of(addr_r[i]) == bank_of(i_rd_addr))) begin
-        drain      = 1'b1;
-        drain_slot = ENTRY_W'(i);
+      if (valid_r[i]) begin
+        first_valid = 1'b1;
+        first_slot  = ENTRY_W'(i);
       end
     end
-    drain_bank = bank_of(addr_r[drain_slot]);
+    first_bank   = bank_of(addr_r[first_slot]);
+
+    second_valid = 1'b0;
+    second_slot  = '0;
+    for (int i = BUFFER_DEPTH - 1; i >= 0; i--) begin
+      if (valid_r[i] && bank_of(addr_r[i]) != first_bank) begin
+        second_valid = 1'b1;
+        second_slot  = ENTRY_W'(i);
+      end
+    end
+    second_bank = bank_of(addr_r[second_slot]);
+  end
+
+  // Drain the first buffered write whose bank is not being read. That is the
+  // first entry, or else the first entry of another bank, so the read only
+  // picks between two candidates found without it.
+  always_comb begin
+    first_blocked = i_rd_en && (bank_of(i_rd_addr) == first_bank);
+    drain         = first_blocked ? second_valid : first_valid;
+    drain_slot    = first_blocked ? second_slot : first_slot;
+    drain_bank    = first_blocked ? second_bank : first_bank;
   end
 
   // Route the incoming write
@@ -157,25 +190,35 @@ module stm_ram_banked #(
     end
   end
 
-  // Drive the banks
+  // Pick each bank's write. The two candidates lie in different banks, and the
+  // second drains only while the first one's bank is read.
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      macro_enable[b]  = 1'b0;
-      macro_write[b]   = 1'b0;
-      macro_addr[b]    = row_of(i_rd_addr);
-      macro_wr_data[b] = line_t'(i_wr_data);
-      if (i_rd_en && bank_of(i_rd_addr) == bank_t'(b)) begin
-        macro_enable[b] = 1'b1;
-      end else if (drain && drain_bank == bank_t'(b)) begin
-        macro_enable[b]  = 1'b1;
-        macro_write[b]   = 1'b1;
-        macro_addr[b]    = row_of(addr_r[drain_slot]);
-        macro_wr_data[b] = line_t'(data_r[drain_slot]);
-      end else if (wr_direct && bank_of(i_wr_addr) == bank_t'(b)) begin
-        macro_enable[b] = 1'b1;
-        macro_write[b]  = 1'b1;
-        macro_addr[b]   = row_of(i_wr_addr);
+      bank_read[b] = i_rd_en && (bank_of(i_rd_addr) == bank_t'(b));
+      bank_drain_first[b] = first_valid && (first_bank == bank_t'(b));
+      bank_drain_second[b] = second_valid && (second_bank == bank_t'(b));
+      bank_direct[b] = wr_direct && (bank_of(i_wr_addr) == bank_t'(b));
+      if (bank_drain_first[b]) begin
+        write_row[b]  = row_of(addr_r[first_slot]);
+        write_line[b] = line_t'(data_r[first_slot]);
+      end else if (bank_drain_second[b] && first_blocked) begin
+        write_row[b]  = row_of(addr_r[second_slot]);
+        write_line[b] = line_t'(data_r[second_slot]);
+      end else begin
+        write_row[b]  = row_of(i_wr_addr);
+        write_line[b] = line_t'(i_wr_data);
       end
+    end
+  end
+
+  // Drive the banks, with the read row going straight to the read bank
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      macro_enable[b] = bank_read[b] || bank_drain_first[b] || (bank_drain_second[b] && first_blocked)
+          || bank_direct[b];
+      macro_write[b] = !bank_read[b];
+      macro_addr[b] = bank_read[b] ? row_of(i_rd_addr) : write_row[b];
+      macro_wr_data[b] = write_line[b];
     end
   end
 
@@ -235,6 +278,18 @@ module stm_ram_banked #(
 
   one_entry_per_address :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> $onehot0(rd_match));
+
+  drain_not_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drain |-> !(i_rd_en && (drain_bank == bank_of(
+      i_rd_addr
+  ))));
+
+  one_write_per_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(drain && wr_direct && (drain_bank == bank_of(
+      i_wr_addr
+  ))));
 
   one_merge_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(wr_match));

@@ -105,6 +105,8 @@ module stm_regs
   endfunction
 
   // Write channel state
+  logic                           aw_ready_r;
+  logic                           w_ready_r;
   logic                           aw_held_r;
   logic        [      ADDR_W-1:0] aw_addr_r;
   logic                           w_held_r;
@@ -112,9 +114,17 @@ module stm_regs
   logic        [             3:0] w_strb_r;
   logic                           b_valid_r;
   logic        [             1:0] b_resp_r;
+  logic                           update_r;
+  logic                           aw_held_nxt;
+  logic                           w_held_nxt;
+  logic                           b_valid_nxt;
 
   // Read channel state
+  logic                           ar_ready_r;
+  logic                           ar_held_r;
+  logic        [      ADDR_W-1:0] ar_addr_r;
   logic                           r_valid_r;
+  logic                           r_valid_nxt;
   logic        [      DATA_W-1:0] r_data_r;
   logic        [             1:0] r_resp_r;
 
@@ -147,6 +157,7 @@ module stm_regs
 
   // Read decode
   logic                           ar_take;
+  logic        [      ADDR_W-1:0] read_word;
   stm_access_e                    read_access;
   logic        [      DATA_W-1:0] read_value;
 
@@ -172,10 +183,13 @@ module stm_regs
   logic                           tbl_load;
   logic        [            63:0] tbl_load_data;
 
-  // Accept one write and one read at a time
-  assign o_axil_awready = i_rst_n && !aw_held_r && !b_valid_r;
-  assign o_axil_wready = i_rst_n && !w_held_r && !b_valid_r;
-  assign o_axil_arready = i_rst_n && !r_valid_r;
+  // Accept one write and one read at a time. The readies come from registers
+  // that reset high and are gated by the reset on the way out, because a ready
+  // that must be low in reset and high in the first cycle after cannot be a
+  // register alone.
+  assign o_axil_awready = i_rst_n && aw_ready_r;
+  assign o_axil_wready = i_rst_n && w_ready_r;
+  assign o_axil_arready = i_rst_n && ar_ready_r;
   assign aw_take = i_axil_awvalid && o_axil_awready;
   assign w_take = i_axil_wvalid && o_axil_wready;
   assign ar_take = i_axil_arvalid && o_axil_arready;
@@ -198,34 +212,41 @@ module stm_regs
       end
     endcase
     write_ok      = write_apply && !write_error;
-    command_start = write_ok && (write_word == REG_TBL_CMD) && (command != 2'b00);
+    command_start = update_r && (write_word == REG_TBL_CMD) && (command != 2'b00);
     irq_clear     = '0;
-    if (write_ok && (write_word == REG_IRQ_STATUS)) begin
+    if (update_r && (write_word == REG_IRQ_STATUS)) begin
       irq_clear = IRQ_BITS'(merge('0, w_data_r, w_strb_r));
     end
   end
 
   // Hold address and data until both are in
+  always_comb begin
+    aw_held_nxt = (aw_held_r || aw_take) && !write_apply;
+    w_held_nxt  = (w_held_r || w_take) && !write_apply;
+    b_valid_nxt = write_apply || (b_valid_r && !i_axil_bready);
+  end
+
+  // Reply in the cycle after both are held and update the register file one
+  // cycle later. A read decodes its address in the cycle after acceptance, so
+  // the late update keeps the old value for a read accepted with the reply.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      aw_held_r <= 1'b0;
-      w_held_r  <= 1'b0;
-      b_valid_r <= 1'b0;
-      b_resp_r  <= RESP_OKAY;
+      aw_ready_r <= 1'b1;
+      w_ready_r  <= 1'b1;
+      aw_held_r  <= 1'b0;
+      w_held_r   <= 1'b0;
+      b_valid_r  <= 1'b0;
+      b_resp_r   <= RESP_OKAY;
+      update_r   <= 1'b0;
     end else begin
-      if (aw_take) begin
-        aw_held_r <= 1'b1;
-      end
-      if (w_take) begin
-        w_held_r <= 1'b1;
-      end
+      aw_ready_r <= !aw_held_nxt && !b_valid_nxt;
+      w_ready_r  <= !w_held_nxt && !b_valid_nxt;
+      aw_held_r  <= aw_held_nxt;
+      w_held_r   <= w_held_nxt;
+      b_valid_r  <= b_valid_nxt;
+      update_r   <= write_ok;
       if (write_apply) begin
-        aw_held_r <= 1'b0;
-        w_held_r  <= 1'b0;
-        b_valid_r <= 1'b1;
-        b_resp_r  <= write_error ? RESP_SLVERR : RESP_OKAY;
-      end else if (b_valid_r && i_axil_bready) begin
-        b_valid_r <= 1'b0;
+        b_resp_r <= write_error ? RESP_SLVERR : RESP_OKAY;
       end
     end
   end
@@ -267,7 +288,7 @@ module stm_regs
     end else begin
       init_done_r  <= i_init_done;
       irq_status_r <= (irq_status_r & ~irq_clear) | irq_event;
-      if (write_ok) begin
+      if (update_r) begin
         case (write_word)
           REG_IRQ_ENABLE: begin
             irq_enable_r <= IRQ_BITS'(merge(DATA_W'(irq_enable_r), w_data_r, w_strb_r));
@@ -301,13 +322,19 @@ module stm_regs
     end
   end
 
+  // Take the read address
+  always_ff @(posedge i_clk) begin
+    if (ar_take) begin
+      ar_addr_r <= i_axil_araddr;
+    end
+  end
+
   // Select read data
   always_comb begin
-    read_access = access_of(i_axil_araddr);
+    read_word   = {ar_addr_r[ADDR_W-1:2], 2'b00};
+    read_access = access_of(ar_addr_r);
     read_value  = '0;
-    case ({
-      i_axil_araddr[ADDR_W-1:2], 2'b00
-    })
+    case (read_word)
       REG_ID: read_value = ID_VALUE;
       REG_STATUS: read_value[STATUS_INIT_DONE] = i_init_done;
       REG_IRQ_STATUS: read_value = DATA_W'(irq_status_r);
@@ -358,11 +385,9 @@ module stm_regs
   end
 
   // Keep the oldest 16 reports of each kind; a read of the log removes its oldest entry
-  assign timeout_log_pop = ar_take && !timeout_log_empty
-                        && ({i_axil_araddr[ADDR_W-1:2], 2'b00} == REG_TIMEOUT_LOG);
+  assign timeout_log_pop = ar_held_r && !timeout_log_empty && (read_word == REG_TIMEOUT_LOG);
   assign timeout_log_push = i_timeout_valid && (!timeout_log_full || timeout_log_pop);
-  assign late_log_pop = ar_take && !late_log_empty
-                     && ({i_axil_araddr[ADDR_W-1:2], 2'b00} == REG_LATE_LOG);
+  assign late_log_pop = ar_held_r && !late_log_empty && (read_word == REG_LATE_LOG);
   assign late_log_push = i_late_valid && (!late_log_full || late_log_pop);
 
   stm_fifo #(
@@ -406,18 +431,24 @@ module stm_regs
     end
   end
 
-  // Capture the read reply at acceptance
+  // Capture the read reply in the cycle after acceptance
+  assign r_valid_nxt = ar_held_r || (r_valid_r && !i_axil_rready);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      r_valid_r <= 1'b0;
-      r_data_r  <= '0;
-      r_resp_r  <= RESP_OKAY;
-    end else if (ar_take) begin
-      r_valid_r <= 1'b1;
-      r_data_r  <= (read_access == ACCESS_NONE) ? '0 : read_value;
-      r_resp_r  <= (read_access == ACCESS_NONE) ? RESP_SLVERR : RESP_OKAY;
-    end else if (r_valid_r && i_axil_rready) begin
-      r_valid_r <= 1'b0;
+      ar_ready_r <= 1'b1;
+      ar_held_r  <= 1'b0;
+      r_valid_r  <= 1'b0;
+      r_data_r   <= '0;
+      r_resp_r   <= RESP_OKAY;
+    end else begin
+      ar_ready_r <= !ar_take && !r_valid_nxt;
+      ar_held_r  <= ar_take;
+      r_valid_r  <= r_valid_nxt;
+      if (ar_held_r) begin
+        r_data_r <= (read_access == ACCESS_NONE) ? '0 : read_value;
+        r_resp_r <= (read_access == ACCESS_NONE) ? RESP_SLVERR : RESP_OKAY;
+      end
     end
   end
 
@@ -505,7 +536,19 @@ module stm_regs
       (aw_held_r || b_valid_r) |-> !o_axil_awready);
 
   one_read_outstanding :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axil_rvalid |-> !o_axil_arready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ar_held_r || o_axil_rvalid) |-> !o_axil_arready);
+
+  // Ready registers follow the channel state
+  ready_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (aw_ready_r == (!aw_held_r && !b_valid_r)) && (w_ready_r == (!w_held_r && !b_valid_r))
+      && (ar_ready_r == (!ar_held_r && !r_valid_r)));
+
+  // The late update still finds the write's address and data held
+  update_holds_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      update_r |-> !o_axil_awready && !o_axil_wready && !write_apply);
 
   reply_after_apply :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_apply |=> o_axil_bvalid);
