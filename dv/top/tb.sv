@@ -129,7 +129,11 @@ module tb;
 
   // Reference model
   ref_order order_model;
+  ref_order_timeout timeout_model;
   ref_bufmgr buf_model;
+
+  // Timeout tests drive ordered release through the timeout model
+  bit timeout_mode = 1'b0;
 
   // Error log
   int errors = 0;
@@ -259,6 +263,8 @@ module tb;
 
   task automatic reset_models();
     order_model = new(FLOWS, ROB_ENTRIES);
+    timeout_model = new(order_model);
+    timeout_mode = 1'b0;
     buf_model = new(QUEUES, GROUPS, DESCRIPTORS);
     group_port = new[GROUPS];
     foreach (group_port[group]) group_port[group] = PORT_W'(group % PORTS);

@@ -73,7 +73,8 @@
     pending_rsp_t entry;
     stm_mode_e mode;
     entry.flow = flow;
-    entry.ticket = order_model.issue(flow, mode);
+    if (timeout_mode) entry.ticket = timeout_model.issue(flow, cycle, mode);
+    else entry.ticket = order_model.issue(flow, mode);
     entry.ordered = (mode == MODE_ORDERED);
     entry.due = cycle + TICKET_LATENCY;
     pending_rsp.push_back(entry);
@@ -144,7 +145,8 @@
   // Record one completion transfer in the model
   function automatic void completion_transfer(input item_t item);
     ref_cpl_e outcome;
-    outcome = order_model.complete(item.flow, item.ticket, item.skip, item.desc);
+    if (timeout_mode) outcome = timeout_model.complete(item.flow, item.ticket, item.skip, item.desc, cycle);
+    else outcome = order_model.complete(item.flow, item.ticket, item.skip, item.desc);
     completions_sent++;
     case (item.kind)
       ITEM_NORMAL: begin
@@ -275,7 +277,14 @@
     if (entry.ordered) begin
       logic [TICKET_W-1:0] ticket;
       stm_desc_t expected;
-      if (!order_model.release_next(entry.flow, ticket, expected)) begin
+      bit found;
+      if (timeout_mode) begin
+        apply_timeouts(entry.flow, 1'b0);
+        found = timeout_model.release_next(entry.flow, ticket, expected);
+      end else begin
+        found = order_model.release_next(entry.flow, ticket, expected);
+      end
+      if (!found) begin
         fail($sformatf("flow %0d released ticket %0d while an earlier ticket is not completed", entry.flow,
                        entry.ticket));
       end else if (ticket != TICKET_W'(entry.ticket)) begin
@@ -292,6 +301,48 @@
       enq_log_stalls.push_back(enq_stall_cycles);
     end
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Timeouts of lost tickets in the model
+
+  // The top level does not see a timeout when it happens, so the model skips a
+  // lost head either when a later ticket of its flow is released (it may have
+  // expired) or once it has surely been skipped (17 ticks and 8 cycles of
+  // pipeline). Tests space the losses of different flows so both give one order.
+  bit lost_ticket[int];
+  int lost_flows[$];
+
+  function automatic void lose_ticket(input int flow, input logic [TICKET_W-1:0] ticket);
+    lost_ticket[timeout_model.key_of(flow, ticket)] = 1'b1;
+    if (!listed(flow, lost_flows)) lost_flows.push_back(flow);
+  endfunction
+
+  function automatic void apply_timeouts(input int flow, input bit surely);
+    longint earliest;
+    longint latest;
+    timeout_window(timeout_model.timeout, earliest, latest);
+    forever begin
+      int head = timeout_model.first_open(flow);
+      int key;
+      bit due;
+      string problem;
+      if (head < 0) break;
+      key = timeout_model.key_of(flow, TICKET_W'(head));
+      if (!lost_ticket.exists(key)) break;
+      if (surely) due = timeout_model.age(flow, TICKET_W'(head), cycle) >= latest + 8;
+      else due = timeout_model.may_have_expired(flow, TICKET_W'(head), cycle);
+      if (!due) break;
+      problem = timeout_model.time_out(flow, TICKET_W'(head), cycle);
+      if (problem != "") fail($sformatf("timeout of flow %0d ticket %0d: %s", flow, head, problem));
+      lost_ticket.delete(key);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && timeout_mode) begin
+      foreach (lost_flows[index]) apply_timeouts(lost_flows[index], 1'b1);
+    end
+  end
 
   // Admission in the model, in the order the buffer manager sees the descriptors
   function automatic void ref_bufmgr_admit_check(input stm_desc_t desc);

@@ -140,6 +140,11 @@
     return 1'b1;
   endfunction
 
+  function automatic int model_settle();
+    if (timeout_mode) return timeout_model.settle();
+    return order_model.settle();
+  endfunction
+
   task automatic drain(input string where);
     int left;
     note($sformatf("draining (%s)", where));
@@ -151,7 +156,7 @@
     lost_percent = 0;
     answer_lost_percent = 0;
     `WAIT_FOR(egress_settled(), 20000 + 4 * resync_interval, "credit returns to settle")
-    left = order_model.settle();
+    left = model_settle();
     if (left != 0) fail($sformatf("%0d flows still hold releasable tickets in the model", left));
     if (buf_model.queued != 0) begin
       foreach (buf_model.length[queue]) begin
@@ -191,7 +196,7 @@
     logic [31:0] late;
     logic [15:0] drop_address;
     note("checking counters");
-    void'(order_model.settle());
+    void'(model_settle());
     reg_expect(16'h0100, order_model.cnt.tickets, "CNT_TICKETS");
     reg_expect(16'h0104, order_model.cnt.completions, "CNT_COMPLETIONS");
     reg_read(16'h0108, duplicates);
@@ -203,7 +208,7 @@
     reg_expect(16'h0114, order_model.cnt.skips, "CNT_SKIPS");
     reg_expect(16'h0118, order_model.cnt.released, "CNT_RELEASED");
     reg_expect(16'h011C, order_model.cnt.unordered, "CNT_UNORDERED");
-    reg_expect(REG_CNT_TIMEOUTS, order_model.cnt.timeouts, "CNT_TIMEOUTS");
+    reg_expect(REG_CNT_TIMEOUTS, timeout_mode ? timeout_model.timeouts : order_model.cnt.timeouts, "CNT_TIMEOUTS");
     reg_expect(16'h0140, buf_model.cnt.accepted, "CNT_ACCEPTED");
     reg_expect(16'h0144, buf_model.cnt.dequeued, "CNT_DEQUEUED");
     for (int reason = 0; reason < DROP_REASONS; reason++) begin
@@ -754,12 +759,89 @@
     return text;
   endfunction
 
+  localparam int DWRR_ROUNDS = 2400;
+  localparam int PICKS_IN_FLIGHT_MAX = 16;
+  localparam real LONG_RUN_FRACTION_MAX = 0.015;
+
+  // Check every window of the dequeue log while all queues stay backlogged.
+  // A window's error is a difference of two prefix errors, so the largest
+  // error over all windows is the spread of the prefix errors. The prefix
+  // error is kept scaled by the sum of the quanta to stay in integers.
+  task automatic check_dwrr_window(input int queues[$], input int quanta[3]);
+    longint quantum_sum = 0;
+    longint bytes[3] = '{0, 0, 0};
+    int frames[3] = '{0, 0, 0};
+    int loaded[3];
+    longint total = 0;
+    longint lowest[3] = '{0, 0, 0};
+    longint highest[3] = '{0, 0, 0};
+    int window_end = 0;
+    int quantum_list[] = new[3];
+    int priority_list[] = new[3];
+    bit backlogged[] = new[3];
+    real share[];
+    foreach (quanta[index]) begin
+      quantum_sum += quanta[index];
+      loaded[index] = DWRR_ROUNDS * (quanta[index] / QUANTUM_MIN);
+      quantum_list[index] = quanta[index];
+      priority_list[index] = 0;
+      backlogged[index] = 1'b1;
+    end
+    expected_share(quantum_list, priority_list, backlogged, ARB_DWRR, share);
+
+    // Walk the log up to the dequeue that empties the first queue
+    foreach (deq_log_queue[entry]) begin
+      int slot = -1;
+      bit emptied = 1'b0;
+      foreach (queues[index]) if (queues[index] == deq_log_queue[entry]) slot = index;
+      if (slot < 0) begin
+        fail($sformatf("DWRR: dequeue from queue %0d outside the group", deq_log_queue[entry]));
+        return;
+      end
+      bytes[slot] += deq_log_len[entry];
+      frames[slot]++;
+      total += deq_log_len[entry];
+      foreach (bytes[index]) begin
+        longint error = bytes[index] * quantum_sum - total * quanta[index];
+        if (error < lowest[index]) lowest[index] = error;
+        if (error > highest[index]) highest[index] = error;
+      end
+      window_end = entry;
+      foreach (frames[index]) if (frames[index] == loaded[index]) emptied = 1'b1;
+      if (emptied) break;
+    end
+    note($sformatf("DWRR window of %0d frames, %0d bytes, frames per queue %0d %0d %0d", window_end + 1, total,
+                   frames[0], frames[1], frames[2]));
+
+    // Short windows: one quantum plus 9,216 bytes per pick in flight
+    foreach (quanta[index]) begin
+      longint bound = longint'(quanta[index]) + PICKS_IN_FLIGHT_MAX * LEN_MAX;
+      real worst = real'(highest[index] - lowest[index]) / real'(quantum_sum);
+      measure($sformatf("dwrr_window_error_bytes_quantum_%0d", quanta[index]), worst);
+      if (highest[index] - lowest[index] > bound * quantum_sum)
+        fail($sformatf("DWRR: queue %0d is %0.0f bytes off its share over some window, bound %0d", queues[index],
+                       worst, bound));
+    end
+
+    // Long run: the same bound over the whole window, which must be a small fraction of it
+    foreach (quanta[index]) begin
+      real seen = real'(bytes[index]) / real'(total);
+      real tolerance = real'(longint'(quanta[index]) + PICKS_IN_FLIGHT_MAX * LEN_MAX) / real'(total);
+      measure($sformatf("dwrr_share_quantum_%0d", quanta[index]), seen);
+      if (tolerance > LONG_RUN_FRACTION_MAX)
+        fail($sformatf("DWRR window too short: bound is %0.3f of it", tolerance));
+      if (!top_share_close(seen, share[index], tolerance))
+        fail($sformatf("DWRR long-run share of queue %0d is %0.4f, expected %0.4f within %0.4f", queues[index], seen,
+                       share[index], tolerance));
+    end
+  endtask
+
   task automatic test_sched_share();
     int flow = 200;
     int port = 3;
     int sp_queues[$] = '{50, 49, 48};
     int dwrr_queues[$] = '{48, 49, 50};
-    int quanta[3] = '{9216, 18432, 27648};
+    int quanta[3] = '{QUANTUM_MIN, 2 * QUANTUM_MIN, 3 * QUANTUM_MIN};
     int rr_queues[$] = '{48, 304};
     start_block();
     traffic_defaults();
@@ -788,48 +870,29 @@
       end
     end
 
-    // DWRR share by quantum
+    // DWRR share by quantum, loads in proportion to the quanta
     note("DWRR share");
     set_port_limit(port, 0);
     set_group_sched(3, 1, port);
     foreach (dwrr_queues[index]) set_queue_sched(dwrr_queues[index], 0, quanta[index]);
-    load_script(flow, dwrr_queues, 400, 1024);
+    for (int round = 0; round < DWRR_ROUNDS; round++) begin
+      foreach (dwrr_queues[index]) begin
+        repeat (quanta[index] / QUANTUM_MIN) begin
+          desc_script_queue.push_back(dwrr_queues[index]);
+          desc_script_len.push_back(1024);
+          parser_script.push_back(flow);
+        end
+      end
+    end
+    wait_completions_done();
     deq_log_queue.delete();
     deq_log_len.delete();
     log_deq = 1'b1;
     set_port_limit(port, 32);
-    `WAIT_FOR(buf_model.queued == 0, 20000, "DWRR queues to empty")
+    `WAIT_FOR(buf_model.queued == 0, 200000, "DWRR queues to empty")
     log_deq = 1'b0;
-    begin
-      longint bytes[3] = '{0, 0, 0};
-      int frames[3] = '{0, 0, 0};
-      longint total = 0;
-      int quantum_list[] = new[3];
-      int priority_list[] = new[3];
-      bit backlogged[] = new[3];
-      real share[];
-      foreach (quanta[index]) begin
-        quantum_list[index] = quanta[index];
-        priority_list[index] = 0;
-        backlogged[index] = 1'b1;
-      end
-      expected_share(quantum_list, priority_list, backlogged, ARB_DWRR, share);
-      foreach (deq_log_queue[index]) begin
-        int slot = deq_log_queue[index] - 48;
-        if (frames[0] == 400 || frames[1] == 400 || frames[2] == 400) break;
-        bytes[slot] += deq_log_len[index];
-        frames[slot]++;
-        total += deq_log_len[index];
-      end
-      foreach (bytes[index]) begin
-        real seen = real'(bytes[index]) / real'(total);
-        real tolerance = real'(quanta[index] + 2048) / real'(total) + 0.005;
-        measure($sformatf("dwrr_share_quantum_%0d", quanta[index]), seen);
-        if (!top_share_close(seen, share[index], tolerance))
-          fail($sformatf("DWRR share of queue %0d is %0.3f, expected %0.3f", 48 + index, seen, share[index]));
-      end
-      note($sformatf("first DWRR turns (queue x frames): %s", run_lengths(deq_log_queue, 12)));
-    end
+    check_dwrr_window(dwrr_queues, quanta);
+    note($sformatf("first DWRR turns (queue x frames): %s", run_lengths(deq_log_queue, 12)));
 
     // Groups of one port take turns
     note("group round robin");
@@ -1282,6 +1345,208 @@
     check_counters();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Stuck-ticket timeout and its logs
+
+  localparam logic [31:0] TOP_TIMEOUT = 32'd2048;
+  localparam logic [31:0] TOP_LIFETIME = 32'd16384;
+  localparam logic [15:0] REG_CNT_LATE = 16'h010C;
+  localparam logic [15:0] REG_LATE_LOG_ADDRESS = 16'h0068;
+  localparam logic [31:0] IRQ_TIMEOUT_MASK = 32'(1 << IRQ_TIMEOUT);
+
+  function automatic int held_count(input int flow);
+    int count = 0;
+    foreach (held_items[index]) if (held_items[index].flow == flow) count++;
+    return count;
+  endfunction
+
+  // Take the held tickets of one flow, in ticket order
+  task automatic take_flow_held(input int flow, input int count, output item_t items[$]);
+    int index = 0;
+    items.delete();
+    `WAIT_FOR(held_count(flow) >= count, 2000, $sformatf("%0d tickets of flow %0d", count, flow))
+    while (index < held_items.size()) begin
+      if (held_items[index].flow == flow) begin
+        items.push_back(held_items[index]);
+        held_items.delete(index);
+      end else begin
+        index++;
+      end
+    end
+  endtask
+
+  task automatic wait_timeouts_applied();
+    `WAIT_FOR(lost_ticket.size() == 0, 4 * TOP_TIMEOUT, $sformatf("%0d lost tickets to time out", lost_ticket.size()))
+
+    // Let the counters catch up
+    wait_cycles(40);
+  endtask
+
+  // Read a log until it is empty; every read removes the oldest entry
+  task automatic check_log(input logic [15:0] address, input ref_event_log log, input string what);
+    int count = log.entries.size();
+    note($sformatf("reading %0d entries of %s", count, what));
+    for (int index = 0; index <= count; index++) begin
+      logic [31:0] expected = log.read();
+      reg_expect(address, expected, $sformatf("%s read %0d of %0d", what, index + 1, count + 1));
+    end
+  endtask
+
+  // IRQ_STATUS.TIMEOUT and o_irq, with only the TIMEOUT enable in use
+  task automatic check_timeout_irq(input bit set, input bit enabled, input string where);
+    logic [31:0] status;
+    reg_read(REG_IRQ_STATUS, status);
+    if (status[IRQ_TIMEOUT] != set)
+      fail($sformatf("IRQ_STATUS.TIMEOUT reads %0d %s, expected %0d", status[IRQ_TIMEOUT], where, set));
+    wait_cycles(2);
+    if (irq != (set && enabled))
+      fail($sformatf("o_irq is %0d %s, expected %0d", irq, where, set && enabled));
+  endtask
+
+  task automatic check_hold_dropped();
+    logic [31:0] data;
+    logic [1:0] resp;
+    axil_read(REG_HOLD_DROPPED, data, resp);
+    if (resp !== RESP_OKAY) fail($sformatf("HOLD_DROPPED read got response %0d", resp));
+    if (!timeout_model.exact || timeout_model.tied_drops != 0 || timeout_model.hold_dropped_maybe != 0) begin
+      fail($sformatf("HOLD_DROPPED cannot be checked exactly (%0d tied, %0d near the end, %s)",
+                     timeout_model.tied_drops, timeout_model.hold_dropped_maybe, timeout_model.inexact_reason));
+    end else if (data !== timeout_model.hold_dropped) begin
+      fail($sformatf("HOLD_DROPPED reads %0d, expected %0d", data, timeout_model.hold_dropped));
+    end
+    measure("hold_dropped", real'(data));
+  endtask
+
+  // Background traffic keeps running, so wait for the directed completions only
+  task automatic wait_direct_done();
+    `WAIT_FOR(direct_items.size() == 0, 2000, "directed completions")
+    wait_cycles(40);
+  endtask
+
+  // Late completion of a timed-out ticket, which the model must call late too
+  function automatic void send_late(input item_t item, input longint at);
+    item.kind = ITEM_RAW;
+    complete_at(item, at);
+  endfunction
+
+  task automatic test_timeout_logs();
+    int lossy = 10;
+    int dead = 11;
+    int lost_tickets[$] = '{2, 3, 9, 25};
+    int table_flows[$];
+    item_t items[$];
+    item_t lossy_items[$];
+    longint late_before;
+    start_block();
+    traffic_defaults();
+
+    // Timeout settings over the bus, mirrored in the model
+    note("timeout settings");
+    timeout_mode = 1'b1;
+    lost_ticket.delete();
+    lost_flows.delete();
+    timeout_model.timeout = TOP_TIMEOUT;
+    timeout_model.engine_lifetime = TOP_LIFETIME;
+    timeout_model.hold_slack = TOP_TIMEOUT / 16 + 16;
+    reg_write(REG_TIMEOUT, TOP_TIMEOUT);
+    reg_write(REG_ENGINE_LIFETIME, TOP_LIFETIME);
+    reg_expect(REG_TIMEOUT, TOP_TIMEOUT, "TIMEOUT");
+    reg_expect(REG_ENGINE_LIFETIME, TOP_LIFETIME, "ENGINE_LIFETIME");
+    reg_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    reg_write(REG_IRQ_ENABLE, 32'h0);
+
+    // Background flows that always complete in time
+    random_traffic_knobs();
+    resend_percent = 0;
+    out_of_window_percent = 0;
+    latency_max = 600;
+    parser_percent = 25;
+    pick_flows(16);
+    manual_flow[lossy] = 1'b1;
+    manual_flow[dead] = 1'b1;
+    for (int flow = 20; flow < 36; flow++) begin
+      table_flows.push_back(flow);
+      manual_flow[flow] = 1'b1;
+    end
+    parser_on = 1'b1;
+
+    // Lossy engine: four tickets never come back, the rest in random order
+    note("lossy engine");
+    repeat (32) parser_script.push_back(lossy);
+    take_flow_held(lossy, 32, lossy_items);
+    items = lossy_items;
+    items.shuffle();
+    foreach (items[index]) begin
+      if (listed(int'(items[index].ticket), lost_tickets)) lose_ticket(lossy, items[index].ticket);
+      else complete_at(items[index], cycle + 1);
+    end
+    wait_timeouts_applied();
+    reg_expect(REG_CNT_TIMEOUTS, timeout_model.timeouts, "CNT_TIMEOUTS after the lossy engine");
+    check_timeout_irq(1'b1, 1'b0, "after the lossy engine, enable off");
+    reg_write(REG_IRQ_ENABLE, IRQ_TIMEOUT_MASK);
+    check_timeout_irq(1'b1, 1'b1, "after the lossy engine, enable on");
+    reg_write(REG_IRQ_STATUS, IRQ_TIMEOUT_MASK);
+    check_timeout_irq(1'b0, 1'b1, "after clearing");
+    check_log(REG_TIMEOUT_LOG, timeout_model.timeout_log, "TIMEOUT_LOG");
+
+    // Late completions of two lost tickets, one of them twice
+    note("late completions");
+    late_before = order_model.cnt.late;
+    send_late(lossy_items[3], cycle + 2);
+    send_late(lossy_items[25], cycle + 20);
+    send_late(lossy_items[3], cycle + 40);
+    wait_direct_done();
+    if (order_model.cnt.late != late_before + 3)
+      fail($sformatf("the model calls %0d of 3 completions late", order_model.cnt.late - late_before));
+    reg_expect(REG_CNT_LATE, order_model.cnt.late, "CNT_LATE");
+    check_log(REG_LATE_LOG_ADDRESS, timeout_model.late_log, "LATE_LOG");
+
+    // Dead engine: 24 timeouts into a log of 16
+    note("dead engine");
+    repeat (24) parser_script.push_back(dead);
+    take_flow_held(dead, 24, items);
+    foreach (items[index]) lose_ticket(dead, items[index].ticket);
+    wait_timeouts_applied();
+    reg_expect(REG_CNT_TIMEOUTS, timeout_model.timeouts, "CNT_TIMEOUTS after the dead engine");
+    check_timeout_irq(1'b1, 1'b1, "after the dead engine");
+    reg_expect(REG_TIMEOUT_LOG_LOST, timeout_model.timeout_log.lost, "TIMEOUT_LOG_LOST");
+    check_log(REG_TIMEOUT_LOG, timeout_model.timeout_log, "TIMEOUT_LOG after overflow");
+    reg_write(REG_IRQ_STATUS, IRQ_TIMEOUT_MASK);
+    check_timeout_irq(1'b0, 1'b1, "after clearing the dead engine's timeouts");
+
+    // Twenty late completions of the dead flow into a log of 16
+    note("late log overflow");
+    for (int index = 0; index < 20; index++) send_late(items[index], cycle + 2 + 3 * index);
+    wait_direct_done();
+    reg_expect(REG_LATE_LOG_LOST, timeout_model.late_log.lost, "LATE_LOG_LOST");
+    check_log(REG_LATE_LOG_ADDRESS, timeout_model.late_log, "LATE_LOG after overflow");
+
+    // Sixteen more ranges, 200 cycles apart, so the two oldest are dropped early
+    note("hold table");
+    foreach (table_flows[index]) begin
+      item_t single[$];
+      parser_script.push_back(table_flows[index]);
+      take_flow_held(table_flows[index], 1, single);
+      lose_ticket(table_flows[index], single[0].ticket);
+      wait_cycles(200);
+    end
+    wait_timeouts_applied();
+    reg_expect(REG_CNT_TIMEOUTS, timeout_model.timeouts, "CNT_TIMEOUTS after the hold table");
+    check_timeout_irq(1'b1, 1'b1, "after the hold table");
+    check_log(REG_TIMEOUT_LOG, timeout_model.timeout_log, "TIMEOUT_LOG of the hold table");
+    reg_expect(REG_TIMEOUT_LOG_LOST, timeout_model.timeout_log.lost, "TIMEOUT_LOG_LOST after the hold table");
+    if (timeout_model.hold_dropped != 2)
+      fail($sformatf("the model drops %0d ranges early, the test expects 2", timeout_model.hold_dropped));
+    check_hold_dropped();
+    measure("timeouts", real'(timeout_model.timeouts));
+
+    // Background flows in order and exactly once
+    parser_on = 1'b0;
+    drain("timeout");
+    check_counters();
+    check_pool();
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "smoke": test_smoke();
@@ -1298,6 +1563,7 @@
       "reset_traffic": test_reset_traffic();
       "registers": test_registers();
       "pool": test_pool();
+      "timeout_logs": test_timeout_logs();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
