@@ -480,8 +480,10 @@ credit_resync    Lost returns healed by sync requests at          Dequeue stream
                  at all with the interval at 0
 queue_rate       Every queue holds two descriptors, then at       Admission and queues (target a)
                  least 0.98 enqueues and 0.98 dequeues per cycle
-sched_share      Strict priority order, DWRR byte share against   Scheduling
-                 the quanta, and groups of one port in turn
+sched_share      Strict priority order, DWRR share of three       Scheduling
+                 queues with quanta 1:2:3 and 1,024-byte frames
+                 over 14,400 frames, and groups of one port in
+                 turn (see below)
 admission        Queue, group, shared and error drops with the    Admission and queues
                  ports stopped, per-queue drops, ``QUEUE_STAT``,
                  ``GROUP_ADM``, ``IRQ_STATUS.DROP`` and a
@@ -493,7 +495,68 @@ reset_traffic    ``i_rst_n`` in mid-traffic, then a ticket,       Reset and init
                  a completion, a credit return and both AXI
                  channels in the first cycle after it, a table
                  command during the sweep, and traffic after it
+timeout_logs     ``TIMEOUT`` = 2,048 and ``ENGINE_LIFETIME`` =    Timeout, Registers, Interrupts
+                 16,384 written over the bus. A lossy engine
+                 drops 4 of 32 tickets, a dead engine all 24 of
+                 its own, and 16 flows lose one ticket each,
+                 200 cycles apart. ``CNT_TIMEOUTS``, both logs
+                 in order and emptied by reads, 8 timeout and 4
+                 late entries lost, ``HOLD_DROPPED`` = 2,
+                 ``IRQ_STATUS.TIMEOUT`` with and without its
+                 enable, ``o_irq``, and 16 background flows
+                 delivered in order and exactly once
 ================ ================================================ ===================================
 
-The top-level tests do not exercise the stuck-ticket timeout, since every
-engine completes within 900 cycles.
+In ``sched_share`` the dequeue log is checked over every window in which the
+three queues stay backlogged. A queue's bytes in a window must lie within one
+quantum plus 9,216 bytes for each of 16 picks in flight of its proportional
+share. The bench cannot see how many picks are in flight, so it uses the
+largest number the specification allows. The whole window is long enough for
+that bound to be at most 1.5 % of its bytes, and the long-run share must lie
+within it.
+
+Every engine of the other tests completes within 900 cycles, so only
+``timeout_logs`` exercises the stuck-ticket timeout. The top level does not
+see a timeout when it happens. The model therefore skips a lost ticket either
+when a later ticket of its flow is released, which fails the test if the
+ticket cannot have expired yet, or once 17 ticks and 8 cycles have passed since
+its issue. The losses of different flows lie more than one tick plus 8 cycles
+apart, so both give the order in which the block logs them. The hold table is
+modelled with 144 cycles of slack around each join for the same reason. The
+two ranges that are dropped early are each more than one lifetime tick older
+than every other range, so ``HOLD_DROPPED`` is exact.
+
+Planned tests
+~~~~~~~~~~~~~
+
+These tests wait for parts that are not built in this release. They are not
+written and not listed in ``dv/tests.list``.
+
+================= ================================================ =================== ======================
+Test              What it checks                                   Specification rule  Status
+================= ================================================ =================== ======================
+soft_reset        ``CTRL.SOFT_RESET`` in mid-traffic keeps every   Soft reset          planned, not written
+                  flow's next ticket, so the next request
+                  continues the numbering, and sets now-serving
+                  equal to it. An engine that completes a ticket
+                  issued before the soft reset is rejected as
+                  late. Each
+                  port keeps its sent and consumed counts, so the
+                  egress's running count after the soft reset
+                  still heals the outstanding count and no port
+                  exceeds its limit
+shaper_rate_drop  A node parked in deep debt gets a shaper write   Shaping             planned, not written
+                  that lowers its rate. Its debt is clamped to the
+                  new allowance and its due time, recomputed with
+                  the new rate, lies within the coarse wheel's
+                  horizon
+shaper_debt_edge  A 1 Gb/s node at 9,200 bytes of debt is offered  Shaping             planned, not written
+                  a 9,216-byte frame. A pick is allowed only while
+                  its tokens less 9,216 bytes for every pick of
+                  unknown length, the candidate included, stay at
+                  or above minus the allowance. At 1 Gb/s the
+                  allowance is 9,216 bytes, because 8,192 cycles
+                  earn only about 2,300 bytes at 450 MHz, so with
+                  no other pick in flight the node is not picked
+                  until its tokens are back at 0
+================= ================================================ =================== ======================

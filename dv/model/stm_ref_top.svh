@@ -31,7 +31,7 @@
     return int'(group_port[group]);
   endfunction
 
-  // Byte share against the DWRR expectation, within one frame per round
+  // Byte share against the DWRR expectation, within a tolerance
   function automatic bit top_share_close(input real seen, input real expected, input real tolerance);
     return (seen >= expected - tolerance) && (seen <= expected + tolerance);
   endfunction
