@@ -26,34 +26,37 @@ state, a state with an empty ROB is reachable) together with the checker's own
 stuttering-deadlock test. The release model checks progress through
 invariants instead, because its liveness pass did not finish within the
 limit: every entry that is not head is linked from a valid predecessor, the
-served ticket's entry is head, and the release never idles while an entry is
-releasable. With the timeout able to skip any incomplete head, these imply
-that every entry leaves.
+served ticket's entry is head, and the ready list holds exactly the
+releasable entries, each once. The release takes the front of the ready list
+in every cycle in which it is not empty. With the timeout able to skip any
+incomplete head, these imply that every entry leaves.
 
 Running the models
 ------------------
 
 Run ``make model`` from the top of the repository. It installs rumur with
 apt-get if it is missing, generates each verifier, compiles it with
-``cc -O2 -mcx16`` and runs it with a limit of 300 s. Any error, invariant or
+``cc -O2 -mcx16`` and runs it with a limit of 300 s. The ticket model is run
+in two configurations. ``ticket`` has every rule with one engine, and
+``ticket_modes`` has two engines and mode writes but no timeout. The
+Makefile derives ``ticket_modes`` from ``ticket.m`` by setting its constants
+``ENGINES``, ``CHANNEL`` and ``TIMEOUTS``. Any error, invariant or
 assertion failure, deadlock or time-out fails the target. You can also run
-one model with ``make -C dv/murphi ticket`` or ``make -C dv/murphi release``.
+one model with ``make -C dv/murphi ticket``, ``ticket_modes`` or ``release``.
 The logs and counterexample traces are written to ``build/murphi/``.
 
-============ ===== ====== ======= ======== ================ ======== ========
-Model        Flows Ticket ROB     Engines  Completions in   States   Time
-                   bits   entries          flight
-============ ===== ====== ======= ======== ================ ======== ========
-``ticket``   1     3      2       2        2                over 11 M     over 300 s
-``release``  2     2      2       2        1                1,608,233     28 s
-============ ===== ====== ======= ======== ================ ======== ========
+================ ===== ====== ======= ======= =========== ========== ======
+Model            Flows Ticket ROB     Engines Completions States     Time
+                       bits   entries         in flight
+================ ===== ====== ======= ======= =========== ========== ======
+``ticket``       1     3      2       1       1           493,152    26 s  
+``ticket_modes`` 1     3      2       2       2           356,240    17 s  
+``release``      2     2      2       2       1           941,312    60 s  
+================ ===== ====== ======= ======= =========== ========== ======
 
-The times were measured on a shared 8-core machine under load. The ticket
-model does not finish within the limit since the hold was made a range of
-tickets, so ``make model`` fails on it. It must be cut down further, for
-example to one engine or to a hold of a single ticket with mode writes
-disabled, before its result counts. Its earlier versions, which found
-counterexamples 1 to 4 and 8, ran in under a minute.
+The times were measured by ``make model`` on a shared 8-core machine under
+load, with the verifier's default thread count. ``ticket_modes`` has no
+timeout, so its engines never die, because nothing would skip their tickets.
 
 Ticket model
 ------------
@@ -63,7 +66,8 @@ its mode, boundary and timed-out ticket hold, and one ROB slot per ticket
 number. Each engine holds one ticket and can complete it, skip it, send it
 twice or die. Completions arrive in any order. The timeout may skip any
 incomplete head at any time, because the model has no clock. A mode write can
-happen at any time.
+happen at any time. It is refused while the boundary is in force or the hold
+is valid.
 
 Every completion is classified by the block's rules and compared with what
 the engines actually sent: a completion of an outstanding ordered ticket must
@@ -72,10 +76,13 @@ ticket number, an ordered completion must never pass as unordered, and an
 unordered completion must never be dropped. With 3-bit tickets the flow wraps
 after eight tickets, so stale completions meet reissued tickets.
 
-Engines are assumed to answer within their lifetime. The model removes a
-duplicate or an unordered completion once its flow has issued half the ticket
-space past it (2,048 tickets at full size), and removes the late completions
-of timed-out tickets when the lifetime of the flow's hold ends.
+Engines return every completion of a ticket, duplicates included, before their
+flow has issued half the ticket space past it (2,048 tickets at full size).
+The model therefore holds a request until nothing of the ticket half the space
+behind it is left with an engine or in flight. The boundary is retired by the
+issue of ticket ``B + 4``. The late completions of timed-out tickets are
+removed when the hold's lifetime ends, which can happen at any time and never
+because of a late completion.
 
 Release model
 -------------
@@ -90,11 +97,13 @@ new head as free inputs. The state contains:
 * the flow table with next ticket, now serving and last entry,
 * issue stage 2 (allocation and link), the completion tag-match stage and the
   ordering stage,
-* the round-robin pointer of the release engine.
+* the ready list, in the order in which its entries became releasable.
 
 Within a cycle, completions, the timeout and the release act on the entry bits
-at one stage. A release frees its entry, writes now serving and sets head on
-the successor, and an expired successor is skipped in the same cycle. A new
+at one stage. A release takes the front of the ready list, frees its entry,
+writes now serving and sets head on the successor, and an expired successor is
+skipped in the same cycle. A head completed or timed out in the cycle is
+appended to the ready list, then a successor that is already complete. A new
 entry is linked behind the flow's last entry unless that entry is gone or is
 released in the same cycle, in which case it becomes head. The free entry is
 the lowest one that is free at the clock edge.
@@ -104,6 +113,21 @@ What the models leave out
 
 * The ticket model has one flow, because flows share only the ROB capacity,
   and the release model covers two flows on one ROB.
+* ``ticket`` has one engine and one completion in flight. Two engines with two
+  completions in flight and every rule did not finish within 300 s (over 1.6
+  million states). Duplicates still meet other completions in ``ticket``,
+  because the engine can send its duplicate, have it delivered and then send
+  the completion after a reissue.
+* ``ticket_modes`` has two engines and two completions in flight but no
+  timeout and no engine death. It covers mode writes against completions in
+  any order. A mode write against a timed-out ticket and its hold is covered
+  only by ``ticket`` with one engine.
+* The hold is one range per flow, which every timed-out ticket joins. The
+  rules for joining a range, the table size and the early drop of a range
+  (``HOLD_DROPPED``) are left out.
+* In the ticket model a request of ticket ``B + 4`` waits while ordered
+  tickets before the boundary are outstanding (decision 3). With 3-bit
+  tickets the flow would otherwise come round to its own outstanding tickets.
 * The release model uses 2-bit tickets and 2 entries. Wrap-around and the
   window rules are covered by the ticket model. Only one completion is in
   flight between the engines and the block, but the engines still return
@@ -120,48 +144,51 @@ What the models leave out
   taken when one entry is free and not claimed by stage 2.
 * The descriptor RAM, its write queue, the output FIFOs and enqueue
   backpressure are left out.
-* Release order between flows is checked only for progress. The round-robin
-  pointer is modelled, but no fairness bound is checked.
+* The bound of one release per other releasable flow is not checked. The
+  model checks only that the ready list holds the releasable entries and
+  that the release takes its front in every cycle.
 
 Rules the specification must state
 ----------------------------------
 
-The models needed these rules to pass. Each should be stated in the interface
-specification, under Ticket requests and Completions.
+The models needed these rules to pass. The interface specification states
+each of them in the section named, except decision 3.
 
-#. A mode write is refused while the flow's previous boundary is still in
-   force, whichever way the previous write switched the mode. Refusing only
-   while ordered tickets before the boundary are outstanding is not enough
-   (counterexample 1).
-#. The boundary is retired only once no completion from before it can still
-   arrive. Either an engine must return every unordered completion before its
-   flow has issued 2,048 further tickets, or the boundary is kept for
-   ``ENGINE_LIFETIME`` cycles after the write and a request that would take
-   ticket ``B + 2048`` waits until then (counterexample 4).
+#. A mode write is refused while the flow's previous boundary is in force,
+   whichever way the previous write switched the mode, and while the flow has
+   timed-out tickets remembered (Release mode and the boundary,
+   counterexamples 1 and 9).
+#. Engines return every completion, duplicates included, before their flow
+   has issued 2,048 further tickets, and the boundary is retired by the issue
+   of ticket ``B + 2048`` once no ordered ticket before ``B`` is outstanding
+   (Release mode and the boundary, counterexamples 4 and 10).
+#. While ordered tickets before ``B`` are outstanding, the specification
+   handles tickets from ``B + 2048`` on in the old mode. An unordered
+   completion of such a ticket is then dropped. The model holds the request
+   for ticket ``B + 2048`` instead, until the timeout has skipped the old
+   tickets. The specification should state one of the two, and the hold
+   would be a second case in which ``o_tkt_ready`` depends on
+   ``i_tkt_flow``.
 #. A completion of a remembered timed-out ticket is late, whatever the mode
-   and the boundary say. The hold lookup comes before the mode test
-   (counterexample 2).
-#. A late completion does not end the hold of its ticket. The hold lasts until
-   ``ENGINE_LIFETIME`` has passed since the last timeout of the flow, because
-   an engine may send a second copy (counterexample 3).
+   and the boundary say (Ordered completions, counterexample 2).
+#. A late completion does not end the hold, and a range lasts its full
+   lifetime (Timeout, counterexample 3).
 #. A completion and the timeout of the same entry in one cycle: the
-   completion wins, the descriptor is released and no timeout is logged
-   (counterexample 6).
-#. A ticket issued in the cycle in which its flow's last entry is released
-   becomes head itself and is not linked behind the released entry
-   (counterexample 5).
+   completion wins and the descriptor is released (Timeout,
+   counterexample 6).
+#. A ticket issued in the cycle in which its flow's last outstanding ticket is
+   released becomes now serving at once (Ordered completions,
+   counterexample 5).
 #. An entry released in a cycle is handed out again no earlier than the next
    cycle's allocation choice. A completion that matched the entry in the
    tag-match stage then misses at the ordering stage. If the tag stage is
    made deeper, the ordering stage must compare the tag again
-   (counterexample 7).
+   (counterexample 7). This is a rule of the unit's design, not of the
+   interface.
 #. The hold covers every ticket from the first to the last timed-out ticket
-   of its range, and a range never spans a mode write. The model refuses a
-   mode write while a hold is active. The specification may instead start
-   a new range at each boundary, but must state one of them
-   (counterexample 9).
-#. Engines must not send a duplicate completion, or the completion of an
-   unordered ticket, after their flow has issued 2,048 further tickets.
+   of its range (Timeout, counterexample 8).
+#. Release serves releasable tickets in the order in which they became
+   releasable (Ordered completions).
 
 Counterexamples and the directed tests they become
 --------------------------------------------------
@@ -197,9 +224,10 @@ Counterexamples and the directed tests they become
    ticket 0 while the flow issues tickets 1 to 2,048 unordered. The flow is
    then switched to ordered and the completion of ticket 0 arrives. Its
    distance from the boundary puts it in the new, ordered mode, and it is
-   dropped. Test: as described, with the completion of ticket 0 sent last.
-   Expected: per rule 2, the descriptor reaches admission as unordered, or
-   the specification states that such a completion is dropped and counted.
+   dropped. The engine rule of decision 2 forbids this order. Test: issue
+   unordered tickets 0 to 2,046 to a flow, switch it to ordered, and send the
+   completion of ticket 0 before ticket 2,048 is requested. Expected: the
+   descriptor reaches admission as unordered and ``CNT_UNORDERED`` counts it.
 5. **Issue meets the release of the flow's last entry.** Ticket 0 of a flow is
    released in the cycle in which ticket 1 reaches the allocation stage. If
    ticket 1 is linked behind the entry of ticket 0, it never becomes head and
@@ -236,22 +264,31 @@ Counterexamples and the directed tests they become
    ordered, and ticket 2 times out. A range from 0 to 2 holds unordered
    ticket 1, whose completion is then dropped as late. Test: as described,
    with the completion of ticket 1 sent after the second timeout. Expected:
-   the second mode write is refused while the hold lasts, or the completion
-   of ticket 1 reaches admission as unordered.
+   the second mode write is refused with ``TBL_STATUS.ERROR`` while the hold
+   lasts, and the completion of ticket 1 reaches admission as unordered.
+10. **Duplicate of an old ordered ticket after the boundary retires.** Ordered
+    ticket 0 is with its engine, which sends it twice. The flow is switched to
+    unordered and issues tickets up to ``B + 2048``, so the boundary retires,
+    and only then does the second copy arrive. It now belongs to the
+    unordered mode and passes to admission. The model found this when it
+    kept a duplicate of an outstanding ticket past the 2,048 tickets. Test:
+    hold both copies of ordered ticket 0, write unordered, release ticket 0
+    with the first copy, then send the second copy while the flow has issued
+    2,047 tickets past ticket 0. Expected: the copy is counted late, dropped,
+    and ``CNT_UNORDERED`` does not change.
 
 Findings in the RTL
 -------------------
 
 The release model follows ``stm_order_rob`` in its stages, its allocation
-from the valid bits at the clock edge, its link rule and its completion-wins
-rule. These differences from the specification were found:
+from the valid bits at the clock edge, its link rule, its completion-wins rule
+and its ready list. These differences from the specification remain:
 
-* The release engine takes entries from a ready list in the order in which
-  they became releasable, not round robin over flows as the specification
-  states. The bound of one release per other releasable flow still holds,
-  but the specification should state which order is meant.
-* The boundary is retired when the flow issues ticket ``B + 2048``, with no
-  lifetime condition (rule 2).
 * A late completion of the first or last ticket of a hold range removes that
-  ticket from the range (rule 4).
-* A second mode write after a switch to ordered is accepted at once (rule 1).
+  ticket from the range (decision 5).
+* A second mode write after a switch to ordered is accepted at once. The
+  refusal looks only for ordered tickets before the boundary of an unordered
+  flow (decision 1).
+* The request for ticket ``B + 2048`` is not held while old ordered tickets
+  are outstanding, which matches the specification but not the model
+  (decision 3).

@@ -1,7 +1,7 @@
 # Ordered release models
 
 BUILD ?= ../../build/murphi
-MODELS := ticket release
+MODELS := ticket ticket_modes release
 TIME_LIMIT ?= 300
 CC ?= cc
 CFLAGS := -O2 -mcx16
@@ -22,9 +22,20 @@ rumur:
 $(BUILD):
 	mkdir -p $@
 
+# Derive the mode-write configuration of the ticket model
+# Engines never die here because nothing would skip their tickets.
+$(BUILD)/ticket_modes.m: ticket.m | $(BUILD)
+	@echo "model ticket_modes: two engines, mode writes, no timeouts"
+	sed -e 's/^  ENGINES: .*/  ENGINES: 2;/' -e 's/^  CHANNEL: .*/  CHANNEL: 2;/' \
+	    -e 's/^  TIMEOUTS: .*/  TIMEOUTS: 0;/' $< > $@
+
 # Generate and compile each verifier
 $(BUILD)/%.c: %.m | rumur $(BUILD)
 	@echo "model $*: generating the verifier"
+	rumur $(RUMUR_FLAGS) --output $@ $<
+
+$(BUILD)/ticket_modes.c: $(BUILD)/ticket_modes.m | rumur
+	@echo "model ticket_modes: generating the verifier"
 	rumur $(RUMUR_FLAGS) --output $@ $<
 
 $(BUILD)/%: $(BUILD)/%.c
@@ -48,4 +59,4 @@ $(MODELS): %: $(BUILD)/%
 	echo "model $@: pass in $$seconds s"
 
 clean:
-	rm -f $(addprefix $(BUILD)/,$(MODELS) $(MODELS:=.c) $(MODELS:=.log))
+	rm -f $(addprefix $(BUILD)/,$(MODELS) $(MODELS:=.c) $(MODELS:=.log) ticket_modes.m)

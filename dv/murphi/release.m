@@ -14,6 +14,7 @@ type
   slot_t: scalarset(CHANNEL);
   ticket_t: 0..TICKETS-1;
   seq_t: 0..TICKETS-1;
+  count_t: 0..ROB_ENTRIES;
 
   entry_rec: record
     valid: boolean;
@@ -78,7 +79,8 @@ var
   stage2: issue_rec;
   tag_stage: completion_rec;
   order_stage: completion_rec;
-  last_served: flow_t;
+  ready: array [entry_t] of entry_t;
+  ready_count: count_t;
   engines: array [engine_t] of engine_rec;
   channel: array [slot_t] of message_rec;
 
@@ -95,20 +97,27 @@ begin
   return rob[e].valid & rob[e].head & rob[e].complete;
 end;
 
-function flow_ready(f: flow_t): boolean;
+function listed(e: entry_t): boolean;
 begin
-  return exists e: entry_t do releasable(e) & rob[e].flow = f end;
+  return exists k: entry_t do k < ready_count & ready[k] = e end;
 end;
 
-function flow_entry(f: flow_t): entry_t;
-var found: entry_t;
+procedure append_ready(e: entry_t);
 begin
-  for e: entry_t do
-    if releasable(e) & rob[e].flow = f then
-      found := e;
+  assert ready_count < ROB_ENTRIES "ready list overflow";
+  ready[ready_count] := e;
+  ready_count := ready_count + 1;
+end;
+
+procedure pop_ready();
+begin
+  for k: entry_t do
+    if k + 1 < ready_count then
+      ready[k] := ready[k + 1];
     end;
   end;
-  return found;
+  ready_count := ready_count - 1;
+  undefine ready[ready_count];
 end;
 
 -- entry that the next allocation takes
@@ -247,7 +256,10 @@ begin
   undefine stage2.seq;
   clear_completion(tag_stage);
   clear_completion(order_stage);
-  undefine last_served;
+  for k: entry_t do
+    undefine ready[k];
+  end;
+  ready_count := 0;
   for e: engine_t do
     free_engine(e);
   end;
@@ -270,8 +282,8 @@ ruleset ask: boolean; request: flow_t;
     & (!arm | (rob[offer].valid & rob[offer].head & !rob[offer].complete))
   ==>
   var alloc: entry_t;
-      served: flow_t;
       any_release: boolean;
+      head_done: boolean;
       released: entry_t;
       successor_valid: boolean;
       successor: entry_t;
@@ -311,22 +323,11 @@ ruleset ask: boolean; request: flow_t;
       drop_message(input);
     end;
 
-    -- Pick the release, round robin over flows
-    any_release := false;
-    for k: flow_t do
-      if !any_release & flow_ready(k) & (isundefined(last_served) | k != last_served) then
-        served := k;
-        any_release := true;
-      end;
-    end;
-    if !any_release & !isundefined(last_served) then
-      if flow_ready(last_served) then
-        served := last_served;
-        any_release := true;
-      end;
-    end;
+    -- Take the release from the front of the ready list
+    any_release := ready_count > 0;
     if any_release then
-      released := flow_entry(served);
+      released := ready[0];
+      assert releasable(released) "ready list holds an entry that cannot leave";
       successor_valid := rob[released].link_valid;
       if successor_valid then
         successor := rob[released].link;
@@ -356,8 +357,10 @@ ruleset ask: boolean; request: flow_t;
     end;
 
     -- Apply the completion
+    head_done := false;
     if accept then
       e := order_stage.entry;
+      head_done := rob[e].head;
       assert rob[e].flow = order_stage.flow & rob[e].ticket = order_stage.ticket
         "completion accepted on another ticket's entry";
       assert rob[e].seq = order_stage.seq "stale completion accepted";
@@ -375,6 +378,17 @@ ruleset ask: boolean; request: flow_t;
       rob[offer].skip := true;
     end;
 
+    -- Append heads completed in this cycle behind the waiting ones
+    if any_release then
+      pop_ready();
+    end;
+    if head_done then
+      append_ready(order_stage.entry);
+    end;
+    if timeout_fire then
+      append_ready(offer);
+    end;
+
     -- Release one entry
     if any_release then
       f := rob[released].flow;
@@ -388,13 +402,15 @@ ruleset ask: boolean; request: flow_t;
       end;
       expect[f] := (expect[f] + 1) % TICKETS;
       flows[f].serving := (t + 1) % TICKETS;
-      last_served := served;
       if successor_valid then
         assert rob[successor].valid & rob[successor].flow = f "link to a foreign entry";
         rob[successor].head := true;
         if expired & !rob[successor].complete & !(accept & order_stage.entry = successor) then
           rob[successor].complete := true;
           rob[successor].skip := true;
+        end;
+        if rob[successor].complete then
+          append_ready(successor);
         end;
       end;
       if flows[f].last = released then
@@ -518,12 +534,18 @@ invariant "served ticket has a head"
   end;
 
 -- Progress. An incomplete head can always be skipped by the timeout and a
--- complete one is released, so these two keep every entry reachable.
+-- complete one waits in the ready list, which loses one entry every cycle, so
+-- these keep every entry reachable.
 invariant "waiting entries are linked"
   forall e: entry_t do
     (rob[e].valid & !rob[e].head)
       -> exists p: entry_t do rob[p].valid & rob[p].link_valid & rob[p].link = e end
   end;
 
-invariant "release never idles"
-  (exists e: entry_t do releasable(e) end) -> (exists f: flow_t do flow_ready(f) end);
+invariant "ready list holds the releasable entries"
+  forall e: entry_t do releasable(e) = listed(e) end;
+
+invariant "ready list has no repeats"
+  forall a: entry_t do forall b: entry_t do
+    (a < b & b < ready_count) -> ready[a] != ready[b]
+  end end;

@@ -6,8 +6,10 @@ const
   TICKETS: 8;
   HALF: 4;
   ROB_ENTRIES: 2;
-  ENGINES: 2;
-  CHANNEL: 2;
+  ENGINES: 1;
+  CHANNEL: 1;
+  MODE_WRITES: 1;
+  TIMEOUTS: 1;
 
 type
   flow_t: scalarset(FLOWS);
@@ -200,51 +202,13 @@ begin
          & rob[f][t].status = ISSUED;
 end;
 
--- late completion of a ticket that timed out
-function timed_out(s: slot_t): boolean;
-var f: flow_t;
-    t: ticket_t;
+-- Engines return every completion of a ticket, duplicates included, before
+-- their flow issues half the ticket space past it. A request waits for that
+-- instead of the model dropping what is still in flight.
+function returned(f: flow_t; t: ticket_t): boolean;
 begin
-  f := channel[s].flow;
-  t := channel[s].ticket;
-  return channel[s].ordered
-         & !isundefined(issued[f][t].seq)
-         & issued[f][t].seq = channel[s].seq
-         & issued[f][t].timed_out;
-end;
-
-function engine_live(e: engine_t): boolean;
-var f: flow_t;
-    t: ticket_t;
-begin
-  f := engines[e].flow;
-  t := engines[e].ticket;
-  return engines[e].ordered
-         & !isundefined(issued[f][t].seq)
-         & issued[f][t].seq = engines[e].seq
-         & (issued[f][t].timed_out | (outstanding(f, t) & rob[f][t].status = ISSUED));
-end;
-
--- Remove completions of the ticket half the ticket space behind the one being
--- issued. Engines return duplicates and unordered completions within that many
--- tickets of their flow. Only a completion that timed out can come later, and
--- the hold covers it.
-procedure expire_behind(f: flow_t; t: ticket_t);
-begin
-  for s: slot_t do
-    if channel[s].used & channel[s].flow = f & channel[s].ticket = (t + HALF) % TICKETS then
-      if !live(s) & !timed_out(s) then
-        drop_message(s);
-      end;
-    end;
-  end;
-  for e: engine_t do
-    if engines[e].busy & engines[e].flow = f & engines[e].ticket = (t + HALF) % TICKETS then
-      if !engine_live(e) then
-        free_engine(e);
-      end;
-    end;
-  end;
+  return !(exists s: slot_t do channel[s].used & channel[s].flow = f & channel[s].ticket = t end)
+         & !(exists e: engine_t do engines[e].busy & engines[e].flow = f & engines[e].ticket = t end);
 end;
 
 -- Expire late completions of the flow once the engine lifetime has passed
@@ -323,12 +287,20 @@ ruleset f: flow_t; e: engine_t do
     !engines[e].busy
     & !(flows[f].hold_valid & flows[f].hold = flows[f].next)
     & !(flows[f].mode = ORDERED & rob_used = ROB_ENTRIES)
-    & !(flows[f].active & distance(flows[f].boundary, flows[f].next) = HALF)
+    & returned(f, (flows[f].next + HALF) % TICKETS)
+    & !(flows[f].active & distance(flows[f].boundary, flows[f].next) = HALF
+        & flows[f].old_mode = ORDERED & has_outstanding(f))
   ==>
   var t: ticket_t;
   begin
     t := flows[f].next;
-    expire_behind(f, t);
+
+    -- retire the boundary half the ticket space past it
+    if flows[f].active & distance(flows[f].boundary, t) = HALF then
+      flows[f].active := false;
+      flows[f].old_mode := flows[f].mode;
+      undefine flows[f].boundary;
+    end;
 
     -- reserve the ordered entry
     if flows[f].mode = ORDERED then
@@ -385,7 +357,7 @@ ruleset e: engine_t do
   end;
 
   rule "engine dies"
-    engines[e].busy
+    TIMEOUTS = 1 & engines[e].busy
   ==>
   begin
     free_engine(e);
@@ -461,7 +433,7 @@ end;
 -- Timeout of a stuck head
 ruleset f: flow_t do
   rule "timeout"
-    has_outstanding(f) & rob[f][flows[f].serving].status = ISSUED
+    TIMEOUTS = 1 & has_outstanding(f) & rob[f][flows[f].serving].status = ISSUED
   ==>
   var t: ticket_t;
   begin
@@ -488,34 +460,10 @@ ruleset f: flow_t do
   end;
 end;
 
--- Retire the boundary once no completion from before it can arrive. The old
--- ordered tickets must all be released first, and the engine lifetime must
--- have passed since the write, which removes the old completions in flight.
-ruleset f: flow_t do
-  rule "retire boundary"
-    flows[f].active & !(flows[f].old_mode = ORDERED & has_outstanding(f))
-  ==>
-  begin
-    for s: slot_t do
-      if channel[s].used & channel[s].flow = f & channel[s].ordered = (flows[f].old_mode = ORDERED) then
-        drop_message(s);
-      end;
-    end;
-    for e: engine_t do
-      if engines[e].busy & engines[e].flow = f & engines[e].ordered = (flows[f].old_mode = ORDERED) then
-        free_engine(e);
-      end;
-    end;
-    flows[f].active := false;
-    flows[f].old_mode := flows[f].mode;
-    undefine flows[f].boundary;
-  end;
-end;
-
 -- Mode write
 ruleset f: flow_t; m: mode_t do
   rule "mode write"
-    m != flows[f].mode
+    MODE_WRITES = 1 & m != flows[f].mode
   ==>
   begin
     -- refuse while the previous boundary or a hold is active
