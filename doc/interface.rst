@@ -145,8 +145,8 @@ The boundary stays in force for 2,048 tickets. When the flow issues ticket
 ``B + 2048`` or any later ticket while no ordered ticket before ``B`` is
 outstanding, the boundary is retired, and from then on every ticket of the
 flow belongs to the current mode. While ordered tickets before ``B`` are still
-outstanding the boundary is kept, so tickets 2,048 or more past it are handled
-in the old mode until the timeout has skipped the stuck tickets. Engines must
+outstanding the boundary is kept, so tickets 2,048 or more past it are issued
+and handled in the old mode until the timeout has skipped the stuck tickets. Engines must
 therefore return every completion, duplicates included, before its flow has
 issued 2,048 further tickets. A completion that comes later can be handled in
 the wrong mode.
