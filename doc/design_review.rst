@@ -27,7 +27,8 @@ severity, the fix and the test or run that covers it. Test names refer to
      - Head and complete bits per ROB entry in flip-flops, set by
        completions, releases and timeouts at one ordering stage. An entry is
        released when it holds both.
-     - ROW1_TESTS
+     - ``order row1``, ``top cpl_spacing``, ``order_timeout cpl_timeout``,
+       ``order_timeout race``, and the release model of ``make model``
    * - 2
      - One ordered flow carries all traffic. A four-cycle chain step releases
        a quarter of the rate and the ROB fills. A sweep-based timeout skips a
@@ -36,7 +37,8 @@ severity, the fix and the test or run that covers it. Test names refer to
      - Links and state bits in flip-flops, so one flow releases every cycle.
        Per-entry age counts and an encoder find expired heads, and an
        expired successor is skipped in the next cycle.
-     - ROW2_TESTS
+     - ``order row2``, ``order full_row2``, ``top single_flow_rate``,
+       ``order_timeout full_dead_flow``
    * - 3
      - A 400 Gb/s port with an 18 KB burst carries 128-byte frames. Counting
        every pick in flight as 9,216 bytes limits it to 154 to 345 Gb/s.
@@ -53,14 +55,16 @@ severity, the fix and the test or run that covers it. Test names refer to
      - Every list change is decided at the pick of the head. A node left
        unpickable is taken off at once and parked or relisted when its
        charges land. One pop and two pushes per list memory per cycle.
-     - ROW4_TESTS
+     - ``sched list_push`` and ``sched full_list_push`` at the queue level.
+       The wheel and the pending state are not in this release
    * - 5
      - In 1x400G with one credit left, offers in three consecutive cycles all
        see the credit, and three descriptors overrun the egress.
      - High
      - The credit is reserved at the offer, inside the pacer's one-cycle
        loop, and returned when the offer makes no pick or the pick is empty.
-     - ROW5_TESTS
+     - ``top credit_layouts`` (16x25G, 4x100G and 1x400G with egress
+       stalls and a hard credit-limit check)
    * - 6
      - In 1x400G every pick charges port 0. The bucket update needs three
        dependent adds in one cycle.
@@ -91,7 +95,8 @@ severity, the fix and the test or run that covers it. Test names refer to
      - The mode belongs to each ticket. A mode write records the boundary,
        completions are routed by it, and a further write is refused until
        the ordered tickets before the previous boundary are released.
-     - ROW9_TESTS
+     - ``order mode``, ``order full_mode``, ``order mode_twice``,
+       ``order old_unordered``, ``top mode_switch``
    * - 10
      - A group in strict priority is switched to DWRR. The priority-7 child
        stays in class list 7 while class 0 has backlog and starves.
@@ -99,7 +104,7 @@ severity, the fix and the test or run that covers it. Test names refer to
      - A change of mode, priority or parent walks the parent's class lists
        and re-pushes every listed child. In this release such a change is
        refused while the node has backlog.
-     - ROW10_TESTS
+     - ``sched tables`` (the refusals). The walk is not in this release
    * - 11
      - During a 4x100G to 1x400G switch the last credit return of a leaving
        port is lost. The port still has credit, no sync request is sent and
@@ -107,25 +112,28 @@ severity, the fix and the test or run that covers it. Test names refer to
      - Major
      - A sync request is sent for any port with descriptors outstanding and
        no return for the resync interval, whatever its credit.
-     - ROW11_TESTS
+     - ``top credit_resync`` (lost returns healed by sync requests). The
+       layout switch is not in this release
    * - 12
      - Five flows have releasable chains at once. Round robin gives each a
        turn every 5 cycles, beyond the 4 of target (c).
      - Note
      - Target (c) is stated for up to four contending flows. The release
        never idles while an entry is releasable.
-     - ROW12_TESTS
+     - ``order target_c``, ``order full_target_c``, ``top contention``
    * - 13
      - The engine holding ticket 100 of a flow stalls, the ticket times out
        and the flow issues 4,096 more tickets. The stale completion of the
        old ticket 100 matches the reissued entry and its descriptor is
        released in place of the new one.
      - Major
-     - A timed-out ticket number is recorded per flow. The flow's ticket
-       requests are held before that number is issued again until the late
-       completion has arrived or the maximum engine lifetime has passed.
-     - Not written yet. The timeout is not in this release, and without it
-       a ticket number cannot be reissued while it is outstanding.
+     - Timed-out ticket numbers are remembered per flow for the engine
+       lifetime, and a request that would reissue one is held. The table
+       has 16 ranges. When it is full the oldest range is dropped early and
+       counted, so the hazard remains for the tickets of a dropped range.
+     - ``order_timeout hold_expiry``, ``order_timeout hold_late``,
+       ``order_timeout late_twice``, ``order_timeout full_hold_table``,
+       ``top timeout_logs``
    * - 14
      - A soft reset restarts the pacer's sent counts and each flow's tickets.
        The egress still reports its old consumed count, so the port never
@@ -134,7 +142,8 @@ severity, the fix and the test or run that covers it. Test names refer to
      - A soft reset keeps each port's sent and consumed counts and each
        flow's next ticket, and sets now-serving equal to next ticket.
      - Not written yet. Soft reset is not in this release. The rule is in
-       the interface specification.
+       the interface specification, and the test is planned in the
+       verification plan (``soft_reset``).
    * - 15
      - Queue 7 with 100 descriptors is moved from group 3 to group 9. The
        group occupancy counts used by admission are not moved, so group 9
@@ -143,7 +152,7 @@ severity, the fix and the test or run that covers it. Test names refer to
      - In this release a queue's group can only be changed while its length
        is 0, so no count has to move. The hierarchy release moves the count
        at the enqueue/dequeue count stage.
-     - ROW15_TESTS
+     - ``bufmgr regroup``, ``bufmgr full_regroup``
    * - 16
      - A DWRR queue with 9,000-byte frames and quantum 1,500 is never passed
        over at the head and takes six times its share.
@@ -151,14 +160,15 @@ severity, the fix and the test or run that covers it. Test names refer to
      - The quantum is at least 9,216 bytes and every pick of unknown length
        counts as 9,216 bytes in the estimated deficit, so a rotated queue
        returns to the head with a positive deficit.
-     - ROW16_TESTS
+     - ``sched row16``, ``top sched_share``
    * - 17
      - A parked node in deep debt has its rate lowered to 1 Mb/s. The due
        time lands beyond the coarse wheel's horizon and wraps.
      - Major
      - A shaper write also clamps the debt to the new rate's allowance.
      - Not written yet. The shaper is not in this release. The rule is in
-       the interface specification.
+       the interface specification, and the test is planned in the
+       verification plan (``shaper_rate_drop``).
    * - 18
      - A 1 Gb/s node at 9,200 bytes of debt is still pickable and takes a
        9,216-byte frame, ending one maximum frame beyond target (b).
@@ -167,4 +177,5 @@ severity, the fix and the test or run that covers it. Test names refer to
        of unknown length, the candidate included, stay at or above minus the
        allowance.
      - Not written yet. The shaper is not in this release. The rule is in
-       the interface specification.
+       the interface specification, and the test is planned in the
+       verification plan (``shaper_debt_edge``).
