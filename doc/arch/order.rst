@@ -49,9 +49,9 @@ I2        Ticket issue          Allocate the entry and link it behind the
                                 flow's previous entry (ordering point)
 I3        Ticket issue          Ticket response on ``o_tkt_rsp_*``
 C0        Completion            Accept, read the mode RAM and now-serving RAM
-C1        Completion            Route by ticket mode, match the tag
-                                {flow, ticket} against every entry and the
-                                hold table, encode the descriptor (SECDED)
+C1        Completion            Look up the hold table, route by ticket
+                                mode, match the tag {flow, ticket} against
+                                every entry, encode the descriptor (SECDED)
 C2        Completion            Classify and set ``complete`` (ordering
                                 point), queue the descriptor write, or push
                                 an unordered descriptor to its output queue
@@ -129,9 +129,10 @@ Boundary retirement
 ~~~~~~~~~~~~~~~~~~~
 
 A ticket at ``B + 2048`` or beyond, issued while the flow's ``switched`` bit
-is set, retires the boundary unless the flow is pending. The flow is pending
-when it is unordered and its last entry is still valid, belongs to the flow
-and holds a ticket in the half window before ``B``. Such an entry is an
+is set, retires the boundary unless old ordered tickets are outstanding.
+That is the case when the flow is unordered and its last entry is still valid,
+belongs to the flow and holds a ticket in the half window before ``B``. Such
+an entry is an
 ordered ticket before the boundary, or one issued in the old mode after
 ``B + 2048`` while the boundary was kept, which counts as before ``B``
 because tickets are compared modulo 4,096. The retiring ticket itself
@@ -155,8 +156,11 @@ waits behind the stuck tickets before ``B``.
 Completions
 ~~~~~~~~~~~
 
-In C1 the ticket's mode is computed from the mode RAM copy. An ordered
-completion is compared with every entry tag. The match vector is registered,
+In C1 the completion is looked up in the hold table and its ticket's mode
+is computed from the mode RAM copy. A completion of an ordered ticket, or of a
+ticket that the hold table remembers, goes to the ROB whatever the mode says,
+so a late completion of a timed-out ticket never passes to admission as
+unordered. There it is compared with every entry tag. The match vector is registered,
 and in C2 it is masked with the current valid bits. An entry that matched in
 C1 cannot change its tag by C2, because a released entry stays free for at
 least one cycle, so the masked vector is exact.
@@ -164,21 +168,24 @@ least one cycle, so the masked vector is exact.
 ========================= ===============================================
 C2 result                 Action
 ========================= ===============================================
+Held ticket               Late: dropped, counted, reported
 Match, not complete       Accepted: set ``complete`` and ``skip``, queue
                           the descriptor write, count ``completions``
 Match, timed out          Late: dropped, counted, reported
 Match, complete           Duplicate: dropped, counted
 No match, late window     Late: dropped, counted, reported
-No match, held ticket     Late: dropped, counted, reported
 No match, otherwise       Out of window: dropped, counted
 ========================= ===============================================
+
+The rows are checked from the top, so a held ticket is late before the
+entry tags are considered.
 
 A completion is late when ``(S - t) mod 4096`` is from 1 to 2,048, where
 ``S`` is the flow's now-serving ticket. ``S`` is read from the now-serving
 RAM in C0. A release that writes ``S`` in C0 or C1 is forwarded from a
 register that keeps the last write, so ``S`` in C2 is exact. A ticket that the
-hold table still covers is late whatever its window, because it timed out and
-its number has not been issued again. Every rejection also pulses
+hold table still covers is late whatever its mode and window, because it timed
+out and its number has not been issued again. Every rejection also pulses
 ``o_reject_evt``.
 
 An unordered completion is pushed to the unordered output queue in C2, or
@@ -204,8 +211,16 @@ waits at most one release per other flow that was ahead of it, and the
 release never idles while the list is non-empty. One flow whose completions
 arrive in order releases one ticket per cycle, because its successor joins
 the list in the cycle its predecessor leaves. This replaces a 1,024-entry
-round-robin pick, so the release step needs only the list head register, a
-1,024-to-1 multiplexer for the link and a decoder for ``head``.
+round-robin pick.
+
+The entry to release and its successor are both registered at the edge
+before the release. The successor is read from the links of the chosen entry,
+with a link written by the allocation in the same cycle taken over the stored
+one. The release step therefore starts from registers and needs one
+1,024-to-1 multiplexer for the successor's ``complete`` and expired bits and
+decoders for ``head`` and the list links. Reading the link in the release
+cycle itself put two multiplexers and a decoder in series and missed the
+clock (see Timing).
 
 A release frees the entry, writes ``S = t + 1`` to the now-serving RAM and
 reads the descriptor RAM. A skip is counted and reads nothing. A released
@@ -232,7 +247,10 @@ consecutive cycles, in any order              one edge, and the ready list takes
 Completion of an entry in the cycle its       The successor joins the ready list in that
 predecessor is released                       cycle and is released in the next one.
 New ticket while its predecessor is released  The link is not written, and the new entry
-                                              starts as head.
+                                              starts as head. Now-serving is written with
+                                              its ticket in the same cycle.
+Link written while its entry is the next      The successor register takes the allocated
+release                                       entry over the stored link.
 Duplicate of a ticket being released          The entry is still valid and complete in C2,
                                               so it is a duplicate.
 Descriptor write still queued at release      The release reads the write queue in R0 and
@@ -246,6 +264,10 @@ Timeout pick that is two cycles old           T2 rechecks valid, head, complete 
                                               on the present bits.
 Retirement and mode write in one cycle        The retirement is queued first and the table
                                               write waits one cycle.
+Completion of a held ticket of an unordered   The hold lookup in C1 sends it to the ROB,
+flow                                          where it is late.
+Mode write while a timeout of its flow is     The hold table counts the range being
+recorded                                      recorded, and the write is refused.
 Request while the same flow is in I1          The hold compares the next-ticket copy plus
                                               one.
 RAM write refused                             Issue and descriptor writes wait in small
@@ -264,11 +286,18 @@ with the traffic. It takes one I0 slot, where it reads the issue record with
 the same forwarding as a ticket. In I1 the mode write is decided:
 
 * A write of the mode the flow already has is accepted and changes nothing.
-* A change while the flow is unordered and its last ordered entry (ticket
-  ``B - 1``) is still in the ROB is refused with ``error``. This is the
-  ``pending`` field.
+* A change is refused with ``error`` while the flow's previous boundary is
+  still in force (its ``switched`` bit is set), whichever way that write
+  switched the mode, and while the hold table has a range of the flow or is
+  recording one in that cycle. This is the ``pending`` field.
 * Any other change is applied. The boundary becomes the flow's next ticket
   at that point of the ticket stream.
+
+Refusing only while ordered tickets before the boundary are outstanding is
+not enough. After a switch to ordered and straight back, an unordered
+completion from before the first boundary would be judged against the second
+one and dropped as late. A range that spanned a mode write would likewise
+hold tickets of both modes.
 
 The command then takes one C0 slot, in which it writes the mode RAM copy and,
 for a flow that becomes ordered, writes ``S = B``. A completion accepted
@@ -308,8 +337,9 @@ The skip list is threaded through the same links as the ready list, because an
 entry is on one list at most. A pick and a successor mark can join it in the
 same cycle, so the links take four writes per cycle (two per list). While both
 lists hold entries, the release alternates between them. The entry to release
-is chosen at the edge before, from the next heads of both lists, so the
-release step starts from a register as it would with one list. A timed-out head therefore waits for at most one
+is chosen at the edge before, from the next heads of both lists, together
+with its successor, so the release step starts from registers as it would
+with one list. A timed-out head therefore waits for at most one
 ordinary release per skip ahead of it, however long the ready list is, and a
 dead flow still leaves every other release to the live flows. The picker marks
 an expired head two cycles after its 17th tick, and the timeout report follows
@@ -347,12 +377,12 @@ into every range since reset, so the matrix is complete whenever it is used
 and it is not reset. A drop in the cycle in which that range would age out
 anyway is not counted.
 
-A range is dropped at its 17th tick. A late completion of its first ticket
-moves the first ticket on (and drops a range of one ticket), and one of its
-last ticket moves the last ticket back. A late completion inside the range is
-counted late but leaves the range as it is, which holds more than needed and
-is safe. The completion path looks up {flow, ticket} in every range in C1 and
-registers the result for C2.
+A range is dropped at its 17th tick after the last ticket joined it. A late
+completion leaves the range as it is, because an engine may still send a
+second copy of it. The completion path looks up {flow, ticket} in every range
+in C1 and registers the result for C2. A mode write in I1 compares its flow
+with every range, and with the timeout being recorded in that cycle, to find
+whether the flow is held.
 
 The next-ticket copy follows every ticket of the flow in I1. A request in I0
 is held when a range of its flow covers the copy, or the copy plus one when
@@ -371,6 +401,32 @@ The timeout never waits for the table. An early drop forgets the oldest
 tickets, and a late completion of one of them can then be taken for a
 reissued ticket once its flow has issued 4,096 more. You can see from
 ``HOLD_DROPPED`` whether that risk was ever taken.
+
+Timing
+------
+
+The ROB is the largest and slowest part of the unit, so its timing is checked
+with a synthesis of ``stm_order_rob`` alone at the slow corner, with a clock
+of 2,222 ps, 50 ps of uncertainty, 60 ps of input delay and 300 ps of output
+delay. Slack is taken from the synthesis report after mapping.
+
+=========================================== ============ ================================
+Release step                                Worst slack  Worst path
+=========================================== ============ ================================
+Successor read from the links in the        -284 ps      Release choice, link, successor's
+release cycle                                            ``complete`` and expired bits,
+                                                         list links
+Successor registered with the release       +23 ps       Timeout pick, skip list head,
+choice                                                   release choice, link, successor
+                                                         register
+=========================================== ============ ================================
+
+With the successor registered, the synthesis estimate of the layout gives
+62 ps to spare. The list links still take four writes per cycle, and their
+worst input now has 114 ps of slack. The path into the successor register
+runs from the timeout pick through the check of its ``complete`` bit, the
+release choice and the link multiplexer, so any logic added in front of the
+release choice will show up there first.
 
 Soft reset
 ----------
@@ -398,6 +454,8 @@ Assertion                                Checks
 ``skip_list_timed_out``
 ``release_select``                       The registered release choice and list flags
                                          match the list heads and counts.
+``release_successor``                    The registered successor is the link of the
+                                         registered release entry.
 ``free_count_matches``,                  The free count equals the invalid entries and
 ``free_count_bounds``                    stays within ``ROB_ENTRIES``.
 ``alloc_free_entry``                     Allocation takes an invalid entry.
@@ -423,7 +481,8 @@ Assertion                                Checks
                                          entry together.
 ``completion_beats_timeout``             An accepted completion is never also marked.
 ``age_in_range``                         An entry starts with fewer than 17 ticks.
-``retire_after_window``                  Only a switched, non-pending flow retires.
+``retire_after_window``                  Only a switched flow with no old ordered ticket
+                                         outstanding retires.
 ``mode_queue_room``                      The mode write queue never overflows.
 ``held_request_waits``                   A held request is never taken.
 ``record_one_slot``                      A record takes exactly one range.
