@@ -4,7 +4,7 @@ Scheduler (queue level)
 ``stm_sched`` makes one pick per cycle for the port that the pacer offers. It
 chooses the next group of that port round robin, then the head queue of the
 group's lowest non-empty class, and sends the queue to the buffer manager.
-Every offer is answered on ``o_offer_done`` four cycles after it arrives,
+Every offer is answered on ``o_offer_done`` five cycles after it arrives,
 taken or not, so answers come in offer order. The shaper, the wheel
 and group-level classes are not built in this release.
 
@@ -34,6 +34,12 @@ the link read one cycle after the pop, so each state is written one cycle late
 and readers take the two newest writes of each writer from pipeline
 registers.
 
+A push computes its link address from the forwarded list state, which comes
+late in the cycle. The link write is therefore registered and reaches the
+link RAM one cycle after the push. A link read in that cycle compares its
+address with both registered writes and takes the matching word instead of
+the RAM data.
+
 Pick pipeline
 -------------
 
@@ -42,18 +48,23 @@ Stage   Work
 ======= ==============================================================
 0       Offer arrives. Look up the port's list.
 1       Head group of the port. Pop it, and push it back unless it has no
-        listed queue. Choose the lowest busy class and look up that list.
-        Nothing is popped while writes are paused (see below).
-2       Apply the pick and activation of this cycle to the list state,
+        listed queue. Choose the lowest busy class. Nothing is popped
+        while writes are paused (see below).
+2       Look up the chosen class list from registered values.
+3       Apply the pick and activation of this cycle to the list state,
         take the head queue and read its counts, deficit and quantum.
-3       Decide: stay at the head, rotate, or leave. Update the list,
+4       Decide: stay at the head, rotate, or leave. Update the list,
         counts and deficit. Register the pick and the offer answer.
 ======= ==============================================================
 
-The decision in stage 3 feeds stage 2 of the next pick in the same cycle.
-This is the one loop that closes in a single cycle, and it runs from the
-backlog and deficit compares through the list update to the queue RAM read
-address.
+Stage 2 holds nothing but registers. It keeps the forwarded port list state
+and the class choice of stage 1 away from the address of the queue list
+RAM.
+
+Two loops close in a single cycle. The decision in stage 4 feeds stage 3 of
+the next pick, from the backlog and deficit compares through the list update
+to the queue RAM read address. The port list pick in stage 1 feeds the
+forwarded port list state of the next offer.
 
 Backlog and deficit
 -------------------
@@ -136,7 +147,9 @@ Hazards
 * A group whose last queue empties is still on its port's list. It is popped
   without a pick when the port next reaches it, which costs that offer.
 * A pick that finds its class emptied by an earlier pick in flight makes no
-  pick. This happens once per class change of one group.
+  pick. Stage 1 sees a class go empty only in the cycle after the stage 4
+  decision that empties it, so a group that is offered in every cycle loses
+  up to three offers each time its lowest class empties.
 * A pick and an activation on the same list in one cycle are merged.
 
 Memories
@@ -197,8 +210,8 @@ Notice counts                    Nothing, because notices cannot be paused
 Results follow picks, so pausing picks also relieves the refund queues. Those
 queues are 16 deep, because results keep arriving for as long as the buffer
 manager holds picks. With 10% of writes refused on every RAM, the testbench
-sees about 76% of offers taken when every offer could make a pick (rotation
-over 4,096 queues, or 256 groups under one port). One queue alone keeps one
+sees between 72% and 78% of offers taken when every offer could make a pick
+(rotation over 4,096 queues, or 256 groups under one port). One queue alone keeps one
 pick per cycle, because its writes merge in the queues.
 
 Tables
@@ -222,7 +235,7 @@ Assertions
 Assertion             Checks
 ===================== =====================================================
 no_empty_pick         No pick of a queue whose backlog is zero
-offer_answered        Every offer is answered four cycles later
+offer_answered        Every offer is answered five cycles later
 answer_has_offer      Every answer has an offer
 taken_means_pick      A taken answer comes with a pick
 cfg_slot_has_request  A config slot carries a captured request

@@ -154,10 +154,6 @@ module stm_sched
   logic            [  PORT_W-1:0]               stage2_port_r;
   logic            [GINDEX_W-1:0]               stage2_group_r;
   logic            [ QLIST_W-1:0]               stage2_list_r;
-  stm_list_state_t                              queue_look;
-  stm_list_state_t                              stage2_state;
-  logic            [  NODE_W-1:0]               stage2_queue;
-  logic                                         stage2_pickable;
 
   logic                                         stage3_offer_r;
   logic                                         stage3_cfg_r;
@@ -165,8 +161,19 @@ module stm_sched
   logic            [  PORT_W-1:0]               stage3_port_r;
   logic            [GINDEX_W-1:0]               stage3_group_r;
   logic            [ QLIST_W-1:0]               stage3_list_r;
-  stm_list_state_t                              stage3_state_r;
-  logic            [  NODE_W-1:0]               stage3_queue_r;
+  stm_list_state_t                              queue_look;
+  stm_list_state_t                              stage3_state;
+  logic            [  NODE_W-1:0]               stage3_queue;
+  logic                                         stage3_pickable;
+
+  logic                                         stage4_offer_r;
+  logic                                         stage4_cfg_r;
+  logic                                         stage4_live_r;
+  logic            [  PORT_W-1:0]               stage4_port_r;
+  logic            [GINDEX_W-1:0]               stage4_group_r;
+  logic            [ QLIST_W-1:0]               stage4_list_r;
+  stm_list_state_t                              stage4_state_r;
+  logic            [  NODE_W-1:0]               stage4_queue_r;
 
   // Pick decision
   logic            [ COUNT_W-1:0]               pick_enq_rd;
@@ -326,8 +333,8 @@ module stm_sched
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .o_init_done(ram_init_done[1]),
-      .i_rd_en(stage2_pickable),
-      .i_rd_addr(stage2_queue[QINDEX_W-1:0]),
+      .i_rd_en(stage3_pickable),
+      .i_rd_addr(stage3_queue[QINDEX_W-1:0]),
       .o_rd_data(pick_enq_rd),
       .i_wr_en(notice1_valid_r),
       .i_wr_addr(notice1_queue_r[QINDEX_W-1:0]),
@@ -444,8 +451,8 @@ module stm_sched
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .o_init_done(ram_init_done[4]),
-      .i_rd_en(stage2_pickable),
-      .i_rd_addr(stage2_queue[QINDEX_W-1:0]),
+      .i_rd_en(stage3_pickable),
+      .i_rd_addr(stage3_queue[QINDEX_W-1:0]),
       .o_rd_data(pick_refund_rd),
       .i_wr_en(result1_valid_r),
       .i_wr_addr(result1_queue_r[QINDEX_W-1:0]),
@@ -456,7 +463,7 @@ module stm_sched
   // ---------------------------------------------------------------------------
   // Config requests
 
-  assign cfg_busy   = stage1_cfg_r || stage2_cfg_r || stage3_cfg_r;
+  assign cfg_busy   = stage1_cfg_r || stage2_cfg_r || stage3_cfg_r || stage4_cfg_r;
   assign cfg_inject = cfg_pending_r && init_done && !cfg_busy && !ram_hold[2] && !ram_hold[6];
 
   always_ff @(posedge i_clk) begin
@@ -538,8 +545,10 @@ module stm_sched
   );
 
   // ---------------------------------------------------------------------------
-  // Stage 2: the group's head queue
+  // Stage 2: look up the chosen class list
 
+  // Register the class choice before the queue list read, because the port list state that
+  // chooses it arrives late in stage 1. A class emptied meanwhile is caught in stage 3.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage2_offer_r <= 1'b0;
@@ -558,17 +567,38 @@ module stm_sched
     stage2_list_r  <= stage1_list;
   end
 
+  // ---------------------------------------------------------------------------
+  // Stage 3: the group's head queue
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage3_offer_r <= 1'b0;
+      stage3_cfg_r   <= 1'b0;
+      stage3_live_r  <= 1'b0;
+    end else begin
+      stage3_offer_r <= stage2_offer_r;
+      stage3_cfg_r   <= stage2_cfg_r;
+      stage3_live_r  <= stage2_live_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stage3_port_r  <= stage2_port_r;
+    stage3_group_r <= stage2_group_r;
+    stage3_list_r  <= stage2_list_r;
+  end
+
   // Take the pick decided in this cycle, which closes the loop in one cycle
   always_comb begin
-    stage2_state = queue_look;
-    if (queue_new_act_valid && queue_new_act_list == stage2_list_r) begin
-      stage2_state = queue_new_act_state;
+    stage3_state = queue_look;
+    if (queue_new_act_valid && queue_new_act_list == stage3_list_r) begin
+      stage3_state = queue_new_act_state;
     end
-    if (queue_new_pick_valid && queue_new_pick_list == stage2_list_r) begin
-      stage2_state = queue_new_pick_state;
+    if (queue_new_pick_valid && queue_new_pick_list == stage3_list_r) begin
+      stage3_state = queue_new_pick_state;
     end
-    stage2_queue    = list_head(stage2_state.head, stage2_state.pop_lane);
-    stage2_pickable = stage2_live_r && (stage2_state.count != '0);
+    stage3_queue    = list_head(stage3_state.head, stage3_state.pop_lane);
+    stage3_pickable = stage3_live_r && (stage3_state.count != '0);
   end
 
   stm_sched_list #(
@@ -580,15 +610,15 @@ module stm_sched
       .i_rst_n(i_rst_n),
       .o_init_done(queue_list_done),
       .o_hold(queue_list_hold),
-      .i_look_en(stage1_pickable),
-      .i_look_list(stage1_list),
+      .i_look_en(stage2_live_r),
+      .i_look_list(stage2_list_r),
       .o_look_state(queue_look),
-      .i_pick_valid(stage3_live_r && (pick_remove || pick_rotate)),
-      .i_pick_list(stage3_list_r),
-      .i_pick_state(stage3_state_r),
+      .i_pick_valid(stage4_live_r && (pick_remove || pick_rotate)),
+      .i_pick_list(stage4_list_r),
+      .i_pick_state(stage4_state_r),
       .i_pick_pop(1'b1),
       .i_pick_push(pick_rotate),
-      .i_pick_node(stage3_queue_r),
+      .i_pick_node(stage4_queue_r),
       .i_act_look(act_pop),
       .i_act_look_list({act_head.group[GINDEX_W-1:0], act_head.class_id}),
       .i_act_valid(act1_valid_r),
@@ -610,11 +640,11 @@ module stm_sched
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .o_init_done(ram_init_done[5]),
-      .i_rd_en(stage2_pickable),
-      .i_rd_addr(stage2_queue[QINDEX_W-1:0]),
+      .i_rd_en(stage3_pickable),
+      .i_rd_addr(stage3_queue[QINDEX_W-1:0]),
       .o_rd_data(pick_qstate_rd),
       .i_wr_en(pick_take),
-      .i_wr_addr(stage3_queue_r[QINDEX_W-1:0]),
+      .i_wr_addr(stage4_queue_r[QINDEX_W-1:0]),
       .i_wr_data(pick_qstate_new),
       .o_hold(ram_hold[5])
   );
@@ -628,8 +658,8 @@ module stm_sched
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .o_init_done(ram_init_done[6]),
-      .i_rd_en(stage2_pickable || stage2_cfg_r),
-      .i_rd_addr(stage2_cfg_r ? cfg_r.index[QINDEX_W-1:0] : stage2_queue[QINDEX_W-1:0]),
+      .i_rd_en(stage3_pickable || stage3_cfg_r),
+      .i_rd_addr(stage3_cfg_r ? cfg_r.index[QINDEX_W-1:0] : stage3_queue[QINDEX_W-1:0]),
       .o_rd_data(pick_qcfg_rd),
       .i_wr_en(cfg_write_queue),
       .i_wr_addr(cfg_queue[QINDEX_W-1:0]),
@@ -638,52 +668,52 @@ module stm_sched
   );
 
   // ---------------------------------------------------------------------------
-  // Stage 3: decide the pick
+  // Stage 4: decide the pick
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stage3_offer_r <= 1'b0;
-      stage3_cfg_r   <= 1'b0;
-      stage3_live_r  <= 1'b0;
+      stage4_offer_r <= 1'b0;
+      stage4_cfg_r   <= 1'b0;
+      stage4_live_r  <= 1'b0;
     end else begin
-      stage3_offer_r <= stage2_offer_r;
-      stage3_cfg_r   <= stage2_cfg_r;
-      stage3_live_r  <= stage2_pickable;
+      stage4_offer_r <= stage3_offer_r;
+      stage4_cfg_r   <= stage3_cfg_r;
+      stage4_live_r  <= stage3_pickable;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    stage3_port_r  <= stage2_port_r;
-    stage3_group_r <= stage2_group_r;
-    stage3_list_r  <= stage2_list_r;
-    stage3_state_r <= stage2_state;
-    stage3_queue_r <= stage2_queue;
+    stage4_port_r  <= stage3_port_r;
+    stage4_group_r <= stage3_group_r;
+    stage4_list_r  <= stage3_list_r;
+    stage4_state_r <= stage3_state;
+    stage4_queue_r <= stage3_queue;
   end
 
   // Take writes that the RAM reads missed
   always_comb begin
     pick_enq = pick_enq_rd;
-    if (notice_wr_last_r && notice_wr_queue_r == stage3_queue_r) begin
+    if (notice_wr_last_r && notice_wr_queue_r == stage4_queue_r) begin
       pick_enq = notice_wr_count_r;
     end
-    if (notice1_valid_r && notice1_queue_r == stage3_queue_r) begin
+    if (notice1_valid_r && notice1_queue_r == stage4_queue_r) begin
       pick_enq = notice_enq_new;
     end
 
     pick_qstate = pick_qstate_rd;
-    if (qstate_wr_last_r && qstate_wr_queue_r == stage3_queue_r) begin
+    if (qstate_wr_last_r && qstate_wr_queue_r == stage4_queue_r) begin
       pick_qstate = qstate_wr_value_r;
     end
 
     pick_refund = pick_refund_rd;
-    if (refund_wr_last_r && refund_wr_queue_r == stage3_queue_r) begin
+    if (refund_wr_last_r && refund_wr_queue_r == stage4_queue_r) begin
       pick_refund = refund_wr_value_r;
     end
   end
 
   // Stay at the head, rotate with a new quantum, or leave when emptied
   always_comb begin
-    pick_take              = stage3_live_r;
+    pick_take              = stage4_live_r;
     pick_backlog           = pick_enq - pick_qstate.picks;
     pick_estimate          = pick_qstate.credit + pick_refund;
     pick_remaining         = pick_estimate - DEFICIT_W'(UNKNOWN_LEN);
@@ -710,7 +740,7 @@ module stm_sched
   end
 
   always_ff @(posedge i_clk) begin
-    qstate_wr_queue_r <= stage3_queue_r;
+    qstate_wr_queue_r <= stage4_queue_r;
     qstate_wr_value_r <= pick_qstate_new;
   end
 
@@ -721,20 +751,20 @@ module stm_sched
       o_offer_taken <= 1'b0;
       o_pick_valid  <= 1'b0;
     end else begin
-      o_offer_done  <= stage3_offer_r;
-      o_offer_taken <= stage3_offer_r && pick_take;
+      o_offer_done  <= stage4_offer_r;
+      o_offer_taken <= stage4_offer_r && pick_take;
       o_pick_valid  <= pick_take;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_offer_port <= stage3_port_r;
-    o_pick_queue <= stage3_queue_r;
-    o_pick_port  <= stage3_port_r;
+    o_offer_port <= stage4_port_r;
+    o_pick_queue <= stage4_queue_r;
+    o_pick_port  <= stage4_port_r;
   end
 
   // ---------------------------------------------------------------------------
-  // Config decision in stage 3
+  // Config decision in stage 4
 
   always_comb begin
     cfg_queue_table = (cfg_r.table_id == TBL_QUEUE_SCHED);
@@ -770,8 +800,8 @@ module stm_sched
       end
     end
 
-    cfg_write_queue = stage3_cfg_r && cfg_r.write && cfg_queue_table && !cfg_error;
-    cfg_write_group = stage3_cfg_r && cfg_r.write && cfg_group_table && !cfg_error;
+    cfg_write_queue = stage4_cfg_r && cfg_r.write && cfg_queue_table && !cfg_error;
+    cfg_write_group = stage4_cfg_r && cfg_r.write && cfg_group_table && !cfg_error;
 
     cfg_rd_data = '0;
     if (cfg_queue_table) begin
@@ -787,9 +817,9 @@ module stm_sched
     if (!i_rst_n) begin
       o_cfg_rsp <= '0;
     end else begin
-      o_cfg_rsp.ack   <= stage3_cfg_r;
-      o_cfg_rsp.error <= stage3_cfg_r && cfg_error;
-      o_cfg_rsp.data  <= (stage3_cfg_r && !cfg_r.write && !cfg_error) ? cfg_rd_data : '0;
+      o_cfg_rsp.ack   <= stage4_cfg_r;
+      o_cfg_rsp.error <= stage4_cfg_r && cfg_error;
+      o_cfg_rsp.data  <= (stage4_cfg_r && !cfg_r.write && !cfg_error) ? cfg_rd_data : '0;
     end
   end
 
@@ -800,7 +830,7 @@ module stm_sched
     if (!i_rst_n) begin
       listed_r <= '0;
     end else begin
-      if (pick_take && pick_remove) listed_r[stage3_queue_r[QINDEX_W-1:0]] <= 1'b0;
+      if (pick_take && pick_remove) listed_r[stage4_queue_r[QINDEX_W-1:0]] <= 1'b0;
       if (notice_activate) listed_r[notice1_queue_r[QINDEX_W-1:0]] <= 1'b1;
     end
   end
@@ -812,10 +842,10 @@ module stm_sched
     end else begin
       for (int group = 0; group < GROUPS; group++) begin
         if ((notice_activate && int'(notice1_group_r[GINDEX_W-1:0]) == group) &&
-            !(pick_take && pick_remove && int'(stage3_group_r) == group)) begin
+            !(pick_take && pick_remove && int'(stage4_group_r) == group)) begin
           group_count_r[group] <= group_count_r[group] + 1'b1;
         end else if (!(notice_activate && int'(notice1_group_r[GINDEX_W-1:0]) == group) &&
-                     (pick_take && pick_remove && int'(stage3_group_r) == group)) begin
+                     (pick_take && pick_remove && int'(stage4_group_r) == group)) begin
           group_count_r[group] <= group_count_r[group] - 1'b1;
         end
       end
@@ -872,15 +902,15 @@ module stm_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_take |-> pick_backlog != '0);
 
   offer_answered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_offer_valid |-> ##4 o_offer_done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_offer_valid |-> ##5 o_offer_done);
 
   answer_has_offer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_offer_done |-> $past(
-      i_offer_valid, 4
+      i_offer_valid, 5
   ));
 
   cfg_slot_has_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage3_cfg_r |-> cfg_r.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage4_cfg_r |-> cfg_r.valid);
 
   taken_means_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_offer_taken == o_pick_valid);
@@ -912,7 +942,7 @@ module stm_sched
     if (!i_rst_n) begin
       in_list_r <= '0;
     end else begin
-      if (pick_take && pick_remove) in_list_r[stage3_queue_r[QINDEX_W-1:0]] <= 1'b0;
+      if (pick_take && pick_remove) in_list_r[stage4_queue_r[QINDEX_W-1:0]] <= 1'b0;
       if (act1_valid_r) in_list_r[act1_r.queue_id[QINDEX_W-1:0]] <= 1'b1;
     end
   end
@@ -923,7 +953,7 @@ module stm_sched
 
   picked_from_list :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick_take |-> in_list_r[stage3_queue_r[QINDEX_W-1:0]]);
+      pick_take |-> in_list_r[stage4_queue_r[QINDEX_W-1:0]]);
 
   listed_has_backlog :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -72,9 +72,14 @@ module stm_sched_list
 
   // Links
   logic            [      NODE_W-1:0] link_rd_data         [WRITERS];
-  logic                               link_wr_en           [WRITERS];
-  logic            [      NODE_W-1:0] link_wr_addr         [WRITERS];
-  logic            [      NODE_W-1:0] link_wr_data         [WRITERS];
+  logic                               link_push_en         [WRITERS];
+  logic            [      NODE_W-1:0] link_push_addr       [WRITERS];
+  logic            [      NODE_W-1:0] link_push_data       [WRITERS];
+  logic                               link_wr_en_r         [WRITERS];
+  logic            [      NODE_W-1:0] link_wr_addr_r       [WRITERS];
+  logic            [      NODE_W-1:0] link_wr_data_r       [WRITERS];
+  logic                               link_bypass_r;
+  logic            [      NODE_W-1:0] link_bypass_data_r;
   logic                               link_rd_en;
   logic            [     INDEX_W-1:0] link_rd_addr;
   logic            [       NODES-1:0] link_owner_r;
@@ -140,7 +145,10 @@ module stm_sched_list
   assign o_init_done = init_done_r;
 
   // Fill the popped lane head from the link read
-  assign link_value  = link_owner_sel_r ? link_rd_data[ACT] : link_rd_data[PICK];
+  always_comb begin
+    link_value = link_owner_sel_r ? link_rd_data[ACT] : link_rd_data[PICK];
+    if (link_bypass_r) link_value = link_bypass_data_r;
+  end
 
   always_comb begin
     pick_d1_patched = pick_d1_r.state;
@@ -168,17 +176,17 @@ module stm_sched_list
     if (pick_d1_r.valid && pick_d1_r.list == i_pick_list && pick_d1_patch_r) begin
       pick_in.head[pick_d1_patch_lane_r] = link_value;
     end
-    pick_new           = pick_in;
-    pick_patch         = 1'b0;
-    pick_patch_lane    = pick_in.pop_lane;
-    link_rd_en         = 1'b0;
-    link_rd_addr       = INDEX_W'(pick_in.head[pick_in.pop_lane]);
-    link_wr_en[PICK]   = 1'b0;
-    link_wr_addr[PICK] = '0;
-    link_wr_data[PICK] = i_pick_node;
-    link_wr_en[ACT]    = 1'b0;
-    link_wr_addr[ACT]  = '0;
-    link_wr_data[ACT]  = i_act_node;
+    pick_new             = pick_in;
+    pick_patch           = 1'b0;
+    pick_patch_lane      = pick_in.pop_lane;
+    link_rd_en           = 1'b0;
+    link_rd_addr         = INDEX_W'(pick_in.head[pick_in.pop_lane]);
+    link_push_en[PICK]   = 1'b0;
+    link_push_addr[PICK] = '0;
+    link_push_data[PICK] = i_pick_node;
+    link_push_en[ACT]    = 1'b0;
+    link_push_addr[ACT]  = '0;
+    link_push_data[ACT]  = i_act_node;
 
     if (i_pick_valid && i_pick_pop) begin
       pick_patch        = (pick_new.count > LIST_COUNT_W'(LANES));
@@ -188,14 +196,14 @@ module stm_sched_list
     end
 
     if (i_pick_valid && i_pick_push) begin
-      push_node(pick_new, i_pick_node, link_wr_en[PICK], link_wr_addr[PICK]);
+      push_node(pick_new, i_pick_node, link_push_en[PICK], link_push_addr[PICK]);
     end
 
     act_new = act_in;
     if (merged) begin
-      push_node(pick_new, i_act_node, link_wr_en[ACT], link_wr_addr[ACT]);
+      push_node(pick_new, i_act_node, link_push_en[ACT], link_push_addr[ACT]);
     end else if (act_alone) begin
-      push_node(act_new, i_act_node, link_wr_en[ACT], link_wr_addr[ACT]);
+      push_node(act_new, i_act_node, link_push_en[ACT], link_push_addr[ACT]);
     end
   end
 
@@ -301,9 +309,9 @@ module stm_sched_list
         .i_rd_en(link_rd_en),
         .i_rd_addr(link_rd_addr),
         .o_rd_data(link_rd_data[writer]),
-        .i_wr_en(link_wr_en[writer]),
-        .i_wr_addr(link_wr_addr[writer][INDEX_W-1:0]),
-        .i_wr_data(link_wr_data[writer]),
+        .i_wr_en(link_wr_en_r[writer]),
+        .i_wr_addr(link_wr_addr_r[writer][INDEX_W-1:0]),
+        .i_wr_data(link_wr_data_r[writer]),
         .o_hold(link_hold[writer])
     );
   end
@@ -319,15 +327,49 @@ module stm_sched_list
 
   assign o_hold = hold_r;
 
+  // Write the links one cycle after their push, because the push address comes late from the
+  // forwarded list state. A read in that cycle takes the registered write instead.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_wr_en_r[PICK] <= 1'b0;
+      link_wr_en_r[ACT]  <= 1'b0;
+    end else begin
+      link_wr_en_r[PICK] <= link_push_en[PICK];
+      link_wr_en_r[ACT]  <= link_push_en[ACT];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    link_wr_addr_r[PICK] <= link_push_addr[PICK];
+    link_wr_data_r[PICK] <= link_push_data[PICK];
+    link_wr_addr_r[ACT]  <= link_push_addr[ACT];
+    link_wr_data_r[ACT]  <= link_push_data[ACT];
+  end
+
   // Record which bank holds each link
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       link_owner_r     <= '0;
       link_owner_sel_r <= 1'b0;
+      link_bypass_r    <= 1'b0;
     end else begin
-      if (link_wr_en[PICK]) link_owner_r[link_wr_addr[PICK][INDEX_W-1:0]] <= 1'b0;
-      if (link_wr_en[ACT]) link_owner_r[link_wr_addr[ACT][INDEX_W-1:0]] <= 1'b1;
-      if (link_rd_en) link_owner_sel_r <= link_owner_r[link_rd_addr];
+      if (link_wr_en_r[PICK]) link_owner_r[link_wr_addr_r[PICK][INDEX_W-1:0]] <= 1'b0;
+      if (link_wr_en_r[ACT]) link_owner_r[link_wr_addr_r[ACT][INDEX_W-1:0]] <= 1'b1;
+      if (link_rd_en) begin
+        link_owner_sel_r <= link_owner_r[link_rd_addr];
+        link_bypass_r <=
+            (link_wr_en_r[PICK] && link_wr_addr_r[PICK][INDEX_W-1:0] == link_rd_addr) ||
+            (link_wr_en_r[ACT] && link_wr_addr_r[ACT][INDEX_W-1:0] == link_rd_addr);
+      end
+    end
+  end
+
+  // Bypass a link that is still on its way to the RAM
+  always_ff @(posedge i_clk) begin
+    if (link_rd_en) begin
+      link_bypass_data_r <=
+          (link_wr_en_r[ACT] && link_wr_addr_r[ACT][INDEX_W-1:0] == link_rd_addr) ?
+          link_wr_data_r[ACT] : link_wr_data_r[PICK];
     end
   end
 
@@ -350,7 +392,7 @@ module stm_sched_list
 
   links_disjoint :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      link_wr_en[PICK] && link_wr_en[ACT] |-> link_wr_addr[PICK] != link_wr_addr[ACT]);
+      link_push_en[PICK] && link_push_en[ACT] |-> link_push_addr[PICK] != link_push_addr[ACT]);
 
   pushed_node_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
