@@ -20,28 +20,35 @@ Write and read paths
 --------------------
 
 The write address and write data are each taken into a holding register as
-soon as their handshake completes, in either order or together. The cycle after
-both are held, the write is applied and ``o_axil_bvalid`` rises at the next
-edge. ``o_axil_awready`` and ``o_axil_wready`` stay low while their holding
-register is full or a write reply waits, so only one write is in progress.
+soon as their handshake completes, in either order or together. In the cycle
+after both are held, the write is checked against the access rules and
+``o_axil_bvalid`` rises at the next edge. The register file takes the write one
+cycle later, from the address and data that are still held because no new write
+is accepted while the reply waits. ``o_axil_awready`` and ``o_axil_wready`` stay
+low while their holding register is full or a write reply waits, so only one
+write is in progress.
 
-A read is decoded from ``i_axil_araddr`` in the cycle it is accepted and the
-value is captured at that edge. ``o_axil_arready`` is low while a read reply
-waits. Because the capture uses the register values before the edge, a read
-accepted in the cycle in which a write to the same register is applied returns
-the old value.
+A read address is registered when it is accepted. The next cycle decodes the
+registered address, captures the value, pops a log that is read, and raises
+``o_axil_rvalid`` at its end. ``o_axil_arready`` is low from acceptance until
+the reply is taken. Because the register file takes a write one cycle after its
+check, a read accepted in the cycle in which the write is applied still
+captures the old value. A read accepted one cycle later, with the write reply,
+captures the new value.
 
-The three ready outputs are gated by ``i_rst_n``. This keeps the slave from
-accepting anything during reset and lets it answer in the first cycle after
-reset ends.
+The three readies are flip-flops that reset high and are set from the next
+state of their channel. Each one is still gated by ``i_rst_n`` on its way to
+the port, because a registered ready cannot be low in every reset cycle and
+also high in the first cycle after reset. This gate is the only logic on the
+path from ``i_rst_n`` to the readies.
 
 =============== ===================================== =================
 Path            Work                                  Latency
 =============== ===================================== =================
-Write           Hold AW and W, then decode, check     Reply 2 cycles
-                access, merge byte lanes, apply       after both are in
-Read            Decode and capture                    Reply 1 cycle
-                                                      after acceptance
+Write           Hold AW and W, check access, reply,   Reply 2 cycles
+                then merge byte lanes and update      after both are in
+Read            Register the address, then decode     Reply 2 cycles
+                and capture                           after acceptance
 Table command   Wait for the sweep, send the request, ``BUSY`` for at
                 wait for ``ack``                      least 3 cycles
 =============== ===================================== =================
@@ -75,10 +82,10 @@ Timeout and late logs
 
 Each log is a 16-entry ``stm_fifo`` of 24 bits (flow and ticket), pushed by
 the report pulses of ordered release (``i_timeout_valid``, ``i_late_valid``).
-A read accepted at ``TIMEOUT_LOG`` or ``LATE_LOG`` captures the oldest entry
-with bit 31 set and pops it in the same edge, or captures 0 when the log is
-empty. A report that finds the log full is pushed only if a read pops the log
-in the same cycle. Otherwise it is counted in the log's ``_LOST`` register,
+A read of ``TIMEOUT_LOG`` or ``LATE_LOG`` captures the oldest entry with bit 31
+set and pops it at the same edge, one cycle after the read is accepted, or
+captures 0 when the log is empty. A report that finds the log full is pushed
+only if a read pops the log in the same cycle. Otherwise it is counted in the log's ``_LOST`` register,
 which wraps at 32 bits. ``i_timeout_valid`` also sets ``IRQ_STATUS.TIMEOUT``.
 
 Table window
@@ -118,7 +125,10 @@ Assertion                     Checks
 ``bvalid_held``               The reply is held stable until BREADY.
 ``rvalid_held``               Read data and response are held stable until RREADY.
 ``one_write_outstanding``     No new write address is taken while a write is in progress.
-``one_read_outstanding``      No new read is taken while a read reply waits.
+``one_read_outstanding``      No new read is taken while a read is decoded or its reply waits.
+``ready_state``               Each ready flip-flop equals the state of its channel.
+``update_holds_write``        The register file update finds the write's address and data still
+                              held.
 ``reply_after_apply``         Every applied write gets a reply in the next cycle.
 ``slverr_reads_zero``         A read with SLVERR returns 0.
 ``free_count_within_pool``    ``FREE_COUNT`` never exceeds ``DESCRIPTORS``.
