@@ -484,6 +484,10 @@ Assertion                                Checks
 ``retire_after_window``                  Only a switched flow with no old ordered ticket
                                          outstanding retires.
 ``mode_queue_room``                      The mode write queue never overflows.
+``mode_write_waits``                     No mode change is applied while the flow's
+                                         boundary is in force or it has a range.
+``held_ticket_is_late``                  A completion of a held ticket is late and never
+                                         accepted.
 ``held_request_waits``                   A held request is never taken.
 ``record_one_slot``                      A record takes exactly one range.
 ``drop_needs_full``                      A range is dropped early only when every range

@@ -901,6 +901,11 @@ module stm_order
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i1_valid_r && retire |-> issue_record.switched && !i1_cfg_r && !flow_pending);
 
+  // A mode change waits for the last boundary and every hold of its flow
+  mode_write_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i1_valid_r && i1_cfg_r && (issue_record.switched || config_held) |-> !issue_push);
+
   // A held request is never taken
   held_request_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold |-> !o_tkt_ready);

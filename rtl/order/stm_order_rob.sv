@@ -773,6 +773,10 @@ module stm_order_rob
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_alloc_valid |-> i_alloc_age < AGE_EXPIRED);
 
+  held_ticket_is_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c2_valid_r && i_remembered |-> late && !accept);
+
   completion_outcome_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {accept, duplicate, late, miss && !late}
