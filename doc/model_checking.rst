@@ -282,13 +282,11 @@ Findings in the RTL
 
 The release model follows ``stm_order_rob`` in its stages, its allocation
 from the valid bits at the clock edge, its link rule, its completion-wins rule
-and its ready list. These differences from the specification remain:
+and its ready list. The RTL once let a late completion trim a hold range and
+accepted a second mode write at once after a switch to ordered. Both follow
+decisions 5 and 1 now, and the tests ``order_timeout hold_late`` and
+``order mode_twice`` cover them. One difference remains:
 
-* A late completion of the first or last ticket of a hold range removes that
-  ticket from the range (decision 5).
-* A second mode write after a switch to ordered is accepted at once. The
-  refusal looks only for ordered tickets before the boundary of an unordered
-  flow (decision 1).
 * The request for ticket ``B + 2048`` is not held while old ordered tickets
   are outstanding, which matches the specification but not the model
   (decision 3).
