@@ -13,7 +13,7 @@ count=$2
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 cd "$root"
 table=${MUTANTS_TABLE:-dv/mutants/mutants.tsv}
-units=(order bufmgr sched pacer regs)
+units=(order bufmgr sched pacer regs wheel)
 operators=(invert_condition swap_equality and_to_or off_by_one swap_less stuck_at drop_term swap_plus_minus drop_negation)
 
 # Give shuf a repeatable stream for each draw
@@ -149,10 +149,13 @@ if [[ ! -f $table ]]; then
 fi
 last_id=$(awk -F'\t' 'NR > 1 { sub(/^M/, "", $1); if ($1 + 0 > max) max = $1 + 0 } END { print max + 0 }' "$table")
 
-# Pick the first listed test of the unit's own bench, else of the top bench
+# Pick the unit's random test, else the first listed test of its own bench,
+# else the top bench's random traffic
 default_test() {
   local row
-  row=$(awk -v bench="$1" '$1 == bench { print $1 ":" $2 ":" $3; exit }' dv/tests.list 2>/dev/null)
+  row=$(awk -v bench="$1" '$1 == bench && $2 == "random" { print $1 ":" $2 ":" $3; exit }' dv/tests.list 2>/dev/null)
+  [[ -z $row ]] && row=$(awk -v bench="$1" '$1 == bench { print $1 ":" $2 ":" $3; exit }' dv/tests.list 2>/dev/null)
+  [[ -z $row ]] && row=$(awk '$1 == "top" && $2 == "random_mixed" { print $1 ":" $2 ":" $3; exit }' dv/tests.list 2>/dev/null)
   [[ -z $row ]] && row=$(awk '$1 == "top" { print $1 ":" $2 ":" $3; exit }' dv/tests.list 2>/dev/null)
   echo "${row:--}"
 }
