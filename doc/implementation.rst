@@ -67,20 +67,24 @@ logic of this block. Such paths must be avoided in the RTL.
 Results
 -------
 
-The figures below were measured with ``make synth``. Slack is the worst setup
-slack of the paths that end in the unit, with estimated wires and an ideal
-clock before any repair. The failing column counts the endpoints with negative
-slack. The registers column counts flip-flops and leaves out the macros.
+The figures below were measured with ``make synth`` after the register unit
+registered its read address and ready outputs and the RAM wrapper took its
+drain choice off the macro address path. Ordered release was synthesized at its
+revision before the refusal of mode writes (see the note after the tables).
+Slack is the worst setup slack of the paths that end in the unit, with
+estimated wires and an ideal clock before any repair. The failing column counts
+the endpoints with negative slack. The registers column counts flip-flops and
+leaves out the macros.
 
 ========== ============ ========= ========= ========== ========
 Unit       Slack (ps)   Failing   Cells     Registers  Macros
 ========== ============ ========= ========= ========== ========
-u_order    -693.7       14,189    360,198   62,717     18
-u_bufmgr   -143.7       628       46,989    8,133      214
-u_sched    -664.8       12,654    235,031   47,062     148
-u_pacer    31.0         0         11,501    1,914      0
-u_regs     -86.5        5         5,268     1,284      0
-Total      -693.7       27,477    662,075   121,110    380
+u_order    -549.1       14,192    358,813   62,717     18
+u_bufmgr   -172.3       11        50,369    8,133      214
+u_sched    -498.7       9,194     237,926   47,062     148
+u_pacer    84.2         0         11,626    1,914      0
+u_regs     31.7         0         5,309     1,303      0
+Total      -549.1       23,398    667,108   121,129    380
 ========== ============ ========= ========= ========== ========
 
 The design misses the clock. Each failing path below is to be fixed in the RTL
@@ -95,21 +99,30 @@ u_order      ``u_rob.release_entry_r`` to     The registered release entry reads
                                               is the write address of ``ready_next_r``, a
                                               second 1,024-entry decode in the same cycle
 u_sched      ``u_port_lists.look_list_r`` to  The forwarded port list state feeds stage 1's
-             the queue list RAM macros and    group choice in ``stm_sched``. The chosen
-             the port list's link RAM         list is the read address of the queue list
-                                              RAM, through the bank choice of
-                                              ``stm_ram_banked``, and it feeds
-                                              ``push_node`` and the link RAM write of the
-                                              port list in the same cycle
-u_bufmgr     ``m_deq_r`` to the address pins  The dequeue address passes through the bank
-             of the descriptor RAM macros     choice of ``stm_ram_banked`` and fans out to
-                                              64 macros
+             the port list's link RAM and     group choice in ``stm_sched``. The chosen
+             the queue list RAM macros        list is the read address of the queue list
+                                              RAM, and it feeds ``push_node`` and the link
+                                              RAM write of the port list in the same cycle
+u_bufmgr     ``m_deq_r`` to ``shared_r``      The dequeue's queue length, a subtraction of
+                                              the forwarded counts, is compared with the
+                                              reserved count (``deq_above``), and the
+                                              result enters the four-term update of
+                                              ``shared_r`` in the same cycle
+u_order      ``i2_entry_r`` to the write      The issue stage's entry passes through the
+             buffer of ``u_issue_wbuf``       write merge of the issue RAM's write queue
+u_order      The write buffer of              The buffer's drain candidates of
+             ``u_rob.u_desc_ram`` to its      ``stm_ram_banked`` (a priority pick, then a
+             macro address pins (-155.6 ps)   second pick among the other banks) select the
+                                              write row of each bank in the same cycle
 u_order      ``i_tkt_flow`` to the issue RAM  The ticket request addresses the issue RAM
              and to ``o_tkt_ready``           and decides the ready in the cycle in which it
                                               arrives, so a path runs from port to port
-u_regs       ``i_axil_araddr`` to             The read address is decoded in the cycle in
-             ``late_log_lost_r``              which it arrives at the port
 ============ ================================ ==============================================
+
+The dequeue address of the buffer manager now reaches the 64 descriptor RAM
+macros with 173.1 ps to spare (it missed by 143.7 ps when the bank choice and
+the drain choice stood in front of the address), and the AXI4-Lite read address
+no longer fails.
 
 Every failing path can be cut by one more register stage:
 
@@ -120,31 +133,46 @@ Every failing path can be cut by one more register stage:
 * In the reorder buffer, keep the link of the ready head and of the skip head
   in registers that are loaded when a head changes, so that the release reads
   no link array. The write of ``ready_next_r`` then starts from a register.
-* In ``stm_ram_banked``, register the macro controls (enable, write, address
-  and data) after the bank choice, at the cost of one more cycle of read
-  latency, and duplicate the address register per bank to cut the fan-out.
-* Register the ticket request and the AXI4-Lite read address at the port
-  before any RAM access or decode. Drive ``o_tkt_ready`` from a register, and
-  let the hold table compare a registered request, with ``covers_next`` and
-  ``covers_after`` computed one cycle ahead.
+* In the buffer manager, register ``deq_above`` and apply it to ``shared_r``
+  one cycle later.
+* In ``stm_ram_banked``, register the two drain candidates, computed from the
+  next state of the buffer, so that each bank's write row comes from a
+  register.
+* Register the ticket request at the port before any RAM access. Drive
+  ``o_tkt_ready`` from a register, and let the hold table compare a registered
+  request, with ``covers_next`` and ``covers_after`` computed one cycle ahead.
 
 Synthesis also estimates the layout, with the buffers that placement will add
 on nets of high fan-out and the clock tree. By that estimate the design misses
-the clock by 159 ps, and the register-to-register paths meet it by 33 ps or
-more. The worst paths of the estimate are listed below. The estimate is not a
-sign-off figure, and the slacks in the table above are the ones to close.
+the clock by 222 ps. The worst paths of the estimate are listed below. The
+estimate is not a sign-off figure, and the slacks in the table above are the
+ones to close.
 
 ================================== ============ ========================================
 Path of the layout estimate        Slack (ps)   Where it lies in the RTL
 ================================== ============ ========================================
-``u_order.i1_flow_r`` to           -158.9       ``o_hold`` of ``stm_order_hold``
+``u_order.i1_flow_r`` to           -222.0       ``o_hold`` of ``stm_order_hold``
 ``o_tkt_ready``                                 compares the request's flow and the
                                                 next ticket plus one with the held
                                                 ranges, and ``o_tkt_ready`` takes it
-``i_rst_n`` to ``o_axil_wready``   10.3         The readies are gated by the reset
-                                                from port to port
-``i_rst_n`` to ``o_axil_arready``  17.7         As above
+``u_sched.stage3_queue_r`` to      -44.6        The refund pick's write queue search
+``u_refund_pick.rd_hit_data_r``
+``i_rst_n`` to ``o_axil_wready``   -36.6        The reset gates the ready flip-flop on
+                                                its way to the port. The gate cannot
+                                                go, because the ready must be low in
+                                                every reset cycle and high in the first
+                                                cycle after reset. The estimate places
+                                                it behind the buffer tree of the reset
+``i_rst_n`` to ``o_axil_awready``  19.5         As above
 ================================== ============ ========================================
+
+With the present ordered-release RTL, which refuses mode writes while a
+boundary or a hold of the flow lasts, the path from ``i2_entry_r`` to the write
+buffer of ``u_issue_wbuf`` misses the clock by 8,451 ps. The clock is then out
+of reach, and synthesis no longer works on the other paths, so every unit
+misses by far more than in the table above (the register unit by 58.4 ps and
+the buffer manager by 1,939.7 ps). That path must be shortened before the
+figures of the other units can be compared.
 
 Also note that the reorder buffer's tag arrays ``flow_r`` and ``ticket_r``
 (1,024 entries each) are registers that are compared in full every cycle and
