@@ -44,7 +44,10 @@ package stm_ref_pkg;
   localparam logic [15:0] REG_SHARED_MAX = 16'h002C;
   localparam logic [15:0] REG_ENGINE_LIFETIME = 16'h0030;
   localparam logic [15:0] REG_TIMEOUT_LOG = 16'h0060;
+  localparam logic [15:0] REG_TIMEOUT_LOG_LOST = 16'h0064;
+  localparam logic [15:0] REG_LATE_LOG = 16'h0068;
   localparam logic [15:0] REG_LATE_LOG_LOST = 16'h006C;
+  localparam logic [15:0] REG_HOLD_DROPPED = 16'h0070;
   localparam logic [15:0] REG_TBL_ID = 16'h0040;
   localparam logic [15:0] REG_TBL_INDEX = 16'h0044;
   localparam logic [15:0] REG_TBL_DATA0 = 16'h0048;
@@ -52,12 +55,29 @@ package stm_ref_pkg;
   localparam logic [15:0] REG_TBL_CMD = 16'h0050;
   localparam logic [15:0] REG_TBL_STATUS = 16'h0054;
   localparam logic [15:0] REG_CNT_TICKETS = 16'h0100;
+  localparam logic [15:0] REG_CNT_COMPLETIONS = 16'h0104;
+  localparam logic [15:0] REG_CNT_DUPLICATES = 16'h0108;
+  localparam logic [15:0] REG_CNT_LATE = 16'h010C;
+  localparam logic [15:0] REG_CNT_OUT_OF_WINDOW = 16'h0110;
+  localparam logic [15:0] REG_CNT_SKIPS = 16'h0114;
+  localparam logic [15:0] REG_CNT_RELEASED = 16'h0118;
+  localparam logic [15:0] REG_CNT_UNORDERED = 16'h011C;
   localparam logic [15:0] REG_CNT_TIMEOUTS = 16'h0120;
   localparam logic [15:0] REG_CNT_ACCEPTED = 16'h0140;
+  localparam logic [15:0] REG_CNT_DEQUEUED = 16'h0144;
+  localparam logic [15:0] REG_CNT_DROP_QUEUE = 16'h0148;
+  localparam logic [15:0] REG_CNT_DROP_GROUP = 16'h014C;
+  localparam logic [15:0] REG_CNT_DROP_SHARED = 16'h0150;
+  localparam logic [15:0] REG_CNT_DROP_POOL = 16'h0154;
+  localparam logic [15:0] REG_CNT_DROP_ERROR = 16'h0158;
+  localparam logic [15:0] REG_CNT_DROP_FLUSH = 16'h015C;
+  localparam logic [15:0] REG_CNT_DROP_QUARANTINE = 16'h0160;
   localparam logic [15:0] REG_FREE_COUNT = 16'h0164;
+  localparam logic [15:0] REG_CNT_ECC_SINGLE = 16'h0168;
   localparam logic [15:0] REG_CNT_ECC_DOUBLE = 16'h016C;
   localparam logic [15:0] REG_CNT_SENT = 16'h0180;
   localparam logic [15:0] REG_CNT_RESYNCS = 16'h0184;
+  localparam int REG_COUNT = 44;
 
   localparam logic [31:0] ID_VALUE = 32'h53544D31;
   localparam int IRQ_BITS = 7;
@@ -679,23 +699,29 @@ package stm_ref_pkg;
   // Registers
 
   function automatic ref_reg_kind_e reg_kind(input logic [15:0] address);
-    logic [15:0] word = {address[15:2], 2'b00};
-    case (word)
-      REG_ID, REG_STATUS, REG_TBL_STATUS: return REG_RO;
+    case ({address[15:2], 2'b00})
       REG_CTRL, REG_IRQ_ENABLE, REG_TIMEOUT, REG_RESYNC_INTERVAL, REG_WATCHDOG_INTERVAL,
       REG_SHARED_MAX, REG_ENGINE_LIFETIME, REG_TBL_ID, REG_TBL_INDEX, REG_TBL_DATA0,
       REG_TBL_DATA1:
       return REG_RW;
       REG_IRQ_STATUS: return REG_W1C;
       REG_TBL_CMD: return REG_WO;
-      default: begin
-        if (word >= REG_TIMEOUT_LOG && word <= REG_LATE_LOG_LOST) return REG_RO;
-        if (word >= REG_CNT_TICKETS && word <= REG_CNT_TIMEOUTS) return REG_RO;
-        if (word >= REG_CNT_ACCEPTED && word <= REG_CNT_ECC_DOUBLE) return REG_RO;
-        if (word == REG_CNT_SENT || word == REG_CNT_RESYNCS) return REG_RO;
-        return REG_UNMAPPED;
-      end
+      REG_ID, REG_STATUS, REG_TIMEOUT_LOG, REG_TIMEOUT_LOG_LOST, REG_LATE_LOG, REG_LATE_LOG_LOST,
+      REG_HOLD_DROPPED, REG_TBL_STATUS, REG_CNT_TICKETS, REG_CNT_COMPLETIONS, REG_CNT_DUPLICATES,
+      REG_CNT_LATE, REG_CNT_OUT_OF_WINDOW, REG_CNT_SKIPS, REG_CNT_RELEASED, REG_CNT_UNORDERED,
+      REG_CNT_TIMEOUTS, REG_CNT_ACCEPTED, REG_CNT_DEQUEUED, REG_CNT_DROP_QUEUE, REG_CNT_DROP_GROUP,
+      REG_CNT_DROP_SHARED, REG_CNT_DROP_POOL, REG_CNT_DROP_ERROR, REG_CNT_DROP_FLUSH,
+      REG_CNT_DROP_QUARANTINE, REG_FREE_COUNT, REG_CNT_ECC_SINGLE, REG_CNT_ECC_DOUBLE, REG_CNT_SENT,
+      REG_CNT_RESYNCS:
+      return REG_RO;
+      default: return REG_UNMAPPED;
     endcase
+  endfunction
+
+  // Registers that can hold entries which a read removes
+  function automatic bit reg_read_removes(input logic [15:0] address);
+    logic [15:0] word = {address[15:2], 2'b00};
+    return word == REG_TIMEOUT_LOG || word == REG_LATE_LOG;
   endfunction
 
   function automatic logic [31:0] reg_reset(input logic [15:0] address, input int descriptors);

@@ -7,9 +7,6 @@
   localparam int HOLD_RANGES = 16;
   localparam int RANGE_STEP_MAX = 16;
   localparam int RANGE_SPAN_MAX = 1024;
-  localparam logic [15:0] REG_TIMEOUT_LOG_LOST = 16'h0064;
-  localparam logic [15:0] REG_LATE_LOG = 16'h0068;
-  localparam logic [15:0] REG_HOLD_DROPPED = 16'h0070;
 
   // Cycles per age tick
   function automatic longint timeout_tick(input logic [31:0] timeout);

@@ -1155,27 +1155,47 @@
     end
   endtask
 
+  localparam logic [31:0] REGISTERS_TIMEOUT = 32'd2048;
+
   // Register map, reset values, W1C and SLVERR
   task automatic test_registers();
     logic [15:0] mapped[$];
-    logic [15:0] candidates[$] = '{16'h000C, 16'h0018, 16'h001C, 16'h0034, 16'h003C, 16'h0058, 16'h005C, 16'h0074,
-                                   16'h00FC, 16'h0124, 16'h013C, 16'h0170, 16'h017C, 16'h0188, 16'h0200, 16'h1000,
-                                   16'hFFFC};
+    logic [15:0] write_only[$];
+    logic [15:0] writable[$];
     logic [15:0] unmapped[$];
-    logic [15:0] writable[$] = '{16'h0004, 16'h0014, 16'h0020, 16'h0024, 16'h0028, 16'h002C, 16'h0040, 16'h0044,
-                                 16'h0048, 16'h004C};
+    logic [15:0] far_addresses[$] = '{16'h0200, 16'h0400, 16'h1000, 16'h8000, 16'hFFFC};
     logic [31:0] value[logic [15:0]];
     logic [31:0] data;
     logic [1:0] resp;
     start_block();
     traffic_defaults();
 
+    // Run ordered release through the timeout model so the TIMEOUT event can be checked
+    timeout_mode = 1'b1;
+    lost_ticket.delete();
+    lost_flows.delete();
+
+    // Sort the map
+    for (int address = 0; address < 16'h0200; address += 4) begin
+      case (reg_kind(16'(address)))
+        REG_UNMAPPED: unmapped.push_back(16'(address));
+        REG_WO: write_only.push_back(16'(address));
+        REG_RW: begin
+          mapped.push_back(16'(address));
+          writable.push_back(16'(address));
+        end
+        default: mapped.push_back(16'(address));
+      endcase
+    end
+    foreach (far_addresses[index]) unmapped.push_back(far_addresses[index]);
+    note($sformatf("%0d readable, %0d write-only, %0d read-write, %0d unmapped addresses", mapped.size(),
+                   write_only.size(), writable.size(), unmapped.size()));
+    if (mapped.size() + write_only.size() != REG_COUNT)
+      fail($sformatf("the model maps %0d registers, the register table holds %0d", mapped.size() + write_only.size(),
+                     REG_COUNT));
+
     // Reset values
     note("reset values");
-    for (int address = 0; address < 16'h0200; address += 4) begin
-      ref_reg_kind_e kind = reg_kind(16'(address));
-      if (kind != REG_UNMAPPED && kind != REG_WO) mapped.push_back(16'(address));
-    end
     foreach (mapped[index]) begin
       logic [31:0] expected = reg_reset(mapped[index], DESCRIPTORS);
       if (mapped[index] == REG_STATUS) expected = 32'h1;
@@ -1184,20 +1204,21 @@
       value[mapped[index]] = expected;
     end
 
-    // The write-only command register reads 0
-    reg_expect(REG_TBL_CMD, 32'h0, "TBL_CMD");
+    // Write-only registers read 0
+    foreach (write_only[index]) reg_expect(write_only[index], 32'h0, "write-only register");
 
     // Low address bits are ignored
     reg_expect(16'h0001, ID_VALUE, "ID at byte offset 1");
     reg_expect(16'h0023, 32'h4000, "TIMEOUT at byte offset 3");
+    reg_expect(16'h0032, 32'h0001_0000, "ENGINE_LIFETIME at byte offset 2");
+    reg_expect(16'h0073, 32'h0, "HOLD_DROPPED at byte offset 3");
 
     // Unmapped addresses
     note("unmapped addresses");
-    foreach (candidates[index]) if (reg_kind(candidates[index]) == REG_UNMAPPED) unmapped.push_back(candidates[index]);
-    if (unmapped.size() < 10) fail($sformatf("only %0d unmapped addresses left to try", unmapped.size()));
     foreach (unmapped[index]) begin
       reg_expect(unmapped[index], 32'h0, "unmapped read");
-      reg_write(unmapped[index], $urandom);
+      axil_write(unmapped[index], $urandom, 4'($urandom), resp);
+      if (resp !== RESP_SLVERR) fail($sformatf("write to unmapped 0x%04h got response %0d", unmapped[index], resp));
     end
 
     // Read-write registers with byte strobes
@@ -1218,15 +1239,23 @@
         reg_expect(address, value[address], "read-write register");
       end
     end
-    reg_write(REG_RESYNC_INTERVAL, 32'h400);
-    reg_write(REG_SHARED_MAX, 32'h10000);
+
+    // Restore the settings that traffic depends on
+    foreach (writable[index]) begin
+      logic [15:0] address = writable[index];
+      value[address] = reg_reset(address, DESCRIPTORS);
+      reg_write(address, value[address]);
+    end
 
     // Read-only registers refuse writes
     note("read-only registers");
     foreach (mapped[index]) begin
       if (reg_kind(mapped[index]) == REG_RO) begin
-        reg_write(mapped[index], 32'hFFFF_FFFF);
-        reg_expect(mapped[index], value[mapped[index]], "read-only register after a write");
+        axil_write(mapped[index], $urandom | 32'h1, 4'($urandom_range(15, 1)), resp);
+        if (resp !== RESP_SLVERR)
+          fail($sformatf("write to read-only 0x%04h got response %0d", mapped[index], resp));
+        if (reg_read_removes(mapped[index])) reg_expect(mapped[index], 32'h0, "empty log after a write");
+        else reg_expect(mapped[index], value[mapped[index]], "read-only register after a write");
       end
     end
 
@@ -1270,6 +1299,51 @@
     if (irq) fail("o_irq high with only REJECT set and DROP enabled");
     reg_write(REG_IRQ_ENABLE, 32'h0);
 
+    // Timeout event from a ticket whose completion is lost
+    note("timeout event");
+    reg_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    reg_expect(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after clearing every bit");
+    timeout_model.timeout = REGISTERS_TIMEOUT;
+    timeout_model.hold_slack = REGISTERS_TIMEOUT / 16 + 16;
+    reg_write(REG_TIMEOUT, REGISTERS_TIMEOUT);
+    begin
+      item_t lost[$];
+      manual_flow[14] = 1'b1;
+      parser_script.push_back(14);
+      take_flow_held(14, 1, lost);
+      lose_ticket(14, lost[0].ticket);
+      wait_timeouts_applied();
+    end
+    if (timeout_model.timeouts != 1)
+      fail($sformatf("the model times out %0d tickets, the test expects 1", timeout_model.timeouts));
+    reg_expect(REG_CNT_TIMEOUTS, timeout_model.timeouts, "CNT_TIMEOUTS after the lost ticket");
+    reg_expect(REG_IRQ_STATUS, irq_update(32'h0, 32'h0, 32'(timeout_model.timeouts != 0) << IRQ_TIMEOUT),
+               "IRQ_STATUS after the timeout");
+
+    // Check the enable of bit 6 alone and its write-one-to-clear
+    reg_write(REG_IRQ_ENABLE, 32'h3F);
+    wait_cycles(2);
+    if (irq) fail("o_irq high with only TIMEOUT set and its enable off");
+    reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_TIMEOUT));
+    wait_cycles(2);
+    if (!irq) fail("o_irq low with TIMEOUT set and enabled");
+    reg_write(REG_IRQ_STATUS, ~32'(1 << IRQ_TIMEOUT));
+    reg_expect(REG_IRQ_STATUS, 32'(1 << IRQ_TIMEOUT), "IRQ_STATUS after clearing the other bits");
+    reg_write(REG_IRQ_STATUS, 32'(1 << IRQ_TIMEOUT));
+    reg_expect(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after clearing TIMEOUT");
+    wait_cycles(2);
+    if (irq) fail("o_irq high with IRQ_STATUS clear");
+    reg_write(REG_IRQ_ENABLE, 32'h0);
+
+    // Read the logs down to empty
+    reg_expect(REG_TIMEOUT_LOG_LOST, timeout_model.timeout_log.lost, "TIMEOUT_LOG_LOST");
+    check_log(REG_TIMEOUT_LOG, timeout_model.timeout_log, "TIMEOUT_LOG");
+    reg_expect(REG_LATE_LOG_LOST, timeout_model.late_log.lost, "LATE_LOG_LOST");
+    check_log(REG_LATE_LOG, timeout_model.late_log, "LATE_LOG");
+    check_hold_dropped();
+    timeout_model.timeout = reg_reset(REG_TIMEOUT, DESCRIPTORS);
+    reg_write(REG_TIMEOUT, timeout_model.timeout);
+
     // Reads that meet a write of the same register
     note("reads against writes");
     for (int offset = 0; offset < 5; offset++) read_meets_write(offset);
@@ -1294,7 +1368,7 @@
       table_expect(TBL_GROUP_SCHED, group, pack_group_sched(2'd1, PORT_W'(group % PORTS)), '1, "GROUP_SCHED reset");
       table_expect(TBL_PORT, port, pack_port(16'd32, 16'd0, 16'd0), '1, "PORT reset");
       table_expect(TBL_CALENDAR, slot, pack_calendar(PORT_W'(slot)), '1, "CALENDAR reset");
-      if (flow != 12 && flow != 13) table_expect(TBL_FLOW, flow, 64'h0, '1, "FLOW reset");
+      if (flow < 12 || flow > 14) table_expect(TBL_FLOW, flow, 64'h0, '1, "FLOW reset");
     end
 
     // Table writes, read-only fields and refusals
@@ -1350,8 +1424,6 @@
 
   localparam logic [31:0] TOP_TIMEOUT = 32'd2048;
   localparam logic [31:0] TOP_LIFETIME = 32'd16384;
-  localparam logic [15:0] REG_CNT_LATE = 16'h010C;
-  localparam logic [15:0] REG_LATE_LOG_ADDRESS = 16'h0068;
   localparam logic [31:0] IRQ_TIMEOUT_MASK = 32'(1 << IRQ_TIMEOUT);
 
   function automatic int held_count(input int flow);
@@ -1499,7 +1571,7 @@
     if (order_model.cnt.late != late_before + 3)
       fail($sformatf("the model calls %0d of 3 completions late", order_model.cnt.late - late_before));
     reg_expect(REG_CNT_LATE, order_model.cnt.late, "CNT_LATE");
-    check_log(REG_LATE_LOG_ADDRESS, timeout_model.late_log, "LATE_LOG");
+    check_log(REG_LATE_LOG, timeout_model.late_log, "LATE_LOG");
 
     // Dead engine: 24 timeouts into a log of 16
     note("dead engine");
@@ -1519,7 +1591,7 @@
     for (int index = 0; index < 20; index++) send_late(items[index], cycle + 2 + 3 * index);
     wait_direct_done();
     reg_expect(REG_LATE_LOG_LOST, timeout_model.late_log.lost, "LATE_LOG_LOST");
-    check_log(REG_LATE_LOG_ADDRESS, timeout_model.late_log, "LATE_LOG after overflow");
+    check_log(REG_LATE_LOG, timeout_model.late_log, "LATE_LOG after overflow");
 
     // Sixteen more ranges, 200 cycles apart, so the two oldest are dropped early
     note("hold table");
