@@ -469,6 +469,12 @@ Offset       Name                   Type Reset        Description
 0x0184       ``CNT_RESYNCS``        RO   0            Sync requests
 ============ ====================== ==== ============ ============================================
 
+The interval registers (``TIMEOUT``, ``RESYNC_INTERVAL``,
+``WATCHDOG_INTERVAL``, ``ENGINE_LIFETIME``) hold all 32 bits. Bits of ``CTRL``
+other than ``SOFT_RESET`` are reserved, read 0 and ignore writes. A read of the
+write-only ``TBL_CMD`` gets OKAY and returns 0. A refused write to a log
+register removes nothing.
+
 Counters are 32 bits and wrap. A counter, ``FREE_COUNT`` included, may trail
 the event it counts by up to 16 cycles. ``FREE_COUNT`` reads ``DESCRIPTORS`` after
 reset and after the sweep.
