@@ -1,0 +1,3 @@
+-f rtl/common.f
+-f rtl/regs.f
+dv/regs/tb.sv
