@@ -34,6 +34,8 @@ the link read one cycle after the pop, so each state is written one cycle late
 and readers take the two newest writes of each writer from pipeline
 registers.
 
+The link read for a pick is issued as soon as the pick reaches stage 4, before
+the decision says whether the head leaves. The data is used only when it does.
 A push computes its link address from the forwarded list state, which comes
 late in the cycle. The link write is therefore registered and reaches the
 link RAM one cycle after the push. A link read in that cycle compares its
@@ -51,8 +53,9 @@ Stage   Work
         listed queue. Choose the lowest busy class. Nothing is popped
         while writes are paused (see below).
 2       Look up the chosen class list from registered values.
-3       Apply the pick and activation of this cycle to the list state,
-        take the head queue and read its counts, deficit and quantum.
+3       Apply the pick and activation of this cycle to the list state and
+        take the head queue. Read the counts, deficit and quantum of the
+        queue that can be the head whatever stage 4 decides.
 4       Decide: stay at the head, rotate, or leave. Update the list,
         counts and deficit. Register the pick and the offer answer.
 ======= ==============================================================
@@ -61,19 +64,35 @@ Stage 2 holds nothing but registers. It keeps the forwarded port list state
 and the class choice of stage 1 away from the address of the queue list
 RAM.
 
-Two loops close in a single cycle. The decision in stage 4 feeds stage 3 of
-the next pick, from the backlog and deficit compares through the list update
-to the queue RAM read address. The port list pick in stage 1 feeds the
-forwarded port list state of the next offer.
+Two loops close in a single cycle. The decision in stage 4 feeds the list
+state of stage 3 when both stages hold the same list, and the port list pick
+in stage 1 feeds the forwarded port list state of the next offer. The decision
+reaches only registers. The per-queue RAMs of stage 3 are read at an address
+that does not depend on it, as the table shows.
+
+=============================== ===================== ======================
+Stage 4 on the list of stage 3  RAMs read at          Stage 4 next cycle uses
+=============================== ===================== ======================
+No, or no pick                  Head of the list      RAM data
+Yes, and the head stays, or     Next lane's head of   Values of the previous
+rotates alone in its list       stage 4 (not used)    pick, forwarded
+Yes, and the head leaves        Next lane's head of   RAM data
+                                stage 4
+=============================== ===================== ======================
+
+The next lane's head is the second node of the list, which becomes the head
+whenever the head leaves a list of two or more nodes.
 
 Backlog and deficit
 -------------------
 
 Backlog is kept as a notice count, written only by the notice path, and a
-pick count, written only by stage 3. Stage 3 takes the notice count from a
+pick count, written only by stage 4. Stage 4 takes the notice count from a
 RAM copy and forwards the notice writes of the previous and the current
 cycle, so the backlog it sees is exact and a listed queue always has
-backlog. A pick that leaves the backlog at zero takes the queue off its list.
+backlog. The pick count and credit are written to their RAM one cycle after
+the decision, so stage 4 forwards the writes of the last two picks. A pick
+that leaves the backlog at zero takes the queue off its list.
 
 The DWRR deficit is the sum of a pick-side credit and a result-side refund.
 Every pick subtracts 9,216 bytes from the credit. Every result adds back
@@ -138,6 +157,10 @@ with its class (its priority in SP mode, 0 in DWRR). Activations are pushed
 into the class list from a 16-entry FIFO at one per cycle. The first listed
 queue of a group also pushes the group onto its port's list.
 
+``o_port_backlog`` has one bit per port whose list holds a group. A port list
+update is registered before it sets or clears the bit, so the bit follows the
+list two cycles after the update.
+
 Hazards
 -------
 
@@ -145,12 +168,17 @@ Hazards
   the notice through forwarding, so the queue is not removed, and the notice
   sees the queue as listed.
 * A group whose last queue empties is still on its port's list. It is popped
-  without a pick when the port next reaches it, which costs that offer.
+  without a pick when the port next reaches it, which costs that offer. The
+  group's count of listed queues drops one cycle after the pick that empties
+  it, so an offer in that cycle can still push the group back.
 * A pick that finds its class emptied by an earlier pick in flight makes no
   pick. Stage 1 sees a class go empty only in the cycle after the stage 4
   decision that empties it, so a group that is offered in every cycle loses
   up to three offers each time its lowest class empties.
 * A pick and an activation on the same list in one cycle are merged.
+* A pick that follows the last queue of its list out while an activation
+  enters the same list would find the activated queue at the head, whose
+  state was not read. It makes no pick and the offer is answered not taken.
 
 Memories
 --------
@@ -210,7 +238,7 @@ Notice counts                    Nothing, because notices cannot be paused
 Results follow picks, so pausing picks also relieves the refund queues. Those
 queues are 16 deep, because results keep arriving for as long as the buffer
 manager holds picks. With 10% of writes refused on every RAM, the testbench
-sees between 72% and 78% of offers taken when every offer could make a pick
+sees between 71% and 78% of offers taken when every offer could make a pick
 (rotation over 4,096 queues, or 256 groups under one port). One queue alone keeps one
 pick per cycle, because its writes merge in the queues.
 
@@ -231,24 +259,27 @@ these writes refused:
 Assertions
 ----------
 
-===================== =====================================================
-Assertion             Checks
-===================== =====================================================
-no_empty_pick         No pick of a queue whose backlog is zero
-offer_answered        Every offer is answered five cycles later
-answer_has_offer      Every answer has an offer
-taken_means_pick      A taken answer comes with a pick
-cfg_slot_has_request  A config slot carries a captured request
-activations_fit       No activation is pushed into a full FIFO
-activated_once        An activated queue is in no list
-picked_from_list      A picked queue is in a list
-pop_needs_node        No pop of an empty list
-push_has_room         No push into a full list
-links_disjoint        The two link writes of a cycle differ
-queue_fits            No write finds its RAM's write queue full
-one_entry_per_address A write matches at most one queued entry
-writes_after_sweep    No write reaches a RAM before its sweep ends
-===================== =====================================================
+======================== =====================================================
+Assertion                Checks
+======================== =====================================================
+no_empty_pick            No pick of a queue whose backlog is zero
+offer_answered           Every offer is answered five cycles later
+answer_has_offer         Every answer has an offer
+taken_means_pick         A taken answer comes with a pick
+read_is_head             The head of stage 3 is the queue whose RAM words it
+                         read, or the queue that stage 4 forwards
+cfg_slot_has_request     A config slot carries a captured request
+activations_fit          No activation is pushed into a full FIFO
+activated_once           An activated queue is in no list
+picked_from_list         A picked queue is in a list
+pop_needs_node           No pop of an empty list
+push_has_room            No push into a full list
+pick_was_looked          A list pick has its link read issued
+links_disjoint           The two link writes of a cycle differ
+queue_fits               No write finds its RAM's write queue full
+one_entry_per_address    A write matches at most one queued entry
+writes_after_sweep       No write reaches a RAM before its sweep ends
+======================== =====================================================
 
 Limits
 ------

@@ -73,161 +73,183 @@ module stm_sched
   } qcfg_t;
 
   // Initialization sweep
-  logic            [         6:0]               ram_init_done;
+  logic            [             6:0]               ram_init_done;
 
   // Write queue levels. Notices cannot be paused, so the levels of the two notice count
   // RAMs go unused and queue_fits in each RAM catches an overflow.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic            [         6:0]               ram_hold;
+  logic            [             6:0]               ram_hold;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                         port_list_hold;
-  logic                                         queue_list_hold;
-  logic                                         pick_hold_r;
-  logic                                         pick_hold;
-  logic                                         init_done;
-  logic                                         port_list_done;
-  logic                                         queue_list_done;
+  logic                                             port_list_hold;
+  logic                                             queue_list_hold;
+  logic                                             pick_hold_r;
+  logic                                             pick_hold;
+  logic                                             init_done;
+  logic                                             port_list_done;
+  logic                                             queue_list_done;
 
   // Group and port state in flip-flops
-  logic            [  QUEUES-1:0]               listed_r;
-  logic            [  GROUPS-1:0][GCOUNT_W-1:0] group_count_r;
-  logic            [  GROUPS-1:0]               on_port_list_r;
-  logic            [  GROUPS-1:0][ CLASSES-1:0] class_busy_r;
-  logic            [  GROUPS-1:0][         1:0] group_mode_r;
-  logic            [  GROUPS-1:0][  PORT_W-1:0] group_port_r;
-  logic            [   PORTS-1:0]               port_busy_r;
+  logic            [      QUEUES-1:0]               listed_r;
+  logic            [      GROUPS-1:0][GCOUNT_W-1:0] group_count_r;
+  logic            [      GROUPS-1:0]               on_port_list_r;
+  logic            [      GROUPS-1:0][ CLASSES-1:0] class_busy_r;
+  logic            [      GROUPS-1:0][         1:0] group_mode_r;
+  logic            [      GROUPS-1:0][  PORT_W-1:0] group_port_r;
+  logic            [       PORTS-1:0]               port_busy_r;
+  logic                                             group_remove_r;
+  logic            [    GINDEX_W-1:0]               group_remove_group_r;
+  logic                                             port_update_pick_r;
+  logic            [    PINDEX_W-1:0]               port_update_pick_list_r;
+  logic            [LIST_COUNT_W-1:0]               port_update_pick_count_r;
+  logic                                             port_update_act_r;
+  logic            [    PINDEX_W-1:0]               port_update_act_list_r;
 
   // Notice pipeline
-  logic                                         notice1_valid_r;
-  logic            [ QUEUE_W-1:0]               notice1_queue_r;
-  logic            [ GROUP_W-1:0]               notice1_group_r;
-  logic            [ COUNT_W-1:0]               notice_enq_rd;
-  logic            [  PRIO_W-1:0]               notice_prio_rd;
-  logic            [ COUNT_W-1:0]               notice_enq_new;
-  logic                                         notice_wr_last_r;
-  logic            [ QUEUE_W-1:0]               notice_wr_queue_r;
-  logic            [ COUNT_W-1:0]               notice_wr_count_r;
-  logic                                         notice_activate;
-  activation_t                                  notice_activation;
+  logic                                             notice1_valid_r;
+  logic            [     QUEUE_W-1:0]               notice1_queue_r;
+  logic            [     GROUP_W-1:0]               notice1_group_r;
+  logic            [     COUNT_W-1:0]               notice_enq_rd;
+  logic            [      PRIO_W-1:0]               notice_prio_rd;
+  logic            [     COUNT_W-1:0]               notice_enq_new;
+  logic                                             notice_wr_last_r;
+  logic            [     QUEUE_W-1:0]               notice_wr_queue_r;
+  logic            [     COUNT_W-1:0]               notice_wr_count_r;
+  logic                                             notice_activate;
+  logic                                             notice1_listed_r;
+  activation_t                                      notice_activation;
 
   // Activation pipeline
-  activation_t                                  act_head;
-  logic                                         act_empty;
-  logic                                         act_pop;
-  logic                                         act1_valid_r;
-  activation_t                                  act1_r;
-  logic            [  PORT_W-1:0]               act1_port_r;
-  logic                                         act_group_push;
+  activation_t                                      act_head;
+  logic                                             act_empty;
+  logic                                             act_pop;
+  logic                                             act1_valid_r;
+  activation_t                                      act1_r;
+  logic            [      PORT_W-1:0]               act1_port_r;
+  logic                                             act_group_push;
 
   // Result pipeline
-  logic                                         result1_valid_r;
-  logic            [ QUEUE_W-1:0]               result1_queue_r;
-  deficit_t                                     result1_refund_r;
-  deficit_t                                     refund_rd_a;
-  deficit_t                                     refund_new;
-  logic                                         refund_wr_last_r;
-  logic            [ QUEUE_W-1:0]               refund_wr_queue_r;
-  deficit_t                                     refund_wr_value_r;
+  logic                                             result1_valid_r;
+  logic            [     QUEUE_W-1:0]               result1_queue_r;
+  deficit_t                                         result1_refund_r;
+  deficit_t                                         refund_rd_a;
+  deficit_t                                         refund_new;
+  logic                                             refund_wr_last_r;
+  logic            [     QUEUE_W-1:0]               refund_wr_queue_r;
+  deficit_t                                         refund_wr_value_r;
 
   // Config slot
-  logic                                         cfg_request;
-  logic                                         cfg_pending_r;
-  stm_cfg_req_t                                 cfg_r;
-  logic                                         cfg_inject;
-  logic                                         cfg_busy;
+  logic                                             cfg_request;
+  logic                                             cfg_pending_r;
+  stm_cfg_req_t                                     cfg_r;
+  logic                                             cfg_inject;
+  logic                                             cfg_busy;
 
   // Offer pipeline
-  logic                                         stage1_offer_r;
-  logic                                         stage1_cfg_r;
-  logic            [  PORT_W-1:0]               stage1_port_r;
-  stm_list_state_t                              port_look;
-  logic                                         stage1_live;
-  logic            [  NODE_W-1:0]               stage1_group;
-  logic                                         stage1_stale;
-  logic                                         stage1_pickable;
-  logic            [ CLASS_W-1:0]               stage1_class;
-  logic            [ QLIST_W-1:0]               stage1_list;
+  logic                                             stage1_offer_r;
+  logic                                             stage1_cfg_r;
+  logic            [      PORT_W-1:0]               stage1_port_r;
+  stm_list_state_t                                  port_look;
+  logic                                             stage1_live;
+  logic            [      NODE_W-1:0]               stage1_group;
+  logic                                             stage1_stale;
+  logic                                             stage1_pickable;
+  logic            [     CLASS_W-1:0]               stage1_class;
+  logic            [     QLIST_W-1:0]               stage1_list;
 
-  logic                                         stage2_offer_r;
-  logic                                         stage2_cfg_r;
-  logic                                         stage2_live_r;
-  logic            [  PORT_W-1:0]               stage2_port_r;
-  logic            [GINDEX_W-1:0]               stage2_group_r;
-  logic            [ QLIST_W-1:0]               stage2_list_r;
+  logic                                             stage2_offer_r;
+  logic                                             stage2_cfg_r;
+  logic                                             stage2_live_r;
+  logic            [      PORT_W-1:0]               stage2_port_r;
+  logic            [    GINDEX_W-1:0]               stage2_group_r;
+  logic            [     QLIST_W-1:0]               stage2_list_r;
 
-  logic                                         stage3_offer_r;
-  logic                                         stage3_cfg_r;
-  logic                                         stage3_live_r;
-  logic            [  PORT_W-1:0]               stage3_port_r;
-  logic            [GINDEX_W-1:0]               stage3_group_r;
-  logic            [ QLIST_W-1:0]               stage3_list_r;
-  stm_list_state_t                              queue_look;
-  stm_list_state_t                              stage3_state;
-  logic            [  NODE_W-1:0]               stage3_queue;
-  logic                                         stage3_pickable;
+  logic                                             stage3_offer_r;
+  logic                                             stage3_cfg_r;
+  logic                                             stage3_live_r;
+  logic            [      PORT_W-1:0]               stage3_port_r;
+  logic            [    GINDEX_W-1:0]               stage3_group_r;
+  logic            [     QLIST_W-1:0]               stage3_list_r;
+  stm_list_state_t                                  queue_look;
+  stm_list_state_t                                  stage3_base;
+  stm_list_state_t                                  stage3_state;
+  logic            [      NODE_W-1:0]               stage3_queue;
+  logic            [      NODE_W-1:0]               stage3_read_queue;
+  logic            [      NODE_W-1:0]               stage3_look_head;
+  logic            [      NODE_W-1:0]               stage4_next;
+  logic                                             stage3_same;
+  logic                                             stage3_follow;
+  logic                                             stage3_pickable;
 
-  logic                                         stage4_offer_r;
-  logic                                         stage4_cfg_r;
-  logic                                         stage4_live_r;
-  logic            [  PORT_W-1:0]               stage4_port_r;
-  logic            [GINDEX_W-1:0]               stage4_group_r;
-  logic            [ QLIST_W-1:0]               stage4_list_r;
-  stm_list_state_t                              stage4_state_r;
-  logic            [  NODE_W-1:0]               stage4_queue_r;
+  logic                                             stage4_offer_r;
+  logic                                             stage4_cfg_r;
+  logic                                             stage4_live_r;
+  logic            [      PORT_W-1:0]               stage4_port_r;
+  logic            [    GINDEX_W-1:0]               stage4_group_r;
+  logic            [     QLIST_W-1:0]               stage4_list_r;
+  stm_list_state_t                                  stage4_state_r;
+  logic            [      NODE_W-1:0]               stage4_queue_r;
+  logic                                             stage4_follow_r;
+  logic            [     COUNT_W-1:0]               follow_enq_r;
+  deficit_t                                         follow_refund_r;
+  qcfg_t                                            follow_qcfg_r;
 
   // Pick decision
-  logic            [ COUNT_W-1:0]               pick_enq_rd;
-  qstate_t                                      pick_qstate_rd;
-  deficit_t                                     pick_refund_rd;
-  qcfg_t                                        pick_qcfg_rd;
-  logic            [ COUNT_W-1:0]               pick_enq;
-  qstate_t                                      pick_qstate;
-  deficit_t                                     pick_refund;
-  logic            [ COUNT_W-1:0]               pick_backlog;
-  deficit_t                                     pick_estimate;
-  deficit_t                                     pick_remaining;
-  logic                                         pick_take;
-  logic                                         pick_remove;
-  logic                                         pick_rotate;
-  qstate_t                                      pick_qstate_new;
-  logic                                         qstate_wr_last_r;
-  logic            [ QUEUE_W-1:0]               qstate_wr_queue_r;
-  qstate_t                                      qstate_wr_value_r;
+  logic            [     COUNT_W-1:0]               pick_enq_rd;
+  qstate_t                                          pick_qstate_rd;
+  deficit_t                                         pick_refund_rd;
+  qcfg_t                                            pick_qcfg_rd;
+  qcfg_t                                            pick_qcfg;
+  logic            [     COUNT_W-1:0]               pick_enq;
+  qstate_t                                          pick_qstate;
+  deficit_t                                         pick_refund;
+  logic            [     COUNT_W-1:0]               pick_backlog;
+  deficit_t                                         pick_estimate;
+  deficit_t                                         pick_remaining;
+  logic                                             pick_take;
+  logic                                             pick_remove;
+  logic                                             pick_rotate;
+  qstate_t                                          pick_qstate_new;
+  logic                                             qstate_wr_last_r;
+  logic            [     QUEUE_W-1:0]               qstate_wr_queue_r;
+  qstate_t                                          qstate_wr_value_r;
+  logic                                             qstate_wr2_last_r;
+  logic            [     QUEUE_W-1:0]               qstate_wr2_queue_r;
+  qstate_t                                          qstate_wr2_value_r;
 
   // Config decision
-  logic                                         cfg_queue_table;
-  logic                                         cfg_group_table;
-  logic                                         cfg_index_ok;
-  logic                                         cfg_error;
-  logic                                         cfg_write_queue;
-  logic                                         cfg_write_group;
-  logic            [GINDEX_W-1:0]               cfg_group;
-  logic            [ QUEUE_W-1:0]               cfg_queue;
-  logic                                         cfg_queue_in_flight;
-  logic                                         cfg_group_in_flight;
-  qcfg_t                                        cfg_qcfg_new;
-  logic            [        63:0]               cfg_rd_data;
+  logic                                             cfg_queue_table;
+  logic                                             cfg_group_table;
+  logic                                             cfg_index_ok;
+  logic                                             cfg_error;
+  logic                                             cfg_write_queue;
+  logic                                             cfg_write_group;
+  logic            [    GINDEX_W-1:0]               cfg_group;
+  logic            [     QUEUE_W-1:0]               cfg_queue;
+  logic                                             cfg_queue_in_flight;
+  logic                                             cfg_group_in_flight;
+  qcfg_t                                            cfg_qcfg_new;
+  logic            [            63:0]               cfg_rd_data;
 
   // List memories
-  logic                                         port_new_pick_valid;
-  logic            [PINDEX_W-1:0]               port_new_pick_list;
-  logic                                         port_new_act_valid;
-  logic            [PINDEX_W-1:0]               port_new_act_list;
+  logic                                             port_new_pick_valid;
+  logic            [    PINDEX_W-1:0]               port_new_pick_list;
+  logic                                             port_new_act_valid;
+  logic            [    PINDEX_W-1:0]               port_new_act_list;
   // Only the count of a new port list state is needed, for the port backlog flags
   /* verilator lint_off UNUSEDSIGNAL */
-  stm_list_state_t                              port_new_pick_state;
-  stm_list_state_t                              port_new_act_state;
+  stm_list_state_t                                  port_new_pick_state;
+  stm_list_state_t                                  port_new_act_state;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                         queue_new_pick_valid;
-  logic            [ QLIST_W-1:0]               queue_new_pick_list;
-  stm_list_state_t                              queue_new_pick_state;
-  logic                                         queue_new_act_valid;
-  logic            [ QLIST_W-1:0]               queue_new_act_list;
-  stm_list_state_t                              queue_new_act_state;
+  logic                                             queue_new_pick_valid;
+  logic            [     QLIST_W-1:0]               queue_new_pick_list;
+  stm_list_state_t                                  queue_new_pick_state;
+  logic                                             queue_new_act_valid;
+  logic            [     QLIST_W-1:0]               queue_new_act_list;
+  stm_list_state_t                                  queue_new_act_state;
 
   // Activation FIFO fill
-  logic                                         activations_full;
-  logic            [         4:0]               activations_count;
+  logic                                             activations_full;
+  logic            [             4:0]               activations_count;
 
   // Lowest busy class of a group
   function automatic logic [CLASS_W-1:0] lowest_class(input logic [CLASSES-1:0] busy);
@@ -301,7 +323,15 @@ module stm_sched
   end
 
   // Activate a queue that is in no list yet
-  assign notice_activate = notice1_valid_r && !listed_r[notice1_queue_r[QINDEX_W-1:0]];
+  // Look up the listed flag as the notice arrives, taking this cycle's updates of it
+  always_ff @(posedge i_clk) begin
+    notice1_listed_r <=
+        (listed_r[i_notice_queue[QINDEX_W-1:0]] &&
+         !(pick_take && pick_remove && stage4_queue_r == i_notice_queue)) ||
+        (notice_activate && notice1_queue_r == i_notice_queue);
+  end
+
+  assign notice_activate = notice1_valid_r && !notice1_listed_r;
 
   always_comb begin
     notice_activation.queue_id = notice1_queue_r;
@@ -333,8 +363,8 @@ module stm_sched
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .o_init_done(ram_init_done[1]),
-      .i_rd_en(stage3_pickable),
-      .i_rd_addr(stage3_queue[QINDEX_W-1:0]),
+      .i_rd_en(stage3_live_r),
+      .i_rd_addr(stage3_read_queue[QINDEX_W-1:0]),
       .o_rd_data(pick_enq_rd),
       .i_wr_en(notice1_valid_r),
       .i_wr_addr(notice1_queue_r[QINDEX_W-1:0]),
@@ -451,8 +481,8 @@ module stm_sched
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .o_init_done(ram_init_done[4]),
-      .i_rd_en(stage3_pickable),
-      .i_rd_addr(stage3_queue[QINDEX_W-1:0]),
+      .i_rd_en(stage3_live_r),
+      .i_rd_addr(stage3_read_queue[QINDEX_W-1:0]),
       .o_rd_data(pick_refund_rd),
       .i_wr_en(result1_valid_r),
       .i_wr_addr(result1_queue_r[QINDEX_W-1:0]),
@@ -525,6 +555,7 @@ module stm_sched
       .i_look_en(i_offer_valid),
       .i_look_list(i_offer_port[PINDEX_W-1:0]),
       .o_look_state(port_look),
+      .i_pick_look(stage1_live),
       .i_pick_valid(stage1_live),
       .i_pick_list(stage1_port_r[PINDEX_W-1:0]),
       .i_pick_state(port_look),
@@ -590,15 +621,35 @@ module stm_sched
 
   // Take the pick decided in this cycle, which closes the loop in one cycle
   always_comb begin
-    stage3_state = queue_look;
+    stage3_base = queue_look;
     if (queue_new_act_valid && queue_new_act_list == stage3_list_r) begin
-      stage3_state = queue_new_act_state;
+      stage3_base = queue_new_act_state;
     end
+    stage3_state = stage3_base;
     if (queue_new_pick_valid && queue_new_pick_list == stage3_list_r) begin
       stage3_state = queue_new_pick_state;
     end
-    stage3_queue    = list_head(stage3_state.head, stage3_state.pop_lane);
-    stage3_pickable = stage3_live_r && (stage3_state.count != '0);
+    stage3_queue = list_head(stage3_state.head, stage3_state.pop_lane);
+  end
+
+  // Read the queue RAMs without waiting for the decision. Behind a pick of the same list the
+  // head is either that pick's queue again, whose state stage 4 forwards, or the next lane's
+  // head, which is read here. Otherwise an activation changes the head only of an empty list.
+  always_comb begin
+    stage3_same = stage3_live_r && stage4_live_r && (stage4_list_r == stage3_list_r);
+    stage4_next = stage4_state_r.head[stage4_state_r.pop_lane+1'b1];
+    stage3_look_head = list_head(queue_look.head, queue_look.pop_lane);
+    if (act1_valid_r && queue_new_act_list == stage3_list_r && queue_look.count == '0) begin
+      stage3_look_head = act1_r.queue_id;
+    end
+    stage3_read_queue = stage3_same ? stage4_next : stage3_look_head;
+    stage3_follow = stage3_same &&
+        (!(pick_remove || pick_rotate) || stage4_state_r.count == LIST_COUNT_W'(1));
+
+    // An activation merged into a list that its last queue just left becomes the head, which
+    // was not read, so this offer makes no pick
+    stage3_pickable = stage3_live_r && (stage3_state.count != '0) &&
+        !(stage3_same && pick_remove && stage4_state_r.count == LIST_COUNT_W'(1));
   end
 
   stm_sched_list #(
@@ -613,6 +664,7 @@ module stm_sched
       .i_look_en(stage2_live_r),
       .i_look_list(stage2_list_r),
       .o_look_state(queue_look),
+      .i_pick_look(stage4_live_r),
       .i_pick_valid(stage4_live_r && (pick_remove || pick_rotate)),
       .i_pick_list(stage4_list_r),
       .i_pick_state(stage4_state_r),
@@ -640,12 +692,12 @@ module stm_sched
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .o_init_done(ram_init_done[5]),
-      .i_rd_en(stage3_pickable),
-      .i_rd_addr(stage3_queue[QINDEX_W-1:0]),
+      .i_rd_en(stage3_live_r),
+      .i_rd_addr(stage3_read_queue[QINDEX_W-1:0]),
       .o_rd_data(pick_qstate_rd),
-      .i_wr_en(pick_take),
-      .i_wr_addr(stage4_queue_r[QINDEX_W-1:0]),
-      .i_wr_data(pick_qstate_new),
+      .i_wr_en(qstate_wr_last_r),
+      .i_wr_addr(qstate_wr_queue_r[QINDEX_W-1:0]),
+      .i_wr_data(qstate_wr_value_r),
       .o_hold(ram_hold[5])
   );
 
@@ -658,8 +710,8 @@ module stm_sched
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .o_init_done(ram_init_done[6]),
-      .i_rd_en(stage3_pickable || stage3_cfg_r),
-      .i_rd_addr(stage3_cfg_r ? cfg_r.index[QINDEX_W-1:0] : stage3_queue[QINDEX_W-1:0]),
+      .i_rd_en(stage3_live_r || stage3_cfg_r),
+      .i_rd_addr(stage3_cfg_r ? cfg_r.index[QINDEX_W-1:0] : stage3_read_queue[QINDEX_W-1:0]),
       .o_rd_data(pick_qcfg_rd),
       .i_wr_en(cfg_write_queue),
       .i_wr_addr(cfg_queue[QINDEX_W-1:0]),
@@ -682,6 +734,14 @@ module stm_sched
     end
   end
 
+  // Keep the values of this pick for a pick of the same queue in the next cycle
+  always_ff @(posedge i_clk) begin
+    stage4_follow_r <= stage3_follow;
+    follow_enq_r    <= pick_enq;
+    follow_refund_r <= pick_refund;
+    follow_qcfg_r   <= pick_qcfg;
+  end
+
   always_ff @(posedge i_clk) begin
     stage4_port_r  <= stage3_port_r;
     stage4_group_r <= stage3_group_r;
@@ -692,7 +752,7 @@ module stm_sched
 
   // Take writes that the RAM reads missed
   always_comb begin
-    pick_enq = pick_enq_rd;
+    pick_enq = stage4_follow_r ? follow_enq_r : pick_enq_rd;
     if (notice_wr_last_r && notice_wr_queue_r == stage4_queue_r) begin
       pick_enq = notice_wr_count_r;
     end
@@ -701,11 +761,16 @@ module stm_sched
     end
 
     pick_qstate = pick_qstate_rd;
+    if (qstate_wr2_last_r && qstate_wr2_queue_r == stage4_queue_r) begin
+      pick_qstate = qstate_wr2_value_r;
+    end
     if (qstate_wr_last_r && qstate_wr_queue_r == stage4_queue_r) begin
       pick_qstate = qstate_wr_value_r;
     end
 
-    pick_refund = pick_refund_rd;
+    pick_qcfg   = stage4_follow_r ? follow_qcfg_r : pick_qcfg_rd;
+
+    pick_refund = stage4_follow_r ? follow_refund_r : pick_refund_rd;
     if (refund_wr_last_r && refund_wr_queue_r == stage4_queue_r) begin
       pick_refund = refund_wr_value_r;
     end
@@ -723,25 +788,31 @@ module stm_sched
     pick_qstate_new.picks  = pick_qstate.picks + 1'b1;
     pick_qstate_new.credit = pick_qstate.credit - DEFICIT_W'(UNKNOWN_LEN);
     if (pick_rotate || pick_remove) begin
-      pick_qstate_new.credit = pick_qstate_new.credit + DEFICIT_W'(pick_qcfg_rd.quantum);
+      pick_qstate_new.credit = pick_qstate_new.credit + DEFICIT_W'(pick_qcfg.quantum);
     end
     // Forget unused deficit of an emptied queue, keep an overshoot
     if (pick_remove && $signed(pick_remaining) > 0) begin
-      pick_qstate_new.credit = DEFICIT_W'(pick_qcfg_rd.quantum) - pick_refund;
+      pick_qstate_new.credit = DEFICIT_W'(pick_qcfg.quantum) - pick_refund;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      qstate_wr_last_r <= 1'b0;
+      qstate_wr_last_r  <= 1'b0;
+      qstate_wr2_last_r <= 1'b0;
     end else begin
-      qstate_wr_last_r <= pick_take;
+      qstate_wr_last_r  <= pick_take;
+      qstate_wr2_last_r <= qstate_wr_last_r;
     end
   end
 
+  // Write the pick state one cycle late, to keep the decision away from the RAM. Stage 4
+  // forwards the last two writes, because a read misses the write of its own cycle.
   always_ff @(posedge i_clk) begin
-    qstate_wr_queue_r <= stage4_queue_r;
-    qstate_wr_value_r <= pick_qstate_new;
+    qstate_wr_queue_r  <= stage4_queue_r;
+    qstate_wr_value_r  <= pick_qstate_new;
+    qstate_wr2_queue_r <= qstate_wr_queue_r;
+    qstate_wr2_value_r <= qstate_wr_value_r;
   end
 
   // Answer the offer and send the pick
@@ -835,6 +906,20 @@ module stm_sched
     end
   end
 
+  // Count a removal one cycle late, to keep the decision off the group counters. A group
+  // that looks busy one cycle too long is dropped when its port next reaches it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      group_remove_r <= 1'b0;
+    end else begin
+      group_remove_r <= pick_take && pick_remove;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    group_remove_group_r <= stage4_group_r;
+  end
+
   // Count listed queues per group
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -842,10 +927,10 @@ module stm_sched
     end else begin
       for (int group = 0; group < GROUPS; group++) begin
         if ((notice_activate && int'(notice1_group_r[GINDEX_W-1:0]) == group) &&
-            !(pick_take && pick_remove && int'(stage4_group_r) == group)) begin
+            !(group_remove_r && int'(group_remove_group_r) == group)) begin
           group_count_r[group] <= group_count_r[group] + 1'b1;
         end else if (!(notice_activate && int'(notice1_group_r[GINDEX_W-1:0]) == group) &&
-                     (pick_take && pick_remove && int'(stage4_group_r) == group)) begin
+                     (group_remove_r && int'(group_remove_group_r) == group)) begin
           group_count_r[group] <= group_count_r[group] - 1'b1;
         end
       end
@@ -859,6 +944,23 @@ module stm_sched
       if (stage1_live && stage1_stale) on_port_list_r[stage1_group[GINDEX_W-1:0]] <= 1'b0;
       if (act_group_push) on_port_list_r[act1_r.group[GINDEX_W-1:0]] <= 1'b1;
     end
+  end
+
+  // Register the port list updates, because the port list state comes late in stage 1
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_update_pick_r <= 1'b0;
+      port_update_act_r  <= 1'b0;
+    end else begin
+      port_update_pick_r <= port_new_pick_valid;
+      port_update_act_r  <= port_new_act_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    port_update_pick_list_r  <= port_new_pick_list;
+    port_update_pick_count_r <= port_new_pick_state.count;
+    port_update_act_list_r   <= port_new_act_list;
   end
 
   // Track which class lists and port lists hold nodes
@@ -875,8 +977,10 @@ module stm_sched
         class_busy_r[queue_new_act_list[QLIST_W-1:CLASS_W]][queue_new_act_list[CLASS_W-1:0]] <=
             1'b1;
       end
-      if (port_new_pick_valid) port_busy_r[port_new_pick_list] <= (port_new_pick_state.count != '0);
-      if (port_new_act_valid) port_busy_r[port_new_act_list] <= 1'b1;
+      if (port_update_pick_r) begin
+        port_busy_r[port_update_pick_list_r] <= (port_update_pick_count_r != '0);
+      end
+      if (port_update_act_r) port_busy_r[port_update_act_list_r] <= 1'b1;
     end
   end
 
@@ -908,6 +1012,10 @@ module stm_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_offer_done |-> $past(
       i_offer_valid, 5
   ));
+
+  read_is_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage3_pickable |-> stage3_queue == (stage3_follow ? stage4_queue_r : stage3_read_queue));
 
   cfg_slot_has_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage4_cfg_r |-> cfg_r.valid);

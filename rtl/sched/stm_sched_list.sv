@@ -18,6 +18,7 @@ module stm_sched_list
     input  logic            [LIST_W-1:0] i_look_list,
     output stm_list_state_t              o_look_state,
     // Pick operation on the head of a list
+    input  logic                         i_pick_look,
     input  logic                         i_pick_valid,
     input  logic            [LIST_W-1:0] i_pick_list,
     input  stm_list_state_t              i_pick_state,
@@ -188,9 +189,11 @@ module stm_sched_list
     link_push_addr[ACT]  = '0;
     link_push_data[ACT]  = i_act_node;
 
+    // Read the next link before the pop is known, to keep the decision off the RAM controls
+    link_rd_en           = i_pick_look && (pick_in.count > LIST_COUNT_W'(LANES));
+
     if (i_pick_valid && i_pick_pop) begin
       pick_patch        = (pick_new.count > LIST_COUNT_W'(LANES));
-      link_rd_en        = pick_patch;
       pick_new.count    = pick_new.count - 1'b1;
       pick_new.pop_lane = pick_new.pop_lane + 1'b1;
     end
@@ -374,6 +377,9 @@ module stm_sched_list
   end
 
   // List invariants
+  pick_was_looked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pick_valid |-> i_pick_look);
+
   pop_needs_node :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_pick_valid && i_pick_pop |-> pick_in.count != '0);
