@@ -25,7 +25,7 @@ help:
 	@echo "  test     every test of dv/tests.list in the simulator and in Verilator"
 	@echo "  elab     design-rule read of the shipped build by synthesis"
 	@echo "  model    the Murphi models of dv/murphi"
-	@echo "  mutants  the mutants of the units in dv/mutants/units_in_ci.txt"
+	@echo "  mutants  the mutants of the units in dv/mutants/units_in_ci.txt and the proofs of equivalent ones"
 	@echo "  synth    full-size synthesis and timing at the slow corner"
 
 # Units built and tested alone until the top instantiates them

@@ -49,7 +49,7 @@ if [[ -n $units_file ]]; then
   done <"$units_file"
   if ((${#units[@]} == 0)); then
     echo "no unit is listed in $units_file, so no mutant runs"
-    echo "0 killed, 0 survived, 0 not run"
+    echo "0 killed, 0 proved, 0 survived, 0 waived, 0 not run"
     exit 0
   fi
 fi
@@ -58,6 +58,8 @@ if [[ ! -f $table ]]; then
   echo "missing $table"
   exit 1
 fi
+
+mkdir -p "$work"
 
 # Read the waivers
 declare -A waived=()
@@ -111,16 +113,10 @@ run_row() {
   mkdir -p "$copy"
   cp -r rtl dv "$copy"/
 
-  # Find the line, or the one line that now holds its text
-  target=$line
-  current=$(sed -n "${line}p" "$copy/$file" 2>/dev/null | sed 's/^[[:space:]]*//; s/[[:space:]]*$//')
-  if [[ $current != "$old" ]]; then
-    mapfile -t matches < <(awk -v old="$old" '{ t = $0; gsub(/^[ \t]+|[ \t]+$/, "", t) } t == old { print NR }' "$copy/$file" 2>/dev/null)
-    if ((${#matches[@]} != 1)); then
-      echo "NOT RUN $id: line gone from $file"
-      return 3
-    fi
-    target=${matches[0]}
+  # Find the line where it is now
+  if ! target=$(dv/mutants/locate.sh "$table" "$id" "$file" "$line"); then
+    echo "NOT RUN $id: line gone from $file"
+    return 3
   fi
   awk -v target="$target" -v new="$new" '
     NR == target { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) new }
@@ -179,6 +175,7 @@ baseline_passes() {
 
 # Run the rows
 killed=0
+proved=0
 survived=0
 not_run=0
 waived_count=0
@@ -191,6 +188,22 @@ while IFS=$'\t' read -r id unit file line operator old new test; do
   fi
 
   start=$SECONDS
+
+  # Run the proof of a row shown to be equivalent
+  if [[ $test == equiv:* ]]; then
+    if [[ ${test#equiv:} != "$id" ]]; then
+      echo "NOT RUN $id: it names the proof of ${test#equiv:}"
+      not_run=$((not_run + 1))
+    elif dv/mutants/equiv/prove.sh "$id" >"$work/$id.proof.log" 2>&1; then
+      proved=$((proved + 1))
+      printf 'PROVED   %s %-8s %s:%s %-17s by %s (%d s)\n' "$id" "$unit" "$file" "$line" "$operator" "dv/mutants/equiv/$id.eqy" "$((SECONDS - start))"
+    else
+      survived=$((survived + 1))
+      printf 'SURVIVED %s %-8s %s:%s %-17s its proof failed, see %s (%d s)\n' "$id" "$unit" "$file" "$line" "$operator" "build/mutants/$id.proof.log" "$((SECONDS - start))"
+    fi
+    continue
+  fi
+
   if [[ $test =~ ^[^:]+:[^:]+:[0-9]+$ ]] && ! baseline_passes "$test"; then
     echo "NOT RUN $id: its test fails without the mutation"
     not_run=$((not_run + 1))
@@ -219,8 +232,8 @@ while IFS=$'\t' read -r id unit file line operator old new test; do
   esac
 done <"$table"
 
-total=$((killed + survived + waived_count + not_run))
-echo "$killed killed, $survived survived, $waived_count waived, $not_run not run"
+total=$((killed + proved + survived + waived_count + not_run))
+echo "$killed killed, $proved proved, $survived survived, $waived_count waived, $not_run not run"
 if ((total == 0)); then
   echo "no mutant matched"
   exit 1
