@@ -1,13 +1,13 @@
 # Table command engine at full size
 
 [gold]
-read_slang --ignore-assertions --top stm_regs_table gold/rtl/common/stm_pkg.sv gold/rtl/regs/stm_regs_table.sv
+read_slang --ignore-assertions --no-implicit-memories --top stm_regs_table gold/rtl/common/stm_pkg.sv gold/rtl/regs/stm_regs_table.sv
 prep -top stm_regs_table
 memory_map
 opt -fast
 
 [gate]
-read_slang --ignore-assertions --top stm_regs_table gate/rtl/common/stm_pkg.sv gate/rtl/regs/stm_regs_table.sv
+read_slang --ignore-assertions --no-implicit-memories --top stm_regs_table gate/rtl/common/stm_pkg.sv gate/rtl/regs/stm_regs_table.sv
 prep -top stm_regs_table
 memory_map
 opt -fast
