@@ -630,6 +630,13 @@ module stm_bufmgr
   logic                       free_pop;
   logic                       free_push_ready;
   logic         [COUNT_W-1:0] shared_r;
+  logic                       deq_above_r;
+  logic                       deq_above_nxt;
+  logic                       shared_full;
+  logic                       reserve_write;
+  logic                       reserve_pending_r;
+  logic         [COUNT_W-1:0] shared_gain_r;
+  logic         [COUNT_W-1:0] shared_loss_r;
   logic         [COUNT_W-1:0] queued_r;
 
   logic         [COUNT_W-1:0] enq_len;
@@ -666,6 +673,9 @@ module stm_bufmgr
     // last element may leave in the cycle that the new one arrives
     lane_linked = (enq_len >= COUNT_W'(LANES)) && !(deq_same && (enq_len == COUNT_W'(LANES)));
 
+    // Take out the shared element of the last cycle's dequeue
+    shared_full = deq_above_r ? (shared_r > i_gcfg.shared_max) : (shared_r >= i_gcfg.shared_max);
+
     // Check admission in the order of the rules
     admit = m_enq_r.valid && !m_enq_r.cfg;
     drop_reason = DROP_ERROR;
@@ -678,15 +688,16 @@ module stm_bufmgr
       drop_reason = DROP_QUEUE;
     end else if (occupancy >= genq.max) begin
       drop_reason = DROP_GROUP;
-    end else if ((enq_len >= qcfg.reserved) && (shared_r >= i_gcfg.shared_max)) begin
+    end else if ((enq_len >= qcfg.reserved) && shared_full) begin
       drop_reason = DROP_SHARED;
     end else begin
       accept = admit;
     end
     drop_evt   = admit && !accept;
 
-    // Count the new element as shared from the length after this cycle's dequeue
-    shared_inc = accept && (deq_same ? (enq_len > qcfg.reserved) : (enq_len >= qcfg.reserved));
+    // Count the new element as shared from the length before this cycle's
+    // dequeue. A dequeue of the same queue makes up for it a cycle later.
+    shared_inc = accept && (enq_len >= qcfg.reserved);
   end
 
   assign free_pop = advance && accept;
@@ -758,8 +769,6 @@ module stm_bufmgr
     cfg_rdata = '0;
     qcfg_we = 1'b0;
     qcfg_wdata = cfg_new;
-    shared_gain = '0;
-    shared_loss = '0;
     drop_we = drop_evt && m_enq_r.in_range;
     drop_wdata = drop + 1'b1;
     genq_we = accept;
@@ -776,8 +785,6 @@ module stm_bufmgr
               cfg_error = 1'b1;
             end else begin
               qcfg_we = 1'b1;
-              shared_gain = above(len_after, cfg_new.reserved);
-              shared_loss = above(len_after, qcfg.reserved);
             end
           end else begin
             cfg_rdata[0] = qcfg.enable;
@@ -809,6 +816,28 @@ module stm_bufmgr
           end
         end
       endcase
+    end
+  end
+
+  // Move the shared count by a change of the reserved share, taken from the
+  // length before this cycle's dequeue. A group change needs an empty queue, so
+  // it moves nothing.
+  always_comb begin
+    reserve_write = cfg_op && m_enq_r.in_range && (m_enq_r.table_id == TBL_QUEUE) && m_enq_r.write
+        && (int'(cfg_new.group) < GROUPS) && (cfg_new.group == qcfg.group);
+    shared_gain = reserve_write ? above(enq_len, cfg_new.reserved) : '0;
+    shared_loss = reserve_write ? above(enq_len, qcfg.reserved) : '0;
+  end
+
+  // Find the dequeue's shared element. With an enqueue or a reserve write of the
+  // same queue it also takes back what they counted from the longer length.
+  always_comb begin
+    if (deq_same && reserve_write) begin
+      deq_above_nxt = enq_len > cfg_new.reserved;
+    end else if (deq_same && accept) begin
+      deq_above_nxt = enq_len >= qcfg.reserved;
+    end else begin
+      deq_above_nxt = deq_above;
     end
   end
 
@@ -847,7 +876,10 @@ module stm_bufmgr
     // The free count includes entries still moving into the prefetch buffer
     pool_wait = m_enq_r.valid && !m_enq_r.cfg && !free_avail && (free_count != '0);
 
+    // The cycle after a reserve write waits, so that no admission sees the
+    // shared count before the write's change has been added
     stall = enq_blocked || cfg_blocked || deq_blocked || pool_wait || !free_push_ready
+          || reserve_pending_r
           || (r2_r.valid && r2_r.chase && !head_ready[r2_r.lane]);
   end
 
@@ -1206,6 +1238,8 @@ module stm_bufmgr
   logic [31:0] ecc_double_r;
   logic [1:0] single_count;
   logic [1:0] double_count;
+  logic [1:0] single_count_r;
+  logic [1:0] double_count_r;
 
   assign single_count = 2'(r1_read_desc && desc_single) + 2'(r1_read_link && link_single);
   assign double_count = 2'(r1_read_desc && desc_double) + 2'(r1_read_link && link_double);
@@ -1217,9 +1251,25 @@ module stm_bufmgr
       drops_r <= '0;
       ecc_single_r <= '0;
       ecc_double_r <= '0;
+      single_count_r <= '0;
+      double_count_r <= '0;
       shared_r <= '0;
+      deq_above_r <= 1'b0;
+      reserve_pending_r <= 1'b0;
+      shared_gain_r <= '0;
+      shared_loss_r <= '0;
       queued_r <= '0;
     end else begin
+      // Apply the dequeue's shared element and a reserve write's change one
+      // cycle late, because both come at the end of long subtractions.
+      // Admission forwards the dequeue's element and waits out the change.
+      deq_above_r <= advance && deq_above_nxt;
+      reserve_pending_r <= advance && reserve_write;
+      shared_gain_r <= (advance && reserve_write) ? shared_gain : '0;
+      shared_loss_r <= (advance && reserve_write) ? shared_loss : '0;
+      shared_r <= shared_r - COUNT_W'(deq_above_r) + shared_gain_r - shared_loss_r
+                + COUNT_W'(advance && shared_inc);
+
       if (advance) begin
         accepted_r <= accepted_r + 32'(accept);
         dequeued_r <= dequeued_r + 32'(deq_found);
@@ -1228,12 +1278,14 @@ module stm_bufmgr
             drops_r[reason] <= drops_r[reason] + 1'b1;
           end
         end
-        shared_r <= shared_r + COUNT_W'(shared_inc) - COUNT_W'(deq_above) + shared_gain
-                  - shared_loss;
         queued_r <= queued_r + COUNT_W'(accept) - COUNT_W'(deq_found);
       end
-      ecc_single_r <= ecc_single_r + 32'(single_count);
-      ecc_double_r <= ecc_double_r + 32'(double_count);
+
+      // Count ECC events a cycle after the decoder, to keep the add off its path
+      single_count_r <= single_count;
+      double_count_r <= double_count;
+      ecc_single_r   <= ecc_single_r + 32'(single_count_r);
+      ecc_double_r   <= ecc_double_r + 32'(double_count_r);
     end
   end
 
@@ -1334,6 +1386,19 @@ module stm_bufmgr
   deq_group_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (m_deq_r.valid && m_deq_r.in_range) |-> (dqcfg.group == m_deq_r.group));
+
+  // Both copies of the configuration agree on a queue the pipelines meet on
+  reserved_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      deq_same |-> (qcfg.reserved == dqcfg.reserved));
+
+  // The dequeue's shared element stays counted until it is applied
+  shared_holds_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (deq_above_r && !reserve_pending_r) |-> (shared_r != '0));
+
+  reserve_change_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reserve_pending_r |-> !advance);
 
   queue_within_pool :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(queued_r) <= DESCRIPTORS);

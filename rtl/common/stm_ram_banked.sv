@@ -31,6 +31,14 @@ module stm_ram_banked #(
   typedef logic [BANK_W-1:0] bank_t;
   typedef logic [MACRO_ADDR_W-1:0] row_t;
   typedef logic [COLUMNS*MACRO_WIDTH-1:0] line_t;
+  typedef logic [BUFFER_DEPTH-1:0][BANK_W-1:0] bank_list_t;
+
+  typedef struct packed {
+    logic               first_valid;
+    logic [ENTRY_W-1:0] first_slot;
+    logic               second_valid;
+    logic [ENTRY_W-1:0] second_slot;
+  } candidates_t;
 
   // Each helper reads only its own part of the address
   /* verilator lint_off UNUSEDSIGNAL */
@@ -43,53 +51,82 @@ module stm_ram_banked #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Take the lowest buffered entry, then the lowest one in another bank
+  function automatic candidates_t find_candidates(input logic [BUFFER_DEPTH-1:0] present,
+                                                  input bank_list_t banks);
+    candidates_t found;
+    found = '0;
+    for (int i = BUFFER_DEPTH - 1; i >= 0; i--) begin
+      if (present[i]) begin
+        found.first_valid = 1'b1;
+        found.first_slot  = ENTRY_W'(i);
+      end
+    end
+    for (int i = BUFFER_DEPTH - 1; i >= 0; i--) begin
+      if (present[i] && banks[i] != banks[found.first_slot]) begin
+        found.second_valid = 1'b1;
+        found.second_slot  = ENTRY_W'(i);
+      end
+    end
+    return found;
+  endfunction
+
   // Write buffer
-  logic  [BUFFER_DEPTH-1:0] valid_r;
-  logic  [BUFFER_DEPTH-1:0] valid_nxt;
-  logic  [      ADDR_W-1:0] addr_r            [BUFFER_DEPTH];
-  logic  [       WIDTH-1:0] data_r            [BUFFER_DEPTH];
+  logic        [BUFFER_DEPTH-1:0] valid_r;
+  logic        [BUFFER_DEPTH-1:0] valid_nxt;
+  logic        [      ADDR_W-1:0] addr_r            [BUFFER_DEPTH];
+  logic        [       WIDTH-1:0] data_r            [BUFFER_DEPTH];
+  bank_list_t                     buffer_banks;
 
   // Read side
-  logic  [BUFFER_DEPTH-1:0] rd_match;
-  logic                     rd_hit;
-  logic  [       WIDTH-1:0] rd_hit_data;
-  logic                     rd_pending_r;
-  logic                     rd_hit_r;
-  logic  [       WIDTH-1:0] rd_hit_data_r;
-  bank_t                    rd_bank_r;
-  logic  [       WIDTH-1:0] rd_hold_r;
-  line_t                    bank_rd_data      [       BANKS];
+  logic        [BUFFER_DEPTH-1:0] rd_match;
+  logic                           rd_hit;
+  logic        [       WIDTH-1:0] rd_hit_data;
+  logic                           rd_pending_r;
+  logic                           rd_hit_r;
+  logic        [       WIDTH-1:0] rd_hit_data_r;
+  bank_t                          rd_bank_r;
+  logic        [       WIDTH-1:0] rd_hold_r;
+  line_t                          bank_rd_data      [       BANKS];
 
   // Write side
-  logic                     wr_take;
-  logic  [BUFFER_DEPTH-1:0] wr_match;
-  logic                     wr_merge;
-  logic                     wr_direct;
-  logic                     wr_alloc;
-  logic  [     ENTRY_W-1:0] wr_slot;
-  logic  [     ENTRY_W-1:0] free_slot;
-  logic                     first_valid;
-  logic  [     ENTRY_W-1:0] first_slot;
-  bank_t                    first_bank;
-  logic                     second_valid;
-  logic  [     ENTRY_W-1:0] second_slot;
-  bank_t                    second_bank;
-  logic                     first_blocked;
-  logic                     drain;
-  logic  [     ENTRY_W-1:0] drain_slot;
-  bank_t                    drain_bank;
+  logic                           wr_take;
+  logic        [BUFFER_DEPTH-1:0] wr_match;
+  logic                           wr_merge;
+  logic                           wr_direct;
+  logic                           wr_alloc;
+  logic        [     ENTRY_W-1:0] wr_slot;
+  logic        [     ENTRY_W-1:0] free_slot;
+  bank_list_t                     alloc_banks;
+  logic        [BUFFER_DEPTH-1:0] free_mask;
+  logic        [BUFFER_DEPTH-1:0] kept_open;
+  logic        [BUFFER_DEPTH-1:0] kept_blocked;
+  candidates_t                    outcome           [           4];
+  candidates_t                    candidates_nxt;
+  logic                           first_valid_r;
+  logic        [     ENTRY_W-1:0] first_slot_r;
+  logic                           second_valid_r;
+  logic        [     ENTRY_W-1:0] second_slot_r;
+  bank_t                          first_bank;
+  row_t                           first_row;
+  bank_t                          second_bank;
+  row_t                           second_row;
+  logic                           first_blocked;
+  logic                           drain;
+  logic        [     ENTRY_W-1:0] drain_slot;
+  bank_t                          drain_bank;
 
   // Macro controls
-  logic  [       BANKS-1:0] bank_read;
-  logic  [       BANKS-1:0] bank_drain_first;
-  logic  [       BANKS-1:0] bank_drain_second;
-  logic  [       BANKS-1:0] bank_direct;
-  row_t                     write_row         [       BANKS];
-  line_t                    write_line        [       BANKS];
-  logic  [       BANKS-1:0] macro_enable;
-  logic  [       BANKS-1:0] macro_write;
-  row_t                     macro_addr        [       BANKS];
-  line_t                    macro_wr_data     [       BANKS];
+  logic        [       BANKS-1:0] bank_read;
+  logic        [       BANKS-1:0] bank_drain_first;
+  logic        [       BANKS-1:0] bank_drain_second;
+  logic        [       BANKS-1:0] bank_direct;
+  row_t                           write_row         [       BANKS];
+  line_t                          write_line        [       BANKS];
+  logic        [       BANKS-1:0] macro_enable;
+  logic        [       BANKS-1:0] macro_write;
+  row_t                           macro_addr        [       BANKS];
+  line_t                          macro_wr_data     [       BANKS];
 
   assign o_wr_ready = !(&valid_r);
   assign wr_take    = i_wr_en && o_wr_ready;
@@ -106,36 +143,18 @@ module stm_ram_banked #(
     rd_hit = |rd_match;
   end
 
-  // Find the drain candidates from the buffer state alone
-  always_comb begin
-    first_valid = 1'b0;
-    first_slot  = '0;
-    for (int i = BUFFER_DEPTH - 1; i >= 0; i--) begin
-      if (valid_r[i]) begin
-        first_valid = 1'b1;
-        first_slot  = ENTRY_W'(i);
-      end
-    end
-    first_bank   = bank_of(addr_r[first_slot]);
-
-    second_valid = 1'b0;
-    second_slot  = '0;
-    for (int i = BUFFER_DEPTH - 1; i >= 0; i--) begin
-      if (valid_r[i] && bank_of(addr_r[i]) != first_bank) begin
-        second_valid = 1'b1;
-        second_slot  = ENTRY_W'(i);
-      end
-    end
-    second_bank = bank_of(addr_r[second_slot]);
-  end
-
   // Drain the first buffered write whose bank is not being read. That is the
   // first entry, or else the first entry of another bank, so the read only
-  // picks between two candidates found without it.
+  // picks between two registered candidates.
   always_comb begin
+    first_bank    = bank_of(addr_r[first_slot_r]);
+    first_row     = row_of(addr_r[first_slot_r]);
+    second_bank   = bank_of(addr_r[second_slot_r]);
+    second_row    = row_of(addr_r[second_slot_r]);
+
     first_blocked = i_rd_en && (bank_of(i_rd_addr) == first_bank);
-    drain         = first_blocked ? second_valid : first_valid;
-    drain_slot    = first_blocked ? second_slot : first_slot;
+    drain         = first_blocked ? second_valid_r : first_valid_r;
+    drain_slot    = first_blocked ? second_slot_r : first_slot_r;
     drain_bank    = first_blocked ? second_bank : first_bank;
   end
 
@@ -175,12 +194,52 @@ module stm_ram_banked #(
     end
   end
 
+  // Find the next drain candidates for each outcome of the cycle from the
+  // registered buffer alone, and let the read and write only pick one. A search
+  // of the next buffer state would put the whole search behind the late
+  // address inputs. A merge keeps its entry's address, so only a new entry
+  // changes a bank.
+  always_comb begin
+    free_mask = '0;
+    for (int i = 0; i < BUFFER_DEPTH; i++) begin
+      buffer_banks[i] = bank_of(addr_r[i]);
+      alloc_banks[i]  = buffer_banks[i];
+    end
+    free_mask[free_slot] = 1'b1;
+    alloc_banks[free_slot] = bank_of(i_wr_addr);
+
+    // Drop the entry that drains, the first unless the read takes its bank
+    kept_open = valid_r;
+    if (first_valid_r) begin
+      kept_open[first_slot_r] = 1'b0;
+    end
+    kept_blocked = valid_r;
+    if (second_valid_r) begin
+      kept_blocked[second_slot_r] = 1'b0;
+    end
+
+    outcome[0] = find_candidates(kept_open, buffer_banks);
+    outcome[1] = find_candidates(kept_open | free_mask, alloc_banks);
+    outcome[2] = find_candidates(kept_blocked, buffer_banks);
+    outcome[3] = find_candidates(kept_blocked | free_mask, alloc_banks);
+    candidates_nxt = outcome[{first_blocked, wr_alloc}];
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r <= '0;
+      valid_r        <= '0;
+      first_valid_r  <= 1'b0;
+      second_valid_r <= 1'b0;
     end else begin
-      valid_r <= valid_nxt;
+      valid_r        <= valid_nxt;
+      first_valid_r  <= candidates_nxt.first_valid;
+      second_valid_r <= candidates_nxt.second_valid;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    first_slot_r  <= candidates_nxt.first_slot;
+    second_slot_r <= candidates_nxt.second_slot;
   end
 
   always_ff @(posedge i_clk) begin
@@ -195,15 +254,15 @@ module stm_ram_banked #(
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       bank_read[b] = i_rd_en && (bank_of(i_rd_addr) == bank_t'(b));
-      bank_drain_first[b] = first_valid && (first_bank == bank_t'(b));
-      bank_drain_second[b] = second_valid && (second_bank == bank_t'(b));
+      bank_drain_first[b] = first_valid_r && (first_bank == bank_t'(b));
+      bank_drain_second[b] = second_valid_r && (second_bank == bank_t'(b));
       bank_direct[b] = wr_direct && (bank_of(i_wr_addr) == bank_t'(b));
       if (bank_drain_first[b]) begin
-        write_row[b]  = row_of(addr_r[first_slot]);
-        write_line[b] = line_t'(data_r[first_slot]);
+        write_row[b]  = first_row;
+        write_line[b] = line_t'(data_r[first_slot_r]);
       end else if (bank_drain_second[b] && first_blocked) begin
-        write_row[b]  = row_of(addr_r[second_slot]);
-        write_line[b] = line_t'(data_r[second_slot]);
+        write_row[b]  = second_row;
+        write_line[b] = line_t'(data_r[second_slot_r]);
       end else begin
         write_row[b]  = row_of(i_wr_addr);
         write_line[b] = line_t'(i_wr_data);
@@ -290,6 +349,13 @@ module stm_ram_banked #(
       !(drain && wr_direct && (drain_bank == bank_of(
       i_wr_addr
   ))));
+
+  candidates_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      {first_valid_r, first_slot_r, second_valid_r, second_slot_r}
+      == find_candidates(
+      valid_r, buffer_banks
+  ));
 
   one_merge_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(wr_match));
