@@ -22,6 +22,15 @@ set data_inputs [all_inputs -no_clocks]
 
 set_input_delay -clock core_clk -max $port_max $data_inputs
 set_input_delay -clock core_clk -min $port_min $data_inputs
+
+# Reset budget
+# The reset is driven by the system's reset synchronizer, a register with no
+# logic behind it, so its far side takes 20% of the period (444 ps) and not
+# 40%. The rest is left for the buffer tree that carries the reset to every
+# register, which the gate of each AXI4-Lite ready sits behind on its way to
+# the output port.
+set reset_max [expr {0.2 * $clock_period}]
+set_input_delay -clock core_clk -max $reset_max [get_ports i_rst_n]
 set_output_delay -clock core_clk -max $port_max [all_outputs]
 set_output_delay -clock core_clk -min $port_min [all_outputs]
 
