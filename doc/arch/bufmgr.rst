@@ -106,6 +106,23 @@ is a register that tracks the sum over all queues of the length above the
 reserved share. It is updated by every admission and dequeue and by a ``QUEUE``
 write that changes the reserved share of a queue that holds descriptors.
 
+Two changes of the shared occupancy come at the end of long paths at M, so
+they are registered and added one cycle later:
+
+* A dequeue takes one element out of the shared pool when its queue was longer
+  than the reserved share. In the next cycle the admission compares
+  ``SHARED_MAX`` with the register less this pending element (``>`` in place
+  of ``>=``).
+* A ``QUEUE`` write that keeps the group moves the occupancy by the change of
+  the queue's length above its reserved share. The unit stalls for one cycle
+  after such a write, so no admission runs before the change is added.
+
+An admission therefore still sees every dequeue and table write of an earlier
+cycle. All of these changes are computed from the queue length before the
+dequeue of the same cycle. When the dequeue is of the same queue as the
+enqueue or the table write, its pending element also takes back what they
+counted from the longer length, so the sum stays exact.
+
 When the pool holds free entries that are still on their way into the prefetch
 buffer, an admission waits at M for up to three cycles instead of dropping.
 
@@ -154,6 +171,8 @@ Tables
 
 A table request takes the enqueue slot at stage A for one cycle, so an
 access costs the enqueue side at most one cycle and the dequeue side none.
+A ``QUEUE`` write that keeps the group also stalls both pipelines for the
+cycle after it reaches M (see Admission).
 The unit owns ``QUEUE``, ``QUEUE_STAT``, ``QUEUE_DROP`` and ``GROUP_ADM`` with
 the fields of the interface specification. An index beyond the table ends
 with an error. A ``QUEUE`` write whose group is at or beyond ``GROUPS`` is
@@ -185,10 +204,19 @@ Assertion                 Checks
 ``free_count_matches``    The free count equals counter range, banks, prefetch
                           buffer and reads in flight
 ``pop_needs_entry``       The free list is never popped without an entry
+``reserved_agree``        Both copies of the configuration give the same reserved
+                          share for a queue that the pipelines meet on
+``shared_holds_pending``  A dequeue's shared element that waits to be taken off is
+                          still counted in the shared occupancy
+``reserve_change_waits``  Nothing advances in the cycle in which a reserve
+                          write's change is added
 ========================= ========================================================
 
 Not built in this release
 -------------------------
+
+The ECC event counters of ``o_cnt`` are updated one cycle after the ECC
+outputs, to keep their adders off the decoder's path.
 
 Link copy 1 is written but not read, and ``o_ecc_link1`` stays 0, until the
 flush and the scrub use it. A double-bit error is counted and reported on the
