@@ -43,8 +43,8 @@ Stage     Path                  Work
 I0        Ticket issue          Accept the request (or a FLOW table slot),
                                 read the issue RAM
 I1        Ticket issue          Forward from the write queue, take the next
-                                ticket, decide the ticket's mode, pick the
-                                lowest free entry, queue the record write
+                                ticket, decide the ticket's mode, take the
+                                offered free entry, queue the record write
 I2        Ticket issue          Allocate the entry and link it behind the
                                 flow's previous entry (ordering point)
 I3        Ticket issue          Ticket response on ``o_tkt_rsp_*``
@@ -109,8 +109,14 @@ Ticket issue
 
 A request reads the flow's issue record. The ticket is the record's next
 ticket, and its mode follows the boundary rule of the interface specification.
-An ordered ticket takes the lowest free entry (a priority encoder over the
-valid bits, with the entry being allocated in I2 masked out). The record is
+An ordered ticket takes the free entry that the ROB offers in I1. The ROB
+chooses it at the edge before, as the lowest entry that is invalid, is not
+being allocated in I2 and is not the entry offered in that cycle, so the choice
+starts from registers and the offered entry is never taken twice. The search
+is a binary tree over the 1,024 candidates. Because the choice is a cycle old,
+an entry freed in the last cycle is not offered yet, and the offered entry is
+not always the lowest free one. The reserve of four entries in the ready
+leaves at least three candidates whenever a request is in I1. The record is
 written back with the next ticket incremented and, for an ordered ticket, the
 new entry as the flow's last entry.
 
@@ -386,11 +392,17 @@ whether the flow is held.
 
 The next-ticket copy follows every ticket of the flow in I1. A request in I0
 is held when a range of its flow covers the copy, or the copy plus one when
-I1 holds a ticket of the same flow, so the check needs only ``i_tkt_flow``,
-16 comparators and registered range bits. This is the only path from an
-input to ``o_tkt_ready``, and it sets the size of the table. With 16 ranges
-the flow compare and the OR over the ranges fit in the time left between the
-input and output delays of the ports. With 32 they would not. A new range starts with the copy
+I1 holds a ticket of the same flow. Both range compares are made a cycle
+ahead, from the state each range will have after the edge. That state depends
+on whether a timeout is recorded into the range, and the record choice comes
+too late to select before the edge. The compares are therefore made for the
+range kept, extended and started, all six results are registered with the
+choice, and the choice selects among them after the edge. The request then
+needs one 12-bit flow compare per range, a registered select and an OR. This is the
+only path from an input to ``o_tkt_ready``, and it sets the size of the
+table. With 16 ranges the flow compare and the OR over the ranges fit in the
+time left between the input and output delays of the ports. With 32 they
+would not. A new range starts with the copy
 one past its ticket. The copy can then lag the real next ticket, but both lie
 outside the range, and the next ticket of the flow in I1 makes it exact. The
 ticket number cannot come round again before the range is recorded, because
@@ -427,6 +439,40 @@ worst input now has 114 ps of slack. The path into the successor register
 runs from the timeout pick through the check of its ``complete`` bit, the
 release choice and the link multiplexer, so any logic added in front of the
 release choice will show up there first.
+
+The issue path and the request hold are checked with ``make synth`` on the
+whole chip. The free entry was first found in I1 by a priority search over the
+valid bits, with the entry allocated in I2 masked out. Synthesis built that
+search as a chain through all 1,024 entries, from ``i2_entry_r`` to the record
+written into the issue write queue. The range compares of the hold table were
+made from the present range state in the cycle of the request, so the path
+from ``i1_flow_r`` to ``o_tkt_ready`` held a 12-bit add, a subtraction and a
+compare. The table gives the slack of each path before and after the changes
+described under Ticket issue and Hold of timed-out tickets.
+
+=============================================== ============ ============
+Path                                            Before (ps)  After (ps)
+=============================================== ============ ============
+Into the issue write queue (``data_r``)         -7,537       -175
+Into the free entry register                    n/a          +215
+``i1_flow_r`` to ``o_tkt_ready``                -492         n/a
+``i_tkt_flow`` to ``o_tkt_ready``               n/a          -5
+``i_tkt_flow`` to ``o_tkt_ready`` (estimate)    n/a          -96
+Range compares of the hold table                n/a          -155
+Worst path of ``u_order``                       -7,537       -237
+=============================================== ============ ============
+
+A path marked n/a was not the worst path into its endpoint in that run.
+Before the change the free entry path took the worst slack of the unit, and
+synthesis did not work on the other paths of the unit, so their figures before
+are not comparable. After it, the worst path into the issue write queue
+starts at ``i1_flow_r`` and runs through the write queue lookup, the
+mode decision and the probe of the last entry, and misses by 175 ps. The range
+compares miss by 155 ps on the next ticket taken in I1, and the worst path of
+the unit lies in the bank choice of the descriptor RAM. The port path from
+``i_tkt_flow`` to ``o_tkt_ready`` is one flow compare per range, a select and
+an OR, and it misses by 96 ps in the layout estimate because the request port
+also drives the issue RAM address.
 
 Soft reset
 ----------
@@ -495,5 +541,8 @@ Assertion                                Checks
 ``oldest_has_highest_age``               With a full table exactly one range joined before
                                          all others, and it has the highest age.
 ``range_span``                           No range spans 1,024 tickets or more.
+``covers_current``                       The range compares made a cycle ahead equal the
+                                         compares of the present range with the
+                                         next-ticket copy and the copy plus one.
 ``count_settles``                        The tick counter restarts after a tick.
 ======================================== ==================================================

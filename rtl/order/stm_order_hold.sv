@@ -50,6 +50,29 @@ module stm_order_hold
   logic [    RANGES-1:0] covers_next;
   logic [    RANGES-1:0] covers_after;
   logic [    RANGES-1:0] issue_same;
+  logic [  TICKET_W-1:0] next_kept      [RANGES];
+  logic [  TICKET_W-1:0] next_extend    [RANGES];
+  logic [  TICKET_W-1:0] next_fresh     [RANGES];
+  logic [    RANGES-1:0] kept_next;
+  logic [    RANGES-1:0] kept_after;
+  logic [    RANGES-1:0] extend_next;
+  logic [    RANGES-1:0] extend_after;
+  logic                  fresh_next;
+  logic                  fresh_after;
+  logic [    RANGES-1:0] moves_past;
+  logic [  TICKET_W-1:0] issue_next;
+  logic [  TICKET_W-1:0] issue_after;
+  logic [  TICKET_W-1:0] record_next;
+  logic [  TICKET_W-1:0] record_after;
+  logic                  issue_joins;
+  logic [    RANGES-1:0] kept_next_r;
+  logic [    RANGES-1:0] kept_after_r;
+  logic [    RANGES-1:0] extend_next_r;
+  logic [    RANGES-1:0] extend_after_r;
+  logic                  fresh_next_r;
+  logic                  fresh_after_r;
+  logic [    RANGES-1:0] extended_r;
+  logic [    RANGES-1:0] started_r;
   logic [    RANGES-1:0] lookup_hit;
   logic [    RANGES-1:0] merge_hit;
   logic [    RANGES-1:0] record_here;
@@ -69,12 +92,10 @@ module stm_order_hold
     return (ticket - first) <= (last - first);
   endfunction
 
-  // Check the next ticket of every remembered flow
+  // Match the ticket in I1 with every remembered flow
   always_comb begin
     for (int k = 0; k < RANGES; k++) begin
-      covers_next[k]  = in_range(next_r[k], first_r[k], last_r[k]);
-      covers_after[k] = in_range(next_r[k] + 1'b1, first_r[k], last_r[k]);
-      issue_same[k]   = i_issue_valid && (flow_r[k] == i_issue_flow);
+      issue_same[k] = i_issue_valid && (flow_r[k] == i_issue_flow);
     end
   end
 
@@ -82,8 +103,7 @@ module stm_order_hold
   always_comb begin
     o_hold = 1'b0;
     for (int k = 0; k < RANGES; k++) begin
-      if (valid_r[k] && (flow_r[k] == i_request_flow)
-          && (issue_same[k] ? covers_after[k] : covers_next[k])) begin
+      if ((flow_r[k] == i_request_flow) && (issue_same[k] ? covers_after[k] : covers_next[k])) begin
         o_hold = 1'b1;
       end
     end
@@ -191,7 +211,7 @@ module stm_order_hold
         end
       end
 
-      // Record a timed-out ticket; a copy that falls inside the range was never exact
+      // Record a timed-out ticket
       if (record_here[k]) begin
         valid_nxt[k] = 1'b1;
         age_nxt[k]   = '0;
@@ -199,17 +219,54 @@ module stm_order_hold
         if (record_fresh[k]) begin
           flow_nxt[k]  = i_record_flow;
           first_nxt[k] = i_record_ticket;
-          next_nxt[k]  = i_record_ticket + 1'b1;
-        end else if ((next_r[k] - last_r[k] - 1'b1) <= (i_record_ticket - last_r[k] - 1'b1)) begin
-          next_nxt[k] = i_record_ticket + 1'b1;
         end
       end
+      next_nxt[k] = record_fresh[k] ? next_fresh[k] : (record_here[k] ? next_extend[k] : next_kept[k]);
+    end
+  end
 
-      // Follow the flow's next ticket
-      if (i_issue_valid && (record_fresh[k] ? (i_record_flow == i_issue_flow) : issue_same[k])) begin
-        next_nxt[k] = i_issue_ticket + 1'b1;
+  // Follow the flow's next ticket for a range that is kept, extended or started. A copy
+  // that falls inside an extended range was never exact and moves past it.
+  always_comb begin
+    for (int k = 0; k < RANGES; k++) begin
+      moves_past[k]  = (next_r[k] - last_r[k] - 1'b1) <= (i_record_ticket - last_r[k] - 1'b1);
+      next_kept[k]   = issue_same[k] ? i_issue_ticket + 1'b1 : next_r[k];
+      next_extend[k] = next_kept[k];
+      if (!issue_same[k] && moves_past[k]) begin
+        next_extend[k] = i_record_ticket + 1'b1;
+      end
+      next_fresh[k] = (i_issue_valid && (i_record_flow == i_issue_flow)) ? i_issue_ticket + 1'b1
+                                                                        : i_record_ticket + 1'b1;
+    end
+  end
+
+  // Compare the next ticket and the one after with the range kept, extended or started.
+  // Each source of the next ticket is compared on its own and the result is selected,
+  // so no adder waits for a select.
+  always_comb begin
+    issue_next   = i_issue_ticket + 1'b1;
+    issue_after  = i_issue_ticket + TICKET_W'(2);
+    record_next  = i_record_ticket + 1'b1;
+    record_after = i_record_ticket + TICKET_W'(2);
+    for (int k = 0; k < RANGES; k++) begin
+      kept_next[k] = issue_same[k] ? in_range(issue_next, first_r[k], last_r[k]) :
+          in_range(next_r[k], first_r[k], last_r[k]);
+      kept_after[k] = issue_same[k] ? in_range(issue_after, first_r[k], last_r[k]) :
+          in_range(next_r[k] + 1'b1, first_r[k], last_r[k]);
+      if (issue_same[k]) begin
+        extend_next[k]  = in_range(issue_next, first_r[k], i_record_ticket);
+        extend_after[k] = in_range(issue_after, first_r[k], i_record_ticket);
+      end else if (moves_past[k]) begin
+        extend_next[k]  = in_range(record_next, first_r[k], i_record_ticket);
+        extend_after[k] = in_range(record_after, first_r[k], i_record_ticket);
+      end else begin
+        extend_next[k]  = in_range(next_r[k], first_r[k], i_record_ticket);
+        extend_after[k] = in_range(next_r[k] + 1'b1, first_r[k], i_record_ticket);
       end
     end
+    issue_joins = i_issue_valid && (i_record_flow == i_issue_flow);
+    fresh_next = issue_joins ? (issue_next == i_record_ticket) : (record_next == i_record_ticket);
+    fresh_after = issue_joins ? (issue_after == i_record_ticket) : (record_after == i_record_ticket);
   end
 
   always_ff @(posedge i_clk) begin
@@ -217,6 +274,28 @@ module stm_order_hold
       valid_r <= '0;
     end else begin
       valid_r <= valid_nxt;
+    end
+  end
+
+  // Register every case and choose after the edge. The record choice is too late to
+  // select among the compares before the edge, and the request port sees only this mux.
+  always_ff @(posedge i_clk) begin
+    kept_next_r    <= kept_next;
+    kept_after_r   <= kept_after;
+    extend_next_r  <= extend_next;
+    extend_after_r <= extend_after;
+    fresh_next_r   <= fresh_next;
+    fresh_after_r  <= fresh_after;
+    extended_r     <= record_here & ~record_fresh;
+    started_r      <= record_fresh;
+  end
+
+  always_comb begin
+    for (int k = 0; k < RANGES; k++) begin
+      covers_next[k] = valid_r[k] && (started_r[k] ? fresh_next_r
+                                   : (extended_r[k] ? extend_next_r[k] : kept_next_r[k]));
+      covers_after[k] = valid_r[k] && (started_r[k] ? fresh_after_r
+                                    : (extended_r[k] ? extend_after_r[k] : kept_after_r[k]));
     end
   end
 
@@ -241,6 +320,15 @@ module stm_order_hold
 
 
   for (genvar k = 0; k < RANGES; k++) begin : g_range
+    // The compares made a cycle ahead match the present range
+    covers_current :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (covers_next[k] == (valid_r[k] && in_range(
+        next_r[k], first_r[k], last_r[k]
+    ))) && (covers_after[k] == (valid_r[k] && in_range(
+        next_r[k] + 1'b1, first_r[k], last_r[k]
+    ))));
+
     // Ranges stay short enough to tell apart from the next wrap
     range_span :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -62,6 +62,7 @@ module stm_order_rob
   localparam int GROUP_SIZE = 32;
   localparam int GROUPS = (ROB_ENTRIES + GROUP_SIZE - 1) / GROUP_SIZE;
   localparam int SLOT_W = $clog2(GROUP_SIZE);
+  localparam int TREE_SIZE = 1 << ENTRY_W;
 
   // Entry state bits
   logic [      ROB_ENTRIES-1:0] valid_r;
@@ -153,7 +154,10 @@ module stm_order_rob
   logic                         late;
 
   // Allocation
-  logic [      ROB_ENTRIES-1:0] busy;
+  logic [        TREE_SIZE-1:0] free_mask;
+  logic                         tree_found          [  ENTRY_W+1] [TREE_SIZE];
+  logic [          ENTRY_W-1:0] tree_index          [  ENTRY_W+1] [TREE_SIZE];
+  logic [          ENTRY_W-1:0] free_entry_r;
   logic                         pred_live;
 
   // Release
@@ -198,19 +202,46 @@ module stm_order_rob
   logic                         read2_valid_r;
   logic [           DESC_W-1:0] read2_desc_r;
 
-  // Pick the lowest free entry, leaving out the one allocated this cycle
+  // Offer a free entry chosen at the previous edge. The choice leaves out the entry
+  // allocated in that cycle and the entry offered in it, which I2 may still take.
   always_comb begin
-    busy = valid_r;
+    free_mask = '0;
+    free_mask[ROB_ENTRIES-1:0] = ~valid_r;
     if (i_alloc_valid) begin
-      busy[i_alloc_entry] = 1'b1;
+      free_mask[i_alloc_entry] = 1'b0;
     end
-    o_free_entry = '0;
-    for (int i = ROB_ENTRIES - 1; i >= 0; i--) begin
-      if (!busy[i]) begin
-        o_free_entry = ENTRY_W'(i);
+    free_mask[free_entry_r] = 1'b0;
+  end
+
+  // Find the lowest candidate in a binary tree
+  always_comb begin
+    for (int n = 0; n < TREE_SIZE; n++) begin
+      tree_found[0][n] = free_mask[n];
+      tree_index[0][n] = '0;
+    end
+    for (int l = 1; l <= ENTRY_W; l++) begin
+      for (int n = 0; n < TREE_SIZE; n++) begin
+        if (n < (TREE_SIZE >> l)) begin
+          tree_found[l][n] = tree_found[l-1][2*n] || tree_found[l-1][2*n+1];
+          tree_index[l][n] = tree_found[l-1][2*n] ? tree_index[l-1][2*n]
+                                                  : (tree_index[l-1][2*n+1] | ENTRY_W'(1 << (l - 1)));
+        end else begin
+          tree_found[l][n] = 1'b0;
+          tree_index[l][n] = '0;
+        end
       end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_entry_r <= '0;
+    end else begin
+      free_entry_r <= tree_index[ENTRY_W][0];
+    end
+  end
+
+  assign o_free_entry   = free_entry_r;
 
   assign o_free_count   = free_count_r;
   assign o_probe_valid  = valid_r[i_probe_entry];
