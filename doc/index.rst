@@ -17,3 +17,4 @@ Stettler-TM
    design_review
    verification
    model_checking
+   mutants

@@ -1,0 +1,164 @@
+Mutation testing
+================
+
+A mutant is a one-line fault that is placed on purpose into a copy of the RTL
+to check that a test notices it. The mutants are test bugs and nothing else.
+They are applied only to copies under ``build/mutants``, and the product
+contains none of them, neither as code nor as an option or a define.
+
+The table
+---------
+
+The table ``dv/mutants/mutants.tsv`` holds one row per mutant with its
+identifier, unit, file, line, operator, old text, new text and the test that
+catches it. ``dv/mutants/draw.sh SEED COUNT`` draws the lines with ``shuf``
+across the units, half of them in control logic, and picks each fault from a
+fixed list of operators. The table is committed before the rows run. A later
+draw only adds rows, and a row leaves the table only if it does not build or
+its line is gone.
+
+Running the mutants
+-------------------
+
+You run the mutants of the units in ``dv/mutants/units_in_ci.txt`` with
+``make mutants``. You can also run single rows:
+
+.. code-block:: sh
+
+   dv/mutants/run.sh M002 M015
+
+For each row the runner copies ``rtl`` and ``dv`` to ``build/mutants/<id>``,
+finds the line, replaces it with the new text, compiles the bench of the
+named test and runs the test from a random initial state. The line is followed
+through the edits made since the row was drawn, using the diff against the
+commit that added the row, so the row still applies after the file has moved.
+
+A mutant is killed when its test ends with ``TEST FAILED``, which includes a
+failed assertion and the bench's own cycle watchdog. A build error or a
+wall-clock time-out is no kill and is reported as not run. The run ends with
+one line ``N killed, N proved, N survived, N waived, N not run`` and fails if
+any row survived or did not run.
+
+Equivalent mutants
+------------------
+
+Some faults change no behaviour, so no test can catch them. Such a row names
+a proof in its test column (``equiv:M001``). The runner then runs
+``dv/mutants/equiv/prove.sh`` for it, which copies the RTL twice under
+``build/mutants/equiv/<id>``, mutates the second copy and compares the two with
+eqy, using the configuration ``dv/mutants/equiv/<id>.eqy``. The original module
+is the gold design and the mutated one the gate design. A row counts as proved
+only if every partition of the proof ends proved. A failed, undecided or
+timed-out proof counts as a survivor. You can run the proofs alone:
+
+.. code-block:: sh
+
+   dv/mutants/equiv/prove.sh M001 M015
+
+Assertions are left out when the designs are read, because the reader does
+not take them. Unpacked arrays are read as flip-flops rather than memories,
+because the matching of memory words between the two designs gave false
+differences. Submodules that the mutation does not touch can be read as
+black boxes on both sides.
+
+==== ================== =========================== =============================
+ID   Module             Size                        Why it is equivalent
+==== ================== =========================== =============================
+M001 ``stm_order_hold`` full (16 ranges)            The extra loop pass writes
+                                                    ``merge_hit[RANGES]``, which
+                                                    is beyond the vector, and
+                                                    such a write is ignored
+M012 ``stm_order_hold`` full (16 ranges)            The extra pass writes only
+                                                    the ``_nxt`` entries of a
+                                                    range that does not exist
+M004 ``stm_order_rob``  16 entries, RAM black box   The extra pass writes group
+                                                    entries beyond
+                                                    ``group_any_r`` and
+                                                    ``group_slot_r``
+M005 ``stm_sched``      64 queues, 8 groups,        The extra reset pass writes
+                        4 ports, RAM and list unit  a group beyond the table
+                        black boxes
+M015 ``stm_regs_table`` full                        The ack timer is 7 bits wide
+                                                    and starts from 0 at every
+                                                    request. Counting down, it
+                                                    reaches 64 after 64 cycles
+                                                    too, because 128 - 64 = 64
+==== ================== =========================== =============================
+
+The proofs of M004 and M005 run at reduced sizes, because at full size the
+reorder buffer was still being read and the scheduler still being partitioned
+after seven minutes. The reduced sizes are those of the unit benches, and they
+keep the mutated loop and the entry it adds past the end of the array.
+
+The proof of M015 leaves the timer and the state register unmatched, because
+the mutated timer holds the negated count, and uses property-directed
+reachability to find the invariant that ties the two counts together. The
+table window bench ``dv/regs`` (test ``ack_timeout``) covers the same timeout
+path in simulation. Its owner model acks after 1 to 64 cycles or never, and the
+command must end with ``ERROR`` only when no ack came, and not before 64
+cycles have passed. The top level cannot reach this path, because every table
+that the register unit accepts has an owner.
+
+No row is waived.
+
+Results
+-------
+
+``make mutants`` was run on a clean checkout of the tree with all six units
+listed. It took 299 s, of which the five proofs took 256 s, and ended with
+``25 killed, 5 proved, 0 survived, 0 waived, 0 not run``.
+
+========= =====
+Outcome   Rows
+========= =====
+Killed    25
+Proved    5
+Survived  0
+Waived    0
+Not run   0
+========= =====
+
+A test is named by bench, test and seed (``wheel:random:1``). The line numbers
+are those of the draw.
+
+.. csv-table::
+   :header: ID,Unit,File and line,Old text,New text,Caught by
+   :widths: 6,8,22,28,28,8
+
+   M001,order,rtl/order/stm_order_hold.sv:140,"``for (int k = 0; k < RANGES; k++) begin``","``for (int k = 0; k <= RANGES; k++) begin``",proof M001
+   M002,wheel,rtl/wheel/stm_wheel.sv:647,"``drain_load = keep_state_r == KEEP_LOAD && keep_job_r == JOB_ADVANCE;``","``drain_load = keep_state_r != KEEP_LOAD && keep_job_r == JOB_ADVANCE;``",``wheel:random:1``
+   M003,wheel,rtl/wheel/stm_wheel.sv:613,"``if (drain_pop) out_node_r <= drain_pop_entry[ENTRY_W-1-:NODE_W];``","``if (drain_pop) out_node_r <= drain_pop_entry[ENTRY_W-2-:NODE_W];``",``wheel:random:1``
+   M004,order,rtl/order/stm_order_rob.sv:317,"``for (int g = 0; g < GROUPS; g++) begin``","``for (int g = 0; g <= GROUPS; g++) begin``",proof M004
+   M005,sched,rtl/sched/stm_sched.sv:888,"``for (int group = 0; group < GROUPS; group++) begin``","``for (int group = 0; group <= GROUPS; group++) begin``",proof M005
+   M006,sched,rtl/sched/stm_sched_ram.sv:63,"``sweep_done_r  <= !SWEEP;``","``sweep_done_r  <= SWEEP;``",``sched:random:1``
+   M007,wheel,rtl/wheel/stm_wheel.sv:359,"``hazard = (ops_head.kind == OP_UNLINK) &&``","``hazard = (ops_head.kind != OP_UNLINK) &&``",``wheel:random:1``
+   M008,pacer,rtl/pacer/stm_pacer.sv:271,"``balance_r[port] <= offer_hit[port] ? base - balance_t'(1) : base;``","``balance_r[port] <= offer_hit[port] ? base + balance_t'(1) : base;``",``top:random_mixed:1``
+   M009,sched,rtl/sched/stm_sched.sv:699,"``if (notice1_valid_r && notice1_queue_r == stage4_queue_r) begin``","``if (notice1_valid_r || notice1_queue_r == stage4_queue_r) begin``",``sched:random:1``
+   M010,order,rtl/order/stm_order_hold.sv:209,"``if (i_issue_valid && (record_fresh[k] ? (i_record_flow == i_issue_flow) : issue_same[k])) begin``","``if (!(i_issue_valid && (record_fresh[k] ? (i_record_flow == i_issue_flow) : issue_same[k]))) begin``",``order_timeout:hold_expiry:1``
+   M011,regs,rtl/regs/stm_regs.sv:217,"``if (update_r && (write_word == REG_IRQ_STATUS)) begin``","``if (update_r || (write_word == REG_IRQ_STATUS)) begin``",``top:registers:1``
+   M012,order,rtl/order/stm_order_hold.sv:177,"``for (int k = 0; k < RANGES; k++) begin``","``for (int k = 0; k <= RANGES; k++) begin``",proof M012
+   M013,order,rtl/order/stm_order_rob.sv:511,"``skip_push_count    = 2'(pick_timeout) + 2'(successor_timeout);``","``skip_push_count    = 2'(pick_timeout) - 2'(successor_timeout);``",``order_timeout:lost_random:1``
+   M014,bufmgr,rtl/bufmgr/stm_bufmgr.sv:802,"``if (m_enq_r.write) begin``","``if (!(m_enq_r.write)) begin``",``bufmgr:random:1``
+   M015,regs,rtl/regs/stm_regs_table.sv:101,"``timer_nxt = timer_r + 1'b1;``","``timer_nxt = timer_r - 1'b1;``",proof M015
+   M016,wheel,rtl/wheel/stm_wheel.sv:600,"``assign drain_pop_ready = (!out_valid_r || i_return_ready) && !c_unlink;``","``assign drain_pop_ready = (!out_valid_r || i_return_ready) || !c_unlink;``",``wheel:random:1``
+   M017,bufmgr,rtl/bufmgr/stm_bufmgr.sv:962,"``.i_wr_en(sweep_write || (advance && enq_we)),``","``.i_wr_en(sweep_write || (advance || enq_we)),``",``bufmgr:random:1``
+   M018,sched,rtl/sched/stm_sched.sv:623,"``.i_act_look_list({act_head.group[GINDEX_W-1:0], act_head.class_id}),``","``.i_act_look_list({act_head.group[GINDEX_W-1:1], act_head.class_id}),``",``sched:random:1``
+   M019,sched,rtl/sched/stm_sched.sv:340,"``.i_wr_addr(notice1_queue_r[QINDEX_W-1:0]),``","``.i_wr_addr(notice1_queue_r[QINDEX_W-1:1]),``",``sched:random:1``
+   M020,order,rtl/order/stm_order_rob.sv:346,"``assign pick_timeout = pick_valid_r && valid_r[pick_entry_r]``","``assign pick_timeout = pick_valid_r || valid_r[pick_entry_r]``",``order_timeout:lost_random:1``
+   M021,order,rtl/order/stm_order.sv:425,"``assign flow_rd_en = cpl_fire || (cfg_state_r == CFG_SERVE);``","``assign flow_rd_en = cpl_fire || (cfg_state_r != CFG_SERVE);``",``order:random:1``
+   M022,order,rtl/order/stm_order_rob.sv:353,"``&& !(accept && (c2_entry_r == successor));``","``&& (accept && (c2_entry_r == successor));``",``order_timeout:cpl_timeout:1``
+   M023,sched,rtl/sched/stm_sched.sv:665,"``.i_wr_addr(cfg_queue[QINDEX_W-1:0]),``","``.i_wr_addr(cfg_queue[QINDEX_W-1:1]),``",``sched:random:1``
+   M024,bufmgr,rtl/bufmgr/stm_bufmgr.sv:932,"``.i_wr_en(sweep_write || (advance && enq_we)),``","``.i_wr_en(sweep_write || (advance || enq_we)),``",``bufmgr:random:1``
+   M025,order,rtl/order/stm_order_rob.sv:367,"``assign pred_live = i_alloc_valid && valid_r[i_alloc_pred]``","``assign pred_live = i_alloc_valid || valid_r[i_alloc_pred]``",``order:random:1``
+   M026,order,rtl/order/stm_order.sv:271,"``assign rob_room = (free_count >= rob_claims + (ENTRY_W + 1)'(TICKET_RESERVE));``","``assign rob_room = (free_count > rob_claims + (ENTRY_W + 1)'(TICKET_RESERVE));``",``order:rob_full:1``
+   M028,sched,rtl/sched/stm_sched.sv:356,"``.i_wr_addr(cfg_queue[QINDEX_W-1:0]),``","``.i_wr_addr(cfg_queue[QINDEX_W-1:1]),``",``sched:random:1``
+   M029,sched,rtl/sched/stm_sched.sv:321,"``.i_rd_addr(i_notice_queue[QINDEX_W-1:0]),``","``.i_rd_addr(i_notice_queue[QINDEX_W-1:1]),``",``sched:random:1``
+   M030,bufmgr,rtl/bufmgr/stm_bufmgr.sv:947,"``.i_wr_en(sweep_write || (advance && enq_we)),``","``.i_wr_en(sweep_write || (advance || enq_we)),``",``bufmgr:random:1``
+   M031,regs,rtl/regs/stm_regs.sv:391,"``assign late_log_push = i_late_valid && (!late_log_full || late_log_pop);``","``assign late_log_push = i_late_valid || (!late_log_full || late_log_pop);``",``top:registers:1``
+
+Rows that left the table
+------------------------
+
+M027 (``rtl/sched/stm_sched.sv``, ``notice_activate``) left the table because
+its line is gone. The scheduler now takes the listed flag of the notified
+queue from a register. M031 was drawn in its place with seed 2.
