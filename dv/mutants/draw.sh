@@ -3,12 +3,13 @@
 
 set -euo pipefail
 
-if (($# != 2)) || [[ ! $1 =~ ^[0-9]+$ || ! $2 =~ ^[1-9][0-9]*$ ]]; then
-  echo "usage: $0 SEED COUNT" >&2
+if (($# < 2 || $# > 3)) || [[ ! $1 =~ ^[0-9]+$ || ! $2 =~ ^[1-9][0-9]*$ || ! ${3:-control} =~ ^(control|other)$ ]]; then
+  echo "usage: $0 SEED COUNT [control|other]" >&2
   exit 2
 fi
 seed=$1
 count=$2
+only_class=${3:-}
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 cd "$root"
@@ -163,6 +164,15 @@ default_test() {
 candidates=$(list_lines)
 control_count=$((count / 2))
 other_count=$((count - control_count))
+
+# Draw one class only when a row of that class is replaced
+if [[ $only_class == control ]]; then
+  control_count=$count
+  other_count=0
+elif [[ $only_class == other ]]; then
+  control_count=0
+  other_count=$count
+fi
 echo "drawing $control_count control and $other_count other lines with seed $seed"
 
 id=$last_id
