@@ -83,7 +83,9 @@ Reset and initialization
 ------------------------
 
 ``i_rst_n`` resets the whole block, registers and tables included. The reset is
-synchronous, so it must be held low for at least one rising edge. After it
+synchronous, so it must be held low for at least one rising edge. It must come
+straight from a register (the system's reset synchronizer) with no logic after
+it, because most of the cycle is left for its buffer tree. After it
 ends, the block clears its RAM-held state with a sweep of at most 4,096 cycles,
 and the readies rise at most 4,100 cycles after reset ends.
 In every cycle with ``i_rst_n`` low, ``o_tkt_ready`` and ``o_cpl_ready`` are
