@@ -105,7 +105,7 @@ Results
 -------
 
 ``make mutants`` was run on a clean checkout of the tree with all six units
-listed. It took 299 s, of which the five proofs took 256 s, and ended with
+listed. It took 299 s, of which the five proofs took 238 s, and ended with
 ``25 killed, 5 proved, 0 survived, 0 waived, 0 not run``.
 
 ========= =====
@@ -134,7 +134,6 @@ are those of the draw.
    M007,wheel,rtl/wheel/stm_wheel.sv:359,"``hazard = (ops_head.kind == OP_UNLINK) &&``","``hazard = (ops_head.kind != OP_UNLINK) &&``",``wheel:random:1``
    M008,pacer,rtl/pacer/stm_pacer.sv:271,"``balance_r[port] <= offer_hit[port] ? base - balance_t'(1) : base;``","``balance_r[port] <= offer_hit[port] ? base + balance_t'(1) : base;``",``top:random_mixed:1``
    M009,sched,rtl/sched/stm_sched.sv:699,"``if (notice1_valid_r && notice1_queue_r == stage4_queue_r) begin``","``if (notice1_valid_r || notice1_queue_r == stage4_queue_r) begin``",``sched:random:1``
-   M010,order,rtl/order/stm_order_hold.sv:209,"``if (i_issue_valid && (record_fresh[k] ? (i_record_flow == i_issue_flow) : issue_same[k])) begin``","``if (!(i_issue_valid && (record_fresh[k] ? (i_record_flow == i_issue_flow) : issue_same[k]))) begin``",``order_timeout:hold_expiry:1``
    M011,regs,rtl/regs/stm_regs.sv:217,"``if (update_r && (write_word == REG_IRQ_STATUS)) begin``","``if (update_r || (write_word == REG_IRQ_STATUS)) begin``",``top:registers:1``
    M012,order,rtl/order/stm_order_hold.sv:177,"``for (int k = 0; k < RANGES; k++) begin``","``for (int k = 0; k <= RANGES; k++) begin``",proof M012
    M013,order,rtl/order/stm_order_rob.sv:511,"``skip_push_count    = 2'(pick_timeout) + 2'(successor_timeout);``","``skip_push_count    = 2'(pick_timeout) - 2'(successor_timeout);``",``order_timeout:lost_random:1``
@@ -155,10 +154,20 @@ are those of the draw.
    M029,sched,rtl/sched/stm_sched.sv:321,"``.i_rd_addr(i_notice_queue[QINDEX_W-1:0]),``","``.i_rd_addr(i_notice_queue[QINDEX_W-1:1]),``",``sched:random:1``
    M030,bufmgr,rtl/bufmgr/stm_bufmgr.sv:947,"``.i_wr_en(sweep_write || (advance && enq_we)),``","``.i_wr_en(sweep_write || (advance || enq_we)),``",``bufmgr:random:1``
    M031,regs,rtl/regs/stm_regs.sv:391,"``assign late_log_push = i_late_valid && (!late_log_full || late_log_pop);``","``assign late_log_push = i_late_valid || (!late_log_full || late_log_pop);``",``top:registers:1``
+   M032,wheel,rtl/wheel/stm_wheel.sv:528,"``if (!c_open) begin``","``if (c_open) begin``",``wheel:random:1``
 
 Rows that left the table
 ------------------------
 
-M027 (``rtl/sched/stm_sched.sv``, ``notice_activate``) left the table because
-its line is gone. The scheduler now takes the listed flag of the notified
-queue from a register. M031 was drawn in its place with seed 2.
+Two rows left the table because their lines are gone. A replacement of the
+same class was drawn for each with ``draw.sh SEED 1 CLASS``.
+
+==== ====================================== ========================================= ===========
+ID   Line                                   Why it is gone                            Replacement
+==== ====================================== ========================================= ===========
+M027 ``stm_sched.sv``, ``notice_activate``  The listed flag of the notified queue now M031, other,
+                                            comes from a register                     seed 2
+M010 ``stm_order_hold.sv``, next ticket     The hold table now compares its ranges a  M032,
+     of a range                             cycle ahead                               control,
+                                                                                      seed 3
+==== ====================================== ========================================= ===========
