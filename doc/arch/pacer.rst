@@ -47,9 +47,9 @@ way in or out.
        difference to the balance
      - Applied 2 cycles after the request
    * - Sync request
-     - Compare each port's idle time with the interval, grant one due port in
-       turn
-     - 1 cycle to ``o_sync_valid``
+     - Copy the interval into the pacer, compare each port's idle time with
+       it and register the result, then grant one due port in turn
+     - 2 cycles from the compare to ``o_sync_valid``
    * - Table access
      - Decode the request, read or write, answer
      - ``ack`` 1 cycle after the request
@@ -67,6 +67,8 @@ Consumed         PORTS x 16     Last count returned by the egress
 Reserved         PORTS x 16     Offers made whose pick has not been sent, refused or found empty
 Balance          PORTS x 18     Signed credits left for new offers
 Idle time        PORTS x 32     Cycles since the last return or sync, saturating
+Expired          PORTS x 1      Idle time has reached the interval
+Interval         1 x 33         Copy of ``RESYNC_INTERVAL`` and whether it is non-zero
 ================ ============== ==========================================================
 
 Credits
@@ -95,14 +97,25 @@ Resynchronization
 
 A port's idle time counts while the port has descriptors outstanding. It is
 held at zero while nothing is outstanding and cleared by every credit return
-and every sync request of the port. When it reaches ``RESYNC_INTERVAL``
-(``i_gcfg.resync_interval``, 0 disables), the port is due. One due port is
-granted per cycle, in turn from the port after the last one granted, and the
-grant raises ``o_sync_valid``, ``o_resync_evt`` and the ``resyncs`` counter.
-``o_sync_valid`` appears ``RESYNC_INTERVAL + 3`` cycles after the last
-``i_crd_valid`` of the port, or ``RESYNC_INTERVAL + 1`` cycles after its
+and every sync request of the port. The pacer keeps its own registered copy
+of ``RESYNC_INTERVAL`` (``i_gcfg.resync_interval``, 0 disables), so a new
+value takes effect one cycle after the register changes. When the idle time
+reaches the interval, the port's expired flag is set in the next cycle and the
+port is due. One due port is granted per cycle, in turn from the port after the
+last one granted, and the grant raises ``o_sync_valid``, ``o_resync_evt`` and
+the ``resyncs`` counter. A restart of the idle time also clears the expired
+flag, so a granted port is not due again before its next interval ends.
+
+``o_sync_valid`` appears ``RESYNC_INTERVAL + 4`` cycles after the last
+``i_crd_valid`` of the port, or ``RESYNC_INTERVAL + 2`` cycles after its
 previous sync request or after the send that made its outstanding count
-non-zero. A port that waits for its turn keeps its request pending.
+non-zero. A port that waits for its turn keeps its request pending. With all
+16 ports due at once, the last request comes 15 cycles later, which is within
+the ``PORTS`` + 3 cycles that the interface allows.
+
+The compare is registered because the interval comes from the register block
+and the 32-bit compare of 16 ports would otherwise sit in front of the grant
+search and the idle counters' clear in the same cycle.
 
 Hazards
 -------

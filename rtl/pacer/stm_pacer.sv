@@ -109,7 +109,11 @@ module stm_pacer
   logic         [         PORTS-1:0] send_hit;
 
   // Resync
+  logic         [        IDLE_W-1:0] interval_r;
+  logic                              resync_on_r;
   logic         [         PORTS-1:0] outstanding_nz;
+  logic         [         PORTS-1:0] idle_restart;
+  logic         [         PORTS-1:0] idle_expired_r;
   logic         [         PORTS-1:0] sync_due;
   logic         [     PORTS_MAX-1:0] sync_due_wide;
   logic         [        SLOT_W-1:0] sync_pick;
@@ -276,29 +280,46 @@ module stm_pacer
     end
   end
 
-  // Time ports waiting for a return
+  // Take a local copy of the interval
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      interval_r  <= '0;
+      resync_on_r <= 1'b0;
+    end else begin
+      interval_r  <= i_gcfg.resync_interval;
+      resync_on_r <= (i_gcfg.resync_interval != '0);
+    end
+  end
+
+  // Pick one due port in turn
   always_comb begin
     sync_due_wide = '0;
     for (int port = 0; port < PORTS; port++) begin
       outstanding_nz[port] = (sent_r[port] != consumed_r[port]);
-      sync_due[port] = i_datapath_ready && (i_gcfg.resync_interval != '0) && outstanding_nz[port]
-          && (idle_r[port] >= i_gcfg.resync_interval);
+      sync_due[port] = i_datapath_ready && resync_on_r && outstanding_nz[port]
+          && idle_expired_r[port];
       sync_due_wide[port] = sync_due[port];
     end
     sync_pick = first_from(sync_due_wide, sync_next_r);
     for (int port = 0; port < PORTS; port++) begin
       sync_hit[port] = sync_due[port] && (int'(sync_pick) == port);
+      idle_restart[port] = !outstanding_nz[port] || crd_seen[port] || sync_hit[port];
     end
   end
 
+  // Time ports waiting for a return
+  // The interval compare is registered to keep it off the grant path, so a
+  // port is due one cycle after its idle time reaches the interval.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int port = 0; port < PORTS; port++) begin
-        idle_r[port] <= '0;
+        idle_r[port]         <= '0;
+        idle_expired_r[port] <= 1'b0;
       end
     end else begin
       for (int port = 0; port < PORTS; port++) begin
-        if (!outstanding_nz[port] || crd_seen[port] || sync_hit[port]) begin
+        idle_expired_r[port] <= !idle_restart[port] && (idle_r[port] >= interval_r);
+        if (idle_restart[port]) begin
           idle_r[port] <= '0;
         end else if (idle_r[port] != '1) begin
           idle_r[port] <= idle_r[port] + 1'b1;
