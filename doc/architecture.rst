@@ -69,13 +69,13 @@ noted. A valid without a ready must be taken in the cycle it is high.
 Ordered release to buffer manager
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-============== ========= ==================================================
-Signal         Direction Meaning
-============== ========= ==================================================
-``enq_valid``  order out Descriptor to admit
-``enq_desc``   order out ``stm_desc_t``
-``enq_ready``  bufmgr out Taken when valid and ready; ready never depends on valid
-============== ========= ==================================================
+============= ========== ========================================================
+Signal        Direction  Meaning
+============= ========== ========================================================
+``enq_valid`` order out  Descriptor to admit
+``enq_desc``  order out  ``stm_desc_t``
+``enq_ready`` bufmgr out Taken when valid and ready; ready never depends on valid
+============= ========== ========================================================
 
 Buffer manager to scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -19,49 +19,49 @@ The sizes are parameters of ``stm_top``. The defaults are the full figures.
 Unit tests, proofs and layout trials use smaller values of the same parameters.
 Identifier widths on the ports stay at their full-size widths at every size.
 
-============== ======= ==========================================
-Parameter      Default Meaning
-============== ======= ==========================================
-``FLOWS``      4096    Flows with a ticket counter
-``ROB_ENTRIES`` 1024   Reorder-buffer entries (outstanding ordered tickets)
-``QUEUES``     4096    Queues
-``GROUPS``     256     Groups
-``PORTS``      16      Egress ports
-``DESCRIPTORS`` 65536  Descriptors in the pool
-============== ======= ==========================================
+=============== ======= ====================================================
+Parameter       Default Meaning
+=============== ======= ====================================================
+``FLOWS``       4096    Flows with a ticket counter
+``ROB_ENTRIES`` 1024    Reorder-buffer entries (outstanding ordered tickets)
+``QUEUES``      4096    Queues
+``GROUPS``      256     Groups
+``PORTS``       16      Egress ports
+``DESCRIPTORS`` 65536   Descriptors in the pool
+=============== ======= ====================================================
 
 Ports
 -----
 
-=================== === ===== ====================================================
-Port                Dir Width Description
-=================== === ===== ====================================================
-``i_clk``           in  1     Clock
-``i_rst_n``         in  1     Synchronous reset, active low
-``i_tkt_valid``     in  1     Ticket request valid
-``i_tkt_flow``      in  12    Ticket request flow id
-``o_tkt_ready``     out 1     Ticket request ready
-``o_tkt_rsp_valid`` out 1     Ticket response valid
-``o_tkt_rsp_flow``  out 12    Flow id of the response
-``o_tkt_rsp_ticket`` out 12   Ticket number
-``i_cpl_valid``     in  1     Completion valid
-``o_cpl_ready``     out 1     Completion ready
-``i_cpl_flow``      in  12    Flow id
-``i_cpl_ticket``    in  12    Ticket number
-``i_cpl_skip``      in  1     The packet was dropped; the descriptor is ignored
-``i_cpl_desc``      in  64    Descriptor
-``o_deq_valid``     out 1     Dequeue descriptor valid
-``o_deq_port``      out 4     Egress port
-``o_deq_desc``      out 64    Descriptor, exactly as it was completed
-``i_crd_valid``     in  1     Credit return valid
-``i_crd_port``      in  4     Port of the credit return
-``i_crd_count``     in  16    Running count of descriptors the port consumed
-``o_sync_valid``    out 1     Sync request valid
-``o_sync_port``     out 4     Port asked for a credit return
-``i_axil_*``        in        AXI4-Lite slave inputs (see below)
-``o_axil_*``        out       AXI4-Lite slave outputs (see below)
-``o_irq``           out 1     Level interrupt
-=================== === ===== ====================================================
+==================== === ===== =================================================
+Port                 Dir Width Description
+==================== === ===== =================================================
+``i_clk``            in  1     Clock
+``i_rst_n``          in  1     Synchronous reset, active low
+``i_tkt_valid``      in  1     Ticket request valid
+``i_tkt_flow``       in  12    Ticket request flow id
+``o_tkt_ready``      out 1     Ticket request ready
+``o_tkt_rsp_valid``  out 1     Ticket response valid
+``o_tkt_rsp_flow``   out 12    Flow id of the response
+``o_tkt_rsp_ticket`` out 12    Ticket number
+``i_cpl_valid``      in  1     Completion valid
+``o_cpl_ready``      out 1     Completion ready
+``i_cpl_flow``       in  12    Flow id
+``i_cpl_ticket``     in  12    Ticket number
+``i_cpl_skip``       in  1     The packet was dropped; the descriptor is ignored
+``i_cpl_desc``       in  64    Descriptor
+``o_deq_valid``      out 1     Dequeue descriptor valid
+``o_deq_port``       out 4     Egress port
+``o_deq_desc``       out 64    Descriptor, exactly as it was completed
+``i_crd_valid``      in  1     Credit return valid
+``i_crd_port``       in  4     Port of the credit return
+``i_crd_count``      in  16    Running count of descriptors the port consumed
+``o_sync_valid``     out 1     Sync request valid
+``o_sync_port``      out 4     Port asked for a credit return
+``i_axil_*``         in        AXI4-Lite slave inputs (see below)
+``o_axil_*``         out       AXI4-Lite slave outputs (see below)
+``o_irq``            out 1     Level interrupt
+==================== === ===== =================================================
 
 A transfer on a valid/ready pair happens in a cycle in which both are high.
 Once valid is high, you must hold it and the data stable until the transfer.
@@ -283,16 +283,16 @@ A released or unordered descriptor is checked and admitted in this order. The
 first rule that applies decides, and the descriptor is dropped and counted in
 the reason's global counter and in its queue's ``QUEUE_DROP`` counter.
 
-=== ==================================================== =================
-#   Condition                                            Drop reason
-=== ==================================================== =================
-1   ``len`` outside 64 to 9,216, or the queue is disabled ``ERROR``
-2   The pool has no free descriptor                        ``POOL``
-3   The queue holds its maximum or more                    ``QUEUE``
-4   The queue's group holds its maximum or more            ``GROUP``
-5   The queue holds its reserved share or more, and the    ``SHARED``
-    shared occupancy is at ``SHARED_MAX`` or more
-=== ==================================================== =================
+= ===================================================== ===========
+# Condition                                             Drop reason
+= ===================================================== ===========
+1 ``len`` outside 64 to 9,216, or the queue is disabled ``ERROR``
+2 The pool has no free descriptor                       ``POOL``
+3 The queue holds its maximum or more                   ``QUEUE``
+4 The queue's group holds its maximum or more           ``GROUP``
+5 The queue holds its reserved share or more, and the   ``SHARED``
+  shared occupancy is at ``SHARED_MAX`` or more
+= ===================================================== ===========
 
 A descriptor with a queue id at or beyond ``QUEUES``, possible only at a
 reduced size, is an ``ERROR`` drop counted only in the global counter.
@@ -397,15 +397,15 @@ sends nothing until the outstanding count is below the new limit.
 AXI4-Lite slave
 ---------------
 
-============= ===================== =====================================
-Channel       Ports                 Notes
-============= ===================== =====================================
+============= ============================================================================
+Channel       Ports
+============= ============================================================================
 Write address ``i_axil_awvalid``, ``o_axil_awready``, ``i_axil_awaddr[15:0]``, ``i_axil_awprot[2:0]``
 Write data    ``i_axil_wvalid``, ``o_axil_wready``, ``i_axil_wdata[31:0]``, ``i_axil_wstrb[3:0]``
 Write reply   ``o_axil_bvalid``, ``i_axil_bready``, ``o_axil_bresp[1:0]``
 Read address  ``i_axil_arvalid``, ``o_axil_arready``, ``i_axil_araddr[15:0]``, ``i_axil_arprot[2:0]``
 Read data     ``o_axil_rvalid``, ``i_axil_rready``, ``o_axil_rdata[31:0]``, ``o_axil_rresp[1:0]``
-============= ===================== =====================================
+============= ============================================================================
 
 The slave takes one write and one read at a time. Address and data of a write
 can come in either order or together. A write is applied in the cycle after
@@ -422,54 +422,54 @@ nothing. A read that gets SLVERR returns 0. Every other access gets OKAY.
 Registers
 ---------
 
-============ ====================== ==== ============ ============================================
-Offset       Name                   Type Reset        Description
-============ ====================== ==== ============ ============================================
-0x0000       ``ID``                 RO   0x53544D31   Block identifier
-0x0004       ``CTRL``               RW   0            [0] ``SOFT_RESET`` (not built, reads 0)
-0x0008       ``STATUS``             RO   0            [0] ``INIT_DONE``
-0x0010       ``IRQ_STATUS``         W1C  0            Interrupt events, bits below
-0x0014       ``IRQ_ENABLE``         RW   0            One enable per ``IRQ_STATUS`` bit
-0x0020       ``TIMEOUT``            RW   0x00004000   Stuck-ticket timeout, 0 disables
-0x0024       ``RESYNC_INTERVAL``    RW   0x00000400   Credit resync interval
-0x0028       ``WATCHDOG_INTERVAL``  RW   0x00010000   Stuck-queue interval (stored only)
-0x002C       ``SHARED_MAX``         RW   0x00010000   Shared-pool maximum, bits [16:0]
-0x0030       ``ENGINE_LIFETIME``    RW   0x00010000   Longest wait for a late completion
-0x0060       ``TIMEOUT_LOG``        RO   0            Read removes: [31] valid, [27:16] flow, [11:0] ticket
-0x0064       ``TIMEOUT_LOG_LOST``   RO   0            Timeout log entries lost
-0x0068       ``LATE_LOG``           RO   0            Read removes: [31] valid, [27:16] flow, [11:0] ticket
-0x006C       ``LATE_LOG_LOST``      RO   0            Late log entries lost
-0x0070       ``HOLD_DROPPED``       RO   0            Ranges of timed-out tickets dropped early
-0x0040       ``TBL_ID``             RW   0            [7:0] table
-0x0044       ``TBL_INDEX``          RW   0            [15:0] table index
-0x0048       ``TBL_DATA0``          RW   0            Table word bits [31:0]
-0x004C       ``TBL_DATA1``          RW   0            Table word bits [63:32]
-0x0050       ``TBL_CMD``            WO   0            [0] read, [1] write; reads 0
-0x0054       ``TBL_STATUS``         RO   0            [0] ``BUSY``, [1] ``ERROR``
-0x0100       ``CNT_TICKETS``        RO   0            Tickets issued
-0x0104       ``CNT_COMPLETIONS``    RO   0            Ordered completions accepted
-0x0108       ``CNT_DUPLICATES``     RO   0            Duplicate completions
-0x010C       ``CNT_LATE``           RO   0            Late completions
-0x0110       ``CNT_OUT_OF_WINDOW``  RO   0            Out-of-window completions
-0x0114       ``CNT_SKIPS``          RO   0            Skips dropped
-0x0118       ``CNT_RELEASED``       RO   0            Ordered descriptors released
-0x011C       ``CNT_UNORDERED``      RO   0            Unordered descriptors passed on
-0x0120       ``CNT_TIMEOUTS``       RO   0            Tickets skipped by the timeout
-0x0140       ``CNT_ACCEPTED``       RO   0            Descriptors admitted
-0x0144       ``CNT_DEQUEUED``       RO   0            Descriptors dequeued
-0x0148       ``CNT_DROP_QUEUE``     RO   0            Drops, reason ``QUEUE``
-0x014C       ``CNT_DROP_GROUP``     RO   0            Drops, reason ``GROUP``
-0x0150       ``CNT_DROP_SHARED``    RO   0            Drops, reason ``SHARED``
-0x0154       ``CNT_DROP_POOL``      RO   0            Drops, reason ``POOL``
-0x0158       ``CNT_DROP_ERROR``     RO   0            Drops, reason ``ERROR``
-0x015C       ``CNT_DROP_FLUSH``     RO   0            Drops, reason ``FLUSH`` (not built)
-0x0160       ``CNT_DROP_QUARANTINE`` RO  0            Drops, reason ``QUARANTINE`` (not built)
-0x0164       ``FREE_COUNT``         RO   pool         Free descriptors, bits [16:0]
-0x0168       ``CNT_ECC_SINGLE``     RO   0            Corrected single-bit errors
-0x016C       ``CNT_ECC_DOUBLE``     RO   0            Detected double-bit errors
-0x0180       ``CNT_SENT``           RO   0            Descriptors sent on the dequeue stream
-0x0184       ``CNT_RESYNCS``        RO   0            Sync requests
-============ ====================== ==== ============ ============================================
+====== ======================= ==== ========== =====================================================
+Offset Name                    Type Reset      Description
+====== ======================= ==== ========== =====================================================
+0x0000 ``ID``                  RO   0x53544D31 Block identifier
+0x0004 ``CTRL``                RW   0          [0] ``SOFT_RESET`` (not built, reads 0)
+0x0008 ``STATUS``              RO   0          [0] ``INIT_DONE``
+0x0010 ``IRQ_STATUS``          W1C  0          Interrupt events, bits below
+0x0014 ``IRQ_ENABLE``          RW   0          One enable per ``IRQ_STATUS`` bit
+0x0020 ``TIMEOUT``             RW   0x00004000 Stuck-ticket timeout, 0 disables
+0x0024 ``RESYNC_INTERVAL``     RW   0x00000400 Credit resync interval
+0x0028 ``WATCHDOG_INTERVAL``   RW   0x00010000 Stuck-queue interval (stored only)
+0x002C ``SHARED_MAX``          RW   0x00010000 Shared-pool maximum, bits [16:0]
+0x0030 ``ENGINE_LIFETIME``     RW   0x00010000 Longest wait for a late completion
+0x0060 ``TIMEOUT_LOG``         RO   0          Read removes: [31] valid, [27:16] flow, [11:0] ticket
+0x0064 ``TIMEOUT_LOG_LOST``    RO   0          Timeout log entries lost
+0x0068 ``LATE_LOG``            RO   0          Read removes: [31] valid, [27:16] flow, [11:0] ticket
+0x006C ``LATE_LOG_LOST``       RO   0          Late log entries lost
+0x0070 ``HOLD_DROPPED``        RO   0          Ranges of timed-out tickets dropped early
+0x0040 ``TBL_ID``              RW   0          [7:0] table
+0x0044 ``TBL_INDEX``           RW   0          [15:0] table index
+0x0048 ``TBL_DATA0``           RW   0          Table word bits [31:0]
+0x004C ``TBL_DATA1``           RW   0          Table word bits [63:32]
+0x0050 ``TBL_CMD``             WO   0          [0] read, [1] write; reads 0
+0x0054 ``TBL_STATUS``          RO   0          [0] ``BUSY``, [1] ``ERROR``
+0x0100 ``CNT_TICKETS``         RO   0          Tickets issued
+0x0104 ``CNT_COMPLETIONS``     RO   0          Ordered completions accepted
+0x0108 ``CNT_DUPLICATES``      RO   0          Duplicate completions
+0x010C ``CNT_LATE``            RO   0          Late completions
+0x0110 ``CNT_OUT_OF_WINDOW``   RO   0          Out-of-window completions
+0x0114 ``CNT_SKIPS``           RO   0          Skips dropped
+0x0118 ``CNT_RELEASED``        RO   0          Ordered descriptors released
+0x011C ``CNT_UNORDERED``       RO   0          Unordered descriptors passed on
+0x0120 ``CNT_TIMEOUTS``        RO   0          Tickets skipped by the timeout
+0x0140 ``CNT_ACCEPTED``        RO   0          Descriptors admitted
+0x0144 ``CNT_DEQUEUED``        RO   0          Descriptors dequeued
+0x0148 ``CNT_DROP_QUEUE``      RO   0          Drops, reason ``QUEUE``
+0x014C ``CNT_DROP_GROUP``      RO   0          Drops, reason ``GROUP``
+0x0150 ``CNT_DROP_SHARED``     RO   0          Drops, reason ``SHARED``
+0x0154 ``CNT_DROP_POOL``       RO   0          Drops, reason ``POOL``
+0x0158 ``CNT_DROP_ERROR``      RO   0          Drops, reason ``ERROR``
+0x015C ``CNT_DROP_FLUSH``      RO   0          Drops, reason ``FLUSH`` (not built)
+0x0160 ``CNT_DROP_QUARANTINE`` RO   0          Drops, reason ``QUARANTINE`` (not built)
+0x0164 ``FREE_COUNT``          RO   pool       Free descriptors, bits [16:0]
+0x0168 ``CNT_ECC_SINGLE``      RO   0          Corrected single-bit errors
+0x016C ``CNT_ECC_DOUBLE``      RO   0          Detected double-bit errors
+0x0180 ``CNT_SENT``            RO   0          Descriptors sent on the dequeue stream
+0x0184 ``CNT_RESYNCS``         RO   0          Sync requests
+====== ======================= ==== ========== =====================================================
 
 The interval registers (``TIMEOUT``, ``RESYNC_INTERVAL``,
 ``WATCHDOG_INTERVAL``, ``ENGINE_LIFETIME``) hold all 32 bits. Bits of ``CTRL``

@@ -28,7 +28,7 @@ Stage Enqueue pipeline                           Dequeue pipeline
 A     Take a table request, else the enqueue     Take the head of the pick buffer, read the
       buffer head. Read the queue configuration. dequeue copy of the queue configuration.
 B     Read tails, enqueue count and lane starts, Read dequeue count and head sources, the
-      dequeue count, drop counter, group words  enqueue count and lane starts, four lane
+      dequeue count, drop counter, group words   enqueue count and lane starts, four lane
                                                  heads, group dequeue count
 C     Register the words read                    Register the words read
 M     Forward recent writes. Admit or drop, pop  Forward recent writes. Select the lane

@@ -198,24 +198,24 @@ Hazards
 Assertions
 ----------
 
-===================================== ==================================================
-Assertion                             Checks
-===================================== ==================================================
-``park_of_free_node``                 A park is accepted only for a node not parked
-``unlink_of_parked_node``             An unlink is accepted only for a parked node
-``return_of_parked_node``             A returned node is parked
-``return_held_until_taken``           A return stays valid and stable until taken,
-                                      unless a found unlink withdraws it
-``ops_fit``                           The operation queue never overflows
-``unlink_of_listed_node``             A listed node being unlinked sits in a valid lane
-``append_to_own_tail``                A park never links a node behind itself
-``coarse_within_horizon``             A coarse park lies 1 to 1,024 spans ahead
-``drain_not_ahead``                   The drain slot never passes the time
-``move_into_free_slot``               A move never targets the slot being drained
-``append_and_unlink_apart``           A cursor never gets a park and an unlink at once
-``unlink_from_listed_lane``           A cursor unlinks only from a non-empty lane
-``successor_read_when_needed``        A lane without a known successor holds one node
+========================================== =================================================
+Assertion                                  Checks
+========================================== =================================================
+``park_of_free_node``                      A park is accepted only for a node not parked
+``unlink_of_parked_node``                  An unlink is accepted only for a parked node
+``return_of_parked_node``                  A returned node is parked
+``return_held_until_taken``                A return stays valid and stable until taken,
+                                           unless a found unlink withdraws it
+``ops_fit``                                The operation queue never overflows
+``unlink_of_listed_node``                  A listed node being unlinked sits in a valid lane
+``append_to_own_tail``                     A park never links a node behind itself
+``coarse_within_horizon``                  A coarse park lies 1 to 1,024 spans ahead
+``drain_not_ahead``                        The drain slot never passes the time
+``move_into_free_slot``                    A move never targets the slot being drained
+``append_and_unlink_apart``                A cursor never gets a park and an unlink at once
+``unlink_from_listed_lane``                A cursor unlinks only from a non-empty lane
+``successor_read_when_needed``             A lane without a known successor holds one node
 ``queue_fits``, ``one_entry_per_address``, ``writes_after_sweep``
-                                      The write queues never overflow, keep one entry
-                                      per address, and take writes only after the sweep
-===================================== ==================================================
+                                           The write queues never overflow, keep one entry
+                                           per address, and take writes only after the sweep
+========================================== =================================================
