@@ -116,123 +116,128 @@ ticket in the pointer field, so the scoreboard checks per-flow ticket order,
 exactly-once release and the unchanged descriptor. Counters and reject events
 are compared at quiet points.
 
-============= =================================================== ===================================
-Test          What it checks                                      Specification rule
-============= =================================================== ===================================
-smoke         Four flows released in order, ``FLOW`` entries      Ticket requests, Ordered completions
-random        Random traffic on hot flows with skips, strays,     Ordered completions, Unordered
-              two unordered flows and backpressure; every         completions
-              counter and every ``FLOW`` entry at the end
-reject        Duplicates, late and out-of-window completions at   Ordered completions
-              the window edges (distance 2,048 and 2,049)
-mode          Boundary, pending, refusal of a further write while Release mode and the boundary
-              the boundary is in force, its retirement after
-              2,048 tickets, unordered tickets passing held
-              ordered ones, a write of the current mode, a write
-              beyond the table
-rob_full      Ready falls when fewer than four entries are free,  Ticket requests, Completions
-              completion ready stays high, one request goes in
-              per release
-wrap          4,160 tickets of one flow with a skip at 4,095      Ordered completions (wrap)
-row1          Consecutive tickets completed 0 to 8 cycles apart,  Design review row 1
-              forward and reverse, and around the predecessor's
-              release
-row2          One flow completed in order releases one            Design review row 2, Ordered
-              descriptor per cycle, also when streaming (full)    completions
-target_c      Release gap after the predecessor with one to four  Ordered completions (target c),
-              contending flows (at most 4), and beyond four (at   design review row 12
-              most one per other flow, distribution printed)
-reset         Reset in traffic, readies low, then a new start     Reset and initialization
-timeout       A stuck ticket skipped within its window after      Timeout
-              issue and reported, its completion late and
-              reported, a dead flow drained
-race          ``order_timeout``: one completion per ticket swept  Timeout, design review row 1
-              from 6 to 28 cycles after the request with
-              ``TIMEOUT`` = 16, alone and behind a lost ticket.
-              Exactly one outcome each, one switch point, the
-              completion winning up to it, and the switch from
-              ``TIMEOUT`` to 8 cycles past 17/16 of it
-measure       ``order_timeout``: timeout age of lost tickets for  Timeout
-              ``TIMEOUT`` from 1 to 4,000, from ``TIMEOUT`` to 8
-              cycles past 17/16 of it, one more spacing of 4
-              cycles per other lost ticket of the batch
-              (printed), no timeout at 0
-late          ``order_timeout``: late completions of timed-out    Timeout, Ordered completions
-              and released tickets dropped, counted and reported
-              on ``o_late_*``, timeouts on ``o_timeout_*``,
-              bursts of both, duplicates and out-of-window ones
-              not reported late
-rob_timeout   ``order_timeout``: a lost flow fills the reorder    Timeout, Ticket requests
-              buffer, the timeouts free it and the waiting
-              requests go in
-wrap_skip     ``order_timeout``: an engine skip at ticket 4,095   Timeout, Ordered completions (wrap)
-              on one flow and timeouts of 4,095 and 0 on another
-hold_expiry   ``order_timeout``: a flow issues 4,096 tickets      Timeout (hold of timed-out tickets)
-              after a lost one, other flows pass, the reissue is
-              held for at least ``ENGINE_LIFETIME`` after the
-              timeout and at most 17/16 of it
-hold_late     ``order_timeout``: late completions at once, 2,000  Timeout (hold of timed-out tickets)
-              tickets on and a duplicate 1,000 tickets on are
-              counted late and the reissue stays held for at
-              least ``ENGINE_LIFETIME`` after the timeout
-logs          ``order_timeout``: ``TIMEOUT_LOG`` and ``LATE_LOG`` Timeout, Registers, Interrupts
-              with 20 events each, 16 entries in order, the
-              ``_LOST`` counts, ``IRQ_STATUS.TIMEOUT``, and
-              ``HOLD_DROPPED`` after one range more than the
-              table holds
-engines       ``order_timeout``: engines that lose completions,   Timeout
-              deliver some after their timeout and one that dies
-lost_random   ``order_timeout``: random traffic with lost, late   Timeout, Ordered completions
-              and stray completions, unordered flows and
-              backpressure, ``TIMEOUT`` chosen by the seed
-dead_flow     ``order_timeout`` at full size: a dead engine's     Timeout, design review row 2
-              flow takes three requests in four, ticket ready
-              stays high and the flow loses one entry per request
-hold_table    ``order_timeout`` at full size: 24 flows lose       Timeout (hold of timed-out tickets)
-              completions in three rounds against 16 ranges. The
-              timeouts keep their latency, the oldest ranges are
-              dropped and counted in ``hold_dropped``, a dropped
-              flow reissues at once, and a kept flow stays held
-              after its late completion until the range ends
-mode_twice    Counterexample 1: further writes refused while the  Release mode and the boundary
-              first boundary is in force, in both directions, and
-              four held completions of the first mode admitted as
-              unordered with ``CNT_LATE`` at 0
-late_mode     ``order_timeout``, counterexample 2: a timed-out    Ordered completions, Release mode and
-              ticket 0, 2,052 tickets, a refused switch to        the boundary, Timeout
-              unordered and its late completion, then a switch
-              before the timeout and the completion after the
-              boundary retires, late both times
-late_twice    ``order_timeout``, counterexample 3: two copies of  Timeout (hold of timed-out tickets)
-              a late completion, the reissue 4,096 tickets on
-              held to the lifetime, its own descriptor released
-old_unordered Counterexample 4: an unordered completion within    Release mode and the boundary
-              2,047 tickets is admitted, and one held past 2,048
-              tickets and a switch to ordered is rejected
-issue_release Counterexample 5: the next ticket requested from    Ordered completions
-              4 cycles before to 10 cycles after the completion
-              of the flow's last ticket, released within 4 cycles
-              of its predecessor or the lone-ticket latency
-cpl_timeout   ``order_timeout``, counterexample 6: a completion   Timeout
-              swept from 6 cycles before the expiry to 14 after
-              with ``TIMEOUT`` = 8, alone and behind a lost
-              ticket, exactly one outcome each, and both logs
-              matching the model
-reuse         ``order_timeout``, counterexample 7: the late       Timeout, Ordered completions
-              completion of a skipped ticket and the next request
-              swept from 4 cycles before to 4 after the skip's
-              release, counted late, the next ticket released
-              with its own descriptor
-two_timeouts  ``order_timeout``, counterexample 8: two            Timeout, Release mode and the boundary
-              consecutive timed-out tickets with a switch to
-              unordered after them (refused) and before them, all
-              four late completions counted late
-range_mode    ``order_timeout``, counterexample 9: a switch       Release mode and the boundary, Timeout
-              refused while a timed-out ticket is remembered, and
-              after the range ends a switch taken, the switch
-              back refused and the held completion admitted as
-              unordered
-============= =================================================== ===================================
+================== =================================================== ===================================
+Test               What it checks                                      Specification rule
+================== =================================================== ===================================
+smoke              Four flows released in order, ``FLOW`` entries      Ticket requests, Ordered completions
+random             Random traffic on hot flows with skips, strays,     Ordered completions, Unordered
+                   two unordered flows and backpressure; every         completions
+                   counter and every ``FLOW`` entry at the end
+reject             Duplicates, late and out-of-window completions at   Ordered completions
+                   the window edges (distance 2,048 and 2,049)
+mode               Boundary, pending, refusal of a further write while Release mode and the boundary
+                   the boundary is in force, its retirement after
+                   2,048 tickets, unordered tickets passing held
+                   ordered ones, a write of the current mode, a write
+                   beyond the table
+rob_full           Ready falls when fewer than four entries are free,  Ticket requests, Completions
+                   completion ready stays high, one request goes in
+                   per release
+wrap               4,160 tickets of one flow with a skip at 4,095      Ordered completions (wrap)
+row1               Consecutive tickets completed 0 to 8 cycles apart,  Design review row 1
+                   forward and reverse, and around the predecessor's
+                   release
+row2               One flow completed in order releases one            Design review row 2, Ordered
+                   descriptor per cycle, also when streaming (full)    completions
+target_c           Release gap after the predecessor with one to four  Ordered completions (target c),
+                   contending flows (at most 4), and beyond four (at   design review row 12
+                   most one per other flow, distribution printed)
+reset              Reset in traffic, readies low, then a new start     Reset and initialization
+timeout            A stuck ticket skipped within its window after      Timeout
+                   issue and reported, its completion late and
+                   reported, a dead flow drained
+race               ``order_timeout``: one completion per ticket swept  Timeout, design review row 1
+                   from 6 to 28 cycles after the request with
+                   ``TIMEOUT`` = 16, alone and behind a lost ticket.
+                   Exactly one outcome each, one switch point, the
+                   completion winning up to it, and the switch from
+                   ``TIMEOUT`` to 8 cycles past 17/16 of it
+measure            ``order_timeout``: timeout age of lost tickets for  Timeout
+                   ``TIMEOUT`` from 1 to 4,000, from ``TIMEOUT`` to 8
+                   cycles past 17/16 of it, one more spacing of 4
+                   cycles per other lost ticket of the batch
+                   (printed), no timeout at 0
+late               ``order_timeout``: late completions of timed-out    Timeout, Ordered completions
+                   and released tickets dropped, counted and reported
+                   on ``o_late_*``, timeouts on ``o_timeout_*``,
+                   bursts of both, duplicates and out-of-window ones
+                   not reported late
+rob_timeout        ``order_timeout``: a lost flow fills the reorder    Timeout, Ticket requests
+                   buffer, the timeouts free it and the waiting
+                   requests go in
+wrap_skip          ``order_timeout``: an engine skip at ticket 4,095   Timeout, Ordered completions (wrap)
+                   on one flow and timeouts of 4,095 and 0 on another
+hold_expiry        ``order_timeout``: a flow issues 4,096 tickets      Timeout (hold of timed-out tickets)
+                   after a lost one, other flows pass, the reissue is
+                   held for at least ``ENGINE_LIFETIME`` after the
+                   timeout and at most 17/16 of it
+hold_late          ``order_timeout``: late completions at once, 2,000  Timeout (hold of timed-out tickets)
+                   tickets on and a duplicate 1,000 tickets on are
+                   counted late and the reissue stays held for at
+                   least ``ENGINE_LIFETIME`` after the timeout
+logs               ``order_timeout``: ``TIMEOUT_LOG`` and ``LATE_LOG`` Timeout, Registers, Interrupts
+                   with 20 events each, 16 entries in order, the
+                   ``_LOST`` counts, ``IRQ_STATUS.TIMEOUT``, and
+                   ``HOLD_DROPPED`` after one range more than the
+                   table holds
+engines            ``order_timeout``: engines that lose completions,   Timeout
+                   deliver some after their timeout and one that dies
+lost_random        ``order_timeout``: random traffic with lost, late   Timeout, Ordered completions
+                   and stray completions, unordered flows and
+                   backpressure, ``TIMEOUT`` chosen by the seed
+dead_flow          ``order_timeout`` at full size: a dead engine's     Timeout, design review row 2
+                   flow takes three requests in four, ticket ready
+                   stays high and the flow loses one entry per request
+hold_table         ``order_timeout`` at full size: 24 flows lose       Timeout (hold of timed-out tickets)
+                   completions in three rounds against 16 ranges. The
+                   timeouts keep their latency, the oldest ranges are
+                   dropped and counted in ``hold_dropped``, a dropped
+                   flow reissues at once, and a kept flow stays held
+                   after its late completion until the range ends
+mode_twice         Counterexample 1: further writes refused while the  Release mode and the boundary
+                   first boundary is in force, in both directions, and
+                   four held completions of the first mode admitted as
+                   unordered with ``CNT_LATE`` at 0
+late_mode          ``order_timeout``, counterexample 2: a timed-out    Ordered completions, Release mode and
+                   ticket 0, 2,052 tickets, a refused switch to        the boundary, Timeout
+                   unordered and its late completion, then a switch
+                   before the timeout and the completion after the
+                   boundary retires, late both times
+late_twice         ``order_timeout``, counterexample 3: two copies of  Timeout (hold of timed-out tickets)
+                   a late completion, the reissue 4,096 tickets on
+                   held to the lifetime, its own descriptor released
+old_unordered      Counterexample 4: an unordered completion within    Release mode and the boundary
+                   2,047 tickets is admitted, and one held past 2,048
+                   tickets and a switch to ordered is rejected
+issue_release      Counterexample 5: the next ticket requested from    Ordered completions
+                   4 cycles before to 10 cycles after the completion
+                   of the flow's last ticket, released within 4 cycles
+                   of its predecessor or the lone-ticket latency
+cpl_timeout        ``order_timeout``, counterexample 6: a completion   Timeout
+                   swept from 6 cycles before the expiry to 14 after
+                   with ``TIMEOUT`` = 8, alone and behind a lost
+                   ticket, exactly one outcome each, and both logs
+                   matching the model
+reuse              ``order_timeout``, counterexample 7: the late       Timeout, Ordered completions
+                   completion of a skipped ticket and the next request
+                   swept from 4 cycles before to 4 after the skip's
+                   release, counted late, the next ticket released
+                   with its own descriptor
+two_timeouts       ``order_timeout``, counterexample 8: two            Timeout, Release mode and the boundary
+                   consecutive timed-out tickets with a switch to
+                   unordered after them (refused) and before them, all
+                   four late completions counted late
+range_mode         ``order_timeout``, counterexample 9: a switch       Release mode and the boundary, Timeout
+                   refused while a timed-out ticket is remembered, and
+                   after the range ends a switch taken, the switch
+                   back refused and the held completion admitted as
+                   unordered
+boundary_duplicate Counterexample 10: both copies of ordered ticket 0  Release mode and the boundary,
+                   held over a switch to unordered, the first copy     Ordered completions
+                   released and the second sent after 2,047 further
+                   tickets, counted late with ``CNT_UNORDERED``
+                   unchanged
+================== =================================================== ===================================
 
 Buffer manager
 ~~~~~~~~~~~~~~

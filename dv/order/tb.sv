@@ -233,6 +233,7 @@ module tb;
   bit check_ready_rule = 1'b1;
   int last_output_cycle = 0;
   int last_activity_cycle = 0;
+  ref_cpl_e last_outcome;
 
   // Report a mismatch
   function automatic void fail(input string message);
@@ -383,6 +384,7 @@ module tb;
         item.desc = cpl_desc;
         if (completion_queue.size() > 0) void'(completion_queue.pop_front());
         outcome = model.complete(item.flow, item.ticket, item.skip, item.desc);
+        last_outcome = outcome;
         complete_cycle[key_of(item.flow, item.ticket)] = cycle;
         if (outcome == CPL_LATE) late_expected.push_back(key_of(item.flow, item.ticket));
         if (outcome == CPL_UNORDERED && !item.skip) begin
@@ -1156,6 +1158,54 @@ module tb;
     check_flow_entry(flow);
   endtask
 
+  // Second copy of an ordered ticket that comes back just inside the 2,048 tickets
+  task automatic test_boundary_duplicate();
+    int flow = 12;
+    stm_order_cnt_t at_start;
+
+    // Issue ordered ticket 0 and hold both of its copies
+    request(flow, 1);
+    wait_requests();
+    write_mode(flow, MODE_UNORDERED);
+    check_flow_entry(flow);
+
+    // Release ticket 0 with the first copy
+    complete(flow, 12'd0);
+    wait_quiet();
+    check_quiet_state();
+    if (!release_cycle.exists(key_of(flow, 12'd0))) fail("ticket 0 was not released");
+
+    // Issue and complete 2,047 unordered tickets past ticket 0
+    engine_on = 1'b1;
+    engine_percent = 100;
+    request(flow, TICKET_HALF - 1);
+    wait_requests();
+    wait_quiet();
+    engine_on = 1'b0;
+    check_quiet_state();
+    $display("cycle %0d: flow %0d next ticket %0d, boundary %0d %s", cycle, flow,
+             model.get(flow).next_ticket, model.get(flow).boundary,
+             model.get(flow).boundary_in_force() ? "in force" : "retired");
+    if (!model.get(flow).boundary_in_force()) fail("boundary retired before ticket B + 2048");
+
+    // Send the second copy
+    at_start = cnt;
+    stray(flow, 12'd0);
+    wait_quiet();
+    check_quiet_state();
+    $display("cycle %0d: second copy of ticket 0 was %s, late +%0d, unordered +%0d, released +%0d",
+             cycle, last_outcome.name(), cnt.late - at_start.late,
+             cnt.unordered - at_start.unordered, cnt.released - at_start.released);
+    if (last_outcome != CPL_LATE) begin
+      fail($sformatf("the model classified the second copy %s", last_outcome.name()));
+    end
+    if (cnt.late != at_start.late + 1) fail("the second copy was not counted late");
+    if (cnt.unordered != at_start.unordered || cnt.released != at_start.released) begin
+      fail("the second copy of ticket 0 reached admission");
+    end
+    check_flow_entry(flow);
+  endtask
+
   // Ticket issue meeting the release of the flow's last ticket
   task automatic test_issue_release(input int first_offset, input int last_offset);
     int flow = 11;
@@ -1316,6 +1366,7 @@ module tb;
       "timeout": test_timeout();
       "mode_twice": test_mode_twice();
       "old_unordered": test_old_unordered();
+      "boundary_duplicate": test_boundary_duplicate();
       "issue_release": test_issue_release(-4, 10);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
