@@ -1,5 +1,6 @@
 -f rtl/common.f
 -f rtl/order.f
 +incdir+dv/model
++incdir+dv/order
 dv/model/stm_ref_pkg.sv
 dv/order/tb.sv

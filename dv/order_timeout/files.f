@@ -2,5 +2,6 @@
 -f rtl/order.f
 -f rtl/regs.f
 +incdir+dv/model
++incdir+dv/order
 dv/model/stm_ref_pkg.sv
 dv/order_timeout/tb.sv
