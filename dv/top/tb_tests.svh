@@ -1382,7 +1382,7 @@
     table_expect(TBL_PORT, 4, pack_port(16'hFFFF, 16'd0, 16'd0), '1, "PORT read-only fields");
     table_write(TBL_PORT, 4, pack_port(16'd32, 16'd0, 16'd0), 1'b0, "PORT restore");
     table_write(TBL_QUEUE_STAT, 9, 64'd5, 1'b1, "QUEUE_STAT write");
-    table_write(8'h0A, 0, 64'd0, 1'b1, "unknown table");
+    table_write(8'h7F, 0, 64'd0, 1'b1, "unknown table");
     table_write(8'h00, 0, 64'd0, 1'b1, "table 0");
     table_write(TBL_PORT, PORTS, 64'd8, 1'b1, "PORT beyond the table");
     table_write(TBL_CALENDAR, CALENDAR_SLOTS, 64'd0, 1'b1, "CALENDAR beyond the table");

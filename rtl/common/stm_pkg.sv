@@ -36,6 +36,19 @@ package stm_pkg;
   localparam int TICKET_LATENCY = 3;
   localparam int PICK_SKID = 8;
   localparam int CFG_ACK_TIMEOUT = 64;
+  localparam int NOTICE_SKID = 8;
+
+  // Time and shaping
+  localparam int TIME_W = 48;
+  localparam int RATE_W = 33;
+  localparam int RATE_FRAC = 26;
+  localparam int BURST_W = 24;
+  localparam int SHAPER_LATENCY = 8;
+  localparam int BUDGET_W = 6;
+  localparam int BUDGET_MAX = 63;
+
+  // Lowest non-zero rate, 1 Mb/s at 450 MHz in bytes per cycle
+  localparam logic [RATE_W-1:0] RATE_MIN = RATE_W'(18641);
 
   // Descriptor as carried on the completion and dequeue ports
   typedef struct packed {
@@ -83,7 +96,15 @@ package stm_pkg;
     TBL_QUEUE_SCHED = 8'h06,
     TBL_GROUP_SCHED = 8'h07,
     TBL_PORT        = 8'h08,
-    TBL_CALENDAR    = 8'h09
+    TBL_CALENDAR    = 8'h09,
+    TBL_PORT_SCHED  = 8'h0A,
+    TBL_QUEUE_SHAPE = 8'h0B,
+    TBL_GROUP_SHAPE = 8'h0C,
+    TBL_PORT_SHAPE  = 8'h0D,
+    TBL_LAYOUT_CAL  = 8'h0E,
+    TBL_LAYOUT_PORT = 8'h0F,
+    TBL_LAYOUT_GRP  = 8'h10,
+    TBL_LAYOUT      = 8'h11
   } stm_table_e;
 
   // Config bus request, a one-cycle pulse
