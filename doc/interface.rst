@@ -317,25 +317,69 @@ queue ``q`` belongs to group ``q / (QUEUES / GROUPS)`` and group ``g`` to port
 ``QUEUE`` table. The group-to-port map is the ``port`` field of the
 ``GROUP_SCHED`` table.
 
-Within a group, each queue has a priority from 0 (highest) to 7 and a DWRR
-quantum in bytes. A group in strict-priority mode (SP) serves its
-highest-priority backlogged queues first, and DWRR by quantum among queues of
-equal priority. A group in DWRR mode ignores priorities and serves all its
-backlogged queues by DWRR. In DWRR, a backlogged queue is served until it has
-used its quantum plus any carried-over deficit, and then goes behind the other
-backlogged queues of its class. Over many rounds, queues with constant backlog
-get bytes in proportion to their quanta. Because a frame's length is known only
-some cycles after its pick, each pick is first counted as 9,216 bytes and
-corrected later. Over any window, a queue's bytes therefore differ from its
-proportional share by at most one quantum plus 9,216 bytes for each of its
-picks in flight, and the difference does not grow with the window. A pick's
-length is known at most 16 cycles after the pick, so a queue has at most 16
-picks in flight. The quantum is 9,216 bytes or more,
-so a queue at the head of the round always has a positive deficit.
+The scheduler has three levels. A port serves its groups, and a group serves
+its queues. Each group and each port has an arbitration mode: strict priority
+(SP), DWRR or shaped. Each queue and each group has a priority from 0
+(highest) to 7 and a DWRR quantum in bytes, which its parent uses. A parent
+sorts its backlogged, eligible children into eight classes and always serves
+the lowest-numbered class that holds a child. Within a class, children share
+by DWRR.
 
-The groups of one port are served round robin, one pick per turn. Group
-priorities, quanta and shaping, and the shaped mode, are not built in this
-release.
+=========== ==================================================================
+Mode        Class of a child
+=========== ==================================================================
+SP (0)      The child's priority
+DWRR (1)    0 for every child
+Shaped (2)  0 while the child is green (committed rate not used up), 1 while
+            it is red (see Shaping)
+=========== ==================================================================
+
+A child's class is decided when it joins its parent's class, which happens
+when it becomes backlogged, when it returns from the wheel, and at each DWRR
+rotation. A change of color therefore takes effect at the child's next
+rotation.
+
+In DWRR, a backlogged child is served until it has used its quantum plus any
+carried-over deficit, and then goes behind the other children of its class.
+Over many rounds, children with constant backlog get bytes in proportion to
+their quanta. Because a frame's length is known only some cycles after its
+pick, each pick is first counted as 9,216 bytes and corrected later. Over any
+window, a child's bytes therefore differ from its proportional share by at
+most one quantum plus 9,216 bytes for each of its picks in flight, and the
+difference does not grow with the window. A pick's length is known at most
+16 cycles after the pick, so a child has at most 16 picks in flight. The
+quantum is 9,216 bytes or more, so a child at the head of the round always
+has a positive deficit.
+
+A pick is made for the port that the pacer offers (see The port calendar). It
+chooses the port's group and then that group's queue, and sends the queue's
+head descriptor. The scheduler makes one pick per cycle when every offer can
+be served, whatever the layout, including one port with one group and one
+queue, one group whose queues rotate at every pick, and many groups of one
+port that rotate at every pick.
+
+A group or queue with backlog is eligible while it is neither parked by its
+shaper nor quarantined. A group is backlogged while one of its queues is
+eligible, and a port while one of its groups is eligible. A port that is
+parked by its shaper is not offered.
+
+Changes under backlog
+~~~~~~~~~~~~~~~~~~~~~
+
+A queue's priority and group, a group's mode, priority and port, and a port's
+mode can be written at any time, also while the node or its children have
+backlog. When a write moves listed children to another class or parent, the
+scheduler walks the affected parent's lists and moves every listed child to
+its new class and parent. The walk takes at most one cycle per child of that
+parent plus 16 cycles. Picks of the affected parent wait for it, and other
+parents are served as usual. Only one walk runs at a time. A write that needs a
+walk while another walk runs is refused with ``TBL_STATUS.ERROR`` and changes
+nothing, so you retry it.
+
+A queue that changes group keeps its descriptors and their order. Its current
+length moves from the old group's occupancy to the new group's in the same
+step that switches the map, so admission of both groups stays exact. Picks of
+the queue made before the switch are charged to the old group and its port.
 
 The port calendar
 -----------------
@@ -393,6 +437,38 @@ descriptor is sent. Lowering a limit below the outstanding count is allowed.
 Offers made before the new limit was applied are still sent, so the
 outstanding count can exceed the new limit by those picks. After them the port
 sends nothing until the outstanding count is below the new limit.
+
+Layout switch
+-------------
+
+A layout switch changes the calendar, the credit limits and the group-to-port
+map together while traffic runs, for example from 4x100G to 1x400G. You write
+the new layout into the shadow tables ``LAYOUT_CALENDAR``, ``LAYOUT_PORT`` and
+``LAYOUT_GROUP`` and then write 1 to bit 0 of entry 0 of the ``LAYOUT`` table.
+After ``i_rst_n`` and after every switch, the shadow tables hold the layout in
+force. A write of ``CALENDAR``, ``PORT.limit`` or ``GROUP_SCHED.port`` outside
+a switch also writes the shadow entry, so you only write into the shadow tables
+what changes.
+
+A switch affects every port that a changed calendar slot names before or after
+the switch, every port whose credit limit changes, and the old and new port of
+every group whose port changes. It proceeds as follows:
+
+1. Offers to the affected ports stop. Picks already made for them are sent.
+2. Every affected port that has descriptors outstanding gets a sync request
+   (and more, at the resync interval, until its credits are back).
+3. When no affected port has a descriptor outstanding, the new calendar,
+   limits and group-to-port map take effect in one cycle, and the groups that
+   changed port move to their new port's lists.
+4. The affected ports are offered again, and ``LAYOUT.busy`` reads 0.
+
+Enqueue continues throughout, and ports that the switch does not affect are
+offered as usual. No descriptor is lost or reordered within a queue. A switch
+that changes nothing ends within a few cycles.
+
+While a switch is busy, a write of a shadow table, of ``CALENDAR``, of
+``PORT.limit``, of ``GROUP_SCHED.port`` or another start is refused with
+``TBL_STATUS.ERROR``.
 
 AXI4-Lite slave
 ---------------
@@ -534,24 +610,37 @@ ID   Table            Index   Type  Fields
 0x04 ``QUEUE_DROP``   queue   RW    [31:0] drop count, all reasons; a write sets it
 0x05 ``GROUP_ADM``    group   RW    [16:0] maximum (reset 65,536); read only: [48:32] occupancy
 0x06 ``QUEUE_SCHED``  queue   RW    [2:0] priority (reset 0), [35:16] quantum (reset 9,216)
-0x07 ``GROUP_SCHED``  group   RW    [1:0] mode (0 SP, 1 DWRR; reset 1), [11:8] port
+0x07 ``GROUP_SCHED``  group   RW    [1:0] mode (0 SP, 1 DWRR, 2 shaped; reset 1), [11:8] port,
+                                    [18:16] priority (reset 0), [51:32] quantum (reset 9,216)
 0x08 ``PORT``         port    RW    [15:0] credit limit (reset 32); read only: [31:16] sent,
                                     [47:32] consumed
 0x09 ``CALENDAR``     slot    RW    [3:0] port (reset: the slot number)
+0x0A ``PORT_SCHED``   port    RW    [1:0] mode (0 SP, 1 DWRR, 2 shaped; reset 1)
+0x0B ``QUEUE_SHAPE``  2q + b  RW    Bucket b of queue q (0 committed, 1 peak): [32:0] rate in
+                                    bytes per cycle with 26 fraction bits (reset 0, off),
+                                    [63:40] burst in bytes (reset 0)
+0x0C ``GROUP_SHAPE``  2g + b  RW    As ``QUEUE_SHAPE``, for group g
+0x0D ``PORT_SHAPE``   2p + b  RW    As ``QUEUE_SHAPE``, for port p
+0x0E ``LAYOUT_CAL``   slot    RW    Shadow calendar: [3:0] port
+0x0F ``LAYOUT_PORT``  port    RW    Shadow credit limit: [15:0] limit
+0x10 ``LAYOUT_GRP``   group   RW    Shadow group-to-port map: [3:0] port
+0x11 ``LAYOUT``       0       RW    [0] write 1 to start a switch; read only: [0] busy,
+                                    [63:32] switches completed
 ==== ================ ======= ===== =====================================================
 
-Table writes that are refused in this release:
+Table writes that are refused:
 
-* ``QUEUE`` with a new group while the queue's length is not 0, or while an
-  admission or pick of the queue is still in the buffer manager's pipeline, or
-  with a group at or beyond ``GROUPS``. The whole write is refused.
-* ``QUEUE_SCHED`` with a quantum below 9,216, or with a new priority while the
-  queue has backlog.
-* ``GROUP_SCHED`` with mode 2 or 3, with a port at or beyond ``PORTS``, or with
-  a new mode or port while any queue
-  of the group has backlog. A new port is also refused while the group is
-  still listed at its old port after its last queue emptied, which lasts until
-  that port is next offered. Retry the write after a few hundred cycles.
+* ``QUEUE`` with a group at or beyond ``GROUPS``. The whole write is refused.
+* ``QUEUE_SCHED`` with a quantum below 9,216, or with a new priority while a
+  walk of another parent runs (see Changes under backlog).
+* ``GROUP_SCHED`` with mode 3, with a port at or beyond ``PORTS``, with a
+  quantum below 9,216, with a change that needs a walk while another walk
+  runs, or with a new port while a layout switch is busy.
+* ``PORT_SCHED`` with mode 3, or with a new mode while another walk runs.
+* ``QUEUE_SHAPE``, ``GROUP_SHAPE`` and ``PORT_SHAPE`` with a rate that is not
+  0 and below 18,641, or with a rate that is not 0 and a burst below 9,216.
+* ``CALENDAR``, ``PORT`` with a new limit, and the layout tables while a
+  layout switch is busy, and ``LAYOUT`` with bit 0 set while a switch is busy.
 * ``QUEUE_STAT``, which is read only.
 
 Soft reset
@@ -567,12 +656,85 @@ count stays valid.
 Shaping
 -------
 
-Planned behaviour, not built in this release. Every queue, group and port has
-a committed and a peak token bucket. A node is pickable only if its peak
-tokens, less 9,216 bytes for each of its picks whose length is not yet known
-and 9,216 bytes for the candidate pick itself, stay at or above minus its debt
-allowance. The allowance is the larger of 9,216 bytes and what the node's peak
-rate earns in 8,192 cycles. A write of a node's shaper settings clamps its
-tokens to the new burst and its debt to the new allowance, and then computes
-its due time with the new rate, so the due time always lies within the coarse
-wheel's horizon.
+Every queue, group and port has a committed and a peak token bucket. A bucket
+has a rate in bytes per cycle and a burst in bytes. Its tokens grow by the
+rate in every cycle up to the burst, and every frame that the node sends takes
+its length from them. Tokens can go below zero. No bucket ever holds more
+than its burst.
+
+=========== ============================================================
+Bucket      Use
+=========== ============================================================
+Peak        Limits the node's rate. A node whose peak bucket is too far in
+            debt is parked on the calendar wheel until enough tokens have
+            come back.
+Committed   Sets the node's color. The node is green while its committed
+            tokens are zero or more and red otherwise. A parent in shaped
+            mode serves green children before red ones.
+=========== ============================================================
+
+You set a bucket through the ``QUEUE_SHAPE``, ``GROUP_SHAPE`` and
+``PORT_SHAPE`` tables. Entry ``2n`` is node ``n``'s committed bucket and entry
+``2n + 1`` its peak bucket. The rate is in bytes per cycle with 26 fraction
+bits. For example 400 Gb/s at 450 MHz is 111.1 bytes per cycle, or
+7,456,540,444, and 1 Gb/s is 0.2778 bytes per cycle, or 18,641,351. A rate of
+0 turns the bucket off, which is the reset value of every bucket. A node with
+its peak bucket off is never parked. A node with its committed bucket off is
+red. The lowest rate that is not 0 is 18,641 (1 Mb/s at 450 MHz), and the
+burst of a bucket that is on must be 9,216 bytes or more. Other writes are
+refused.
+
+When a bucket is turned on, its tokens start full (at the burst). A write to a
+bucket that is already on keeps its tokens, clamped to the new burst, and
+clamps its debt to the new debt allowance.
+
+Charging
+~~~~~~~~
+
+The length of every sent frame is charged to the peak buckets of its queue, of
+the group and of the port that the pick was made for. The committed bucket of
+each of the three is charged only if that node was green at the pick. A node's
+committed debt is therefore never more than one frame. A pick that finds its
+queue empty charges nothing.
+
+Eligibility and the wheel
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A node is pickable while its peak tokens, less 9,216 bytes for each of its
+picks whose length is not yet known and 9,216 bytes for the candidate pick
+itself, stay at or above minus its debt allowance. The allowance is the
+larger of 9,216 bytes and what the node's peak rate earns in 8,192 cycles.
+A slow node therefore goes at most one maximum frame into debt, and a fast
+node is never held back by the picks in flight. The tokens used here are those
+last refilled when a charge of the node was applied, so the test can err only
+on the safe side.
+
+A node that is no longer pickable leaves its parent's lists. Once the charges
+of its picks have been applied, it either rejoins its parent at once or, if it
+is still not pickable, is parked on the wheel until the time at which it will
+be. A parked node rejoins its parent when that time has come, and it is then
+allowed at least one pick. A parked queue or group does not count as eligible
+backlog for its parent, and a parked port is not offered.
+
+The wheel has 1,024 fine slots of 64 cycles and 1,024 coarse slots of 65,536
+cycles, so a node can wait up to about 67 million cycles. The longest wait
+that the rates allow, one maximum frame at 1 Mb/s, is about 33 million
+cycles. A node returns at or after its due time. When more nodes are due in a
+slot than leave in its 64 cycles, the rest leave in the following cycles, in
+the order in which they were parked, and none is lost.
+
+A write to the shaper of a parked node takes it off the wheel, applies the new
+setting and computes its due time again with the new rate. The node then
+rejoins its parent at once or is parked again.
+
+Accuracy
+~~~~~~~~
+
+For rates of 1 Gb/s and more, a node whose backlog never runs out and whose
+parent and port can carry its rate sends bytes within 1% or one maximum frame
+(9,216 bytes), whichever is larger, of its peak rate times the cycles, over
+any window of 1,000,000 cycles that starts after the node was first parked.
+Before that, a node can send its burst and its debt allowance on top of its
+rate. In shaped mode a child's committed rate is met as long as the committed
+rates of its parent's children add up to no more than what the parent can
+send.
