@@ -36,7 +36,14 @@ module stm_pacer
     output stm_cfg_rsp_t                  o_cfg_rsp,
     input  stm_gcfg_t                     i_gcfg,
     output stm_pacer_cnt_t                o_cnt,
-    output logic                          o_resync_evt
+    output logic                          o_resync_evt,
+    // Layout switch with the scheduler
+    output logic                          o_switch_busy,
+    output logic                          o_switch_scan,
+    input  logic                          i_switch_scan_done,
+    input  logic           [   PORTS-1:0] i_switch_ports,
+    output logic                          o_switch_install,
+    input  logic                          i_switch_done
 );
 
   localparam int SLOT_W = $clog2(CALENDAR_SLOTS);
@@ -67,77 +74,91 @@ module stm_pacer
   endfunction
 
   // Calendar and pointer
-  logic         [        PORT_W-1:0] calendar_r        [CALENDAR_SLOTS];
-  logic         [        SLOT_W-1:0] slot_r;
+  logic         [CALENDAR_SLOTS-1:0][  PORT_W-1:0] calendar_r;
+  logic         [        SLOT_W-1:0]               slot_r;
 
   // Per-port credit state
-  logic         [      CREDIT_W-1:0] limit_r           [         PORTS];
-  logic         [      CREDIT_W-1:0] sent_r            [         PORTS];
-  logic         [      CREDIT_W-1:0] consumed_r        [         PORTS];
-  logic         [      CREDIT_W-1:0] reserved_r        [         PORTS];
-  balance_t                          balance_r         [         PORTS];
-  logic         [        IDLE_W-1:0] idle_r            [         PORTS];
+  logic         [         PORTS-1:0][CREDIT_W-1:0] limit_r;
+  logic         [      CREDIT_W-1:0]               sent_r            [PORTS];
+  logic         [      CREDIT_W-1:0]               consumed_r        [PORTS];
+  logic         [      CREDIT_W-1:0]               reserved_r        [PORTS];
+  balance_t                                        balance_r         [PORTS];
+  logic         [        IDLE_W-1:0]               idle_r            [PORTS];
 
   // Offer loop
-  logic         [     PORTS_MAX-1:0] port_qualifies;
-  logic         [CALENDAR_SLOTS-1:0] slot_qualifies;
-  logic         [        SLOT_W-1:0] offer_slot;
-  logic                              offer_valid_nxt;
-  logic         [        PORT_W-1:0] offer_port_nxt;
-  logic         [         PORTS-1:0] offer_hit;
-  logic                              offer_valid_r;
-  logic         [        PORT_W-1:0] offer_port_r;
+  logic         [     PORTS_MAX-1:0]               port_qualifies;
+  logic         [CALENDAR_SLOTS-1:0]               slot_qualifies;
+  logic         [        SLOT_W-1:0]               offer_slot;
+  logic                                            offer_valid_nxt;
+  logic         [        PORT_W-1:0]               offer_port_nxt;
+  logic         [         PORTS-1:0]               offer_hit;
+  logic                                            offer_valid_r;
+  logic         [        PORT_W-1:0]               offer_port_r;
 
   // Credit return pipeline
-  logic                              crd_valid_r;
-  logic         [        PORT_W-1:0] crd_port_r;
-  logic         [      CREDIT_W-1:0] crd_count_r;
-  logic                              crd_apply_r;
-  logic         [        PORT_W-1:0] crd_apply_port_r;
-  logic         [      CREDIT_W-1:0] crd_delta_r;
-  logic         [         PORTS-1:0] crd_seen;
+  logic                                            crd_valid_r;
+  logic         [        PORT_W-1:0]               crd_port_r;
+  logic         [      CREDIT_W-1:0]               crd_count_r;
+  logic                                            crd_apply_r;
+  logic         [        PORT_W-1:0]               crd_apply_port_r;
+  logic         [      CREDIT_W-1:0]               crd_delta_r;
+  logic         [         PORTS-1:0]               crd_seen;
 
   // Limit write pipeline
-  logic                              limit_apply_r;
-  logic         [        PORT_W-1:0] limit_port_r;
-  logic         [      CREDIT_W-1:0] limit_new_r;
-  balance_t                          limit_delta_r;
+  logic                                            limit_write;
+  logic                                            limit_refused;
+  logic         [         PORTS-1:0]               limit_apply_r;
+  logic                                            limit_install_r;
+  logic         [      CREDIT_W-1:0]               limit_new_r;
+  balance_t                                        limit_delta_r     [PORTS];
+
+  // Layout switch
+  logic                                            calendar_write;
+  logic         [CALENDAR_SLOTS-1:0][  PORT_W-1:0] shadow_calendar;
+  logic         [         PORTS-1:0][CREDIT_W-1:0] shadow_limit;
+  logic         [         PORTS-1:0]               port_reserved;
+  logic         [         PORTS-1:0]               switch_stop;
+  logic         [         PORTS-1:0]               switch_sync;
+  logic                                            switch_prepare;
+  logic                                            switch_install;
+  logic                                            switch_busy;
+  stm_cfg_rsp_t                                    switch_cfg_rsp;
 
   // Releases and sends
-  logic         [         PORTS-1:0] refuse_hit;
-  logic         [         PORTS-1:0] empty_hit;
-  logic         [         PORTS-1:0] send_hit;
+  logic         [         PORTS-1:0]               refuse_hit;
+  logic         [         PORTS-1:0]               empty_hit;
+  logic         [         PORTS-1:0]               send_hit;
 
   // Resync
-  logic         [        IDLE_W-1:0] interval_r;
-  logic                              resync_on_r;
-  logic         [         PORTS-1:0] outstanding_nz;
-  logic         [         PORTS-1:0] idle_restart;
-  logic         [         PORTS-1:0] idle_expired_r;
-  logic         [         PORTS-1:0] sync_due;
-  logic         [     PORTS_MAX-1:0] sync_due_wide;
-  logic         [        SLOT_W-1:0] sync_pick;
-  logic         [        SLOT_W-1:0] sync_next_r;
-  logic         [         PORTS-1:0] sync_hit;
-  logic                              sync_valid_r;
-  logic         [        PORT_W-1:0] sync_port_r;
+  logic         [        IDLE_W-1:0]               interval_r;
+  logic                                            resync_on_r;
+  logic         [         PORTS-1:0]               outstanding_nz;
+  logic         [         PORTS-1:0]               idle_restart;
+  logic         [         PORTS-1:0]               idle_expired_r;
+  logic         [         PORTS-1:0]               sync_due;
+  logic         [     PORTS_MAX-1:0]               sync_due_wide;
+  logic         [        SLOT_W-1:0]               sync_pick;
+  logic         [        SLOT_W-1:0]               sync_next_r;
+  logic         [         PORTS-1:0]               sync_hit;
+  logic                                            sync_valid_r;
+  logic         [        PORT_W-1:0]               sync_port_r;
 
   // Dequeue stream and counters
-  logic                              deq_valid_r;
-  logic         [        PORT_W-1:0] deq_port_r;
-  logic         [        DESC_W-1:0] deq_desc_r;
-  logic         [              31:0] cnt_sent_r;
-  logic         [              31:0] cnt_resyncs_r;
+  logic                                            deq_valid_r;
+  logic         [        PORT_W-1:0]               deq_port_r;
+  logic         [        DESC_W-1:0]               deq_desc_r;
+  logic         [              31:0]               cnt_sent_r;
+  logic         [              31:0]               cnt_resyncs_r;
 
   // Config bus
-  logic                              cfg_port_hit;
-  logic                              cfg_calendar_hit;
-  logic                              cfg_port_in_range;
-  logic                              cfg_slot_in_range;
-  logic         [        PORT_W-1:0] cfg_port;
-  logic         [        SLOT_W-1:0] cfg_slot;
-  stm_cfg_rsp_t                      cfg_rsp_nxt;
-  stm_cfg_rsp_t                      cfg_rsp_r;
+  logic                                            cfg_port_hit;
+  logic                                            cfg_calendar_hit;
+  logic                                            cfg_port_in_range;
+  logic                                            cfg_slot_in_range;
+  logic         [        PORT_W-1:0]               cfg_port;
+  logic         [        SLOT_W-1:0]               cfg_slot;
+  stm_cfg_rsp_t                                    cfg_rsp_nxt;
+  stm_cfg_rsp_t                                    cfg_rsp_r;
 
   // Decode config requests
   assign cfg_port_hit = i_cfg_req.valid && (i_cfg_req.table_id == TBL_PORT);
@@ -147,11 +168,19 @@ module stm_pacer
   assign cfg_port = PORT_W'(i_cfg_req.index);
   assign cfg_slot = SLOT_W'(i_cfg_req.index);
 
+  // Refuse layout writes while a switch runs
+  // A PORT write that keeps the limit is still taken, because only a new
+  // limit would disturb the switch.
+  assign limit_refused = switch_busy && (i_cfg_req.data[CREDIT_W-1:0] != limit_r[cfg_port]);
+  assign limit_write = cfg_port_hit && i_cfg_req.write && cfg_port_in_range && !limit_refused;
+  assign calendar_write = cfg_calendar_hit && i_cfg_req.write && cfg_slot_in_range && !switch_busy;
+
   // Qualify ports from their own credit balance
   always_comb begin
     port_qualifies = '0;
     for (int port = 0; port < PORTS; port++) begin
-      port_qualifies[port] = i_port_backlog[port] && (balance_r[port] > balance_t'(0));
+      port_qualifies[port] = i_port_backlog[port] && (balance_r[port] > balance_t'(0))
+          && !switch_stop[port];
     end
     if (!i_datapath_ready || !i_pick_ready) begin
       port_qualifies = '0;
@@ -192,13 +221,15 @@ module stm_pacer
     end
   end
 
-  // Write calendar slots
+  // Write calendar slots, or install the shadow calendar
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int slot = 0; slot < CALENDAR_SLOTS; slot++) begin
         calendar_r[slot] <= PORT_W'(slot);
       end
-    end else if (cfg_calendar_hit && i_cfg_req.write && cfg_slot_in_range) begin
+    end else if (switch_install) begin
+      calendar_r <= shadow_calendar;
+    end else if (calendar_write) begin
       calendar_r[cfg_slot] <= i_cfg_req.data[PORT_W-1:0];
     end
   end
@@ -235,18 +266,24 @@ module stm_pacer
     end
   end
 
-  // Stage limit writes
+  // Stage limit writes and the switch's new limits
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      limit_apply_r <= 1'b0;
-      limit_port_r  <= '0;
-      limit_new_r   <= '0;
-      limit_delta_r <= '0;
+      limit_apply_r   <= '0;
+      limit_install_r <= 1'b0;
+      limit_new_r     <= '0;
+      for (int port = 0; port < PORTS; port++) begin
+        limit_delta_r[port] <= '0;
+      end
     end else begin
-      limit_apply_r <= cfg_port_hit && i_cfg_req.write && cfg_port_in_range;
-      limit_port_r  <= cfg_port;
-      limit_new_r   <= i_cfg_req.data[CREDIT_W-1:0];
-      limit_delta_r <= balance_t'(i_cfg_req.data[CREDIT_W-1:0]) - balance_t'(limit_r[cfg_port]);
+      limit_install_r <= switch_prepare;
+      limit_new_r     <= i_cfg_req.data[CREDIT_W-1:0];
+      for (int port = 0; port < PORTS; port++) begin
+        limit_apply_r[port] <= switch_prepare || (limit_write && (int'(cfg_port) == port));
+        limit_delta_r[port] <= switch_prepare ?
+            balance_t'(shadow_limit[port]) - balance_t'(limit_r[port]) :
+            balance_t'(i_cfg_req.data[CREDIT_W-1:0]) - balance_t'(limit_r[port]);
+      end
     end
   end
 
@@ -268,9 +305,9 @@ module stm_pacer
         if (crd_apply_r && (int'(crd_apply_port_r) == port)) begin
           base = base + balance_t'(crd_delta_r);
         end
-        if (limit_apply_r && (int'(limit_port_r) == port)) begin
-          base = base + limit_delta_r;
-          limit_r[port] <= limit_new_r;
+        if (limit_apply_r[port]) begin
+          base = base + limit_delta_r[port];
+          limit_r[port] <= limit_install_r ? shadow_limit[port] : limit_new_r;
         end
         balance_r[port] <= offer_hit[port] ? base - balance_t'(1) : base;
         reserved_r[port] <= reserved_r[port] + CREDIT_W'(offer_hit[port])
@@ -296,8 +333,9 @@ module stm_pacer
     sync_due_wide = '0;
     for (int port = 0; port < PORTS; port++) begin
       outstanding_nz[port] = (sent_r[port] != consumed_r[port]);
-      sync_due[port] = i_datapath_ready && resync_on_r && outstanding_nz[port]
-          && idle_expired_r[port];
+      port_reserved[port] = (reserved_r[port] != '0);
+      sync_due[port] = i_datapath_ready && outstanding_nz[port]
+          && ((resync_on_r && idle_expired_r[port]) || switch_sync[port]);
       sync_due_wide[port] = sync_due[port];
     end
     sync_pick = first_from(sync_due_wide, sync_next_r);
@@ -366,12 +404,40 @@ module stm_pacer
     end
   end
 
+  // Run the layout switch
+  stm_pacer_switch #(
+      .PORTS(PORTS)
+  ) u_switch (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cfg_req(i_cfg_req),
+      .o_cfg_rsp(switch_cfg_rsp),
+      .i_calendar_write(calendar_write),
+      .i_limit_write(limit_write && !switch_busy),
+      .i_calendar(calendar_r),
+      .i_limit(limit_r),
+      .o_calendar(shadow_calendar),
+      .o_limit(shadow_limit),
+      .i_port_reserved(port_reserved),
+      .i_port_outstanding(outstanding_nz),
+      .i_sync_hit(sync_hit),
+      .o_stop(switch_stop),
+      .o_sync(switch_sync),
+      .o_prepare(switch_prepare),
+      .o_install(switch_install),
+      .o_busy(switch_busy),
+      .o_switch_scan(o_switch_scan),
+      .i_switch_scan_done(i_switch_scan_done),
+      .i_switch_ports(i_switch_ports),
+      .i_switch_done(i_switch_done)
+  );
+
   // Answer table accesses
   always_comb begin
     cfg_rsp_nxt = '0;
     if (cfg_port_hit) begin
       cfg_rsp_nxt.ack   = 1'b1;
-      cfg_rsp_nxt.error = !cfg_port_in_range;
+      cfg_rsp_nxt.error = !cfg_port_in_range || (i_cfg_req.write && limit_refused);
       if (cfg_port_in_range && !i_cfg_req.write) begin
         cfg_rsp_nxt.data[15:0]  = limit_r[cfg_port];
         cfg_rsp_nxt.data[31:16] = sent_r[cfg_port];
@@ -379,7 +445,7 @@ module stm_pacer
       end
     end else if (cfg_calendar_hit) begin
       cfg_rsp_nxt.ack   = 1'b1;
-      cfg_rsp_nxt.error = !cfg_slot_in_range;
+      cfg_rsp_nxt.error = !cfg_slot_in_range || (i_cfg_req.write && switch_busy);
       if (cfg_slot_in_range && !i_cfg_req.write) begin
         cfg_rsp_nxt.data[PORT_W-1:0] = calendar_r[cfg_slot];
       end
@@ -408,7 +474,9 @@ module stm_pacer
   assign o_sync_valid = sync_valid_r;
   assign o_sync_port = sync_port_r;
   assign o_resync_evt = sync_valid_r;
-  assign o_cfg_rsp = cfg_rsp_r;
+  assign o_cfg_rsp = cfg_rsp_r | switch_cfg_rsp;
+  assign o_switch_busy = switch_busy;
+  assign o_switch_install = switch_install;
   assign o_cnt.sent = cnt_sent_r;
   assign o_cnt.resyncs = cnt_resyncs_r;
 
@@ -426,7 +494,7 @@ module stm_pacer
       limit_cut_r <= '0;
     end else begin
       for (int port = 0; port < PORTS; port++) begin
-        if (limit_apply_r && (int'(limit_port_r) == port) && (limit_delta_r < 0)) begin
+        if (limit_apply_r[port] && (limit_delta_r[port] < 0)) begin
           limit_cut_r[port] <= 1'b1;
         end else if (reserved_r[port] == '0) begin
           limit_cut_r[port] <= 1'b0;
@@ -469,7 +537,8 @@ module stm_pacer
   offer_qualified :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       offer_valid_nxt |-> (i_datapath_ready && i_pick_ready
-          && i_port_backlog[offer_port_nxt] && (balance_r[offer_port_nxt] > balance_t'(0))));
+          && i_port_backlog[offer_port_nxt] && (balance_r[offer_port_nxt] > balance_t'(0))
+          && !switch_stop[offer_port_nxt]));
 
   offer_port_exists :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
