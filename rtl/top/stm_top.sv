@@ -118,6 +118,14 @@ module stm_top
   stm_desc_t          deq_desc;
   logic               deq_empty;
 
+  // Layout switch between the pacer and the scheduler
+  logic               switch_busy;
+  logic               switch_scan;
+  logic               switch_scan_done;
+  logic [  PORTS-1:0] switch_ports;
+  logic               switch_install;
+  logic               switch_done;
+
   assign datapath_ready = order_init_done && bufmgr_init_done && sched_init_done;
   assign cfg_rsp = order_cfg_rsp | bufmgr_cfg_rsp | sched_cfg_rsp | pacer_cfg_rsp;
 
@@ -250,8 +258,36 @@ module stm_top
       .o_cfg_rsp(pacer_cfg_rsp),
       .i_gcfg(gcfg),
       .o_cnt(pacer_cnt),
-      .o_resync_evt(resync_evt)
+      .o_resync_evt(resync_evt),
+      .o_switch_busy(switch_busy),
+      .o_switch_scan(switch_scan),
+      .i_switch_scan_done(switch_scan_done),
+      .i_switch_ports(switch_ports),
+      .o_switch_install(switch_install),
+      .i_switch_done(switch_done)
   );
+
+  // Temporary scheduler side of the layout switch
+  // Until the scheduler owns the group map of a switch, its scan finds no
+  // ports and its move ends at once, so a switch changes calendar and limits only.
+  logic layout_tie_scan_done_r;
+  logic layout_tie_done_r;
+  logic unused_layout_tie_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      layout_tie_scan_done_r <= 1'b0;
+      layout_tie_done_r      <= 1'b0;
+    end else begin
+      layout_tie_scan_done_r <= switch_scan;
+      layout_tie_done_r      <= switch_install;
+    end
+  end
+
+  assign switch_scan_done = layout_tie_scan_done_r;
+  assign switch_ports = '0;
+  assign switch_done = layout_tie_done_r;
+  assign unused_layout_tie_busy = switch_busy;
 
   stm_regs #(
       .FLOWS(FLOWS),
