@@ -293,6 +293,7 @@ module tb;
   `include "tb_bfm.svh"
   `include "tb_axil.svh"
   `include "tb_tests.svh"
+  `include "tb_layout.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection and watchdog

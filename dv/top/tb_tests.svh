@@ -1636,6 +1636,9 @@
       "registers": test_registers();
       "pool": test_pool();
       "timeout_logs": test_timeout_logs();
+      "layout_nochange": test_layout_nochange();
+      "layout_busy": test_layout_busy();
+      "layout_switch": test_layout_switch();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
