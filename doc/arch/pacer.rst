@@ -3,15 +3,17 @@ Port pacer
 
 ``stm_pacer`` decides which port the scheduler may pick for in each cycle,
 keeps the egress credits of every port, and forwards the dequeued descriptors
-to the egress. It is a single module with no RAM, because all its state is
-per port or per calendar slot and fits in flip-flops.
+to the egress. Its submodule ``stm_pacer_switch`` holds the shadow layout and
+runs the layout switch. Neither has a RAM, because all their state is per port
+or per calendar slot and fits in flip-flops.
 
 Every cycle the calendar pointer steps by one slot. The pacer looks at the port
 that the current slot names and offers it if the port qualifies. If not, it
 offers the port of the next qualifying slot in calendar order, so a cycle is
 lost only when no port qualifies at all. A port qualifies when it has backlog
-(``i_port_backlog``), its credit balance is above zero, ``i_pick_ready`` is
-high and the datapath has finished its initialization sweep.
+(``i_port_backlog``), its credit balance is above zero, no layout switch holds
+it, ``i_pick_ready`` is high and the datapath has finished its initialization
+sweep.
 
 Pipeline
 --------
@@ -53,6 +55,13 @@ way in or out.
    * - Table access
      - Decode the request, read or write, answer
      - ``ack`` 1 cycle after the request
+   * - Switch start
+     - Compare the shadow calendar and limits with the active ones and stop
+       the ports that change, pulse ``o_switch_scan``
+     - Offers stop 1 cycle after the ``LAYOUT`` write
+   * - Switch install
+     - Take the limit differences, then write calendar, limits and balances
+     - 2 cycles after the last affected port is clear
 
 Storage
 -------
@@ -69,6 +78,12 @@ Balance          PORTS x 18     Signed credits left for new offers
 Idle time        PORTS x 32     Cycles since the last return or sync, saturating
 Expired          PORTS x 1      Idle time has reached the interval
 Interval         1 x 33         Copy of ``RESYNC_INTERVAL`` and whether it is non-zero
+Limit step       PORTS x 18     Difference to the old limit, one per port for the install
+Shadow calendar  16 x 4         Table ``LAYOUT_CAL``, reset as the calendar
+Shadow limit     PORTS x 16     Table ``LAYOUT_PORT``, reset 32
+Stopped          PORTS x 1      Port affected by the running switch
+Synced           PORTS x 1      Port has had its switch sync request
+Switches         1 x 32         Switches completed, read in ``LAYOUT``
 ================ ============== ==========================================================
 
 Credits
@@ -148,7 +163,8 @@ Assertion                       Checks
 ``release_has_reservation``     A release or send never takes a credit that was not reserved.
 ``one_offer_per_cycle``         At most one port is offered in a cycle.
 ``offer_qualified``             An offer goes only to a port with backlog and a positive
-                                balance, while ``i_pick_ready`` and the datapath are ready.
+                                balance that no switch stops, while ``i_pick_ready`` and the
+                                datapath are ready.
 ``offer_port_exists``           The offered port is below ``PORTS``.
 ``sync_only_when_outstanding``  A sync request names a port with descriptors outstanding.
 ``one_sync_per_cycle``          At most one sync request per cycle.
@@ -157,6 +173,99 @@ Assertion                       Checks
 With ``PORTS`` below 16, calendar slots that name a missing port are never
 offered, and credit returns for such a port are ignored.
 
-The shadow calendar and the layout switch of a later release will sit beside the
-run-time calendar. The reserved counts are kept for it, because a switch waits
-until the picks of the leaving ports have been sent.
+Layout switch
+-------------
+
+``stm_pacer_switch`` owns the tables ``LAYOUT_CAL``, ``LAYOUT_PORT`` and
+``LAYOUT``. The scheduler owns ``LAYOUT_GRP`` and the group-to-port map. A
+``CALENDAR`` or ``PORT`` write that the pacer takes outside a switch also
+writes the shadow entry. A write of 1 to bit 0 of ``LAYOUT`` starts a switch,
+which then runs through the states below.
+
+========= ============================================================================
+State     Work
+========= ============================================================================
+Idle      Shadow tables take writes. A start compares every slot and limit with its
+          shadow, stops each port that a changed slot names before or after the
+          switch and each port whose limit changes, and pulses ``o_switch_scan``.
+Scan      Waits for ``i_switch_scan_done`` and stops the ports in
+          ``i_switch_ports`` too.
+Drain     Offers to stopped ports stay off. A stopped port whose reserved count is
+          zero and that has descriptors outstanding gets one sync request. Leaves
+          when every stopped port has neither reservations nor outstanding
+          descriptors.
+Prepare   Registers the difference between each shadow limit and its active limit.
+Install   Copies the shadow calendar, writes every limit, adds the differences to
+          the balances and pulses ``o_switch_install``, all in this one cycle.
+Finish    Waits for ``i_switch_done``, then releases the stopped ports and counts
+          the switch.
+========= ============================================================================
+
+``LAYOUT.busy`` and ``o_switch_busy`` are high in every state but Idle. A
+switch that changes nothing spends one cycle in each state after the
+scheduler's scan, so it ends 6 cycles after the start when the scan takes one
+cycle. Ports that are not stopped are offered throughout.
+
+======================== ========= ==============================================
+Signal                   Direction Meaning
+======================== ========= ==============================================
+``o_switch_busy``        out       A switch runs
+``o_switch_scan``        out       Pulse: compare the shadow group map with the
+                                   active one
+``i_switch_scan_done``   in        Pulse: the scan has ended
+``i_switch_ports``       in        With the scan's end: old and new port of
+                                   every group whose port changes
+``o_switch_install``     out       Pulse: the new layout takes effect in this
+                                   cycle
+``i_switch_done``        in        Pulse: the groups have moved to their new
+                                   ports
+======================== ========= ==============================================
+
+The switch's sync request goes through the ordinary grant, one port per cycle,
+and counts in ``CNT_RESYNCS`` like any other. It restarts the port's idle time,
+so while returns stay lost the port gets another request at every resync
+interval until its credits are back. With ``RESYNC_INTERVAL`` at 0 there is
+only the one request, and a port whose answer is lost then waits for its next
+ordinary return.
+
+The limits are installed as differences rather than by writing the balance,
+because a credit return of a stopped port may still be between its consumed
+count and its balance update when the install comes. The difference keeps the
+balance equal to the limit less outstanding and reserved credits either way.
+
+============================================ ============================================================
+Case                                         Resolution
+============================================ ============================================================
+Offer to a port in the cycle of the start    The offer reserves its credit before the stop takes effect,
+                                             so the drain waits for its pick.
+Port added by the scan with an offer in the  Its reservation is counted before the drain looks at it.
+scan's last cycle
+Sync request of a port already granted by    The registered request is dropped in the cycle of the grant,
+the interval in the same cycle               so the port gets one request, not two.
+Lost return or lost sync answer of a stopped The resync interval repeats the request, so the switch does
+port                                         not hang while the interval is non-zero.
+Write of ``CALENDAR``, a new ``PORT`` limit  Refused while busy, so the shadow and active layout hold
+or a shadow table during a switch            still. A ``PORT`` write with the limit in force is taken.
+Start while busy                             Refused. A ``LAYOUT`` write without bit 0 is taken and does
+                                             nothing.
+============================================ ============================================================
+
+=============================== ============================================================
+Assertion                       Checks
+=============================== ============================================================
+``install_needs_clear_ports``   The install starts only when no stopped port has a
+                                reservation or a descriptor outstanding.
+``active_stable_while_busy``    Calendar and limits do not change during a switch before the
+                                install.
+``no_shadow_write_while_busy``  The shadow tables do not change during a switch.
+``stop_only_while_busy``        No port is stopped outside a switch.
+``sync_only_for_stopped_ports`` A switch sync request names a stopped port.
+``scan_done_while_scanning``    ``i_switch_scan_done`` comes only in the scan.
+``done_after_install``          ``i_switch_done`` comes only after the install.
+``install_one_cycle``           The install lasts one cycle.
+=============================== ============================================================
+
+The top-level tests ``layout_nochange``, ``layout_busy`` and ``layout_switch``
+run switches under traffic. Until the scheduler takes its side of the switch,
+``stm_top`` answers the scan with no ports one cycle later and the install with
+done one cycle later, so a switch moves no group.
