@@ -233,6 +233,7 @@
       begin
         wait_cycles(1500);
         note("hold port 2 and start a switch that changes its limit and slot 2");
+        reg_write(REG_RESYNC_INTERVAL, 0);
         port_frozen[2] = 1'b1;
         layout_begin();
         layout_set_limit(2, 4);
@@ -266,7 +267,17 @@
         table_read(TBL_LAYOUT, 0, word);
         if (!word[0]) fail("switch ended while port 2 still held its credits");
 
+        // Only the switch asks for syncs while the interval is off
+        if (layout_port_syncs[2] != 1)
+          fail($sformatf("held port 2 got %0d sync requests from the switch, expected 1", layout_port_syncs[2]));
+        if (layout_port_syncs[0] > 1)
+          fail($sformatf("port 0 got %0d sync requests from the switch, expected at most 1", layout_port_syncs[0]));
+        if (layout_port_syncs[1] != 0 || layout_port_syncs[3] != 0)
+          fail("an unaffected port got a sync request with the interval off");
+
         note("release port 2 with every credit return lost");
+        reg_write(REG_RESYNC_INTERVAL, 200);
+        resync_changed_at = cycle + 64'd1_000_000_000;
         lost_percent = 100;
         answer_lost_percent = 30;
         port_frozen[2] = 1'b0;
@@ -274,7 +285,7 @@
         lost_percent = 0;
         answer_lost_percent = 0;
         measure("layout_busy_port2_syncs", real'(layout_port_syncs[2]));
-        if (layout_port_syncs[2] == 0) fail("port 2 got no sync request during the switch");
+        if (layout_port_syncs[2] < 2) fail("port 2 got no sync request after its returns were lost");
         layout_check_tables("after the switch");
       end
     join
