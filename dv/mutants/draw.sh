@@ -14,7 +14,8 @@ only_class=${3:-}
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 cd "$root"
 table=${MUTANTS_TABLE:-dv/mutants/mutants.tsv}
-units=(order bufmgr sched pacer regs wheel)
+# Draw from the units named in MUTANT_UNITS, else from every unit
+read -ra units <<<"${MUTANT_UNITS:-order bufmgr sched pacer regs wheel}"
 operators=(invert_condition swap_equality and_to_or off_by_one swap_less stuck_at drop_term swap_plus_minus drop_negation)
 
 # Give shuf a repeatable stream for each draw
@@ -28,6 +29,8 @@ list_lines() {
   for unit in "${units[@]}"; do
     for file in rtl/"$unit"/*.sv; do
       [[ -f $file ]] || continue
+      # shellcheck disable=SC2053
+      [[ -z ${MUTANT_FILES:-} || $file == $MUTANT_FILES ]] || continue
       awk -v unit="$unit" -v file="$file" '
         {
           text = $0
