@@ -13,7 +13,10 @@ The table ``dv/mutants/mutants.tsv`` holds one row per mutant with its
 identifier, unit, file, line, operator, old text, new text and the test that
 catches it. ``dv/mutants/draw.sh SEED COUNT`` draws the lines with ``shuf``
 across the units, half of them in control logic, and picks each fault from a
-fixed list of operators. The table is committed before the rows run. A later
+fixed list of operators. ``MUTANT_UNITS`` limits a draw to the units it
+names and ``MUTANT_FILES`` to the files that match its pattern, for rows of a
+unit or module that lands after the first draw. The table is committed before
+the rows run. A later
 draw only adds rows, and a row leaves the table only if it does not build or
 its line is gone.
 
@@ -61,29 +64,34 @@ because the matching of memory words between the two designs gave false
 differences. Submodules that the mutation does not touch can be read as
 black boxes on both sides.
 
-==== ================== =========================== =============================
-ID   Module             Size                        Why it is equivalent
-==== ================== =========================== =============================
-M001 ``stm_order_hold`` full (16 ranges)            The extra loop pass writes
-                                                    ``merge_hit[RANGES]``, which
-                                                    is beyond the vector, and
-                                                    such a write is ignored
-M012 ``stm_order_hold`` full (16 ranges)            The extra pass writes only
-                                                    the ``_nxt`` entries of a
-                                                    range that does not exist
-M004 ``stm_order_rob``  16 entries, RAM black box   The extra pass writes group
-                                                    entries beyond
-                                                    ``group_any_r`` and
-                                                    ``group_slot_r``
-M005 ``stm_sched``      64 queues, 8 groups,        The extra reset pass writes
-                        4 ports, RAM and list unit  a group beyond the table
-                        black boxes
-M015 ``stm_regs_table`` full                        The ack timer is 7 bits wide
-                                                    and starts from 0 at every
-                                                    request. Counting down, it
-                                                    reaches 64 after 64 cycles
-                                                    too, because 128 - 64 = 64
-==== ================== =========================== =============================
+==== ==================== =========================== ==============================
+ID   Module               Size                        Why it is equivalent
+==== ==================== =========================== ==============================
+M001 ``stm_order_hold``   full (16 ranges)            The extra loop pass writes
+                                                      ``merge_hit[RANGES]``, which
+                                                      is beyond the vector, and
+                                                      such a write is ignored
+M012 ``stm_order_hold``   full (16 ranges)            The extra pass writes only
+                                                      the ``_nxt`` entries of a
+                                                      range that does not exist
+M004 ``stm_order_rob``    16 entries, RAM black box   The extra pass writes group
+                                                      entries beyond
+                                                      ``group_any_r`` and
+                                                      ``group_slot_r``
+M005 ``stm_sched``        64 queues, 8 groups,        The extra reset pass writes
+                          4 ports, RAM and list unit  a group beyond the table
+                          black boxes
+M015 ``stm_regs_table``   full                        The ack timer is 7 bits wide
+                                                      and starts from 0 at every
+                                                      request. Counting down, it
+                                                      reaches 64 after 64 cycles
+                                                      too, because 128 - 64 = 64
+M036 ``stm_pacer_switch`` full, 4-bit table index     A request reaches the switch
+                                                      only with an index inside its
+                                                      table, and none of its tables
+                                                      has more than 16 entries, so
+                                                      ``< 16`` and ``<= 16`` agree
+==== ==================== =========================== ==============================
 
 The proofs of M004 and M005 run at reduced sizes, because at full size the
 reorder buffer was still being read and the scheduler still being partitioned
@@ -99,6 +107,11 @@ command must end with ``ERROR`` only when no ack came, and not before 64
 cycles have passed. The top level cannot reach this path, because every table
 that the register unit accepts has an owner.
 
+The proof of M036 wraps the switch in ``dv/mutants/equiv/M036.sv``, which
+drives the table index with 4 bits, because the register unit refuses an
+index beyond the table before any owner sees it. The request nets stay
+unmatched, so every partition sees the narrow index.
+
 No row is waived.
 
 Results
@@ -107,6 +120,11 @@ Results
 ``make mutants`` was run on a clean checkout of the tree with all six units
 listed. It took 299 s, of which the five proofs took 238 s, and ended with
 ``25 killed, 5 proved, 0 survived, 0 waived, 0 not run``.
+
+The pacer rows (M008 and M033 to M036) were run alone with
+``dv/mutants/run.sh`` and ``dv/mutants/equiv/prove.sh`` after the layout switch
+was added: 4 killed and M036 proved in 151 s. The full table was not run again
+for that change.
 
 ========= =====
 Outcome   Rows
@@ -155,6 +173,10 @@ are those of the draw.
    M030,bufmgr,rtl/bufmgr/stm_bufmgr.sv:947,"``.i_wr_en(sweep_write || (advance && enq_we)),``","``.i_wr_en(sweep_write || (advance || enq_we)),``",``bufmgr:random:1``
    M031,regs,rtl/regs/stm_regs.sv:391,"``assign late_log_push = i_late_valid && (!late_log_full || late_log_pop);``","``assign late_log_push = i_late_valid || (!late_log_full || late_log_pop);``",``top:registers:1``
    M032,wheel,rtl/wheel/stm_wheel.sv:528,"``if (!c_open) begin``","``if (c_open) begin``",``wheel:random:1``
+   M033,pacer,rtl/pacer/stm_pacer.sv:513,"``balance_matches[port] = (balance_r[port] + pending) ==``","``balance_matches[port] = (balance_r[port]) ==``",``top:random_mixed:1``
+   M034,pacer,rtl/pacer/stm_pacer.sv:69,"``if (request[slot]) begin``","``if (!(request[slot])) begin``",``top:random_mixed:1``
+   M035,pacer,rtl/pacer/stm_pacer_switch.sv:129,"``port_clear[port] = !stop_r[port] || (!i_port_reserved[port] && !i_port_outstanding[port]);``","``port_clear[port] = !stop_r[port] || (!i_port_reserved[port] || !i_port_outstanding[port]);``",``top:layout_busy:1``
+   M036,pacer,rtl/pacer/stm_pacer_switch.sv:78,"``assign cfg_slot_in_range = (int'(i_cfg_req.index) < CALENDAR_SLOTS);``","``assign cfg_slot_in_range = (int'(i_cfg_req.index) <= CALENDAR_SLOTS);``",proof M036
 
 Rows that left the table
 ------------------------
