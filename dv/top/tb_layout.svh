@@ -341,3 +341,51 @@
     drain("1x400G");
     check_counters();
   endtask
+
+  // Reset while a switch waits for a held port
+  task automatic test_layout_reset();
+    start_block();
+    layout_knobs();
+    stall_toggle_permille = 0;
+    layout_setup_4x100g(8);
+
+    fork
+      run_tickets(1500);
+      begin
+        wait_cycles(800);
+        note("hold port 2 and start a switch");
+        port_frozen[2] = 1'b1;
+        layout_begin();
+        layout_set_limit(2, 4);
+        layout_set_slot(2, 0);
+        wait_cycles(100);
+        layout_start();
+      end
+    join
+    wait_completions_done();
+    table_expect(TBL_LAYOUT, 0, 64'h1, '1, "LAYOUT before the reset");
+
+    note("reset while the switch waits for port 2");
+    port_frozen[2] = 1'b0;
+    start_block();
+    resync_changed_at = cycle;
+    table_expect(TBL_LAYOUT, 0, 64'h0, '1, "LAYOUT after a reset in mid-switch");
+    layout_check_tables("after a reset in mid-switch");
+
+    note("traffic and a switch after the reset");
+    layout_knobs();
+    for (int index = 0; index < 128; index++) traffic_queues.push_back($urandom_range(QUEUES - 1, 0));
+    fork
+      run_tickets(1500);
+      begin
+        wait_cycles(600);
+        layout_begin();
+        layout_set_limit(5, 12);
+        layout_start();
+        layout_wait_done(4000, 1);
+      end
+    join
+    drain("after the reset");
+    layout_check_tables("after the switch that followed the reset");
+    check_counters();
+  endtask

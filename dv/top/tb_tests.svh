@@ -1639,6 +1639,7 @@
       "layout_nochange": test_layout_nochange();
       "layout_busy": test_layout_busy();
       "layout_switch": test_layout_switch();
+      "layout_reset": test_layout_reset();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
