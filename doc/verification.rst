@@ -510,7 +510,33 @@ timeout_logs     ``TIMEOUT`` = 2,048 and ``ENGINE_LIFETIME`` =    Timeout, Regis
                  ``IRQ_STATUS.TIMEOUT`` with and without its
                  enable, ``o_irq``, and 16 background flows
                  delivered in order and exactly once
+layout_nochange  Shadow tables after reset and after ``CALENDAR`` Layout switch
+                 and ``PORT`` writes, then a switch that changes
+                 nothing under 16x25G traffic ends within
+                 ``GROUPS`` + 32 cycles and counts once
+layout_busy      A switch of port 2's limit and slot 2 under      Layout switch
+                 4x100G traffic, held by a frozen port 2. While
+                 busy every refused write is checked, ports 1 and
+                 3 keep sending, and with the interval at 0 only
+                 the switch asks for syncs. Port 2 is then
+                 released with every return lost
+layout_switch    4x100G to 1x400G while the queues drain, every   Layout switch (corner case e,
+                 return and 30 % of sync answers lost, refused    row 11)
+                 ``GROUP_SCHED`` and ``LAYOUT_GRP`` writes while
+                 busy, tables and group ports read back after it
+layout_reset     ``i_rst_n`` while a switch waits for a held      Layout switch, Reset and
+                 port, then the reset tables, traffic and a new   initialization
+                 switch
 ================ ================================================ ===================================
+
+The layout tests take the cycle of the install from the pacer's
+``o_switch_install``. In that cycle the bench checks that no affected port has
+a descriptor outstanding in its own egress model, and switches its calendar,
+limits and group map to the new layout, so every later send is checked
+against the new one. From ``GROUPS`` + 80 cycles after the start until the
+install, an affected port must send nothing. The egress model's
+sync interval checks are off while a switch runs, because a switch asks for
+syncs ahead of the interval.
 
 In ``sched_share`` the dequeue log is checked over every window in which the
 three queues stay backlogged. A queue's bytes in a window must lie within one
