@@ -113,17 +113,25 @@ that is taken is answered in the same cycle as its pick.
 Pacer and scheduler
 ~~~~~~~~~~~~~~~~~~~
 
-================= ========== ====================================================
-Signal            Direction  Meaning
-================= ========== ====================================================
-``offer_valid``   pacer out  Offer one port this cycle; a credit is reserved
-``offer_port``    pacer out  Port
-``offer_done``    sched out  One per offer, in offer order
-``offer_taken``   sched out  The offer produced a pick
-``offer_port``    sched out  Port of the offer that is done
-``port_backlog``  sched out  One bit per port: it has a queue the scheduler can
-                             pick. It may be stale by a few cycles.
-================= ========== ====================================================
+===================== ========== ====================================================
+Signal                Direction  Meaning
+===================== ========== ====================================================
+``offer_valid``       pacer out  Offer one port this cycle; a credit is reserved
+``offer_port``        pacer out  Port
+``offer_done``        sched out  One per offer, in offer order
+``offer_taken``       sched out  The offer produced a pick
+``offer_port``        sched out  Port of the offer that is done
+``port_backlog``      sched out  One bit per port: it has a queue the scheduler can
+                                 pick. It may be stale by a few cycles.
+``switch_busy``       pacer out  A layout switch runs
+``switch_scan``       pacer out  Pulse: compare the shadow group map with the active
+                                 one
+``switch_scan_done``  sched out  Pulse, with ``switch_ports``: old and new port of
+                                 every group whose port changes
+``switch_install``    pacer out  Pulse: the new calendar and limits take effect, and
+                                 the scheduler installs its group map
+``switch_done``       sched out  Pulse: the groups have moved to their new ports
+===================== ========== ====================================================
 
 Buffer manager to pacer
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -159,6 +167,9 @@ QUEUE_SCHED ``stm_sched``
 GROUP_SCHED ``stm_sched``     Owns the group-to-port map
 PORT        ``stm_pacer``
 CALENDAR    ``stm_pacer``
+LAYOUT_CAL  ``stm_pacer``     Shadow calendar
+LAYOUT_PORT ``stm_pacer``     Shadow credit limits
+LAYOUT      ``stm_pacer``     Starts a layout switch
 =========== ================= ================================================
 
 Global settings (``stm_gcfg_t``), counters and events are plain signals between

@@ -142,6 +142,9 @@ ID   Table             Entries      Type  Owner
 0x07 ``GROUP_SCHED``   ``GROUPS``   RW    Scheduler
 0x08 ``PORT``          ``PORTS``    RW    Port pacer
 0x09 ``CALENDAR``      16           RW    Port pacer
+0x0E ``LAYOUT_CAL``    16           RW    Port pacer
+0x0F ``LAYOUT_PORT``   ``PORTS``    RW    Port pacer
+0x11 ``LAYOUT``        1            RW    Port pacer
 ==== ================= ============ ===== ==========================================
 
 Table fields
@@ -174,6 +177,11 @@ Table           Bits      Field          Type Reset and meaning
 ``PORT``        [31:16]   sent           RO   Descriptors sent, wrapping
 ``PORT``        [47:32]   consumed       RO   Last count returned by the egress
 ``CALENDAR``    [3:0]     port           RW   Port of the slot, reset the slot number
+``LAYOUT_CAL``  [3:0]     port           RW   Shadow ``CALENDAR`` slot
+``LAYOUT_PORT`` [15:0]    limit          RW   Shadow ``PORT`` limit
+``LAYOUT``      [0]       start / busy   RW   Write 1 to start a switch; reads 1 while
+                                              it runs
+``LAYOUT``      [63:32]   switches       RO   Switches completed, wrapping
 =============== ========= ============== ==== ===========================================
 
 The owners refuse these writes with ``ERROR`` and change nothing:
@@ -184,8 +192,12 @@ The owners refuse these writes with ``ERROR`` and change nothing:
 * ``GROUP_SCHED`` with mode 2 or 3, or a new mode or port while any queue of the
   group has backlog.
 * ``FLOW`` with a new mode while ``pending`` is 1.
+* ``CALENDAR``, ``PORT`` with a new limit, ``LAYOUT_CAL``, ``LAYOUT_PORT``, and
+  ``LAYOUT`` with bit 0 set, while a layout switch is busy.
 
 A ``PORT`` write changes the limit for new offers. Descriptors already picked
 for the port are still sent, so a lowered limit can be exceeded by those picks.
 A ``CALENDAR`` write applies to the next offer. A slot that names a port at or
-above ``PORTS`` is never offered.
+above ``PORTS`` is never offered. A ``CALENDAR`` or ``PORT`` write outside a
+layout switch also writes the shadow entry, so you write into ``LAYOUT_CAL``
+and ``LAYOUT_PORT`` only what the next switch changes.
