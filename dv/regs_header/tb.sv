@@ -58,6 +58,11 @@ module tb;
   logic                        sync_valid;
   logic           [PORT_W-1:0] sync_port;
   stm_pacer_cnt_t              pacer_cnt_unused;
+  logic                        switch_busy;
+  logic                        switch_scan;
+  logic                        switch_install;
+  logic                        switch_scan_done;
+  logic                        switch_done;
 
   int                          errors;
   int                          seed;
@@ -143,8 +148,20 @@ module tb;
       .o_cfg_rsp(cfg_rsp),
       .i_gcfg(gcfg),
       .o_cnt(pacer_cnt_unused),
-      .o_resync_evt(pacer_resync_evt)
+      .o_resync_evt(pacer_resync_evt),
+      .o_switch_busy(switch_busy),
+      .o_switch_scan(switch_scan),
+      .i_switch_scan_done(switch_scan_done),
+      .i_switch_ports('0),
+      .o_switch_install(switch_install),
+      .i_switch_done(switch_done)
   );
+
+  // Answer the pacer's layout switch as a scheduler with no group moves
+  always_ff @(posedge i_clk) begin
+    switch_scan_done <= i_rst_n && switch_scan;
+    switch_done      <= i_rst_n && switch_install;
+  end
 
   // Counter inputs carry a pattern made from the offset in the specification
   function automatic logic [31:0] pattern(input int offset);
@@ -434,6 +451,9 @@ module tb;
     rtl["STM_TBL_GROUP_SCHED"] = 64'(TBL_GROUP_SCHED);
     rtl["STM_TBL_PORT"] = 64'(TBL_PORT);
     rtl["STM_TBL_CALENDAR"] = 64'(TBL_CALENDAR);
+    rtl["STM_TBL_LAYOUT_CAL"] = 64'(TBL_LAYOUT_CAL);
+    rtl["STM_TBL_LAYOUT_PORT"] = 64'(TBL_LAYOUT_PORT);
+    rtl["STM_TBL_LAYOUT"] = 64'(TBL_LAYOUT);
     rtl["STM_CALENDAR_SLOTS"] = 64'(CALENDAR_SLOTS);
     rtl["STM_GROUP_MODE_SP"] = 64'(ARB_SP);
     rtl["STM_GROUP_MODE_DWRR"] = 64'(ARB_DWRR);
@@ -459,7 +479,7 @@ module tb;
                "%s is 0x%0x in the header, 0x%0x in the RTL", name, header[name], rtl[name]));
         end
         checked++;
-      end else if (!(name.substr(0, 8) inside {"STM_PORT_", "STM_CALEN"})) begin
+      end else if (!(name.substr(0, 8) inside {"STM_PORT_", "STM_CALEN", "STM_LAYOU"})) begin
         $display("  not held in this RTL, not compared: %s", name);
         unchecked++;
       end
@@ -574,6 +594,33 @@ module tb;
                   result, status);
     table_command(hdr("STM_TBL_CALENDAR"), 3, '0, 32'(hdr("STM_TBL_CMD_READ")), result, status);
     if (((result >> port_shift) & port_mask) != 9) fail("CALENDAR write lost");
+
+    $display("layout switch through LAYOUT_PORT, LAYOUT_CAL and LAYOUT");
+    begin
+      longint shadow_limit_shift = hdr("STM_LAYOUT_PORT_LIMIT_SHIFT");
+      longint shadow_limit_mask = hdr("STM_LAYOUT_PORT_LIMIT_MASK");
+      longint shadow_port_shift = hdr("STM_LAYOUT_CAL_PORT_SHIFT");
+      longint shadow_port_mask = hdr("STM_LAYOUT_CAL_PORT_MASK");
+      logic [31:0] read_command = 32'(hdr("STM_TBL_CMD_READ"));
+      logic [31:0] write_command = 32'(hdr("STM_TBL_CMD_WRITE"));
+      table_command(hdr("STM_TBL_LAYOUT_PORT"), 5, '0, read_command, result, status);
+      if (((result >> shadow_limit_shift) & shadow_limit_mask) != 12345)
+        fail("PORT write did not reach LAYOUT_PORT");
+      table_command(hdr("STM_TBL_LAYOUT_CAL"), 3, '0, read_command, result, status);
+      if (((result >> shadow_port_shift) & shadow_port_mask) != 9)
+        fail("CALENDAR write did not reach LAYOUT_CAL");
+      table_command(hdr("STM_TBL_LAYOUT_CAL"), 3, 64'(6) << shadow_port_shift, write_command,
+                    result, status);
+      table_command(hdr("STM_TBL_LAYOUT"), 0, 64'(hdr("STM_LAYOUT_START")), write_command, result,
+                    status);
+      if (status != 0) fail($sformatf("LAYOUT start status 0x%0x", status));
+      do table_command(hdr("STM_TBL_LAYOUT"), 0, '0, read_command, result, status);
+      while ((result & hdr("STM_LAYOUT_BUSY")) != 0);
+      if (((result >> hdr("STM_LAYOUT_SWITCHES_SHIFT")) & hdr("STM_LAYOUT_SWITCHES_MASK")) != 1)
+        fail($sformatf("LAYOUT reads 0x%0x after one switch", result));
+      table_command(hdr("STM_TBL_CALENDAR"), 3, '0, read_command, result, status);
+      if (((result >> port_shift) & port_mask) != 6) fail("switch did not install LAYOUT_CAL");
+    end
     table_command(hdr("STM_TBL_CALENDAR"), int'(hdr("STM_CALENDAR_SLOTS")), '0, 32'(hdr(
                   "STM_TBL_CMD_READ")), result, status);
     if (status != 32'(hdr("STM_TBL_STATUS_ERROR"))) fail("slot beyond the calendar not refused");

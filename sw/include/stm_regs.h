@@ -113,6 +113,9 @@
 #define STM_TBL_GROUP_SCHED          0x07u
 #define STM_TBL_PORT                 0x08u
 #define STM_TBL_CALENDAR             0x09u
+#define STM_TBL_LAYOUT_CAL           0x0Eu
+#define STM_TBL_LAYOUT_PORT          0x0Fu
+#define STM_TBL_LAYOUT               0x11u
 
 /* Table fields as bit offsets and masks in the 64-bit word {TBL_DATA1, TBL_DATA0} */
 #define STM_FLOW_MODE_SHIFT          0u
@@ -169,5 +172,14 @@
 #define STM_CALENDAR_PORT_SHIFT      0u
 #define STM_CALENDAR_PORT_MASK       0xFull
 #define STM_CALENDAR_SLOTS           16u
+
+#define STM_LAYOUT_CAL_PORT_SHIFT    0u
+#define STM_LAYOUT_CAL_PORT_MASK     0xFull
+#define STM_LAYOUT_PORT_LIMIT_SHIFT  0u
+#define STM_LAYOUT_PORT_LIMIT_MASK   0xFFFFull
+#define STM_LAYOUT_START             0x1ull
+#define STM_LAYOUT_BUSY              0x1ull
+#define STM_LAYOUT_SWITCHES_SHIFT    32u
+#define STM_LAYOUT_SWITCHES_MASK     0xFFFFFFFFull
 
 #endif
