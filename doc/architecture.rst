@@ -35,12 +35,13 @@ widths at every parameter size.
 ``stm_ram_1r1w`` is the only place an array over 4,096 bits is declared. It has
 one read and one write port. A read returns its word in the cycle after
 ``i_rd_en``. A read in the same cycle as a write to the same address returns
-the old word. The read data is undefined in a cycle that follows no read.
+the old word. The read data holds the last word read until the next read.
 
 For synthesis the define ``STM_RAM_MACROS`` maps every array over 4,096 bits
 onto banks of the PDK's single-port fakeram macros (``stm_ram_banked``, file
-list ``rtl/asap7.f``). The low address bits pick the bank. A read takes its
-bank in the cycle it is asked for. A write whose bank is being read waits in a
+list ``rtl/asap7.f``). The low address bits pick the bank. A RAM of 256 words
+or more has at least four banks, so that a read and a write per cycle leave each
+bank idle half of the time. A read takes its bank in the cycle it is asked for. A write whose bank is being read waits in a
 four-entry write buffer that reads search, so a read still returns the newest
 word. ``o_wr_ready`` falls while the buffer is full. Writes still waiting in the
 buffer are lost in a reset, which is harmless because every unit sweeps its

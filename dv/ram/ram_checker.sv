@@ -51,6 +51,8 @@ module ram_checker #(
   int                 merged_writes;
   int                 accepted_writes;
   bit                 check_pending;
+  bit                 hold_pending;
+  int                 held_reads;
   logic  [ WIDTH-1:0] expected;
   logic  [ADDR_W-1:0] expected_addr;
   bit                 hold_write;
@@ -98,6 +100,7 @@ module ram_checker #(
       known[i] = 1'b0;
     end
     check_pending = 1'b0;
+    hold_pending  = 1'b0;
   endtask
 
   initial begin
@@ -152,17 +155,26 @@ module ram_checker #(
     end else if (!o_done) begin
       cycle++;
 
-      if (check_pending) begin
+      if (check_pending || hold_pending) begin
         checked_reads++;
+        if (hold_pending) held_reads++;
         if (rd_data !== expected) begin
           o_errors++;
-          $error("%s: read of %0h gave %0h, expected %0h", NAME, expected_addr, rd_data, expected);
+          $error("%s: read of %0h gave %0h, expected %0h%s", NAME, expected_addr, rd_data,
+                 expected, hold_pending ? " (held)" : "");
         end
       end
 
-      check_pending = rd_en && known[rd_addr];
-      expected = model[rd_addr];
-      expected_addr = rd_addr;
+      // Expect the last word to hold through cycles without a read
+      if (rd_en) begin
+        check_pending = known[rd_addr];
+        hold_pending = 1'b0;
+        expected = model[rd_addr];
+        expected_addr = rd_addr;
+      end else begin
+        hold_pending  = check_pending || hold_pending;
+        check_pending = 1'b0;
+      end
       if (rd_en && !known[rd_addr]) begin
         unknown_reads++;
       end
@@ -189,9 +201,9 @@ module ram_checker #(
       end
       if (cycle >= CYCLES) begin
         $display(
-            "%s: done, %0d reads checked (%0d from the buffer), %0d writes (%0d merged, %0d refused), %0d reads of unwritten words",
-            NAME, checked_reads, buffer_reads, accepted_writes, merged_writes, refused_writes,
-            unknown_reads);
+            "%s: done, %0d reads checked (%0d from the buffer, %0d held), %0d writes (%0d merged, %0d refused), %0d reads of unwritten words",
+            NAME, checked_reads, buffer_reads, held_reads, accepted_writes, merged_writes,
+            refused_writes, unknown_reads);
         o_done = 1'b1;
       end
     end

@@ -4,8 +4,10 @@ module stm_ram_banked #(
     parameter int DEPTH = 1024,
     parameter int WIDTH = 72,
     parameter int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-    parameter int MACRO_DEPTH = (DEPTH >= 4096) ? 2048 : (DEPTH >= 512) ? 256 : 64,
-    parameter int MACRO_WIDTH = (DEPTH >= 4096) ? 39 : (DEPTH >= 512) ? 34 : 28,
+    // Keep at least four banks, because a read and a write every cycle would
+    // keep two banks busy all the time and the write buffer could never drain
+    parameter int MACRO_DEPTH = (DEPTH >= 8192) ? 2048 : (DEPTH >= 1024) ? 256 : 64,
+    parameter int MACRO_WIDTH = (DEPTH >= 8192) ? 39 : (DEPTH >= 1024) ? 34 : 28,
     parameter int BUFFER_DEPTH = 4
 ) (
     input  logic              i_clk,
@@ -152,7 +154,7 @@ module stm_ram_banked #(
     second_bank   = bank_of(addr_r[second_slot_r]);
     second_row    = row_of(addr_r[second_slot_r]);
 
-    first_blocked = i_rd_en && (bank_of(i_rd_addr) == first_bank);
+    first_blocked = i_rd_en && first_valid_r && (bank_of(i_rd_addr) == first_bank);
     drain         = first_blocked ? second_valid_r : first_valid_r;
     drain_slot    = first_blocked ? second_slot_r : first_slot_r;
     drain_bank    = first_blocked ? second_bank : first_bank;
@@ -229,17 +231,16 @@ module stm_ram_banked #(
     if (!i_rst_n) begin
       valid_r        <= '0;
       first_valid_r  <= 1'b0;
+      first_slot_r   <= '0;
       second_valid_r <= 1'b0;
+      second_slot_r  <= '0;
     end else begin
       valid_r        <= valid_nxt;
       first_valid_r  <= candidates_nxt.first_valid;
+      first_slot_r   <= candidates_nxt.first_slot;
       second_valid_r <= candidates_nxt.second_valid;
+      second_slot_r  <= candidates_nxt.second_slot;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    first_slot_r  <= candidates_nxt.first_slot;
-    second_slot_r <= candidates_nxt.second_slot;
   end
 
   always_ff @(posedge i_clk) begin
