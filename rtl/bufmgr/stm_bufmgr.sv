@@ -321,9 +321,12 @@ module stm_bufmgr
   end
 
   // ---------------------------------------------------------------------------
-  // Read addresses: a stalled stage reads its own address again
+  // Read addresses
   // ---------------------------------------------------------------------------
 
+  // Read only in advancing cycles. A stalled stage keeps the word it read,
+  // because a RAM's read data holds until its next read. A read repeated while
+  // stalled could hold a write off its bank for good.
   logic        qcfg_e_rd_en;
   queue_addr_t qcfg_e_rd_addr;
   logic        qcfg_d_rd_en;
@@ -336,29 +339,16 @@ module stm_bufmgr
   group_addr_t deq_group_rd_addr;
 
   always_comb begin
-    if (advance) begin
-      qcfg_e_rd_en = a_enq.valid;
-      qcfg_e_rd_addr = queue_addr(a_enq.queue_id);
-      qcfg_d_rd_en = a_deq.valid;
-      qcfg_d_rd_addr = queue_addr(a_deq.queue_id);
-      enq_rd_en = b_enq_r.valid;
-      enq_rd_addr = queue_addr(b_enq_r.queue_id);
-      enq_group_rd_addr = group_addr(b_enq_group);
-      deq_rd_en = b_deq_r.valid;
-      deq_rd_addr = queue_addr(b_deq_r.queue_id);
-      deq_group_rd_addr = group_addr(b_dqcfg.group);
-    end else begin
-      qcfg_e_rd_en = b_enq_r.valid;
-      qcfg_e_rd_addr = queue_addr(b_enq_r.queue_id);
-      qcfg_d_rd_en = b_deq_r.valid;
-      qcfg_d_rd_addr = queue_addr(b_deq_r.queue_id);
-      enq_rd_en = c_enq_r.valid;
-      enq_rd_addr = queue_addr(c_enq_r.queue_id);
-      enq_group_rd_addr = group_addr(c_enq_r.group);
-      deq_rd_en = c_deq_r.valid;
-      deq_rd_addr = queue_addr(c_deq_r.queue_id);
-      deq_group_rd_addr = group_addr(c_deq_r.group);
-    end
+    qcfg_e_rd_en = advance && a_enq.valid;
+    qcfg_e_rd_addr = queue_addr(a_enq.queue_id);
+    qcfg_d_rd_en = advance && a_deq.valid;
+    qcfg_d_rd_addr = queue_addr(a_deq.queue_id);
+    enq_rd_en = advance && b_enq_r.valid;
+    enq_rd_addr = queue_addr(b_enq_r.queue_id);
+    enq_group_rd_addr = group_addr(b_enq_group);
+    deq_rd_en = advance && b_deq_r.valid;
+    deq_rd_addr = queue_addr(b_deq_r.queue_id);
+    deq_group_rd_addr = group_addr(b_dqcfg.group);
   end
 
   // ---------------------------------------------------------------------------
@@ -1129,15 +1119,9 @@ module stm_bufmgr
   );
 
   always_comb begin
-    if (advance) begin
-      desc_rd_en   = deq_found;
-      desc_rd_addr = deq_entry;
-      link_rd_en   = deq_chase;
-    end else begin
-      desc_rd_en   = r1_r.valid && r1_r.found;
-      desc_rd_addr = r1_r.entry;
-      link_rd_en   = r1_r.valid && r1_r.chase;
-    end
+    desc_rd_en   = advance && deq_found;
+    desc_rd_addr = deq_entry;
+    link_rd_en   = advance && deq_chase;
   end
 
   stm_ram_1r1w #(
