@@ -74,6 +74,16 @@ module ram_checker #(
     return 1 << dut.BANK_W;
   endfunction
 
+  // Bank of an address: the XOR of its slices of bank-number width
+  function automatic int bank_hash(input logic [ADDR_W-1:0] addr);
+    int bank_w = dut.BANK_W;
+    int bank = 0;
+    for (int bit_index = 0; bit_index < ADDR_W; bit_index++) begin
+      bank ^= int'(addr[bit_index]) << (bit_index % bank_w);
+    end
+    return bank;
+  endfunction
+
   // Pick an address for the chosen test
   function automatic logic [ADDR_W-1:0] pick_addr(input bit for_read);
     int banks = bank_count();
@@ -84,7 +94,7 @@ module ram_checker #(
         // Keep reads and most writes in one bank so that writes wait in the buffer
         addr = ($urandom_range(1, 0) == 0) ? pool[$urandom_range(POOL-1, 0)] : random_addr();
         if (for_read || $urandom_range(9, 0) < 8) begin
-          addr = (addr & ~ADDR_W'(banks - 1)) | (hot_bank & ADDR_W'(banks - 1));
+          addr = addr ^ ADDR_W'(bank_hash(addr) ^ (int'(hot_bank) & (banks - 1)));
         end
         return addr;
       end

@@ -21,7 +21,7 @@ module stm_ram_banked #(
     output logic              o_wr_ready
 );
 
-  // Each bank is one row of macros, and the low address bits pick the bank
+  // Each bank is one row of macros
   localparam int MIN_BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int BANK_W = (MIN_BANKS > 2) ? $clog2(MIN_BANKS) : 1;
   localparam int BANKS = 1 << BANK_W;
@@ -42,11 +42,24 @@ module stm_ram_banked #(
     logic [ENTRY_W-1:0] second_slot;
   } candidates_t;
 
-  // Each helper reads only its own part of the address
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Fold the whole address into the bank number, so that tables indexed by
+  // {node, class} do not put every node's class 0 into one bank. For a given
+  // row the fold is a permutation of the low bits, so no two words meet.
   function automatic bank_t bank_of(input logic [ADDR_W-1:0] addr);
-    return addr[BANK_W-1:0];
+    bank_t bank;
+    bank = '0;
+    for (int low = 0; low < ADDR_W; low += BANK_W) begin
+      for (int bit_index = 0; bit_index < BANK_W; bit_index++) begin
+        if (low + bit_index < ADDR_W) begin
+          bank[bit_index] ^= addr[low+bit_index];
+        end
+      end
+    end
+    return bank;
   endfunction
+
+  // The row reads only the upper part of the address
+  /* verilator lint_off UNUSEDSIGNAL */
 
   function automatic row_t row_of(input logic [ADDR_W-1:0] addr);
     return MACRO_ADDR_W'(addr[ADDR_W-1:BANK_W]);
