@@ -61,9 +61,11 @@ package stm_bufmgr_pkg;
     logic [63:0]        data;
   } stm_bm_enq_op_t;
 
-  // Operation of the dequeue pipeline: one pick
+  // Operation of the dequeue pipeline: one pick, or the old group's side of a
+  // QUEUE write
   typedef struct packed {
     logic               valid;
+    logic               move;
     logic               in_range;
     logic [QUEUE_W-1:0] queue_id;
     logic [PORT_W-1:0]  port;
@@ -80,6 +82,9 @@ package stm_bufmgr_pkg;
     logic [LANE_W-1:0]  lane;
     stm_entry_t         entry;
   } stm_bm_read_op_t;
+
+  // Advancing cycles after a QUEUE write in which A holds back its queue
+  localparam int FENCE_CYCLES = 3;
 
   // Queue length above a share, zero below it
   function automatic logic [COUNT_W-1:0] above(input logic [COUNT_W-1:0] len,

@@ -35,6 +35,7 @@ package stm_pkg;
   // Port timing
   localparam int TICKET_LATENCY = 3;
   localparam int PICK_SKID = 8;
+  localparam int NOTICE_SKID = 8;
   localparam int CFG_ACK_TIMEOUT = 64;
 
   // Descriptor as carried on the completion and dequeue ports

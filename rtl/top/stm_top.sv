@@ -97,6 +97,12 @@ module stm_top
   logic           notice_valid;
   logic [QUEUE_W-1:0] notice_queue;
   logic [GROUP_W-1:0] notice_group;
+  // The scheduler takes the regroup events once its walk exists
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               regroup_valid;
+  logic [QUEUE_W-1:0] regroup_queue;
+  logic [GROUP_W-1:0] regroup_group;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Pick path
   logic               offer_valid;
@@ -171,6 +177,11 @@ module stm_top
       .o_notice_valid(notice_valid),
       .o_notice_queue(notice_queue),
       .o_notice_group(notice_group),
+      .i_notice_ready(1'b1),
+      .o_regroup_valid(regroup_valid),
+      .o_regroup_queue(regroup_queue),
+      .o_regroup_group(regroup_group),
+      .i_regroup_ready(1'b1),
       .i_pick_valid(pick_valid),
       .i_pick_queue(pick_queue),
       .i_pick_port(pick_port),

@@ -1,0 +1,298 @@
+// Descriptor store
+
+module stm_bufmgr_store
+  import stm_pkg::*;
+  import stm_bufmgr_pkg::*;
+#(
+    parameter int DESCRIPTORS = 65536
+) (
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_advance,
+    // Free list
+    input  logic                          i_free_pop,
+    output logic                          o_free_avail,
+    output stm_entry_t                    o_free_entry,
+    output logic            [COUNT_W-1:0] o_free_count,
+    output logic                          o_push_ready,
+    // Writes of an admitted descriptor
+    input  logic                          i_desc_we,
+    input  stm_desc_t                     i_desc,
+    input  logic                          i_link_we,
+    input  stm_entry_t                    i_link_addr,
+    output logic                          o_desc_ready,
+    output logic                          o_link_ready,
+    // Dequeue reads from M
+    input  stm_bm_read_op_t               i_read,
+    output logic                          o_in_flight,
+    // Lane head writes of R2
+    output logic            [  LANES-1:0] o_head_req,
+    output logic            [  LANES-1:0] o_head_we,
+    output logic            [QUEUE_W-1:0] o_head_queue,
+    output stm_entry_t                    o_head_data,
+    input  logic            [  LANES-1:0] i_head_ready,
+    // Pick results and the dequeue stream
+    output logic                          o_result_valid,
+    output logic            [QUEUE_W-1:0] o_result_queue,
+    output logic            [  LEN_W-1:0] o_result_len,
+    output logic                          o_result_empty,
+    output logic                          o_deq_valid,
+    output logic            [ PORT_W-1:0] o_deq_port,
+    output stm_desc_t                     o_deq_desc,
+    output logic                          o_deq_empty,
+    // ECC events and their counts
+    output stm_ecc_evt_t                  o_ecc_desc,
+    output stm_ecc_evt_t                  o_ecc_link0,
+    output stm_ecc_evt_t                  o_ecc_link1,
+    output logic            [       31:0] o_ecc_single,
+    output logic            [       31:0] o_ecc_double
+);
+
+  localparam int ENTRY_AW = $clog2(DESCRIPTORS);
+
+  // R1 and R2 carry the whole operation, and each stage uses its part
+  /* verilator lint_off UNUSEDSIGNAL */
+  stm_bm_read_op_t r1_r;
+  stm_bm_read_op_t r2_r;
+  stm_entry_t r2_next_r;
+  stm_desc_t r2_desc_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r1_r <= '0;
+      r2_r <= '0;
+    end else if (i_advance) begin
+      r1_r <= i_read;
+      r2_r <= r1_r;
+    end
+  end
+
+  assign o_in_flight = r1_r.valid && r1_r.found;
+
+  // ---------------------------------------------------------------------------
+  // Free list
+  // ---------------------------------------------------------------------------
+
+  // The second push port is kept for the flush
+  stm_bufmgr_free #(
+      .DESCRIPTORS(DESCRIPTORS)
+  ) u_free (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_pop(i_free_pop),
+      .o_pop_avail(o_free_avail),
+      .o_pop_entry(o_free_entry),
+      .i_push_req({1'b0, r1_r.valid && r1_r.found}),
+      .i_push_entry({stm_entry_t'(0), r1_r.entry}),
+      .i_push_commit(i_advance),
+      .o_push_ready(o_push_ready),
+      .o_free_count(o_free_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Descriptor and link memories
+  // ---------------------------------------------------------------------------
+
+  logic [DESC_CODE_W-1:0] desc_code;
+  logic [LINK_CODE_W-1:0] link_code;
+  logic [DESC_CODE_W-1:0] desc_rd;
+  logic [LINK_CODE_W-1:0] link0_rd;
+  // Copy 1 is read by the later flush and scrub
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LINK_CODE_W-1:0] link1_rd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   link0_ready;
+  logic                   link1_ready;
+  logic                   desc_rd_en;
+  logic                   link_rd_en;
+
+  stm_secded_enc #(
+      .DATA_W(DESC_W)
+  ) u_desc_enc (
+      .i_data(i_desc),
+      .o_code(desc_code)
+  );
+
+  stm_secded_enc #(
+      .DATA_W(DESC_IDX_W)
+  ) u_link_enc (
+      .i_data(o_free_entry),
+      .o_code(link_code)
+  );
+
+  // Read only in advancing cycles; the read data holds while R1 is stalled
+  assign desc_rd_en = i_advance && i_read.found;
+  assign link_rd_en = i_advance && i_read.chase;
+
+  stm_ram_1r1w #(
+      .DEPTH(DESCRIPTORS),
+      .WIDTH(DESC_CODE_W)
+  ) u_desc (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rd_en(desc_rd_en),
+      .i_rd_addr(ENTRY_AW'(i_read.entry)),
+      .o_rd_data(desc_rd),
+      .i_wr_en(i_advance && i_desc_we),
+      .i_wr_addr(ENTRY_AW'(o_free_entry)),
+      .i_wr_data(desc_code),
+      .o_wr_ready(o_desc_ready)
+  );
+
+  stm_ram_1r1w #(
+      .DEPTH(DESCRIPTORS),
+      .WIDTH(LINK_CODE_W)
+  ) u_link0 (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rd_en(link_rd_en),
+      .i_rd_addr(ENTRY_AW'(i_read.entry)),
+      .o_rd_data(link0_rd),
+      .i_wr_en(i_advance && i_link_we),
+      .i_wr_addr(ENTRY_AW'(i_link_addr)),
+      .i_wr_data(link_code),
+      .o_wr_ready(link0_ready)
+  );
+
+  // Copy 1 is written with copy 0 and read by the later flush and scrub
+  stm_ram_1r1w #(
+      .DEPTH(DESCRIPTORS),
+      .WIDTH(LINK_CODE_W)
+  ) u_link1 (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rd_en(1'b0),
+      .i_rd_addr('0),
+      .o_rd_data(link1_rd),
+      .i_wr_en(i_advance && i_link_we),
+      .i_wr_addr(ENTRY_AW'(i_link_addr)),
+      .i_wr_data(link_code),
+      .o_wr_ready(link1_ready)
+  );
+
+  assign o_link_ready = link0_ready && link1_ready;
+
+  // ---------------------------------------------------------------------------
+  // R1: correct the words read at M
+  // ---------------------------------------------------------------------------
+
+  stm_desc_t  desc_data;
+  logic       desc_single;
+  logic       desc_double;
+  stm_entry_t link_data;
+  logic       link_single;
+  logic       link_double;
+  logic       r1_read_desc;
+  logic       r1_read_link;
+
+  stm_secded_dec #(
+      .DATA_W(DESC_W)
+  ) u_desc_dec (
+      .i_code  (desc_rd),
+      .o_data  (desc_data),
+      .o_single(desc_single),
+      .o_double(desc_double)
+  );
+
+  stm_secded_dec #(
+      .DATA_W(DESC_IDX_W)
+  ) u_link_dec (
+      .i_code  (link0_rd),
+      .o_data  (link_data),
+      .o_single(link_single),
+      .o_double(link_double)
+  );
+
+  assign r1_read_desc = i_advance && r1_r.valid && r1_r.found;
+  assign r1_read_link = i_advance && r1_r.valid && r1_r.chase;
+
+  always_ff @(posedge i_clk) begin
+    if (i_advance) begin
+      r2_next_r <= link_data;
+      r2_desc_r <= r1_r.found ? desc_data : '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // R2: write the lane head and send the outputs
+  // ---------------------------------------------------------------------------
+
+  // Lane heads need no sweep, because a lane starts from its first entry
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_head
+    assign o_head_req[lane] = r2_r.valid && r2_r.chase && (r2_r.lane == LANE_W'(lane));
+    assign o_head_we[lane]  = i_advance && o_head_req[lane];
+  end
+
+  assign o_head_queue = r2_r.queue_id;
+  assign o_head_data  = r2_next_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_result_valid <= 1'b0;
+      o_deq_valid <= 1'b0;
+      o_ecc_desc <= '0;
+      o_ecc_link0 <= '0;
+    end else begin
+      o_result_valid <= i_advance && r2_r.valid;
+      o_deq_valid <= i_advance && r2_r.valid;
+      o_ecc_desc.single <= r1_read_desc && desc_single;
+      o_ecc_desc.double <= r1_read_desc && desc_double;
+      o_ecc_desc.addr <= r1_read_desc ? r1_r.entry : '0;
+      o_ecc_link0.single <= r1_read_link && link_single;
+      o_ecc_link0.double <= r1_read_link && link_double;
+      o_ecc_link0.addr <= r1_read_link ? r1_r.entry : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_result_queue <= r2_r.queue_id;
+    o_result_len <= r2_desc_r.len;
+    o_result_empty <= !r2_r.found;
+    o_deq_port <= r2_r.port;
+    o_deq_desc <= r2_desc_r;
+    o_deq_empty <= !r2_r.found;
+  end
+
+  assign o_ecc_link1 = '0;
+
+  // Count ECC events a cycle after the decoder, to keep the add off its path
+  logic [31:0] ecc_single_r;
+  logic [31:0] ecc_double_r;
+  logic [ 1:0] single_count_r;
+  logic [ 1:0] double_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      single_count_r <= '0;
+      double_count_r <= '0;
+      ecc_single_r   <= '0;
+      ecc_double_r   <= '0;
+    end else begin
+      single_count_r <= 2'(r1_read_desc && desc_single) + 2'(r1_read_link && link_single);
+      double_count_r <= 2'(r1_read_desc && desc_double) + 2'(r1_read_link && link_double);
+      ecc_single_r   <= ecc_single_r + 32'(single_count_r);
+      ecc_double_r   <= ecc_double_r + 32'(double_count_r);
+    end
+  end
+
+  assign o_ecc_single = ecc_single_r;
+  assign o_ecc_double = ecc_double_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  outputs_paired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_result_valid == o_deq_valid);
+
+  // No lane head is written into a refusing RAM
+  head_write_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|(o_head_we & ~i_head_ready)) == 1'b0);
+
+  // A descriptor read is always followed by its free-list push
+  push_ready_when_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_advance && r1_r.valid && r1_r.found) |-> o_push_ready);
+
+endmodule
