@@ -48,6 +48,8 @@ module tb;
   logic [QUEUE_W-1:0] pick_queue = '0;
   logic [PORT_W-1:0] pick_port = '0;
   stm_cfg_req_t cfg_req = '0;
+  logic notice_ready = 1'b1;
+  logic regroup_ready = 1'b1;
   stm_gcfg_t gcfg;
   logic [COUNT_W-1:0] shared_max = COUNT_W'(65536);
 
@@ -63,6 +65,9 @@ module tb;
     logic               notice_valid;
     logic [QUEUE_W-1:0] notice_queue;
     logic [GROUP_W-1:0] notice_group;
+    logic               regroup_valid;
+    logic [QUEUE_W-1:0] regroup_queue;
+    logic [GROUP_W-1:0] regroup_group;
     logic               pick_ready;
     logic               result_valid;
     logic [QUEUE_W-1:0] result_queue;
@@ -100,6 +105,11 @@ module tb;
       .o_notice_valid(small_out.notice_valid),
       .o_notice_queue(small_out.notice_queue),
       .o_notice_group(small_out.notice_group),
+      .i_notice_ready(notice_ready),
+      .o_regroup_valid(small_out.regroup_valid),
+      .o_regroup_queue(small_out.regroup_queue),
+      .o_regroup_group(small_out.regroup_group),
+      .i_regroup_ready(regroup_ready),
       .i_pick_valid(pick_valid),
       .i_pick_queue(pick_queue),
       .i_pick_port(pick_port),
@@ -136,6 +146,11 @@ module tb;
       .o_notice_valid(full_out.notice_valid),
       .o_notice_queue(full_out.notice_queue),
       .o_notice_group(full_out.notice_group),
+      .i_notice_ready(notice_ready),
+      .o_regroup_valid(full_out.regroup_valid),
+      .o_regroup_queue(full_out.regroup_queue),
+      .o_regroup_group(full_out.regroup_group),
+      .i_regroup_ready(regroup_ready),
       .i_pick_valid(pick_valid),
       .i_pick_queue(pick_queue),
       .i_pick_port(pick_port),
@@ -179,6 +194,15 @@ module tb;
   pick_t result_expected[$];
   pick_t deq_expected[$];
   int notice_group_expected[int][$];
+  int sched_group[];
+  bit pick_blocked[];
+  int notice_low_percent = 0;
+  int notice_low_left = 0;
+  int notices_late = 0;
+  int notice_low_cycles = 0;
+  int regroup_low_percent = 0;
+  int regroup_events = 0;
+  int regroups_expected = 0;
   int backlog[];
   int active[$];
   int enqueues_done = 0;
@@ -252,15 +276,64 @@ module tb;
         begin
           fail($sformatf("notice for queue %0d with no accepted descriptor", queue));
         end else begin
-          int group = notice_group_expected[queue].pop_front();
-          if (int'(dut.notice_group) != group) begin
+          void'(notice_group_expected[queue].pop_front());
+          if (int'(dut.notice_group) != sched_group[queue]) begin
             fail($sformatf("notice for queue %0d names group %0d, expected %0d", queue,
-                           dut.notice_group, group));
+                           dut.notice_group, sched_group[queue]));
           end
           if (backlog[queue] == 0) active.push_back(queue);
           backlog[queue]++;
         end
       end
+    end
+  endtask
+
+  // Drive the notice ready low in random runs and count the notices after it fell
+  task automatic notice_flow();
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        notices_late = 0;
+        notice_ready <= 1'b1;
+        continue;
+      end
+      if (notice_ready) begin
+        notices_late = 0;
+      end else begin
+        notice_low_cycles++;
+        if (dut.notice_valid === 1'b1) notices_late++;
+        if (notices_late > NOTICE_SKID) begin
+          fail($sformatf("%0d notices after the notice ready fell", notices_late));
+        end
+      end
+      if (notice_low_left > 0) begin
+        notice_low_left--;
+        notice_ready <= 1'b0;
+      end else if (notice_low_percent > 0 && $urandom_range(99, 0) < notice_low_percent) begin
+        notice_low_left = $urandom_range(40, 0);
+        notice_ready <= 1'b0;
+      end else begin
+        notice_ready <= 1'b1;
+      end
+    end
+  endtask
+
+  // Take regroup events, now and then late, and move the queue's notices to the new group
+  task automatic regroup_monitor();
+    forever begin
+      @(posedge clk);
+      if (rst_n && dut.regroup_valid === 1'b1 && regroup_ready) begin
+        int queue = int'(dut.regroup_queue);
+        regroup_events++;
+        last_activity_cycle = cycle;
+        if (queue >= queues || int'(dut.regroup_group) != model.group_of[queue]) begin
+          fail($sformatf("regroup event moves queue %0d to group %0d, expected group %0d", queue,
+                         dut.regroup_group, (queue < queues) ? model.group_of[queue] : -1));
+        end else begin
+          sched_group[queue] = int'(dut.regroup_group);
+        end
+      end
+      regroup_ready <= (regroup_low_percent == 0) || ($urandom_range(99, 0) >= regroup_low_percent);
     end
   endtask
 
@@ -293,6 +366,7 @@ module tb;
           foreach (active[index]) if (active[index] == hot_queue) slot = index;
         end else begin
           slot = $urandom_range(active.size() - 1, 0);
+          if (pick_blocked[active[slot]]) slot = -1;
         end
         if (slot >= 0) begin
           queue = active[slot];
@@ -388,7 +462,10 @@ module tb;
   task automatic table_write(input logic [7:0] table_id, input int index, input logic [63:0] data);
     bit error;
     logic [63:0] read_data;
+    bit regroup = table_id == TBL_QUEUE && index < queues && int'(data[15:8]) < groups &&
+        int'(data[15:8]) != model.group_of[index];
     bit accepted = model.table_write(table_id, index, data);
+    if (regroup) regroups_expected++;
     cfg_access(1'b1, table_id, index, data, error, read_data);
     if (error == accepted) begin
       fail($sformatf("table %0d index %0d write %h: error %0d, expected %0d", table_id, index,
@@ -412,12 +489,19 @@ module tb;
   // ---------------------------------------------------------------------------
   // Test helpers
 
+  // Count the backlogged queues that the picker may take
+  function automatic int pickable();
+    int count = 0;
+    foreach (active[index]) if (!pick_blocked[active[index]]) count++;
+    return count;
+  endfunction
+
   task automatic wait_quiet(input int idle_cycles = 30);
     int start = cycle;
     forever begin
       @(posedge clk);
       if (enqueue_queue.size() == 0 && !enq_valid && !pick_valid &&
-          (pick_percent == 0 || active.size() == 0) && result_expected.size() == 0 &&
+          (pick_percent == 0 || pickable() == 0) && result_expected.size() == 0 &&
           deq_expected.size() == 0 && cycle - last_activity_cycle > idle_cycles &&
           cycle - start > idle_cycles) begin
         break;
@@ -449,6 +533,9 @@ module tb;
     end
     for (int reason = 0; reason < DROP_REASONS; reason++) drops += int'(expected.drops[reason]);
     if (drop_pulses != drops) fail($sformatf("%0d drop events, expected %0d", drop_pulses, drops));
+    if (regroup_events != regroups_expected) begin
+      fail($sformatf("%0d regroup events, expected %0d", regroup_events, regroups_expected));
+    end
     foreach (notice_group_expected[queue]) begin
       if (notice_group_expected[queue].size() != 0) begin
         fail($sformatf("queue %0d: %0d accepted descriptors without a notice", queue,
@@ -491,9 +578,10 @@ module tb;
     check_quiet_state();
   endtask
 
-  task automatic test_random(input int count, input int stall_percent);
+  task automatic test_random(input int count, input int stall_percent, input int notice_percent = 0);
     enq_gap_percent = 20;
     pick_percent = 70;
+    notice_low_percent = notice_percent;
     backlog_limit = descriptors / 2;
     ram_stall_percent = stall_percent;
     table_write(TBL_QUEUE, queues - 1, pack_queue(1'b0, GROUP_W'(groups - 1), COUNT_W'(65536), 0));
@@ -513,10 +601,15 @@ module tb;
     end
     wait_quiet();
     ram_stall_percent = 0;
+    notice_low_percent = 0;
     check_quiet_state();
     drain();
     check_quiet_state();
     if (pick_ready_low_cycles > 0) $display("pick ready was low in %0d cycles", pick_ready_low_cycles);
+    if (notice_percent > 0) begin
+      $display("notice ready was low in %0d cycles", notice_low_cycles);
+      if (notice_low_cycles == 0) fail("the notice ready never fell");
+    end
   endtask
 
   // Thresholds against a queue held still
@@ -550,7 +643,7 @@ module tb;
       table_write(TBL_QUEUE_DROP, 3, 64'd1000);
       table_check(TBL_QUEUE_DROP, 3);
 
-      // A new group is refused while the queue holds descriptors
+      // A new group takes the queue's descriptors along
       for (int queue = 0; queue < 64; queue++) begin
         if (model.length[queue] != 0) begin
           table_write(TBL_QUEUE, queue, pack_queue(1'b1, GROUP_W'((model.group_of[queue] + 1) % groups),
@@ -660,6 +753,9 @@ module tb;
     @(posedge clk);
     rst_n <= 1'b1;
     model = new(queues, groups, descriptors);
+    foreach (sched_group[queue]) sched_group[queue] = queue / (queues / groups);
+    regroup_events = 0;
+    regroups_expected = 0;
     result_expected.delete();
     deq_expected.delete();
     notice_group_expected.delete();
@@ -690,69 +786,36 @@ module tb;
     wait_quiet();
   endtask
 
-  // Group change of a queue: refused whole while it holds descriptors, then counted in the new group
+  // Group change of a queue that holds descriptors, with new limits
   task automatic test_regroup();
     int queue = 5;
     int old_group = model.group_of[queue];
     int new_group = (old_group + 3) % groups;
     int neighbour = new_group * (queues / groups);
-    logic [63:0] old_before;
-    logic [63:0] new_before;
-    logic [63:0] old_after;
-    logic [63:0] new_after;
-    logic [63:0] queue_before;
-    logic [63:0] queue_after;
     pick_percent = 0;
 
     // Fill the queue and a queue of the target group
     enqueue(queue, 10);
     enqueue(neighbour, 3);
     wait_quiet();
-    table_read(TBL_GROUP_ADM, old_group, old_before);
-    table_read(TBL_GROUP_ADM, new_group, new_before);
-    table_read(TBL_QUEUE, queue, queue_before);
-    $display("cycle %0d: queue %0d holds %0d in group %0d (occupancy %0d), group %0d occupancy %0d",
-             cycle, queue, model.length[queue], old_group, old_before[48:32], new_group,
-             new_before[48:32]);
+    $display("cycle %0d: queue %0d holds %0d in group %0d, group %0d holds %0d", cycle, queue,
+             model.length[queue], old_group, new_group, model.occupancy[new_group]);
 
-    // A new group with new limits is refused whole
-    table_write(TBL_QUEUE, queue, pack_queue(1'b0, GROUP_W'(new_group), COUNT_W'(4), COUNT_W'(2)));
-    table_read(TBL_QUEUE, queue, queue_after);
-    table_read(TBL_GROUP_ADM, old_group, old_after);
-    table_read(TBL_GROUP_ADM, new_group, new_after);
-    if (queue_after != queue_before) begin
-      fail($sformatf("refused QUEUE write changed the entry from %h to %h", queue_before,
-                     queue_after));
-    end
-    if (old_after != old_before || new_after != new_before) begin
-      fail($sformatf("refused QUEUE write moved occupancy: group %0d %0d to %0d, group %0d %0d to %0d",
-                     old_group, old_before[48:32], old_after[48:32], new_group,
-                     new_before[48:32], new_after[48:32]));
-    end
+    // The whole write lands, and the length moves with the queue
+    table_write(TBL_QUEUE, queue, pack_queue(1'b1, GROUP_W'(new_group), COUNT_W'(12), COUNT_W'(2)));
     table_check(TBL_QUEUE, queue);
+    table_check(TBL_QUEUE_STAT, queue);
     table_check(TBL_GROUP_ADM, old_group);
     table_check(TBL_GROUP_ADM, new_group);
 
-    // Admissions after the refusal still count in the old group
-    enqueue(queue, 2);
+    // Later admissions count against the new limits and the new group
+    enqueue(queue, 4);
     wait_quiet();
+    if (model.cnt.drops[DROP_QUEUE] == 0) fail("the new queue maximum dropped nothing");
     table_check(TBL_GROUP_ADM, old_group);
     table_check(TBL_GROUP_ADM, new_group);
-
-    // Empty the queue, keep the neighbour, then move
-    empty_queue(queue);
-    if (model.length[queue] != 0) fail($sformatf("queue %0d still holds %0d", queue, model.length[queue]));
+    table_write(TBL_GROUP_ADM, new_group, pack_group_adm(COUNT_W'(model.occupancy[new_group] + 1), '0));
     table_write(TBL_QUEUE, queue, pack_queue(1'b1, GROUP_W'(new_group), COUNT_W'(65536), '0));
-    table_check(TBL_QUEUE, queue);
-    table_check(TBL_GROUP_ADM, old_group);
-    table_check(TBL_GROUP_ADM, new_group);
-
-    // Later admissions count against the new group and its maximum
-    enqueue(queue, 6);
-    wait_quiet();
-    table_check(TBL_GROUP_ADM, old_group);
-    table_check(TBL_GROUP_ADM, new_group);
-    table_write(TBL_GROUP_ADM, new_group, pack_group_adm(COUNT_W'(model.occupancy[new_group] + 2), '0));
     enqueue(queue, 5);
     wait_quiet();
     if (model.cnt.drops[DROP_GROUP] == 0) fail("the new group's maximum dropped nothing");
@@ -761,14 +824,118 @@ module tb;
     table_check(TBL_GROUP_ADM, new_group);
     table_check(TBL_QUEUE_DROP, queue);
 
-    // Dequeues count against the new group
+    // Move back while full, then dequeue against the old group
+    table_write(TBL_QUEUE, queue, pack_queue(1'b1, GROUP_W'(old_group), COUNT_W'(65536), '0));
+    table_check(TBL_GROUP_ADM, old_group);
+    table_check(TBL_GROUP_ADM, new_group);
     empty_queue(queue);
     table_check(TBL_GROUP_ADM, old_group);
     table_check(TBL_GROUP_ADM, new_group);
     $display("cycle %0d: group %0d occupancy %0d, group %0d occupancy %0d after the dequeues",
              cycle, old_group, model.occupancy[old_group], new_group, model.occupancy[new_group]);
+    table_write(TBL_GROUP_ADM, new_group, pack_group_adm(COUNT_W'(65536), '0));
     drain();
     check_quiet_state();
+  endtask
+
+  // Start random enqueues to queues outside one group, with picks of all but one queue
+  task automatic background_traffic(input int count, input int avoid_group, input int held_queue);
+    for (int index = 0; index < count; index++) begin
+      int queue;
+      do queue = $urandom_range(queues - 1, 0);
+      while (model.group_of[queue] == avoid_group || queue == held_queue);
+      enqueue(queue);
+    end
+  endtask
+
+  // A queue with 100 descriptors moves to an empty group under traffic
+  task automatic test_regroup_traffic();
+    int queue = 7;
+    int old_group = 3;
+    int new_group = (groups > 9) ? 9 : groups - 3;
+    enq_gap_percent = 10;
+    pick_percent = 60;
+    regroup_low_percent = 30;
+    pick_blocked[queue] = 1'b1;
+
+    // Bring the queue into the old group and fill it under traffic
+    table_write(TBL_QUEUE, queue, pack_queue(1'b1, GROUP_W'(old_group), COUNT_W'(65536), '0));
+    background_traffic(400, new_group, queue);
+    enqueue(queue, 100);
+    background_traffic(400, new_group, queue);
+    while (model.length[queue] < 100) @(posedge clk);
+    if (model.occupancy[new_group] != 0) fail($sformatf("group %0d is not empty", new_group));
+    $display("cycle %0d: queue %0d holds %0d, group %0d holds %0d, %0d enqueues waiting", cycle,
+             queue, model.length[queue], old_group, model.occupancy[old_group],
+             enqueue_queue.size());
+
+    // Move it while the other queues keep going
+    table_write(TBL_QUEUE, queue, pack_queue(1'b1, GROUP_W'(new_group), COUNT_W'(65536), '0));
+    wait_quiet();
+    check_quiet_state();
+    table_check(TBL_GROUP_ADM, old_group);
+    table_check(TBL_GROUP_ADM, new_group);
+    if (model.occupancy[new_group] != 100) begin
+      fail($sformatf("model puts %0d in group %0d", model.occupancy[new_group], new_group));
+    end
+
+    // Admission of both groups against limits at their occupancy
+    pick_percent = 0;
+    wait_quiet();
+    table_write(TBL_GROUP_ADM, new_group, pack_group_adm(COUNT_W'(103), '0));
+    table_write(TBL_GROUP_ADM, old_group, pack_group_adm(COUNT_W'(model.occupancy[old_group]), '0));
+    enqueue(queue, 6);
+    enqueue(old_group * (queues / groups), 2);
+    wait_quiet();
+    if (model.length[queue] != 103) fail($sformatf("queue %0d holds %0d, expected 103", queue,
+                                                    model.length[queue]));
+    check_quiet_state();
+    table_write(TBL_GROUP_ADM, new_group, pack_group_adm(COUNT_W'(65536), '0));
+    table_write(TBL_GROUP_ADM, old_group, pack_group_adm(COUNT_W'(65536), '0));
+
+    // Dequeues now count in the new group
+    pick_blocked[queue] = 1'b0;
+    drain();
+    check_quiet_state();
+    regroup_low_percent = 0;
+  endtask
+
+  // Move one queue back and forth while it is enqueued and dequeued every cycle
+  task automatic test_regroup_churn(input int moves);
+    int queue = 9;
+    int groups_used[2];
+    groups_used[0] = model.group_of[queue];
+    groups_used[1] = (groups_used[0] + groups / 2) % groups;
+    hot_queue = queue;
+    pick_percent = 100;
+    regroup_low_percent = 20;
+    enqueue(queue, 40);
+    fork
+      begin
+        for (int index = 0; index < 40 * moves; index++) begin
+          enqueue(queue);
+          while (enqueue_queue.size() > 2) @(posedge clk);
+        end
+      end
+      begin
+        repeat (50) @(posedge clk);
+        for (int move = 0; move < moves; move++) begin
+          table_write(TBL_QUEUE, queue, pack_queue(1'b1, GROUP_W'(groups_used[(move+1)%2]),
+                                                   COUNT_W'(65536), '0));
+          repeat ($urandom_range(30, 0)) @(posedge clk);
+        end
+      end
+    join
+    $display("cycle %0d: %0d moves, %0d regroup events, queue %0d holds %0d", cycle, moves,
+             regroup_events, queue, model.length[queue]);
+    wait_quiet();
+    check_quiet_state();
+    table_check(TBL_GROUP_ADM, groups_used[0]);
+    table_check(TBL_GROUP_ADM, groups_used[1]);
+    hot_queue = -1;
+    drain();
+    check_quiet_state();
+    regroup_low_percent = 0;
   endtask
 
   task automatic wait_init();
@@ -803,6 +970,9 @@ module tb;
     descriptors = full ? FULL_DESCRIPTORS : SMALL_DESCRIPTORS;
     model = new(queues, groups, descriptors);
     backlog = new[QUEUES_MAX];
+    pick_blocked = new[QUEUES_MAX];
+    sched_group = new[queues];
+    foreach (sched_group[queue]) sched_group[queue] = queue / (queues / groups);
     $display("bufmgr test %s seed %0d, %0d queues, %0d groups, %0d descriptors", test_name, seed,
              queues, groups, descriptors);
 
@@ -812,6 +982,8 @@ module tb;
       picker();
       result_monitor();
       event_monitor();
+      notice_flow();
+      regroup_monitor();
     join_none
 
     rst_n <= 1'b0;
@@ -830,6 +1002,9 @@ module tb;
       "ecc_link": test_ecc(LINK_WORD_W, descriptors / 2);
       "reset": test_reset();
       "regroup": test_regroup();
+      "regroup_traffic": test_regroup_traffic();
+      "regroup_churn": test_regroup_churn(full ? 20 : 40);
+      "notice": test_random(full ? 6000 : 5000, 0, 5);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -556,12 +556,17 @@ package stm_ref_pkg;
     // Apply a table write; returns 0 when refused
     function automatic bit table_write(input logic [7:0] table_id, input int index,
                                        input logic [63:0] data);
+      int new_group;
       case (table_id)
         TBL_QUEUE: begin
           if (index >= queues || int'(data[15:8]) >= groups) return 1'b0;
-          if (int'(data[15:8]) != group_of[index] && length[index] != 0) return 1'b0;
+
+          // A new group takes the queue's length along
+          new_group = int'(data[15:8]);
+          occupancy[group_of[index]] = occupancy[group_of[index]] - length[index];
+          occupancy[new_group] = occupancy[new_group] + length[index];
           enable[index] = data[0];
-          group_of[index] = int'(data[15:8]);
+          group_of[index] = new_group;
           queue_max[index] = int'(data[32:16]);
           reserved[index] = int'(data[56:40]);
           recount_shared();
