@@ -308,6 +308,15 @@ same cycle. Admission decisions use queue and group lengths that include every
 dequeue of an earlier cycle. The order between an admission and a dequeue of
 one cycle is free, so a test of a threshold must hold the queue still.
 
+A ``QUEUE`` write may give a queue that holds descriptors a new group. The
+queue's length then leaves the old group's occupancy and joins the new group's
+at one point between the request and the acknowledge. Every descriptor of the
+queue admitted or dequeued before that point counts in the old group, and every
+one after it in the new group, so both occupancies stay exact. The order of the
+queue's descriptors is kept. In this release the scheduler does not yet move a
+backlogged queue between its groups' lists, so the queue is scheduled in its
+old group until it empties.
+
 Scheduling
 ----------
 
@@ -542,9 +551,7 @@ ID   Table            Index   Type  Fields
 
 Table writes that are refused in this release:
 
-* ``QUEUE`` with a new group while the queue's length is not 0, or while an
-  admission or pick of the queue is still in the buffer manager's pipeline, or
-  with a group at or beyond ``GROUPS``. The whole write is refused.
+* ``QUEUE`` with a group at or beyond ``GROUPS``. The whole write is refused.
 * ``QUEUE_SCHED`` with a quantum below 9,216, or with a new priority while the
   queue has backlog.
 * ``GROUP_SCHED`` with mode 2 or 3, with a port at or beyond ``PORTS``, or with

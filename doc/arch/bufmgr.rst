@@ -14,6 +14,22 @@ different lanes, a lane is touched at most once every four dequeues, which
 leaves four cycles for the link read, the SECDED correction and the write of
 the new lane head. One queue can therefore be dequeued every cycle.
 
+The unit is split into four modules along its stages.
+
+======================= ==========================================================
+Module                  Contents
+======================= ==========================================================
+``stm_bufmgr``          Initialization sweep, stage registers, the queue and group
+                        memories, the stall
+``stm_bufmgr_input``    Enqueue and pick buffers, the pending table request, the
+                        notice flow control and the selection at stage A
+``stm_bufmgr_meet``     Stage M: write forwarding, the dequeue decision,
+                        admission, table access, the shared occupancy, notices,
+                        regroup events and the counters
+``stm_bufmgr_store``    Free list, descriptor and link memories with SECDED,
+                        stages R1 and R2, the dequeue outputs and ECC events
+======================= ==========================================================
+
 Pipeline
 --------
 
@@ -25,8 +41,10 @@ cycle ``t + 7``. A table request is answered in cycle ``t + 5``.
 ===== ========================================== ==========================================
 Stage Enqueue pipeline                           Dequeue pipeline
 ===== ========================================== ==========================================
-A     Take a table request, else the enqueue     Take the head of the pick buffer, read the
-      buffer head. Read the queue configuration. dequeue copy of the queue configuration.
+A     Take a table request, else the enqueue     Take the old-group side of a ``QUEUE``
+      buffer head. Read the queue configuration. write, else the head of the pick buffer.
+                                                 Read the dequeue copy of the queue
+                                                 configuration.
 B     Read tails, enqueue count and lane starts, Read dequeue count and head sources, the
       dequeue count, drop counter, group words   enqueue count and lane starts, four lane
                                                  heads, group dequeue count
@@ -50,7 +68,11 @@ Memories
 --------
 
 Every memory is an ``stm_ram_1r1w``. A word that both pipelines read is kept in
-two copies with the same writer, because each copy has one read port.
+two copies with the same writer, because each copy has one read port. A
+pipeline reads its words only in a cycle in which it advances. A stalled stage
+keeps the word it read, because the read data of the wrapper holds until the
+next read, and a read repeated in every stalled cycle could keep a buffered
+write away from its bank for as long as the stall lasts.
 
 ======================== =============================== ===================== ==============
 Memory                   Entries x bits                  Read by               Written at
@@ -113,18 +135,60 @@ they are registered and added one cycle later:
   than the reserved share. In the next cycle the admission compares
   ``SHARED_MAX`` with the register less this pending element (``>`` in place
   of ``>=``).
-* A ``QUEUE`` write that keeps the group moves the occupancy by the change of
-  the queue's length above its reserved share. The unit stalls for one cycle
-  after such a write, so no admission runs before the change is added.
+* A ``QUEUE`` write moves the occupancy by the change of the queue's length
+  above its reserved share. The unit stalls for one cycle after such a write,
+  so no admission runs before the change is added.
 
 An admission therefore still sees every dequeue and table write of an earlier
 cycle. All of these changes are computed from the queue length before the
 dequeue of the same cycle. When the dequeue is of the same queue as the
-enqueue or the table write, its pending element also takes back what they
-counted from the longer length, so the sum stays exact.
+enqueue, its pending element also takes back what the enqueue counted from the
+longer length, so the sum stays exact.
 
 When the pool holds free entries that are still on their way into the prefetch
 buffer, an admission waits at M for up to three cycles instead of dropping.
+
+Notice flow control
+-------------------
+
+The scheduler drives ``i_notice_ready`` from a register and takes up to
+``NOTICE_SKID`` (8) notices after it falls. The unit registers the ready, and
+while the registered ready is low, stage A takes no enqueue, so the enqueue
+buffer fills and ``o_enq_ready`` falls. Table requests and picks go on. At most
+five notices follow a fall of the ready, which is within the skid:
+
+* the notice already on the port in the cycle the ready falls,
+* the enqueues in B, C and M in that cycle, and
+* the enqueue that A takes in that cycle, before the registered ready falls.
+
+A stall moves none of these, so the count holds with stalls too. The
+assertion ``notices_within_skid`` counts the notices sent while the ready is
+low.
+
+Group change of a queue
+-----------------------
+
+A ``QUEUE`` write may change the group of a queue that holds descriptors. The
+queue's length moves from the old group's occupancy to the new group's at M,
+in the same cycle as the write of the configuration, so the admission of both
+groups stays exact. The move needs a write of each group, and each group
+count has one writer per side. The write therefore takes both slots at A. The
+enqueue slot reads the words of the new group and adds the length to its
+enqueue count. The dequeue slot carries the old group, dequeues nothing and
+adds the length to the old group's dequeue count. The length is ``E - D`` at
+M, because no dequeue meets the write.
+
+Operations of the same queue that enter A while the write is in B, C or M
+would read the old group, so A holds back an enqueue or a pick of that queue
+for three advancing cycles after it takes the write. Other queues are not
+held. Older operations of the queue reach M first and count in the old group.
+
+The scheduler must move the queue between its groups' lists. The unit sends
+``o_regroup_valid`` with the queue and the new group in the cycle after M and
+holds it until ``i_regroup_ready``. The whole unit stalls while the event waits,
+so every notice of the queue sent before the event names the old group and
+every later one the new group. The table write is acknowledged in the cycle
+after the event is taken.
 
 Hazards
 -------
@@ -155,24 +219,23 @@ Link chase
    head at B, so the history of the lane-head memory covers the write.
 
 Refused writes
-   When a memory that M, R1 or R2 must write holds ``o_wr_ready`` low, the
-   whole unit stalls for that cycle and writes nothing. A stalled stage reads
-   its own address again, so its data stay valid. ``o_enq_ready`` falls when
-   the enqueue buffer is full, and ``o_pick_ready`` when the pick buffer holds
-   eight picks.
-
-Group change of a queue
-   A ``QUEUE`` write that changes the group is refused while the queue holds
-   descriptors or while an enqueue or a pick of the queue is in stages A to C
-   behind the write, because those have already read the old group.
+   Every writer of the unit takes a refused write as backpressure, and none
+   queues a write of its own. When a memory that M or R2 must write, or the
+   free list that R1 pushes to, holds its ready low, the whole unit stalls for
+   that cycle and writes nothing. The stall stops stage A, so the enqueue
+   buffer fills and ``o_enq_ready`` falls, and the pick buffer fills and
+   ``o_pick_ready`` falls with room left for the scheduler's skid. The
+   initialization sweep advances only in a cycle in which every memory it
+   writes is ready. No write is lost or reordered, because a stalled stage
+   keeps its operation and writes it once the memory takes it.
 
 Tables
 ------
 
-A table request takes the enqueue slot at stage A for one cycle, so an
-access costs the enqueue side at most one cycle and the dequeue side none.
-A ``QUEUE`` write that keeps the group also stalls both pipelines for the
-cycle after it reaches M (see Admission).
+A table request takes the enqueue slot at stage A for one cycle, so an access
+costs the enqueue side one cycle. A ``QUEUE`` write also takes the dequeue slot
+for one cycle, holds back its own queue for three cycles, stalls both pipelines
+for the cycle after it reaches M, and while a changed group's event waits.
 The unit owns ``QUEUE``, ``QUEUE_STAT``, ``QUEUE_DROP`` and ``GROUP_ADM`` with
 the fields of the interface specification. An index beyond the table ends
 with an error. A ``QUEUE`` write whose group is at or beyond ``GROUPS`` is
@@ -186,31 +249,41 @@ and then raises ``o_init_done``.
 Assertions
 ----------
 
-========================= ========================================================
-Assertion                 Checks
-========================= ========================================================
-``conservation``          Free, queued and in-flight entries add up to
-                          ``DESCRIPTORS`` in every cycle
-``linked_lane_not_empty`` A lane whose head comes from a link holds an element
-``counts_agree``          Both pipelines see the same counts of a queue they meet on
-``no_pick_of_new_entry``  A dequeued entry is never the entry handed out in the
-                          same cycle
-``enq_group_stable``,     The group used for the group reads is still the queue's
-``deq_group_stable``      group at M
-``enq_held_until_taken``  An enqueue stays valid and stable until it transfers
-``pick_within_skid``      No pick arrives while the pick buffer is full
-``one_table_request``     No table request arrives while one is pending
-``outputs_paired``        Result and dequeue outputs are sent together
-``free_count_matches``    The free count equals counter range, banks, prefetch
-                          buffer and reads in flight
-``pop_needs_entry``       The free list is never popped without an entry
-``reserved_agree``        Both copies of the configuration give the same reserved
-                          share for a queue that the pipelines meet on
-``shared_holds_pending``  A dequeue's shared element that waits to be taken off is
-                          still counted in the shared occupancy
-``reserve_change_waits``  Nothing advances in the cycle in which a reserve
-                          write's change is added
-========================= ========================================================
+=============================== ========================================================
+Assertion                       Checks
+=============================== ========================================================
+``conservation``                Free, queued and in-flight entries add up to
+                                ``DESCRIPTORS`` in every cycle
+``linked_lane_not_empty``       A lane whose head comes from a link holds an element
+``counts_agree``                Both pipelines see the same counts of a queue they meet on
+``no_pick_of_new_entry``        A dequeued entry is never the entry handed out in the
+                                same cycle
+``enq_group_stable``,           The group used for the group reads is still the queue's
+``deq_group_stable``            group at M
+``queue_write_paired``          A ``QUEUE`` write meets its own old-group operation and
+                                reads the words of its new group
+``regroup_in_order``            No notice is sent while a regroup event waits
+``regroup_held_until_taken``    A regroup event stays valid and stable until taken
+``notices_within_skid``         At most ``NOTICE_SKID`` notices follow a fall of
+                                ``i_notice_ready``
+``fence_over_before_next_write`` A ``QUEUE`` write never finds the hold of an earlier one
+``enq_held_until_taken``        An enqueue stays valid and stable until it transfers
+``pick_within_skid``            No pick arrives while the pick buffer is full
+``one_table_request``           No table request arrives while one is pending
+``outputs_paired``              Result and dequeue outputs are sent together
+``head_write_ready``            No lane head is written into a refusing memory
+``push_ready_when_taken``       A dequeued entry is pushed only when the free list is
+                                ready
+``free_count_matches``          The free count equals counter range, banks, prefetch
+                                buffer and reads in flight
+``pop_needs_entry``             The free list is never popped without an entry
+``reserved_agree``              Both copies of the configuration give the same reserved
+                                share for a queue that the pipelines meet on
+``shared_holds_pending``        A dequeue's shared element that waits to be taken off is
+                                still counted in the shared occupancy
+``reserve_change_waits``        Nothing advances in the cycle in which a reserve
+                                write's change is added
+=============================== ========================================================
 
 Not built in this release
 -------------------------
