@@ -149,10 +149,13 @@ severity, the fix and the test or run that covers it. Test names refer to
        group occupancy counts used by admission are not moved, so group 9
        wraps below zero and drops everything.
      - Major
-     - In this release a queue's group can only be changed while its length
-       is 0, so no count has to move. The hierarchy release moves the count
-       at the enqueue/dequeue count stage.
-     - ``bufmgr regroup``, ``bufmgr full_regroup``
+     - The buffer manager moves the queue's length from the old group's
+       count to the new group's at the stage where enqueue and dequeue counts
+       meet, in the cycle that switches the map, and sends the scheduler a
+       regroup event in order with the notices. The scheduler's move of the
+       queue between its lists is not built in this release.
+     - ``bufmgr regroup``, ``bufmgr regroup_traffic``, ``bufmgr
+       regroup_churn`` and their ``full_`` versions
    * - 16
      - A DWRR queue with 9,000-byte frames and quantum 1,500 is never passed
        over at the head and takes six times its share.

@@ -250,34 +250,55 @@ into every ``stm_ram_1r1w`` follows the bench's write-refusal rate and flips one
 bit in every word of the RAM with the requested width and depth, so the bench
 needs no path into the unit.
 
-============ =================================================== ===================================
-Test         What it checks                                      Specification rule
-============ =================================================== ===================================
-smoke        Forty descriptors in four queues, in and out        Admission and queues
-random       Random traffic with error drops (bad length,        Admission and queues
-             disabled queues), FIFO order and exactly-once,
-             notices with the group, pool balance
-stall        As random, with 20 % of RAM writes refused          Shared pieces (RAM ready)
-admission    Queue, group, shared and pool thresholds with no    Admission and queues, Table window
-             dequeue, per-reason and per-queue drops,
-             ``QUEUE_STAT``, ``GROUP_ADM``, the ``QUEUE_DROP``
-             write and a refused group change
-rate         One queue dequeued every cycle                      Admission and queues
-same_queue   Enqueue and dequeue of one queue in the same        Admission and queues
-             cycles, including an empty lane racing its last
-             element
-ecc_desc     One flipped bit in every descriptor word, corrected Interrupts (``ECC_SINGLE``)
-             with no loss, exactly one count per descriptor
-ecc_link     One flipped bit in every link word, corrected with  Interrupts (``ECC_SINGLE``)
-             no loss and counted
-reset        Reset in traffic, then a new start                  Reset and initialization
-regroup      A ``QUEUE`` write with a new group and new limits   Table window (refused writes),
-             on a queue holding descriptors is refused whole,    design review row 15
-             and ``GROUP_ADM`` of both groups is unchanged. Once
-             the queue is empty the same move is accepted, and
-             later admissions, group drops and dequeues count in
-             the new group
-============ =================================================== ===================================
+The bench stands in for the scheduler on the notice and regroup ports. It
+takes every regroup event, in some tests only after a random delay, and checks
+that the event names the group of the ``QUEUE`` write. Every notice must name
+the queue's group as the regroup events seen so far give it. In some tests
+the bench drops ``i_notice_ready`` for runs of up to 40 cycles and fails when
+more than ``NOTICE_SKID`` notices follow a fall.
+
+================ =================================================== ===================================
+Test             What it checks                                      Specification rule
+================ =================================================== ===================================
+smoke            Forty descriptors in four queues, in and out        Admission and queues
+random           Random traffic with error drops (bad length,        Admission and queues
+                 disabled queues), FIFO order and exactly-once,
+                 notices with the group, pool balance
+stall            As random, with 20 % of RAM writes refused          Shared pieces (RAM ready)
+admission        Queue, group, shared and pool thresholds with no    Admission and queues, Table window
+                 dequeue, per-reason and per-queue drops,
+                 ``QUEUE_STAT``, ``GROUP_ADM``, the ``QUEUE_DROP``
+                 write and a group change of a queue that holds
+                 descriptors
+rate             One queue dequeued every cycle                      Admission and queues
+same_queue       Enqueue and dequeue of one queue in the same        Admission and queues
+                 cycles, including an empty lane racing its last
+                 element
+ecc_desc         One flipped bit in every descriptor word, corrected Interrupts (``ECC_SINGLE``)
+                 with no loss, exactly one count per descriptor
+ecc_link         One flipped bit in every link word, corrected with  Interrupts (``ECC_SINGLE``)
+                 no loss and counted
+reset            Reset in traffic, then a new start                  Reset and initialization
+regroup          A ``QUEUE`` write with a new group and new limits   Admission and queues, design review
+                 on a queue holding descriptors lands whole and      row 15
+                 moves the length to the new group's ``GROUP_ADM``
+                 occupancy. Later admissions, queue and group drops
+                 count in the new group, and after a move back with
+                 the queue full the dequeues count in the old group
+regroup_traffic  Queue 7 with 100 descriptors moves from group 3 to  Admission and queues
+                 an empty group (9, or 5 at the reduced size) while
+                 other queues are enqueued and dequeued and the
+                 regroup event is taken late. Both groups'
+                 occupancy, admission against a maximum at each
+                 group's occupancy, counters and pool balance
+regroup_churn    Queue 9 moves between two groups 40 times (20 at    Admission and queues
+                 full size) while it is enqueued and dequeued every
+                 cycle, with FIFO order, notice groups, both
+                 groups' occupancy and pool balance
+notice           As random, with ``i_notice_ready`` low in random    Notice flow control of the buffer
+                 runs: no more than ``NOTICE_SKID`` notices after a  manager's design notes
+                 fall, and no descriptor lost
+================ =================================================== ===================================
 
 Scheduler
 ~~~~~~~~~
