@@ -8,7 +8,8 @@ module stm_ram_banked #(
     // keep two banks busy all the time and the write buffer could never drain
     parameter int MACRO_DEPTH = (DEPTH >= 8192) ? 2048 : (DEPTH >= 1024) ? 256 : 64,
     parameter int MACRO_WIDTH = (DEPTH >= 8192) ? 39 : (DEPTH >= 1024) ? 34 : 28,
-    parameter int BUFFER_DEPTH = 4
+    // Give the RAMs of 64-word macros, which have the fewest banks, a deeper buffer
+    parameter int BUFFER_DEPTH = (DEPTH < 1024) ? 8 : 4
 ) (
     input  logic              i_clk,
     input  logic              i_rst_n,
