@@ -188,7 +188,9 @@ The scheduler must move the queue between its groups' lists. The unit sends
 holds it until ``i_regroup_ready``. The whole unit stalls while the event waits,
 so every notice of the queue sent before the event names the old group and
 every later one the new group. The table write is acknowledged in the cycle
-after the event is taken.
+after the event is taken. The scheduler must raise ``i_regroup_ready`` without
+waiting for a result, a notice or a table response of this unit, because none
+of them moves while the event waits.
 
 Hazards
 -------
