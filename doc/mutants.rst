@@ -104,8 +104,9 @@ No row is waived.
 Results
 -------
 
-``make mutants`` was run on a clean checkout of the tree with all six units
-listed. It took 299 s, of which the five proofs took 238 s, and ended with
+``make mutants`` was run on the tree with all six units listed, after M014
+was replaced by M033, while other jobs shared the machine. It took 621 s, of
+which the five proofs took 526 s, and ended with
 ``25 killed, 5 proved, 0 survived, 0 waived, 0 not run``.
 
 ========= =====
@@ -137,7 +138,6 @@ are those of the draw.
    M011,regs,rtl/regs/stm_regs.sv:217,"``if (update_r && (write_word == REG_IRQ_STATUS)) begin``","``if (update_r || (write_word == REG_IRQ_STATUS)) begin``",``top:registers:1``
    M012,order,rtl/order/stm_order_hold.sv:177,"``for (int k = 0; k < RANGES; k++) begin``","``for (int k = 0; k <= RANGES; k++) begin``",proof M012
    M013,order,rtl/order/stm_order_rob.sv:511,"``skip_push_count    = 2'(pick_timeout) + 2'(successor_timeout);``","``skip_push_count    = 2'(pick_timeout) - 2'(successor_timeout);``",``order_timeout:lost_random:1``
-   M014,bufmgr,rtl/bufmgr/stm_bufmgr.sv:802,"``if (m_enq_r.write) begin``","``if (!(m_enq_r.write)) begin``",``bufmgr:random:1``
    M015,regs,rtl/regs/stm_regs_table.sv:101,"``timer_nxt = timer_r + 1'b1;``","``timer_nxt = timer_r - 1'b1;``",proof M015
    M016,wheel,rtl/wheel/stm_wheel.sv:600,"``assign drain_pop_ready = (!out_valid_r || i_return_ready) && !c_unlink;``","``assign drain_pop_ready = (!out_valid_r || i_return_ready) || !c_unlink;``",``wheel:random:1``
    M017,bufmgr,rtl/bufmgr/stm_bufmgr.sv:962,"``.i_wr_en(sweep_write || (advance && enq_we)),``","``.i_wr_en(sweep_write || (advance || enq_we)),``",``bufmgr:random:1``
@@ -155,11 +155,12 @@ are those of the draw.
    M030,bufmgr,rtl/bufmgr/stm_bufmgr.sv:947,"``.i_wr_en(sweep_write || (advance && enq_we)),``","``.i_wr_en(sweep_write || (advance || enq_we)),``",``bufmgr:random:1``
    M031,regs,rtl/regs/stm_regs.sv:391,"``assign late_log_push = i_late_valid && (!late_log_full || late_log_pop);``","``assign late_log_push = i_late_valid || (!late_log_full || late_log_pop);``",``top:registers:1``
    M032,wheel,rtl/wheel/stm_wheel.sv:528,"``if (!c_open) begin``","``if (c_open) begin``",``wheel:random:1``
+   M033,sched,rtl/sched/stm_sched.sv:893,"``o_cfg_rsp.data  <= (stage4_cfg_r && !cfg_r.write && !cfg_error) ? cfg_rd_data : '0;``","``o_cfg_rsp.data  <= (stage4_cfg_r || !cfg_r.write && !cfg_error) ? cfg_rd_data : '0;``",``sched:random:1``
 
 Rows that left the table
 ------------------------
 
-Two rows left the table because their lines are gone. A replacement of the
+Three rows left the table because their lines are gone. A replacement of the
 same class was drawn for each with ``draw.sh SEED 1 CLASS``.
 
 ==== ====================================== ========================================= ===========
@@ -170,4 +171,7 @@ M027 ``stm_sched.sv``, ``notice_activate``  The listed flag of the notified queu
 M010 ``stm_order_hold.sv``, next ticket     The hold table now compares its ranges a  M032,
      of a range                             cycle ahead                               control,
                                                                                       seed 3
+M014 ``stm_bufmgr.sv``, the write branch of The table access moved to                 M033,
+     the ``QUEUE`` table access             ``stm_bufmgr_meet.sv`` when the buffer    control,
+                                            manager was split                         seed 4
 ==== ====================================== ========================================= ===========
