@@ -199,6 +199,7 @@ module tb;
   int notice_low_percent = 0;
   int notice_low_left = 0;
   int notices_late = 0;
+  int notices_late_max = 0;
   int notice_low_cycles = 0;
   int regroup_low_percent = 0;
   int regroup_events = 0;
@@ -302,6 +303,7 @@ module tb;
       end else begin
         notice_low_cycles++;
         if (dut.notice_valid === 1'b1) notices_late++;
+        if (notices_late > notices_late_max) notices_late_max = notices_late;
         if (notices_late > NOTICE_SKID) begin
           fail($sformatf("%0d notices after the notice ready fell", notices_late));
         end
@@ -608,6 +610,7 @@ module tb;
     if (pick_ready_low_cycles > 0) $display("pick ready was low in %0d cycles", pick_ready_low_cycles);
     if (notice_percent > 0) begin
       $display("notice ready was low in %0d cycles", notice_low_cycles);
+      $display("MEASURE notices_after_ready_fell_max %0d", notices_late_max);
       if (notice_low_cycles == 0) fail("the notice ready never fell");
     end
   endtask
