@@ -41,11 +41,11 @@ For synthesis the define ``STM_RAM_MACROS`` maps every array over 4,096 bits
 onto banks of the PDK's single-port fakeram macros (``stm_ram_banked``, file
 list ``rtl/asap7.f``). The bank of a word is the XOR of its address's slices of
 bank-number width, so that the class lists of many nodes do not share one bank.
-A RAM of 256 words or more has at least four banks, so that a read and a write
-per cycle leave each bank idle half of the time. A read takes its bank in the
-cycle it is asked for. A write whose bank is being read waits in a write buffer
-of four entries (eight below 1,024 words) that reads search, so a read still
-returns the newest word. ``o_wr_ready`` falls while the buffer is full. Writes still waiting in the
+A RAM of 256 words or more has at least 16 banks, and fills its macros only in
+part where it needs to, so that a write rarely meets a read of its bank. A read
+takes its bank in the cycle it is asked for. A write whose bank is being read
+waits in a four-entry write buffer that reads search, so a read still returns
+the newest word. ``o_wr_ready`` falls while the buffer is full. Writes still waiting in the
 buffer are lost in a reset, which is harmless because every unit sweeps its
 RAMs after reset. The bit-flip and refusal hooks exist only in the simulation
 model, so error-injection tests run on the model. The write port has a ready, ``o_wr_ready``, which depends only on

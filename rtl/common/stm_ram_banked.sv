@@ -4,12 +4,9 @@ module stm_ram_banked #(
     parameter int DEPTH = 1024,
     parameter int WIDTH = 72,
     parameter int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-    // Keep at least four banks, because a read and a write every cycle would
-    // keep two banks busy all the time and the write buffer could never drain
     parameter int MACRO_DEPTH = (DEPTH >= 8192) ? 2048 : (DEPTH >= 1024) ? 256 : 64,
     parameter int MACRO_WIDTH = (DEPTH >= 8192) ? 39 : (DEPTH >= 1024) ? 34 : 28,
-    // Give the RAMs of 64-word macros, which have the fewest banks, a deeper buffer
-    parameter int BUFFER_DEPTH = (DEPTH < 1024) ? 8 : 4
+    parameter int BUFFER_DEPTH = 4
 ) (
     input  logic              i_clk,
     input  logic              i_rst_n,
@@ -22,8 +19,11 @@ module stm_ram_banked #(
     output logic              o_wr_ready
 );
 
-  // Each bank is one row of macros
-  localparam int MIN_BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  // Each bank is one row of macros. Use 16 banks or more from 256 words up,
+  // filling the macros only in part where needed, because with a read and a
+  // write every cycle fewer banks still fill the write buffer now and then.
+  localparam int MACRO_BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int MIN_BANKS = (DEPTH >= 256 && MACRO_BANKS < 16) ? 16 : MACRO_BANKS;
   localparam int BANK_W = (MIN_BANKS > 2) ? $clog2(MIN_BANKS) : 1;
   localparam int BANKS = 1 << BANK_W;
   localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -91,6 +91,8 @@ module stm_ram_banked #(
   logic        [BUFFER_DEPTH-1:0] valid_r;
   logic        [BUFFER_DEPTH-1:0] valid_nxt;
   logic        [      ADDR_W-1:0] addr_r            [BUFFER_DEPTH];
+  // Keep each entry's bank, so that no fold sits behind the slot selects
+  bank_t                          bank_r            [BUFFER_DEPTH];
   logic        [       WIDTH-1:0] data_r            [BUFFER_DEPTH];
   bank_list_t                     buffer_banks;
 
@@ -163,9 +165,9 @@ module stm_ram_banked #(
   // first entry, or else the first entry of another bank, so the read only
   // picks between two registered candidates.
   always_comb begin
-    first_bank    = bank_of(addr_r[first_slot_r]);
+    first_bank    = bank_r[first_slot_r];
     first_row     = row_of(addr_r[first_slot_r]);
-    second_bank   = bank_of(addr_r[second_slot_r]);
+    second_bank   = bank_r[second_slot_r];
     second_row    = row_of(addr_r[second_slot_r]);
 
     first_blocked = i_rd_en && first_valid_r && (bank_of(i_rd_addr) == first_bank);
@@ -218,7 +220,7 @@ module stm_ram_banked #(
   always_comb begin
     free_mask = '0;
     for (int i = 0; i < BUFFER_DEPTH; i++) begin
-      buffer_banks[i] = bank_of(addr_r[i]);
+      buffer_banks[i] = bank_r[i];
       alloc_banks[i]  = buffer_banks[i];
     end
     free_mask[free_slot] = 1'b1;
@@ -260,6 +262,7 @@ module stm_ram_banked #(
   always_ff @(posedge i_clk) begin
     if (wr_merge || wr_alloc) begin
       addr_r[wr_slot] <= i_wr_addr;
+      bank_r[wr_slot] <= bank_of(i_wr_addr);
       data_r[wr_slot] <= i_wr_data;
     end
   end
