@@ -51,6 +51,8 @@ module ram_checker #(
   int                 merged_writes;
   int                 accepted_writes;
   bit                 check_pending;
+  bit                 hold_pending;
+  int                 held_reads;
   logic  [ WIDTH-1:0] expected;
   logic  [ADDR_W-1:0] expected_addr;
   bit                 hold_write;
@@ -72,6 +74,16 @@ module ram_checker #(
     return 1 << dut.BANK_W;
   endfunction
 
+  // Bank of an address: the XOR of its slices of bank-number width
+  function automatic int bank_hash(input logic [ADDR_W-1:0] addr);
+    int bank_w = dut.BANK_W;
+    int bank = 0;
+    for (int bit_index = 0; bit_index < ADDR_W; bit_index++) begin
+      bank ^= int'(addr[bit_index]) << (bit_index % bank_w);
+    end
+    return bank;
+  endfunction
+
   // Pick an address for the chosen test
   function automatic logic [ADDR_W-1:0] pick_addr(input bit for_read);
     int banks = bank_count();
@@ -82,7 +94,7 @@ module ram_checker #(
         // Keep reads and most writes in one bank so that writes wait in the buffer
         addr = ($urandom_range(1, 0) == 0) ? pool[$urandom_range(POOL-1, 0)] : random_addr();
         if (for_read || $urandom_range(9, 0) < 8) begin
-          addr = (addr & ~ADDR_W'(banks - 1)) | (hot_bank & ADDR_W'(banks - 1));
+          addr = addr ^ ADDR_W'(bank_hash(addr) ^ (int'(hot_bank) & (banks - 1)));
         end
         return addr;
       end
@@ -98,6 +110,7 @@ module ram_checker #(
       known[i] = 1'b0;
     end
     check_pending = 1'b0;
+    hold_pending  = 1'b0;
   endtask
 
   initial begin
@@ -152,17 +165,26 @@ module ram_checker #(
     end else if (!o_done) begin
       cycle++;
 
-      if (check_pending) begin
+      if (check_pending || hold_pending) begin
         checked_reads++;
+        if (hold_pending) held_reads++;
         if (rd_data !== expected) begin
           o_errors++;
-          $error("%s: read of %0h gave %0h, expected %0h", NAME, expected_addr, rd_data, expected);
+          $error("%s: read of %0h gave %0h, expected %0h%s", NAME, expected_addr, rd_data,
+                 expected, hold_pending ? " (held)" : "");
         end
       end
 
-      check_pending = rd_en && known[rd_addr];
-      expected = model[rd_addr];
-      expected_addr = rd_addr;
+      // Expect the last word to hold through cycles without a read
+      if (rd_en) begin
+        check_pending = known[rd_addr];
+        hold_pending = 1'b0;
+        expected = model[rd_addr];
+        expected_addr = rd_addr;
+      end else begin
+        hold_pending  = check_pending || hold_pending;
+        check_pending = 1'b0;
+      end
       if (rd_en && !known[rd_addr]) begin
         unknown_reads++;
       end
@@ -189,9 +211,9 @@ module ram_checker #(
       end
       if (cycle >= CYCLES) begin
         $display(
-            "%s: done, %0d reads checked (%0d from the buffer), %0d writes (%0d merged, %0d refused), %0d reads of unwritten words",
-            NAME, checked_reads, buffer_reads, accepted_writes, merged_writes, refused_writes,
-            unknown_reads);
+            "%s: done, %0d reads checked (%0d from the buffer, %0d held), %0d writes (%0d merged, %0d refused), %0d reads of unwritten words",
+            NAME, checked_reads, buffer_reads, held_reads, accepted_writes, merged_writes,
+            refused_writes, unknown_reads);
         o_done = 1'b1;
       end
     end
