@@ -37,7 +37,6 @@ package stm_pkg;
   localparam int PICK_SKID = 8;
   localparam int NOTICE_SKID = 8;
   localparam int CFG_ACK_TIMEOUT = 64;
-  localparam int NOTICE_SKID = 8;
 
   // Time and shaping
   localparam int TIME_W = 48;
