@@ -473,7 +473,7 @@ every group whose port changes. It proceeds as follows:
 
 Enqueue continues throughout, and ports that the switch does not affect are
 offered as usual. No descriptor is lost or reordered within a queue. A switch
-that changes nothing ends within a few cycles.
+that changes nothing ends within ``GROUPS`` + 32 cycles.
 
 While a switch is busy, a write of a shadow table, of ``CALENDAR``, of
 ``PORT.limit``, of ``GROUP_SCHED.port`` or another start is refused with
