@@ -448,6 +448,33 @@ You run one test by hand as for the unit benches, for example:
 
    build/top/Vtb +TEST=mode_switch +SEED=2
 
+The bench is split over four files in ``dv/top``:
+
+================ ==============================================================
+File             Contents
+================ ==============================================================
+``tb.sv``        The block, the shared state and traffic knobs, the model
+                 reset, test selection, the watchdog and the test list
+``tb_bfm.svh``   Parser, engines, egress and the scoreboards
+``tb_axil.svh``  AXI4-Lite master, register and table window tasks, the
+                 configuration tasks that mirror each write in the model
+``tb_tests.svh`` Start-up, traffic and counter helpers and the tests
+================ ==============================================================
+
+A test is a task ``test_<name>`` in ``tb_tests.svh`` with a line
+```TOP_TEST(<name>)`` in the test list at the end of ``tb.sv``. The macro
+gives every test an ``initial`` process of its own, which runs only when
+``+TEST=<name>`` names it, and a name that no process claims fails the run.
+
+To add a test, you write the task, add its ```TOP_TEST`` line at the end of
+the list and list the test in ``dv/tests.list``. Keep new processes after all
+others, because the simulator draws the seed of each process in declaration
+order, and a process inserted earlier changes the random stimulus of every
+test. Verilator inlines every task call into the process that makes it, so a
+test must stay of moderate size. A long sequence that many tests repeat
+belongs in a process of its own that tests call through a request and a wait,
+as ``check_counters`` and the bus tasks do.
+
 ================ ================================================ ===================================
 Test             What it checks                                   Specification rule
 ================ ================================================ ===================================

@@ -95,13 +95,11 @@ build_bench() {
   local bench=$1 model_dir=$build/verilator/$1 start=$SECONDS
   mkdir -p "$model_dir"
   rm -f "$model_dir/built"
-  # Compile without optimization, because the top bench's test sequence becomes
-  # one very large coroutine that takes over 20 minutes at -O1 and 2 at -O0
   if [[ -f $dv_dir/$bench/files.f ]] &&
     verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
       --x-initial unique --x-assign unique --top-module tb \
       -f "$dv_dir/$bench/files.f" --Mdir "$model_dir" -o Vtb \
-      -j 2 --MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+      -j 2 --MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
       >"$model_dir/build.log" 2>&1; then
     touch "$model_dir/built"
     echo "built $bench in Verilator ($((SECONDS - start)) s)"

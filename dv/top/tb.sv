@@ -298,15 +298,36 @@ module tb;
   // Test selection and watchdog
 
   longint watchdog_cycles = 400000;
+  bit test_claimed = 1'b0;
+
+  function automatic bit test_selected(input string name);
+    string selected = "smoke";
+    void'($value$plusargs("TEST=%s", selected));
+    return selected == name;
+  endfunction
+
+  // Give every test a process of its own, because Verilator inlines every task
+  // call and one process that calls every test compiles to a single coroutine
+  // of tens of thousands of lines
+  `define TOP_TEST(name) \
+    initial if (test_selected(`"name`")) begin \
+      test_claimed = 1'b1; \
+      if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed)); \
+      test_``name(); \
+      finish_test(); \
+    end
 
   initial begin
     string name;
     if ($value$plusargs("TEST=%s", name)) test_name = name;
-    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
+    void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
     $display("[0] test %s seed %0d", test_name, seed);
-    run_test(test_name);
-    finish_test();
+    #1;
+    if (!test_claimed) begin
+      fail($sformatf("unknown test %s", test_name));
+      finish_test();
+    end
   end
 
   initial begin
@@ -338,5 +359,24 @@ module tb;
 
   deq_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(deq_valid) && !$isunknown(sync_valid));
+
+  // ---------------------------------------------------------------------------
+  // Test list
+
+  `TOP_TEST(smoke)
+  `TOP_TEST(random_mixed)
+  `TOP_TEST(cpl_spacing)
+  `TOP_TEST(single_flow_rate)
+  `TOP_TEST(contention)
+  `TOP_TEST(mode_switch)
+  `TOP_TEST(credit_layouts)
+  `TOP_TEST(credit_resync)
+  `TOP_TEST(queue_rate)
+  `TOP_TEST(sched_share)
+  `TOP_TEST(admission)
+  `TOP_TEST(reset_traffic)
+  `TOP_TEST(registers)
+  `TOP_TEST(pool)
+  `TOP_TEST(timeout_logs)
 
 endmodule

@@ -1618,24 +1618,3 @@
     check_counters();
     check_pool();
   endtask
-
-  task automatic run_test(input string name);
-    case (name)
-      "smoke": test_smoke();
-      "random_mixed": test_random_mixed();
-      "cpl_spacing": test_cpl_spacing();
-      "single_flow_rate": test_single_flow_rate();
-      "contention": test_contention();
-      "mode_switch": test_mode_switch();
-      "credit_layouts": test_credit_layouts();
-      "credit_resync": test_credit_resync();
-      "queue_rate": test_queue_rate();
-      "sched_share": test_sched_share();
-      "admission": test_admission();
-      "reset_traffic": test_reset_traffic();
-      "registers": test_registers();
-      "pool": test_pool();
-      "timeout_logs": test_timeout_logs();
-      default: fail($sformatf("unknown test %s", name));
-    endcase
-  endtask
