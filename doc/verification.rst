@@ -93,7 +93,12 @@ Unit testbenches
 ----------------
 
 Each unit bench contains a reduced instance and a full-size instance of the
-unit. Only the instance that the test selects gets a clock.
+unit. Only the instance that the test selects gets a clock. The selection,
+the seed and the verdict come from ``dv/common/tb_common.svh``, which every
+sized bench includes. A bench reads ``+TEST``, ``+SEED`` and ``+WATCHDOG``
+(a cycle limit) through it, and ``+FULL`` or the ``full_`` prefix selects the
+full-size instance. The register benches share the AXI4-Lite master in
+``dv/common/tb_axil_master.svh``.
 
 ================= ======================================================== ==========================
 Bench             Reduced size                                             Full size

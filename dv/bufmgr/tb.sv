@@ -16,16 +16,13 @@ module tb;
   // Clock, reset and size select
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  bit full = 1'b0;
-  logic clk_small;
-  logic clk_full;
   int cycle = 0;
 
   always #1 clk = ~clk;
-  assign clk_small = clk & ~full;
-  assign clk_full = clk & full;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  `include "tb_common.svh"
 
   // RAM probe controls
   int unsigned ram_stall_percent = 0;
@@ -166,14 +163,9 @@ module tb;
   } pick_t;
 
   ref_bufmgr model;
-  string test_name;
-  int seed = 1;
   int queues;
   int groups;
   int descriptors;
-  int errors = 0;
-  string first_error = "";
-  int watchdog_limit = 400000;
 
   stm_desc_t enqueue_queue[$];
   pick_t result_expected[$];
@@ -787,17 +779,8 @@ module tb;
   // Main
 
   initial begin
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
-    void'($value$plusargs("SEED=%d", seed));
-    void'($value$plusargs("WATCHDOG=%d", watchdog_limit));
-    full = $test$plusargs("FULL");
-
-    // A full_ prefix runs the test at full size
-    if (test_name.len() > 5 && test_name.substr(0, 4) == "full_") begin
-      full = 1'b1;
-      test_name = test_name.substr(5, test_name.len() - 1);
-    end
-    void'($urandom(seed));
+    read_test_args("smoke", 400000);
+    select_size();
     queues = full ? FULL_QUEUES : SMALL_QUEUES;
     groups = full ? FULL_GROUPS : SMALL_GROUPS;
     descriptors = full ? FULL_DESCRIPTORS : SMALL_DESCRIPTORS;
@@ -833,9 +816,7 @@ module tb;
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %s (%0d errors)", first_error, errors);
-    $finish;
+    report_result();
   end
 
   // Watchdog

@@ -16,16 +16,13 @@ module tb;
   // Clock, reset and size select
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  bit full = 1'b0;
-  logic clk_small;
-  logic clk_full;
   int cycle = 0;
 
   always #1 clk = ~clk;
-  assign clk_small = clk & ~full;
-  assign clk_full = clk & full;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  `include "tb_common.svh"
 
   // Driven inputs
   logic tkt_valid = 1'b0;
@@ -107,13 +104,8 @@ module tb;
   } response_t;
 
   ref_order model;
-  string test_name;
-  int seed = 1;
   int flows;
   int rob_entries;
-  int errors = 0;
-  string first_error = "";
-  int watchdog_limit = 200000;
 
   request_t request_queue[$];
   completion_t completion_queue[$];
@@ -1232,17 +1224,8 @@ module tb;
   // Main
 
   initial begin
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
-    void'($value$plusargs("SEED=%d", seed));
-    void'($value$plusargs("WATCHDOG=%d", watchdog_limit));
-    full = $test$plusargs("FULL");
-
-    // A full_ prefix runs the test at full size
-    if (test_name.len() > 5 && test_name.substr(0, 4) == "full_") begin
-      full = 1'b1;
-      test_name = test_name.substr(5, test_name.len() - 1);
-    end
-    void'($urandom(seed));
+    read_test_args("smoke", 200000);
+    select_size();
     flows = full ? FULL_FLOWS : SMALL_FLOWS;
     rob_entries = full ? FULL_ROB : SMALL_ROB;
     model = new(flows, rob_entries);
@@ -1282,9 +1265,7 @@ module tb;
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %s (%0d errors)", first_error, errors);
-    $finish;
+    report_result();
   end
 
   // Watchdog

@@ -2,6 +2,7 @@
 -f rtl/order.f
 -f rtl/regs.f
 +incdir+dv/model
++incdir+dv/common
 +incdir+dv/order
 dv/model/stm_ref_pkg.sv
 dv/order_timeout/tb.sv

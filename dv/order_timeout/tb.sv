@@ -30,16 +30,13 @@ module tb;
   // Clock, reset and size select
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  bit full = 1'b0;
-  logic clk_small;
-  logic clk_full;
   longint cycle = 0;
 
   always #1 clk = ~clk;
-  assign clk_small = clk & ~full;
-  assign clk_full = clk & full;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  `include "tb_common.svh"
 
   // Driven inputs
   logic tkt_valid = 1'b0;
@@ -207,13 +204,8 @@ module tb;
 
   ref_order model;
   ref_order_timeout tmodel;
-  string test_name;
-  int seed = 1;
   int flows;
   int rob_entries;
-  int errors = 0;
-  string first_error = "";
-  longint watchdog_limit = 400000;
 
   request_t request_queue[$];
   response_t response_queue[$];
@@ -2034,18 +2026,9 @@ module tb;
   // Main
 
   initial begin
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "race";
-    void'($value$plusargs("SEED=%d", seed));
-    void'($value$plusargs("WATCHDOG=%d", watchdog_limit));
-    full = $test$plusargs("FULL");
+    read_test_args("race", 400000);
+    select_size();
     trace = $test$plusargs("TRACE");
-
-    // A full_ prefix runs the test at full size
-    if (test_name.len() > 5 && test_name.substr(0, 4) == "full_") begin
-      full = 1'b1;
-      test_name = test_name.substr(5, test_name.len() - 1);
-    end
-    void'($urandom(seed));
     flows = full ? FULL_FLOWS : SMALL_FLOWS;
     rob_entries = full ? FULL_ROB : SMALL_ROB;
     model = new(flows, rob_entries);
@@ -2088,9 +2071,7 @@ module tb;
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %s (%0d errors)", first_error, errors);
-    $finish;
+    report_result();
   end
 
   // Watchdog

@@ -1,3 +1,4 @@
 -f rtl/common.f
 -f rtl/regs.f
++incdir+dv/common
 dv/regs/tb.sv

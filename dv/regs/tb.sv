@@ -142,44 +142,15 @@ module tb;
     errors++;
   endfunction
 
-  // AXI4-Lite master
-  task automatic axi_write(input logic [15:0] address, input logic [31:0] data,
-                           output logic [1:0] response);
-    @(negedge i_clk);
-    awvalid = 1'b1;
-    awaddr  = address;
-    wvalid  = 1'b1;
-    wdata   = data;
-    wstrb   = 4'hF;
-    while (awvalid || wvalid) begin
-      @(posedge i_clk);
-      if (awready) awvalid <= 1'b0;
-      if (wready) wvalid <= 1'b0;
-      @(negedge i_clk);
-    end
-    bready = 1'b1;
-    do @(posedge i_clk); while (!bvalid);
-    response = bresp;
-    @(negedge i_clk);
-    bready = 1'b0;
-  endtask
+  `include "tb_axil_master.svh"
 
-  task automatic axi_read(input logic [15:0] address, output logic [31:0] data,
-                          output longint seen);
-    @(negedge i_clk);
-    arvalid = 1'b1;
-    araddr  = address;
-    do @(posedge i_clk); while (!arready);
-    @(negedge i_clk);
-    arvalid = 1'b0;
-    rready  = 1'b1;
-    while (!rvalid) @(negedge i_clk);
-    data = rdata;
-    seen = cycle;
-    if (rresp != 2'b00) fail($sformatf("read of 0x%04x got response %0d", address, rresp));
-    @(posedge i_clk);
-    @(negedge i_clk);
-    rready = 1'b0;
+  // Read with the response checked, and give the cycle of the read data
+  task automatic axi_read_checked(input logic [15:0] address, output logic [31:0] data,
+                                  output longint seen);
+    logic [1:0] response;
+    axi_read(address, data, response);
+    seen = cycle - 1;
+    if (response != 2'b00) fail($sformatf("read of 0x%04x got response %0d", address, response));
   endtask
 
   // Run one command and check when and how it ends
@@ -206,16 +177,16 @@ module tb;
     expect_error = (delay < 0) || error;
     sent_before = requests;
 
-    axi_write(ADDR_TBL_ID, 32'(table_id), response);
-    axi_write(ADDR_TBL_INDEX, 32'(index), response);
-    axi_write(ADDR_TBL_DATA0, data[31:0], response);
-    axi_write(ADDR_TBL_DATA1, data[63:32], response);
-    axi_write(ADDR_TBL_CMD, write ? CMD_WRITE : CMD_READ, response);
+    axi_write(ADDR_TBL_ID, 32'(table_id), 4'hF, response);
+    axi_write(ADDR_TBL_INDEX, 32'(index), 4'hF, response);
+    axi_write(ADDR_TBL_DATA0, data[31:0], 4'hF, response);
+    axi_write(ADDR_TBL_DATA1, data[63:32], 4'hF, response);
+    axi_write(ADDR_TBL_CMD, write ? CMD_WRITE : CMD_READ, 4'hF, response);
     if (response != 2'b00) fail($sformatf("TBL_CMD write got response %0d", response));
 
     // Poll until the command ends
     do begin
-      axi_read(ADDR_TBL_STATUS, status, seen);
+      axi_read_checked(ADDR_TBL_STATUS, status, seen);
       if (requests > sent_before + 1) fail("more than one request for one command");
       if (seen > request_cycle + ACK_LIMIT + END_SLACK && requests > sent_before) begin
         fail($sformatf("still busy %0d cycles after the request", seen - request_cycle));
@@ -244,9 +215,9 @@ module tb;
                      (status & STATUS_ERROR) != 0, delay, error));
     end
     if (!write && !expect_error) begin
-      axi_read(ADDR_TBL_DATA0, word, seen);
+      axi_read_checked(ADDR_TBL_DATA0, word, seen);
       if (word !== owner_data[31:0]) fail("TBL_DATA0 differs from the read data");
-      axi_read(ADDR_TBL_DATA1, word, seen);
+      axi_read_checked(ADDR_TBL_DATA1, word, seen);
       if (word !== owner_data[63:32]) fail("TBL_DATA1 differs from the read data");
     end
     $display("%s table %0d index %0d, ack delay %0d, error %0d: ended after %0d cycles, status 0x%0x",

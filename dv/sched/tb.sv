@@ -26,16 +26,13 @@ module tb;
   // Clock, reset and size select
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  bit full = 1'b0;
-  logic clk_small;
-  logic clk_full;
   int cycle = 0;
 
   always #1 clk = ~clk;
-  assign clk_small = clk & ~full;
-  assign clk_full = clk & full;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  `include "tb_common.svh"
 
   // RAM write refusals
   int unsigned ram_stall_percent = 0;
@@ -150,15 +147,10 @@ module tb;
   } result_t;
 
   ref_sched model;
-  string test_name;
-  int seed = 1;
   int queues;
   int groups;
   int ports;
-  int errors = 0;
   bit trace = 1'b0;
-  string first_error = "";
-  int watchdog_limit = 400000;
 
   // Buffer manager side
   notice_t notice_fifo[$];
@@ -1227,19 +1219,10 @@ module tb;
   // Main
 
   initial begin
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
-    void'($value$plusargs("SEED=%d", seed));
-    void'($value$plusargs("WATCHDOG=%d", watchdog_limit));
+    read_test_args("smoke", 400000);
+    select_size();
     void'($value$plusargs("STALL=%d", ram_stall_percent));
-    full = $test$plusargs("FULL");
     trace = $test$plusargs("TRACE");
-
-    // A full_ prefix runs the test at full size
-    if (test_name.len() > 5 && test_name.substr(0, 4) == "full_") begin
-      full = 1'b1;
-      test_name = test_name.substr(5, test_name.len() - 1);
-    end
-    void'($urandom(seed));
     queues = full ? FULL_QUEUES : SMALL_QUEUES;
     groups = full ? FULL_GROUPS : SMALL_GROUPS;
     ports = full ? FULL_PORTS : SMALL_PORTS;
@@ -1283,9 +1266,7 @@ module tb;
     endcase
     check_end();
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %s (%0d errors)", first_error, errors);
-    $finish;
+    report_result();
   end
 
   // Watchdog

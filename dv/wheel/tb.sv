@@ -15,16 +15,13 @@ module tb;
   // Clock, reset and size select
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  bit full = 1'b0;
-  logic clk_small;
-  logic clk_full;
   longint cycle = 0;
 
   always #1 clk = ~clk;
-  assign clk_small = clk & ~full;
-  assign clk_full = clk & full;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  `include "tb_common.svh"
 
   // Free-running cycle count, started anywhere by the test
   longint time_now = 0;
@@ -127,12 +124,7 @@ module tb;
   } outcome_e;
 
   ref_wheel model;
-  string test_name;
-  int seed = 1;
   int nodes = SMALL_NODES;
-  int errors = 0;
-  string first_error = "";
-  longint watchdog_limit = 400000;
   longint test_start = 0;
   int trace_node = -1;
 
@@ -548,9 +540,7 @@ module tb;
              model.unlinks_found, model.unlinks_missed);
     $display("unlinks meeting their return %0d, returns shown but not taken %0d", race_meets,
              shown_not_taken);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors, first at %s", errors, first_error);
-    $finish;
+    report_result();
   endtask
 
   // Report progress while a phase runs
@@ -792,10 +782,8 @@ module tb;
   endtask
 
   initial begin
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
-    void'($value$plusargs("SEED=%d", seed));
+    read_test_args("smoke", 400000);
     void'($value$plusargs("TRACE_NODE=%d", trace_node));
-    void'($urandom(seed));
     model = new(SMALL_NODES);
 
     case (test_name)
