@@ -17,12 +17,13 @@ MURPHI_CFLAGS := -O2 -mcx16
 MODEL_TIMEOUT := 300
 
 .DEFAULT_GOAL := help
-.PHONY: help lint lint-verilator lint-slang lint-units test elab model mutants
+.PHONY: help lint lint-verilator lint-slang lint-units test coverage elab model mutants
 
 help:
 	@echo "Targets:"
 	@echo "  lint     Verilator -Wall and slang on the shipped build"
 	@echo "  test     every test of dv/tests.list in the simulator and in Verilator"
+	@echo "  coverage line and branch coverage of the RTL over dv/tests.list in Verilator"
 	@echo "  elab     design-rule read of the shipped build by synthesis"
 	@echo "  model    the Murphi models of dv/murphi"
 	@echo "  mutants  the mutants of the units in dv/mutants/units_in_ci.txt and the proofs of equivalent ones"
@@ -50,6 +51,14 @@ lint-slang:
 
 test:
 	cd $(ROOT) && SIM_RUN=$(SIM_RUN) dv/run_tests.sh
+
+# Report even when a test fails, then fail on either
+coverage:
+	cd $(ROOT) && COVERAGE=1 SIMULATORS=verilator dv/run_tests.sh; tests=$$?; \
+	python3 dv/coverage/report.py --exclusions dv/coverage/exclusions.txt \
+	  --uncovered $(BUILD)/coverage/uncovered.txt $(BUILD)/coverage/tests/*/*.dat \
+	  | tee $(BUILD)/coverage/report.txt; report=$$?; \
+	(( tests == 0 && report == 0 ))
 
 elab:
 	cd $(ROOT) && $(call ELAB,$(TOP),$(TOP_LIST))

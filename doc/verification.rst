@@ -27,6 +27,40 @@ test on the full-size instance of the unit (for example ``full_random``).
 Tests listed in ``dv/known_failures.list`` are reported but do not fail the
 run.
 
+Coverage
+--------
+
+``make coverage`` builds every bench in Verilator with ``--coverage-line``,
+runs every test of ``dv/tests.list`` in it and merges the counts by source
+position over all benches and instances. A line counts as covered when any
+block that contains it ran. The branches are both arms of every ``if`` and
+``?:`` and every ``case`` item. Only files under ``rtl/`` are counted, and
+Verilator places its points in procedural blocks only, so continuous
+assignments and instances (all of ``stm_top``) carry none. The
+target prints a table per file, keeps it in ``build/coverage/report.txt`` and
+lists every point that no test reached in ``build/coverage/uncovered.txt``. It
+fails when a test fails or when line or branch coverage is below 90 %. The
+target does not run in CI.
+
+You list an exclusion in ``dv/coverage/exclusions.txt`` as a file, a line or
+line range (``*`` for the whole file) and the reason. An exclusion that no
+longer matches a point fails the target. The macro simulation models and the
+testbench hooks of ``stm_ram_1r1w`` are excluded, because neither is part of
+the synthesized design.
+
+========== ============== =============== ============================
+Measure    Target         Result          Run
+========== ============== =============== ============================
+Lines      90 %           99.4 % (2,692   ``make coverage``, 124 tests
+                          of 2,707)
+Branches   90 %           98.6 % (958 of  ``make coverage``, 124 tests
+                          972)
+========== ============== =============== ============================
+
+The 15 points that no test reaches are listed in
+``build/coverage/uncovered.txt``. They lie in the buffer manager, ordered
+release, the pacer, the register unit and the wheel.
+
 Reference model
 ---------------
 

@@ -14,7 +14,15 @@ simulators=${SIMULATORS:-"sim verilator"}
 bench_filter=${BENCH:-}
 test_timeout=${TEST_TIMEOUT:-900}
 jobs=${JOBS:-$(nproc)}
+coverage=${COVERAGE:-0}
 build=$root/build
+verilator_options=()
+
+# Coverage runs keep their own builds and results
+if ((coverage)); then
+  build=$root/build/coverage
+  verilator_options+=(--coverage-line)
+fi
 results=$build/tests
 
 rm -rf "$results"
@@ -99,7 +107,7 @@ build_bench() {
     verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
       --x-initial unique --x-assign unique --top-module tb \
       -f "$dv_dir/$bench/files.f" --Mdir "$model_dir" -o Vtb \
-      -j 2 --MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
+      -j 2 --MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" "${verilator_options[@]}" \
       >"$model_dir/build.log" 2>&1; then
     touch "$model_dir/built"
     echo "built $bench in Verilator ($((SECONDS - start)) s)"
@@ -135,12 +143,14 @@ run_one() {
   mkdir -p "$results/$bench"
 
   if [[ $simulator == verilator ]]; then
+    local coverage_file=()
+    ((coverage)) && coverage_file=("+verilator+coverage+file+$results/$bench/${test}_$seed.dat")
     if [[ ! -f $build/verilator/$bench/built ]]; then
       echo "bench did not build" >"$log"
       status=255
     else
       timeout "$test_timeout" "$build/verilator/$bench/Vtb" \
-        +verilator+rand+reset+2 "+verilator+seed+$seed" \
+        +verilator+rand+reset+2 "+verilator+seed+$seed" "${coverage_file[@]}" \
         "+TEST=$test" "+SEED=$seed" "$@" >"$log" 2>&1
       status=$?
     fi
