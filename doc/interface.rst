@@ -464,8 +464,9 @@ the switch, every port whose credit limit changes, and the old and new port of
 every group whose port changes. It proceeds as follows:
 
 1. Offers to the affected ports stop. Picks already made for them are sent.
-2. Every affected port that has descriptors outstanding gets a sync request
-   (and more, at the resync interval, until its credits are back).
+2. Every affected port that has descriptors outstanding gets a sync request,
+   and more at the resync interval (every 1,024 cycles while
+   ``RESYNC_INTERVAL`` is 0) until its credits are back.
 3. When no affected port has a descriptor outstanding, the new calendar,
    limits and group-to-port map take effect in one cycle, and the groups that
    changed port move to their new port's lists.

@@ -242,8 +242,8 @@ Port added by the scan with an offer in the  Its reservation is counted before t
 scan's last cycle
 Sync request of a port already granted by    The registered request is dropped in the cycle of the grant,
 the interval in the same cycle               so the port gets one request, not two.
-Lost return or lost sync answer of a stopped The resync interval repeats the request, so the switch does
-port                                         not hang while the interval is non-zero.
+Lost return or lost sync answer of a stopped The resync interval repeats the request, or every 1,024
+port                                         cycles while the interval is 0, so the switch does not hang.
 Write of ``CALENDAR``, a new ``PORT`` limit  Refused while busy, so the shadow and active layout hold
 or a shadow table during a switch            still. A ``PORT`` write with the limit in force is taken.
 Start while busy                             Refused. A ``LAYOUT`` write without bit 0 is taken and does

@@ -220,6 +220,8 @@
   // Refused writes while a switch waits for the credits of a held port
   task automatic test_layout_busy();
     longint sends_port1;
+    longint held_since;
+    longint repeat_bound;
     longint sends_port3;
     logic [63:0] word;
     start_block();
@@ -240,6 +242,7 @@
         layout_set_slot(2, 0);
         wait_cycles(100);
         layout_start();
+        held_since = cycle;
         table_expect(TBL_LAYOUT, 0, 64'h1, '1, "LAYOUT while port 2 holds its credits");
 
         note("writes while busy");
@@ -267,11 +270,15 @@
         table_read(TBL_LAYOUT, 0, word);
         if (!word[0]) fail("switch ended while port 2 still held its credits");
 
-        // Only the switch asks for syncs while the interval is off
-        if (layout_port_syncs[2] != 1)
-          fail($sformatf("held port 2 got %0d sync requests from the switch, expected 1", layout_port_syncs[2]));
-        if (layout_port_syncs[0] > 1)
-          fail($sformatf("port 0 got %0d sync requests from the switch, expected at most 1", layout_port_syncs[0]));
+        // Only the switch asks for syncs while the interval is off, one at once and
+        // one more for every 1,024 cycles that a held port waits
+        repeat_bound = 1 + (cycle - held_since) / 1024;
+        if (layout_port_syncs[2] < 1 || layout_port_syncs[2] > repeat_bound)
+          fail($sformatf("held port 2 got %0d sync requests from the switch, expected 1 to %0d",
+                         layout_port_syncs[2], repeat_bound));
+        if (layout_port_syncs[0] > repeat_bound)
+          fail($sformatf("port 0 got %0d sync requests from the switch, expected at most %0d",
+                         layout_port_syncs[0], repeat_bound));
         if (layout_port_syncs[1] != 0 || layout_port_syncs[3] != 0)
           fail("an unaffected port got a sync request with the interval off");
 

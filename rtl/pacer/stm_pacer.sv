@@ -49,6 +49,9 @@ module stm_pacer
   localparam int SLOT_W = $clog2(CALENDAR_SLOTS);
   localparam int BALANCE_W = CREDIT_W + 2;
   localparam int IDLE_W = 32;
+
+  // Sync repeat of a port held by a layout switch while the resync interval is off
+  localparam logic [IDLE_W-1:0] SWITCH_RESYNC = IDLE_W'(1024);
   localparam logic [CREDIT_W-1:0] LIMIT_RESET = CREDIT_W'(32);
 
   typedef logic signed [BALANCE_W-1:0] balance_t;
@@ -318,12 +321,14 @@ module stm_pacer
   end
 
   // Take a local copy of the interval
+  // A switch must not wait forever on a lost return, so ports that it holds
+  // keep a repeat interval of their own while the resync interval is 0.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       interval_r  <= '0;
       resync_on_r <= 1'b0;
     end else begin
-      interval_r  <= i_gcfg.resync_interval;
+      interval_r  <= (i_gcfg.resync_interval != '0) ? i_gcfg.resync_interval : SWITCH_RESYNC;
       resync_on_r <= (i_gcfg.resync_interval != '0);
     end
   end
@@ -335,7 +340,7 @@ module stm_pacer
       outstanding_nz[port] = (sent_r[port] != consumed_r[port]);
       port_reserved[port] = (reserved_r[port] != '0);
       sync_due[port] = i_datapath_ready && outstanding_nz[port]
-          && ((resync_on_r && idle_expired_r[port]) || switch_sync[port]);
+          && (((resync_on_r || switch_stop[port]) && idle_expired_r[port]) || switch_sync[port]);
       sync_due_wide[port] = sync_due[port];
     end
     sync_pick = first_from(sync_due_wide, sync_next_r);
