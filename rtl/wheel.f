@@ -1,3 +1,2 @@
-rtl/wheel/stm_wheel_ram.sv
 rtl/wheel/stm_wheel_cursor.sv
 rtl/wheel/stm_wheel.sv

@@ -36,12 +36,14 @@ elaboration fails otherwise.
 Memories
 --------
 
-All arrays sit behind ``stm_wheel_ram``, which wraps ``stm_ram_1r1w`` with an
-eight-entry write queue. A refused write waits in the queue, and a read
-searches the queue and the write of its own cycle, so a read returns every
-write made up to and including the cycle it was issued. When any queue holds
-four entries, no new operation is issued, which lets the operations in flight
-finish their writes.
+All arrays sit behind ``stm_ram_queued``, which wraps ``stm_ram_1r1w`` with an
+eight-entry write queue. A write that the RAM refuses waits in the queue. The
+wheel sets ``READ_FORWARD``, so a read also searches the write of its own
+cycle and returns every write made up to and including the cycle it was
+issued. When any queue holds four entries (``o_hold``), no new operation is
+issued. At most three operations are then in flight in stages B1 to C, each
+writing one word per RAM, so a queue never holds more than seven entries and
+a write is never refused by the wrapper. Assertions check both bounds.
 
 ============= ================ =============================================
 Array         Entries x bits   Contents

@@ -44,6 +44,9 @@ module stm_wheel #(
   localparam int INFO_W = LIST_W + 1;
   localparam int OPS_DEPTH = 4;
   localparam int OPS_W = $clog2(OPS_DEPTH);
+  localparam int RAM_QUEUE = 8;
+  localparam int RAM_HOLD = RAM_QUEUE / 2;
+  localparam int RAM_LEVEL_W = $clog2(RAM_QUEUE + 1);
 
   typedef struct packed {
     logic [NODE_W-1:0] node;
@@ -136,6 +139,8 @@ module stm_wheel #(
   logic hazard;
   logic ram_hold;
   logic [5:0] ram_holds;
+  logic [5:0] ram_wr_ready;
+  logic [5:0][RAM_LEVEL_W-1:0] ram_levels;
   op_t issue_op;
   logic [SLOT_W-1:0] issue_slot;
 
@@ -804,9 +809,12 @@ module stm_wheel #(
   );
 
   // Node list and lane
-  stm_wheel_ram #(
-      .DEPTH(NODES),
-      .WIDTH(INFO_W)
+  stm_ram_queued #(
+      .DEPTH       (NODES),
+      .WIDTH       (INFO_W),
+      .QUEUE_DEPTH (RAM_QUEUE),
+      .HOLD_LEVEL  (RAM_HOLD),
+      .READ_FORWARD(1'b1)
   ) u_info (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -817,13 +825,18 @@ module stm_wheel #(
       .i_wr_en    (info_wr_en),
       .i_wr_addr  (info_wr_addr),
       .i_wr_data  (info_wr_data),
+      .o_wr_ready (ram_wr_ready[0]),
+      .o_level    (ram_levels[0]),
       .o_hold     (ram_holds[0])
   );
 
   // Previous links
-  stm_wheel_ram #(
-      .DEPTH(NODES),
-      .WIDTH(NODE_W)
+  stm_ram_queued #(
+      .DEPTH       (NODES),
+      .WIDTH       (NODE_W),
+      .QUEUE_DEPTH (RAM_QUEUE),
+      .HOLD_LEVEL  (RAM_HOLD),
+      .READ_FORWARD(1'b1)
   ) u_prev (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -834,13 +847,18 @@ module stm_wheel #(
       .i_wr_en    (prev_wr_en),
       .i_wr_addr  (prev_wr_addr),
       .i_wr_data  (prev_wr_data),
+      .o_wr_ready (ram_wr_ready[1]),
+      .o_level    (ram_levels[1]),
       .o_hold     (ram_holds[1])
   );
 
   // Next links, one copy per reader
-  stm_wheel_ram #(
-      .DEPTH(NODES),
-      .WIDTH(ENTRY_W)
+  stm_ram_queued #(
+      .DEPTH       (NODES),
+      .WIDTH       (ENTRY_W),
+      .QUEUE_DEPTH (RAM_QUEUE),
+      .HOLD_LEVEL  (RAM_HOLD),
+      .READ_FORWARD(1'b1)
   ) u_next (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -851,12 +869,17 @@ module stm_wheel #(
       .i_wr_en    (next_wr_en),
       .i_wr_addr  (next_wr_addr),
       .i_wr_data  (next_wr_data),
+      .o_wr_ready (ram_wr_ready[2]),
+      .o_level    (ram_levels[2]),
       .o_hold     (ram_holds[2])
   );
 
-  stm_wheel_ram #(
-      .DEPTH(NODES),
-      .WIDTH(ENTRY_W)
+  stm_ram_queued #(
+      .DEPTH       (NODES),
+      .WIDTH       (ENTRY_W),
+      .QUEUE_DEPTH (RAM_QUEUE),
+      .HOLD_LEVEL  (RAM_HOLD),
+      .READ_FORWARD(1'b1)
   ) u_next_drain (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -867,12 +890,17 @@ module stm_wheel #(
       .i_wr_en    (next_wr_en),
       .i_wr_addr  (next_wr_addr),
       .i_wr_data  (next_wr_data),
+      .o_wr_ready (ram_wr_ready[3]),
+      .o_level    (ram_levels[3]),
       .o_hold     (ram_holds[3])
   );
 
-  stm_wheel_ram #(
-      .DEPTH(NODES),
-      .WIDTH(ENTRY_W)
+  stm_ram_queued #(
+      .DEPTH       (NODES),
+      .WIDTH       (ENTRY_W),
+      .QUEUE_DEPTH (RAM_QUEUE),
+      .HOLD_LEVEL  (RAM_HOLD),
+      .READ_FORWARD(1'b1)
   ) u_next_cascade (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -883,13 +911,18 @@ module stm_wheel #(
       .i_wr_en    (next_wr_en),
       .i_wr_addr  (next_wr_addr),
       .i_wr_data  (next_wr_data),
+      .o_wr_ready (ram_wr_ready[4]),
+      .o_level    (ram_levels[4]),
       .o_hold     (ram_holds[4])
   );
 
   // Slot heads and tails
-  stm_wheel_ram #(
-      .DEPTH(LISTS),
-      .WIDTH(LISTS_W)
+  stm_ram_queued #(
+      .DEPTH       (LISTS),
+      .WIDTH       (LISTS_W),
+      .QUEUE_DEPTH (RAM_QUEUE),
+      .HOLD_LEVEL  (RAM_HOLD),
+      .READ_FORWARD(1'b1)
   ) u_lists (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -900,6 +933,8 @@ module stm_wheel #(
       .i_wr_en    (lists_wr_en),
       .i_wr_addr  (lists_wr_addr),
       .i_wr_data  (lists_wr_data),
+      .o_wr_ready (ram_wr_ready[5]),
+      .o_level    (ram_levels[5]),
       .o_hold     (ram_holds[5])
   );
 
@@ -940,6 +975,17 @@ module stm_wheel #(
 
   drain_not_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !init_done_r) !lag[TICK_W-1]);
+
+  ram_writes_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!info_wr_en || ram_wr_ready[0]) && (!prev_wr_en || ram_wr_ready[1]) &&
+      (!next_wr_en || &ram_wr_ready[4:2]) && (!lists_wr_en || ram_wr_ready[5]));
+
+  ram_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ram_levels[0] <= RAM_LEVEL_W'(RAM_HOLD + 3) && ram_levels[1] <= RAM_LEVEL_W'(RAM_HOLD + 3) &&
+      ram_levels[2] <= RAM_LEVEL_W'(RAM_HOLD + 3) && ram_levels[3] <= RAM_LEVEL_W'(RAM_HOLD + 3) &&
+      ram_levels[4] <= RAM_LEVEL_W'(RAM_HOLD + 3) && ram_levels[5] <= RAM_LEVEL_W'(RAM_HOLD + 3));
 
   move_into_free_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

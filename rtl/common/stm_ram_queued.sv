@@ -1,22 +1,28 @@
-// Wheel RAM with write queue
+// RAM with write queue
 
-module stm_wheel_ram #(
-    parameter int DEPTH       = 4096,
-    parameter int WIDTH       = 16,
-    parameter int ADDR_W      = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-    parameter int QUEUE_DEPTH = 8,
-    parameter int HOLD_LEVEL  = QUEUE_DEPTH / 2
+module stm_ram_queued #(
+    parameter int               DEPTH        = 4096,
+    parameter int               WIDTH        = 16,
+    parameter int               ADDR_W       = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter int               QUEUE_DEPTH  = 8,
+    parameter int               HOLD_LEVEL   = QUEUE_DEPTH / 2,
+    parameter bit               SWEEP        = 1'b1,
+    parameter logic [WIDTH-1:0] SWEEP_VALUE  = '0,
+    parameter bit               READ_FORWARD = 1'b0,
+    parameter int               LEVEL_W      = $clog2(QUEUE_DEPTH + 1)
 ) (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
-    output logic              o_init_done,
-    input  logic              i_rd_en,
-    input  logic [ADDR_W-1:0] i_rd_addr,
-    output logic [ WIDTH-1:0] o_rd_data,
-    input  logic              i_wr_en,
-    input  logic [ADDR_W-1:0] i_wr_addr,
-    input  logic [ WIDTH-1:0] i_wr_data,
-    output logic              o_hold
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    output logic               o_init_done,
+    input  logic               i_rd_en,
+    input  logic [ ADDR_W-1:0] i_rd_addr,
+    output logic [  WIDTH-1:0] o_rd_data,
+    input  logic               i_wr_en,
+    input  logic [ ADDR_W-1:0] i_wr_addr,
+    input  logic [  WIDTH-1:0] i_wr_data,
+    output logic               o_wr_ready,
+    output logic [LEVEL_W-1:0] o_level,
+    output logic               o_hold
 );
 
   localparam int SLOT_W = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
@@ -31,6 +37,7 @@ module stm_wheel_ram #(
   logic [      WIDTH-1:0] data_r        [QUEUE_DEPTH];
   logic [QUEUE_DEPTH-1:0] wr_match;
   logic [QUEUE_DEPTH-1:0] free;
+  logic                   wr_take;
   logic                   queue_busy;
   logic                   drain;
   logic [     SLOT_W-1:0] drain_slot;
@@ -39,7 +46,6 @@ module stm_wheel_ram #(
   logic [     SLOT_W-1:0] merge_slot;
   logic                   absorbed;
   logic                   alloc;
-  logic                   alloc_ok;
   logic [     SLOT_W-1:0] alloc_slot;
 
   // Read search
@@ -56,11 +62,11 @@ module stm_wheel_ram #(
   logic [      WIDTH-1:0] ram_wr_data;
   logic                   ram_wr_ready;
 
-  // Clear every word once after reset
+  // Clear one word per accepted write after reset
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sweep_count_r <= '0;
-      sweep_done_r  <= 1'b0;
+      sweep_done_r  <= !SWEEP;
     end else if (!sweep_done_r && ram_wr_ready) begin
       sweep_count_r <= sweep_count_r + 1'b1;
       sweep_done_r  <= (int'(sweep_count_r) == DEPTH - 1);
@@ -69,13 +75,13 @@ module stm_wheel_ram #(
 
   assign o_init_done = sweep_done_r;
 
-  // Pause the writer while the queue is half full
+  // Report the queue level, and ask the writer to pause from the hold level on
   always_comb begin
-    o_hold = 1'b0;
-    if ($countones(valid_r) >= HOLD_LEVEL) o_hold = 1'b1;
+    o_level = LEVEL_W'($countones(valid_r));
+    o_hold  = int'(o_level) >= HOLD_LEVEL;
   end
 
-  // Pick the entry to drain and a free entry
+  // Choose the entry to drain and a free entry
   always_comb begin
     queue_busy = |valid_r;
     drain_slot = '0;
@@ -95,13 +101,16 @@ module stm_wheel_ram #(
       if (wr_match[slot]) merge_slot = SLOT_W'(slot);
       if (free[slot]) alloc_slot = SLOT_W'(slot);
     end
-    alloc_ok = |free;
 
-    // A write to the entry being drained goes out with the drain instead
-    direct   = i_wr_en && !queue_busy && ram_wr_ready;
-    merge    = i_wr_en && !direct && (|wr_match);
-    absorbed = merge && drain && (merge_slot == drain_slot);
-    alloc    = i_wr_en && !direct && !merge;
+    // Refuse writes while no entry is free, so the writer keeps its word
+    o_wr_ready = |free;
+    wr_take    = i_wr_en && o_wr_ready;
+
+    // A write to the entry being drained replaces the drained data instead
+    direct     = wr_take && !queue_busy && ram_wr_ready;
+    merge      = wr_take && !direct && (|wr_match);
+    absorbed   = merge && drain && (merge_slot == drain_slot);
+    alloc      = wr_take && !direct && !merge;
   end
 
   // Drain the queue ahead of new writes
@@ -112,7 +121,7 @@ module stm_wheel_ram #(
     if (!sweep_done_r) begin
       ram_wr_en   = 1'b1;
       ram_wr_addr = sweep_count_r[ADDR_W-1:0];
-      ram_wr_data = '0;
+      ram_wr_data = SWEEP_VALUE;
     end else if (drain) begin
       ram_wr_en   = 1'b1;
       ram_wr_addr = addr_r[drain_slot];
@@ -127,7 +136,7 @@ module stm_wheel_ram #(
       valid_r <= '0;
     end else begin
       if (drain) valid_r[drain_slot] <= 1'b0;
-      if (alloc && alloc_ok) valid_r[alloc_slot] <= 1'b1;
+      if (alloc) valid_r[alloc_slot] <= 1'b1;
     end
   end
 
@@ -141,8 +150,7 @@ module stm_wheel_ram #(
     end
   end
 
-  // Search the queue and the write of the same cycle, so a read sees every
-  // write up to and including its own cycle
+  // Search the queue with the read, and the write of the same cycle if asked
   always_comb begin
     rd_hit      = 1'b0;
     rd_hit_data = i_wr_data;
@@ -153,7 +161,7 @@ module stm_wheel_ram #(
         rd_hit_data = data_r[slot];
       end
     end
-    if (i_wr_en && (i_wr_addr == i_rd_addr)) begin
+    if (READ_FORWARD && wr_take && (i_wr_addr == i_rd_addr)) begin
       rd_hit      = 1'b1;
       rd_hit_data = i_wr_data;
     end
@@ -179,25 +187,33 @@ module stm_wheel_ram #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)
   ) u_ram (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_rd_en(i_rd_en),
-      .i_rd_addr(i_rd_addr),
-      .o_rd_data(ram_rd_data),
-      .i_wr_en(ram_wr_en),
-      .i_wr_addr(ram_wr_addr),
-      .i_wr_data(ram_wr_data),
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_rd_en   (i_rd_en),
+      .i_rd_addr (i_rd_addr),
+      .o_rd_data (ram_rd_data),
+      .i_wr_en   (ram_wr_en),
+      .i_wr_addr (ram_wr_addr),
+      .i_wr_data (ram_wr_data),
       .o_wr_ready(ram_wr_ready)
   );
 
   // Assertions
-  queue_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> alloc_ok);
-
   writes_after_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> sweep_done_r);
 
   one_entry_per_address :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(wr_match));
+
+  refused_write_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_en && !o_wr_ready |=> i_wr_en && $stable(
+      i_wr_addr
+  ) && $stable(
+      i_wr_data
+  ));
+
+  level_within_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(o_level) <= QUEUE_DEPTH);
 
 endmodule
