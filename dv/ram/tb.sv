@@ -1,4 +1,4 @@
-// Banked RAM testbench
+// RAM wrapper testbench
 
 module tb;
 
@@ -7,8 +7,8 @@ module tb;
 
   logic clk;
   logic rst_n;
-  logic [2:0] done;
-  int errors[3];
+  logic [5:0] done;
+  int errors[6];
   string test;
   int seed;
   int reset_count;
@@ -49,6 +49,47 @@ module tb;
       .o_errors(errors[2])
   );
 
+  ram_queued_checker #(
+      .DEPTH       (256),
+      .WIDTH       (16),
+      .READ_FORWARD(1'b1),
+      .CYCLES      (CYCLES),
+      .NAME        ("forward")
+  ) u_forward (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_done  (done[3]),
+      .o_errors(errors[3])
+  );
+
+  ram_queued_checker #(
+      .DEPTH       (64),
+      .WIDTH       (12),
+      .SWEEP_VALUE (12'hA5C),
+      .READ_FORWARD(1'b0),
+      .CYCLES      (CYCLES),
+      .NAME        ("queued")
+  ) u_queued (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_done  (done[4]),
+      .o_errors(errors[4])
+  );
+
+  ram_queued_checker #(
+      .DEPTH       (128),
+      .WIDTH       (20),
+      .SWEEP       (1'b0),
+      .READ_FORWARD(1'b0),
+      .CYCLES      (CYCLES),
+      .NAME        ("unswept")
+  ) u_unswept (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_done  (done[5]),
+      .o_errors(errors[5])
+  );
+
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
@@ -56,7 +97,7 @@ module tb;
 
   // Sum the mismatches
   function automatic int total_errors();
-    return errors[0] + errors[1] + errors[2];
+    return errors.sum();
   endfunction
 
   initial begin
@@ -103,6 +144,12 @@ module tb;
       $display("TEST FAILED: %0d read mismatches", total_errors());
     end else if (u_large.checked_reads < 1000 || u_medium.checked_reads < 1000 || u_small.checked_reads < 1000) begin
       $display("TEST FAILED: too few reads of written words were checked");
+    end else if (u_forward.checked_reads < 1000 || u_queued.checked_reads < 1000 ||
+                 u_unswept.checked_reads < 1000) begin
+      $display("TEST FAILED: too few reads checked behind the write queues");
+    end else if (u_forward.refused_writes == 0 || u_queued.full_cycles == 0 ||
+                 u_unswept.refused_writes == 0 || u_forward.forwarded_reads == 0) begin
+      $display("TEST FAILED: no write queue filled up, or no read met a write of its cycle");
     end else if (test == "collide" && (u_large.refused_writes == 0 || u_large.buffer_reads == 0)) begin
       $display("TEST FAILED: no write was refused or no read came from the buffer");
     end else if (test == "hot" && u_small.merged_writes == 0) begin
