@@ -1,2 +1,3 @@
 rtl/wheel/stm_wheel_cursor.sv
+rtl/wheel/stm_wheel_mem.sv
 rtl/wheel/stm_wheel.sv

@@ -13,22 +13,19 @@
     return now + longint'($signed(ahead));
   endfunction
 
-  // Absolute fine slot number and slot indices
+  // Absolute fine slot number of a time
   function automatic longint wheel_fine_number(input longint time_value);
     return time_value >>> $clog2(WHEEL_FINE_CYCLES);
   endfunction
 
-  function automatic int wheel_fine_index(input logic [31:0] due);
-    return int'(due[15:6]);
+  // Slot of a due time: the first slot that starts at or after it
+  function automatic longint wheel_due_slot(input longint due);
+    return wheel_fine_number(due + WHEEL_FINE_CYCLES - 1);
   endfunction
 
-  function automatic int wheel_coarse_index(input logic [31:0] due);
-    return int'(due[25:16]);
-  endfunction
-
-  // Earliest allowed return: the start of the fine slot of the due time
+  // Earliest allowed return: the start of that slot, never before the due time
   function automatic longint wheel_earliest(input longint due);
-    return due & ~longint'(WHEEL_FINE_CYCLES - 1);
+    return wheel_due_slot(due) * WHEEL_FINE_CYCLES;
   endfunction
 
   // A park is legal when its due time is less than the horizon ahead
@@ -100,7 +97,7 @@
       item.parked_at = now;
       item.park_number = next_park_number++;
       item.past_due = wheel_past_due(item.due, now);
-      item.slot = wheel_fine_number(item.due);
+      item.slot = wheel_due_slot(item.due);
       item.unlinking = 1'b0;
       item.returned = 1'b0;
       item.owed = 1'b0;
@@ -114,13 +111,21 @@
       return "";
     endfunction
 
+    // Earliest return: the park of a node already due, else the start of its slot
+    function automatic longint earliest_of(input int node);
+      if (entry[node].past_due) return entry[node].parked_at;
+      return wheel_earliest(entry[node].due);
+    endfunction
+
     // A node shown on the return port must be due
     function automatic string check_shown(input int node, input longint now);
       if (!entry.exists(node) || entry[node].returned)
         return $sformatf("node %0d shown for return while not parked", node);
-      if (now < wheel_earliest(entry[node].due))
+      if (now < entry[node].due)
+        return $sformatf("node %0d shown at %0d, before its due time %0d", node, now, entry[node].due);
+      if (now < earliest_of(node))
         return $sformatf("node %0d shown at %0d, %0d cycles before its slot starts (due %0d)", node,
-                         now, wheel_earliest(entry[node].due) - now, entry[node].due);
+                         now, earliest_of(node) - now, entry[node].due);
       return "";
     endfunction
 
@@ -175,8 +180,8 @@
       if (message != "") return message;
       message = check_order(node);
       drop_order(node);
-      lateness = now - ((wheel_earliest(entry[node].due) > entry[node].parked_at) ?
-                            wheel_earliest(entry[node].due) : entry[node].parked_at);
+      lateness = now - ((earliest_of(node) > entry[node].parked_at) ? earliest_of(node) :
+                                                                          entry[node].parked_at);
       returns++;
       if (entry[node].unlinking) entry[node].returned = 1'b1;
       else entry.delete(node);

@@ -7,7 +7,8 @@ module tb;
   localparam int SMALL_NODES = 64;
   localparam int FULL_NODES = 4096;
   localparam int NODE_BITS = $clog2(FULL_NODES);
-  localparam int SMALL_NODE_BITS = $clog2(SMALL_NODES);
+  localparam int SIZES = 4;
+  localparam int SIZE_NODES[SIZES] = '{16, 64, 256, 4096};
   localparam int RESET_CYCLES = 8;
   localparam int INIT_LIMIT = 20000;
   localparam int QUIET_CYCLES = 300;
@@ -15,14 +16,15 @@ module tb;
   // Clock, reset and size select
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  bit full = 1'b0;
-  logic clk_small;
-  logic clk_full;
+  int size_index = 1;
+  logic [SIZES-1:0] size_clk;
   longint cycle = 0;
 
   always #1 clk = ~clk;
-  assign clk_small = clk & ~full;
-  assign clk_full = clk & full;
+
+  always_comb begin
+    for (int index = 0; index < SIZES; index++) size_clk[index] = clk & (size_index == index);
+  end
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -46,7 +48,7 @@ module tb;
   logic [NODE_BITS-1:0] unlink_node = '0;
   logic return_ready = 1'b0;
 
-  // Outputs of both sizes
+  // Outputs of every size
   typedef struct packed {
     logic                 init_done;
     logic                 park_ready;
@@ -57,55 +59,40 @@ module tb;
     logic [NODE_BITS-1:0] return_node;
   } dut_out_t;
 
-  dut_out_t small_out;
-  dut_out_t full_out;
+  dut_out_t size_out[SIZES];
   dut_out_t dut;
-  logic [SMALL_NODE_BITS-1:0] small_return_node;
 
-  assign small_out.return_node = NODE_BITS'(small_return_node);
-  assign dut = full ? full_out : small_out;
+  assign dut = size_out[size_index];
 
-  stm_wheel #(
-      .NODES(SMALL_NODES)
-  ) u_small (
-      .i_clk(clk_small),
-      .i_rst_n(rst_n),
-      .i_now(now),
-      .i_park_valid(park_valid),
-      .i_park_node(park_node[SMALL_NODE_BITS-1:0]),
-      .i_park_due(park_due),
-      .o_park_ready(small_out.park_ready),
-      .i_unlink_valid(unlink_valid),
-      .i_unlink_node(unlink_node[SMALL_NODE_BITS-1:0]),
-      .o_unlink_ready(small_out.unlink_ready),
-      .o_unlink_done(small_out.unlink_done),
-      .o_unlink_found(small_out.unlink_found),
-      .o_return_valid(small_out.return_valid),
-      .o_return_node(small_return_node),
-      .i_return_ready(return_ready),
-      .o_init_done(small_out.init_done)
-  );
+  // One wheel per size, clocked only while selected
+  for (genvar size = 0; size < SIZES; size++) begin : g_size
+    localparam int NODES = SIZE_NODES[size];
+    localparam int BITS = $clog2(NODES);
+    logic [BITS-1:0] return_node;
 
-  stm_wheel #(
-      .NODES(FULL_NODES)
-  ) u_full (
-      .i_clk(clk_full),
-      .i_rst_n(rst_n),
-      .i_now(now),
-      .i_park_valid(park_valid),
-      .i_park_node(park_node),
-      .i_park_due(park_due),
-      .o_park_ready(full_out.park_ready),
-      .i_unlink_valid(unlink_valid),
-      .i_unlink_node(unlink_node),
-      .o_unlink_ready(full_out.unlink_ready),
-      .o_unlink_done(full_out.unlink_done),
-      .o_unlink_found(full_out.unlink_found),
-      .o_return_valid(full_out.return_valid),
-      .o_return_node(full_out.return_node),
-      .i_return_ready(return_ready),
-      .o_init_done(full_out.init_done)
-  );
+    assign size_out[size].return_node = NODE_BITS'(return_node);
+
+    stm_wheel #(
+        .NODES(NODES)
+    ) u_wheel (
+        .i_clk(size_clk[size]),
+        .i_rst_n(rst_n),
+        .i_now(now),
+        .i_park_valid(park_valid),
+        .i_park_node(park_node[BITS-1:0]),
+        .i_park_due(park_due),
+        .o_park_ready(size_out[size].park_ready),
+        .i_unlink_valid(unlink_valid),
+        .i_unlink_node(unlink_node[BITS-1:0]),
+        .o_unlink_ready(size_out[size].unlink_ready),
+        .o_unlink_done(size_out[size].unlink_done),
+        .o_unlink_found(size_out[size].unlink_found),
+        .o_return_valid(size_out[size].return_valid),
+        .o_return_node(return_node),
+        .i_return_ready(return_ready),
+        .o_init_done(size_out[size].init_done)
+    );
+  end
 
   // Scripted requests, each presented from its time on
   typedef struct {
@@ -150,6 +137,7 @@ module tb;
   int weight_window = 0;
   longint window_start = 0;
   longint window_span = 1;
+  longint near_span = 1500;
 
   // Bench state
   park_request_t park_script[$];
@@ -224,7 +212,7 @@ module tb;
     int draw = $urandom_range(total - 1, 0);
     if (draw < weight_past) return base - random_span(1, 5000);
     draw -= weight_past;
-    if (draw < weight_near) return base + random_span(0, 1500);
+    if (draw < weight_near) return base + random_span(0, near_span);
     draw -= weight_near;
     if (draw < weight_fine) return base + random_span(0, WHEEL_FINE_SPAN - 1);
     draw -= weight_fine;
@@ -255,7 +243,7 @@ module tb;
       previous_slot = return_log_slot[index];
     end
     if (slot_start >= time_base && now - time_base < ready_low_count.size())
-      stalled = ready_low_count[now - time_base] - ready_low_count[slot_start - time_base];
+      stalled = ready_low_count[now-time_base] - ready_low_count[slot_start-time_base];
     return 8 * slots + ahead + stalled;
   endfunction
 
@@ -263,8 +251,27 @@ module tb;
   always @(posedge clk) begin
     if (rst_n && model != null) begin
       if (ready_low_count.size() == 0) time_base = time_now;
-      ready_low_count.push_back(((ready_low_count.size() == 0) ? 0 :
-                                 ready_low_count[$]) + (return_ready ? 0 : 1));
+      ready_low_count.push_back(
+          ((ready_low_count.size() == 0) ? 0 : ready_low_count[$]) + (return_ready ? 0 : 1));
+    end
+  end
+
+  // Check that no park waits, and how far the oldest parked slot lags the time
+  bit park_rate_check = 1'b0;
+  longint park_offers = 0;
+  longint park_waits = 0;
+  longint worst_lag = 0;
+
+  always @(posedge clk) begin
+    longint oldest;
+    if (rst_n && park_rate_check && dut.init_done) begin
+      if (park_valid) park_offers++;
+      if (park_valid && !dut.park_ready) begin
+        park_waits++;
+        note($sformatf("park of node %0d waits with no unlink in flight", park_node));
+      end
+      if (model.slot_order.first(oldest) && wheel_fine_number(time_now) - oldest > worst_lag)
+        worst_lag = wheel_fine_number(time_now) - oldest;
     end
   end
 
@@ -284,11 +291,11 @@ module tb;
     unlink_request_t unlink_item;
 
     if (!rst_n) begin
-      park_valid <= 1'b0;
+      park_valid   <= 1'b0;
       unlink_valid <= 1'b0;
       return_ready <= 1'b0;
     end else begin
-      park_taken = park_valid && dut.park_ready;
+      park_taken   = park_valid && dut.park_ready;
       unlink_taken = unlink_valid && dut.unlink_ready;
       return_taken = dut.return_valid && return_ready;
 
@@ -296,10 +303,19 @@ module tb;
       if (park_taken) begin
         note(model.park(int'(park_node), park_due, time_now));
         if (int'(park_node) == trace_node)
-          $display("trace: node %0d parked at %0d due %0d, %0d parked nodes due", trace_node, time_now,
-                   model.due_of(trace_node), model.due_by(time_now));
+          $display(
+              "trace: node %0d parked at %0d due %0d, %0d parked nodes due",
+              trace_node,
+              time_now,
+              model.due_of(
+                  trace_node
+              ),
+              model.due_by(
+                  time_now
+              )
+          );
         reserved[park_node] = 1'b0;
-        outcome[park_node] = OUTCOME_NONE;
+        outcome[park_node]  = OUTCOME_NONE;
       end
 
       // Start an unlink
@@ -315,27 +331,43 @@ module tb;
         node = int'(dut.return_node);
         if (return_taken) begin
           if (node == trace_node) $display("trace: node %0d returned at %0d", node, time_now);
-          past = 1'b0;
+          past   = 1'b0;
           coarse = 1'b0;
           if (model.is_parked(node)) begin
-            past = model.entry[node].past_due;
+            past   = model.entry[node].past_due;
             coarse = wheel_is_coarse(model.entry[node].due, model.entry[node].parked_at);
           end
-          if (lateness_check && model.is_parked(node) &&
-              model.entry[node].parked_at < wheel_earliest(model.entry[node].due)) begin
+          if (lateness_check && model.is_parked(
+                  node
+              ) && model.entry[node].parked_at < wheel_earliest(
+                  model.entry[node].due
+              )) begin
             slot_start = wheel_earliest(model.entry[node].due);
             if (time_now - slot_start > return_bound(slot_start, time_now))
-              note($sformatf("node %0d returned %0d cycles after its slot start, bound %0d", node,
-                             time_now - slot_start, return_bound(slot_start, time_now)));
+              note($sformatf(
+                   "node %0d returned %0d cycles after its slot start, bound %0d",
+                   node,
+                   time_now - slot_start,
+                   return_bound(
+                       slot_start, time_now
+                   )
+                   ));
           end
           if (model.is_parked(node)) begin
             return_log_time.push_back(time_now);
-            return_log_slot.push_back(wheel_fine_number(model.entry[node].due));
+            return_log_slot.push_back(wheel_due_slot(model.entry[node].due));
           end
           note(model.return_node(node, time_now, lateness));
           if (lateness > 100 && trace_node == -2)
-            $display("trace: node %0d returned %0d cycles late at %0d, %0d parked nodes due", node,
-                     lateness, time_now, model.due_by(time_now));
+            $display(
+                "trace: node %0d returned %0d cycles late at %0d, %0d parked nodes due",
+                node,
+                lateness,
+                time_now,
+                model.due_by(
+                    time_now
+                )
+            );
           if (lateness_record) record_lateness(lateness, past, coarse);
           outcome[node] = OUTCOME_RETURNED;
           returned_at[node] = time_now;
@@ -366,16 +398,16 @@ module tb;
           if (park_script[0].at <= time_now + 1) begin
             park_item = park_script.pop_front();
             park_valid <= 1'b1;
-            park_node <= NODE_BITS'(park_item.node);
-            park_due <= park_item.due[31:0];
+            park_node  <= NODE_BITS'(park_item.node);
+            park_due   <= park_item.due[31:0];
           end
         end else if (park_percent != 0 && $urandom_range(99, 0) < park_percent) begin
           node = pick_idle();
           if (node >= 0) begin
             reserved[node] = 1'b1;
             park_valid <= 1'b1;
-            park_node <= NODE_BITS'(node);
-            park_due <= random_due(time_now + 1);
+            park_node  <= NODE_BITS'(node);
+            park_due   <= random_due(time_now + 1);
           end
         end
       end
@@ -391,21 +423,24 @@ module tb;
           unlink_item = unlink_script.pop_front();
           if (unlinkable(unlink_item.node)) begin
             unlink_valid <= 1'b1;
-            unlink_node <= NODE_BITS'(unlink_item.node);
+            unlink_node  <= NODE_BITS'(unlink_item.node);
           end else begin
             unlinks_skipped++;
           end
-        end else if (race_percent != 0 && dut.return_valid && !return_taken &&
-                     unlinkable(int'(dut.return_node)) && $urandom_range(99, 0) < race_percent) begin
+        end else if (race_percent != 0 && dut.return_valid && !return_taken && unlinkable(
+                int'(dut.return_node)
+            ) && $urandom_range(
+                99, 0
+            ) < race_percent) begin
           unlink_valid <= 1'b1;
-          unlink_node <= dut.return_node;
-          race_ready_set = 1'b1;
+          unlink_node  <= dut.return_node;
+          race_ready_set   = 1'b1;
           race_ready_value = $urandom_range(1, 0);
         end else if (unlink_percent != 0 && $urandom_range(99, 0) < unlink_percent) begin
           node = pick_parked();
           if (node >= 0) begin
             unlink_valid <= 1'b1;
-            unlink_node <= NODE_BITS'(node);
+            unlink_node  <= NODE_BITS'(node);
           end
         end
       end
@@ -421,7 +456,8 @@ module tb;
   // Watchdog
   always @(posedge clk) begin
     if (cycle - test_start > watchdog_limit) begin
-      $display("watchdog: %0d cycles, %0d nodes still parked", watchdog_limit, model.parked_count());
+      $display("watchdog: %0d cycles, %0d nodes still parked", watchdog_limit,
+               model.parked_count());
       $display("TEST FAILED: watchdog after %0d cycles", watchdog_limit);
       $finish;
     end
@@ -451,9 +487,14 @@ module tb;
     $display("sweep after reset took %0d cycles", cycle - start);
   endtask
 
-  task automatic start(input bit use_full, input longint start_time);
-    full = use_full;
-    nodes = use_full ? FULL_NODES : SMALL_NODES;
+  task automatic start_size(input int size_nodes, input longint start_time);
+    size_index = -1;
+    foreach (SIZE_NODES[index]) if (SIZE_NODES[index] == size_nodes) size_index = index;
+    if (size_index < 0) begin
+      $display("TEST FAILED: no wheel of %0d nodes in the bench", size_nodes);
+      $finish;
+    end
+    nodes = size_nodes;
     model = new(nodes);
     reserved = new[nodes];
     outcome = new[nodes];
@@ -462,6 +503,10 @@ module tb;
     $display("%s: %0d nodes, seed %0d, cycle count starts at 0x%08h", test_name, nodes, seed,
              32'(start_time));
     reset_wheel();
+  endtask
+
+  task automatic start(input bit use_full, input longint start_time);
+    start_size(use_full ? FULL_NODES : SMALL_NODES, start_time);
   endtask
 
   // Wait until a condition on the model holds, with a limit
@@ -504,7 +549,8 @@ module tb;
       if (cycle - start > 20000) break;
     end
     foreach (model.entry[node]) begin
-      if (model.entry[node].owed) note($sformatf("node %0d: unlink not found, never returned", node));
+      if (model.entry[node].owed)
+        note($sformatf("node %0d: unlink not found, never returned", node));
       else note($sformatf("node %0d still parked after the drain", node));
     end
     if (unlink_fifo.size() != 0) note($sformatf("%0d unlinks never done", unlink_fifo.size()));
@@ -535,17 +581,19 @@ module tb;
     $display("MEASURE lateness_%s count %0d min %0d mean %0.1f median %0d p99 %0d max %0d", name,
              sorted.size(), sorted[0], real'(sum) / sorted.size(), sorted[sorted.size()/2],
              sorted[(sorted.size()*99)/100], sorted[sorted.size()-1]);
-    $display("MEASURE lateness_%s histogram <0:%0d 0-63:%0d 64-127:%0d 128-255:%0d 256-1023:%0d >=1024:%0d",
-             name, buckets[0], buckets[1], buckets[2], buckets[3], buckets[4], buckets[5]);
+    $display(
+        "MEASURE lateness_%s histogram <0:%0d 0-63:%0d 64-127:%0d 128-255:%0d 256-1023:%0d >=1024:%0d",
+        name, buckets[0], buckets[1], buckets[2], buckets[3], buckets[4], buckets[5]);
   endfunction
 
   task automatic finish_test();
     measure("fine", lateness_fine);
     measure("coarse", lateness_coarse);
     measure("past_due", lateness_past);
-    $display("parks %0d (coarse %0d, due at park %0d), returns %0d, unlinks %0d found %0d missed %0d",
-             model.parks, model.coarse_parks, model.past_parks, model.returns, unlinks_sent,
-             model.unlinks_found, model.unlinks_missed);
+    $display(
+        "parks %0d (coarse %0d, due at park %0d), returns %0d, unlinks %0d found %0d missed %0d",
+        model.parks, model.coarse_parks, model.past_parks, model.returns, unlinks_sent,
+        model.unlinks_found, model.unlinks_missed);
     $display("unlinks meeting their return %0d, returns shown but not taken %0d", race_meets,
              shown_not_taken);
     if (errors == 0) $display("TEST PASSED");
@@ -569,7 +617,7 @@ module tb;
   endfunction
 
   function automatic longint slot_start_after(input longint time_value, input int slots);
-    return wheel_earliest(time_value) + longint'(slots) * WHEEL_FINE_CYCLES;
+    return wheel_fine_number(time_value) * WHEEL_FINE_CYCLES + longint'(slots) * WHEEL_FINE_CYCLES;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -590,8 +638,8 @@ module tb;
   endtask
 
   // Random parks over all horizons with unlinks and backpressure
-  task automatic test_random(input bit use_full, input longint cycles, input int stall);
-    start(use_full, {$urandom(), $urandom()} & 64'h0000_0000_FFFF_FFFF);
+  task automatic test_random(input int size_nodes, input longint cycles, input int stall);
+    start_size(size_nodes, {$urandom(), $urandom()} & 64'h0000_0000_FFFF_FFFF);
     ram_stall_percent = stall;
     void'($value$plusargs("STALL=%d", ram_stall_percent));
     weight_past = 10;
@@ -599,13 +647,13 @@ module tb;
     weight_fine = 30;
     weight_coarse = 8;
     weight_far = 6;
-    park_percent = use_full ? 60 : 35;
+    park_percent = (size_nodes >= FULL_NODES) ? 60 : 35;
     unlink_percent = 4;
     race_percent = 20;
     ready_percent = 70;
     run_for(cycles);
     ready_percent = 100;
-    park_percent = 0;
+    park_percent  = 0;
     wait_cycles(2000);
     drain_and_check();
   endtask
@@ -628,18 +676,19 @@ module tb;
              window_start, window_span, fine_from);
 
     // Run short traffic on the other nodes, then join the window through the fine wheel
-    weight_past = 10;
-    weight_near = 90;
-    park_percent = 10;
-    race_percent = 10;
+    weight_past   = 10;
+    weight_near   = 90;
+    park_percent  = 10;
+    race_percent  = 10;
     ready_percent = 85;
     run_for(fine_from - time_now);
     weight_window = 4;
     run_for(window_start + window_span - time_now + 2000);
-    park_percent = 0;
+    park_percent  = 0;
     ready_percent = 100;
     wait_cycles(3000);
-    if (model.coarse_parks < 24) note($sformatf("only %0d parks went to the coarse wheel", model.coarse_parks));
+    if (model.coarse_parks < 24)
+      note($sformatf("only %0d parks went to the coarse wheel", model.coarse_parks));
     if (lateness_coarse.size() == 0) note("no coarse park was returned");
     drain_and_check();
   endtask
@@ -660,7 +709,8 @@ module tb;
     ready_percent = use_full ? 90 : 35;
 
     // Fill one slot and the next
-    for (int index = 0; index < first_count; index++) script_park(index, slot + $urandom_range(63, 0));
+    for (int index = 0; index < first_count; index++)
+      script_park(index, slot + $urandom_range(63, 0));
     for (int index = 0; index < second_count; index++)
       script_park(first_count + index, slot + 64 + $urandom_range(63, 0));
     $display("parking %0d nodes in the slot at %0d and %0d in the next", first_count, slot,
@@ -668,8 +718,9 @@ module tb;
     wait_parked_at_most(0, 40000);
     for (int index = 0; index < first_count; index++)
       if (returned_at[index] >= slot + 64) carried++;
-    $display("MEASURE overflow carried %0d of %0d nodes past their slot, last return %0d cycles after the slot start",
-             carried, first_count, last_return_time - slot);
+    $display(
+        "MEASURE overflow carried %0d of %0d nodes past their slot, last return %0d cycles after the slot start",
+        carried, first_count, last_return_time - slot);
     if (carried == 0) note("the first slot drained within its own time, so nothing was carried");
 
     // Fill one slot with ready held high and measure the drain rate
@@ -698,25 +749,54 @@ module tb;
       unlink_script.push_back('{node: node, at: wheel_earliest(due) + offset});
       wait_scripts_done();
       while (model.is_parked(node)) @(negedge clk);
-      $display("unlink at slot start %0d: %s", offset,
-               (outcome[node] == OUTCOME_FOUND) ? "found" :
-               (outcome[node] == OUTCOME_RETURNED) ? "returned" : "none");
+      $display(
+          "unlink at slot start %0d: %s", offset,
+          (outcome[node] == OUTCOME_FOUND) ? "found" : (outcome[node] == OUTCOME_RETURNED) ? "returned" : "none");
       if (outcome[node] == OUTCOME_NONE) note($sformatf("unlink at %0d left no outcome", offset));
       if (outcome[node] == OUTCOME_RETURNED && switch_offset == 99) switch_offset = offset;
       if (outcome[node] == OUTCOME_FOUND && switch_offset != 99)
-        note($sformatf("unlink at %0d found the node after one at %0d lost it", offset,
-                       switch_offset));
+        note($sformatf(
+             "unlink at %0d found the node after one at %0d lost it", offset, switch_offset));
     end
     $display("MEASURE race first unlink offset that loses to the return %0d", switch_offset);
 
     // Hold ready low and meet the shown node with an unlink
-    ready_force = -1;
+    ready_force   = -1;
     ready_percent = 0;
-    race_percent = 100;
-    weight_near = 1;
-    park_percent = 20;
+    race_percent  = 100;
+    weight_near   = 1;
+    park_percent  = 20;
     run_for(6000);
     if (race_meets == 0) note("no unlink met a return in one cycle");
+    drain_and_check();
+  endtask
+
+  // A park in every cycle across many slot advances while the drain falls behind
+  task automatic test_park_rate(input int size_nodes, input longint cycles, input int ready,
+                                input longint span);
+    longint offers_before;
+    longint start_cycle;
+    start_size(size_nodes, {$urandom(), $urandom()} & 64'h0000_0000_FFFF_FFFF);
+    weight_past = 30;
+    weight_near = 70;
+    near_span = span;
+    park_percent = 100;
+    ready_percent = ready;
+    park_rate_check = 1'b1;
+    start_cycle = cycle;
+    run_for(cycles);
+    offers_before = park_offers;
+    park_percent  = 0;
+    wait_scripts_done();
+    park_rate_check = 1'b0;
+    $display(
+        "MEASURE park_rate %0d parks offered in %0d cycles, %0d waited, oldest parked slot up to %0d slots behind",
+        offers_before, cycle - start_cycle, park_waits, worst_lag);
+    if (offers_before < cycles - 8)
+      note($sformatf("parks offered in only %0d of %0d cycles", offers_before, cycles));
+    if (worst_lag < 2) note("the drain never fell two slots behind");
+    ready_percent = 100;
+    wait_cycles(2000);
     drain_and_check();
   endtask
 
@@ -736,23 +816,26 @@ module tb;
       wait_parked_at_most(0, 1000);
       if (returned_at[2] - (slot + offset) > worst) worst = returned_at[2] - (slot + offset);
       if (returned_at[2] >= slot + WHEEL_FINE_CYCLES)
-        $display("park at slot offset %0d: returned %0d cycles after the slot ends", offset,
-                 returned_at[2] - slot - WHEEL_FINE_CYCLES);
+        $display(
+            "park at slot offset %0d: returned %0d cycles after the slot ends",
+            offset,
+            returned_at[2] - slot - WHEEL_FINE_CYCLES
+        );
     end
     $display("MEASURE current_slot worst return %0d cycles after the park", worst);
     drain_and_check();
   endtask
 
   // Lateness in an uncongested wheel against the documented bound
-  task automatic test_lateness(input bit use_full);
-    start(use_full, 64'h0123_4000);
+  task automatic test_lateness(input int size_nodes);
+    start_size(size_nodes, 64'h0123_4000);
     lateness_check = 1'b1;
     ready_force = 1;
     weight_past = 10;
     weight_near = 60;
     weight_fine = 30;
     park_percent = 4;
-    run_for(use_full ? 80000 : 40000);
+    run_for((size_nodes >= FULL_NODES) ? 80000 : 40000);
     park_percent = 0;
     wait_cycles(2000);
     lateness_check = 1'b0;
@@ -800,18 +883,23 @@ module tb;
 
     case (test_name)
       "smoke": test_smoke();
-      "random": test_random(1'b0, 30000, 0);
-      "stall": test_random(1'b0, 30000, 40);
+      "random": test_random(SMALL_NODES, 30000, 0);
+      "stall": test_random(SMALL_NODES, 30000, 40);
+      "random_16": test_random(16, 30000, 0);
+      "random_256": test_random(256, 30000, 10);
+      "lateness_256": test_lateness(256);
+      "park_rate": test_park_rate(FULL_NODES, 10000, 70, 1500);
+      "park_rate_256": test_park_rate(256, 2000, 97, 64);
       "coarse": test_coarse(64'h0004_0000 - 3000);
       "wrap": test_coarse(64'h1_0000_0000 - WHEEL_FINE_SPAN - 4000);
       "overflow": test_overflow(1'b0);
       "race": test_race();
-      "lateness": test_lateness(1'b0);
+      "lateness": test_lateness(SMALL_NODES);
       "current_slot": test_current_slot();
       "reset": test_reset();
-      "full_random": test_random(1'b1, 20000, 10);
+      "full_random": test_random(FULL_NODES, 20000, 10);
       "full_overflow": test_overflow(1'b1);
-      "full_lateness": test_lateness(1'b1);
+      "full_lateness": test_lateness(FULL_NODES);
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $finish;

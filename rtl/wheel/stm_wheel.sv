@@ -14,10 +14,7 @@ module stm_wheel #(
     input  logic [TIME_W-1:0] i_now,
     input  logic              i_park_valid,
     input  logic [NODE_W-1:0] i_park_node,
-    // Only the fine slot of a due time matters, so its low bits go unread
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [TIME_W-1:0] i_park_due,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic              o_park_ready,
     input  logic              i_unlink_valid,
     input  logic [NODE_W-1:0] i_unlink_node,
@@ -36,17 +33,14 @@ module stm_wheel #(
   localparam int TICK_W = TIME_W - FINE_SHIFT;
   localparam int SPAN_W = TICK_W - SLOT_W;
   localparam int SEQ_W = TIME_W;
-  localparam int LISTS = FINE_SLOTS + COARSE_SLOTS + 1;
-  localparam int LIST_W = $clog2(LISTS);
-  localparam int STAGING = FINE_SLOTS + COARSE_SLOTS;
-  localparam int LIST_SPACE = 1 << LIST_W;
+  localparam int RAM_LISTS = FINE_SLOTS + COARSE_SLOTS;
+  localparam int RAM_LIST_W = $clog2(RAM_LISTS);
+  localparam int LIST_W = RAM_LIST_W + 1;
+  localparam int STAGING = 1 << RAM_LIST_W;
   localparam int ENTRY_W = NODE_W + SEQ_W + SLOT_W;
   localparam int INFO_W = LIST_W + 1;
   localparam int OPS_DEPTH = 4;
   localparam int OPS_W = $clog2(OPS_DEPTH);
-  localparam int RAM_QUEUE = 8;
-  localparam int RAM_HOLD = RAM_QUEUE / 2;
-  localparam int RAM_LEVEL_W = $clog2(RAM_QUEUE + 1);
 
   typedef struct packed {
     logic [NODE_W-1:0] node;
@@ -64,7 +58,7 @@ module stm_wheel #(
     logic              lane;
   } info_t;
 
-  localparam int LISTS_W = $bits(lists_t);
+  localparam int WORD_W = $bits(lists_t);
 
   typedef enum logic [1:0] {
     OP_PARK   = 2'd0,
@@ -80,18 +74,6 @@ module stm_wheel #(
     logic              fresh;
   } op_t;
 
-  // Slot upkeep: advance the drain, open and close the cascade
-  typedef enum logic [1:0] {
-    KEEP_IDLE = 2'd0,
-    KEEP_HOLD = 2'd1,
-    KEEP_LOAD = 2'd2
-  } keep_state_e;
-
-  typedef enum logic {
-    JOB_ADVANCE = 1'b0,
-    JOB_OPEN    = 1'b1
-  } keep_job_e;
-
   // Elaboration checks
   if (COARSE_CYCLES != FINE_SLOTS * FINE_CYCLES) begin : g_bad_spans
     $error("A coarse slot must span the fine wheel exactly");
@@ -102,14 +84,17 @@ module stm_wheel #(
   end
 
   // Init
-  logic [5:0] ram_init_done;
   logic init_done_r;
+  logic mem_init_done;
+  logic ram_hold;
 
   // Node state
   logic [NODES-1:0] parked_r;
-  logic [LIST_SPACE-1:0] listed0_r;
-  logic [LIST_SPACE-1:0] listed1_r;
-  logic [LIST_SPACE-1:0] toggle_r;
+  logic [RAM_LISTS-1:0] listed0_r;
+  logic [RAM_LISTS-1:0] listed1_r;
+  logic [RAM_LISTS-1:0] toggle_r;
+  logic [1:0] staging_listed_r;
+  logic staging_toggle_r;
 
   // Op queue
   op_t ops_r[OPS_DEPTH];
@@ -120,27 +105,30 @@ module stm_wheel #(
   logic unlink_take;
   logic [OPS_W-1:0] unlink_slot;
   op_t ops_head;
+  // Only the slot of a rounded due time matters, so its low bits go unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [TIME_W-1:0] park_round;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [TICK_W-1:0] park_tick;
-  logic [TICK_W-1:0] park_ahead;
+  logic [TIME_W-1:0] park_ahead;
+  logic park_fresh;
   logic [TICK_W-1:0] park_delta;
   logic [OPS_DEPTH-1:0] ops_used;
-  logic [OPS_DEPTH-1:0] ops_due;
   logic [OPS_DEPTH-1:0] ops_hold;
   logic [TICK_W-1:0] ops_delta[OPS_DEPTH];
-  logic due_waiting;
+  logic [TICK_W-1:0] b1_hold_delta;
+  logic [TICK_W-1:0] b2_hold_delta;
+  logic [TICK_W-1:0] c_hold_delta;
   logic drain_hold;
 
   // Issue
   logic move_valid_r;
   entry_t move_entry_r;
-  logic issue;
-  logic issue_move;
   logic issue_ops;
+  logic issue_move;
+  logic issue;
   logic hazard;
-  logic ram_hold;
-  logic [5:0] ram_holds;
-  logic [5:0] ram_wr_ready;
-  logic [5:0][RAM_LEVEL_W-1:0] ram_levels;
+  logic unlink_block;
   op_t issue_op;
   logic [SLOT_W-1:0] issue_slot;
 
@@ -152,20 +140,20 @@ module stm_wheel #(
   logic [INFO_W-1:0] info_rd_raw;
   logic [LIST_W-1:0] b1_list;
   logic b1_lane;
+  logic b1_drain;
   logic b2_valid_r;
   op_t b2_op_r;
   logic [SLOT_W-1:0] b2_slot_r;
   logic [LIST_W-1:0] b2_list_r;
   logic b2_lane_r;
+  logic b2_drain_r;
   logic c_valid_r;
-  // The final stage no longer needs the due time carried in the op
-  /* verilator lint_off UNUSEDSIGNAL */
   op_t c_op_r;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [SLOT_W-1:0] c_slot_r;
   logic [LIST_W-1:0] c_list_r;
   logic c_lane_r;
-  logic pipe_empty;
+  logic c_drain_r;
+  logic b2_unlink;
 
   // Park classification
   logic [TICK_W-1:0] due_delta;
@@ -173,45 +161,42 @@ module stm_wheel #(
   logic [SPAN_W-1:0] drain_span;
   logic [SLOT_W-1:0] drain_slot;
   logic drain_half;
+  logic park_to_drain;
   logic [LIST_W-1:0] park_list;
   logic [LIST_W-1:0] move_list;
 
-  // Drain and cascade
+  // Slot upkeep
   logic [TICK_W-1:0] drain_tick_r;
   logic [TICK_W-1:0] now_tick;
   logic [TICK_W-1:0] lag;
+  logic slot_ending;
+  logic time_ready;
+  logic half_ready;
   logic cascade_done_r;
   logic cascade_open_r;
   logic [LIST_W-1:0] cascade_list_r;
   logic [LIST_W-1:0] cascade_source;
-  keep_state_e keep_state_r;
-  keep_job_e keep_job_r;
-  logic keep_stall;
-  logic slot_ending;
-  logic drain_idle;
-  logic load_empty_r;
+  logic cascade_bound;
+  logic moves_in_flight;
+  logic drain_clear;
   logic advance_want;
-  logic advance_ready;
   logic open_want;
-  logic close_want;
-  logic keep_want;
-  logic keep_act;
   logic pick_advance;
   logic pick_open;
   logic pick_close;
-  logic lists_rd_keep;
-  logic [LIST_W-1:0] keep_list;
-  logic drain_load;
-  logic cascade_load;
-  logic moves_in_flight;
+  logic keep_rd_en;
+  logic [LIST_W-1:0] keep_rd_addr;
+  logic drain_load_r;
+  logic cascade_load_r;
+  logic [LIST_W-1:0] load_list_r;
+  logic [1:0] load_valid;
+  lists_t keep_rd;
 
   // RAM ports
   logic info_rd_en;
   logic info_wr_en;
   logic [NODE_W-1:0] info_wr_addr;
   info_t info_wr_data;
-  logic lists_rd_en;
-  logic [LIST_W-1:0] lists_rd_addr;
   lists_t lists_rd;
   logic lists_wr_en;
   logic [LIST_W-1:0] lists_wr_addr;
@@ -250,17 +235,19 @@ module stm_wheel #(
   logic [1:0][NODE_W-1:0] cascade_head;
   logic [1:0][NODE_W-1:0] cascade_tail;
   logic [1:0][ENTRY_W-1:0] load_head;
-  logic [1:0][NODE_W-1:0] load_tail;
-  logic [1:0] load_valid;
 
   // Final stage
   logic c_park;
   logic c_move;
   logic c_unlink;
   logic c_append;
+  logic [LIST_W-1:0] c_target;
   logic c_in_drain;
   logic c_in_cascade;
+  logic c_loading;
   logic c_open;
+  logic [1:0] c_listed;
+  logic c_toggle;
   logic [1:0] c_valid;
   logic [1:0][NODE_W-1:0] c_head;
   logic [1:0][NODE_W-1:0] c_tail;
@@ -273,11 +260,13 @@ module stm_wheel #(
   logic c_take_out;
   logic c_is_head;
   logic c_is_tail;
+  logic c_lane;
+  logic c_set_listed;
+  logic c_clear_listed;
   logic append_drain;
   logic append_cascade;
   logic unlink_drain;
   logic unlink_cascade;
-  logic c_lane;
 
   // Return stage
   logic out_valid_r;
@@ -291,7 +280,7 @@ module stm_wheel #(
     if (!i_rst_n) begin
       init_done_r <= 1'b0;
     end else begin
-      init_done_r <= &ram_init_done;
+      init_done_r <= mem_init_done;
     end
   end
 
@@ -304,8 +293,11 @@ module stm_wheel #(
   assign unlink_take    = i_unlink_valid && o_unlink_ready;
   assign unlink_slot    = park_take ? ops_tail_r + 1'b1 : ops_tail_r;
   assign ops_head       = ops_r[ops_head_r];
-  assign park_tick      = i_park_due[TIME_W-1:FINE_SHIFT];
-  assign park_ahead     = park_tick - now_tick;
+  // File a park in the first slot that starts at or after its due time
+  assign park_round     = i_park_due + TIME_W'(FINE_CYCLES - 1);
+  assign park_tick      = park_round[TIME_W-1:FINE_SHIFT];
+  assign park_ahead     = i_park_due - i_now;
+  assign park_fresh     = !park_ahead[TIME_W-1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -327,7 +319,7 @@ module stm_wheel #(
           node: i_park_node,
           due: park_tick,
           seq: i_now,
-          fresh: !park_ahead[TICK_W-1]
+          fresh: park_fresh
       };
     end
     if (unlink_take) begin
@@ -341,34 +333,38 @@ module stm_wheel #(
     end
   end
 
-  // Find parks due at or before the drain slot, queued or arriving
+  // Hold the drain on its slot while a park made before the slot ended is on its way
   always_comb begin
     for (int index = 0; index < OPS_DEPTH; index++) begin
       ops_used[index] = (OPS_W + 1)'(OPS_W'(index) - ops_head_r) < ops_count_r;
       ops_delta[index] = ops_r[index].due - drain_tick_r;
-      ops_due[index] = ops_used[index] && ops_r[index].kind == OP_PARK &&
+      ops_hold[index] = ops_used[index] && ops_r[index].kind == OP_PARK && ops_r[index].fresh &&
           (ops_delta[index][TICK_W-1] || ops_delta[index] == '0);
-      ops_hold[index] = ops_due[index] && ops_r[index].fresh;
     end
-    park_delta  = park_tick - drain_tick_r;
+    park_delta = park_tick - drain_tick_r;
+    b1_hold_delta = b1_op_r.due - drain_tick_r;
+    b2_hold_delta = b2_op_r.due - drain_tick_r;
+    c_hold_delta = c_op_r.due - drain_tick_r;
 
-    // A park made before its slot ended must be filed while the drain is
-    // still on that slot, or it would sort behind the next slot's nodes
-    drain_hold  = (|ops_hold) || (park_take && lag == '0 && park_delta == '0);
-    due_waiting = (|ops_due) || (park_take && (park_delta[TICK_W-1] || park_delta == '0));
+    drain_hold = (|ops_hold) ||
+        (park_take && park_fresh && (park_delta[TICK_W-1] || park_delta == '0)) ||
+        (b1_valid_r && b1_op_r.kind == OP_PARK && b1_op_r.fresh &&
+         (b1_hold_delta[TICK_W-1] || b1_hold_delta == '0)) ||
+        (b2_valid_r && b2_op_r.kind == OP_PARK && b2_op_r.fresh &&
+         (b2_hold_delta[TICK_W-1] || b2_hold_delta == '0)) ||
+        (c_valid_r && c_op_r.kind == OP_PARK && c_op_r.fresh &&
+         (c_hold_delta[TICK_W-1] || c_hold_delta == '0));
   end
 
-  // Stall issue for RAM backpressure, slot upkeep and an unlink behind its own park
+  // Issue parks and unlinks first, moves in the cycles they leave free
   always_comb begin
-    ram_hold = |ram_holds;
     hazard = (ops_head.kind == OP_UNLINK) &&
         ((b1_valid_r && b1_op_r.kind != OP_UNLINK && b1_op_r.node == ops_head.node) ||
          (b2_valid_r && b2_op_r.kind != OP_UNLINK && b2_op_r.node == ops_head.node));
 
-    // Due parks go ahead of moves, which never target the drain slot
-    issue_ops = init_done_r && !ram_hold && !keep_stall && (ops_count_r != '0) && !hazard &&
-        (!move_valid_r || (|ops_due));
-    issue_move = init_done_r && !ram_hold && !keep_stall && move_valid_r && !issue_ops;
+    issue_ops = init_done_r && !ram_hold && (ops_count_r != '0) && !hazard &&
+        !(ops_head.kind == OP_UNLINK && unlink_block);
+    issue_move = init_done_r && !ram_hold && move_valid_r && !issue_ops;
     issue = issue_move || issue_ops;
     if (issue_move) begin
       issue_op = '{
@@ -401,29 +397,34 @@ module stm_wheel #(
   end
 
   always_ff @(posedge i_clk) begin
-    b1_op_r   <= issue_op;
-    b1_slot_r <= issue_slot;
-    b2_op_r   <= b1_op_r;
-    b2_slot_r <= b1_slot_r;
-    b2_list_r <= b1_list;
-    b2_lane_r <= b1_lane;
-    c_op_r    <= b2_op_r;
-    c_slot_r  <= b2_slot_r;
-    c_list_r  <= b2_list_r;
-    c_lane_r  <= b2_lane_r;
+    b1_op_r    <= issue_op;
+    b1_slot_r  <= issue_slot;
+    b2_op_r    <= b1_op_r;
+    b2_slot_r  <= b1_slot_r;
+    b2_list_r  <= b1_list;
+    b2_lane_r  <= b1_lane;
+    b2_drain_r <= b1_drain;
+    c_op_r     <= b2_op_r;
+    c_slot_r   <= b2_slot_r;
+    c_list_r   <= b2_list_r;
+    c_lane_r   <= b2_lane_r;
+    c_drain_r  <= b2_drain_r;
   end
 
-  assign pipe_empty = !b1_valid_r && !b2_valid_r && !c_valid_r;
+  assign b2_unlink = b2_valid_r && b2_op_r.kind == OP_UNLINK;
 
   // Classify a park against the drain position
   always_comb begin
     drain_span = drain_tick_r[TICK_W-1:SLOT_W];
     drain_slot = drain_tick_r[SLOT_W-1:0];
     drain_half = drain_slot[SLOT_W-1];
-    due_delta  = b1_op_r.due - drain_tick_r;
+    due_delta = b1_op_r.due - drain_tick_r;
     span_delta = b1_op_r.due[TICK_W-1:SLOT_W] - drain_span;
 
-    if (due_delta[TICK_W-1] || due_delta == '0) begin
+    // A park already due, or due in the drain slot, joins the drain wherever
+    // it is when the park reaches the last stage
+    park_to_drain = !b1_op_r.fresh || due_delta[TICK_W-1] || due_delta == '0;
+    if (park_to_drain) begin
       park_list = LIST_W'(drain_slot);
     end else if (span_delta == '0) begin
       if (b1_slot_r[SLOT_W-1] && !drain_half && !cascade_done_r) park_list = LIST_W'(STAGING);
@@ -439,11 +440,13 @@ module stm_wheel #(
     if (drain_half && b1_slot_r[SLOT_W-1]) move_list = LIST_W'(STAGING);
     else move_list = LIST_W'(b1_slot_r);
 
-    info_rd = '0;
+    info_rd  = '0;
+    b1_drain = 1'b0;
     case (b1_op_r.kind)
       OP_PARK: begin
-        b1_list = park_list;
-        b1_lane = 1'b0;
+        b1_list  = park_list;
+        b1_lane  = 1'b0;
+        b1_drain = park_to_drain;
       end
       OP_MOVE: begin
         b1_list = move_list;
@@ -457,10 +460,6 @@ module stm_wheel #(
     endcase
   end
 
-  // Read the list word for the op in B2, or for the slot upkeep
-  assign lists_rd_en   = (b2_valid_r && !lists_rd_keep) || lists_rd_keep;
-  assign lists_rd_addr = lists_rd_keep ? keep_list : b2_list_r;
-
   // Final stage decode
   always_comb begin
     c_park       = c_valid_r && c_op_r.kind == OP_PARK;
@@ -468,10 +467,29 @@ module stm_wheel #(
     c_unlink     = c_valid_r && c_op_r.kind == OP_UNLINK;
     c_append     = c_park || (c_move && parked_r[c_op_r.node]);
 
-    c_in_drain   = c_list_r == LIST_W'(drain_slot);
-    c_in_cascade = cascade_open_r && c_list_r == cascade_list_r;
+    // Resolve the drain target to the slot being drained now
+    c_target     = c_drain_r ? LIST_W'(drain_slot) : c_list_r;
+    c_in_drain   = c_drain_r || c_list_r == LIST_W'(drain_slot);
+    c_in_cascade = !c_in_drain && cascade_open_r && c_list_r == cascade_list_r;
+    c_loading    = (c_in_drain && drain_load_r) || (c_in_cascade && cascade_load_r);
     c_open       = c_in_drain || c_in_cascade;
-    if (c_in_drain) begin
+
+    if (c_target[LIST_W-1]) begin
+      c_listed = staging_listed_r;
+      c_toggle = staging_toggle_r;
+    end else begin
+      c_listed = {listed1_r[c_target[RAM_LIST_W-1:0]], listed0_r[c_target[RAM_LIST_W-1:0]]};
+      c_toggle = toggle_r[c_target[RAM_LIST_W-1:0]];
+    end
+
+    // A list loaded into its cursor in this cycle is taken from the word just read
+    if (c_loading) begin
+      c_valid = load_valid;
+      for (int lane = 0; lane < 2; lane++) begin
+        c_head[lane] = keep_rd.head[lane].node;
+      end
+      c_tail = keep_rd.tail;
+    end else if (c_in_drain) begin
       c_valid = drain_valid;
       c_head  = drain_head;
       c_tail  = drain_tail;
@@ -480,14 +498,14 @@ module stm_wheel #(
       c_head  = cascade_head;
       c_tail  = cascade_tail;
     end else begin
-      c_valid = {listed1_r[c_list_r], listed0_r[c_list_r]};
+      c_valid = c_listed;
       for (int lane = 0; lane < 2; lane++) begin
         c_head[lane] = lists_rd.head[lane].node;
       end
       c_tail = lists_rd.tail;
     end
 
-    c_park_lane = toggle_r[c_list_r];
+    c_park_lane = c_toggle;
     c_lane = c_append ? c_park_lane : c_lane_r;
     c_entry = '{node: c_op_r.node, seq: c_op_r.seq, slot: c_slot_r};
 
@@ -503,16 +521,18 @@ module stm_wheel #(
     c_is_tail = c_tail[c_lane] == c_op_r.node;
 
     append_drain = c_append && c_in_drain;
-    append_cascade = c_append && !c_in_drain && c_in_cascade;
+    append_cascade = c_append && c_in_cascade;
     unlink_drain = c_found && !c_in_transit && c_in_drain;
-    unlink_cascade = c_found && !c_in_transit && !c_in_drain && c_in_cascade;
+    unlink_cascade = c_found && !c_in_transit && c_in_cascade;
+    c_set_listed = c_append && !c_open;
+    c_clear_listed = c_found && !c_in_transit && !c_open && c_is_head && c_is_tail;
   end
 
   // Write the links of the final stage
   always_comb begin
     info_wr_en    = c_append;
     info_wr_addr  = c_op_r.node;
-    info_wr_data  = '{list: c_list_r, lane: c_park_lane};
+    info_wr_data  = '{list: c_target, lane: c_park_lane};
 
     next_wr_en    = 1'b0;
     next_wr_addr  = c_tail[c_lane];
@@ -522,7 +542,7 @@ module stm_wheel #(
     prev_wr_data  = c_tail[c_lane];
 
     lists_wr_en   = 1'b0;
-    lists_wr_addr = c_list_r;
+    lists_wr_addr = c_target;
     lists_wr_data = lists_rd;
 
     if (c_append) begin
@@ -559,19 +579,28 @@ module stm_wheel #(
       listed1_r <= '0;
       toggle_r  <= '0;
     end else begin
-      if (c_append) toggle_r[c_list_r] <= !c_park_lane;
-      if (c_append && !c_open) begin
-        if (c_lane) listed1_r[c_list_r] <= 1'b1;
-        else listed0_r[c_list_r] <= 1'b1;
+      if (c_append && !c_target[LIST_W-1]) toggle_r[c_target[RAM_LIST_W-1:0]] <= !c_park_lane;
+      if ((c_set_listed || c_clear_listed) && !c_target[LIST_W-1]) begin
+        if (c_lane) listed1_r[c_target[RAM_LIST_W-1:0]] <= c_set_listed;
+        else listed0_r[c_target[RAM_LIST_W-1:0]] <= c_set_listed;
       end
-      if (c_found && !c_in_transit && !c_open && c_is_head && c_is_tail) begin
-        if (c_lane) listed1_r[c_list_r] <= 1'b0;
-        else listed0_r[c_list_r] <= 1'b0;
+      if ((drain_load_r || cascade_load_r) && !load_list_r[LIST_W-1]) begin
+        listed0_r[load_list_r[RAM_LIST_W-1:0]] <= 1'b0;
+        listed1_r[load_list_r[RAM_LIST_W-1:0]] <= 1'b0;
       end
-      if (drain_load || cascade_load) begin
-        listed0_r[keep_list] <= 1'b0;
-        listed1_r[keep_list] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      staging_listed_r <= '0;
+      staging_toggle_r <= 1'b0;
+    end else begin
+      if (c_append && c_target[LIST_W-1]) staging_toggle_r <= !c_park_lane;
+      if ((c_set_listed || c_clear_listed) && c_target[LIST_W-1]) begin
+        staging_listed_r[c_lane] <= c_set_listed;
       end
+      if ((drain_load_r || cascade_load_r) && load_list_r[LIST_W-1]) staging_listed_r <= '0;
     end
   end
 
@@ -638,7 +667,7 @@ module stm_wheel #(
     if (cascade_pop) move_entry_r <= entry_t'(cascade_pop_entry);
   end
 
-  // Decide the next slot upkeep job
+  // Choose the slot upkeep of this cycle
   always_comb begin
     now_tick = i_now[TIME_W-1:FINE_SHIFT];
     lag = now_tick - drain_tick_r;
@@ -647,58 +676,55 @@ module stm_wheel #(
         (b1_valid_r && b1_op_r.kind == OP_MOVE) ||
         (b2_valid_r && b2_op_r.kind == OP_MOVE) ||
         (c_valid_r && c_op_r.kind == OP_MOVE);
+    cascade_bound =
+        (b1_valid_r && b1_op_r.kind != OP_UNLINK && !b1_drain && b1_list == cascade_list_r) ||
+        (b2_valid_r && b2_op_r.kind != OP_UNLINK && !b2_drain_r && b2_list_r == cascade_list_r) ||
+        (c_valid_r && c_op_r.kind != OP_UNLINK && !c_drain_r && c_list_r == cascade_list_r);
     cascade_source = drain_half ?
         LIST_W'(FINE_SLOTS) + LIST_W'(COARSE_W'(drain_span + 1'b1)) : LIST_W'(STAGING);
-    drain_load = keep_state_r == KEEP_LOAD && keep_job_r == JOB_ADVANCE;
-    cascade_load = keep_state_r == KEEP_LOAD && keep_job_r == JOB_OPEN;
 
-    drain_idle = drain_load ? load_empty_r : drain_empty;
-
-    // Ask for the advance in the last cycle of a slot, so the pipeline drains
-    // while the next slot starts. The drain leaves the last slot of a half only
-    // once that half's cascade is done.
-    advance_want = drain_idle && !drain_hold && !lag[TICK_W-1] && (lag != '0 || slot_ending) &&
-        (cascade_done_r || drain_slot[SLOT_W-2:0] != '1);
-    advance_ready = advance_want && lag != '0;
-    close_want = cascade_open_r && cascade_empty && !moves_in_flight;
-    open_want = !cascade_open_r && !cascade_done_r;
-    keep_want = advance_want || ((close_want || open_want) && !due_waiting);
-
-    // Pick the job once stages B1 to C are empty, the advance first
-    keep_act = keep_state_r == KEEP_HOLD && pipe_empty;
-    pick_advance = keep_act && advance_ready;
-    pick_close = keep_act && !advance_ready && close_want;
-    pick_open = keep_act && !advance_ready && !close_want && open_want;
-    lists_rd_keep = pick_advance || pick_open;
-
-    // Issue resumes in the cycle of the job unless another advance follows at once
-    keep_stall = 1'b0;
-    case (keep_state_r)
-      KEEP_HOLD: begin
-        if (!keep_act) keep_stall = 1'b1;
-        else if (pick_advance) keep_stall = lag != TICK_W'(1);
-        else if (!pick_close && !pick_open) keep_stall = advance_want;
-      end
-      KEEP_LOAD: keep_stall = advance_want;
-      default:   keep_stall = 1'b0;
-    endcase
-
-    if (keep_state_r == KEEP_LOAD) begin
-      keep_list = (keep_job_r == JOB_ADVANCE) ? LIST_W'(drain_slot) : cascade_list_r;
+    if (load_list_r[LIST_W-1]) begin
+      load_valid = staging_listed_r;
     end else begin
-      keep_list = pick_advance ? LIST_W'(SLOT_W'(drain_slot + 1'b1)) : cascade_source;
+      load_valid = {listed1_r[load_list_r[RAM_LIST_W-1:0]], listed0_r[load_list_r[RAM_LIST_W-1:0]]};
     end
-  end
 
-  // Note whether the slot about to be loaded is empty
-  always_ff @(posedge i_clk) begin
-    load_empty_r <= !(|load_valid);
+    // Ask for the advance in the last cycle of a slot, so the next slot is
+    // loaded as it starts. The drain leaves the last slot of a half only once
+    // that half's cascade is done.
+    drain_clear = drain_load_r ? !(|load_valid) : drain_empty;
+    time_ready = !lag[TICK_W-1] && (lag != '0 || slot_ending);
+    half_ready = cascade_done_r || drain_slot[SLOT_W-2:0] != '1;
+    advance_want = init_done_r && drain_clear && !append_drain && !drain_hold && time_ready &&
+        half_ready;
+    open_want = init_done_r && !cascade_open_r && !cascade_done_r;
+
+    // A list is never loaded while an unlink reaches the last stage, and new
+    // unlinks wait while a load is wanted
+    pick_advance = advance_want && !b2_unlink;
+    pick_open = open_want && !pick_advance && !b2_unlink;
+    pick_close = cascade_open_r && !cascade_load_r && cascade_empty && !append_cascade &&
+        !moves_in_flight && !cascade_bound;
+    unlink_block = advance_want || open_want;
+
+    keep_rd_en = pick_advance || pick_open;
+    keep_rd_addr = pick_advance ? LIST_W'(SLOT_W'(drain_slot + 1'b1)) : cascade_source;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      keep_state_r   <= KEEP_IDLE;
-      keep_job_r     <= JOB_ADVANCE;
+      drain_load_r   <= 1'b0;
+      cascade_load_r <= 1'b0;
+      load_list_r    <= '0;
+    end else begin
+      drain_load_r   <= pick_advance;
+      cascade_load_r <= pick_open;
+      if (keep_rd_en) load_list_r <= keep_rd_addr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       drain_tick_r   <= '0;
       cascade_done_r <= 1'b1;
       cascade_open_r <= 1'b0;
@@ -706,42 +732,27 @@ module stm_wheel #(
     end else if (!init_done_r) begin
       drain_tick_r <= now_tick;
     end else begin
-      case (keep_state_r)
-        KEEP_IDLE: begin
-          if (keep_want) keep_state_r <= KEEP_HOLD;
-        end
-        KEEP_HOLD: begin
-          if (pick_advance) begin
-            keep_state_r <= KEEP_LOAD;
-            keep_job_r   <= JOB_ADVANCE;
-            drain_tick_r <= drain_tick_r + 1'b1;
-            // Entering a new half starts its cascade
-            if (drain_slot[SLOT_W-2:0] == '1) cascade_done_r <= 1'b0;
-          end else if (pick_open) begin
-            keep_state_r   <= KEEP_LOAD;
-            keep_job_r     <= JOB_OPEN;
-            cascade_open_r <= 1'b1;
-            cascade_list_r <= cascade_source;
-          end else if (keep_act) begin
-            keep_state_r <= advance_want ? KEEP_HOLD : KEEP_IDLE;
-            if (pick_close) begin
-              cascade_open_r <= 1'b0;
-              cascade_done_r <= 1'b1;
-            end
-          end
-        end
-        default: keep_state_r <= advance_want ? KEEP_HOLD : KEEP_IDLE;
-      endcase
+      if (pick_advance) begin
+        drain_tick_r <= drain_tick_r + 1'b1;
+        // Entering a new half starts its cascade
+        if (drain_slot[SLOT_W-2:0] == '1) cascade_done_r <= 1'b0;
+      end
+      if (pick_open) begin
+        cascade_open_r <= 1'b1;
+        cascade_list_r <= cascade_source;
+      end
+      if (pick_close) begin
+        cascade_open_r <= 1'b0;
+        cascade_done_r <= 1'b1;
+      end
     end
   end
 
   // Load a cursor from the list word read in the cycle before
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      load_head[lane] = lists_rd.head[lane];
+      load_head[lane] = keep_rd.head[lane];
     end
-    load_tail  = lists_rd.tail;
-    load_valid = {listed1_r[keep_list], listed0_r[keep_list]};
   end
 
   stm_wheel_cursor #(
@@ -752,9 +763,9 @@ module stm_wheel #(
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_clear       (!init_done_r),
-      .i_load        (drain_load),
+      .i_load        (drain_load_r),
       .i_load_head   (load_head),
-      .i_load_tail   (load_tail),
+      .i_load_tail   (keep_rd.tail),
       .i_load_valid  (load_valid),
       .i_append      (append_drain),
       .i_append_lane (c_park_lane),
@@ -784,9 +795,9 @@ module stm_wheel #(
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_clear       (!init_done_r),
-      .i_load        (cascade_load),
+      .i_load        (cascade_load_r),
       .i_load_head   (load_head),
-      .i_load_tail   (load_tail),
+      .i_load_tail   (keep_rd.tail),
       .i_load_valid  (load_valid),
       .i_append      (append_cascade),
       .i_append_lane (c_park_lane),
@@ -808,134 +819,50 @@ module stm_wheel #(
       .i_rd_data     (cascade_rd_data)
   );
 
-  // Node list and lane
-  stm_ram_queued #(
-      .DEPTH       (NODES),
-      .WIDTH       (INFO_W),
-      .QUEUE_DEPTH (RAM_QUEUE),
-      .HOLD_LEVEL  (RAM_HOLD),
-      .READ_FORWARD(1'b1)
-  ) u_info (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .o_init_done(ram_init_done[0]),
-      .i_rd_en    (info_rd_en),
-      .i_rd_addr  (ops_head.node),
-      .o_rd_data  (info_rd_raw),
-      .i_wr_en    (info_wr_en),
-      .i_wr_addr  (info_wr_addr),
-      .i_wr_data  (info_wr_data),
-      .o_wr_ready (ram_wr_ready[0]),
-      .o_level    (ram_levels[0]),
-      .o_hold     (ram_holds[0])
-  );
-
-  // Previous links
-  stm_ram_queued #(
-      .DEPTH       (NODES),
-      .WIDTH       (NODE_W),
-      .QUEUE_DEPTH (RAM_QUEUE),
-      .HOLD_LEVEL  (RAM_HOLD),
-      .READ_FORWARD(1'b1)
-  ) u_prev (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .o_init_done(ram_init_done[1]),
-      .i_rd_en    (b2_valid_r),
-      .i_rd_addr  (b2_op_r.node),
-      .o_rd_data  (prev_rd),
-      .i_wr_en    (prev_wr_en),
-      .i_wr_addr  (prev_wr_addr),
-      .i_wr_data  (prev_wr_data),
-      .o_wr_ready (ram_wr_ready[1]),
-      .o_level    (ram_levels[1]),
-      .o_hold     (ram_holds[1])
-  );
-
-  // Next links, one copy per reader
-  stm_ram_queued #(
-      .DEPTH       (NODES),
-      .WIDTH       (ENTRY_W),
-      .QUEUE_DEPTH (RAM_QUEUE),
-      .HOLD_LEVEL  (RAM_HOLD),
-      .READ_FORWARD(1'b1)
-  ) u_next (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .o_init_done(ram_init_done[2]),
-      .i_rd_en    (b2_valid_r),
-      .i_rd_addr  (b2_op_r.node),
-      .o_rd_data  (next_rd),
-      .i_wr_en    (next_wr_en),
-      .i_wr_addr  (next_wr_addr),
-      .i_wr_data  (next_wr_data),
-      .o_wr_ready (ram_wr_ready[2]),
-      .o_level    (ram_levels[2]),
-      .o_hold     (ram_holds[2])
-  );
-
-  stm_ram_queued #(
-      .DEPTH       (NODES),
-      .WIDTH       (ENTRY_W),
-      .QUEUE_DEPTH (RAM_QUEUE),
-      .HOLD_LEVEL  (RAM_HOLD),
-      .READ_FORWARD(1'b1)
-  ) u_next_drain (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .o_init_done(ram_init_done[3]),
-      .i_rd_en    (drain_rd_en),
-      .i_rd_addr  (drain_rd_addr),
-      .o_rd_data  (drain_rd_data),
-      .i_wr_en    (next_wr_en),
-      .i_wr_addr  (next_wr_addr),
-      .i_wr_data  (next_wr_data),
-      .o_wr_ready (ram_wr_ready[3]),
-      .o_level    (ram_levels[3]),
-      .o_hold     (ram_holds[3])
-  );
-
-  stm_ram_queued #(
-      .DEPTH       (NODES),
-      .WIDTH       (ENTRY_W),
-      .QUEUE_DEPTH (RAM_QUEUE),
-      .HOLD_LEVEL  (RAM_HOLD),
-      .READ_FORWARD(1'b1)
-  ) u_next_cascade (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .o_init_done(ram_init_done[4]),
-      .i_rd_en    (cascade_rd_en),
-      .i_rd_addr  (cascade_rd_addr),
-      .o_rd_data  (cascade_rd_data),
-      .i_wr_en    (next_wr_en),
-      .i_wr_addr  (next_wr_addr),
-      .i_wr_data  (next_wr_data),
-      .o_wr_ready (ram_wr_ready[4]),
-      .o_level    (ram_levels[4]),
-      .o_hold     (ram_holds[4])
-  );
-
-  // Slot heads and tails
-  stm_ram_queued #(
-      .DEPTH       (LISTS),
-      .WIDTH       (LISTS_W),
-      .QUEUE_DEPTH (RAM_QUEUE),
-      .HOLD_LEVEL  (RAM_HOLD),
-      .READ_FORWARD(1'b1)
-  ) u_lists (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .o_init_done(ram_init_done[5]),
-      .i_rd_en    (lists_rd_en),
-      .i_rd_addr  (lists_rd_addr),
-      .o_rd_data  (lists_rd),
-      .i_wr_en    (lists_wr_en),
-      .i_wr_addr  (lists_wr_addr),
-      .i_wr_data  (lists_wr_data),
-      .o_wr_ready (ram_wr_ready[5]),
-      .o_level    (ram_levels[5]),
-      .o_hold     (ram_holds[5])
+  stm_wheel_mem #(
+      .NODES    (NODES),
+      .NODE_W   (NODE_W),
+      .INFO_W   (INFO_W),
+      .ENTRY_W  (ENTRY_W),
+      .WORD_W   (WORD_W),
+      .RAM_LISTS(RAM_LISTS),
+      .LIST_W   (LIST_W)
+  ) u_mem (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .o_init_done      (mem_init_done),
+      .o_hold           (ram_hold),
+      .i_info_rd_en     (info_rd_en),
+      .i_info_rd_addr   (ops_head.node),
+      .o_info_rd_data   (info_rd_raw),
+      .i_info_wr_en     (info_wr_en),
+      .i_info_wr_addr   (info_wr_addr),
+      .i_info_wr_data   (info_wr_data),
+      .i_link_rd_en     (b2_valid_r),
+      .i_link_rd_addr   (b2_op_r.node),
+      .o_prev_rd_data   (prev_rd),
+      .o_next_rd_data   (next_rd),
+      .i_prev_wr_en     (prev_wr_en),
+      .i_prev_wr_addr   (prev_wr_addr),
+      .i_prev_wr_data   (prev_wr_data),
+      .i_next_wr_en     (next_wr_en),
+      .i_next_wr_addr   (next_wr_addr),
+      .i_next_wr_data   (next_wr_data),
+      .i_drain_rd_en    (drain_rd_en),
+      .i_drain_rd_addr  (drain_rd_addr),
+      .o_drain_rd_data  (drain_rd_data),
+      .i_cascade_rd_en  (cascade_rd_en),
+      .i_cascade_rd_addr(cascade_rd_addr),
+      .o_cascade_rd_data(cascade_rd_data),
+      .i_lists_rd_en    (b2_valid_r),
+      .i_lists_rd_addr  (b2_list_r),
+      .o_lists_rd_data  (lists_rd),
+      .i_keep_rd_en     (keep_rd_en),
+      .i_keep_rd_addr   (keep_rd_addr),
+      .o_keep_rd_data   (keep_rd),
+      .i_lists_wr_en    (lists_wr_en),
+      .i_lists_wr_addr  (lists_wr_addr),
+      .i_lists_wr_data  (lists_wr_data)
   );
 
   // Assertions
@@ -966,26 +893,19 @@ module stm_wheel #(
 
   append_to_own_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (c_append && !c_open && c_valid[c_lane]) |-> lists_rd.tail[c_lane] != c_op_r.node);
+      (c_append && c_valid[c_lane]) |-> c_tail[c_lane] != c_op_r.node);
+
+  no_unlink_while_loading :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (drain_load_r || cascade_load_r) |-> !c_unlink);
 
   coarse_within_horizon :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (b1_valid_r && b1_op_r.kind == OP_PARK && int'(b1_list) >= FINE_SLOTS &&
+      (b1_valid_r && b1_op_r.kind == OP_PARK && !park_to_drain && int'(b1_list) >= FINE_SLOTS &&
        int'(b1_list) < STAGING) |-> (span_delta != '0 && int'(span_delta) <= COARSE_SLOTS));
 
   drain_not_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !init_done_r) !lag[TICK_W-1]);
-
-  ram_writes_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (!info_wr_en || ram_wr_ready[0]) && (!prev_wr_en || ram_wr_ready[1]) &&
-      (!next_wr_en || &ram_wr_ready[4:2]) && (!lists_wr_en || ram_wr_ready[5]));
-
-  ram_queue_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ram_levels[0] <= RAM_LEVEL_W'(RAM_HOLD + 3) && ram_levels[1] <= RAM_LEVEL_W'(RAM_HOLD + 3) &&
-      ram_levels[2] <= RAM_LEVEL_W'(RAM_HOLD + 3) && ram_levels[3] <= RAM_LEVEL_W'(RAM_HOLD + 3) &&
-      ram_levels[4] <= RAM_LEVEL_W'(RAM_HOLD + 3) && ram_levels[5] <= RAM_LEVEL_W'(RAM_HOLD + 3));
 
   move_into_free_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
