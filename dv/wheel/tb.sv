@@ -228,7 +228,7 @@ module tb;
     else lateness_fine.push_back(lateness);
   endfunction
 
-  // Latest return of a node parked ahead of its slot: 8 cycles for each slot the
+  // Latest return of a node parked ahead of its slot: 4 cycles for each slot the
   // drain enters, one for each node returned ahead of it since its slot started,
   // and one for each cycle of ready low meanwhile
   function automatic longint return_bound(input longint slot_start, input longint now);
@@ -244,7 +244,7 @@ module tb;
     end
     if (slot_start >= time_base && now - time_base < ready_low_count.size())
       stalled = ready_low_count[now-time_base] - ready_low_count[slot_start-time_base];
-    return 8 * slots + ahead + stalled;
+    return 4 * slots + ahead + stalled;
   endfunction
 
   // Count the cycles of ready low
