@@ -223,11 +223,12 @@ Signal              Direction Meaning
 
 A node is parked at most once at a time, and only a parked node is unlinked.
 At most one park and one unlink are presented per cycle, and one node is
-returned per cycle. A node is returned no earlier than the start of the fine
-slot that holds its due time, ``due - (due mod 64)``. A node whose due time has
-already passed when it is parked is returned as soon as the drain reaches it.
-Nodes are returned in the order of their fine slots, and in the order they
-were parked within one slot. A slot that still holds nodes when the next slot
+returned per cycle. A node is never returned before its due time. A park whose
+due time is ahead is filed in the first fine slot that starts at or after the
+due time. A node whose due time has already passed when it is parked joins the
+slot being drained, and such nodes leave in park order. Other nodes are
+returned in the order of their fine slots, and in the order they were parked
+within one slot. A slot that still holds nodes when the next slot
 comes due keeps draining first, so nothing is lost and nothing overtakes. The
 latest return time in an uncongested wheel, and how coarse slots move into
 the fine wheel, are given in the unit's design notes, ``doc/arch/wheel.rst``.
@@ -236,6 +237,6 @@ An unlink and the return of the same node can meet in one cycle. Exactly one
 of them takes effect. Either the node is returned and the unlink reports not
 found, or it is unlinked and never returned. A park or unlink that has been
 presented is held until it is taken, and an unlink that waits while its node
-is returned reports not found. A node parked at or after the start of its fine
-slot, or already due, is returned within the same bound counted from its park.
+is returned reports not found. A node parked when already due is returned
+within the same bound counted from its park.
 ``i_now`` may hold any value when reset ends.

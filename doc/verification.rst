@@ -52,9 +52,11 @@ Class or function  What it predicts
                    ``QUEUE_SCHED`` and ``GROUP_SCHED`` entries and their refusals,
                    the port of each group, byte shares of a group's queues
 ``ref_wheel``      Parked nodes of the calendar wheel, the earliest return of each
-                   (the start of its fine slot), the return order by fine slot and
-                   park order, the outcome of an unlink that meets a return
-``wheel_*``        Fine and coarse slot of a due time, fine or coarse placement
+                   (its park if already due, else the start of the first fine slot
+                   at or after its due time), the return order by fine slot and
+                   park order, the park order of nodes parked when already due,
+                   the outcome of an unlink that meets a return
+``wheel_*``        Fine slot of a due time, fine or coarse placement
 ``reg_*``          Register kind, reset value, writable bits, W1C update and
                    ``o_irq``
 ``pack_*``         Field packing of each table

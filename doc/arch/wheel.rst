@@ -15,7 +15,105 @@ cursors (``stm_wheel_cursor``). A cursor keeps the head, the prefetched
 successor of the head and the tail of each lane in flip-flops. When both lanes
 need a successor read, the lane that pops next is read first. Parks into an
 open list and unlinks from it update the cursor, and the RAM word of an open
-list is not used until the list is closed empty.
+list is not used until the list is closed empty. The memories sit in
+``stm_wheel_mem``.
+
+The scheduler instantiates one wheel per level, with ``NODES`` set to 4,096,
+256 and 16. All three sizes, and 64, are built and run in the unit bench.
+
+Interface
+---------
+
+=================== ========= =================================================
+Signal              Direction Meaning
+=================== ========= =================================================
+``i_now``           in        Free-running 32-bit cycle count
+``i_park_valid``    in        Park a node
+``i_park_node``     in        The node, which must not be parked
+``i_park_due``      in        Its due time, an absolute value of ``i_now``
+``o_park_ready``    out       A park is taken when valid and ready are high
+``i_unlink_valid``  in        Take a parked node off the wheel
+``i_unlink_node``   in        The node, which must be parked
+``o_unlink_ready``  out       Equal to ``o_park_ready``
+``o_unlink_done``   out       One pulse per accepted unlink, in order
+``o_unlink_found``  out       With ``o_unlink_done``: the node was removed
+``o_return_valid``  out       A node is due
+``o_return_node``   out       The node
+``i_return_ready``  in        The return is taken when valid and ready are high
+``o_init_done``     out       The sweep after reset has ended
+=================== ========= =================================================
+
+``i_now`` must step by exactly one every cycle and wraps at 2\ :sup:`32`. Due
+times are compared with it modulo 2\ :sup:`32`. A due time less than
+2\ :sup:`31` cycles behind ``i_now`` is in the past. A due time ahead must lie
+less than 2\ :sup:`26` - 2\ :sup:`16` cycles (67,043,328) ahead, and the drain
+must stay less than one coarse slot (65,536 cycles) behind the time. The
+longest wait the shaper asks for, 33 million cycles, is well inside this
+horizon.
+
+After reset the memories are cleared, and ``o_init_done`` rises
+``max(NODES, 2,048) + 2`` cycles after ``i_rst_n`` goes high (4,098 cycles at
+4,096 nodes, 2,050 at 256 and 16, measured in every wheel test). Both readies
+are low until then.
+
+The rules that the scheduler relies on are these:
+
+* A node is never returned before its due time. A park whose due time is
+  still ahead is filed in the first fine slot that starts at or after the due
+  time, and the node is returned once the drain has entered that slot.
+* A park whose due time has already passed joins the slot being drained and is
+  returned behind the nodes already in it. The earliest return is 6 cycles
+  after the park, when the wheel holds nothing else that is due.
+* Nodes parked ahead of their due time are returned in the order of their
+  slots, and in park order within a slot. Nodes parked with a due time already
+  passed leave in park order among themselves, however far the drain lags.
+  Nothing overtakes.
+* When the drain is on time, the first node of a slot is presented at most 4
+  cycles after the slot starts. For the bounds under load see Return times.
+* Every parked node is either returned once on the return port or reported by
+  exactly one unlink with ``o_unlink_found`` high, never both.
+
+Park rate
+---------
+
+Parks and unlinks enter a four-entry operation queue, and both readies are
+high while it holds at most two entries. The queue issues one entry in every
+cycle in which it is not empty, except when a RAM write queue is at its hold
+level or the entry at its head is an unlink that has to wait. Parks alone
+therefore never hold more than one entry, and the rule is:
+
+   After ``o_init_done`` rises, ``o_park_ready`` is high in every cycle, as
+   long as no unlink has been accepted since the operation queue was last
+   empty and no RAM write queue has reached its hold level.
+
+A write queue reaches its hold level only when the RAM refuses writes, which
+the behavioural RAM never does unless a test asks for it, and which the macro
+mapping does during long runs of reads to one bank. An unlink takes one issue
+cycle, and it waits at issue while a park or move of the same node is in
+stages B1 or B2 or while a list load is wanted (see Slot upkeep), so parks
+offered behind it can see the readies low.
+
+The test ``wheel park_rate`` offers a park in every cycle for 10,000 cycles
+at 4,096 nodes while ``i_return_ready`` is high for 70% of the cycles, so the
+drain falls up to 62 slots behind. ``wheel park_rate_256`` does the same at
+256 nodes for 2,000 cycles with the drain up to 4 slots behind. In both, no
+park waited, and the return order was checked against the reference model.
+
+Unlinks
+-------
+
+An unlink is accepted with the same ready as a park and goes through the same
+queue. It is resolved in stage C, at the earliest 4 cycles after it was
+accepted, and ``o_unlink_done`` pulses one cycle later. Unlinks complete in
+the order they were accepted.
+
+The node is found, and removed, if its parked bit is still set and its return
+is not being taken in that cycle. When an unlink in stage C meets the return
+of the same node being taken, the return wins and the unlink reports not
+found. A found unlink withdraws a node that is waiting in the return
+register, so ``o_return_valid`` falls without the node being taken. A node on
+its way from the cascade to its fine slot is found as well, and the move is
+dropped.
 
 Parameters
 ----------
@@ -28,50 +126,50 @@ Parameter         Default Meaning
 ``COARSE_SLOTS``  1,024   Coarse slots, a power of two
 ``FINE_CYCLES``   64      Cycles per fine slot, a power of two
 ``COARSE_CYCLES`` 65,536  Cycles per coarse slot
+``TIME_W``        32      Width of ``i_now`` and the due times
 ================= ======= ==============================================
 
-``COARSE_CYCLES`` must equal ``FINE_SLOTS`` times ``FINE_CYCLES``. The
-elaboration fails otherwise.
+``COARSE_CYCLES`` must equal ``FINE_SLOTS`` times ``FINE_CYCLES``, and the
+number of list words (``FINE_SLOTS + COARSE_SLOTS``) must be a power of two.
+The elaboration fails otherwise.
 
 Memories
 --------
 
-All arrays sit behind ``stm_ram_queued``, which wraps ``stm_ram_1r1w`` with an
-eight-entry write queue. A write that the RAM refuses waits in the queue. The
-wheel sets ``READ_FORWARD``, so a read also searches the write of its own
-cycle and returns every write made up to and including the cycle it was
-issued. When any queue holds four entries (``o_hold``), no new operation is
-issued. At most three operations are then in flight in stages B1 to C, each
-writing one word per RAM, so a queue never holds more than seven entries and
-a write is never refused by the wrapper. Assertions check both bounds.
-
 ============= ================ =============================================
 Array         Entries x bits   Contents
 ============= ================ =============================================
-List words    2,049 x 132      Head entry and tail node of both lanes
+List words    2 x 2,048 x 132  Head entry and tail node of both lanes, one
+                               copy for the operations and one for upkeep
+Staging word  132 flip-flops   The staging list's word
 Next links    3 x N x 54       Next node with its sequence and fine slot
 Previous      N x 12           Previous node
 Node info     N x 13           List and lane of the node
 Parked bits   N flip-flops     The wheel holds the node
-List bits     3 x 4,096 flops  Lane 0 listed, lane 1 listed, lane toggle
+List bits     3 x 2,049 flops  Lane 0 listed, lane 1 listed, lane toggle
 ============= ================ =============================================
 
 N is ``NODES`` and the widths are given for 4,096 nodes. An entry is the node,
 its 32-bit sequence number and the fine slot of its due time. The next links
 are kept in three copies with the same writes, one for the operation pipeline
-and one for each cursor's chase. After reset each wrapper clears its RAM, one
-word per cycle, and ``o_init_done`` rises one cycle after the longest sweep
-ends (``NODES`` or 2,049 cycles, whichever is larger). Both readies are low
-until then.
+and one for each cursor's chase. The staging word is kept in flip-flops so
+that each list RAM has a power-of-two depth and no read can pass its end.
+
+Every RAM sits behind ``stm_ram_queued``, which wraps ``stm_ram_1r1w`` with an
+eight-entry write queue. A write that the RAM refuses waits in the queue. The
+wheel sets ``READ_FORWARD``, so a read also sees the write of its own cycle
+and returns every write made up to and including the cycle it was issued.
+When any write queue holds four entries (``o_hold``), no new operation is
+issued. At most three operations are then in flight in stages B1 to C, each
+writing at most one word per RAM, so a write queue never holds more than seven
+entries and no write is ever refused by the wrapper. Assertions check both.
 
 Pipeline
 --------
 
-Parks and unlinks enter a four-entry operation queue, and both readies are
-high while it has room for two. Moves from the cascade cursor take priority
-over the queue at issue, except while the queue holds a park due at or before
-the drain slot. Such a park goes to the drain slot, which a move never
-targets, so the order within a slot is kept.
+Parks and unlinks are issued from the operation queue first. A node popped by
+the cascade cursor waits in the move register and is issued in a cycle that
+the queue leaves free.
 
 ===== ==================================================================
 Stage Work
@@ -82,11 +180,12 @@ B2    Read the target's list word, and the node's next and previous links.
 C     Link or unlink, write the RAMs or the open cursor, and report.
 ===== ==================================================================
 
-A park is filed by its due slot ``d`` (the due time divided by 64) against
-the drain slot ``D``:
+A park with due time ``t`` is filed by its slot ``d`` (``t`` divided by 64,
+rounded up) against the drain slot ``D``:
 
-* ``d`` at or before ``D``: the open drain slot, so the node is returned as
-  soon as the drain reaches it.
+* ``t`` already passed when the park was accepted, or ``d`` equal to ``D``:
+  the drain. Stage C appends the node to whatever slot the drain is on when
+  the park gets there.
 * ``d`` in the coarse span of ``D``: fine slot ``d``. While the staging list
   of this span is still being cascaded, a node for the second half of the span
   goes to the staging list instead.
@@ -94,11 +193,6 @@ the drain slot ``D``:
   span and the next span's coarse slot has been cascaded: fine slot ``d`` for
   the first half of that span, the staging list for the second half.
 * Later: coarse slot ``(d / 1,024) mod 1,024``.
-
-An unlink is resolved in stage C. It finds the node if its parked bit is
-still set and the node is not being taken at the return port in that cycle.
-A found node is then removed from its cursor, its closed list, the return
-register or the move register, wherever it is.
 
 Cascade
 -------
@@ -109,93 +203,96 @@ enters the second half of span ``C`` it opens coarse slot ``C + 1`` in the
 cascade cursor. Each node is popped and parked again: into its fine slot if
 its due time lies in the first half of span ``C + 1``, into the staging list
 otherwise. When the drain enters span ``C + 1`` it opens the staging list and
-moves every node into its fine slot. Each half has 32,768 cycles for at most
-``NODES`` moves, which take about one cycle each. The drain does not leave the
-last slot of a half before that half's cascade has finished. The moved nodes
-reach their slots before any later park does, so the park order within a slot
-holds for moved nodes too.
+moves every node into its fine slot. While a cascade is open, parks for the
+slots it fills go into the open list, so a moved node always reaches its fine
+slot ahead of any later park. The drain does not leave the last slot of a half
+before that half's cascade has been closed.
+
+A cascade is closed when its cursor is empty, no move is in flight and no
+park in stages B1 to C is aimed at it. Moves use the cycles without a park or
+unlink. A half span has 32,768 cycles for at most ``NODES`` moves, so the
+cascade ends in time unless parks and unlinks take more than
+1 - ``NODES`` / 32,768 of the cycles of that half (87.5% at 4,096 nodes).
+Otherwise the drain waits at the end of the half until the cascade is done,
+and returns are late by that wait.
 
 Slot upkeep
 -----------
 
-The drain slot advances when it is empty and the time has reached the next
-slot. The advance is requested in the last cycle of the drain slot, so that
-stages B1 to C empty while the next slot starts. Upkeep stops the issue of new
-operations until those stages are empty, then reads the list word of the next
-slot and loads it into the drain cursor one cycle later. Issue resumes in the
-cycle the list word is read, so an advance costs at most three cycles of park
-and unlink throughput. Opening and closing the cascade cursor works in the
-same way, and an advance that is due when upkeep acts goes first. If a slot
-still holds nodes when the next slot comes due, the drain stays on it, and
-later slots wait their turn. When the drain is more than one slot behind,
-issue stays stopped between advances.
+Upkeep reads list words from its own copy of the list RAM, so it never takes
+a cycle from the operations. In each cycle it can do one of three jobs:
 
-A park whose due slot had not ended when it was accepted must be filed while
-the drain is still on that slot. The drain therefore does not leave slot ``D``
-while such a park due in ``D`` waits in the operation queue or is being
-accepted. Otherwise the park would be filed into the next slot behind nodes
-parked earlier and leave after them. Each queue entry keeps a bit that tells
-whether its due slot had ended at the park, because a park that was already
-due has no slot order to keep and must not hold the drain. Opening and closing
-the cascade also wait while a park due at or before the drain slot is
-queued.
+============ =================================================================
+Job          When
+============ =================================================================
+Advance      The drain cursor is empty, the time has reached the last cycle of
+             the drain slot or later, and no park made before the drain slot
+             ended is still queued or in stages B1 to C
+Open         A new half has started and its cascade is not yet open
+Close        As described under Cascade
+============ =================================================================
+
+An advance reads the next slot's word and loads it into the drain cursor one
+cycle later. An operation that reaches stage C in the load cycle and targets
+that slot is taken from the word just read and appended in the same cycle. A
+list is never loaded while an unlink is in stage C, so an advance or an open
+waits while an unlink is in stage B2, and new unlinks wait at issue while a
+load is wanted. When the drain is behind, it advances once per cycle through
+empty slots.
+
+The drain does not leave slot ``D`` while a park made before its due time,
+with a due slot at or before ``D``, is queued, in stages B1 to C or being
+accepted. Such a park would otherwise be appended to the next slot behind
+nodes parked earlier. Each queue entry keeps a bit that tells whether the park
+was made before its due time, because a park that was already due has no slot
+order to keep.
 
 Return times
 ------------
 
-A node is never returned before the start of the fine slot of its due time.
 Once the drain has entered a slot it returns one node per cycle while
-``i_return_ready`` is high. The first node of a slot waits for the advance
-request (one cycle), the pipeline to empty (up to three cycles), the list word
-read and the load (two cycles), the successor read of its lane (up to two
-cycles) and the return register (one cycle), which gives the 8 cycles below.
+``i_return_ready`` is high. The advance is requested in the last cycle of the
+slot before, the list is loaded as the slot starts, and the first node is
+presented after up to two cycles of successor read and one cycle in the return
+register.
 
 ================================= =====================================================
 Case                              Latest return, counted from the start of the node's
                                   fine slot
 ================================= =====================================================
-Alone in its slot, drain idle     8 cycles
-k-th node of one slot (k from 0)  8 + k cycles
-Carried-forward slots             8 cycles for each slot the drain enters, plus one
+Alone in its slot, drain idle     4 cycles
+k-th node of one slot (k from 0)  4 + k cycles
+Carried-forward slots             4 cycles for each slot the drain enters, plus one
                                   cycle for each node returned ahead of it since
                                   the start of its slot
 ================================= =====================================================
 
 Add one cycle for every cycle that ``i_return_ready`` is low and for every
 unlink that reaches stage C while the node waits, because the drain pauses
-then. A node parked in a coarse slot has the same bounds, since the cascade
-finishes before its slot starts. A full slot of 4,096 nodes is therefore
-drained within 4,103 cycles of its start. The coarse horizon holds a due time
-up to 2\ :sup:`26` cycles ahead provided the drain is less than 512 slots
-behind the time.
-
-A node parked at or after the start of its own fine slot, or already due, has
-the bounds of the table counted from its park instead of its slot start, with
-the same additions. Alone, it takes 6 cycles from the park when no upkeep is
-under way (the queue, stages B1 to C, the cursor and the return register). An
-upkeep job that has stopped issue adds at most two cycles, because the node is
-issued in the cycle the job is taken. This bound assumes that the operation
-queue and stages B1 to C hold no other operation when the park is accepted and
-that every RAM write is taken at once. Each cycle that the park waits at issue
-behind another operation, a move or a refused write adds one cycle.
+then. An advance can also wait for a park that is still on its way to the
+drain slot and for an unlink in stage B2. The lateness tests (``wheel
+lateness``, ``full_lateness``, ``lateness_256``) and both overflow tests check
+every return of a node parked ahead of its slot against the carried-forward
+row, with the cycles of ``i_return_ready`` low added. In ``wheel
+full_lateness`` the lateness from the slot start was 2 to 12 cycles. A full
+slot of 4,096 nodes drained in 4,100 cycles from its first return
+(``wheel full_overflow``).
 
 Hazards
 -------
 
 * An unlink that follows a park or move of the same node by one or two cycles
   waits at issue, because its node-info read would miss the park's write.
-* An unlink and a return of the same node in one cycle: the return is taken
-  and the unlink reports not found. A found unlink withdraws a node that is
-  waiting in the return register, so it is never returned.
 * An unlink of a node on its way from the cascade to its fine slot clears the
   parked bit, and the move is dropped in stage C.
 * An unlink in stage C pauses both cursors for that cycle. A successor read in
   flight on the same lane is discarded and read again, because it may name the
   node just removed.
-* A pop and a park into the same lane in one cycle are merged in the cursor.
-* A park made before its slot ended that is still queued when the slot ends
-  holds the drain on that slot until it is filed, as described under Slot
-  upkeep.
+* A pop and a park into the same lane in one cycle are merged in the cursor,
+  and so are a load and a park into the list being loaded.
+* A park aimed at the drain follows the drain, so a park classified before an
+  advance is appended to the new drain slot. Only parks that were already due
+  take this path, so the slot order is kept.
 
 Assertions
 ----------
@@ -211,13 +308,15 @@ Assertion                                  Checks
 ``ops_fit``                                The operation queue never overflows
 ``unlink_of_listed_node``                  A listed node being unlinked sits in a valid lane
 ``append_to_own_tail``                     A park never links a node behind itself
+``no_unlink_while_loading``                No unlink reaches stage C while a list is loaded
 ``coarse_within_horizon``                  A coarse park lies 1 to 1,024 spans ahead
 ``drain_not_ahead``                        The drain slot never passes the time
 ``move_into_free_slot``                    A move never targets the slot being drained
+``ram_writes_taken``, ``ram_queue_bound``  No RAM write is refused by its wrapper, and no
+                                           write queue holds more than seven entries
 ``append_and_unlink_apart``                A cursor never gets a park and an unlink at once
+``load_without_unlink``                    A cursor is never loaded and unlinked at once
+``load_into_empty``                        A cursor is loaded only when empty
 ``unlink_from_listed_lane``                A cursor unlinks only from a non-empty lane
 ``successor_read_when_needed``             A lane without a known successor holds one node
-``queue_fits``, ``one_entry_per_address``, ``writes_after_sweep``
-                                           The write queues never overflow, keep one entry
-                                           per address, and take writes only after the sweep
 ========================================== =================================================
