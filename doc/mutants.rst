@@ -126,7 +126,6 @@ are those of the draw.
    :widths: 6,8,22,28,28,8
 
    M001,order,rtl/order/stm_order_hold.sv:140,"``for (int k = 0; k < RANGES; k++) begin``","``for (int k = 0; k <= RANGES; k++) begin``",proof M001
-   M002,wheel,rtl/wheel/stm_wheel.sv:647,"``drain_load = keep_state_r == KEEP_LOAD && keep_job_r == JOB_ADVANCE;``","``drain_load = keep_state_r != KEEP_LOAD && keep_job_r == JOB_ADVANCE;``",``wheel:random:1``
    M003,wheel,rtl/wheel/stm_wheel.sv:613,"``if (drain_pop) out_node_r <= drain_pop_entry[ENTRY_W-1-:NODE_W];``","``if (drain_pop) out_node_r <= drain_pop_entry[ENTRY_W-2-:NODE_W];``",``wheel:random:1``
    M004,order,rtl/order/stm_order_rob.sv:317,"``for (int g = 0; g < GROUPS; g++) begin``","``for (int g = 0; g <= GROUPS; g++) begin``",proof M004
    M005,sched,rtl/sched/stm_sched.sv:888,"``for (int group = 0; group < GROUPS; group++) begin``","``for (int group = 0; group <= GROUPS; group++) begin``",proof M005
@@ -155,11 +154,12 @@ are those of the draw.
    M030,bufmgr,rtl/bufmgr/stm_bufmgr.sv:947,"``.i_wr_en(sweep_write || (advance && enq_we)),``","``.i_wr_en(sweep_write || (advance || enq_we)),``",``bufmgr:random:1``
    M031,regs,rtl/regs/stm_regs.sv:391,"``assign late_log_push = i_late_valid && (!late_log_full || late_log_pop);``","``assign late_log_push = i_late_valid || (!late_log_full || late_log_pop);``",``top:registers:1``
    M032,wheel,rtl/wheel/stm_wheel.sv:528,"``if (!c_open) begin``","``if (c_open) begin``",``wheel:random:1``
+   M033,order,rtl/order/stm_order_rob.sv:295,"``if (i_remembered) begin``","``if (!(i_remembered)) begin``",``order:random:1``
 
 Rows that left the table
 ------------------------
 
-Two rows left the table because their lines are gone. A replacement of the
+Three rows left the table because their lines are gone. A replacement of the
 same class was drawn for each with ``draw.sh SEED 1 CLASS``.
 
 ==== ====================================== ========================================= ===========
@@ -170,4 +170,7 @@ M027 ``stm_sched.sv``, ``notice_activate``  The listed flag of the notified queu
 M010 ``stm_order_hold.sv``, next ticket     The hold table now compares its ranges a  M032,
      of a range                             cycle ahead                               control,
                                                                                       seed 3
+M002 ``stm_wheel.sv``, load of the drain    Slot upkeep no longer has a state machine M033,
+     cursor                                 and loads a cursor in the cycle after     control,
+                                            the list word is read                     seed 4
 ==== ====================================== ========================================= ===========
