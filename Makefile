@@ -28,8 +28,9 @@ help:
 	@echo "  mutants  the mutants of the units in dv/mutants/units_in_ci.txt and the proofs of equivalent ones"
 	@echo "  synth    full-size synthesis and timing at the slow corner"
 
-# Units built and tested alone until the top instantiates them
-UNIT_BUILDS := stm_wheel:rtl/wheel.f
+# Units built and tested alone until the top instantiates them, and the wheel
+# at the three sizes of the scheduler levels
+UNIT_BUILDS := stm_wheel:rtl/wheel.f stm_wheel_levels:syn/wheel_levels.f
 
 lint: lint-verilator lint-slang lint-units
 

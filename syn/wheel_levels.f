@@ -1,0 +1,2 @@
+-f rtl/wheel.f
+syn/stm_wheel_levels.sv
