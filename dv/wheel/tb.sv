@@ -275,6 +275,40 @@ module tb;
     end
   end
 
+  // Aim parks at a cascade list in the cycles after it opens, and count the
+  // cycles in which a close waits only for such a park
+  bit cascade_race = 1'b0;
+  int race_window = 0;
+  longint close_holds = 0;
+  longint race_parks = 0;
+
+  always @(posedge clk) begin
+    longint span;
+    longint due;
+    int node;
+    if (rst_n && cascade_race && size_index == 2 && dut.init_done) begin
+      if (g_size[2].u_wheel.cascade_load_r) race_window = 96;
+      if (g_size[2].u_wheel.cascade_open_r && !g_size[2].u_wheel.cascade_load_r &&
+          g_size[2].u_wheel.cascade_empty && !g_size[2].u_wheel.moves_in_flight &&
+          g_size[2].u_wheel.cascade_bound)
+        close_holds++;
+      if (race_window > 0) begin
+        race_window--;
+        span = time_now / WHEEL_COARSE_CYCLES;
+        if (g_size[2].u_wheel.cascade_list_r[11])
+          due = span * WHEEL_COARSE_CYCLES + WHEEL_COARSE_CYCLES / 2 + random_span(
+            0, WHEEL_COARSE_CYCLES / 2 - 1
+          );
+        else due = (span + 1) * WHEEL_COARSE_CYCLES + random_span(0, WHEEL_COARSE_CYCLES - 65);
+        node = pick_idle();
+        if (node >= 0 && $urandom_range(4, 0) == 0) begin
+          script_park(node, due, time_now);
+          race_parks++;
+        end
+      end
+    end
+  end
+
   // Monitor and drive, once per cycle
   always @(posedge clk) begin
     bit park_taken;
@@ -538,6 +572,20 @@ module tb;
     // Leave the unlink burst out of the lateness figures
     lateness_record = 1'b0;
     wait_cycles(64);
+
+    // Look for nodes left behind the drain before unlinking the rest
+    foreach (model.entry[node]) begin
+      if (!model.entry[node].unlinking && !model.entry[node].owed && time_now - model.earliest_of(
+              node
+          ) > 4 * nodes + 4000)
+        note($sformatf(
+             "node %0d is %0d cycles past its earliest return and still parked",
+             node,
+             time_now - model.earliest_of(
+                 node
+             )
+             ));
+    end
     foreach (model.entry[node]) begin
       if (unlinkable(node)) unlink_script.push_back('{node: node, at: 0});
     end
@@ -800,6 +848,27 @@ module tb;
     drain_and_check();
   endtask
 
+  // Parks aimed at each cascade list just after it opens, across eight half spans
+  task automatic test_cascade_race();
+    start_size(256, 64'h0005_0000 + WHEEL_COARSE_CYCLES / 2 - 3000);
+    weight_past   = 1;
+    weight_near   = 12;
+    weight_coarse = 1;
+    park_percent  = 2;
+    ready_percent = 90;
+    cascade_race  = 1'b1;
+    run_for(8 * WHEEL_COARSE_CYCLES / 2);
+    cascade_race = 1'b0;
+    $display(
+        "MEASURE cascade_race %0d parks aimed at open cascade lists, %0d cycles of a close waiting for one",
+        race_parks, close_holds);
+    if (close_holds == 0) note("no cascade close waited for a park on its way");
+    ready_percent = 100;
+    park_percent  = 0;
+    wait_cycles(2000);
+    drain_and_check();
+  endtask
+
   // Parks into the slot that is draining, at every cycle of the slot, behind a node of the next slot
   task automatic test_current_slot();
     longint slot;
@@ -890,6 +959,7 @@ module tb;
       "lateness_256": test_lateness(256);
       "park_rate": test_park_rate(FULL_NODES, 10000, 70, 1500);
       "park_rate_256": test_park_rate(256, 2000, 97, 64);
+      "cascade_race": test_cascade_race();
       "coarse": test_coarse(64'h0004_0000 - 3000);
       "wrap": test_coarse(64'h1_0000_0000 - WHEEL_FINE_SPAN - 4000);
       "overflow": test_overflow(1'b0);

@@ -112,7 +112,6 @@ module stm_wheel #(
   logic [TICK_W-1:0] park_tick;
   logic [TIME_W-1:0] park_ahead;
   logic park_fresh;
-  logic [TICK_W-1:0] park_delta;
   logic [OPS_DEPTH-1:0] ops_used;
   logic [OPS_DEPTH-1:0] ops_hold;
   logic [TICK_W-1:0] ops_delta[OPS_DEPTH];
@@ -128,7 +127,7 @@ module stm_wheel #(
   logic issue_move;
   logic issue;
   logic hazard;
-  logic unlink_block;
+  logic unlink_block_r;
   op_t issue_op;
   logic [SLOT_W-1:0] issue_slot;
 
@@ -237,6 +236,8 @@ module stm_wheel #(
   logic [1:0][ENTRY_W-1:0] load_head;
 
   // Final stage
+  logic c_parked_r;
+  logic b2_parked;
   logic c_park;
   logic c_move;
   logic c_unlink;
@@ -333,7 +334,10 @@ module stm_wheel #(
     end
   end
 
-  // Hold the drain on its slot while a park made before the slot ended is on its way
+  // Hold the drain on its slot while a park made before its due time, with a due
+  // slot at or before the drain slot, is on its way. A park being accepted
+  // needs no check, because a drain slot that a park made before its due time
+  // can reach starts in the cycle of the park, so the drain cannot leave it.
   always_comb begin
     for (int index = 0; index < OPS_DEPTH; index++) begin
       ops_used[index] = (OPS_W + 1)'(OPS_W'(index) - ops_head_r) < ops_count_r;
@@ -341,13 +345,11 @@ module stm_wheel #(
       ops_hold[index] = ops_used[index] && ops_r[index].kind == OP_PARK && ops_r[index].fresh &&
           (ops_delta[index][TICK_W-1] || ops_delta[index] == '0);
     end
-    park_delta = park_tick - drain_tick_r;
     b1_hold_delta = b1_op_r.due - drain_tick_r;
     b2_hold_delta = b2_op_r.due - drain_tick_r;
     c_hold_delta = c_op_r.due - drain_tick_r;
 
     drain_hold = (|ops_hold) ||
-        (park_take && park_fresh && (park_delta[TICK_W-1] || park_delta == '0)) ||
         (b1_valid_r && b1_op_r.kind == OP_PARK && b1_op_r.fresh &&
          (b1_hold_delta[TICK_W-1] || b1_hold_delta == '0)) ||
         (b2_valid_r && b2_op_r.kind == OP_PARK && b2_op_r.fresh &&
@@ -363,7 +365,7 @@ module stm_wheel #(
          (b2_valid_r && b2_op_r.kind != OP_UNLINK && b2_op_r.node == ops_head.node));
 
     issue_ops = init_done_r && !ram_hold && (ops_count_r != '0) && !hazard &&
-        !(ops_head.kind == OP_UNLINK && unlink_block);
+        !(ops_head.kind == OP_UNLINK && unlink_block_r);
     issue_move = init_done_r && !ram_hold && move_valid_r && !issue_ops;
     issue = issue_move || issue_ops;
     if (issue_move) begin
@@ -412,6 +414,18 @@ module stm_wheel #(
   end
 
   assign b2_unlink = b2_valid_r && b2_op_r.kind == OP_UNLINK;
+
+  // Look up the node's parked bit a stage early, with this cycle's changes
+  always_comb begin
+    b2_parked = parked_r[b2_op_r.node];
+    if (out_take && out_node_r == b2_op_r.node) b2_parked = 1'b0;
+    if (c_found && c_op_r.node == b2_op_r.node) b2_parked = 1'b0;
+    if (park_take && i_park_node == b2_op_r.node) b2_parked = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    c_parked_r <= b2_parked;
+  end
 
   // Classify a park against the drain position
   always_comb begin
@@ -465,7 +479,7 @@ module stm_wheel #(
     c_park       = c_valid_r && c_op_r.kind == OP_PARK;
     c_move       = c_valid_r && c_op_r.kind == OP_MOVE;
     c_unlink     = c_valid_r && c_op_r.kind == OP_UNLINK;
-    c_append     = c_park || (c_move && parked_r[c_op_r.node]);
+    c_append     = c_park || (c_move && c_parked_r);
 
     // Resolve the drain target to the slot being drained now
     c_target     = c_drain_r ? LIST_W'(drain_slot) : c_list_r;
@@ -511,7 +525,7 @@ module stm_wheel #(
 
     // An unlink and a return of the same node in one cycle: the return wins
     c_take_out = out_take && out_node_r == c_op_r.node;
-    c_found = c_unlink && parked_r[c_op_r.node] && !c_take_out;
+    c_found = c_unlink && c_parked_r && !c_take_out;
     c_hit_return = out_valid_r && out_node_r == c_op_r.node;
     c_hit_move = move_valid_r && move_entry_r.node == c_op_r.node;
     c_in_transit = c_hit_return || c_hit_move ||
@@ -700,12 +714,11 @@ module stm_wheel #(
     open_want = init_done_r && !cascade_open_r && !cascade_done_r;
 
     // A list is never loaded while an unlink reaches the last stage, and new
-    // unlinks wait while a load is wanted
+    // unlinks wait from the cycle after a load is wanted
     pick_advance = advance_want && !b2_unlink;
     pick_open = open_want && !pick_advance && !b2_unlink;
     pick_close = cascade_open_r && !cascade_load_r && cascade_empty && !append_cascade &&
         !moves_in_flight && !cascade_bound;
-    unlink_block = advance_want || open_want;
 
     keep_rd_en = pick_advance || pick_open;
     keep_rd_addr = pick_advance ? LIST_W'(SLOT_W'(drain_slot + 1'b1)) : cascade_source;
@@ -716,9 +729,11 @@ module stm_wheel #(
       drain_load_r   <= 1'b0;
       cascade_load_r <= 1'b0;
       load_list_r    <= '0;
+      unlink_block_r <= 1'b0;
     end else begin
       drain_load_r   <= pick_advance;
       cascade_load_r <= pick_open;
+      unlink_block_r <= advance_want || open_want;
       if (keep_rd_en) load_list_r <= keep_rd_addr;
     end
   end
@@ -866,6 +881,9 @@ module stm_wheel #(
   );
 
   // Assertions
+  parked_bit_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c_valid_r |-> c_parked_r == parked_r[c_op_r.node]);
+
   park_of_free_node :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) park_take |-> !parked_r[i_park_node]);
 
