@@ -216,6 +216,11 @@ cascade ends in time unless parks and unlinks take more than
 Otherwise the drain waits at the end of the half until the cascade is done,
 and returns are late by that wait.
 
+The test ``wheel cascade_race`` (256 nodes) aims parks at each cascade list in
+the 96 cycles after it opens, over eight half spans, and requires that a close
+waited for a park on its way at least once. Without that wait, the test fails
+on the return order.
+
 Slot upkeep
 -----------
 
@@ -236,16 +241,18 @@ An advance reads the next slot's word and loads it into the drain cursor one
 cycle later. An operation that reaches stage C in the load cycle and targets
 that slot is taken from the word just read and appended in the same cycle. A
 list is never loaded while an unlink is in stage C, so an advance or an open
-waits while an unlink is in stage B2, and new unlinks wait at issue while a
-load is wanted. When the drain is behind, it advances once per cycle through
+waits while an unlink is in stage B2, and new unlinks wait at issue from the
+cycle after a load is wanted. When the drain is behind, it advances once per cycle through
 empty slots.
 
 The drain does not leave slot ``D`` while a park made before its due time,
-with a due slot at or before ``D``, is queued, in stages B1 to C or being
-accepted. Such a park would otherwise be appended to the next slot behind
-nodes parked earlier. Each queue entry keeps a bit that tells whether the park
-was made before its due time, because a park that was already due has no slot
-order to keep.
+with a due slot at or before ``D``, is queued or in stages B1 to C. Such a
+park would otherwise be appended to the next slot behind nodes parked
+earlier. Each queue entry keeps a bit that tells whether the park was made
+before its due time, because a park that was already due has no slot order to
+keep. A park being accepted needs no such check. It can be due in the drain
+slot only if its due time is the first cycle of that slot and is also the
+current time, and the drain cannot leave its slot in that cycle.
 
 Return times
 ------------
@@ -300,6 +307,8 @@ Assertions
 ========================================== =================================================
 Assertion                                  Checks
 ========================================== =================================================
+``parked_bit_early``                       The parked bit looked up in stage B2 is the
+                                           node's parked bit in stage C
 ``park_of_free_node``                      A park is accepted only for a node not parked
 ``unlink_of_parked_node``                  An unlink is accepted only for a parked node
 ``return_of_parked_node``                  A returned node is parked

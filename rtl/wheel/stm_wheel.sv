@@ -247,8 +247,10 @@ module stm_wheel #(
   logic c_in_cascade;
   logic c_loading;
   logic c_open;
-  logic [1:0] c_listed;
-  logic c_toggle;
+  logic [1:0] b2_listed;
+  logic b2_toggle;
+  logic [1:0] c_listed_r;
+  logic c_toggle_r;
   logic [1:0] c_valid;
   logic [1:0][NODE_W-1:0] c_head;
   logic [1:0][NODE_W-1:0] c_tail;
@@ -423,8 +425,28 @@ module stm_wheel #(
     if (park_take && i_park_node == b2_op_r.node) b2_parked = 1'b1;
   end
 
+  // Look up the target's listed and lane bits a stage early, with this cycle's
+  // changes. An open list takes its lane from the same bits, which can belong to
+  // the slot drained before, because either lane keeps the order.
+  always_comb begin
+    if (b2_list_r[LIST_W-1]) begin
+      b2_listed = staging_listed_r;
+      b2_toggle = staging_toggle_r;
+    end else begin
+      b2_listed = {listed1_r[b2_list_r[RAM_LIST_W-1:0]], listed0_r[b2_list_r[RAM_LIST_W-1:0]]};
+      b2_toggle = toggle_r[b2_list_r[RAM_LIST_W-1:0]];
+    end
+    if (c_target == b2_list_r) begin
+      if (c_append) b2_toggle = !c_park_lane;
+      if (c_set_listed || c_clear_listed) b2_listed[c_lane] = c_set_listed;
+    end
+    if ((drain_load_r || cascade_load_r) && load_list_r == b2_list_r) b2_listed = '0;
+  end
+
   always_ff @(posedge i_clk) begin
     c_parked_r <= b2_parked;
+    c_listed_r <= b2_listed;
+    c_toggle_r <= b2_toggle;
   end
 
   // Classify a park against the drain position
@@ -488,14 +510,6 @@ module stm_wheel #(
     c_loading    = (c_in_drain && drain_load_r) || (c_in_cascade && cascade_load_r);
     c_open       = c_in_drain || c_in_cascade;
 
-    if (c_target[LIST_W-1]) begin
-      c_listed = staging_listed_r;
-      c_toggle = staging_toggle_r;
-    end else begin
-      c_listed = {listed1_r[c_target[RAM_LIST_W-1:0]], listed0_r[c_target[RAM_LIST_W-1:0]]};
-      c_toggle = toggle_r[c_target[RAM_LIST_W-1:0]];
-    end
-
     // A list loaded into its cursor in this cycle is taken from the word just read
     if (c_loading) begin
       c_valid = load_valid;
@@ -512,14 +526,14 @@ module stm_wheel #(
       c_head  = cascade_head;
       c_tail  = cascade_tail;
     end else begin
-      c_valid = c_listed;
+      c_valid = c_listed_r;
       for (int lane = 0; lane < 2; lane++) begin
         c_head[lane] = lists_rd.head[lane].node;
       end
       c_tail = lists_rd.tail;
     end
 
-    c_park_lane = c_toggle;
+    c_park_lane = c_toggle_r;
     c_lane = c_append ? c_park_lane : c_lane_r;
     c_entry = '{node: c_op_r.node, seq: c_op_r.seq, slot: c_slot_r};
 
@@ -881,6 +895,11 @@ module stm_wheel #(
   );
 
   // Assertions
+  listed_bits_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c_valid_r && !c_open && !c_target[LIST_W-1] |->
+      c_listed_r == {listed1_r[c_target[RAM_LIST_W-1:0]], listed0_r[c_target[RAM_LIST_W-1:0]]});
+
   parked_bit_early :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c_valid_r |-> c_parked_r == parked_r[c_op_r.node]);
 
