@@ -285,6 +285,31 @@ full_lateness`` the lateness from the slot start was 2 to 12 cycles. A full
 slot of 4,096 nodes drained in 4,100 cycles from its first return
 (``wheel full_overflow``).
 
+Timing
+------
+
+The wheel was synthesized alone at 4,096 nodes on the macro mapping of the
+RAMs, at the slow corner with the top's constraints:
+
+.. code-block:: sh
+
+   make synth TOP=stm_wheel SYNTH_LISTS="rtl/asap7.f rtl/common.f rtl/wheel.f" \
+     SYNTH_UNITS="u_mem u_drain u_cascade" SYNTH_DIR=build/synth_wheel
+
+========================================= ==========================================
+Result                                    Value
+========================================= ==========================================
+Worst setup slack after synthesis         -241.7 ps (target 0 ps or more)
+Worst setup slack after the layout        +0.5 ps
+estimate
+Cells, registers, macros                  115,933, 19,770, 80
+========================================= ==========================================
+
+The worst path starts at the bank select of the upkeep copy of the list RAM,
+takes the tail of a list that is loaded into the drain cursor in the same
+cycle as an append, and ends in the write queue and bank select of the drain's
+next-link RAM. The cursors meet the clock with 392 ps or more to spare.
+
 Hazards
 -------
 
