@@ -47,10 +47,12 @@ buffer are lost in a reset, which is harmless because every unit sweeps its
 RAMs after reset. The bit-flip and refusal hooks exist only in the simulation
 model, so error-injection tests run on the model. The write port has a ready, ``o_wr_ready``, which depends only on
 the wrapper's own state. A write is taken in a cycle with ``i_wr_en`` and
-``o_wr_ready`` both high. Every user treats a low ready as backpressure. A unit whose inputs have no
-ready (the scheduler's notices and results, for example) keeps refused writes
-in a small write queue that reads search, and asserts that the queue never
-overflows. The
+``o_wr_ready`` both high. Every user treats a low ready as backpressure. A unit that cannot hold a
+write where it is made puts the RAM behind ``stm_ram_queued``, an eight-entry
+write queue that reads search. The queue reports its level and raises
+``o_hold`` from a set level, so that its user can stall its sources, and it
+refuses a write with its own ready while no entry is free. The user either
+holds a refused write or shows why its queue never fills. The
 simulation model can refuse writes at random and flip stored bits, both driven
 from the testbench.
 

@@ -354,7 +354,8 @@ random       Random notices, offers to random ports, result      Scheduling, Tab
 Calendar wheel
 ~~~~~~~~~~~~~~
 
-The bench drives ``i_now`` from its own free-running count, which a test
+The bench holds wheels of 16, 64, 256 and 4,096 nodes and clocks only the one
+a test selects. It drives ``i_now`` from its own free-running count, which a test
 starts at any value, for example just before a coarse slot boundary or 2\ :sup:`32`.
 It parks nodes with due times before the park, inside the fine horizon, in
 the coarse wheel and up to 2\ :sup:`26` cycles ahead, unlinks random parked
@@ -362,17 +363,20 @@ nodes, holds ``i_return_ready`` low at random and refuses RAM writes through a
 probe bound into every ``stm_ram_1r1w``. An unlink can also be sent in the
 cycle that meets a node shown on the return port.
 
-Every node shown on ``o_return_valid`` must be parked and must have reached the
-start of the fine slot of its due time. Each park ends in exactly one return
+Every node shown on ``o_return_valid`` must be parked and must have reached its
+due time, and a node parked before its due time must have reached the start of
+the first fine slot at or after it. Each park ends in exactly one return
 or one unlink reported found, and an unlink that reports not found must be
 matched by a return. Nodes with a due time still ahead at their park return in
 the order of their fine slots, and in park order within a slot. Nodes already
 due at their park are placed in the slot being drained, so they are checked in
-park order among themselves only. At the end of every test each node still
-parked is unlinked and the wheel must stay quiet for 300 cycles.
+park order among themselves only. At the end of every test a node still
+parked more than ``4 * NODES + 4,000`` cycles after its earliest return fails
+the test, each node still parked is unlinked and the wheel must stay quiet for
+300 cycles.
 
 Where a test checks the return bound, a node parked before its slot starts
-must return within 8 cycles of the slot start for each slot the drain enters,
+must return within 4 cycles of the slot start for each slot the drain enters,
 plus one cycle for each node returned since its slot started and one for each
 cycle of ready low. The lateness figures (cycles from the slot start, or from
 the park if that is later) are printed as ``MEASURE`` lines.
@@ -396,12 +400,25 @@ overflow      Corner case (c): 40 nodes in one slot and 24 in the Calendar wheel
 race          Unlinks swept from 6 cycles before to 12 after the  Calendar wheel (unlink and return)
               slot start, one switch point, then unlinks meeting
               the shown node with ready high or low
-current_slot  A park into the draining slot at every cycle of it  Calendar wheel (order)
-              returns ahead of an earlier park of the next slot
+current_slot  A park due at the end of the draining slot, made at Calendar wheel (order)
+              every cycle of it, returns ahead of an earlier park
+              due later
 lateness      Sparse parks with ready high, every return within   Calendar wheel (return times)
               the bound
 reset         Reset with nodes parked, a park from the first      Reset and initialization
               cycle after it, no stale return
+random_16,    As random at 16 and 256 nodes, the sizes of the     Calendar wheel
+random_256    port and group levels
+lateness_256  As lateness at 256 nodes                            Calendar wheel (return times)
+park_rate     A park offered in every cycle for 10,000 cycles     Calendar wheel (park rate, order)
+              (2,000 at 256 nodes) with ready high for 70 %
+              (97 %) of cycles, so the drain falls two or more
+              slots behind. No park may wait, and the order of
+              returns is checked
+cascade_race  Parks aimed at each cascade list in the 96 cycles   Calendar wheel (coarse slots)
+              after it opens, over eight half spans at 256
+              nodes. A cascade close must wait for such a park
+              at least once
 ============= =================================================== ===================================
 
 Top-level tests

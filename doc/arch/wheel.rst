@@ -95,7 +95,7 @@ offered behind it can see the readies low.
 
 The test ``wheel park_rate`` offers a park in every cycle for 10,000 cycles
 at 4,096 nodes while ``i_return_ready`` is high for 70% of the cycles, so the
-drain falls up to 62 slots behind. ``wheel park_rate_256`` does the same at
+drain falls up to 63 slots behind. ``wheel park_rate_256`` does the same at
 256 nodes for 2,000 cycles with the drain up to 4 slots behind. In both, no
 park waited, and the return order was checked against the reference model.
 
