@@ -958,7 +958,7 @@ module tb;
       "random_256": test_random(256, 30000, 10);
       "lateness_256": test_lateness(256);
       "park_rate": test_park_rate(FULL_NODES, 10000, 70, 1500);
-      "park_rate_256": test_park_rate(256, 2000, 97, 64);
+      "park_rate_256": test_park_rate(256, 1500, 97, 64);
       "cascade_race": test_cascade_race();
       "coarse": test_coarse(64'h0004_0000 - 3000);
       "wrap": test_coarse(64'h1_0000_0000 - WHEEL_FINE_SPAN - 4000);

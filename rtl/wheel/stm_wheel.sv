@@ -127,7 +127,6 @@ module stm_wheel #(
   logic issue_move;
   logic issue;
   logic hazard;
-  logic unlink_block_r;
   op_t issue_op;
   logic [SLOT_W-1:0] issue_slot;
 
@@ -152,7 +151,6 @@ module stm_wheel #(
   logic [LIST_W-1:0] c_list_r;
   logic c_lane_r;
   logic c_drain_r;
-  logic b2_unlink;
 
   // Park classification
   logic [TICK_W-1:0] due_delta;
@@ -166,9 +164,12 @@ module stm_wheel #(
 
   // Slot upkeep
   logic [TICK_W-1:0] drain_tick_r;
-  logic [TICK_W-1:0] now_tick;
+  logic [TIME_W-1:0] now_next;
+  logic [TICK_W-1:0] now_tick_r;
   logic [TICK_W-1:0] lag;
-  logic slot_ending;
+  logic slot_ending_r;
+  logic b2_next_slot;
+  logic b2_source;
   logic time_ready;
   logic half_ready;
   logic cascade_done_r;
@@ -245,7 +246,6 @@ module stm_wheel #(
   logic [LIST_W-1:0] c_target;
   logic c_in_drain;
   logic c_in_cascade;
-  logic c_loading;
   logic c_open;
   logic [1:0] b2_listed;
   logic b2_toggle;
@@ -366,8 +366,7 @@ module stm_wheel #(
         ((b1_valid_r && b1_op_r.kind != OP_UNLINK && b1_op_r.node == ops_head.node) ||
          (b2_valid_r && b2_op_r.kind != OP_UNLINK && b2_op_r.node == ops_head.node));
 
-    issue_ops = init_done_r && !ram_hold && (ops_count_r != '0) && !hazard &&
-        !(ops_head.kind == OP_UNLINK && unlink_block_r);
+    issue_ops = init_done_r && !ram_hold && (ops_count_r != '0) && !hazard;
     issue_move = init_done_r && !ram_hold && move_valid_r && !issue_ops;
     issue = issue_move || issue_ops;
     if (issue_move) begin
@@ -414,8 +413,6 @@ module stm_wheel #(
     c_lane_r   <= b2_lane_r;
     c_drain_r  <= b2_drain_r;
   end
-
-  assign b2_unlink = b2_valid_r && b2_op_r.kind == OP_UNLINK;
 
   // Look up the node's parked bit a stage early, with this cycle's changes
   always_comb begin
@@ -507,17 +504,9 @@ module stm_wheel #(
     c_target     = c_drain_r ? LIST_W'(drain_slot) : c_list_r;
     c_in_drain   = c_drain_r || c_list_r == LIST_W'(drain_slot);
     c_in_cascade = !c_in_drain && cascade_open_r && c_list_r == cascade_list_r;
-    c_loading    = (c_in_drain && drain_load_r) || (c_in_cascade && cascade_load_r);
     c_open       = c_in_drain || c_in_cascade;
 
-    // A list loaded into its cursor in this cycle is taken from the word just read
-    if (c_loading) begin
-      c_valid = load_valid;
-      for (int lane = 0; lane < 2; lane++) begin
-        c_head[lane] = keep_rd.head[lane].node;
-      end
-      c_tail = keep_rd.tail;
-    end else if (c_in_drain) begin
+    if (c_in_drain) begin
       c_valid = drain_valid;
       c_head  = drain_head;
       c_tail  = drain_tail;
@@ -695,11 +684,23 @@ module stm_wheel #(
     if (cascade_pop) move_entry_r <= entry_t'(cascade_pop_entry);
   end
 
+  // Keep the fine slot of the time and its last cycle one cycle ahead, which
+  // relies on i_now stepping by one every cycle
+  assign now_next = i_now + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_tick_r    <= '0;
+      slot_ending_r <= 1'b0;
+    end else begin
+      now_tick_r    <= now_next[TIME_W-1:FINE_SHIFT];
+      slot_ending_r <= &now_next[FINE_SHIFT-1:0];
+    end
+  end
+
   // Choose the slot upkeep of this cycle
   always_comb begin
-    now_tick = i_now[TIME_W-1:FINE_SHIFT];
-    lag = now_tick - drain_tick_r;
-    slot_ending = &i_now[FINE_SHIFT-1:0];
+    lag = now_tick_r - drain_tick_r;
     moves_in_flight = move_valid_r ||
         (b1_valid_r && b1_op_r.kind == OP_MOVE) ||
         (b2_valid_r && b2_op_r.kind == OP_MOVE) ||
@@ -721,16 +722,18 @@ module stm_wheel #(
     // loaded as it starts. The drain leaves the last slot of a half only once
     // that half's cascade is done.
     drain_clear = drain_load_r ? !(|load_valid) : drain_empty;
-    time_ready = !lag[TICK_W-1] && (lag != '0 || slot_ending);
+    time_ready = !lag[TICK_W-1] && (lag != '0 || slot_ending_r);
     half_ready = cascade_done_r || drain_slot[SLOT_W-2:0] != '1;
     advance_want = init_done_r && drain_clear && !append_drain && !drain_hold && time_ready &&
         half_ready;
     open_want = init_done_r && !cascade_open_r && !cascade_done_r;
 
-    // A list is never loaded while an unlink reaches the last stage, and new
-    // unlinks wait from the cycle after a load is wanted
-    pick_advance = advance_want && !b2_unlink;
-    pick_open = open_want && !pick_advance && !b2_unlink;
+    // Load no list that the operation in stage B2 aims at, so that no operation
+    // reaches the last stage in the cycle its list is loaded
+    b2_next_slot = b2_valid_r && (b2_drain_r || b2_list_r == LIST_W'(SLOT_W'(drain_slot + 1'b1)));
+    b2_source = b2_valid_r && !b2_drain_r && b2_list_r == cascade_source;
+    pick_advance = advance_want && !b2_next_slot;
+    pick_open = open_want && !pick_advance && !b2_source;
     pick_close = cascade_open_r && !cascade_load_r && cascade_empty && !append_cascade &&
         !moves_in_flight && !cascade_bound;
 
@@ -743,11 +746,9 @@ module stm_wheel #(
       drain_load_r   <= 1'b0;
       cascade_load_r <= 1'b0;
       load_list_r    <= '0;
-      unlink_block_r <= 1'b0;
     end else begin
       drain_load_r   <= pick_advance;
       cascade_load_r <= pick_open;
-      unlink_block_r <= advance_want || open_want;
       if (keep_rd_en) load_list_r <= keep_rd_addr;
     end
   end
@@ -759,7 +760,7 @@ module stm_wheel #(
       cascade_open_r <= 1'b0;
       cascade_list_r <= '0;
     end else if (!init_done_r) begin
-      drain_tick_r <= now_tick;
+      drain_tick_r <= now_tick_r;
     end else begin
       if (pick_advance) begin
         drain_tick_r <= drain_tick_r + 1'b1;
@@ -932,9 +933,9 @@ module stm_wheel #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (c_append && c_valid[c_lane]) |-> c_tail[c_lane] != c_op_r.node);
 
-  no_unlink_while_loading :
+  nothing_aimed_at_loaded_list :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (drain_load_r || cascade_load_r) |-> !c_unlink);
+      c_valid_r |-> !(drain_load_r && c_in_drain) && !(cascade_load_r && c_in_cascade));
 
   coarse_within_horizon :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -107,19 +107,6 @@ module stm_wheel_cursor #(
         tail_nxt[lane] = i_load_tail[lane];
         state_nxt[lane] = (i_load_head[lane][ENTRY_W-1-:NODE_W] == i_load_tail[lane]) ?
             NEXT_NONE : NEXT_PENDING;
-
-        // Append behind the loaded tail in the same cycle
-        if (i_append && i_append_lane == 1'(lane)) begin
-          tail_nxt[lane] = append_entry.node;
-          if (!i_load_valid[lane]) begin
-            valid_nxt[lane] = 1'b1;
-            head_nxt[lane]  = append_entry;
-            state_nxt[lane] = NEXT_NONE;
-          end else if (state_nxt[lane] == NEXT_NONE) begin
-            next_nxt[lane]  = append_entry;
-            state_nxt[lane] = NEXT_VALID;
-          end
-        end
       end
     end else begin
       // Take in a successor that was read last cycle
@@ -241,8 +228,8 @@ module stm_wheel_cursor #(
   assign o_tail = tail_r;
 
   // Assertions
-  load_without_unlink :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> !i_unlink);
+  load_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> !i_unlink && !i_append);
 
   load_into_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> !(|valid_r) && !rd_pending_r);
