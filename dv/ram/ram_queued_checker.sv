@@ -1,13 +1,14 @@
 // Write-queued RAM checker
 
 module ram_queued_checker #(
-    parameter int                DEPTH        = 256,
-    parameter int                WIDTH        = 16,
-    parameter bit                SWEEP        = 1'b1,
-    parameter logic  [WIDTH-1:0] SWEEP_VALUE  = '0,
-    parameter bit                READ_FORWARD = 1'b0,
-    parameter int                CYCLES       = 20000,
-    parameter string             NAME         = "queued"
+    parameter int                DEPTH          = 256,
+    parameter int                WIDTH          = 16,
+    parameter bit                SWEEP          = 1'b1,
+    parameter logic  [WIDTH-1:0] SWEEP_VALUE    = '0,
+    parameter bit                READ_FORWARD   = 1'b0,
+    parameter bit                WRITE_BUFFERED = 1'b0,
+    parameter int                CYCLES         = 20000,
+    parameter string             NAME           = "queued"
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -31,12 +32,13 @@ module ram_queued_checker #(
   logic               hold;
 
   stm_ram_queued #(
-      .DEPTH       (DEPTH),
-      .WIDTH       (WIDTH),
-      .QUEUE_DEPTH (QUEUE_DEPTH),
-      .SWEEP       (SWEEP),
-      .SWEEP_VALUE (SWEEP_VALUE),
-      .READ_FORWARD(READ_FORWARD)
+      .DEPTH         (DEPTH),
+      .WIDTH         (WIDTH),
+      .QUEUE_DEPTH   (QUEUE_DEPTH),
+      .SWEEP         (SWEEP),
+      .SWEEP_VALUE   (SWEEP_VALUE),
+      .READ_FORWARD  (READ_FORWARD),
+      .WRITE_BUFFERED(WRITE_BUFFERED)
   ) dut (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -99,8 +101,8 @@ module ram_queued_checker #(
     wr_addr = '0;
     wr_data = '0;
     hold_write = 1'b0;
-    $display("%s: %0d x %0d, sweep %0d, read forward %0d, test %s", NAME, DEPTH, WIDTH, SWEEP,
-             READ_FORWARD, test);
+    $display("%s: %0d x %0d, sweep %0d, read forward %0d, buffered writes %0d, test %s", NAME,
+             DEPTH, WIDTH, SWEEP, READ_FORWARD, WRITE_BUFFERED, test);
   end
 
   // Change the refusal rate in phases, with long runs of refusals

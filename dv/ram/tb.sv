@@ -7,8 +7,8 @@ module tb;
 
   logic clk;
   logic rst_n;
-  logic [5:0] done;
-  int errors[6];
+  logic [6:0] done;
+  int errors[7];
   string test;
   int seed;
   int reset_count;
@@ -90,6 +90,20 @@ module tb;
       .o_errors(errors[5])
   );
 
+  ram_queued_checker #(
+      .DEPTH         (512),
+      .WIDTH         (24),
+      .READ_FORWARD  (1'b1),
+      .WRITE_BUFFERED(1'b1),
+      .CYCLES        (CYCLES),
+      .NAME          ("buffered")
+  ) u_buffered (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_done  (done[6]),
+      .o_errors(errors[6])
+  );
+
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
@@ -145,10 +159,11 @@ module tb;
     end else if (u_large.checked_reads < 1000 || u_medium.checked_reads < 1000 || u_small.checked_reads < 1000) begin
       $display("TEST FAILED: too few reads of written words were checked");
     end else if (u_forward.checked_reads < 1000 || u_queued.checked_reads < 1000 ||
-                 u_unswept.checked_reads < 1000) begin
+                 u_unswept.checked_reads < 1000 || u_buffered.checked_reads < 1000) begin
       $display("TEST FAILED: too few reads checked behind the write queues");
     end else if (u_forward.refused_writes == 0 || u_queued.full_cycles == 0 ||
-                 u_unswept.refused_writes == 0 || u_forward.forwarded_reads == 0) begin
+                 u_unswept.refused_writes == 0 || u_forward.forwarded_reads == 0 ||
+                 u_buffered.full_cycles == 0 || u_buffered.forwarded_reads == 0) begin
       $display("TEST FAILED: no write queue filled up, or no read met a write of its cycle");
     end else if (test == "collide" && (u_large.refused_writes == 0 || u_large.buffer_reads == 0)) begin
       $display("TEST FAILED: no write was refused or no read came from the buffer");

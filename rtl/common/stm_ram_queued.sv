@@ -1,15 +1,16 @@
 // RAM with write queue
 
 module stm_ram_queued #(
-    parameter int               DEPTH        = 4096,
-    parameter int               WIDTH        = 16,
-    parameter int               ADDR_W       = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-    parameter int               QUEUE_DEPTH  = 8,
-    parameter int               HOLD_LEVEL   = QUEUE_DEPTH / 2,
-    parameter bit               SWEEP        = 1'b1,
-    parameter logic [WIDTH-1:0] SWEEP_VALUE  = '0,
-    parameter bit               READ_FORWARD = 1'b0,
-    parameter int               LEVEL_W      = $clog2(QUEUE_DEPTH + 1)
+    parameter int               DEPTH          = 4096,
+    parameter int               WIDTH          = 16,
+    parameter int               ADDR_W         = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter int               QUEUE_DEPTH    = 8,
+    parameter int               HOLD_LEVEL     = QUEUE_DEPTH / 2,
+    parameter bit               SWEEP          = 1'b1,
+    parameter logic [WIDTH-1:0] SWEEP_VALUE    = '0,
+    parameter bit               READ_FORWARD   = 1'b0,
+    parameter bit               WRITE_BUFFERED = 1'b0,
+    parameter int               LEVEL_W        = $clog2(QUEUE_DEPTH + 1)
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
@@ -104,13 +105,16 @@ module stm_ram_queued #(
 
     // Refuse writes while no entry is free, so the writer keeps its word
     o_wr_ready = |free;
-    wr_take    = i_wr_en && o_wr_ready;
+    wr_take = i_wr_en && o_wr_ready;
 
-    // A write to the entry being drained replaces the drained data instead
-    direct     = wr_take && !queue_busy && ram_wr_ready;
-    merge      = wr_take && !direct && (|wr_match);
-    absorbed   = merge && drain && (merge_slot == drain_slot);
-    alloc      = wr_take && !direct && !merge;
+    // A write to the entry being drained replaces the drained data instead. With
+    // buffered writes it takes a new entry, so that the RAM is written from
+    // registers only and no path runs from the write port to the RAM.
+    direct = !WRITE_BUFFERED && wr_take && !queue_busy && ram_wr_ready;
+    merge      = wr_take && !direct && (|wr_match) &&
+        !(WRITE_BUFFERED && drain && (merge_slot == drain_slot));
+    absorbed = !WRITE_BUFFERED && merge && drain && (merge_slot == drain_slot);
+    alloc = wr_take && !direct && !merge;
   end
 
   // Drain the queue ahead of new writes
