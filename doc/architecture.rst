@@ -235,10 +235,10 @@ comes due keeps draining first, so nothing is lost and nothing overtakes. The
 latest return time in an uncongested wheel, and how coarse slots move into
 the fine wheel, are given in the unit's design notes, ``doc/arch/wheel.rst``.
 
-An unlink and the return of the same node can meet in one cycle. Exactly one
-of them takes effect. Either the node is returned and the unlink reports not
-found, or it is unlinked and never returned. A park or unlink that has been
-presented is held until it is taken, and an unlink that waits while its node
-is returned reports not found. A node parked when already due is returned
+An unlink and the return of the same node can meet. Exactly one of them takes
+effect. Either the node is returned and the unlink reports not found, or it is
+unlinked and never returned. A node already shown on the return port is always
+returned, and an unlink that meets it there reports not found. A park or
+unlink that has been presented is held until it is taken. A node parked when already due is returned
 within the same bound counted from its park.
 ``i_now`` may hold any value when reset ends.

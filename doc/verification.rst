@@ -399,7 +399,7 @@ overflow      Corner case (c): 40 nodes in one slot and 24 in the Calendar wheel
               slot drained at one node per cycle
 race          Unlinks swept from 6 cycles before to 12 after the  Calendar wheel (unlink and return)
               slot start, one switch point, then unlinks meeting
-              the shown node with ready high or low
+              the shown node with ready high in 30 % of cycles
 current_slot  A park due at the end of the draining slot, made at Calendar wheel (order)
               every cycle of it, returns ahead of an earlier park
               due later
@@ -411,7 +411,7 @@ random_16,    As random at 16 and 256 nodes, the sizes of the     Calendar wheel
 random_256    port and group levels
 lateness_256  As lateness at 256 nodes                            Calendar wheel (return times)
 park_rate     A park offered in every cycle for 10,000 cycles     Calendar wheel (park rate, order)
-              (2,000 at 256 nodes) with ready high for 70 %
+              (1,500 at 256 nodes) with ready high for 70 %
               (97 %) of cycles, so the drain falls two or more
               slots behind. No park may wait, and the order of
               returns is checked

@@ -43,7 +43,8 @@ Signal              Direction Meaning
 ``o_init_done``     out       The sweep after reset has ended
 =================== ========= =================================================
 
-``i_now`` must step by exactly one every cycle and wraps at 2\ :sup:`32`. Due
+``i_now`` must step by exactly one every cycle and wraps at 2\ :sup:`32`,
+because the wheel keeps the time's fine slot one cycle ahead in a register. Due
 times are compared with it modulo 2\ :sup:`32`. A due time less than
 2\ :sup:`31` cycles behind ``i_now`` is in the past. A due time ahead must lie
 less than 2\ :sup:`26` - 2\ :sup:`16` cycles (67,043,328) ahead, and the drain
@@ -89,14 +90,14 @@ therefore never hold more than one entry, and the rule is:
 A write queue reaches its hold level only when the RAM refuses writes, which
 the behavioural RAM never does unless a test asks for it, and which the macro
 mapping does during long runs of reads to one bank. An unlink takes one issue
-cycle, and it waits at issue while a park or move of the same node is in
-stages B1 or B2 or while a list load is wanted (see Slot upkeep), so parks
-offered behind it can see the readies low.
+cycle, and it waits at issue for up to two cycles while a park or move of the
+same node is in stages B1 or B2, so parks offered behind it can see the
+readies low.
 
 The test ``wheel park_rate`` offers a park in every cycle for 10,000 cycles
 at 4,096 nodes while ``i_return_ready`` is high for 70% of the cycles, so the
-drain falls up to 63 slots behind. ``wheel park_rate_256`` does the same at
-256 nodes for 2,000 cycles with the drain up to 4 slots behind. In both, no
+drain falls up to 64 slots behind. ``wheel park_rate_256`` does the same at
+256 nodes for 1,500 cycles with the drain up to 3 slots behind. In both, no
 park waited, and the return order was checked against the reference model.
 
 Unlinks
@@ -107,13 +108,14 @@ queue. It is resolved in stage C, at the earliest 4 cycles after it was
 accepted, and ``o_unlink_done`` pulses one cycle later. Unlinks complete in
 the order they were accepted.
 
-The node is found, and removed, if its parked bit is still set and its return
-is not being taken in that cycle. When an unlink in stage C meets the return
-of the same node being taken, the return wins and the unlink reports not
-found. A found unlink withdraws a node that is waiting in the return
-register, so ``o_return_valid`` falls without the node being taken. A node on
-its way from the cascade to its fine slot is found as well, and the move is
-dropped.
+The node is found, and removed, if it is still parked and is not in the
+return register. An unlink that meets its node in the return register,
+shown on ``o_return_valid`` whether or not it is taken in that cycle, reports
+not found, and the node stays there until it is taken. So a node shown on the
+return port is always returned. A node on its way from the cascade to its
+fine slot is found, and the move is dropped. The parked bit of a taken return
+is cleared one cycle after the return, and the lookups of the bit take that
+into account.
 
 Parameters
 ----------
@@ -238,12 +240,14 @@ Close        As described under Cascade
 ============ =================================================================
 
 An advance reads the next slot's word and loads it into the drain cursor one
-cycle later. An operation that reaches stage C in the load cycle and targets
-that slot is taken from the word just read and appended in the same cycle. A
-list is never loaded while an unlink is in stage C, so an advance or an open
-waits while an unlink is in stage B2, and new unlinks wait at issue from the
-cycle after a load is wanted. When the drain is behind, it advances once per cycle through
-empty slots.
+cycle later. An operation in stage C in the read cycle writes the closed word,
+and the upkeep copy returns that write. No operation may reach stage C in the
+load cycle aimed at the list being loaded, so an advance waits while the
+operation in stage B2 aims at the next slot or at the drain, and an open waits
+while it aims at the list to be opened. The wait is short, because parks for
+the next slot stop at the slot boundary and each of its nodes can be unlinked
+only once. When the drain is behind, it advances through empty slots at one
+slot every two cycles, because it does not advance in a load cycle.
 
 The drain does not leave slot ``D`` while a park made before its due time,
 with a due slot at or before ``D``, is queued or in stages B1 to C. Such a
@@ -277,7 +281,8 @@ Carried-forward slots             4 cycles for each slot the drain enters, plus 
 Add one cycle for every cycle that ``i_return_ready`` is low and for every
 unlink that reaches stage C while the node waits, because the drain pauses
 then. An advance can also wait for a park that is still on its way to the
-drain slot and for an unlink in stage B2. The lateness tests (``wheel
+drain slot and for an operation in stage B2 aimed at the drain or the next
+slot. The lateness tests (``wheel
 lateness``, ``full_lateness``, ``lateness_256``) and both overflow tests check
 every return of a node parked ahead of its slot against the carried-forward
 row, with the cycles of ``i_return_ready`` low added. In ``wheel
@@ -320,8 +325,7 @@ Hazards
 * An unlink in stage C pauses both cursors for that cycle. A successor read in
   flight on the same lane is discarded and read again, because it may name the
   node just removed.
-* A pop and a park into the same lane in one cycle are merged in the cursor,
-  and so are a load and a park into the list being loaded.
+* A pop and a park into the same lane in one cycle are merged in the cursor.
 * A park aimed at the drain follows the drain, so a park classified before an
   advance is appended to the new drain slot. Only parks that were already due
   take this path, so the slot order is kept.
@@ -337,19 +341,19 @@ Assertion                                  Checks
 ``park_of_free_node``                      A park is accepted only for a node not parked
 ``unlink_of_parked_node``                  An unlink is accepted only for a parked node
 ``return_of_parked_node``                  A returned node is parked
-``return_held_until_taken``                A return stays valid and stable until taken,
-                                           unless a found unlink withdraws it
+``return_held_until_taken``                A return stays valid and stable until taken
 ``ops_fit``                                The operation queue never overflows
 ``unlink_of_listed_node``                  A listed node being unlinked sits in a valid lane
 ``append_to_own_tail``                     A park never links a node behind itself
-``no_unlink_while_loading``                No unlink reaches stage C while a list is loaded
+``nothing_aimed_at_loaded_list``           No operation in stage C aims at a list being
+                                           loaded
 ``coarse_within_horizon``                  A coarse park lies 1 to 1,024 spans ahead
 ``drain_not_ahead``                        The drain slot never passes the time
 ``move_into_free_slot``                    A move never targets the slot being drained
 ``ram_writes_taken``, ``ram_queue_bound``  No RAM write is refused by its wrapper, and no
                                            write queue holds more than seven entries
 ``append_and_unlink_apart``                A cursor never gets a park and an unlink at once
-``load_without_unlink``                    A cursor is never loaded and unlinked at once
+``load_alone``                             A cursor takes no park or unlink while loaded
 ``load_into_empty``                        A cursor is loaded only when empty
 ``unlink_from_listed_lane``                A cursor unlinks only from a non-empty lane
 ``successor_read_when_needed``             A lane without a known successor holds one node

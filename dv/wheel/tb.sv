@@ -808,9 +808,9 @@ module tb;
     end
     $display("MEASURE race first unlink offset that loses to the return %0d", switch_offset);
 
-    // Hold ready low and meet the shown node with an unlink
+    // Hold ready mostly low and meet the shown node with an unlink
     ready_force   = -1;
-    ready_percent = 0;
+    ready_percent = 30;
     race_percent  = 100;
     weight_near   = 1;
     park_percent  = 20;

@@ -164,6 +164,7 @@ module stm_wheel #(
 
   // Slot upkeep
   logic [TICK_W-1:0] drain_tick_r;
+  logic [TIME_W-1:0] now_r;
   logic [TIME_W-1:0] now_next;
   logic [TICK_W-1:0] now_tick_r;
   logic [TICK_W-1:0] lag;
@@ -260,7 +261,6 @@ module stm_wheel #(
   logic c_hit_return;
   logic c_hit_move;
   logic c_in_transit;
-  logic c_take_out;
   logic c_is_head;
   logic c_is_tail;
   logic c_lane;
@@ -275,6 +275,8 @@ module stm_wheel #(
   logic out_valid_r;
   logic [NODE_W-1:0] out_node_r;
   logic out_take;
+  logic taken_r;
+  logic [NODE_W-1:0] taken_node_r;
   logic unlink_done_r;
   logic unlink_found_r;
 
@@ -417,6 +419,7 @@ module stm_wheel #(
   // Look up the node's parked bit a stage early, with this cycle's changes
   always_comb begin
     b2_parked = parked_r[b2_op_r.node];
+    if (taken_r && taken_node_r == b2_op_r.node) b2_parked = 1'b0;
     if (out_take && out_node_r == b2_op_r.node) b2_parked = 1'b0;
     if (c_found && c_op_r.node == b2_op_r.node) b2_parked = 1'b0;
     if (park_take && i_park_node == b2_op_r.node) b2_parked = 1'b1;
@@ -526,10 +529,9 @@ module stm_wheel #(
     c_lane = c_append ? c_park_lane : c_lane_r;
     c_entry = '{node: c_op_r.node, seq: c_op_r.seq, slot: c_slot_r};
 
-    // An unlink and a return of the same node in one cycle: the return wins
-    c_take_out = out_take && out_node_r == c_op_r.node;
-    c_found = c_unlink && c_parked_r && !c_take_out;
+    // An unlink that meets its node in the return register leaves it there
     c_hit_return = out_valid_r && out_node_r == c_op_r.node;
+    c_found = c_unlink && c_parked_r && !c_hit_return;
     c_hit_move = move_valid_r && move_entry_r.node == c_op_r.node;
     c_in_transit = c_hit_return || c_hit_move ||
         (b1_valid_r && b1_op_r.kind == OP_MOVE && b1_op_r.node == c_op_r.node) ||
@@ -626,7 +628,7 @@ module stm_wheel #(
     if (!i_rst_n) begin
       parked_r <= '0;
     end else begin
-      if (out_take) parked_r[out_node_r] <= 1'b0;
+      if (taken_r) parked_r[taken_node_r] <= 1'b0;
       if (c_found) parked_r[c_op_r.node] <= 1'b0;
       if (park_take) parked_r[i_park_node] <= 1'b1;
     end
@@ -643,11 +645,24 @@ module stm_wheel #(
     end
   end
 
-  assign o_unlink_done   = unlink_done_r;
-  assign o_unlink_found  = unlink_found_r;
+  assign o_unlink_done  = unlink_done_r;
+  assign o_unlink_found = unlink_found_r;
 
-  // Present returns
-  assign out_take        = out_valid_r && i_return_ready;
+  // Present returns, and clear the parked bit of a taken return a cycle later
+  assign out_take       = out_valid_r && i_return_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      taken_r <= 1'b0;
+    end else begin
+      taken_r <= out_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    taken_node_r <= out_node_r;
+  end
+
   assign drain_pop_ready = (!out_valid_r || i_return_ready) && !c_unlink;
 
   always_ff @(posedge i_clk) begin
@@ -655,7 +670,7 @@ module stm_wheel #(
       out_valid_r <= 1'b0;
     end else if (drain_pop) begin
       out_valid_r <= 1'b1;
-    end else if (out_take || (c_found && c_hit_return)) begin
+    end else if (out_take) begin
       out_valid_r <= 1'b0;
     end
   end
@@ -684,15 +699,17 @@ module stm_wheel #(
     if (cascade_pop) move_entry_r <= entry_t'(cascade_pop_entry);
   end
 
-  // Keep the fine slot of the time and its last cycle one cycle ahead, which
-  // relies on i_now stepping by one every cycle
-  assign now_next = i_now + 1'b1;
+  // Keep the fine slot of the time and its last cycle from the time of two
+  // cycles before, which relies on i_now stepping by one every cycle
+  assign now_next = now_r + TIME_W'(2);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      now_r         <= '0;
       now_tick_r    <= '0;
       slot_ending_r <= 1'b0;
     end else begin
+      now_r         <= i_now;
       now_tick_r    <= now_next[TIME_W-1:FINE_SHIFT];
       slot_ending_r <= &now_next[FINE_SHIFT-1:0];
     end
@@ -721,7 +738,7 @@ module stm_wheel #(
     // Ask for the advance in the last cycle of a slot, so the next slot is
     // loaded as it starts. The drain leaves the last slot of a half only once
     // that half's cascade is done.
-    drain_clear = drain_load_r ? !(|load_valid) : drain_empty;
+    drain_clear = !drain_load_r && drain_empty;
     time_ready = !lag[TICK_W-1] && (lag != '0 || slot_ending_r);
     half_ready = cascade_done_r || drain_slot[SLOT_W-2:0] != '1;
     advance_want = init_done_r && drain_clear && !append_drain && !drain_hold && time_ready &&
@@ -902,13 +919,16 @@ module stm_wheel #(
       c_listed_r == {listed1_r[c_target[RAM_LIST_W-1:0]], listed0_r[c_target[RAM_LIST_W-1:0]]});
 
   parked_bit_early :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) c_valid_r |-> c_parked_r == parked_r[c_op_r.node]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c_valid_r |-> c_parked_r == (parked_r[c_op_r.node] && !(taken_r && taken_node_r == c_op_r.node)));
 
   park_of_free_node :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) park_take |-> !parked_r[i_park_node]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      park_take |-> !parked_r[i_park_node] || (taken_r && taken_node_r == i_park_node));
 
   unlink_of_parked_node :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) unlink_take |-> parked_r[i_unlink_node]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      unlink_take |-> parked_r[i_unlink_node] && !(taken_r && taken_node_r == i_unlink_node));
 
   return_of_parked_node :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -916,7 +936,7 @@ module stm_wheel #(
 
   return_held_until_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_return_valid && !i_return_ready && !(c_found && c_hit_return) |=>
+      o_return_valid && !i_return_ready |=>
       o_return_valid && $stable(
       o_return_node
   ));

@@ -130,11 +130,12 @@ module stm_wheel_mem #(
   };
 
   stm_ram_queued #(
-      .DEPTH       (NODES),
-      .WIDTH       (INFO_W),
-      .QUEUE_DEPTH (QUEUE_DEPTH),
-      .HOLD_LEVEL  (HOLD_LEVEL),
-      .READ_FORWARD(1'b1)
+      .DEPTH         (NODES),
+      .WIDTH         (INFO_W),
+      .QUEUE_DEPTH   (QUEUE_DEPTH),
+      .HOLD_LEVEL    (HOLD_LEVEL),
+      .READ_FORWARD  (1'b1),
+      .WRITE_BUFFERED(1'b1)
   ) u_info (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -151,11 +152,12 @@ module stm_wheel_mem #(
   );
 
   stm_ram_queued #(
-      .DEPTH       (NODES),
-      .WIDTH       (NODE_W),
-      .QUEUE_DEPTH (QUEUE_DEPTH),
-      .HOLD_LEVEL  (HOLD_LEVEL),
-      .READ_FORWARD(1'b1)
+      .DEPTH         (NODES),
+      .WIDTH         (NODE_W),
+      .QUEUE_DEPTH   (QUEUE_DEPTH),
+      .HOLD_LEVEL    (HOLD_LEVEL),
+      .READ_FORWARD  (1'b1),
+      .WRITE_BUFFERED(1'b1)
   ) u_prev (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -173,11 +175,12 @@ module stm_wheel_mem #(
 
   // Next links, one copy per reader
   stm_ram_queued #(
-      .DEPTH       (NODES),
-      .WIDTH       (ENTRY_W),
-      .QUEUE_DEPTH (QUEUE_DEPTH),
-      .HOLD_LEVEL  (HOLD_LEVEL),
-      .READ_FORWARD(1'b1)
+      .DEPTH         (NODES),
+      .WIDTH         (ENTRY_W),
+      .QUEUE_DEPTH   (QUEUE_DEPTH),
+      .HOLD_LEVEL    (HOLD_LEVEL),
+      .READ_FORWARD  (1'b1),
+      .WRITE_BUFFERED(1'b1)
   ) u_next (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -194,11 +197,12 @@ module stm_wheel_mem #(
   );
 
   stm_ram_queued #(
-      .DEPTH       (NODES),
-      .WIDTH       (ENTRY_W),
-      .QUEUE_DEPTH (QUEUE_DEPTH),
-      .HOLD_LEVEL  (HOLD_LEVEL),
-      .READ_FORWARD(1'b1)
+      .DEPTH         (NODES),
+      .WIDTH         (ENTRY_W),
+      .QUEUE_DEPTH   (QUEUE_DEPTH),
+      .HOLD_LEVEL    (HOLD_LEVEL),
+      .READ_FORWARD  (1'b1),
+      .WRITE_BUFFERED(1'b1)
   ) u_next_drain (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -215,11 +219,12 @@ module stm_wheel_mem #(
   );
 
   stm_ram_queued #(
-      .DEPTH       (NODES),
-      .WIDTH       (ENTRY_W),
-      .QUEUE_DEPTH (QUEUE_DEPTH),
-      .HOLD_LEVEL  (HOLD_LEVEL),
-      .READ_FORWARD(1'b1)
+      .DEPTH         (NODES),
+      .WIDTH         (ENTRY_W),
+      .QUEUE_DEPTH   (QUEUE_DEPTH),
+      .HOLD_LEVEL    (HOLD_LEVEL),
+      .READ_FORWARD  (1'b1),
+      .WRITE_BUFFERED(1'b1)
   ) u_next_cascade (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -237,11 +242,12 @@ module stm_wheel_mem #(
 
   // Slot heads and tails, one copy for the operations and one for slot upkeep
   stm_ram_queued #(
-      .DEPTH       (RAM_LISTS),
-      .WIDTH       (WORD_W),
-      .QUEUE_DEPTH (QUEUE_DEPTH),
-      .HOLD_LEVEL  (HOLD_LEVEL),
-      .READ_FORWARD(1'b1)
+      .DEPTH         (RAM_LISTS),
+      .WIDTH         (WORD_W),
+      .QUEUE_DEPTH   (QUEUE_DEPTH),
+      .HOLD_LEVEL    (HOLD_LEVEL),
+      .READ_FORWARD  (1'b1),
+      .WRITE_BUFFERED(1'b1)
   ) u_lists (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -258,11 +264,12 @@ module stm_wheel_mem #(
   );
 
   stm_ram_queued #(
-      .DEPTH       (RAM_LISTS),
-      .WIDTH       (WORD_W),
-      .QUEUE_DEPTH (QUEUE_DEPTH),
-      .HOLD_LEVEL  (HOLD_LEVEL),
-      .READ_FORWARD(1'b1)
+      .DEPTH         (RAM_LISTS),
+      .WIDTH         (WORD_W),
+      .QUEUE_DEPTH   (QUEUE_DEPTH),
+      .HOLD_LEVEL    (HOLD_LEVEL),
+      .READ_FORWARD  (1'b1),
+      .WRITE_BUFFERED(1'b1)
   ) u_lists_keep (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
