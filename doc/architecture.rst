@@ -52,7 +52,9 @@ write where it is made puts the RAM behind ``stm_ram_queued``, an eight-entry
 write queue that reads search. The queue reports its level and raises
 ``o_hold`` from a set level, so that its user can stall its sources, and it
 refuses a write with its own ready while no entry is free. The user either
-holds a refused write or shows why its queue never fills. The
+holds a refused write or shows why its queue never fills. With
+``WRITE_BUFFERED`` set, every write passes through the queue, so the RAM is
+written from registers only. The
 simulation model can refuse writes at random and flip stored bits, both driven
 from the testbench.
 

@@ -415,9 +415,10 @@ park_rate     A park offered in every cycle for 10,000 cycles     Calendar wheel
               (97 %) of cycles, so the drain falls two or more
               slots behind. No park may wait, and the order of
               returns is checked
-cascade_race  Parks aimed at each cascade list in the 96 cycles   Calendar wheel (coarse slots)
+cascade_race  Parks aimed at each cascade list in the 600 cycles  Calendar wheel (coarse slots)
               after it opens, over eight half spans at 256
-              nodes. A cascade close must wait for such a park
+              nodes, also whenever the move of its last node
+              issues. A cascade close must wait for such a park
               at least once
 ============= =================================================== ===================================
 

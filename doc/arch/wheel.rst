@@ -160,7 +160,10 @@ that each list RAM has a power-of-two depth and no read can pass its end.
 Every RAM sits behind ``stm_ram_queued``, which wraps ``stm_ram_1r1w`` with an
 eight-entry write queue. A write that the RAM refuses waits in the queue. The
 wheel sets ``READ_FORWARD``, so a read also sees the write of its own cycle
-and returns every write made up to and including the cycle it was issued.
+and returns every write made up to and including the cycle it was issued. It
+also sets ``WRITE_BUFFERED``, so every write passes through the queue and the
+RAMs are written from registers only, which keeps the link writes of the last
+stage off the macro inputs.
 When any write queue holds four entries (``o_hold``), no new operation is
 issued. At most three operations are then in flight in stages B1 to C, each
 writing at most one word per RAM, so a write queue never holds more than seven
@@ -212,14 +215,17 @@ before that half's cascade has been closed.
 
 A cascade is closed when its cursor is empty, no move is in flight and no
 park in stages B1 to C is aimed at it. Moves use the cycles without a park or
-unlink. A half span has 32,768 cycles for at most ``NODES`` moves, so the
-cascade ends in time unless parks and unlinks take more than
-1 - ``NODES`` / 32,768 of the cycles of that half (87.5% at 4,096 nodes).
+unlink, and the cursor pops a node only into an empty move register, so at
+most one move issues every two cycles. A half span has 32,768 cycles for at
+most ``NODES`` moves, so the cascade ends in time unless parks and unlinks
+take more than 1 - ``NODES`` / 32,768 of the cycles of that half (87.5% at
+4,096 nodes).
 Otherwise the drain waits at the end of the half until the cascade is done,
 and returns are late by that wait.
 
 The test ``wheel cascade_race`` (256 nodes) aims parks at each cascade list in
-the 96 cycles after it opens, over eight half spans, and requires that a close
+the 600 cycles after it opens, over eight half spans, one in eight cycles and
+whenever the move of the list's last node issues. It requires that a close
 waited for a park on its way at least once. Without that wait, the test fails
 on the return order.
 

@@ -278,7 +278,7 @@ module tb;
   // Aim parks at a cascade list in the cycles after it opens, and count the
   // cycles in which a close waits only for such a park
   bit cascade_race = 1'b0;
-  int race_window = 0;
+  int race_window = 160;
   longint close_holds = 0;
   longint race_parks = 0;
 
@@ -286,8 +286,9 @@ module tb;
     longint span;
     longint due;
     int node;
+    bit trigger;
     if (rst_n && cascade_race && size_index == 2 && dut.init_done) begin
-      if (g_size[2].u_wheel.cascade_load_r) race_window = 96;
+      if (g_size[2].u_wheel.cascade_load_r) race_window = 600;
       if (g_size[2].u_wheel.cascade_open_r && !g_size[2].u_wheel.cascade_load_r &&
           g_size[2].u_wheel.cascade_empty && !g_size[2].u_wheel.moves_in_flight &&
           g_size[2].u_wheel.cascade_bound)
@@ -300,8 +301,10 @@ module tb;
             0, WHEEL_COARSE_CYCLES / 2 - 1
           );
         else due = (span + 1) * WHEEL_COARSE_CYCLES + random_span(0, WHEEL_COARSE_CYCLES - 65);
+        // Park more often while the last node of the open list is being moved
+        trigger = g_size[2].u_wheel.cascade_empty && g_size[2].u_wheel.issue_move;
         node = pick_idle();
-        if (node >= 0 && $urandom_range(4, 0) == 0) begin
+        if (node >= 0 && (trigger || $urandom_range(7, 0) == 0)) begin
           script_park(node, due, time_now);
           race_parks++;
         end

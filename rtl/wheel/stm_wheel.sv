@@ -682,8 +682,9 @@ module stm_wheel #(
   assign o_return_valid = out_valid_r;
   assign o_return_node = out_node_r;
 
-  // Hold a moved node until it issues
-  assign cascade_pop_ready = (!move_valid_r || issue_move) && !c_unlink;
+  // Hold a moved node until it issues, and pop the next one only into an empty
+  // register, which keeps the issue decision off the cascade's link reads
+  assign cascade_pop_ready = !move_valid_r && !c_unlink;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
