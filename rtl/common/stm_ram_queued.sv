@@ -39,6 +39,17 @@ module stm_ram_queued #(
   logic [QUEUE_DEPTH-1:0] wr_match;
   logic [QUEUE_DEPTH-1:0] free;
   logic                   wr_take;
+  logic                   queue_ready;
+  logic                   queue_take;
+
+  // Write into the queue, from the input stage when writes are buffered
+  logic                   stage_valid_r;
+  logic [     ADDR_W-1:0] stage_addr_r;
+  logic [      WIDTH-1:0] stage_data_r;
+  logic                   stage_hit;
+  logic                   queue_wr_en;
+  logic [     ADDR_W-1:0] queue_wr_addr;
+  logic [      WIDTH-1:0] queue_wr_data;
   logic                   queue_busy;
   logic                   drain;
   logic [     SLOT_W-1:0] drain_slot;
@@ -78,8 +89,38 @@ module stm_ram_queued #(
 
   // Report the queue level, and ask the writer to pause from the hold level on
   always_comb begin
-    o_level = LEVEL_W'($countones(valid_r));
+    o_level = LEVEL_W'($countones(valid_r)) + LEVEL_W'(WRITE_BUFFERED && stage_valid_r);
     o_hold  = int'(o_level) >= HOLD_LEVEL;
+  end
+
+  // Take buffered writes into a stage register first, so that the queue
+  // logic starts from registers
+  always_comb begin
+    if (WRITE_BUFFERED) begin
+      queue_wr_en   = stage_valid_r;
+      queue_wr_addr = stage_addr_r;
+      queue_wr_data = stage_data_r;
+    end else begin
+      queue_wr_en   = i_wr_en;
+      queue_wr_addr = i_wr_addr;
+      queue_wr_data = i_wr_data;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= 1'b0;
+    end else if (WRITE_BUFFERED) begin
+      if (wr_take) stage_valid_r <= 1'b1;
+      else if (queue_take) stage_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wr_take) begin
+      stage_addr_r <= i_wr_addr;
+      stage_data_r <= i_wr_data;
+    end
   end
 
   // Choose the entry to drain and a free entry
@@ -92,7 +133,7 @@ module stm_ram_queued #(
     drain = queue_busy && ram_wr_ready && sweep_done_r;
 
     for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
-      wr_match[slot] = valid_r[slot] && (addr_r[slot] == i_wr_addr);
+      wr_match[slot] = valid_r[slot] && (addr_r[slot] == queue_wr_addr);
       free[slot]     = !valid_r[slot] || (drain && SLOT_W'(slot) == drain_slot);
     end
 
@@ -104,24 +145,26 @@ module stm_ram_queued #(
     end
 
     // Refuse writes while no entry is free, so the writer keeps its word
-    o_wr_ready = |free;
+    queue_ready = |free;
+    queue_take = queue_wr_en && queue_ready;
+    o_wr_ready = WRITE_BUFFERED ? (!stage_valid_r || queue_ready) : queue_ready;
     wr_take = i_wr_en && o_wr_ready;
 
     // A write to the entry being drained replaces the drained data instead. With
     // buffered writes it takes a new entry, so that the RAM is written from
-    // registers only and no path runs from the write port to the RAM.
-    direct = !WRITE_BUFFERED && wr_take && !queue_busy && ram_wr_ready;
-    merge      = wr_take && !direct && (|wr_match) &&
+    // registers only.
+    direct = !WRITE_BUFFERED && queue_take && !queue_busy && ram_wr_ready;
+    merge       = queue_take && !direct && (|wr_match) &&
         !(WRITE_BUFFERED && drain && (merge_slot == drain_slot));
     absorbed = !WRITE_BUFFERED && merge && drain && (merge_slot == drain_slot);
-    alloc = wr_take && !direct && !merge;
+    alloc = queue_take && !direct && !merge;
   end
 
   // Drain the queue ahead of new writes
   always_comb begin
     ram_wr_en   = 1'b0;
-    ram_wr_addr = i_wr_addr;
-    ram_wr_data = i_wr_data;
+    ram_wr_addr = queue_wr_addr;
+    ram_wr_data = queue_wr_data;
     if (!sweep_done_r) begin
       ram_wr_en   = 1'b1;
       ram_wr_addr = sweep_count_r[ADDR_W-1:0];
@@ -129,7 +172,7 @@ module stm_ram_queued #(
     end else if (drain) begin
       ram_wr_en   = 1'b1;
       ram_wr_addr = addr_r[drain_slot];
-      ram_wr_data = absorbed ? i_wr_data : data_r[drain_slot];
+      ram_wr_data = absorbed ? queue_wr_data : data_r[drain_slot];
     end else if (direct) begin
       ram_wr_en = 1'b1;
     end
@@ -146,15 +189,16 @@ module stm_ram_queued #(
 
   always_ff @(posedge i_clk) begin
     if (merge && !absorbed) begin
-      data_r[merge_slot] <= i_wr_data;
+      data_r[merge_slot] <= queue_wr_data;
     end
     if (alloc) begin
-      addr_r[alloc_slot] <= i_wr_addr;
-      data_r[alloc_slot] <= i_wr_data;
+      addr_r[alloc_slot] <= queue_wr_addr;
+      data_r[alloc_slot] <= queue_wr_data;
     end
   end
 
-  // Search the queue with the read, and the write of the same cycle if asked
+  // Search the queue and the stage with the read, newest last, and the write of
+  // the same cycle if asked
   always_comb begin
     rd_hit      = 1'b0;
     rd_hit_data = i_wr_data;
@@ -164,6 +208,11 @@ module stm_ram_queued #(
         rd_hit      = 1'b1;
         rd_hit_data = data_r[slot];
       end
+    end
+    stage_hit = WRITE_BUFFERED && stage_valid_r && (stage_addr_r == i_rd_addr);
+    if (stage_hit) begin
+      rd_hit      = 1'b1;
+      rd_hit_data = stage_data_r;
     end
     if (READ_FORWARD && wr_take && (i_wr_addr == i_rd_addr)) begin
       rd_hit      = 1'b1;
@@ -218,6 +267,7 @@ module stm_ram_queued #(
   ));
 
   level_within_queue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(o_level) <= QUEUE_DEPTH);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(o_level) <= QUEUE_DEPTH + int'(WRITE_BUFFERED));
 
 endmodule
