@@ -172,6 +172,12 @@ module stm_wheel #(
   logic b2_next_slot;
   logic b2_source;
   logic time_ready;
+  logic [TICK_W-1:0] lag_stay;
+  logic [TICK_W-1:0] lag_step;
+  logic lag_ahead_r;
+  logic lag_behind_r;
+  logic lag_ahead_nxt;
+  logic lag_behind_nxt;
   logic half_ready;
   logic cascade_done_r;
   logic cascade_open_r;
@@ -274,6 +280,9 @@ module stm_wheel #(
   // Return stage
   logic out_valid_r;
   logic [NODE_W-1:0] out_node_r;
+  logic held_valid_r;
+  logic [NODE_W-1:0] held_node_r;
+  logic [NODE_W-1:0] shown_node;
   logic out_take;
   logic taken_r;
   logic [NODE_W-1:0] taken_node_r;
@@ -420,7 +429,7 @@ module stm_wheel #(
   always_comb begin
     b2_parked = parked_r[b2_op_r.node];
     if (taken_r && taken_node_r == b2_op_r.node) b2_parked = 1'b0;
-    if (out_take && out_node_r == b2_op_r.node) b2_parked = 1'b0;
+    if (out_take && shown_node == b2_op_r.node) b2_parked = 1'b0;
     if (c_found && c_op_r.node == b2_op_r.node) b2_parked = 1'b0;
     if (park_take && i_park_node == b2_op_r.node) b2_parked = 1'b1;
   end
@@ -530,7 +539,8 @@ module stm_wheel #(
     c_entry = '{node: c_op_r.node, seq: c_op_r.seq, slot: c_slot_r};
 
     // An unlink that meets its node in the return register leaves it there
-    c_hit_return = out_valid_r && out_node_r == c_op_r.node;
+    c_hit_return = (out_valid_r && out_node_r == c_op_r.node) ||
+        (held_valid_r && held_node_r == c_op_r.node);
     c_found = c_unlink && c_parked_r && !c_hit_return;
     c_hit_move = move_valid_r && move_entry_r.node == c_op_r.node;
     c_in_transit = c_hit_return || c_hit_move ||
@@ -649,7 +659,10 @@ module stm_wheel #(
   assign o_unlink_found = unlink_found_r;
 
   // Present returns, and clear the parked bit of a taken return a cycle later
-  assign out_take       = out_valid_r && i_return_ready;
+  assign o_return_valid = out_valid_r || held_valid_r;
+  assign shown_node     = held_valid_r ? held_node_r : out_node_r;
+  assign o_return_node  = shown_node;
+  assign out_take       = o_return_valid && i_return_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -660,27 +673,30 @@ module stm_wheel #(
   end
 
   always_ff @(posedge i_clk) begin
-    taken_node_r <= out_node_r;
+    taken_node_r <= shown_node;
   end
 
-  assign drain_pop_ready = (!out_valid_r || i_return_ready) && !c_unlink;
+  // Pop only while no older node is held, so a pop never waits for the ready.
+  // A node still shown at a pop moves to the held register and stays in front.
+  assign drain_pop_ready = !held_valid_r && !c_unlink;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
+      out_valid_r  <= 1'b0;
+      held_valid_r <= 1'b0;
     end else if (drain_pop) begin
-      out_valid_r <= 1'b1;
+      out_valid_r  <= 1'b1;
+      held_valid_r <= out_valid_r && !out_take;
     end else if (out_take) begin
-      out_valid_r <= 1'b0;
+      if (held_valid_r) held_valid_r <= 1'b0;
+      else out_valid_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (drain_pop) out_node_r <= drain_pop_entry[ENTRY_W-1-:NODE_W];
+    if (drain_pop) held_node_r <= out_node_r;
   end
-
-  assign o_return_valid = out_valid_r;
-  assign o_return_node = out_node_r;
 
   // Hold a moved node until it issues, and pop the next one only into an empty
   // register, which keeps the issue decision off the cascade's link reads
@@ -740,7 +756,7 @@ module stm_wheel #(
     // loaded as it starts. The drain leaves the last slot of a half only once
     // that half's cascade is done.
     drain_clear = !drain_load_r && drain_empty;
-    time_ready = !lag[TICK_W-1] && (lag != '0 || slot_ending_r);
+    time_ready = !lag_behind_r && (lag_ahead_r || slot_ending_r);
     half_ready = cascade_done_r || drain_slot[SLOT_W-2:0] != '1;
     advance_want = init_done_r && drain_clear && !append_drain && !drain_hold && time_ready &&
         half_ready;
@@ -768,6 +784,30 @@ module stm_wheel #(
       drain_load_r   <= pick_advance;
       cascade_load_r <= pick_open;
       if (keep_rd_en) load_list_r <= keep_rd_addr;
+    end
+  end
+
+  // Compare the next cycle's time with the drain slot for both outcomes of the
+  // advance, so that the comparison is taken from registers
+  always_comb begin
+    lag_stay = now_next[TIME_W-1:FINE_SHIFT] - (init_done_r ? drain_tick_r : now_tick_r);
+    lag_step = now_next[TIME_W-1:FINE_SHIFT] - drain_tick_r - 1'b1;
+    if (init_done_r && pick_advance) begin
+      lag_ahead_nxt  = !lag_step[TICK_W-1] && lag_step != '0;
+      lag_behind_nxt = lag_step[TICK_W-1];
+    end else begin
+      lag_ahead_nxt  = !lag_stay[TICK_W-1] && lag_stay != '0;
+      lag_behind_nxt = lag_stay[TICK_W-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lag_ahead_r  <= 1'b0;
+      lag_behind_r <= 1'b0;
+    end else begin
+      lag_ahead_r  <= lag_ahead_nxt;
+      lag_behind_r <= lag_behind_nxt;
     end
   end
 
@@ -965,6 +1005,13 @@ module stm_wheel #(
 
   drain_not_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !init_done_r) !lag[TICK_W-1]);
+
+  lag_flags_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !init_done_r)
+      lag_ahead_r == (!lag[TICK_W-1] && lag != '0) && lag_behind_r == lag[TICK_W-1]);
+
+  return_buffer_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_valid_r |-> out_valid_r);
 
   move_into_free_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
