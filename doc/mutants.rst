@@ -138,7 +138,6 @@ are those of the draw.
    M013,order,rtl/order/stm_order_rob.sv:511,"``skip_push_count    = 2'(pick_timeout) + 2'(successor_timeout);``","``skip_push_count    = 2'(pick_timeout) - 2'(successor_timeout);``",``order_timeout:lost_random:1``
    M014,bufmgr,rtl/bufmgr/stm_bufmgr.sv:802,"``if (m_enq_r.write) begin``","``if (!(m_enq_r.write)) begin``",``bufmgr:random:1``
    M015,regs,rtl/regs/stm_regs_table.sv:101,"``timer_nxt = timer_r + 1'b1;``","``timer_nxt = timer_r - 1'b1;``",proof M015
-   M016,wheel,rtl/wheel/stm_wheel.sv:600,"``assign drain_pop_ready = (!out_valid_r || i_return_ready) && !c_unlink;``","``assign drain_pop_ready = (!out_valid_r || i_return_ready) || !c_unlink;``",``wheel:random:1``
    M017,bufmgr,rtl/bufmgr/stm_bufmgr.sv:962,"``.i_wr_en(sweep_write || (advance && enq_we)),``","``.i_wr_en(sweep_write || (advance || enq_we)),``",``bufmgr:random:1``
    M018,sched,rtl/sched/stm_sched.sv:623,"``.i_act_look_list({act_head.group[GINDEX_W-1:0], act_head.class_id}),``","``.i_act_look_list({act_head.group[GINDEX_W-1:1], act_head.class_id}),``",``sched:random:1``
    M019,sched,rtl/sched/stm_sched.sv:340,"``.i_wr_addr(notice1_queue_r[QINDEX_W-1:0]),``","``.i_wr_addr(notice1_queue_r[QINDEX_W-1:1]),``",``sched:random:1``
@@ -155,11 +154,12 @@ are those of the draw.
    M031,regs,rtl/regs/stm_regs.sv:391,"``assign late_log_push = i_late_valid && (!late_log_full || late_log_pop);``","``assign late_log_push = i_late_valid || (!late_log_full || late_log_pop);``",``top:registers:1``
    M032,wheel,rtl/wheel/stm_wheel.sv:528,"``if (!c_open) begin``","``if (c_open) begin``",``wheel:random:1``
    M033,order,rtl/order/stm_order_rob.sv:295,"``if (i_remembered) begin``","``if (!(i_remembered)) begin``",``order:random:1``
+   M034,wheel,rtl/wheel/stm_wheel_cursor.sv:56,"``next_state_e [1:0]             state_r;``","``next_state_e [1:1]             state_r;``",``wheel:random:1``
 
 Rows that left the table
 ------------------------
 
-Three rows left the table because their lines are gone. A replacement of the
+Four rows left the table because their lines are gone. A replacement of the
 same class was drawn for each with ``draw.sh SEED 1 CLASS``.
 
 ==== ====================================== ========================================= ===========
@@ -173,4 +173,6 @@ M010 ``stm_order_hold.sv``, next ticket     The hold table now compares its rang
 M002 ``stm_wheel.sv``, load of the drain    Slot upkeep no longer has a state machine M033,
      cursor                                 and loads a cursor in the cycle after     control,
                                             the list word is read                     seed 4
+M016 ``stm_wheel.sv``, pop ready of the     The drain pops into a two-node return     M034, other,
+     drain                                  buffer and no longer waits for the ready  seed 5
 ==== ====================================== ========================================= ===========
