@@ -109,10 +109,10 @@ accepted, and ``o_unlink_done`` pulses one cycle later. Unlinks complete in
 the order they were accepted.
 
 The node is found, and removed, if it is still parked and is not in the
-return register. An unlink that meets its node in the return register,
-shown on ``o_return_valid`` whether or not it is taken in that cycle, reports
-not found, and the node stays there until it is taken. So a node shown on the
-return port is always returned. A node on its way from the cascade to its
+return buffer. An unlink that meets its node in the return buffer, shown on
+``o_return_valid`` or waiting behind the shown node, reports not found, and
+the node is returned. So a node shown on the return port is always
+returned. A node on its way from the cascade to its
 fine slot is found, and the move is dropped. The parked bit of a taken return
 is cleared one cycle after the return, and the lookups of the bit take that
 into account.
@@ -268,10 +268,12 @@ Return times
 ------------
 
 Once the drain has entered a slot it returns one node per cycle while
-``i_return_ready`` is high. The advance is requested in the last cycle of the
-slot before, the list is loaded as the slot starts, and the first node is
-presented after up to two cycles of successor read and one cycle in the return
-register.
+``i_return_ready`` is high. The drain pops into a return buffer of two nodes
+whenever its second place is free, so a pop does not wait for the ready of
+the same cycle, and the node shown first stays in front. The advance is
+requested in the last cycle of the slot before, the list is loaded as the
+slot starts, and the first node is presented after up to two cycles of
+successor read and one cycle in the return buffer.
 
 ================================= =====================================================
 Case                              Latest return, counted from the start of the node's
@@ -348,6 +350,10 @@ Assertion                                  Checks
 ``unlink_of_parked_node``                  An unlink is accepted only for a parked node
 ``return_of_parked_node``                  A returned node is parked
 ``return_held_until_taken``                A return stays valid and stable until taken
+``return_buffer_order``                    The second place of the return buffer is used
+                                           only behind the first
+``lag_flags_match``                        The registered lag flags match the drain and the
+                                           time
 ``ops_fit``                                The operation queue never overflows
 ``unlink_of_listed_node``                  A listed node being unlinked sits in a valid lane
 ``append_to_own_tail``                     A park never links a node behind itself

@@ -165,8 +165,11 @@ module stm_wheel #(
   // Slot upkeep
   logic [TICK_W-1:0] drain_tick_r;
   logic [TIME_W-1:0] now_r;
-  logic [TIME_W-1:0] now_next;
+  logic [TIME_W-1:0] now_ahead;
+  logic [TICK_W-1:0] tick_ahead_r;
+  logic ending_ahead_r;
   logic [TICK_W-1:0] now_tick_r;
+  logic [SLOT_W-1:0] next_slot_r;
   logic [TICK_W-1:0] lag;
   logic slot_ending_r;
   logic b2_next_slot;
@@ -716,19 +719,24 @@ module stm_wheel #(
     if (cascade_pop) move_entry_r <= entry_t'(cascade_pop_entry);
   end
 
-  // Keep the fine slot of the time and its last cycle from the time of two
-  // cycles before, which relies on i_now stepping by one every cycle
-  assign now_next = now_r + TIME_W'(2);
+  // Keep the fine slot of the time and its last cycle, and the same for the
+  // next cycle, from the time of three cycles before. This relies on i_now
+  // stepping by one every cycle.
+  assign now_ahead = now_r + TIME_W'(3);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      now_r         <= '0;
-      now_tick_r    <= '0;
-      slot_ending_r <= 1'b0;
+      now_r          <= '0;
+      tick_ahead_r   <= '0;
+      ending_ahead_r <= 1'b0;
+      now_tick_r     <= '0;
+      slot_ending_r  <= 1'b0;
     end else begin
-      now_r         <= i_now;
-      now_tick_r    <= now_next[TIME_W-1:FINE_SHIFT];
-      slot_ending_r <= &now_next[FINE_SHIFT-1:0];
+      now_r          <= i_now;
+      tick_ahead_r   <= now_ahead[TIME_W-1:FINE_SHIFT];
+      ending_ahead_r <= &now_ahead[FINE_SHIFT-1:0];
+      now_tick_r     <= tick_ahead_r;
+      slot_ending_r  <= ending_ahead_r;
     end
   end
 
@@ -764,7 +772,7 @@ module stm_wheel #(
 
     // Load no list that the operation in stage B2 aims at, so that no operation
     // reaches the last stage in the cycle its list is loaded
-    b2_next_slot = b2_valid_r && (b2_drain_r || b2_list_r == LIST_W'(SLOT_W'(drain_slot + 1'b1)));
+    b2_next_slot = b2_valid_r && (b2_drain_r || b2_list_r == LIST_W'(next_slot_r));
     b2_source = b2_valid_r && !b2_drain_r && b2_list_r == cascade_source;
     pick_advance = advance_want && !b2_next_slot;
     pick_open = open_want && !pick_advance && !b2_source;
@@ -772,7 +780,7 @@ module stm_wheel #(
         !moves_in_flight && !cascade_bound;
 
     keep_rd_en = pick_advance || pick_open;
-    keep_rd_addr = pick_advance ? LIST_W'(SLOT_W'(drain_slot + 1'b1)) : cascade_source;
+    keep_rd_addr = pick_advance ? LIST_W'(next_slot_r) : cascade_source;
   end
 
   always_ff @(posedge i_clk) begin
@@ -790,8 +798,8 @@ module stm_wheel #(
   // Compare the next cycle's time with the drain slot for both outcomes of the
   // advance, so that the comparison is taken from registers
   always_comb begin
-    lag_stay = now_next[TIME_W-1:FINE_SHIFT] - (init_done_r ? drain_tick_r : now_tick_r);
-    lag_step = now_next[TIME_W-1:FINE_SHIFT] - drain_tick_r - 1'b1;
+    lag_stay = tick_ahead_r - (init_done_r ? drain_tick_r : now_tick_r);
+    lag_step = tick_ahead_r - drain_tick_r - 1'b1;
     if (init_done_r && pick_advance) begin
       lag_ahead_nxt  = !lag_step[TICK_W-1] && lag_step != '0;
       lag_behind_nxt = lag_step[TICK_W-1];
@@ -814,14 +822,17 @@ module stm_wheel #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drain_tick_r   <= '0;
+      next_slot_r    <= SLOT_W'(1);
       cascade_done_r <= 1'b1;
       cascade_open_r <= 1'b0;
       cascade_list_r <= '0;
     end else if (!init_done_r) begin
       drain_tick_r <= now_tick_r;
+      next_slot_r  <= SLOT_W'(now_tick_r + 1'b1);
     end else begin
       if (pick_advance) begin
         drain_tick_r <= drain_tick_r + 1'b1;
+        next_slot_r  <= next_slot_r + 1'b1;
         // Entering a new half starts its cascade
         if (drain_slot[SLOT_W-2:0] == '1) cascade_done_r <= 1'b0;
       end
@@ -1005,6 +1016,9 @@ module stm_wheel #(
 
   drain_not_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !init_done_r) !lag[TICK_W-1]);
+
+  next_slot_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) next_slot_r == SLOT_W'(drain_slot + 1'b1));
 
   lag_flags_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !init_done_r)
