@@ -44,9 +44,9 @@ Signal              Direction Meaning
 =================== ========= =================================================
 
 ``i_now`` must step by exactly one every cycle and wraps at 2\ :sup:`32`,
-because the wheel keeps the time's fine slot one cycle ahead in a register. Due
-times are compared with it modulo 2\ :sup:`32`. A due time less than
-2\ :sup:`31` cycles behind ``i_now`` is in the past. A due time ahead must lie
+because the wheel derives the time's fine slot from ``i_now`` of earlier
+cycles. Due times are compared with it modulo 2\ :sup:`32`. A due time less
+than 2\ :sup:`31` cycles behind ``i_now`` is in the past. A due time ahead must lie
 less than 2\ :sup:`26` - 2\ :sup:`16` cycles (67,043,328) ahead, and the drain
 must stay less than one coarse slot (65,536 cycles) behind the time. The
 longest wait the shaper asks for, 33 million cycles, is well inside this

@@ -872,6 +872,36 @@ module tb;
     drain_and_check();
   endtask
 
+  // Parks due at the start of a slot and made in that cycle, held in the
+  // operation queue past the end of their slot by runs of refused writes
+  task automatic test_stall_burst();
+    longint slot;
+    int node;
+    start(1'b0, 64'h0030_0000);
+    ready_force = 1;
+    for (int round = 0; round < 40; round++) begin
+      slot = slot_start_after(time_now, 2);
+      for (int index = 0; index < 4; index++) begin
+        node = pick_idle();
+        if (node >= 0) script_park(node, slot + 64 + $urandom_range(63, 0), slot - 40);
+      end
+      while (time_now < slot - 10) @(negedge clk);
+      ram_stall_percent = 100;
+
+      // Fill the write queues to their hold level, then park due now
+      for (int index = 0; index < 5; index++) begin
+        node = pick_idle();
+        if (node >= 0) script_park(node, slot + 128 + $urandom_range(63, 0), slot - 8 + index);
+      end
+      node = pick_idle();
+      if (node >= 0) script_park(node, slot, slot);
+      while (time_now < slot + 100) @(negedge clk);
+      ram_stall_percent = 0;
+      wait_parked_at_most(0, 2000);
+    end
+    drain_and_check();
+  endtask
+
   // Parks into the slot that is draining, at every cycle of the slot, behind a node of the next slot
   task automatic test_current_slot();
     longint slot;
@@ -962,6 +992,7 @@ module tb;
       "lateness_256": test_lateness(256);
       "park_rate": test_park_rate(FULL_NODES, 10000, 70, 1500);
       "park_rate_256": test_park_rate(256, 1500, 97, 64);
+      "stall_burst": test_stall_burst();
       "cascade_race": test_cascade_race();
       "coarse": test_coarse(64'h0004_0000 - 3000);
       "wrap": test_coarse(64'h1_0000_0000 - WHEEL_FINE_SPAN - 4000);

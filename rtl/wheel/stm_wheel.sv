@@ -114,10 +114,6 @@ module stm_wheel #(
   logic park_fresh;
   logic [OPS_DEPTH-1:0] ops_used;
   logic [OPS_DEPTH-1:0] ops_hold;
-  logic [TICK_W-1:0] ops_delta[OPS_DEPTH];
-  logic [TICK_W-1:0] b1_hold_delta;
-  logic [TICK_W-1:0] b2_hold_delta;
-  logic [TICK_W-1:0] c_hold_delta;
   logic drain_hold;
 
   // Issue
@@ -165,9 +161,7 @@ module stm_wheel #(
   // Slot upkeep
   logic [TICK_W-1:0] drain_tick_r;
   logic [TIME_W-1:0] now_r;
-  logic [TIME_W-1:0] now_ahead;
-  logic [TICK_W-1:0] tick_ahead_r;
-  logic ending_ahead_r;
+  logic [TIME_W-1:0] now_next;
   logic [TICK_W-1:0] now_tick_r;
   logic [SLOT_W-1:0] next_slot_r;
   logic [TICK_W-1:0] lag;
@@ -175,12 +169,6 @@ module stm_wheel #(
   logic b2_next_slot;
   logic b2_source;
   logic time_ready;
-  logic [TICK_W-1:0] lag_stay;
-  logic [TICK_W-1:0] lag_step;
-  logic lag_ahead_r;
-  logic lag_behind_r;
-  logic lag_ahead_nxt;
-  logic lag_behind_nxt;
   logic half_ready;
   logic cascade_done_r;
   logic cascade_open_r;
@@ -350,28 +338,22 @@ module stm_wheel #(
     end
   end
 
-  // Hold the drain on its slot while a park made before its due time, with a due
-  // slot at or before the drain slot, is on its way. A park being accepted
-  // needs no check, because a drain slot that a park made before its due time
-  // can reach starts in the cycle of the park, so the drain cannot leave it.
+  // Hold the drain on its slot while a park made before its due time, and due
+  // in that slot, is on its way. Such a park's slot is never behind the drain,
+  // because the drain waits for it, so an equal slot is the only case. A park
+  // being accepted needs no check, because a drain slot that it can be due in
+  // starts in the cycle of the park, so the drain cannot leave it then.
   always_comb begin
     for (int index = 0; index < OPS_DEPTH; index++) begin
       ops_used[index] = (OPS_W + 1)'(OPS_W'(index) - ops_head_r) < ops_count_r;
-      ops_delta[index] = ops_r[index].due - drain_tick_r;
       ops_hold[index] = ops_used[index] && ops_r[index].kind == OP_PARK && ops_r[index].fresh &&
-          (ops_delta[index][TICK_W-1] || ops_delta[index] == '0);
+          ops_r[index].due == drain_tick_r;
     end
-    b1_hold_delta = b1_op_r.due - drain_tick_r;
-    b2_hold_delta = b2_op_r.due - drain_tick_r;
-    c_hold_delta = c_op_r.due - drain_tick_r;
 
     drain_hold = (|ops_hold) ||
-        (b1_valid_r && b1_op_r.kind == OP_PARK && b1_op_r.fresh &&
-         (b1_hold_delta[TICK_W-1] || b1_hold_delta == '0)) ||
-        (b2_valid_r && b2_op_r.kind == OP_PARK && b2_op_r.fresh &&
-         (b2_hold_delta[TICK_W-1] || b2_hold_delta == '0)) ||
-        (c_valid_r && c_op_r.kind == OP_PARK && c_op_r.fresh &&
-         (c_hold_delta[TICK_W-1] || c_hold_delta == '0));
+        (b1_valid_r && b1_op_r.kind == OP_PARK && b1_op_r.fresh && b1_op_r.due == drain_tick_r) ||
+        (b2_valid_r && b2_op_r.kind == OP_PARK && b2_op_r.fresh && b2_op_r.due == drain_tick_r) ||
+        (c_valid_r && c_op_r.kind == OP_PARK && c_op_r.fresh && c_op_r.due == drain_tick_r);
   end
 
   // Issue parks and unlinks first, moves in the cycles they leave free
@@ -719,24 +701,19 @@ module stm_wheel #(
     if (cascade_pop) move_entry_r <= entry_t'(cascade_pop_entry);
   end
 
-  // Keep the fine slot of the time and its last cycle, and the same for the
-  // next cycle, from the time of three cycles before. This relies on i_now
-  // stepping by one every cycle.
-  assign now_ahead = now_r + TIME_W'(3);
+  // Keep the fine slot of the time and its last cycle from the time of two
+  // cycles before, which relies on i_now stepping by one every cycle
+  assign now_next = now_r + TIME_W'(2);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      now_r          <= '0;
-      tick_ahead_r   <= '0;
-      ending_ahead_r <= 1'b0;
-      now_tick_r     <= '0;
-      slot_ending_r  <= 1'b0;
+      now_r         <= '0;
+      now_tick_r    <= '0;
+      slot_ending_r <= 1'b0;
     end else begin
-      now_r          <= i_now;
-      tick_ahead_r   <= now_ahead[TIME_W-1:FINE_SHIFT];
-      ending_ahead_r <= &now_ahead[FINE_SHIFT-1:0];
-      now_tick_r     <= tick_ahead_r;
-      slot_ending_r  <= ending_ahead_r;
+      now_r         <= i_now;
+      now_tick_r    <= now_next[TIME_W-1:FINE_SHIFT];
+      slot_ending_r <= &now_next[FINE_SHIFT-1:0];
     end
   end
 
@@ -764,7 +741,8 @@ module stm_wheel #(
     // loaded as it starts. The drain leaves the last slot of a half only once
     // that half's cascade is done.
     drain_clear = !drain_load_r && drain_empty;
-    time_ready = !lag_behind_r && (lag_ahead_r || slot_ending_r);
+    // The drain never passes the time, so an unequal slot means it is behind
+    time_ready = now_tick_r != drain_tick_r || slot_ending_r;
     half_ready = cascade_done_r || drain_slot[SLOT_W-2:0] != '1;
     advance_want = init_done_r && drain_clear && !append_drain && !drain_hold && time_ready &&
         half_ready;
@@ -792,30 +770,6 @@ module stm_wheel #(
       drain_load_r   <= pick_advance;
       cascade_load_r <= pick_open;
       if (keep_rd_en) load_list_r <= keep_rd_addr;
-    end
-  end
-
-  // Compare the next cycle's time with the drain slot for both outcomes of the
-  // advance, so that the comparison is taken from registers
-  always_comb begin
-    lag_stay = tick_ahead_r - (init_done_r ? drain_tick_r : now_tick_r);
-    lag_step = tick_ahead_r - drain_tick_r - 1'b1;
-    if (init_done_r && pick_advance) begin
-      lag_ahead_nxt  = !lag_step[TICK_W-1] && lag_step != '0;
-      lag_behind_nxt = lag_step[TICK_W-1];
-    end else begin
-      lag_ahead_nxt  = !lag_stay[TICK_W-1] && lag_stay != '0;
-      lag_behind_nxt = lag_stay[TICK_W-1];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lag_ahead_r  <= 1'b0;
-      lag_behind_r <= 1'b0;
-    end else begin
-      lag_ahead_r  <= lag_ahead_nxt;
-      lag_behind_r <= lag_behind_nxt;
     end
   end
 
@@ -1014,15 +968,20 @@ module stm_wheel #(
       (b1_valid_r && b1_op_r.kind == OP_PARK && !park_to_drain && int'(b1_list) >= FINE_SLOTS &&
        int'(b1_list) < STAGING) |-> (span_delta != '0 && int'(span_delta) <= COARSE_SLOTS));
 
+  for (genvar index = 0; index < OPS_DEPTH; index++) begin : g_fresh
+    fresh_park_not_behind :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !init_done_r)
+        ops_used[index] && ops_r[index].kind == OP_PARK && ops_r[index].fresh |->
+        $signed(
+        TICK_W'(ops_r[index].due - drain_tick_r)
+    ) >= 0);
+  end
+
   drain_not_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !init_done_r) !lag[TICK_W-1]);
 
   next_slot_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) next_slot_r == SLOT_W'(drain_slot + 1'b1));
-
-  lag_flags_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !init_done_r)
-      lag_ahead_r == (!lag[TICK_W-1] && lag != '0) && lag_behind_r == lag[TICK_W-1]);
 
   return_buffer_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_valid_r |-> out_valid_r);
