@@ -62,7 +62,7 @@ module stm_wheel_cursor #(
   logic                          rd_lane_r;
   logic                          pop_lane;
   logic                          pop_ok;
-  logic                          seq_older;
+  logic                          seq_older_r;
   entry_t                        append_entry;
   entry_t                        unlink_next;
   entry_t                        rd_entry;
@@ -75,8 +75,7 @@ module stm_wheel_cursor #(
 
   // Pick the lane whose head was parked first
   always_comb begin
-    seq_older = $signed(head_r[0].seq - head_r[1].seq) < 0;
-    if (valid_r[0] && valid_r[1]) pop_lane = !seq_older;
+    if (valid_r[0] && valid_r[1]) pop_lane = !seq_older_r;
     else pop_lane = !valid_r[0];
     pop_ok = (|valid_r) && !i_load && !i_unlink && i_pop_ready &&
         (state_r[pop_lane] == NEXT_NONE || state_r[pop_lane] == NEXT_VALID);
@@ -210,10 +209,12 @@ module stm_wheel_cursor #(
     end
   end
 
+  // Compare the heads' park times a cycle ahead, so the pop choice is a register
   always_ff @(posedge i_clk) begin
-    head_r <= head_nxt;
-    next_r <= next_nxt;
-    tail_r <= tail_nxt;
+    head_r      <= head_nxt;
+    next_r      <= next_nxt;
+    tail_r      <= tail_nxt;
+    seq_older_r <= $signed(head_nxt[0].seq - head_nxt[1].seq) < 0;
   end
 
   assign o_empty = !(|valid_r);
@@ -233,6 +234,11 @@ module stm_wheel_cursor #(
 
   load_into_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> !(|valid_r) && !rd_pending_r);
+
+  older_head_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seq_older_r == ($signed(
+      head_r[0].seq - head_r[1].seq
+  ) < 0));
 
   append_and_unlink_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_append && i_unlink));
