@@ -415,6 +415,11 @@ park_rate     A park offered in every cycle for 10,000 cycles     Calendar wheel
               (97 %) of cycles, so the drain falls two or more
               slots behind. No park may wait, and the order of
               returns is checked
+stall_burst   Forty rounds of a park due in the cycle it is made, Calendar wheel (order)
+              behind five parks that fill the write queues to
+              their hold level while every RAM write is refused
+              for 110 cycles, with nodes of the next slot parked
+              before. The drain must wait for the held park
 cascade_race  Parks aimed at each cascade list in the 600 cycles  Calendar wheel (coarse slots)
               after it opens, over eight half spans at 256
               nodes, also whenever the move of its last node

@@ -255,14 +255,16 @@ the next slot stop at the slot boundary and each of its nodes can be unlinked
 only once. When the drain is behind, it advances through empty slots at one
 slot every two cycles, because it does not advance in a load cycle.
 
-The drain does not leave slot ``D`` while a park made before its due time,
-with a due slot at or before ``D``, is queued or in stages B1 to C. Such a
-park would otherwise be appended to the next slot behind nodes parked
-earlier. Each queue entry keeps a bit that tells whether the park was made
-before its due time, because a park that was already due has no slot order to
-keep. A park being accepted needs no such check. It can be due in the drain
-slot only if its due time is the first cycle of that slot and is also the
-current time, and the drain cannot leave its slot in that cycle.
+The drain does not leave slot ``D`` while a park made before its due time and
+due in ``D`` is queued or in stages B1 to C. Such a park would otherwise be
+appended to the next slot behind nodes parked earlier. Each queue entry keeps
+a bit that tells whether the park was made before its due time, because a park
+that was already due has no slot order to keep. A park made before its due
+time and due in ``D`` was made in the first cycle of ``D`` at the latest, so it
+holds the drain only if the operation queue does not issue it for most of the
+slot, which happens when refused writes hold the write queues at their hold
+level (test ``wheel stall_burst``). The slot of such a park is never behind the
+drain, so the hold compares the slots for equality.
 
 Return times
 ------------

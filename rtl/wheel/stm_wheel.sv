@@ -164,6 +164,9 @@ module stm_wheel #(
   logic [TIME_W-1:0] now_next;
   logic [TICK_W-1:0] now_tick_r;
   logic [SLOT_W-1:0] next_slot_r;
+  logic [SPAN_W-1:0] next_span_r;
+  logic due_same_span;
+  logic due_next_span;
   logic [TICK_W-1:0] lag;
   logic slot_ending_r;
   logic b2_next_slot;
@@ -452,14 +455,17 @@ module stm_wheel #(
     span_delta = b1_op_r.due[TICK_W-1:SLOT_W] - drain_span;
 
     // A park already due, or due in the drain slot, joins the drain wherever
-    // it is when the park reaches the last stage
-    park_to_drain = !b1_op_r.fresh || due_delta[TICK_W-1] || due_delta == '0;
+    // it is when the park reaches the last stage. The slot of a park made
+    // before its due time is never behind the drain, so equal compares do.
+    park_to_drain = !b1_op_r.fresh || b1_op_r.due == drain_tick_r;
+    due_same_span = b1_op_r.due[TICK_W-1:SLOT_W] == drain_span;
+    due_next_span = b1_op_r.due[TICK_W-1:SLOT_W] == next_span_r;
     if (park_to_drain) begin
       park_list = LIST_W'(drain_slot);
-    end else if (span_delta == '0) begin
+    end else if (due_same_span) begin
       if (b1_slot_r[SLOT_W-1] && !drain_half && !cascade_done_r) park_list = LIST_W'(STAGING);
       else park_list = LIST_W'(b1_slot_r);
-    end else if (span_delta == SPAN_W'(1) && drain_half && cascade_done_r) begin
+    end else if (due_next_span && drain_half && cascade_done_r) begin
       park_list = b1_slot_r[SLOT_W-1] ? LIST_W'(STAGING) : LIST_W'(b1_slot_r);
     end else begin
       park_list = LIST_W'(FINE_SLOTS) + LIST_W'(b1_op_r.due[SLOT_W+COARSE_W-1:SLOT_W]);
@@ -777,16 +783,19 @@ module stm_wheel #(
     if (!i_rst_n) begin
       drain_tick_r   <= '0;
       next_slot_r    <= SLOT_W'(1);
+      next_span_r    <= SPAN_W'(1);
       cascade_done_r <= 1'b1;
       cascade_open_r <= 1'b0;
       cascade_list_r <= '0;
     end else if (!init_done_r) begin
       drain_tick_r <= now_tick_r;
       next_slot_r  <= SLOT_W'(now_tick_r + 1'b1);
+      next_span_r  <= now_tick_r[TICK_W-1:SLOT_W] + 1'b1;
     end else begin
       if (pick_advance) begin
         drain_tick_r <= drain_tick_r + 1'b1;
         next_slot_r  <= next_slot_r + 1'b1;
+        if (drain_slot == '1) next_span_r <= next_span_r + 1'b1;
         // Entering a new half starts its cascade
         if (drain_slot[SLOT_W-2:0] == '1) cascade_done_r <= 1'b0;
       end
@@ -979,6 +988,13 @@ module stm_wheel #(
 
   drain_not_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !init_done_r) !lag[TICK_W-1]);
+
+  next_span_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) next_span_r == drain_span + 1'b1);
+
+  b1_fresh_not_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !init_done_r)
+      b1_valid_r && b1_op_r.kind == OP_PARK && b1_op_r.fresh |-> !due_delta[TICK_W-1]);
 
   next_slot_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) next_slot_r == SLOT_W'(drain_slot + 1'b1));
