@@ -247,6 +247,8 @@ module stm_wheel #(
   logic [LIST_W-1:0] c_target;
   logic c_in_drain;
   logic c_in_cascade;
+  logic c_in_drain_r;
+  logic c_in_cascade_r;
   logic c_open;
   logic [1:0] b2_listed;
   logic b2_toggle;
@@ -440,6 +442,20 @@ module stm_wheel #(
     if ((drain_load_r || cascade_load_r) && load_list_r == b2_list_r) b2_listed = '0;
   end
 
+  // Match the target against the open lists a stage early. An advance in
+  // this cycle moves the drain off a slot that the operation may aim at, and
+  // no load happens while the operation aims at the list loaded.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c_in_drain_r   <= 1'b0;
+      c_in_cascade_r <= 1'b0;
+    end else begin
+      c_in_drain_r <= b2_drain_r || (b2_list_r == LIST_W'(drain_slot) && !pick_advance);
+      c_in_cascade_r <= !b2_drain_r && !(b2_list_r == LIST_W'(drain_slot) && !pick_advance) &&
+          cascade_open_r && b2_list_r == cascade_list_r;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     c_parked_r <= b2_parked;
     c_listed_r <= b2_listed;
@@ -505,8 +521,8 @@ module stm_wheel #(
 
     // Resolve the drain target to the slot being drained now
     c_target     = c_drain_r ? LIST_W'(drain_slot) : c_list_r;
-    c_in_drain   = c_drain_r || c_list_r == LIST_W'(drain_slot);
-    c_in_cascade = !c_in_drain && cascade_open_r && c_list_r == cascade_list_r;
+    c_in_drain   = c_in_drain_r;
+    c_in_cascade = c_in_cascade_r;
     c_open       = c_in_drain || c_in_cascade;
 
     if (c_in_drain) begin
@@ -988,6 +1004,11 @@ module stm_wheel #(
 
   drain_not_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !init_done_r) !lag[TICK_W-1]);
+
+  open_match_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c_valid_r |-> c_in_drain_r == (c_drain_r || c_list_r == LIST_W'(drain_slot)) &&
+      c_in_cascade_r == (!c_in_drain_r && cascade_open_r && c_list_r == cascade_list_r));
 
   next_span_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) next_span_r == drain_span + 1'b1);
