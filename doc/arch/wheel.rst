@@ -36,7 +36,7 @@ Signal              Direction Meaning
 ``i_unlink_node``   in        The node, which must be parked
 ``o_unlink_ready``  out       Equal to ``o_park_ready``
 ``o_unlink_done``   out       One pulse per accepted unlink, in order
-``o_unlink_found``  out       With ``o_unlink_done``: the node was removed
+``o_unlink_found``  out       High with ``o_unlink_done`` if the node was removed
 ``o_return_valid``  out       A node is due
 ``o_return_node``   out       The node
 ``i_return_ready``  in        The return is taken when valid and ready are high
@@ -46,9 +46,10 @@ Signal              Direction Meaning
 ``i_now`` must step by exactly one every cycle and wraps at 2\ :sup:`32`,
 because the wheel derives the time's fine slot from ``i_now`` of earlier
 cycles. Due times are compared with it modulo 2\ :sup:`32`. A due time less
-than 2\ :sup:`31` cycles behind ``i_now`` is in the past. A due time ahead must lie
-less than 2\ :sup:`26` - 2\ :sup:`16` cycles (67,043,328) ahead, and the drain
-must stay less than one coarse slot (65,536 cycles) behind the time. The
+than 2\ :sup:`31` cycles behind ``i_now`` is in the past. A due time ahead
+must lie less than 2\ :sup:`26` - 2\ :sup:`16` cycles (67,043,328) ahead, and
+the drain must stay less than one coarse slot (65,536 cycles) behind the
+time. The
 longest wait the shaper asks for, 33 million cycles, is well inside this
 horizon.
 
@@ -96,7 +97,7 @@ readies low.
 
 The test ``wheel park_rate`` offers a park in every cycle for 10,000 cycles
 at 4,096 nodes while ``i_return_ready`` is high for 70% of the cycles, so the
-drain falls up to 64 slots behind. ``wheel park_rate_256`` does the same at
+drain falls more than 60 slots behind. ``wheel park_rate_256`` does the same at
 256 nodes for 1,500 cycles with the drain up to 3 slots behind. In both, no
 park waited, and the return order was checked against the reference model.
 
@@ -111,11 +112,10 @@ the order they were accepted.
 The node is found, and removed, if it is still parked and is not in the
 return buffer. An unlink that meets its node in the return buffer, shown on
 ``o_return_valid`` or waiting behind the shown node, reports not found, and
-the node is returned. So a node shown on the return port is always
-returned. A node on its way from the cascade to its
-fine slot is found, and the move is dropped. The parked bit of a taken return
-is cleared one cycle after the return, and the lookups of the bit take that
-into account.
+the node is returned. So a node shown on the return port is always returned.
+A node on its way from the cascade to its fine slot is found, and the move is
+dropped. The parked bit of a taken return is cleared one cycle after the
+return, and the lookups of the bit take that into account.
 
 Parameters
 ----------
@@ -161,9 +161,9 @@ Every RAM sits behind ``stm_ram_queued``, which wraps ``stm_ram_1r1w`` with an
 eight-entry write queue. A write that the RAM refuses waits in the queue. The
 wheel sets ``READ_FORWARD``, so a read also sees the write of its own cycle
 and returns every write made up to and including the cycle it was issued. It
-also sets ``WRITE_BUFFERED``, so every write passes through the queue and the
-RAMs are written from registers only, which keeps the link writes of the last
-stage off the macro inputs.
+also sets ``WRITE_BUFFERED``, so every write passes through an input register
+and the queue, and the RAMs are written from registers only.
+
 When any write queue holds four entries (``o_hold``), no new operation is
 issued. At most three operations are then in flight in stages B1 to C, each
 writing at most one word per RAM, so a write queue never holds more than seven
@@ -219,9 +219,8 @@ unlink, and the cursor pops a node only into an empty move register, so at
 most one move issues every two cycles. A half span has 32,768 cycles for at
 most ``NODES`` moves, so the cascade ends in time unless parks and unlinks
 take more than 1 - ``NODES`` / 32,768 of the cycles of that half (87.5% at
-4,096 nodes).
-Otherwise the drain waits at the end of the half until the cascade is done,
-and returns are late by that wait.
+4,096 nodes). Otherwise the drain waits at the end of the half until the
+cascade is done, and returns are late by that wait.
 
 The test ``wheel cascade_race`` (256 nodes) aims parks at each cascade list in
 the 600 cycles after it opens, over eight half spans, one in eight cycles and
@@ -292,13 +291,14 @@ Add one cycle for every cycle that ``i_return_ready`` is low and for every
 unlink that reaches stage C while the node waits, because the drain pauses
 then. An advance can also wait for a park that is still on its way to the
 drain slot and for an operation in stage B2 aimed at the drain or the next
-slot. The lateness tests (``wheel
-lateness``, ``full_lateness``, ``lateness_256``) and both overflow tests check
-every return of a node parked ahead of its slot against the carried-forward
-row, with the cycles of ``i_return_ready`` low added. In ``wheel
-full_lateness`` the lateness from the slot start was 2 to 12 cycles. A full
-slot of 4,096 nodes drained in 4,100 cycles from its first return
-(``wheel full_overflow``).
+slot.
+
+The lateness tests (``wheel lateness``, ``full_lateness`` and
+``lateness_256``) and both overflow tests check every return of a node parked
+ahead of its slot against the carried-forward row, with the cycles of
+``i_return_ready`` low added. In ``wheel full_lateness`` the lateness from the
+slot start was 2 to 12 cycles in both simulators. A full slot of 4,096 nodes
+drained in 4,100 cycles from its first return (``wheel full_overflow``).
 
 Timing
 ------
@@ -314,16 +314,18 @@ RAMs, at the slow corner with the top's constraints:
 ========================================= ==========================================
 Result                                    Value
 ========================================= ==========================================
-Worst setup slack after synthesis         -241.7 ps (target 0 ps or more)
-Worst setup slack after the layout        +0.5 ps
+Worst setup slack after synthesis         +30.2 ps (target 0 ps or more)
+Worst setup slack after the layout        +18.4 ps
 estimate
-Cells, registers, macros                  115,933, 19,770, 80
+Cells, registers, macros                  117,388, 20,424, 80
 ========================================= ==========================================
 
-The worst path starts at the bank select of the upkeep copy of the list RAM,
-takes the tail of a list that is loaded into the drain cursor in the same
-cycle as an append, and ends in the write queue and bank select of the drain's
-next-link RAM. The cursors meet the clock with 392 ps or more to spare.
+The closest paths end in the cursors' registered comparison of their lane
+heads, and after the layout estimate in the read search of the cascade's
+next-link RAM. The write queues take every write into a register first, the
+cursors keep their pop choice in a register, and the last stage takes its
+matches against the open lists from stage B2, so no path runs from a RAM read
+through the last stage into the banks of another RAM.
 
 Hazards
 -------
