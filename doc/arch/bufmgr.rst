@@ -291,7 +291,8 @@ Not built in this release
 -------------------------
 
 The ECC event counters of ``o_cnt`` are updated one cycle after the ECC
-outputs, to keep their adders off the decoder's path.
+outputs, to keep their adders off the decoder's path. For the same reason the
+accepted, dequeued and drop counters are updated one cycle after M.
 
 Link copy 1 is written but not read, and ``o_ecc_link1`` stays 0, until the
 flush and the scrub use it. A double-bit error is counted and reported on the

@@ -534,6 +534,9 @@ module stm_bufmgr_meet
   logic [            31:0]       accepted_r;
   logic [            31:0]       dequeued_r;
   logic [DROP_REASONS-1:0][31:0] drops_r;
+  logic                          count_accept_r;
+  logic                          count_dequeue_r;
+  logic [DROP_REASONS-1:0]       count_drop_r;
   logic                          regroup_valid_r;
 
   always_ff @(posedge i_clk) begin
@@ -547,6 +550,9 @@ module stm_bufmgr_meet
       accepted_r <= '0;
       dequeued_r <= '0;
       drops_r <= '0;
+      count_accept_r <= 1'b0;
+      count_dequeue_r <= 1'b0;
+      count_drop_r <= '0;
     end else begin
       // Apply the dequeue's shared element and a reserve write's change one
       // cycle late, because both come at the end of long subtractions.
@@ -559,14 +565,19 @@ module stm_bufmgr_meet
                 + COUNT_W'(i_advance && shared_inc);
 
       if (i_advance) begin
-        accepted_r <= accepted_r + 32'(accept);
-        dequeued_r <= dequeued_r + 32'(deq_found);
-        for (int reason = 0; reason < DROP_REASONS; reason++) begin
-          if (drop_evt && (int'(drop_reason) == reason)) begin
-            drops_r[reason] <= drops_r[reason] + 1'b1;
-          end
-        end
         queued_r <= queued_r + COUNT_W'(accept) - COUNT_W'(deq_found);
+      end
+
+      // Count a cycle after M, to keep the adders off the admission's path
+      count_accept_r  <= i_advance && accept;
+      count_dequeue_r <= i_advance && deq_found;
+      for (int reason = 0; reason < DROP_REASONS; reason++) begin
+        count_drop_r[reason] <= i_advance && drop_evt && (int'(drop_reason) == reason);
+      end
+      accepted_r <= accepted_r + 32'(count_accept_r);
+      dequeued_r <= dequeued_r + 32'(count_dequeue_r);
+      for (int reason = 0; reason < DROP_REASONS; reason++) begin
+        drops_r[reason] <= drops_r[reason] + 32'(count_drop_r[reason]);
       end
     end
   end

@@ -109,10 +109,12 @@ module stm_ram_banked #(
 
   // Write side
   logic                           wr_take;
+  logic        [BUFFER_DEPTH-1:0] slot_load;
   logic        [BUFFER_DEPTH-1:0] wr_match;
   logic                           wr_merge;
   logic                           wr_direct;
   logic                           wr_alloc;
+  logic                           alloc_if_taken;
   logic        [     ENTRY_W-1:0] wr_slot;
   logic        [     ENTRY_W-1:0] free_slot;
   bank_list_t                     alloc_banks;
@@ -195,10 +197,14 @@ module stm_ram_banked #(
       end
     end
 
+    // Decide the route as if the write came, and apply the late write enable
+    // last
+    alloc_if_taken = o_wr_ready && !(|wr_match) &&
+        ((i_rd_en && bank_of(i_wr_addr) == bank_of(i_rd_addr)) ||
+         (drain && drain_bank == bank_of(i_wr_addr)));
     wr_merge = wr_take && (|wr_match);
-    wr_direct = wr_take && !wr_merge && !(i_rd_en && bank_of(i_wr_addr) == bank_of(i_rd_addr)) &&
-        !(drain && drain_bank == bank_of(i_wr_addr));
-    wr_alloc = wr_take && !wr_merge && !wr_direct;
+    wr_direct = wr_take && !wr_merge && !alloc_if_taken;
+    wr_alloc = i_wr_en && alloc_if_taken;
   end
 
   // Update the buffer
@@ -240,7 +246,7 @@ module stm_ram_banked #(
     outcome[1] = find_candidates(kept_open | free_mask, alloc_banks);
     outcome[2] = find_candidates(kept_blocked, buffer_banks);
     outcome[3] = find_candidates(kept_blocked | free_mask, alloc_banks);
-    candidates_nxt = outcome[{first_blocked, wr_alloc}];
+    candidates_nxt = i_wr_en ? outcome[{first_blocked, alloc_if_taken}] : outcome[{first_blocked, 1'b0}];
   end
 
   always_ff @(posedge i_clk) begin
@@ -259,11 +265,24 @@ module stm_ram_banked #(
     end
   end
 
+  // Load every write into the free slot as well as into an entry of its
+  // address, even one that drains. A loaded entry that the write does not keep
+  // is invalid after the cycle, so its word is never used, and neither the late
+  // write enable nor the read address passes through the routing to the loads.
+  always_comb begin
+    for (int i = 0; i < BUFFER_DEPTH; i++) begin
+      slot_load[i] = (i_wr_en && !valid_r[i] && (free_slot == ENTRY_W'(i)))
+                   || (wr_take && valid_r[i] && (addr_r[i] == i_wr_addr));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    if (wr_merge || wr_alloc) begin
-      addr_r[wr_slot] <= i_wr_addr;
-      bank_r[wr_slot] <= bank_of(i_wr_addr);
-      data_r[wr_slot] <= i_wr_data;
+    for (int i = 0; i < BUFFER_DEPTH; i++) begin
+      if (slot_load[i]) begin
+        addr_r[i] <= i_wr_addr;
+        bank_r[i] <= bank_of(i_wr_addr);
+        data_r[i] <= i_wr_data;
+      end
     end
   end
 
