@@ -85,34 +85,39 @@ macros.
 ========== ============ ========= ========= ========== ========
 Unit       Slack (ps)   Failing   Cells     Registers  Macros
 ========== ============ ========= ========= ========== ========
-u_order    -358.1       2,749     360,479   62,860     18
-u_bufmgr   62.0         0         54,320    8,290      214
-u_sched    -122.6       96        222,893   47,361     148
-u_pacer    182.6        0         11,774    1,963      0
-u_regs     293.8        0         4,807     1,303      0
-Total      -358.1       2,845     655,629   121,777    380
+u_order    -293.8       396       374,998   62,932     112
+u_bufmgr   -66.2        85        71,703    8,564      528
+u_sched    -110.8       496       238,504   47,589     416
+u_pacer    182.6        0         11,737    1,963      0
+u_regs     267.8        0         5,204     1,303      0
+Total      -293.8       977       703,444   122,351    1,056
 ========== ============ ========= ========= ========== ========
 
-The design misses the clock in two units. Each path below has had two rounds
-of RTL changes, and the figures are the best reached so far.
+The design misses the clock in three units. The paths of ``u_order`` and
+``u_sched`` have had two rounds of RTL changes each. The path of ``u_bufmgr``
+came with the banked RAMs of 16 banks, whose write buffers take the admission's
+write enable.
 
 ============ ================================ ===========================================
 Unit         Worst path                       Where it lies in the RTL
 ============ ================================ ===========================================
-u_order      ``u_rob.pick_entry_r`` to        The timeout pick and the release choice
-             ``u_rob.successor_r``            select the next release, whose successor
-             (-358.1 ps)                      is then looked up among 1,024 links in the
-                                              same cycle (``stm_order_rob``)
-u_sched      ``u_port_lists.look_list_r`` to  The port list's one-cycle pick loop sets the
-             ``u_port_lists.link_wr_addr_r``  address of its delayed link write
-             (-122.6 ps)                      (``stm_sched_list``)
+u_order      ``u_rob.successor_r`` to         The next release's successor is looked up
+             ``u_rob.successor_r``            among 1,024 links in the same cycle
+             (-293.8 ps)                      (``stm_order_rob``)
+u_bufmgr     ``m_enq_r`` to the write buffer  The admission decides the write enable of
+             of ``u_first_d`` (-66.2 ps)      the queue memories at M, and the enable
+                                              loads the write buffer of the banked RAM
+                                              (``stm_bufmgr_meet``, ``stm_ram_banked``)
+u_sched      ``u_port_lists.look_list_r`` to  The port list's one-cycle pick loop
+             ``u_port_lists.pick_d1_r``       (``stm_sched_list``)
+             (-110.8 ps)
 ============ ================================ ===========================================
 
 Synthesis also estimates the layout, with the buffers that placement will add
 on nets of high fan-out and the clock tree. By that estimate every path from
-register to register meets the clock, the worst with 83.1 ps to spare
+register to register meets the clock, the worst with 59.4 ps to spare
 (``u_rob.c2_entry_r`` to ``u_rob.successor_r``). One path fails: from
-``i_tkt_flow`` to ``o_tkt_ready`` (-37.0 ps), because the ticket ready depends
+``i_tkt_flow`` to ``o_tkt_ready`` (-61.2 ps), because the ticket ready depends
 on the request's flow through the hold of timed-out ticket numbers. The
 estimate is not a sign-off figure, and the slacks in the table are the ones to
 close.
