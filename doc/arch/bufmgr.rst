@@ -251,41 +251,41 @@ and then raises ``o_init_done``.
 Assertions
 ----------
 
-=============================== ========================================================
-Assertion                       Checks
-=============================== ========================================================
-``conservation``                Free, queued and in-flight entries add up to
-                                ``DESCRIPTORS`` in every cycle
-``linked_lane_not_empty``       A lane whose head comes from a link holds an element
-``counts_agree``                Both pipelines see the same counts of a queue they meet on
-``no_pick_of_new_entry``        A dequeued entry is never the entry handed out in the
-                                same cycle
-``enq_group_stable``,           The group used for the group reads is still the queue's
-``deq_group_stable``            group at M
-``queue_write_paired``          A ``QUEUE`` write meets its own old-group operation and
-                                reads the words of its new group
-``regroup_in_order``            No notice is sent while a regroup event waits
-``regroup_held_until_taken``    A regroup event stays valid and stable until taken
-``notices_within_skid``         At most ``NOTICE_SKID`` notices follow a fall of
-                                ``i_notice_ready``
-``fence_over_before_next_write`` A ``QUEUE`` write never finds the hold of an earlier one
-``enq_held_until_taken``        An enqueue stays valid and stable until it transfers
-``pick_within_skid``            No pick arrives while the pick buffer is full
-``one_table_request``           No table request arrives while one is pending
-``outputs_paired``              Result and dequeue outputs are sent together
-``head_write_ready``            No lane head is written into a refusing memory
-``push_ready_when_taken``       A dequeued entry is pushed only when the free list is
-                                ready
-``free_count_matches``          The free count equals counter range, banks, prefetch
-                                buffer and reads in flight
-``pop_needs_entry``             The free list is never popped without an entry
-``reserved_agree``              Both copies of the configuration give the same reserved
-                                share for a queue that the pipelines meet on
-``shared_holds_pending``        A dequeue's shared element that waits to be taken off is
-                                still counted in the shared occupancy
-``reserve_change_waits``        Nothing advances in the cycle in which a reserve
-                                write's change is added
-=============================== ========================================================
+================================== ========================================================
+Assertion                          Checks
+================================== ========================================================
+``conservation``                   Free, queued and in-flight entries add up to
+                                   ``DESCRIPTORS`` in every cycle
+``linked_lane_not_empty``          A lane whose head comes from a link holds an element
+``counts_agree``                   Both pipelines see the same counts of a queue they meet on
+``no_pick_of_new_entry``           A dequeued entry is never the entry handed out in the
+                                   same cycle
+``enq_group_stable``,              The group used for the group reads is still the queue's
+``deq_group_stable``               group at M
+``queue_write_paired``             A ``QUEUE`` write meets its own old-group operation and
+                                   reads the words of its new group
+``regroup_in_order``               No notice is sent while a regroup event waits
+``regroup_held_until_taken``       A regroup event stays valid and stable until taken
+``notices_within_skid``            At most ``NOTICE_SKID`` notices follow a fall of
+                                   ``i_notice_ready``
+``fence_over_before_next_write``   A ``QUEUE`` write never finds the hold of an earlier one
+``enq_held_until_taken``           An enqueue stays valid and stable until it transfers
+``pick_within_skid``               No pick arrives while the pick buffer is full
+``one_table_request``              No table request arrives while one is pending
+``outputs_paired``                 Result and dequeue outputs are sent together
+``head_write_ready``               No lane head is written into a refusing memory
+``push_ready_when_taken``          A dequeued entry is pushed only when the free list is
+                                   ready
+``free_count_matches``             The free count equals counter range, banks, prefetch
+                                   buffer and reads in flight
+``pop_needs_entry``                The free list is never popped without an entry
+``reserved_agree``                 Both copies of the configuration give the same reserved
+                                   share for a queue that the pipelines meet on
+``shared_holds_pending``           A dequeue's shared element that waits to be taken off is
+                                   still counted in the shared occupancy
+``reserve_change_waits``           Nothing advances in the cycle in which a reserve
+                                   write's change is added
+================================== ========================================================
 
 Not built in this release
 -------------------------
