@@ -552,6 +552,25 @@ modelled with 144 cycles of slack around each join for the same reason. The
 two ranges that are dropped early are each more than one lifetime tick older
 than every other range, so ``HOLD_DROPPED`` is exact.
 
+On the RAM macro mapping
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The benches ``top_macros`` and ``bufmgr_macros`` build the sources of ``dv/top``
+and ``dv/bufmgr`` with ``STM_RAM_MACROS``, so every RAM over 4,096 bits runs on
+the banked wrapper and the simulation models of the macros, as in synthesis.
+The wrapper then refuses writes on bank conflicts of its own, and the bit-flip
+and refusal hooks of the plain model are absent, so only tests that need
+neither are listed. ``top_macros queue_rate`` measures target (a) on this
+mapping with the same thresholds as ``top queue_rate``.
+
+================= ===================================================================
+Bench             Tests
+================= ===================================================================
+``top_macros``    ``queue_rate``, ``random_mixed``
+``bufmgr_macros`` ``random``, ``same_queue``, ``full_rate``, ``notice``,
+                  ``regroup_churn``, ``full_regroup_traffic``
+================= ===================================================================
+
 Planned tests
 ~~~~~~~~~~~~~
 

@@ -34,12 +34,16 @@ module tb;
   int flip_depth = 0;
   int flipped_rams = 0;
 
+  // The macro mapping has no refusal or bit-flip hooks, and refuses writes on
+  // bank conflicts of its own
+`ifndef STM_RAM_MACROS
   bind stm_ram_1r1w stm_ram_probe #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)
   ) u_probe (
       .i_clk(i_clk)
   );
+`endif
 
   // Driven inputs
   logic enq_valid = 1'b0;
