@@ -356,7 +356,7 @@ pick, each pick is first counted as 9,216 bytes and corrected later. Over any
 window, a child's bytes therefore differ from its proportional share by at
 most one quantum plus 9,216 bytes for each of its picks in flight, and the
 difference does not grow with the window. A pick's length is known at most
-16 cycles after the pick, so a child has at most 16 picks in flight. The
+24 cycles after the pick, so a child has at most 24 picks in flight. The
 quantum is 9,216 bytes or more, so a child at the head of the round always
 has a positive deficit.
 
@@ -452,8 +452,8 @@ Layout switch
 
 A layout switch changes the calendar, the credit limits and the group-to-port
 map together while traffic runs, for example from 4x100G to 1x400G. You write
-the new layout into the shadow tables ``LAYOUT_CALENDAR``, ``LAYOUT_PORT`` and
-``LAYOUT_GROUP`` and then write 1 to bit 0 of entry 0 of the ``LAYOUT`` table.
+the new layout into the shadow tables ``LAYOUT_CAL``, ``LAYOUT_PORT`` and
+``LAYOUT_GRP`` and then write 1 to bit 0 of entry 0 of the ``LAYOUT`` table.
 After ``i_rst_n`` and after every switch, the shadow tables hold the layout in
 force. A write of ``CALENDAR``, ``PORT.limit`` or ``GROUP_SCHED.port`` outside
 a switch also writes the shadow entry, so you only write into the shadow tables

@@ -224,9 +224,9 @@ Signal                   Direction Meaning
 The switch's sync request goes through the ordinary grant, one port per cycle,
 and counts in ``CNT_RESYNCS`` like any other. It restarts the port's idle time,
 so while returns stay lost the port gets another request at every resync
-interval until its credits are back. With ``RESYNC_INTERVAL`` at 0 there is
-only the one request, and a port whose answer is lost then waits for its next
-ordinary return.
+interval until its credits are back. With ``RESYNC_INTERVAL`` at 0 the ports
+that the switch holds use an interval of 1,024 cycles instead, so a lost answer
+cannot stall the switch.
 
 The limits are installed as differences rather than by writing the balance,
 because a credit return of a stopped port may still be between its consumed
