@@ -29,7 +29,7 @@ help:
 	@echo "  synth    full-size synthesis and timing at the slow corner"
 
 # Units built and tested alone until the top instantiates them
-UNIT_BUILDS := stm_wheel:rtl/wheel.f
+UNIT_BUILDS := stm_wheel:rtl/wheel.f stm_shaper:rtl/shaper.f
 
 lint: lint-verilator lint-slang lint-units
 

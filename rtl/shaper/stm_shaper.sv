@@ -1,0 +1,237 @@
+// Token-bucket shaper
+
+module stm_shaper
+  import stm_pkg::*;
+  import stm_shaper_pkg::*;
+#(
+    parameter int         NODES    = 4096,
+    parameter logic [7:0] TABLE_ID = TBL_QUEUE_SHAPE,
+    parameter int         NODE_W   = (NODES > 1) ? $clog2(NODES) : 1
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    output logic                        o_init_done,
+    input  logic         [  TIME_W-1:0] i_now,
+    // Charges, one per cycle, no backpressure
+    input  logic                        i_charge_valid,
+    input  logic         [  NODE_W-1:0] i_charge_node,
+    input  logic         [   LEN_W-1:0] i_charge_len,
+    input  logic                        i_charge_green,
+    // Landing of each charge, exactly SHAPER_LATENCY cycles later
+    output logic                        o_land_valid,
+    output logic         [  NODE_W-1:0] o_land_node,
+    output logic         [BUDGET_W-1:0] o_land_budget,
+    output logic                        o_land_green,
+    output logic         [  TIME_W-1:0] o_land_due,
+    // Evaluation of a node after a write of its settings
+    output logic                        o_eval_valid,
+    output logic         [  NODE_W-1:0] o_eval_node,
+    output logic         [BUDGET_W-1:0] o_eval_budget,
+    output logic                        o_eval_green,
+    output logic         [  TIME_W-1:0] o_eval_due,
+    input  logic                        i_eval_ready,
+    // Config bus
+    input  stm_cfg_req_t                i_cfg_req,
+    output stm_cfg_rsp_t                o_cfg_rsp
+);
+
+  // Init sweep
+  logic        [NODE_W-1:0]             sweep_node_r;
+  logic                                 sweep_done_r;
+  logic                                 sweep_write;
+  logic        [       3:0]             wr_ready;
+
+  // State words: copy A for charges, copy B for settings writes
+  logic                                 state_wr_en;
+  logic        [NODE_W-1:0]             state_wr_node;
+  node_state_t                          state_wr_data;
+  logic                                 pipe_wr_en;
+  logic        [NODE_W-1:0]             pipe_wr_node;
+  node_state_t                          pipe_wr_data;
+  node_state_t                          state_a;
+  node_state_t                          state_b;
+
+  // Settings words, the same two copies
+  logic                                 cfg_wr_en;
+  logic        [NODE_W-1:0]             cfg_wr_node;
+  node_cfg_t                            cfg_wr_data;
+  logic                                 commit_valid;
+  logic        [NODE_W-1:0]             commit_node;
+  node_cfg_t                            commit_cfg;
+  node_cfg_t                            cfg_a;
+  node_cfg_t                            cfg_b;
+  logic                                 table_rd_en;
+  logic        [NODE_W-1:0]             table_rd_node;
+
+  // Charges in flight
+  logic        [FLIGHT-1:0]             flight_valid;
+  logic        [FLIGHT-1:0]             flight_fresh;
+  logic        [FLIGHT-1:0]             flight_green;
+  logic        [FLIGHT-1:0][NODE_W-1:0] flight_node;
+  logic        [FLIGHT-1:0][ LEN_W-1:0] flight_len;
+
+  // Clear every word after reset
+  assign sweep_write = !sweep_done_r && (&wr_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_node_r <= '0;
+      sweep_done_r <= 1'b0;
+    end else if (sweep_write) begin
+      sweep_node_r <= sweep_node_r + 1'b1;
+      sweep_done_r <= int'(sweep_node_r) == NODES - 1;
+    end
+  end
+
+  assign o_init_done   = sweep_done_r;
+
+  assign state_wr_en   = sweep_done_r ? pipe_wr_en : sweep_write;
+  assign state_wr_node = sweep_done_r ? pipe_wr_node : sweep_node_r;
+  assign state_wr_data = sweep_done_r ? pipe_wr_data : '0;
+  assign cfg_wr_en     = sweep_done_r ? commit_valid : sweep_write;
+  assign cfg_wr_node   = sweep_done_r ? commit_node : sweep_node_r;
+  assign cfg_wr_data   = sweep_done_r ? commit_cfg : '0;
+
+  stm_ram_1r1w #(
+      .DEPTH(NODES),
+      .WIDTH(NODE_STATE_W)
+  ) u_state_a (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_rd_en   (i_charge_valid),
+      .i_rd_addr (i_charge_node),
+      .o_rd_data (state_a),
+      .i_wr_en   (state_wr_en),
+      .i_wr_addr (state_wr_node),
+      .i_wr_data (state_wr_data),
+      .o_wr_ready(wr_ready[0])
+  );
+
+  stm_ram_1r1w #(
+      .DEPTH(NODES),
+      .WIDTH(NODE_STATE_W)
+  ) u_state_b (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_rd_en   (table_rd_en),
+      .i_rd_addr (table_rd_node),
+      .o_rd_data (state_b),
+      .i_wr_en   (state_wr_en),
+      .i_wr_addr (state_wr_node),
+      .i_wr_data (state_wr_data),
+      .o_wr_ready(wr_ready[1])
+  );
+
+  stm_ram_1r1w #(
+      .DEPTH(NODES),
+      .WIDTH(NODE_CFG_W)
+  ) u_cfg_a (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_rd_en   (i_charge_valid),
+      .i_rd_addr (i_charge_node),
+      .o_rd_data (cfg_a),
+      .i_wr_en   (cfg_wr_en),
+      .i_wr_addr (cfg_wr_node),
+      .i_wr_data (cfg_wr_data),
+      .o_wr_ready(wr_ready[2])
+  );
+
+  stm_ram_1r1w #(
+      .DEPTH(NODES),
+      .WIDTH(NODE_CFG_W)
+  ) u_cfg_b (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_rd_en   (table_rd_en),
+      .i_rd_addr (table_rd_node),
+      .o_rd_data (cfg_b),
+      .i_wr_en   (cfg_wr_en),
+      .i_wr_addr (cfg_wr_node),
+      .i_wr_data (cfg_wr_data),
+      .o_wr_ready(wr_ready[3])
+  );
+
+  // Charge pipeline
+  stm_shaper_pipe #(
+      .NODES (NODES),
+      .NODE_W(NODE_W)
+  ) u_pipe (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_now          (i_now),
+      .i_charge_valid (i_charge_valid),
+      .i_charge_node  (i_charge_node),
+      .i_charge_len   (i_charge_len),
+      .i_charge_green (i_charge_green),
+      .i_state        (state_a),
+      .i_cfg          (cfg_a),
+      .i_commit_valid (commit_valid),
+      .i_commit_node  (commit_node),
+      .i_commit_cfg   (commit_cfg),
+      .o_state_wr_en  (pipe_wr_en),
+      .o_state_wr_node(pipe_wr_node),
+      .o_state_wr_data(pipe_wr_data),
+      .o_flight_valid (flight_valid),
+      .o_flight_fresh (flight_fresh),
+      .o_flight_green (flight_green),
+      .o_flight_node  (flight_node),
+      .o_flight_len   (flight_len),
+      .o_land_valid   (o_land_valid),
+      .o_land_node    (o_land_node),
+      .o_land_budget  (o_land_budget),
+      .o_land_green   (o_land_green),
+      .o_land_due     (o_land_due)
+  );
+
+  // Table port and settings writes
+  stm_shaper_table #(
+      .NODES   (NODES),
+      .TABLE_ID(TABLE_ID),
+      .NODE_W  (NODE_W)
+  ) u_table (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_init_done   (sweep_done_r),
+      .i_now         (i_now),
+      .i_cfg_req     (i_cfg_req),
+      .o_cfg_rsp     (o_cfg_rsp),
+      .o_rd_en       (table_rd_en),
+      .o_rd_node     (table_rd_node),
+      .i_state       (state_b),
+      .i_cfg         (cfg_b),
+      .o_commit_valid(commit_valid),
+      .o_commit_node (commit_node),
+      .o_commit_cfg  (commit_cfg),
+      .i_flight_valid(flight_valid),
+      .i_flight_fresh(flight_fresh),
+      .i_flight_green(flight_green),
+      .i_flight_node (flight_node),
+      .i_flight_len  (flight_len),
+      .o_eval_valid  (o_eval_valid),
+      .o_eval_node   (o_eval_node),
+      .o_eval_budget (o_eval_budget),
+      .o_eval_green  (o_eval_green),
+      .o_eval_due    (o_eval_due),
+      .i_eval_ready  (i_eval_ready)
+  );
+
+  // Assertions
+  charge_after_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_charge_valid |-> sweep_done_r);
+
+  charge_node_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_charge_valid |-> int'(i_charge_node) < NODES);
+
+  writes_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_done_r |-> &wr_ready);
+
+  time_steps_by_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> i_now == $past(
+      i_now
+  ) + 1'b1);
+
+endmodule

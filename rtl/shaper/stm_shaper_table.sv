@@ -1,0 +1,467 @@
+// Shaper table port and settings writes
+
+module stm_shaper_table
+  import stm_pkg::*;
+  import stm_shaper_pkg::*;
+#(
+    parameter int         NODES    = 4096,
+    parameter logic [7:0] TABLE_ID = TBL_QUEUE_SHAPE,
+    parameter int         NODE_W   = (NODES > 1) ? $clog2(NODES) : 1
+) (
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  logic                                    i_init_done,
+    input  logic         [  TIME_W-1:0]             i_now,
+    // Config bus
+    input  stm_cfg_req_t                            i_cfg_req,
+    output stm_cfg_rsp_t                            o_cfg_rsp,
+    // Second copies of the node words
+    output logic                                    o_rd_en,
+    output logic         [  NODE_W-1:0]             o_rd_node,
+    input  node_state_t                             i_state,
+    input  node_cfg_t                               i_cfg,
+    // Settings write, to both copies and the pipeline
+    output logic                                    o_commit_valid,
+    output logic         [  NODE_W-1:0]             o_commit_node,
+    output node_cfg_t                               o_commit_cfg,
+    // Charges in flight
+    input  logic         [  FLIGHT-1:0]             i_flight_valid,
+    input  logic         [  FLIGHT-1:0]             i_flight_fresh,
+    input  logic         [  FLIGHT-1:0]             i_flight_green,
+    input  logic         [  FLIGHT-1:0][NODE_W-1:0] i_flight_node,
+    input  logic         [  FLIGHT-1:0][ LEN_W-1:0] i_flight_len,
+    // Evaluation after a write
+    output logic                                    o_eval_valid,
+    output logic         [  NODE_W-1:0]             o_eval_node,
+    output logic         [BUDGET_W-1:0]             o_eval_budget,
+    output logic                                    o_eval_green,
+    output logic         [  TIME_W-1:0]             o_eval_due,
+    input  logic                                    i_eval_ready
+);
+
+  localparam int EVAL_DEPTH = 2;
+  localparam int STEP_W = 5;
+  localparam int EVAL_W = NODE_W + BUDGET_W + 1 + TIME_W;
+
+  // Steps of a write after the divider, counted from the state read
+  localparam int STEP_BASE = 1;
+  localparam int STEP_CAP = 2;
+  localparam int STEP_MUL_COMMITTED = 3;
+  localparam int STEP_MUL_PEAK = 4;
+  localparam int STEP_REFILL_COMMITTED = STEP_MUL_COMMITTED + 3;
+  localparam int STEP_REFILL_PEAK = STEP_MUL_PEAK + 3;
+  localparam int STEP_CLAMP = 8;
+  localparam int STEP_COMMIT = COMMIT_STEP;
+  localparam int STEP_EVAL = STEP_COMMIT + 1;
+  localparam int STEP_MUL_DUE = STEP_EVAL + 1;
+  localparam int STEP_SHIFT = STEP_MUL_DUE + 3;
+  localparam int STEP_PUSH = STEP_SHIFT + 1;
+
+  localparam int MUL_A_W = DEBT_W;
+  localparam int MUL_B_W = ELAPSED_W;
+  localparam int MUL_W = MUL_A_W + MUL_B_W;
+
+  typedef enum logic [2:0] {
+    STATE_IDLE   = 3'd0,
+    STATE_READ   = 3'd1,
+    STATE_DIVIDE = 3'd2,
+    STATE_UPDATE = 3'd3
+  } state_e;
+
+  typedef struct packed {
+    logic [NODE_W-1:0]   node;
+    logic [BUDGET_W-1:0] budget;
+    logic                green;
+    logic [TIME_W-1:0]   due;
+  } eval_t;
+
+  // Request
+  logic                         pending_r;
+  logic                         write_r;
+  logic                         peak_r;
+  logic         [   NODE_W-1:0] node_r;
+  logic         [         14:0] index_node_r;
+  logic         [   RATE_W-1:0] rate_r;
+  logic         [  BURST_W-1:0] burst_r;
+  logic                         index_ok;
+  logic                         refused;
+  state_e                       state_r;
+  logic         [   STEP_W-1:0] step_r;
+  logic                         start;
+  logic                         divide_start;
+  logic                         divide_done;
+  logic         [  RECIP_W-1:0] divide_recip;
+  logic         [  SHIFT_W-1:0] divide_shift;
+
+  // Node words and the refill
+  node_cfg_t                    old_r;
+  token_t                       state_committed_r;
+  token_t                       state_peak_r;
+  logic         [   TIME_W-1:0] write_time_r;
+  logic                         use_base_r;
+  logic         [   TIME_W-1:0] elapsed_r;
+  logic         [ELAPSED_W-1:0] elapsed_cap_r;
+  token_t                       base_committed;
+  token_t                       base_peak;
+  logic         [  MUL_A_W-1:0] mul_a;
+  logic         [  MUL_B_W-1:0] mul_b;
+  logic         [    MUL_W-1:0] product;
+  token_t                       refill_committed_r;
+  token_t                       refill_peak_r;
+  token_t                       clamped_committed_r;
+  token_t                       clamped_peak_r;
+  logic                         spend_committed_r;
+  logic                         spend_peak_r;
+  bucket_cfg_t                  new_bucket;
+  node_cfg_t                    new_cfg_r;
+
+  // Charges of the node from the state read to the commit
+  logic         [   PEND_W-1:0] pend_committed_r;
+  logic         [   PEND_W-1:0] pend_peak_r;
+  logic         [   PEND_W-1:0] pend_committed_add;
+  logic         [   PEND_W-1:0] pend_peak_add;
+  logic         [   PEND_W-1:0] pend_committed_all;
+  logic         [   PEND_W-1:0] pend_peak_all;
+  token_t                       final_committed;
+  token_t                       final_peak;
+
+  // Evaluation
+  logic         [   DEBT_W-1:0] eval_debt_r;
+  logic         [ BUDGET_W-1:0] eval_budget_r;
+  logic                         eval_green_r;
+  logic         [   TIME_W-1:0] eval_delta_r;
+  logic                         eval_round_r;
+  logic                         eval_push;
+  eval_t                        eval_in;
+  eval_t                        eval_out;
+  logic                         eval_empty;
+  logic                         eval_full;
+  logic                         eval_pop;
+  logic         [          1:0] eval_count;
+  stm_cfg_rsp_t                 rsp_nxt;
+
+  // Latch a request for this table
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= 1'b0;
+    end else if (i_cfg_req.valid && i_cfg_req.table_id == TABLE_ID) begin
+      pending_r <= 1'b1;
+    end else if (start) begin
+      pending_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_cfg_req.valid && i_cfg_req.table_id == TABLE_ID) begin
+      write_r <= i_cfg_req.write;
+      peak_r <= i_cfg_req.index[0];
+      node_r <= NODE_W'(i_cfg_req.index[15:1]);
+      index_node_r <= i_cfg_req.index[15:1];
+      rate_r <= i_cfg_req.data[RATE_W-1:0];
+      burst_r <= i_cfg_req.data[63:40];
+    end
+  end
+
+  // Check the request
+  assign index_ok = int'(index_node_r) < NODES;
+  assign refused = !index_ok ||
+      (write_r && rate_r != '0 && (rate_r < RATE_MIN || burst_r < BURST_W'(LEN_MAX)));
+
+  // Take a write only with room for its evaluation
+  assign start = pending_r && i_init_done && state_r == STATE_IDLE &&
+      (refused || !write_r || !eval_full);
+  assign divide_start = start && write_r && !refused;
+
+  stm_shaper_div u_div (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(divide_start),
+      .i_rate (rate_r),
+      .o_done (divide_done),
+      .o_recip(divide_recip),
+      .o_shift(divide_shift)
+  );
+
+  // Sequence the request
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= STATE_IDLE;
+      step_r  <= '0;
+    end else begin
+      case (state_r)
+        STATE_IDLE: begin
+          if (start) begin
+            if (refused) state_r <= STATE_IDLE;
+            else if (write_r) state_r <= STATE_DIVIDE;
+            else state_r <= STATE_READ;
+          end
+        end
+        STATE_READ: state_r <= STATE_IDLE;
+        STATE_DIVIDE: begin
+          step_r <= '0;
+          if (divide_done) state_r <= STATE_UPDATE;
+        end
+        STATE_UPDATE: begin
+          step_r <= step_r + 1'b1;
+          if (int'(step_r) == STEP_PUSH) state_r <= STATE_IDLE;
+        end
+        default: state_r <= STATE_IDLE;
+      endcase
+    end
+  end
+
+  // Read both words of the node
+  assign o_rd_en = (state_r == STATE_IDLE && start && !write_r && !refused) ||
+      (state_r == STATE_UPDATE && step_r == '0);
+  assign o_rd_node = node_r;
+
+  // Answer reads, refusals and writes
+  always_comb begin
+    rsp_nxt = '0;
+    if (start && refused) begin
+      rsp_nxt.ack   = 1'b1;
+      rsp_nxt.error = 1'b1;
+    end
+    if (state_r == STATE_READ) begin
+      rsp_nxt.ack = 1'b1;
+      rsp_nxt.data[RATE_W-1:0] = peak_r ? i_cfg.peak.rate : i_cfg.committed.rate;
+      rsp_nxt.data[63:40] = peak_r ? i_cfg.peak.burst : i_cfg.committed.burst;
+    end
+    if (state_r == STATE_UPDATE && int'(step_r) == STEP_COMMIT) rsp_nxt.ack = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_cfg_rsp <= '0;
+    end else begin
+      o_cfg_rsp <= rsp_nxt;
+    end
+  end
+
+  // Take the base as a charge would, and refill it to the commit
+  assign base_committed = use_base_r ? old_r.base_committed : state_committed_r;
+  assign base_peak = use_base_r ? old_r.base_peak : state_peak_r;
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_UPDATE) begin
+      if (step_r == '0) write_time_r <= i_now + TIME_W'(STEP_COMMIT);
+      if (int'(step_r) == STEP_BASE) begin
+        old_r <= i_cfg;
+        state_committed_r <= i_state.committed;
+        state_peak_r <= i_state.peak;
+        use_base_r <= i_state.last < i_cfg.base_time;
+        elapsed_r    <= write_time_r - ((i_state.last < i_cfg.base_time) ? i_cfg.base_time :
+            i_state.last);
+      end
+      if (int'(step_r) == STEP_CAP) begin
+        elapsed_cap_r <= (elapsed_r[TIME_W-1:ELAPSED_W] != '0) ? '1 : elapsed_r[ELAPSED_W-1:0];
+      end
+    end
+  end
+
+  // One multiplier serves both refills and the due time
+  always_comb begin
+    mul_a = MUL_A_W'(old_r.committed.rate);
+    mul_b = elapsed_cap_r;
+    if (int'(step_r) == STEP_MUL_PEAK) mul_a = MUL_A_W'(old_r.peak.rate);
+    if (int'(step_r) == STEP_MUL_DUE) begin
+      mul_a = eval_debt_r;
+      mul_b = MUL_B_W'(new_cfg_r.recip);
+    end
+  end
+
+  stm_shaper_mul #(
+      .A_W(MUL_A_W),
+      .B_W(MUL_B_W)
+  ) u_mul (
+      .i_clk    (i_clk),
+      .i_a      (mul_a),
+      .i_b      (mul_b),
+      .o_product(product)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_UPDATE && int'(step_r) == STEP_REFILL_COMMITTED) begin
+      if (old_r.committed.rate == '0) begin
+        refill_committed_r <= '0;
+      end else if (product >= MUL_W'(burst_tokens(old_r.committed.burst) - base_committed)) begin
+        refill_committed_r <= burst_tokens(old_r.committed.burst);
+      end else begin
+        refill_committed_r <= base_committed + token_t'(product);
+      end
+    end
+    if (state_r == STATE_UPDATE && int'(step_r) == STEP_REFILL_PEAK) begin
+      if (old_r.peak.rate == '0) begin
+        refill_peak_r <= '0;
+      end else if (product >= MUL_W'(burst_tokens(old_r.peak.burst) - base_peak)) begin
+        refill_peak_r <= burst_tokens(old_r.peak.burst);
+      end else begin
+        refill_peak_r <= base_peak + token_t'(product);
+      end
+    end
+  end
+
+  // Clamp the written bucket, start it full when turned on, empty it when turned off
+  assign new_bucket = '{rate: rate_r, burst: burst_r};
+
+  function automatic token_t clamp_to(input token_t tokens, input bucket_cfg_t bucket);
+    token_t low;
+    token_t high;
+    low  = -allowance(bucket.rate);
+    high = burst_tokens(bucket.burst);
+    if (tokens > high) return high;
+    if (tokens < low) return low;
+    return tokens;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_UPDATE && int'(step_r) == STEP_CLAMP) begin
+      clamped_committed_r <= refill_committed_r;
+      spend_committed_r   <= old_r.committed.rate != '0;
+      clamped_peak_r      <= refill_peak_r;
+      spend_peak_r        <= old_r.peak.rate != '0;
+      new_cfg_r           <= old_r;
+      if (peak_r) begin
+        new_cfg_r.peak  <= new_bucket;
+        new_cfg_r.recip <= divide_recip;
+        new_cfg_r.shift <= divide_shift;
+        if (rate_r == '0) begin
+          clamped_peak_r <= '0;
+          spend_peak_r   <= 1'b0;
+        end else if (old_r.peak.rate == '0) begin
+          clamped_peak_r <= burst_tokens(burst_r);
+          spend_peak_r   <= 1'b0;
+        end else begin
+          clamped_peak_r <= clamp_to(refill_peak_r, new_bucket);
+        end
+      end else begin
+        new_cfg_r.committed <= new_bucket;
+        if (rate_r == '0) begin
+          clamped_committed_r <= '0;
+          spend_committed_r   <= 1'b0;
+        end else if (old_r.committed.rate == '0) begin
+          clamped_committed_r <= burst_tokens(burst_r);
+          spend_committed_r   <= 1'b0;
+        end else begin
+          clamped_committed_r <= clamp_to(refill_committed_r, new_bucket);
+        end
+      end
+    end
+  end
+
+  // Sum the charges of the node in flight at the read and arriving until the commit
+  always_comb begin
+    pend_committed_add = '0;
+    pend_peak_add      = '0;
+    for (int k = 0; k < FLIGHT; k++) begin
+      if ((k == 0 || int'(step_r) == STEP_BASE) && i_flight_valid[k] && i_flight_fresh[k] &&
+          i_flight_node[k] == node_r) begin
+        pend_peak_add = pend_peak_add + PEND_W'(i_flight_len[k]);
+        if (i_flight_green[k]) pend_committed_add = pend_committed_add + PEND_W'(i_flight_len[k]);
+      end
+    end
+    pend_committed_all = pend_committed_r + pend_committed_add;
+    pend_peak_all      = pend_peak_r + pend_peak_add;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r != STATE_UPDATE || int'(step_r) < STEP_BASE) begin
+      pend_committed_r <= '0;
+      pend_peak_r      <= '0;
+    end else if (int'(step_r) < STEP_COMMIT) begin
+      pend_committed_r <= pend_committed_all;
+      pend_peak_r      <= pend_peak_all;
+    end
+  end
+
+  // Commit: the charges that missed the new base are spent from it
+  function automatic token_t spend(input token_t tokens, input logic [PEND_W-1:0] bytes);
+    token_t left;
+    left = tokens - pend_tokens(bytes);
+    return (left < TOKEN_FLOOR) ? TOKEN_FLOOR : left;
+  endfunction
+
+  assign final_committed = spend_committed_r ? spend(
+      clamped_committed_r, pend_committed_all
+  ) : clamped_committed_r;
+  assign final_peak = spend_peak_r ? spend(clamped_peak_r, pend_peak_all) : clamped_peak_r;
+
+  assign o_commit_valid = state_r == STATE_UPDATE && int'(step_r) == STEP_COMMIT;
+  assign o_commit_node = node_r;
+
+  always_comb begin
+    o_commit_cfg                = new_cfg_r;
+    o_commit_cfg.base_committed = final_committed;
+    o_commit_cfg.base_peak      = final_peak;
+    o_commit_cfg.base_time      = write_time_r;
+  end
+
+  // Evaluate the node as written
+  always_ff @(posedge i_clk) begin
+    if (o_commit_valid) begin
+      eval_debt_r <= debt_clip(debt_start(new_cfg_r.peak.rate) - debt_of(final_peak));
+      eval_budget_r <= (new_cfg_r.peak.rate == '0) ? BUDGET_W'(BUDGET_MAX) : budget_of(
+          final_peak + allowance(new_cfg_r.peak.rate)
+      );
+      eval_green_r <= new_cfg_r.committed.rate != '0 && !final_committed[TOKEN_W-1];
+    end
+    if (state_r == STATE_UPDATE && int'(step_r) == STEP_SHIFT) begin
+      eval_delta_r <= TIME_W'(DUE_PRODUCT_W'(product) >> new_cfg_r.shift);
+      eval_round_r <= (DUE_PRODUCT_W'(product) & below_mask(new_cfg_r.shift)) != '0;
+    end
+  end
+
+  assign eval_push = state_r == STATE_UPDATE && int'(step_r) == STEP_PUSH;
+  assign eval_in = '{
+          node: node_r,
+          budget: eval_budget_r,
+          green: eval_green_r,
+          due: write_time_r + eval_delta_r + TIME_W'(eval_round_r)
+      };
+  assign eval_pop = o_eval_valid && i_eval_ready;
+
+  stm_fifo #(
+      .WIDTH(EVAL_W),
+      .DEPTH(EVAL_DEPTH)
+  ) u_eval_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (eval_push),
+      .i_data (eval_in),
+      .i_pop  (eval_pop),
+      .o_data (eval_out),
+      .o_empty(eval_empty),
+      .o_full (eval_full),
+      .o_count(eval_count)
+  );
+
+  assign o_eval_valid  = !eval_empty;
+  assign o_eval_node   = eval_out.node;
+  assign o_eval_budget = eval_out.budget;
+  assign o_eval_green  = eval_out.green;
+  assign o_eval_due    = eval_out.due;
+
+  // Assertions
+  one_request_at_a_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cfg_req.valid && i_cfg_req.table_id == TABLE_ID |-> !pending_r);
+
+  eval_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      eval_push |-> int'(eval_count) < EVAL_DEPTH);
+
+  eval_held_until_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_eval_valid && !i_eval_ready |=> o_eval_valid && $stable(
+      eval_out
+  ));
+
+  commit_within_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_commit_valid |-> final_committed <= burst_tokens(
+      new_cfg_r.committed.burst
+  ) && final_peak <= burst_tokens(
+      new_cfg_r.peak.burst
+  ));
+
+endmodule
