@@ -777,6 +777,7 @@ package stm_ref_pkg;
 
   `include "stm_ref_sched.svh"
   `include "stm_ref_wheel.svh"
+  `include "stm_ref_shape.svh"
   `include "stm_ref_timeout.svh"
   `include "stm_ref_top.svh"
 

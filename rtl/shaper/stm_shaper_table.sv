@@ -77,10 +77,12 @@ module stm_shaper_table
 
   // Request
   logic                         pending_r;
-  logic                         write_r;
+  logic                         request_write_r;
+  logic         [         15:0] request_index_r;
+  logic         [   RATE_W-1:0] request_rate_r;
+  logic         [  BURST_W-1:0] request_burst_r;
   logic                         peak_r;
   logic         [   NODE_W-1:0] node_r;
-  logic         [         14:0] index_node_r;
   logic         [   RATE_W-1:0] rate_r;
   logic         [  BURST_W-1:0] burst_r;
   logic                         index_ok;
@@ -153,30 +155,38 @@ module stm_shaper_table
 
   always_ff @(posedge i_clk) begin
     if (i_cfg_req.valid && i_cfg_req.table_id == TABLE_ID) begin
-      write_r <= i_cfg_req.write;
-      peak_r <= i_cfg_req.index[0];
-      node_r <= NODE_W'(i_cfg_req.index[15:1]);
-      index_node_r <= i_cfg_req.index[15:1];
-      rate_r <= i_cfg_req.data[RATE_W-1:0];
-      burst_r <= i_cfg_req.data[63:40];
+      request_write_r <= i_cfg_req.write;
+      request_index_r <= i_cfg_req.index;
+      request_rate_r  <= i_cfg_req.data[RATE_W-1:0];
+      request_burst_r <= i_cfg_req.data[63:40];
+    end
+  end
+
+  // Hold the request being served while the next one waits
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      peak_r  <= request_index_r[0];
+      node_r  <= NODE_W'(request_index_r[15:1]);
+      rate_r  <= request_rate_r;
+      burst_r <= request_burst_r;
     end
   end
 
   // Check the request
-  assign index_ok = int'(index_node_r) < NODES;
-  assign refused = !index_ok ||
-      (write_r && rate_r != '0 && (rate_r < RATE_MIN || burst_r < BURST_W'(LEN_MAX)));
+  assign index_ok = int'(request_index_r[15:1]) < NODES;
+  assign refused = !index_ok || (request_write_r && request_rate_r != '0 &&
+      (request_rate_r < RATE_MIN || request_burst_r < BURST_W'(LEN_MAX)));
 
   // Take a write only with room for its evaluation
   assign start = pending_r && i_init_done && state_r == STATE_IDLE &&
-      (refused || !write_r || !eval_full);
-  assign divide_start = start && write_r && !refused;
+      (refused || !request_write_r || !eval_full);
+  assign divide_start = start && request_write_r && !refused;
 
   stm_shaper_div u_div (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_start(divide_start),
-      .i_rate (rate_r),
+      .i_rate (request_rate_r),
       .o_done (divide_done),
       .o_recip(divide_recip),
       .o_shift(divide_shift)
@@ -192,7 +202,7 @@ module stm_shaper_table
         STATE_IDLE: begin
           if (start) begin
             if (refused) state_r <= STATE_IDLE;
-            else if (write_r) state_r <= STATE_DIVIDE;
+            else if (request_write_r) state_r <= STATE_DIVIDE;
             else state_r <= STATE_READ;
           end
         end
@@ -211,9 +221,9 @@ module stm_shaper_table
   end
 
   // Read both words of the node
-  assign o_rd_en = (state_r == STATE_IDLE && start && !write_r && !refused) ||
+  assign o_rd_en = (start && !request_write_r && !refused) ||
       (state_r == STATE_UPDATE && step_r == '0);
-  assign o_rd_node = node_r;
+  assign o_rd_node = start ? NODE_W'(request_index_r[15:1]) : node_r;
 
   // Answer reads, refusals and writes
   always_comb begin
