@@ -13,9 +13,10 @@ The table ``dv/mutants/mutants.tsv`` holds one row per mutant with its
 identifier, unit, file, line, operator, old text, new text and the test that
 catches it. ``dv/mutants/draw.sh SEED COUNT`` draws the lines with ``shuf``
 across the units, half of them in control logic, and picks each fault from a
-fixed list of operators. The table is committed before the rows run. A later
-draw only adds rows, and a row leaves the table only if it does not build or
-its line is gone.
+fixed list of operators. To draw a new unit's share, name it in
+``MUTANT_UNITS`` (for example ``MUTANT_UNITS=shaper dv/mutants/draw.sh 33 4``).
+The table is committed before the rows run. A later draw only adds rows, and a
+row leaves the table only if it does not build or its line is gone.
 
 Running the mutants
 -------------------

@@ -14,7 +14,8 @@ only_class=${3:-}
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 cd "$root"
 table=${MUTANTS_TABLE:-dv/mutants/mutants.tsv}
-units=(order bufmgr sched pacer regs wheel)
+# Draw from all units, or from those named in MUTANT_UNITS
+read -ra units <<<"${MUTANT_UNITS:-order bufmgr sched pacer regs wheel shaper}"
 operators=(invert_condition swap_equality and_to_or off_by_one swap_less stuck_at drop_term swap_plus_minus drop_negation)
 
 # Give shuf a repeatable stream for each draw
