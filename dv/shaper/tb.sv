@@ -74,8 +74,8 @@ module tb;
   logic [7:0] group_land_node;
   logic [7:0] group_eval_node;
 
-  assign port_out.land_node  = NODE_BITS'(port_land_node);
-  assign port_out.eval_node  = NODE_BITS'(port_eval_node);
+  assign port_out.land_node = NODE_BITS'(port_land_node);
+  assign port_out.eval_node = NODE_BITS'(port_eval_node);
   assign group_out.land_node = NODE_BITS'(group_land_node);
   assign group_out.eval_node = NODE_BITS'(group_eval_node);
   assign dut = (size == SIZE_PORT) ? port_out : (size == SIZE_GROUP) ? group_out : queue_out;
@@ -234,6 +234,7 @@ module tb;
   shape_node nodes[int];
   shape_op flight[$];
   shape_op expected_evals[$];
+  int eval_budget[int];
   int node_count = PORT_NODES;
 
   // Bench state
@@ -258,6 +259,21 @@ module tb;
   int len_low = LEN_MIN;
   int len_high = LEN_MAX;
   int ready_percent = 100;
+
+  // Rate test state
+  bit rate_mode = 1'b0;
+  int rate_node = 0;
+  int rate_len_min = LEN_MIN;
+  int rate_len_max = LEN_MAX;
+  shape_op rate_ops[$];
+  int rate_budget = BUDGET_MAX;
+  bit rate_green = 1'b1;
+  longint rate_due = 0;
+  bit rate_parked = 1'b0;
+  longint rate_window_start = -1;
+  longint rate_window = 1000000;
+  longint rate_bytes = 0;
+  longint rate_parks = 0;
 
   // Config requests, one at a time
   typedef struct {
@@ -297,8 +313,8 @@ module tb;
     longint last_committed = 0;
     longint last_peak = 0;
     if (last != null) begin
-      if (!last.done) note($sformatf("node %0d: base charge of cycle %0d not yet known", last.node,
-                                     last.cycle));
+      if (!last.done)
+        note($sformatf("node %0d: base charge of cycle %0d not yet known", last.node, last.cycle));
       last_time = last.time_value;
       last_committed = last.committed;
       last_peak = last.peak;
@@ -343,13 +359,23 @@ module tb;
     base_of(state, op.cycle, base_committed, base_peak, base_time);
     pend_of(state, op.cycle - FOLD_SPAN, op.cycle, pend_committed, pend_peak);
     if (settings.committed_rate != 0) begin
-      raw_committed = shape_charge(shape_refill(base_committed, settings.committed_rate,
-                                                settings.committed_burst,
-                                                op.time_value - base_time), pend_committed);
+      raw_committed = shape_charge(
+          shape_refill(
+              base_committed,
+              settings.committed_rate,
+              settings.committed_burst,
+              op.time_value - base_time
+          ),
+          pend_committed
+      );
     end
     if (settings.peak_rate != 0) begin
-      raw_peak = shape_charge(shape_refill(base_peak, settings.peak_rate, settings.peak_burst,
-                                           op.time_value - base_time), pend_peak);
+      raw_peak = shape_charge(
+          shape_refill(
+              base_peak, settings.peak_rate, settings.peak_burst, op.time_value - base_time
+          ),
+          pend_peak
+      );
     end
     op.committed = shape_store(raw_committed);
     op.peak = shape_store(raw_peak);
@@ -381,8 +407,9 @@ module tb;
     base_of(state, read_cycle, base_committed, base_peak, base_time);
     pend_of(state, read_cycle - FOLD_SPAN, at_cycle - 1, pend_committed, pend_peak);
     if (old.committed_rate != 0)
-      refill_committed = shape_refill(base_committed, old.committed_rate, old.committed_burst,
-                                      write_time - base_time);
+      refill_committed = shape_refill(
+          base_committed, old.committed_rate, old.committed_burst, write_time - base_time
+      );
     if (old.peak_rate != 0)
       refill_peak = shape_refill(base_peak, old.peak_rate, old.peak_burst, write_time - base_time);
 
@@ -399,24 +426,23 @@ module tb;
 
     // The written bucket is clamped before the charges that missed the read are spent
     if (peak_bucket) begin
-      settings.peak_rate = item.rate;
+      settings.peak_rate  = item.rate;
       settings.peak_burst = item.burst;
       if (item.rate == 0 || old.peak_rate == 0) begin
         settings.base_peak = shape_rewrite(refill_peak, old.peak_rate, item.rate, item.burst);
       end else begin
-        settings.base_peak = shape_store(shape_charge(shape_clamp(refill_peak, item.rate,
-                                                                  item.burst), pend_peak));
+        settings.base_peak =
+            shape_store(shape_charge(shape_clamp(refill_peak, item.rate, item.burst), pend_peak));
       end
     end else begin
-      settings.committed_rate = item.rate;
+      settings.committed_rate  = item.rate;
       settings.committed_burst = item.burst;
       if (item.rate == 0 || old.committed_rate == 0) begin
-        settings.base_committed = shape_rewrite(refill_committed, old.committed_rate, item.rate,
-                                                item.burst);
+        settings.base_committed =
+            shape_rewrite(refill_committed, old.committed_rate, item.rate, item.burst);
       end else begin
-        settings.base_committed = shape_store(shape_charge(shape_clamp(refill_committed,
-                                                                       item.rate, item.burst),
-                                                           pend_committed));
+        settings.base_committed = shape_store(
+            shape_charge(shape_clamp(refill_committed, item.rate, item.burst), pend_committed));
       end
     end
     state.commits.push_back(settings);
@@ -440,8 +466,9 @@ module tb;
     due_checks++;
     if (error > max_due_error) max_due_error = error;
     if (seen < op.due || seen > op.due + slack)
-      note($sformatf("%s node %0d: due %0d, expected %0d to %0d", what, op.node, seen, op.due,
-                     op.due + slack));
+      note($sformatf(
+           "%s node %0d: due %0d, expected %0d to %0d", what, op.node, seen, op.due, op.due + slack
+           ));
   endfunction
 
   // Peak tokens that a charge of a quiet node would start from
@@ -452,8 +479,9 @@ module tb;
     longint base_peak;
     longint base_time;
     base_of(state, at_cycle, base_committed, base_peak, base_time);
-    return shape_refill(base_peak, settings.peak_rate, settings.peak_burst,
-                        time_of(at_cycle) - base_time);
+    return shape_refill(
+        base_peak, settings.peak_rate, settings.peak_burst, time_of(at_cycle) - base_time
+    );
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -496,19 +524,35 @@ module tb;
         if (int'(dut.land_node) != op.node)
           note($sformatf("landing of node %0d, expected %0d", dut.land_node, op.node));
         if (int'(dut.land_budget) != op.budget)
-          note($sformatf("node %0d at %0d: budget %0d, expected %0d", op.node, op.cycle,
-                         dut.land_budget, op.budget));
+          note($sformatf(
+               "node %0d at %0d: budget %0d, expected %0d",
+               op.node,
+               op.cycle,
+               dut.land_budget,
+               op.budget
+               ));
         if (dut.land_green != op.green)
-          note($sformatf("node %0d at %0d: green %0d, expected %0d", op.node, op.cycle,
-                         dut.land_green, op.green));
+          note($sformatf(
+               "node %0d at %0d: green %0d, expected %0d",
+               op.node,
+               op.cycle,
+               dut.land_green,
+               op.green
+               ));
         if (op.budget == 0) check_due("landing", op, longint'(dut.land_due));
       end
     end
 
     // Config responses
     if (dut.cfg_rsp.ack) begin
-      if (trace) $display("trace %0d: ack error %0d for %s of %0d", cycle, dut.cfg_rsp.error,
-                          cfg_active.write ? "write" : "read", cfg_active.index);
+      if (trace)
+        $display(
+            "trace %0d: ack error %0d for %s of %0d",
+            cycle,
+            dut.cfg_rsp.error,
+            cfg_active.write ? "write" : "read",
+            cfg_active.index
+        );
       if (!cfg_busy) begin
         note("config ack without a request");
       end else begin
@@ -532,11 +576,18 @@ module tb;
         note("evaluation without a write");
       end else begin
         op = expected_evals.pop_front();
+        eval_budget[op.node] = op.budget;
         if (int'(dut.eval_node) != op.node || int'(dut.eval_budget) != op.budget ||
             dut.eval_green != op.green)
-          note($sformatf("evaluation node %0d budget %0d green %0d, expected %0d %0d %0d",
-                         dut.eval_node, dut.eval_budget, dut.eval_green, op.node, op.budget,
-                         op.green));
+          note($sformatf(
+               "evaluation node %0d budget %0d green %0d, expected %0d %0d %0d",
+               dut.eval_node,
+               dut.eval_budget,
+               dut.eval_green,
+               op.node,
+               op.budget,
+               op.green
+               ));
         else if (op.budget == 0) check_due("evaluation", op, longint'(dut.eval_due));
       end
     end
@@ -588,7 +639,7 @@ module tb;
   endfunction
 
   function automatic shape_op drive_charge(input int node, input int len, input bit green);
-    shape_op op = new();
+    shape_op   op = new();
     shape_node state = node_of(node);
     op.node = node;
     op.cycle = cycle;
@@ -600,8 +651,8 @@ module tb;
     state.ops.push_back(op);
     flight.push_back(op);
     charge_valid <= 1'b1;
-    charge_node <= NODE_BITS'(node);
-    charge_len <= LEN_W'(len);
+    charge_node  <= NODE_BITS'(node);
+    charge_len   <= LEN_W'(len);
     charge_green <= green;
     return op;
   endfunction
@@ -618,20 +669,6 @@ module tb;
   endfunction
 
   // Scheduler stand-in for the rate tests: charge only while the node is pickable
-  bit rate_mode = 1'b0;
-  int rate_node = 0;
-  int rate_len_min = LEN_MIN;
-  int rate_len_max = LEN_MAX;
-  shape_op rate_ops[$];
-  int rate_budget = BUDGET_MAX;
-  bit rate_green = 1'b1;
-  longint rate_due = 0;
-  bit rate_parked = 1'b0;
-  longint rate_window_start = -1;
-  longint rate_window = 1000000;
-  longint rate_bytes = 0;
-  longint rate_parks = 0;
-
   function automatic void rate_step();
     shape_op op;
     int len;
@@ -653,6 +690,11 @@ module tb;
       rate_parked = 1'b0;
       rate_budget = 1;
     end
+    // A fast node is held back by its picks in flight before it ever parks
+    if (!rate_parked && rate_budget - rate_ops.size() < 1 && rate_window_start < 0) begin
+      rate_window_start = cycle;
+      $display("first held back at cycle %0d", cycle);
+    end
     if (!rate_parked && rate_budget - rate_ops.size() >= 1) begin
       len = $urandom_range(rate_len_max, rate_len_min);
       rate_ops.push_back(drive_charge(rate_node, len, rate_green));
@@ -666,9 +708,15 @@ module tb;
     bit accept = in_range && (!item.write || shape_write_ok(item.rate, item.burst));
     shape_commit settings;
     if (rsp.error == accept) begin
-      note($sformatf("%s of entry %0d rate %0d burst %0d: error %0d, expected %0d",
-                     item.write ? "write" : "read", item.index, item.rate, item.burst, rsp.error,
-                     !accept));
+      note($sformatf(
+           "%s of entry %0d rate %0d burst %0d: error %0d, expected %0d",
+           item.write ? "write" : "read",
+           item.index,
+           item.rate,
+           item.burst,
+           rsp.error,
+           !accept
+           ));
       return;
     end
     if (!accept) begin
@@ -679,8 +727,11 @@ module tb;
       commit_write(item, at_cycle);
     end else begin
       settings = node_of(item.index / 2).commit_at(at_cycle);
-      if (rsp.data != (item.index[0] ? pack_shape(settings.peak_rate, settings.peak_burst) :
-                       pack_shape(settings.committed_rate, settings.committed_burst)))
+      if (rsp.data != (item.index[0] ? pack_shape(
+              settings.peak_rate, settings.peak_burst
+          ) : pack_shape(
+              settings.committed_rate, settings.committed_burst
+          )))
         note($sformatf("read of entry %0d: %h", item.index, rsp.data));
     end
   endfunction
@@ -736,7 +787,7 @@ module tb;
   function automatic void write_bucket(input int node, input bit peak_bucket, input longint rate,
                                        input longint burst);
     cfg_queue.push_back('{write: 1'b1, index: 2 * node + int'(peak_bucket), rate: rate,
-                          burst: burst});
+                        burst: burst});
   endfunction
 
   function automatic void read_bucket(input int node, input bit peak_bucket);
@@ -758,14 +809,16 @@ module tb;
   endfunction
 
   function automatic void script_gap(input int count);
-    repeat (count) charge_script.push_back('{node: -1, len: 0, green: 1'b0, to_target: 1'b0, target: 0});
+    repeat (count)
+    charge_script.push_back('{node: -1, len: 0, green: 1'b0, to_target: 1'b0, target: 0});
   endfunction
 
   // Charge a quiet node down to exactly the given peak tokens
   task automatic charge_to(input int node, input longint target);
     for (int step = 0; step < 64; step++) begin
       wait_quiet();
-      charge_script.push_back('{node: node, len: 0, green: 1'b1, to_target: 1'b1, target: target});
+      charge_script.push_back('{node: node, len: 0, green: 1'b1, to_target: 1'b1,
+                              target: target});
       wait_quiet();
       if (last_op(node).peak == target) return;
     end
@@ -782,8 +835,8 @@ module tb;
     wait_quiet();
     op = last_op(node);
     $display("%s: budget %0d, due in %0d cycles", what, op.budget, op.due - op.time_value);
-    if (op.budget != budget) note($sformatf("%s: model budget %0d, meant %0d", what, op.budget,
-                                            budget));
+    if (op.budget != budget)
+      note($sformatf("%s: model budget %0d, meant %0d", what, op.budget, budget));
   endtask
 
   task automatic finish_test();
@@ -792,8 +845,9 @@ module tb;
     wait_quiet();
     wait_cycles(20);
     wait_quiet();
-    $display("%0d landings, %0d due checks (latest by %0d), %0d writes, %0d refusals, %0d evaluations",
-             landings, due_checks, max_due_error, writes_done, refusals_seen, evals_seen);
+    $display(
+        "%0d landings, %0d due checks (latest by %0d), %0d writes, %0d refusals, %0d evaluations",
+        landings, due_checks, max_due_error, writes_done, refusals_seen, evals_seen);
     if (landings == 0 && writes_done == 0) note("nothing was checked");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors, first at %s", errors, first_error);
@@ -821,7 +875,9 @@ module tb;
       4: rate = shape_rate_of(100.0);
       default: rate = shape_rate_of(real'($urandom_range(100, 1)));
     endcase
-    case ($urandom_range(5, 0))
+    case ($urandom_range(
+        5, 0
+    ))
       0: burst = LEN_MAX - $urandom_range(100, 1);
       1: burst = LEN_MAX;
       2: burst = 24'hFF_FFFF;
@@ -852,7 +908,7 @@ module tb;
   // Random charges, writes, reads and evaluation backpressure
   task automatic test_random(input size_e use_size, input longint cycles, input int hot);
     start(use_size, 64'h0000_8000_0000_0000 + longint'($urandom()));
-    hot_nodes = (hot > node_count) ? node_count : hot;
+    hot_nodes   = (hot > node_count) ? node_count : hot;
     hot_percent = 80;
     for (int node = 0; node < hot_nodes; node++) begin
       write_bucket(node, 1'b1, shape_rate_of(real'($urandom_range(100, 1))),
@@ -861,15 +917,15 @@ module tb;
     end
     wait_config();
     charge_percent = 85;
-    ready_percent = 70;
+    ready_percent  = 70;
     for (longint done = 0; done < cycles; done += 200) begin
       if ($urandom_range(99, 0) < 30) begin
         int node = random_node();
         random_write(node, $urandom_range(1, 0));
         if ($urandom_range(3, 0) == 0) read_bucket(node, $urandom_range(1, 0));
-        if ($urandom_range(19, 0) == 0) cfg_queue.push_back('{write: $urandom_range(1, 0),
-                                                              index: 2 * node_count + 1,
-                                                              rate: 0, burst: 0});
+        if ($urandom_range(19, 0) == 0)
+          cfg_queue.push_back('{write: $urandom_range(1, 0), index: 2 * node_count + 1, rate: 0,
+                              burst: 0});
       end
       wait_cycles(200);
     end
@@ -898,7 +954,7 @@ module tb;
     write_bucket(0, 1'b1, shape_rate_of(100.0), 40000);
     wait_cycles(2000);
     hot_nodes = 4;
-    len_high = LEN_MAX;
+    len_high  = LEN_MAX;
     for (int i = 0; i < 20; i++) begin
       random_write($urandom_range(3, 0), $urandom_range(1, 0));
       wait_cycles(150);
@@ -980,8 +1036,8 @@ module tb;
     for (int round = 0; round < 6; round++) begin
       for (int i = 0; i < 12; i++) script_charge(4, LEN_MAX, 1'b1);
       wait_quiet();
-      $display("round %0d in debt: budget %0d, due in %0d", round, last_op(4).budget,
-               last_op(4).due - last_op(4).time_value);
+      $display("round %0d in debt: budget %0d, due in %0d", round, last_op(4).budget, last_op(4
+               ).due - last_op(4).time_value);
       case (round)
         0: write_bucket(4, 1'b1, shape_rate_of(1.0), LEN_MAX);
         1: write_bucket(4, 1'b1, shape_rate_of(100.0), 3 * LEN_MAX);
@@ -1009,7 +1065,7 @@ module tb;
     for (int round = 0; round < 50; round++) begin
       foreach (rates[i]) begin
         for (int k = 0; k < 2 + (round % 3); k++)
-          script_charge(i, $urandom_range(LEN_MAX, LEN_MIN), $urandom_range(1, 0));
+        script_charge(i, $urandom_range(LEN_MAX, LEN_MIN), $urandom_range(1, 0));
         script_gap(round % 11);
       end
       wait_quiet();
@@ -1030,7 +1086,8 @@ module tb;
     write_bucket(2, 1'b0, longint'(RATE_MIN), LEN_MAX);
     cfg_queue.push_back('{write: 1'b1, index: 2 * PORT_NODES, rate: 0, burst: 0});
     cfg_queue.push_back('{write: 1'b0, index: 2 * PORT_NODES + 7, rate: 0, burst: 0});
-    cfg_queue.push_back('{write: 1'b1, index: 16'hFFFF, rate: shape_rate_of(1.0), burst: LEN_MAX});
+    cfg_queue.push_back('{write: 1'b1, index: 16'hFFFF, rate: shape_rate_of(1.0), burst: LEN_MAX
+                        });
     read_bucket(2, 1'b1);
     read_bucket(2, 1'b0);
     read_bucket(15, 1'b1);
@@ -1039,7 +1096,8 @@ module tb;
     finish_test();
   endtask
 
-  // Charge only while the node is pickable and measure its byte rate over 10^6 cycles
+  // Charge only while the node is pickable and measure its byte rate over the 10^6 cycles
+  // after it is first held back
   task automatic test_rate(input real gbps, input longint burst, input int len_min,
                            input int len_max);
     longint rate = shape_rate_of(gbps);
@@ -1053,14 +1111,26 @@ module tb;
              len_max);
     rate_len_min = len_min;
     rate_len_max = len_max;
-    rate_mode = 1'b1;
+    wait_quiet();
+    rate_budget = eval_budget[rate_node];
+    rate_mode   = 1'b1;
     while (rate_window_start < 0 || cycle < rate_window_start + rate_window) begin
       wait_cycles(1000);
-      if (cycle % 100000 < 1000) $display("cycle %0d: %0d bytes, %0d parks", cycle, rate_bytes,
-                                          rate_parks);
+      if (cycle % 100000 < 1000)
+        $display(
+            "cycle %0d: %0d bytes, %0d parks, %0d landings, budget %0d, peak %0d bytes",
+            cycle,
+            rate_bytes,
+            rate_parks,
+            landings,
+            rate_budget,
+            last_op(
+                rate_node
+            ).peak / SHAPE_ONE
+        );
     end
     rate_mode = 1'b0;
-    expected = rate * rate_window / SHAPE_ONE;
+    expected  = rate * rate_window / SHAPE_ONE;
     tolerance = (expected / 100 > LEN_MAX) ? expected / 100 : LEN_MAX;
     $display("sent %0d bytes in %0d cycles, setting %0d, ratio %.5f, %0d parks", rate_bytes,
              rate_window, expected, real'(rate_bytes) / real'(expected), rate_parks);

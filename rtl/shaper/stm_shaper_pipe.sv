@@ -160,9 +160,8 @@ module stm_shaper_pipe
       tag_r[1].valid <= tag_in.valid;
       for (int k = 2; k <= FLIGHT; k++) tag_r[k].valid <= tag_r[k-1].valid;
     end
-  end
 
-  always_ff @(posedge i_clk) begin
+    // Only the valid bits are reset
     tag_r[1].fresh <= tag_in.fresh;
     tag_r[1].green <= tag_in.green;
     tag_r[1].node  <= tag_in.node;

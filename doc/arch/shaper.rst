@@ -1,0 +1,221 @@
+Shaper
+======
+
+``stm_shaper`` holds the committed and peak token buckets of every node of one
+level. The scheduler has three instances, one each for queues, groups and
+ports. Every pick that the scheduler charges arrives on ``i_charge_*``, one per
+cycle with no backpressure, and lands on ``o_land_*`` exactly
+``SHAPER_LATENCY`` (8) cycles later with the node's budget, color and due
+time. A table write changes a bucket's settings and is followed by an
+evaluation of the node on ``o_eval_*``.
+
+Ports
+-----
+
+================== ====== ==============================================
+Port               Dir    Meaning
+================== ====== ==============================================
+``i_now``          in     Cycle count, must step by exactly one a cycle
+``i_charge_valid`` in     A charge in this cycle
+``i_charge_node``  in     Node charged
+``i_charge_len``   in     Frame length, 0 for a pick that found no frame
+``i_charge_green`` in     The node was green at the pick
+``o_land_valid``   out    Landing of the charge of 8 cycles ago
+``o_land_budget``  out    Whole frames the node may still start, 0 to 63
+``o_land_green``   out    Committed bucket on and not in debt
+``o_land_due``     out    Time at which the budget is 1 again (budget 0)
+``o_eval_*``       out    The same three results after a settings write,
+                          held until ``i_eval_ready``
+``i_cfg_req``      in     Config bus, table ``TABLE_ID`` only
+``o_cfg_rsp``      out    Config bus response
+``o_init_done``    out    The clear sweep has ended
+================== ====== ==============================================
+
+A charge must not arrive before ``o_init_done``. The budget is
+min(63, floor((peak tokens + allowance) / 9,216)), 63 while the peak bucket
+is off, and 0 when the sum is negative. The allowance is the larger of 9,216
+bytes and 8,192 cycles of the peak rate. The due time is meaningful only with
+a budget of 0.
+
+Number formats
+--------------
+
+============= ====================== ======================================
+Quantity      Format                 Notes
+============= ====================== ======================================
+Rate          33 bits, 26 fraction   Bytes per cycle, as in the table
+Tokens        signed 53, 26 fraction Stored no lower than -2^25 bytes
+Elapsed time  38 bits                Capped, which fills any bucket from
+                                     the floor at the lowest rate
+Due debt      40 bits, 14 fraction   Rounded up
+Reciprocal    32-bit mantissa and    ceil(2^63 / r'), where r' is the rate
+              a 6-bit right shift    shifted up to bit 32
+============= ====================== ======================================
+
+Tokens are refilled exactly: the rate times the elapsed cycles is added in
+full and capped at the burst, so no fraction is lost between charges. The
+floor is far below any debt that the scheduler's pickability rule allows, and
+it only bounds the arithmetic.
+
+Memories
+--------
+
+============== =============== =====================================================
+Array          Entries x bits  Contents
+============== =============== =====================================================
+State A and B  N x 154         Committed and peak tokens after the last charge, and
+                               its time
+Settings A, B  N x 306         Both buckets' rate and burst, the reciprocal, and the
+                               tokens and time of the last settings write (the base)
+============== =============== =====================================================
+
+Copy A of each array is read by the charge pipeline and copy B by the table
+engine. Both copies take the same writes: the pipeline writes the state and
+the table engine writes the settings. All four arrays sit behind
+``stm_ram_1r1w``. After reset every word is cleared, one node per cycle, so
+every bucket starts off, and ``o_init_done`` rises after ``NODES`` cycles.
+
+Charge pipeline
+---------------
+
+===== =====================================================================
+Stage Work
+===== =====================================================================
+0     The charge arrives and reads both A copies.
+1     Take the settings from the last write if it was to this node in the
+      previous cycle. Compare the two times and form both elapsed times. Sum
+      the lengths of the node's charges in flight (pending bytes).
+2     Take the base (the state, or the settings write if it is newer) and
+      cap the elapsed time. Form the tokens for the capped and the uncapped
+      outcome and the debt of both for the due time.
+3-5   Multiply rate by elapsed time for both buckets, and both debts by the
+      reciprocal, each in a three-stage multiplier of four partial products.
+6     Cap the refill at the burst and choose the tokens and due product.
+7     Floor and write back the state, count the budget, add the due time.
+8     Landing registers.
+===== =====================================================================
+
+A charge writes its state back in stage 7, so the charges of the same node
+read in the 7 cycles before it are not in the word that it reads. Their
+lengths, with its own, are its pending bytes. It refills the base to its own
+time, caps at the burst once, and subtracts the pending bytes together. A node
+charged every cycle therefore never waits for the result of the previous
+charge, and every landing reflects every charge of its node up to its own.
+Because the cap is applied once for the whole group, the result can be lower
+than charge-by-charge updates by at most the refill of 7 cycles, and never
+higher. The committed bucket sums only the lengths of green charges.
+
+The due time is taken from the base, not from the new tokens, so the
+multiplier can start before the refill is known. When the refill is not
+capped, the new tokens are the base plus the refill minus the pending bytes,
+so the debt at the charge divided by the rate equals the debt at the base
+divided by the rate less the elapsed cycles. The due time is therefore the
+base time plus (9,216 - allowance - base tokens + pending bytes) / rate. When
+the refill is capped, the debt is (9,216 - allowance - burst + pending bytes),
+counted from the charge. Both products are formed and stage 6 picks one. The
+debt and the reciprocal are rounded up, so a due time is never early. It is
+late by at most one cycle while the wait is under 2^28 cycles, which covers a
+maximum frame plus its allowance at 1 Mb/s, and by one more cycle for every
+further 2^28 cycles of wait in deeper debt.
+
+Settings writes
+---------------
+
+A table entry ``2n + b`` holds bucket b of node n (0 committed, 1 peak) with
+the rate in bits 32 to 0 and the burst in bits 63 to 40. Writes with a
+non-zero rate below 18,641 or a non-zero rate with a burst below 9,216 are
+refused, as is an index of ``2 * NODES`` or more. A read returns the rate and
+burst written last. One request is served at a time. A request that arrives
+while another is served waits, and a write also waits while the evaluation
+FIFO (two entries) is full, so the scheduler must take evaluations for the
+writes to be acked.
+
+A write runs the reciprocal divider first, a restoring division of one bit
+per cycle that takes 34 cycles. It then reads the B copies (the state read),
+refills the base to the commit time with the old settings, and commits
+``COMMIT_STEP`` (9) cycles after the read. The commit writes the new settings
+and the node's new base into both settings copies, and the ack follows one
+cycle later, 46 cycles after the request. The evaluation of the node leaves
+six cycles after the ack.
+
+The new base is formed as follows:
+
+* The written bucket is clamped to the new burst and to minus the new
+  allowance of that bucket's own rate. The other bucket is only refilled.
+* Turning a bucket on (old rate 0) starts it full at the burst. Turning it
+  off sets its tokens to 0.
+* The node's charges read from 7 cycles before the state read up to the cycle
+  before the commit are spent from the clamped tokens, because the state read
+  did not see them. A bucket turned on or off spends none.
+
+The base carries the commit time. A charge read in the cycle of the commit
+takes the new settings from a bypass register, and later charges read them
+from copy A. A charge uses the settings base instead of its state word while
+the state word is older than the base, which is the case for every charge
+read before the commit. The charges in flight at the commit are marked
+stale, so later charges do not count them as pending twice.
+
+Timing
+------
+
+Each stage holds at most one add or compare of 53 bits or more, or one
+partial product of at most 20 by 19 bits. The pending-bytes sum of stage 1 is
+an adder tree of eight 14-bit lengths, and the budget of stage 7 compares a
+10-bit value with 63 constants. The commit of a write adds the pending bytes
+of the current cycle to the running sum and subtracts them from the clamped
+tokens in one cycle. The table engine shares one multiplier for its three
+products.
+
+Assertions
+----------
+
+======================== ==================================================
+Assertion                Checks
+======================== ==================================================
+``committed_within_burst`` No committed bucket written above its burst
+``peak_within_burst``    No peak bucket written above its burst
+``base_within_burst``    No base read above its burst
+``commit_within_burst``  No settings write leaves tokens above the burst
+``time_moves_forward``   A base is never newer than the charge
+``time_steps_by_one``    ``i_now`` steps by one every cycle
+``charge_after_init``    No charge before the clear sweep ends
+``writes_taken``         The RAMs take every write after the sweep
+``eval_held_until_taken`` An evaluation stays until taken
+======================== ==================================================
+
+Limits
+------
+
+The RAMs must take a write in every cycle, which ``stm_ram_1r1w`` does in
+simulation. The banked mapping onto single-port macros can refuse a write,
+and the shaper has no queue for it yet, so ``writes_taken`` fails there. The
+settings base makes every write independent of the charge stream, at the cost
+of two copies of a 306-bit word per node (3.8 Mbit in all at 4,096 nodes).
+
+Verification
+------------
+
+The unit bench ``dv/shaper`` runs the three sizes (16, 256 and 4,096 nodes)
+against the shaping functions of the reference model, which it applies with
+the folding and write rules above. It checks every landing and evaluation,
+every response, and the due time of every result with a budget of 0.
+
+================== ==========================================================
+Test               Case
+================== ==========================================================
+``smoke``          A few writes, reads and charges
+``refusals``       The refused writes and reads, and reads that show nothing
+                   changed
+``boundary``       Budget at 0 tokens, at exactly 9,216 less the allowance,
+                   one byte under it, deep debt down to the floor, refill
+                   capped at the burst
+``green``          Red picks leave the committed bucket alone
+``rewrite``        Rewrites of a node in debt to lower and higher rates, and
+                   buckets turned off and on
+``rates``          Due times at 1 Mb/s, 1 Gb/s, 100 Gb/s and 400 Gb/s
+``every_cycle``    One node charged every cycle while it is rewritten
+``random``         Random charges, writes, reads and evaluation backpressure
+``reset``          Reset under traffic and a read in the first cycle after
+``rate_*``         Charges only while the node is pickable for 10^6 cycles
+                   after its first park, byte count within 1% or one frame
+================== ==========================================================
