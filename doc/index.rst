@@ -13,6 +13,7 @@ Stettler-TM
    arch/pacer
    arch/regs
    arch/wheel
+   arch/shaper
    implementation
    design_review
    verification
