@@ -109,6 +109,11 @@ Results
 listed. It took 299 s, of which the five proofs took 238 s, and ended with
 ``25 killed, 5 proved, 0 survived, 0 waived, 0 not run``.
 
+The shaper's four rows (M033 to M036) were drawn later with
+``MUTANT_UNITS=shaper`` and run alone with ``dv/mutants/run.sh M033 M034 M035
+M036``, which ended with ``4 killed, 0 proved, 0 survived, 0 waived, 0 not
+run``. The totals below are those of the full run and do not count them.
+
 ========= =====
 Outcome   Rows
 ========= =====
@@ -156,6 +161,10 @@ are those of the draw.
    M030,bufmgr,rtl/bufmgr/stm_bufmgr.sv:947,"``.i_wr_en(sweep_write || (advance && enq_we)),``","``.i_wr_en(sweep_write || (advance || enq_we)),``",``bufmgr:random:1``
    M031,regs,rtl/regs/stm_regs.sv:391,"``assign late_log_push = i_late_valid && (!late_log_full || late_log_pop);``","``assign late_log_push = i_late_valid || (!late_log_full || late_log_pop);``",``top:registers:1``
    M032,wheel,rtl/wheel/stm_wheel.sv:528,"``if (!c_open) begin``","``if (c_open) begin``",``wheel:random:1``
+   M033,shaper,rtl/shaper/stm_shaper_pipe.sv:161,"``for (int k = 2; k <= FLIGHT; k++) tag_r[k].valid <= tag_r[k-1].valid;``","``for (int k = 2; k <= FLIGHT; k++) tag_r[k].valid <= tag_r[k-2].valid;``",``shaper:random:1``
+   M034,shaper,rtl/shaper/stm_shaper_table.sv:349,"``if (rate_r == '0) begin``","``if (!(rate_r == '0)) begin``",``shaper:random:1``
+   M035,shaper,rtl/shaper/stm_shaper_table.sv:183,"``assign divide_start = start && request_write_r && !refused;``","``assign divide_start = start && request_write_r && refused;``",``shaper:random:1``
+   M036,shaper,rtl/shaper/stm_shaper_table.sv:181,"``assign start = pending_r && i_init_done && state_r == STATE_IDLE &&``","``assign start = pending_r || i_init_done && state_r == STATE_IDLE &&``",``shaper:random:1``
 
 Rows that left the table
 ------------------------
