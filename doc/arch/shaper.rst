@@ -81,15 +81,17 @@ Charge pipeline
 ===== =====================================================================
 Stage Work
 ===== =====================================================================
-0     The charge arrives and reads both A copies.
-1     Take the settings from the last write if it was to this node in the
-      previous cycle. Compare the two times and form both elapsed times. Sum
-      the lengths of the node's charges in flight (pending bytes).
+0     The charge arrives, reads both A copies and is matched against the
+      node numbers of the charges in flight.
+1     Take the settings from the last write if it was to this node in one
+      of the two previous cycles. Compare the two times and form both
+      elapsed times. Sum the lengths of the matched charges (pending bytes).
 2     Take the base (the state, or the settings write if it is newer) and
       cap the elapsed time. Form the tokens for the capped and the uncapped
       outcome and the debt of both for the due time.
 3-5   Multiply rate by elapsed time for both buckets, and both debts by the
-      reciprocal, each in a three-stage multiplier of four partial products.
+      reciprocal. Each multiplier forms partial products of at most 16 by
+      16 bits, sums them by rows, then sums the rows.
 6     Cap the refill at the burst and choose the tokens and due product.
 7     Floor and write back the state, count the budget, add the due time.
 8     Landing registers.
@@ -130,13 +132,14 @@ while another is served waits, and a write also waits while the evaluation
 FIFO (two entries) is full, so the scheduler must take evaluations for the
 writes to be acked.
 
-A write runs the reciprocal divider first, a restoring division of one bit
-per cycle that takes 34 cycles. It then reads the B copies (the state read),
-refills the base to the commit time with the old settings, and commits
-``COMMIT_STEP`` (9) cycles after the read. The commit writes the new settings
-and the node's new base into both settings copies, and the ack follows one
-cycle later, 46 cycles after the request. The evaluation of the node leaves
-six cycles after the ack.
+A write starts the reciprocal divider, a restoring division of one bit per
+cycle that takes 34 cycles, and meanwhile reads the B copies (the state read)
+23 cycles after its start. It refills the base to the commit time with the old
+settings, clamps it, and commits ``COMMIT_STEP`` (11) cycles after the state
+read, once the reciprocal is ready. The commit writes the new settings and the
+node's new base into both settings copies one cycle later, and the pipeline
+forwards them to the two charges read meanwhile. The ack leaves 37 cycles
+after the request, and the evaluation of the node 7 cycles after the ack.
 
 The new base is formed as follows:
 
@@ -144,9 +147,13 @@ The new base is formed as follows:
   allowance of that bucket's own rate. The other bucket is only refilled.
 * Turning a bucket on (old rate 0) starts it full at the burst. Turning it
   off sets its tokens to 0.
-* The node's charges read from 7 cycles before the state read up to the cycle
-  before the commit are spent from the clamped tokens, because the state read
-  did not see them. A bucket turned on or off spends none.
+* The node's charges that arrive from 7 cycles before the state read up to the
+  cycle before the commit are spent from the clamped tokens, because the state
+  read did not see them. The table engine matches each charge against the
+  written node as it arrives and sums the lengths. A bucket turned on or off
+  spends none. The new base is not floored, which keeps the commit to one
+  subtraction, and the token width holds the few frames by which it can lie
+  below the floor.
 
 The base carries the commit time. A charge read in the cycle of the commit
 takes the new settings from a bypass register, and later charges read them
@@ -158,13 +165,12 @@ stale, so later charges do not count them as pending twice.
 Timing
 ------
 
-Each stage holds at most one add or compare of 53 bits or more, or one
-partial product of at most 20 by 19 bits. The pending-bytes sum of stage 1 is
-an adder tree of eight 14-bit lengths, and the budget of stage 7 compares a
-10-bit value with 63 constants. The commit of a write adds the pending bytes
-of the current cycle to the running sum and subtracts them from the clamped
-tokens in one cycle. The table engine shares one multiplier for its three
-products.
+The node compares of the pending-bytes sum are made in stage 0 against the
+arriving node number, so stage 1 holds only the adder tree of eight 14-bit
+lengths. The budget of stage 7 compares a 10-bit value with 63 constants. The
+table engine registers the inputs of its one shared multiplier, and the commit
+adds the last matched length to the running sum and subtracts the total from
+the clamped tokens in one cycle.
 
 Assertions
 ----------

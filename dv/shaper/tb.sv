@@ -13,7 +13,7 @@ module tb;
 
   // Timing of the unit as its design notes give it
   localparam int FOLD_SPAN = SHAPER_LATENCY - 1;
-  localparam int COMMIT_AFTER_READ = 9;
+  localparam int COMMIT_AFTER_READ = 11;
 
   // Sizes under test
   typedef enum int {
@@ -420,11 +420,12 @@ module tb;
     settings.peak_rate = old.peak_rate;
     settings.peak_burst = old.peak_burst;
     settings.base_committed = (old.committed_rate == 0) ? 0 :
-        shape_store(shape_charge(refill_committed, pend_committed));
+        shape_charge(refill_committed, pend_committed);
     settings.base_peak = (old.peak_rate == 0) ? 0 :
-        shape_store(shape_charge(refill_peak, pend_peak));
+        shape_charge(refill_peak, pend_peak);
 
-    // The written bucket is clamped before the charges that missed the read are spent
+    // The written bucket is clamped before the charges that missed the read are spent, and
+    // the result is not floored
     if (peak_bucket) begin
       settings.peak_rate  = item.rate;
       settings.peak_burst = item.burst;
@@ -432,7 +433,7 @@ module tb;
         settings.base_peak = shape_rewrite(refill_peak, old.peak_rate, item.rate, item.burst);
       end else begin
         settings.base_peak =
-            shape_store(shape_charge(shape_clamp(refill_peak, item.rate, item.burst), pend_peak));
+            shape_charge(shape_clamp(refill_peak, item.rate, item.burst), pend_peak);
       end
     end else begin
       settings.committed_rate  = item.rate;
@@ -441,8 +442,8 @@ module tb;
         settings.base_committed =
             shape_rewrite(refill_committed, old.committed_rate, item.rate, item.burst);
       end else begin
-        settings.base_committed = shape_store(
-            shape_charge(shape_clamp(refill_committed, item.rate, item.burst), pend_committed));
+        settings.base_committed =
+            shape_charge(shape_clamp(refill_committed, item.rate, item.burst), pend_committed);
       end
     end
     state.commits.push_back(settings);

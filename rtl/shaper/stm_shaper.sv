@@ -36,39 +36,35 @@ module stm_shaper
 );
 
   // Init sweep
-  logic        [NODE_W-1:0]             sweep_node_r;
-  logic                                 sweep_done_r;
-  logic                                 sweep_write;
-  logic        [       3:0]             wr_ready;
+  logic        [NODE_W-1:0] sweep_node_r;
+  logic                     sweep_done_r;
+  logic                     sweep_write;
+  logic        [       3:0] wr_ready;
 
   // State words: copy A for charges, copy B for settings writes
-  logic                                 state_wr_en;
-  logic        [NODE_W-1:0]             state_wr_node;
-  node_state_t                          state_wr_data;
-  logic                                 pipe_wr_en;
-  logic        [NODE_W-1:0]             pipe_wr_node;
-  node_state_t                          pipe_wr_data;
-  node_state_t                          state_a;
-  node_state_t                          state_b;
+  logic                     state_wr_en;
+  logic        [NODE_W-1:0] state_wr_node;
+  node_state_t              state_wr_data;
+  logic                     pipe_wr_en;
+  logic        [NODE_W-1:0] pipe_wr_node;
+  node_state_t              pipe_wr_data;
+  node_state_t              state_a;
+  node_state_t              state_b;
 
   // Settings words, the same two copies
-  logic                                 cfg_wr_en;
-  logic        [NODE_W-1:0]             cfg_wr_node;
-  node_cfg_t                            cfg_wr_data;
-  logic                                 commit_valid;
-  logic        [NODE_W-1:0]             commit_node;
-  node_cfg_t                            commit_cfg;
-  node_cfg_t                            cfg_a;
-  node_cfg_t                            cfg_b;
-  logic                                 table_rd_en;
-  logic        [NODE_W-1:0]             table_rd_node;
-
-  // Charges in flight
-  logic        [FLIGHT-1:0]             flight_valid;
-  logic        [FLIGHT-1:0]             flight_fresh;
-  logic        [FLIGHT-1:0]             flight_green;
-  logic        [FLIGHT-1:0][NODE_W-1:0] flight_node;
-  logic        [FLIGHT-1:0][ LEN_W-1:0] flight_len;
+  logic                     cfg_wr_en;
+  logic        [NODE_W-1:0] cfg_wr_node;
+  node_cfg_t                cfg_wr_data;
+  logic                     commit_valid;
+  logic        [NODE_W-1:0] commit_node;
+  node_cfg_t                commit_cfg;
+  logic                     commit_wr_valid_r;
+  logic        [NODE_W-1:0] commit_wr_node_r;
+  node_cfg_t                commit_wr_cfg_r;
+  node_cfg_t                cfg_a;
+  node_cfg_t                cfg_b;
+  logic                     table_rd_en;
+  logic        [NODE_W-1:0] table_rd_node;
 
   // Clear every word after reset
   assign sweep_write = !sweep_done_r && (&wr_ready);
@@ -88,9 +84,25 @@ module stm_shaper
   assign state_wr_en   = sweep_done_r ? pipe_wr_en : sweep_write;
   assign state_wr_node = sweep_done_r ? pipe_wr_node : sweep_node_r;
   assign state_wr_data = sweep_done_r ? pipe_wr_data : '0;
-  assign cfg_wr_en     = sweep_done_r ? commit_valid : sweep_write;
-  assign cfg_wr_node   = sweep_done_r ? commit_node : sweep_node_r;
-  assign cfg_wr_data   = sweep_done_r ? commit_cfg : '0;
+  assign cfg_wr_en     = sweep_done_r ? commit_wr_valid_r : sweep_write;
+  assign cfg_wr_node   = sweep_done_r ? commit_wr_node_r : sweep_node_r;
+  assign cfg_wr_data   = sweep_done_r ? commit_wr_cfg_r : '0;
+
+  // Write a settings commit a cycle late, and let the pipeline forward it meanwhile
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commit_wr_valid_r <= 1'b0;
+    end else begin
+      commit_wr_valid_r <= commit_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (commit_valid) begin
+      commit_wr_node_r <= commit_node;
+      commit_wr_cfg_r  <= commit_cfg;
+    end
+  end
 
   stm_ram_1r1w #(
       .DEPTH(NODES),
@@ -172,11 +184,6 @@ module stm_shaper
       .o_state_wr_en  (pipe_wr_en),
       .o_state_wr_node(pipe_wr_node),
       .o_state_wr_data(pipe_wr_data),
-      .o_flight_valid (flight_valid),
-      .o_flight_fresh (flight_fresh),
-      .o_flight_green (flight_green),
-      .o_flight_node  (flight_node),
-      .o_flight_len   (flight_len),
       .o_land_valid   (o_land_valid),
       .o_land_node    (o_land_node),
       .o_land_budget  (o_land_budget),
@@ -194,6 +201,10 @@ module stm_shaper
       .i_rst_n       (i_rst_n),
       .i_init_done   (sweep_done_r),
       .i_now         (i_now),
+      .i_charge_valid(i_charge_valid),
+      .i_charge_node (i_charge_node),
+      .i_charge_len  (i_charge_len),
+      .i_charge_green(i_charge_green),
       .i_cfg_req     (i_cfg_req),
       .o_cfg_rsp     (o_cfg_rsp),
       .o_rd_en       (table_rd_en),
@@ -203,11 +214,6 @@ module stm_shaper
       .o_commit_valid(commit_valid),
       .o_commit_node (commit_node),
       .o_commit_cfg  (commit_cfg),
-      .i_flight_valid(flight_valid),
-      .i_flight_fresh(flight_fresh),
-      .i_flight_green(flight_green),
-      .i_flight_node (flight_node),
-      .i_flight_len  (flight_len),
       .o_eval_valid  (o_eval_valid),
       .o_eval_node   (o_eval_node),
       .o_eval_budget (o_eval_budget),

@@ -11,37 +11,60 @@ module stm_shaper_mul #(
     output logic [PRODUCT_W-1:0] o_product
 );
 
-  localparam int A_LO = (A_W + 1) / 2;
-  localparam int A_HI = A_W - A_LO;
-  localparam int B_LO = (B_W + 1) / 2;
-  localparam int B_HI = B_W - B_LO;
-  localparam int LOW_W = A_W + B_LO;
-  localparam int HIGH_W = A_W + B_HI;
+  // Split both operands into parts of at most 16 bits
+  localparam int PART_MAX = 16;
+  localparam int A_PARTS = (A_W + PART_MAX - 1) / PART_MAX;
+  localparam int B_PARTS = (B_W + PART_MAX - 1) / PART_MAX;
+  localparam int A_PART_W = (A_W + A_PARTS - 1) / A_PARTS;
+  localparam int B_PART_W = (B_W + B_PARTS - 1) / B_PARTS;
+  localparam int A_FULL_W = A_PARTS * A_PART_W;
+  localparam int B_FULL_W = B_PARTS * B_PART_W;
+  localparam int PARTIAL_W = A_PART_W + B_PART_W;
+  localparam int ROW_W = A_FULL_W + B_PART_W;
 
-  // Each partial product is about 16 by 16 bits and takes a stage of its own
-  logic [A_LO+B_LO-1:0] low_low_r;
-  logic [A_HI+B_LO-1:0] high_low_r;
-  logic [A_LO+B_HI-1:0] low_high_r;
-  logic [A_HI+B_HI-1:0] high_high_r;
-  logic [LOW_W-1:0] low_sum_r;
-  logic [HIGH_W-1:0] high_sum_r;
+  typedef logic [PARTIAL_W-1:0] partial_t;
+  typedef logic [ROW_W-1:0] row_t;
 
-  // Form the partial products
+  logic     [ A_FULL_W-1:0] a_full;
+  logic     [ B_FULL_W-1:0] b_full;
+  partial_t                 partial_r[B_PARTS] [A_PARTS];
+  row_t                     row_r    [B_PARTS];
+  row_t                     row      [B_PARTS];
+  logic     [PRODUCT_W-1:0] total;
+
+  assign a_full = A_FULL_W'(i_a);
+  assign b_full = B_FULL_W'(i_b);
+
+  // Form every partial product, each in a stage of its own
   always_ff @(posedge i_clk) begin
-    low_low_r   <= (A_LO + B_LO)'(i_a[A_LO-1:0]) * (A_LO + B_LO)'(i_b[B_LO-1:0]);
-    high_low_r  <= (A_HI + B_LO)'(i_a[A_W-1:A_LO]) * (A_HI + B_LO)'(i_b[B_LO-1:0]);
-    low_high_r  <= (A_LO + B_HI)'(i_a[A_LO-1:0]) * (A_LO + B_HI)'(i_b[B_W-1:B_LO]);
-    high_high_r <= (A_HI + B_HI)'(i_a[A_W-1:A_LO]) * (A_HI + B_HI)'(i_b[B_W-1:B_LO]);
+    for (int j = 0; j < B_PARTS; j++) begin
+      for (int i = 0; i < A_PARTS; i++) begin
+        partial_r[j][i] <= PARTIAL_W'(a_full[i*A_PART_W+:A_PART_W]) *
+            PARTIAL_W'(b_full[j*B_PART_W+:B_PART_W]);
+      end
+    end
   end
 
-  // Add them in pairs, one add a stage
-  always_ff @(posedge i_clk) begin
-    low_sum_r  <= LOW_W'(low_low_r) + (LOW_W'(high_low_r) << A_LO);
-    high_sum_r <= HIGH_W'(low_high_r) + (HIGH_W'(high_high_r) << A_LO);
+  // Sum each row of partial products, then the rows
+  always_comb begin
+    for (int j = 0; j < B_PARTS; j++) begin
+      row[j] = '0;
+      for (int i = 0; i < A_PARTS; i++)
+      row[j] = row[j] + (row_t'(partial_r[j][i]) << (i * A_PART_W));
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    o_product <= PRODUCT_W'(low_sum_r) + (PRODUCT_W'(high_sum_r) << B_LO);
+    row_r <= row;
+  end
+
+  always_comb begin
+    total = '0;
+    for (int j = 0; j < B_PARTS; j++) total = total + (PRODUCT_W'(row_r[j]) << (j * B_PART_W));
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_product <= total;
   end
 
 endmodule

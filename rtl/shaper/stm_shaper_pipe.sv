@@ -7,36 +7,30 @@ module stm_shaper_pipe
     parameter int NODES  = 4096,
     parameter int NODE_W = (NODES > 1) ? $clog2(NODES) : 1
 ) (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
-    input  logic        [  TIME_W-1:0]             i_now,
-    input  logic                                   i_charge_valid,
-    input  logic        [  NODE_W-1:0]             i_charge_node,
-    input  logic        [   LEN_W-1:0]             i_charge_len,
-    input  logic                                   i_charge_green,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic        [  TIME_W-1:0] i_now,
+    input  logic                       i_charge_valid,
+    input  logic        [  NODE_W-1:0] i_charge_node,
+    input  logic        [   LEN_W-1:0] i_charge_len,
+    input  logic                       i_charge_green,
     // Words read at the charge, one cycle later
-    input  node_state_t                            i_state,
-    input  node_cfg_t                              i_cfg,
+    input  node_state_t                i_state,
+    input  node_cfg_t                  i_cfg,
     // Settings write in this cycle
-    input  logic                                   i_commit_valid,
-    input  logic        [  NODE_W-1:0]             i_commit_node,
-    input  node_cfg_t                              i_commit_cfg,
+    input  logic                       i_commit_valid,
+    input  logic        [  NODE_W-1:0] i_commit_node,
+    input  node_cfg_t                  i_commit_cfg,
     // State write
-    output logic                                   o_state_wr_en,
-    output logic        [  NODE_W-1:0]             o_state_wr_node,
-    output node_state_t                            o_state_wr_data,
-    // Charges in flight, index 0 one cycle after the charge
-    output logic        [  FLIGHT-1:0]             o_flight_valid,
-    output logic        [  FLIGHT-1:0]             o_flight_fresh,
-    output logic        [  FLIGHT-1:0]             o_flight_green,
-    output logic        [  FLIGHT-1:0][NODE_W-1:0] o_flight_node,
-    output logic        [  FLIGHT-1:0][ LEN_W-1:0] o_flight_len,
+    output logic                       o_state_wr_en,
+    output logic        [  NODE_W-1:0] o_state_wr_node,
+    output node_state_t                o_state_wr_data,
     // Landing
-    output logic                                   o_land_valid,
-    output logic        [  NODE_W-1:0]             o_land_node,
-    output logic        [BUDGET_W-1:0]             o_land_budget,
-    output logic                                   o_land_green,
-    output logic        [  TIME_W-1:0]             o_land_due
+    output logic                       o_land_valid,
+    output logic        [  NODE_W-1:0] o_land_node,
+    output logic        [BUDGET_W-1:0] o_land_budget,
+    output logic                       o_land_green,
+    output logic        [  TIME_W-1:0] o_land_due
 );
 
   localparam int PEND_LEN_W = LEN_W + $clog2(FLIGHT);
@@ -108,10 +102,13 @@ module stm_shaper_pipe
   tag_t                          tag_in;
   logic                          commit_hit;
   logic                          bypass_valid_r;
+  logic                          bypass_late_r;
   logic      [       NODE_W-1:0] bypass_node_r;
   node_cfg_t                     bypass_cfg_r;
   node_cfg_t                     cfg1;
   logic      [   PEND_LEN_W-1:0] pend1_committed;
+  logic      [         FLIGHT:2] match_in;
+  logic      [         FLIGHT:2] match1_r;
   logic      [   PEND_LEN_W-1:0] pend1_peak;
   stage2_t                       s2_r;
   stage2_t                       s2_in;
@@ -176,23 +173,15 @@ module stm_shaper_pipe
     end
   end
 
-  // Export the charges in flight
-  always_comb begin
-    for (int k = 1; k <= FLIGHT; k++) begin
-      o_flight_valid[k-1] = tag_r[k].valid;
-      o_flight_fresh[k-1] = tag_r[k].fresh;
-      o_flight_green[k-1] = tag_r[k].green;
-      o_flight_node[k-1]  = tag_r[k].node;
-      o_flight_len[k-1]   = tag_r[k].len;
-    end
-  end
-
-  // Stage 1: hold the last settings write for a charge that read the old word
+  // Stage 1: the settings RAMs take a write one cycle after its commit, so the
+  // two charges read from the commit on take the word from here
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bypass_valid_r <= 1'b0;
+      bypass_late_r  <= 1'b0;
     end else begin
       bypass_valid_r <= i_commit_valid;
+      bypass_late_r  <= bypass_valid_r;
     end
   end
 
@@ -203,15 +192,29 @@ module stm_shaper_pipe
     end
   end
 
-  assign commit_hit = bypass_valid_r && bypass_node_r == tag_r[1].node;
+  assign commit_hit = (bypass_valid_r || bypass_late_r) && bypass_node_r == tag_r[1].node;
   assign cfg1 = commit_hit ? bypass_cfg_r : i_cfg;
+
+  // Match the charge against those in flight as it arrives, leaving out those a
+  // settings write of this cycle stales
+  always_comb begin
+    match_in = '0;
+    for (int k = 1; k < FLIGHT; k++) begin
+      match_in[k+1] = tag_r[k].valid && tag_r[k].fresh && tag_r[k].node == i_charge_node &&
+          !(i_commit_valid && tag_r[k].node == i_commit_node);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    match1_r <= match_in;
+  end
 
   // Sum the lengths of this node's charges not yet written back
   always_comb begin
     pend1_peak      = PEND_LEN_W'(tag_r[1].len);
     pend1_committed = tag_r[1].green ? PEND_LEN_W'(tag_r[1].len) : '0;
     for (int k = 2; k <= FLIGHT; k++) begin
-      if (tag_r[k].valid && tag_r[k].fresh && tag_r[k].node == tag_r[1].node) begin
+      if (match1_r[k]) begin
         pend1_peak = pend1_peak + PEND_LEN_W'(tag_r[k].len);
         if (tag_r[k].green) pend1_committed = pend1_committed + PEND_LEN_W'(tag_r[k].len);
       end

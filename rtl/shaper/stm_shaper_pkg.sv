@@ -34,7 +34,7 @@ package stm_shaper_pkg;
   localparam int FLIGHT = SHAPER_LATENCY;
 
   // Settings write: cycles from the state read to the commit
-  localparam int COMMIT_STEP = 9;
+  localparam int COMMIT_STEP = 11;
 
   localparam int ALLOWANCE_SHIFT = 13;
   localparam int KILO_PER_FRAME = LEN_MAX / 1024;

@@ -8,64 +8,65 @@ module stm_shaper_table
     parameter logic [7:0] TABLE_ID = TBL_QUEUE_SHAPE,
     parameter int         NODE_W   = (NODES > 1) ? $clog2(NODES) : 1
 ) (
-    input  logic                                    i_clk,
-    input  logic                                    i_rst_n,
-    input  logic                                    i_init_done,
-    input  logic         [  TIME_W-1:0]             i_now,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_init_done,
+    input  logic         [  TIME_W-1:0] i_now,
     // Config bus
-    input  stm_cfg_req_t                            i_cfg_req,
-    output stm_cfg_rsp_t                            o_cfg_rsp,
+    input  stm_cfg_req_t                i_cfg_req,
+    output stm_cfg_rsp_t                o_cfg_rsp,
     // Second copies of the node words
-    output logic                                    o_rd_en,
-    output logic         [  NODE_W-1:0]             o_rd_node,
-    input  node_state_t                             i_state,
-    input  node_cfg_t                               i_cfg,
+    output logic                        o_rd_en,
+    output logic         [  NODE_W-1:0] o_rd_node,
+    input  node_state_t                 i_state,
+    input  node_cfg_t                   i_cfg,
     // Settings write, to both copies and the pipeline
-    output logic                                    o_commit_valid,
-    output logic         [  NODE_W-1:0]             o_commit_node,
-    output node_cfg_t                               o_commit_cfg,
-    // Charges in flight
-    input  logic         [  FLIGHT-1:0]             i_flight_valid,
-    input  logic         [  FLIGHT-1:0]             i_flight_fresh,
-    input  logic         [  FLIGHT-1:0]             i_flight_green,
-    input  logic         [  FLIGHT-1:0][NODE_W-1:0] i_flight_node,
-    input  logic         [  FLIGHT-1:0][ LEN_W-1:0] i_flight_len,
+    output logic                        o_commit_valid,
+    output logic         [  NODE_W-1:0] o_commit_node,
+    output node_cfg_t                   o_commit_cfg,
+    // Charges as they arrive
+    input  logic                        i_charge_valid,
+    input  logic         [  NODE_W-1:0] i_charge_node,
+    input  logic         [   LEN_W-1:0] i_charge_len,
+    input  logic                        i_charge_green,
     // Evaluation after a write
-    output logic                                    o_eval_valid,
-    output logic         [  NODE_W-1:0]             o_eval_node,
-    output logic         [BUDGET_W-1:0]             o_eval_budget,
-    output logic                                    o_eval_green,
-    output logic         [  TIME_W-1:0]             o_eval_due,
-    input  logic                                    i_eval_ready
+    output logic                        o_eval_valid,
+    output logic         [  NODE_W-1:0] o_eval_node,
+    output logic         [BUDGET_W-1:0] o_eval_budget,
+    output logic                        o_eval_green,
+    output logic         [  TIME_W-1:0] o_eval_due,
+    input  logic                        i_eval_ready
 );
 
   localparam int EVAL_DEPTH = 2;
-  localparam int STEP_W = 5;
+  localparam int STEP_W = 6;
   localparam int EVAL_W = NODE_W + BUDGET_W + 1 + TIME_W;
 
-  // Steps of a write after the divider, counted from the state read
-  localparam int STEP_BASE = 1;
-  localparam int STEP_CAP = 2;
-  localparam int STEP_MUL_COMMITTED = 3;
-  localparam int STEP_MUL_PEAK = 4;
-  localparam int STEP_REFILL_COMMITTED = STEP_MUL_COMMITTED + 3;
-  localparam int STEP_REFILL_PEAK = STEP_MUL_PEAK + 3;
-  localparam int STEP_CLAMP = 8;
-  localparam int STEP_COMMIT = COMMIT_STEP;
-  localparam int STEP_EVAL = STEP_COMMIT + 1;
-  localparam int STEP_MUL_DUE = STEP_EVAL + 1;
-  localparam int STEP_SHIFT = STEP_MUL_DUE + 3;
+  // Steps of a write, counted from its start; the divider is done at step 33
+  localparam int STEP_READ = 23;
+  localparam int STEP_GATHER = STEP_READ - 6;
+  localparam int STEP_WORDS = STEP_READ + 1;
+  localparam int STEP_COMPARE = STEP_READ + 2;
+  localparam int STEP_BASE = STEP_READ + 3;
+  localparam int STEP_MUL_COMMITTED = STEP_READ + 4;
+  localparam int STEP_MUL_PEAK = STEP_READ + 5;
+  localparam int STEP_REFILL_COMMITTED = STEP_MUL_COMMITTED + 4;
+  localparam int STEP_REFILL_PEAK = STEP_MUL_PEAK + 4;
+  localparam int STEP_CLAMP = STEP_READ + 10;
+  localparam int STEP_COMMIT = STEP_READ + COMMIT_STEP;
+  localparam int STEP_LEVEL = STEP_COMMIT + 1;
+  localparam int STEP_MUL_DUE = STEP_COMMIT + 2;
+  localparam int STEP_SHIFT = STEP_MUL_DUE + 4;
   localparam int STEP_PUSH = STEP_SHIFT + 1;
 
   localparam int MUL_A_W = DEBT_W;
   localparam int MUL_B_W = ELAPSED_W;
   localparam int MUL_W = MUL_A_W + MUL_B_W;
 
-  typedef enum logic [2:0] {
-    STATE_IDLE   = 3'd0,
-    STATE_READ   = 3'd1,
-    STATE_DIVIDE = 3'd2,
-    STATE_UPDATE = 3'd3
+  typedef enum logic [1:0] {
+    STATE_IDLE  = 2'd0,
+    STATE_READ  = 2'd1,
+    STATE_WRITE = 2'd2
   } state_e;
 
   typedef struct packed {
@@ -94,19 +95,28 @@ module stm_shaper_table
   logic                         divide_done;
   logic         [  RECIP_W-1:0] divide_recip;
   logic         [  SHIFT_W-1:0] divide_shift;
+  logic         [   TIME_W-1:0] now_r;
 
   // Node words and the refill
   node_cfg_t                    old_r;
   token_t                       state_committed_r;
   token_t                       state_peak_r;
+  logic         [   TIME_W-1:0] state_last_r;
   logic         [   TIME_W-1:0] write_time_r;
   logic                         use_base_r;
-  logic         [   TIME_W-1:0] elapsed_r;
+  logic         [   TIME_W-1:0] elapsed_state_r;
+  logic         [   TIME_W-1:0] elapsed_base_r;
+  token_t                       room_state_committed_r;
+  token_t                       room_state_peak_r;
+  token_t                       room_base_committed_r;
+  token_t                       room_base_peak_r;
   logic         [ELAPSED_W-1:0] elapsed_cap_r;
-  token_t                       base_committed;
-  token_t                       base_peak;
-  logic         [  MUL_A_W-1:0] mul_a;
-  logic         [  MUL_B_W-1:0] mul_b;
+  token_t                       base_committed_r;
+  token_t                       base_peak_r;
+  token_t                       room_committed_r;
+  token_t                       room_peak_r;
+  logic         [  MUL_A_W-1:0] mul_a_r;
+  logic         [  MUL_B_W-1:0] mul_b_r;
   logic         [    MUL_W-1:0] product;
   token_t                       refill_committed_r;
   token_t                       refill_peak_r;
@@ -117,17 +127,21 @@ module stm_shaper_table
   bucket_cfg_t                  new_bucket;
   node_cfg_t                    new_cfg_r;
 
-  // Charges of the node from the state read to the commit
+  // Charges of the node that the state read misses, matched as they arrive
+  logic                         match_r;
+  logic                         match_green_r;
+  logic         [    LEN_W-1:0] match_len_r;
   logic         [   PEND_W-1:0] pend_committed_r;
   logic         [   PEND_W-1:0] pend_peak_r;
-  logic         [   PEND_W-1:0] pend_committed_add;
-  logic         [   PEND_W-1:0] pend_peak_add;
-  logic         [   PEND_W-1:0] pend_committed_all;
-  logic         [   PEND_W-1:0] pend_peak_all;
+  logic         [   PEND_W-1:0] last_committed;
+  logic         [   PEND_W-1:0] last_peak;
   token_t                       final_committed;
   token_t                       final_peak;
 
   // Evaluation
+  token_t                       eval_committed_r;
+  token_t                       eval_peak_r;
+  token_t                       eval_level_r;
   logic         [   DEBT_W-1:0] eval_debt_r;
   logic         [ BUDGET_W-1:0] eval_budget_r;
   logic                         eval_green_r;
@@ -200,18 +214,11 @@ module stm_shaper_table
     end else begin
       case (state_r)
         STATE_IDLE: begin
-          if (start) begin
-            if (refused) state_r <= STATE_IDLE;
-            else if (request_write_r) state_r <= STATE_DIVIDE;
-            else state_r <= STATE_READ;
-          end
+          step_r <= '0;
+          if (start && !refused) state_r <= request_write_r ? STATE_WRITE : STATE_READ;
         end
         STATE_READ: state_r <= STATE_IDLE;
-        STATE_DIVIDE: begin
-          step_r <= '0;
-          if (divide_done) state_r <= STATE_UPDATE;
-        end
-        STATE_UPDATE: begin
+        STATE_WRITE: begin
           step_r <= step_r + 1'b1;
           if (int'(step_r) == STEP_PUSH) state_r <= STATE_IDLE;
         end
@@ -220,9 +227,12 @@ module stm_shaper_table
     end
   end
 
+  function automatic logic at_step(input int step);
+    return state_r == STATE_WRITE && int'(step_r) == step;
+  endfunction
+
   // Read both words of the node
-  assign o_rd_en = (start && !request_write_r && !refused) ||
-      (state_r == STATE_UPDATE && step_r == '0);
+  assign o_rd_en   = (start && !request_write_r && !refused) || at_step(STEP_READ);
   assign o_rd_node = start ? NODE_W'(request_index_r[15:1]) : node_r;
 
   // Answer reads, refusals and writes
@@ -237,7 +247,7 @@ module stm_shaper_table
       rsp_nxt.data[RATE_W-1:0] = peak_r ? i_cfg.peak.rate : i_cfg.committed.rate;
       rsp_nxt.data[63:40] = peak_r ? i_cfg.peak.burst : i_cfg.committed.burst;
     end
-    if (state_r == STATE_UPDATE && int'(step_r) == STEP_COMMIT) rsp_nxt.ack = 1'b1;
+    if (at_step(STEP_COMMIT)) rsp_nxt.ack = 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -249,34 +259,56 @@ module stm_shaper_table
   end
 
   // Take the base as a charge would, and refill it to the commit
-  assign base_committed = use_base_r ? old_r.base_committed : state_committed_r;
-  assign base_peak = use_base_r ? old_r.base_peak : state_peak_r;
-
   always_ff @(posedge i_clk) begin
-    if (state_r == STATE_UPDATE) begin
-      if (step_r == '0) write_time_r <= i_now + TIME_W'(STEP_COMMIT);
-      if (int'(step_r) == STEP_BASE) begin
-        old_r <= i_cfg;
-        state_committed_r <= i_state.committed;
-        state_peak_r <= i_state.peak;
-        use_base_r <= i_state.last < i_cfg.base_time;
-        elapsed_r    <= write_time_r - ((i_state.last < i_cfg.base_time) ? i_cfg.base_time :
-            i_state.last);
-      end
-      if (int'(step_r) == STEP_CAP) begin
-        elapsed_cap_r <= (elapsed_r[TIME_W-1:ELAPSED_W] != '0) ? '1 : elapsed_r[ELAPSED_W-1:0];
+    now_r <= i_now;
+    if (at_step(STEP_READ)) write_time_r <= now_r + TIME_W'(COMMIT_STEP + 1);
+    if (at_step(STEP_WORDS)) begin
+      old_r             <= i_cfg;
+      state_committed_r <= i_state.committed;
+      state_peak_r      <= i_state.peak;
+      state_last_r      <= i_state.last;
+    end
+    if (at_step(STEP_COMPARE)) begin
+      use_base_r             <= state_last_r < old_r.base_time;
+      elapsed_state_r        <= write_time_r - state_last_r;
+      elapsed_base_r         <= write_time_r - old_r.base_time;
+      room_state_committed_r <= burst_tokens(old_r.committed.burst) - state_committed_r;
+      room_state_peak_r      <= burst_tokens(old_r.peak.burst) - state_peak_r;
+      room_base_committed_r  <= burst_tokens(old_r.committed.burst) - old_r.base_committed;
+      room_base_peak_r       <= burst_tokens(old_r.peak.burst) - old_r.base_peak;
+    end
+    if (at_step(STEP_BASE)) begin
+      if (use_base_r) begin
+        elapsed_cap_r <= (elapsed_base_r[TIME_W-1:ELAPSED_W] != '0) ? '1 :
+            elapsed_base_r[ELAPSED_W-1:0];
+        base_committed_r <= old_r.base_committed;
+        base_peak_r <= old_r.base_peak;
+        room_committed_r <= room_base_committed_r;
+        room_peak_r <= room_base_peak_r;
+      end else begin
+        elapsed_cap_r <= (elapsed_state_r[TIME_W-1:ELAPSED_W] != '0) ? '1 :
+            elapsed_state_r[ELAPSED_W-1:0];
+        base_committed_r <= state_committed_r;
+        base_peak_r <= state_peak_r;
+        room_committed_r <= room_state_committed_r;
+        room_peak_r <= room_state_peak_r;
       end
     end
   end
 
   // One multiplier serves both refills and the due time
-  always_comb begin
-    mul_a = MUL_A_W'(old_r.committed.rate);
-    mul_b = elapsed_cap_r;
-    if (int'(step_r) == STEP_MUL_PEAK) mul_a = MUL_A_W'(old_r.peak.rate);
-    if (int'(step_r) == STEP_MUL_DUE) begin
-      mul_a = eval_debt_r;
-      mul_b = MUL_B_W'(new_cfg_r.recip);
+  always_ff @(posedge i_clk) begin
+    if (at_step(STEP_MUL_COMMITTED)) begin
+      mul_a_r <= MUL_A_W'(old_r.committed.rate);
+      mul_b_r <= elapsed_cap_r;
+    end
+    if (at_step(STEP_MUL_PEAK)) begin
+      mul_a_r <= MUL_A_W'(old_r.peak.rate);
+      mul_b_r <= elapsed_cap_r;
+    end
+    if (at_step(STEP_MUL_DUE)) begin
+      mul_a_r <= eval_debt_r;
+      mul_b_r <= MUL_B_W'(new_cfg_r.recip);
     end
   end
 
@@ -285,28 +317,28 @@ module stm_shaper_table
       .B_W(MUL_B_W)
   ) u_mul (
       .i_clk    (i_clk),
-      .i_a      (mul_a),
-      .i_b      (mul_b),
+      .i_a      (mul_a_r),
+      .i_b      (mul_b_r),
       .o_product(product)
   );
 
   always_ff @(posedge i_clk) begin
-    if (state_r == STATE_UPDATE && int'(step_r) == STEP_REFILL_COMMITTED) begin
+    if (at_step(STEP_REFILL_COMMITTED)) begin
       if (old_r.committed.rate == '0) begin
         refill_committed_r <= '0;
-      end else if (product >= MUL_W'(burst_tokens(old_r.committed.burst) - base_committed)) begin
+      end else if (product >= MUL_W'(room_committed_r)) begin
         refill_committed_r <= burst_tokens(old_r.committed.burst);
       end else begin
-        refill_committed_r <= base_committed + token_t'(product);
+        refill_committed_r <= base_committed_r + token_t'(product);
       end
     end
-    if (state_r == STATE_UPDATE && int'(step_r) == STEP_REFILL_PEAK) begin
+    if (at_step(STEP_REFILL_PEAK)) begin
       if (old_r.peak.rate == '0) begin
         refill_peak_r <= '0;
-      end else if (product >= MUL_W'(burst_tokens(old_r.peak.burst) - base_peak)) begin
+      end else if (product >= MUL_W'(room_peak_r)) begin
         refill_peak_r <= burst_tokens(old_r.peak.burst);
       end else begin
-        refill_peak_r <= base_peak + token_t'(product);
+        refill_peak_r <= base_peak_r + token_t'(product);
       end
     end
   end
@@ -325,7 +357,7 @@ module stm_shaper_table
   endfunction
 
   always_ff @(posedge i_clk) begin
-    if (state_r == STATE_UPDATE && int'(step_r) == STEP_CLAMP) begin
+    if (at_step(STEP_CLAMP)) begin
       clamped_committed_r <= refill_committed_r;
       spend_committed_r   <= old_r.committed.rate != '0;
       clamped_peak_r      <= refill_peak_r;
@@ -359,44 +391,36 @@ module stm_shaper_table
     end
   end
 
-  // Sum the charges of the node in flight at the read and arriving until the commit
-  always_comb begin
-    pend_committed_add = '0;
-    pend_peak_add      = '0;
-    for (int k = 0; k < FLIGHT; k++) begin
-      if ((k == 0 || int'(step_r) == STEP_BASE) && i_flight_valid[k] && i_flight_fresh[k] &&
-          i_flight_node[k] == node_r) begin
-        pend_peak_add = pend_peak_add + PEND_W'(i_flight_len[k]);
-        if (i_flight_green[k]) pend_committed_add = pend_committed_add + PEND_W'(i_flight_len[k]);
-      end
-    end
-    pend_committed_all = pend_committed_r + pend_committed_add;
-    pend_peak_all      = pend_peak_r + pend_peak_add;
+  // Match each arriving charge, and sum those read from seven cycles before the
+  // state read up to the cycle before the commit
+  always_ff @(posedge i_clk) begin
+    match_r       <= i_charge_valid && i_charge_node == node_r;
+    match_green_r <= i_charge_green;
+    match_len_r   <= i_charge_len;
   end
 
+  assign last_peak = match_r ? PEND_W'(match_len_r) : '0;
+  assign last_committed = (match_r && match_green_r) ? PEND_W'(match_len_r) : '0;
+
   always_ff @(posedge i_clk) begin
-    if (state_r != STATE_UPDATE || int'(step_r) < STEP_BASE) begin
+    if (state_r != STATE_WRITE || int'(step_r) < STEP_GATHER) begin
       pend_committed_r <= '0;
       pend_peak_r      <= '0;
     end else if (int'(step_r) < STEP_COMMIT) begin
-      pend_committed_r <= pend_committed_all;
-      pend_peak_r      <= pend_peak_all;
+      pend_committed_r <= pend_committed_r + last_committed;
+      pend_peak_r      <= pend_peak_r + last_peak;
     end
   end
 
-  // Commit: the charges that missed the new base are spent from it
-  function automatic token_t spend(input token_t tokens, input logic [PEND_W-1:0] bytes);
-    token_t left;
-    left = tokens - pend_tokens(bytes);
-    return (left < TOKEN_FLOOR) ? TOKEN_FLOOR : left;
-  endfunction
-
-  assign final_committed = spend_committed_r ? spend(
-      clamped_committed_r, pend_committed_all
+  // Commit: the charges that the state read missed are spent from the new base
+  assign final_committed = spend_committed_r ? clamped_committed_r - pend_tokens(
+      pend_committed_r + last_committed
   ) : clamped_committed_r;
-  assign final_peak = spend_peak_r ? spend(clamped_peak_r, pend_peak_all) : clamped_peak_r;
+  assign final_peak = spend_peak_r ? clamped_peak_r - pend_tokens(
+      pend_peak_r + last_peak
+  ) : clamped_peak_r;
 
-  assign o_commit_valid = state_r == STATE_UPDATE && int'(step_r) == STEP_COMMIT;
+  assign o_commit_valid = at_step(STEP_COMMIT);
   assign o_commit_node = node_r;
 
   always_comb begin
@@ -409,19 +433,25 @@ module stm_shaper_table
   // Evaluate the node as written
   always_ff @(posedge i_clk) begin
     if (o_commit_valid) begin
-      eval_debt_r <= debt_clip(debt_start(new_cfg_r.peak.rate) - debt_of(final_peak));
-      eval_budget_r <= (new_cfg_r.peak.rate == '0) ? BUDGET_W'(BUDGET_MAX) : budget_of(
-          final_peak + allowance(new_cfg_r.peak.rate)
-      );
-      eval_green_r <= new_cfg_r.committed.rate != '0 && !final_committed[TOKEN_W-1];
+      eval_committed_r <= final_committed;
+      eval_peak_r      <= final_peak;
     end
-    if (state_r == STATE_UPDATE && int'(step_r) == STEP_SHIFT) begin
+    if (at_step(STEP_LEVEL)) begin
+      eval_level_r <= eval_peak_r + allowance(new_cfg_r.peak.rate);
+      eval_debt_r  <= debt_clip(debt_start(new_cfg_r.peak.rate) - debt_of(eval_peak_r));
+      eval_green_r <= new_cfg_r.committed.rate != '0 && !eval_committed_r[TOKEN_W-1];
+    end
+    if (at_step(STEP_MUL_DUE)) begin
+      eval_budget_r <= (new_cfg_r.peak.rate == '0) ? BUDGET_W'(BUDGET_MAX) :
+          budget_of(eval_level_r);
+    end
+    if (at_step(STEP_SHIFT)) begin
       eval_delta_r <= TIME_W'(DUE_PRODUCT_W'(product) >> new_cfg_r.shift);
       eval_round_r <= (DUE_PRODUCT_W'(product) & below_mask(new_cfg_r.shift)) != '0;
     end
   end
 
-  assign eval_push = state_r == STATE_UPDATE && int'(step_r) == STEP_PUSH;
+  assign eval_push = at_step(STEP_PUSH);
   assign eval_in = '{
           node: node_r,
           budget: eval_budget_r,
@@ -455,6 +485,10 @@ module stm_shaper_table
   one_request_at_a_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cfg_req.valid && i_cfg_req.table_id == TABLE_ID |-> !pending_r);
+
+  divider_ready_at_clamp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      divide_done |-> state_r == STATE_WRITE && int'(step_r) <= STEP_CLAMP);
 
   eval_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
