@@ -90,6 +90,7 @@ module stm_shaper_table
   logic                         refused;
   state_e                       state_r;
   logic         [   STEP_W-1:0] step_r;
+  logic         [   STEP_W-1:0] write_step;
   logic                         start;
   logic                         divide_start;
   logic                         divide_done;
@@ -227,12 +228,15 @@ module stm_shaper_table
     end
   end
 
-  function automatic logic at_step(input int step);
-    return state_r == STATE_WRITE && int'(step_r) == step;
+  // Step of a write in progress, beyond every step otherwise
+  assign write_step = (state_r == STATE_WRITE) ? step_r : '1;
+
+  function automatic logic at_step(input logic [STEP_W-1:0] step_now, input int step);
+    return int'(step_now) == step;
   endfunction
 
   // Read both words of the node
-  assign o_rd_en   = (start && !request_write_r && !refused) || at_step(STEP_READ);
+  assign o_rd_en   = (start && !request_write_r && !refused) || at_step(write_step, STEP_READ);
   assign o_rd_node = start ? NODE_W'(request_index_r[15:1]) : node_r;
 
   // Answer reads, refusals and writes
@@ -247,7 +251,7 @@ module stm_shaper_table
       rsp_nxt.data[RATE_W-1:0] = peak_r ? i_cfg.peak.rate : i_cfg.committed.rate;
       rsp_nxt.data[63:40] = peak_r ? i_cfg.peak.burst : i_cfg.committed.burst;
     end
-    if (at_step(STEP_COMMIT)) rsp_nxt.ack = 1'b1;
+    if (at_step(write_step, STEP_COMMIT)) rsp_nxt.ack = 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -261,14 +265,14 @@ module stm_shaper_table
   // Take the base as a charge would, and refill it to the commit
   always_ff @(posedge i_clk) begin
     now_r <= i_now;
-    if (at_step(STEP_READ)) write_time_r <= now_r + TIME_W'(COMMIT_STEP + 1);
-    if (at_step(STEP_WORDS)) begin
+    if (at_step(write_step, STEP_READ)) write_time_r <= now_r + TIME_W'(COMMIT_STEP + 1);
+    if (at_step(write_step, STEP_WORDS)) begin
       old_r             <= i_cfg;
       state_committed_r <= i_state.committed;
       state_peak_r      <= i_state.peak;
       state_last_r      <= i_state.last;
     end
-    if (at_step(STEP_COMPARE)) begin
+    if (at_step(write_step, STEP_COMPARE)) begin
       use_base_r             <= state_last_r < old_r.base_time;
       elapsed_state_r        <= write_time_r - state_last_r;
       elapsed_base_r         <= write_time_r - old_r.base_time;
@@ -277,7 +281,7 @@ module stm_shaper_table
       room_base_committed_r  <= burst_tokens(old_r.committed.burst) - old_r.base_committed;
       room_base_peak_r       <= burst_tokens(old_r.peak.burst) - old_r.base_peak;
     end
-    if (at_step(STEP_BASE)) begin
+    if (at_step(write_step, STEP_BASE)) begin
       if (use_base_r) begin
         elapsed_cap_r <= (elapsed_base_r[TIME_W-1:ELAPSED_W] != '0) ? '1 :
             elapsed_base_r[ELAPSED_W-1:0];
@@ -298,15 +302,15 @@ module stm_shaper_table
 
   // One multiplier serves both refills and the due time
   always_ff @(posedge i_clk) begin
-    if (at_step(STEP_MUL_COMMITTED)) begin
+    if (at_step(write_step, STEP_MUL_COMMITTED)) begin
       mul_a_r <= MUL_A_W'(old_r.committed.rate);
       mul_b_r <= elapsed_cap_r;
     end
-    if (at_step(STEP_MUL_PEAK)) begin
+    if (at_step(write_step, STEP_MUL_PEAK)) begin
       mul_a_r <= MUL_A_W'(old_r.peak.rate);
       mul_b_r <= elapsed_cap_r;
     end
-    if (at_step(STEP_MUL_DUE)) begin
+    if (at_step(write_step, STEP_MUL_DUE)) begin
       mul_a_r <= eval_debt_r;
       mul_b_r <= MUL_B_W'(new_cfg_r.recip);
     end
@@ -323,7 +327,7 @@ module stm_shaper_table
   );
 
   always_ff @(posedge i_clk) begin
-    if (at_step(STEP_REFILL_COMMITTED)) begin
+    if (at_step(write_step, STEP_REFILL_COMMITTED)) begin
       if (old_r.committed.rate == '0) begin
         refill_committed_r <= '0;
       end else if (product >= MUL_W'(room_committed_r)) begin
@@ -332,7 +336,7 @@ module stm_shaper_table
         refill_committed_r <= base_committed_r + token_t'(product);
       end
     end
-    if (at_step(STEP_REFILL_PEAK)) begin
+    if (at_step(write_step, STEP_REFILL_PEAK)) begin
       if (old_r.peak.rate == '0) begin
         refill_peak_r <= '0;
       end else if (product >= MUL_W'(room_peak_r)) begin
@@ -357,7 +361,7 @@ module stm_shaper_table
   endfunction
 
   always_ff @(posedge i_clk) begin
-    if (at_step(STEP_CLAMP)) begin
+    if (at_step(write_step, STEP_CLAMP)) begin
       clamped_committed_r <= refill_committed_r;
       spend_committed_r   <= old_r.committed.rate != '0;
       clamped_peak_r      <= refill_peak_r;
@@ -420,7 +424,7 @@ module stm_shaper_table
       pend_peak_r + last_peak
   ) : clamped_peak_r;
 
-  assign o_commit_valid = at_step(STEP_COMMIT);
+  assign o_commit_valid = at_step(write_step, STEP_COMMIT);
   assign o_commit_node = node_r;
 
   always_comb begin
@@ -436,22 +440,22 @@ module stm_shaper_table
       eval_committed_r <= final_committed;
       eval_peak_r      <= final_peak;
     end
-    if (at_step(STEP_LEVEL)) begin
+    if (at_step(write_step, STEP_LEVEL)) begin
       eval_level_r <= eval_peak_r + allowance(new_cfg_r.peak.rate);
       eval_debt_r  <= debt_clip(debt_start(new_cfg_r.peak.rate) - debt_of(eval_peak_r));
       eval_green_r <= new_cfg_r.committed.rate != '0 && !eval_committed_r[TOKEN_W-1];
     end
-    if (at_step(STEP_MUL_DUE)) begin
+    if (at_step(write_step, STEP_MUL_DUE)) begin
       eval_budget_r <= (new_cfg_r.peak.rate == '0) ? BUDGET_W'(BUDGET_MAX) :
           budget_of(eval_level_r);
     end
-    if (at_step(STEP_SHIFT)) begin
+    if (at_step(write_step, STEP_SHIFT)) begin
       eval_delta_r <= TIME_W'(DUE_PRODUCT_W'(product) >> new_cfg_r.shift);
       eval_round_r <= (DUE_PRODUCT_W'(product) & below_mask(new_cfg_r.shift)) != '0;
     end
   end
 
-  assign eval_push = at_step(STEP_PUSH);
+  assign eval_push = at_step(write_step, STEP_PUSH);
   assign eval_in = '{
           node: node_r,
           budget: eval_budget_r,
