@@ -222,6 +222,7 @@ Test               Case
 ``every_cycle``    One node charged every cycle while it is rewritten
 ``random``         Random charges, writes, reads and evaluation backpressure
 ``reset``          Reset under traffic and a read in the first cycle after
+``eval_hold``      A third write waits until an evaluation is taken
 ``rate_*``         Charges only while the node is pickable for 10^6 cycles
                    after its first park, byte count within 1% or one frame
 ================== ==========================================================

@@ -287,6 +287,7 @@ module tb;
   cfg_item_t cfg_active;
   bit cfg_busy = 1'b0;
   longint cfg_sent_at = 0;
+  longint last_ack_at = 0;
 
   function automatic void note(input string message);
     errors++;
@@ -421,8 +422,7 @@ module tb;
     settings.peak_burst = old.peak_burst;
     settings.base_committed = (old.committed_rate == 0) ? 0 :
         shape_charge(refill_committed, pend_committed);
-    settings.base_peak = (old.peak_rate == 0) ? 0 :
-        shape_charge(refill_peak, pend_peak);
+    settings.base_peak = (old.peak_rate == 0) ? 0 : shape_charge(refill_peak, pend_peak);
 
     // The written bucket is clamped before the charges that missed the read are spent, and
     // the result is not floored
@@ -554,6 +554,7 @@ module tb;
             cfg_active.write ? "write" : "read",
             cfg_active.index
         );
+      last_ack_at = cycle;
       if (!cfg_busy) begin
         note("config ack without a request");
       end else begin
@@ -1140,6 +1141,30 @@ module tb;
     finish_test();
   endtask
 
+  // A write waits while the evaluation FIFO is full
+  task automatic test_eval_hold();
+    longint third_sent;
+    start(SIZE_PORT, 64'h0000_0000_0400_0000);
+    ready_percent = 0;
+    write_bucket(1, 1'b1, shape_rate_of(10.0), 2 * LEN_MAX);
+    write_bucket(2, 1'b1, shape_rate_of(20.0), 2 * LEN_MAX);
+    write_bucket(3, 1'b1, shape_rate_of(30.0), 2 * LEN_MAX);
+    charge_percent = 50;
+    hot_nodes = 4;
+    hot_percent = 100;
+    while (cfg_queue.size() > 0) @(negedge clk);
+    third_sent = cfg_sent_at;
+    wait_cycles(20);
+    if (writes_done != 2)
+      note($sformatf("%0d writes acked with the FIFO full, meant 2", writes_done));
+    ready_percent = 100;
+    wait_config();
+    $display("third write acked %0d cycles after its request", last_ack_at - third_sent);
+    if (last_ack_at - third_sent < 20 + COMMIT_AFTER_READ)
+      note("the third write did not wait for room in the FIFO");
+    finish_test();
+  endtask
+
   // Reset in mid-traffic, with a table read in the first cycle after it
   task automatic test_reset();
     start(SIZE_GROUP, 64'h0000_0000_0300_0000);
@@ -1196,6 +1221,7 @@ module tb;
       "rate_100g": test_rate(100.0, 2 * LEN_MAX, LEN_MIN, 1500);
       "rate_400g": test_rate(400.0, LEN_MAX, 128, 128);
       "reset": test_reset();
+      "eval_hold": test_eval_hold();
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $finish;
