@@ -119,12 +119,8 @@ module stm_shaper_pipe
   logic      [    ELAPSED_W-1:0] elapsed_cap;
   token_t                        burst2_committed;
   token_t                        burst2_peak;
-  logic      [       RATE_W-1:0] rate3_committed_r;
-  logic      [       RATE_W-1:0] rate3_peak_r;
-  logic      [    ELAPSED_W-1:0] elapsed3_r;
-  logic      [       DEBT_W-1:0] debt3_spent_r;
-  logic      [       DEBT_W-1:0] debt3_full_r;
-  logic      [      RECIP_W-1:0] recip3_r;
+  logic      [       DEBT_W-1:0] debt2_spent;
+  logic      [       DEBT_W-1:0] debt2_full;
   wait_t                         wait_r            [     3:6];
   wait_t                         wait_in;
   logic      [     REFILL_W-1:0] refill_committed;
@@ -271,29 +267,26 @@ module stm_shaper_pipe
     wait_in.level_full         = burst2_peak - pend_tokens(s2_r.pend_peak) + s2_r.allow;
   end
 
+  assign debt2_spent = debt_clip(
+      s2_r.debt_start - debt_of(base2_peak) + (debt_sum_t'({1'b0, s2_r.pend_peak}) <<< DEBT_FRAC)
+  );
+  assign debt2_full = debt_clip(
+      s2_r.debt_start - debt_of(burst2_peak) + (debt_sum_t'({1'b0, s2_r.pend_peak}) <<< DEBT_FRAC)
+  );
+
   always_ff @(posedge i_clk) begin
-    rate3_committed_r <= s2_r.committed.rate;
-    rate3_peak_r <= s2_r.peak.rate;
-    elapsed3_r <= elapsed_cap;
-    recip3_r <= s2_r.recip;
-    debt3_spent_r <= debt_clip(
-        s2_r.debt_start - debt_of(base2_peak) + (debt_sum_t'({1'b0, s2_r.pend_peak}) <<< DEBT_FRAC)
-    );
-    debt3_full_r <= debt_clip(
-        s2_r.debt_start - debt_of(burst2_peak) + (debt_sum_t'({1'b0, s2_r.pend_peak}) <<< DEBT_FRAC)
-    );
     wait_r[3] <= wait_in;
     for (int k = 4; k <= 6; k++) wait_r[k] <= wait_r[k-1];
   end
 
-  // Stages 3 to 5: refill products and debt times reciprocal
+  // Stages 2 to 5: refill products and debt times reciprocal, from the operands of stage 2
   stm_shaper_mul #(
       .A_W(RATE_W),
       .B_W(ELAPSED_W)
   ) u_refill_committed (
       .i_clk    (i_clk),
-      .i_a      (rate3_committed_r),
-      .i_b      (elapsed3_r),
+      .i_a      (s2_r.committed.rate),
+      .i_b      (elapsed_cap),
       .o_product(refill_committed)
   );
 
@@ -302,8 +295,8 @@ module stm_shaper_pipe
       .B_W(ELAPSED_W)
   ) u_refill_peak (
       .i_clk    (i_clk),
-      .i_a      (rate3_peak_r),
-      .i_b      (elapsed3_r),
+      .i_a      (s2_r.peak.rate),
+      .i_b      (elapsed_cap),
       .o_product(refill_peak)
   );
 
@@ -312,8 +305,8 @@ module stm_shaper_pipe
       .B_W(RECIP_W)
   ) u_due_spent (
       .i_clk    (i_clk),
-      .i_a      (debt3_spent_r),
-      .i_b      (recip3_r),
+      .i_a      (debt2_spent),
+      .i_b      (s2_r.recip),
       .o_product(due_spent)
   );
 
@@ -322,8 +315,8 @@ module stm_shaper_pipe
       .B_W(RECIP_W)
   ) u_due_full (
       .i_clk    (i_clk),
-      .i_a      (debt3_full_r),
-      .i_b      (recip3_r),
+      .i_a      (debt2_full),
+      .i_b      (s2_r.recip),
       .o_product(due_full)
   );
 

@@ -66,6 +66,7 @@ module stm_shaper_table
   typedef enum logic [1:0] {
     STATE_IDLE  = 2'd0,
     STATE_READ  = 2'd1,
+    STATE_REPLY = 2'd3,
     STATE_WRITE = 2'd2
   } state_e;
 
@@ -116,8 +117,8 @@ module stm_shaper_table
   token_t                       base_peak_r;
   token_t                       room_committed_r;
   token_t                       room_peak_r;
-  logic         [  MUL_A_W-1:0] mul_a_r;
-  logic         [  MUL_B_W-1:0] mul_b_r;
+  logic         [  MUL_A_W-1:0] mul_a;
+  logic         [  MUL_B_W-1:0] mul_b;
   logic         [    MUL_W-1:0] product;
   token_t                       refill_committed_r;
   token_t                       refill_peak_r;
@@ -218,7 +219,8 @@ module stm_shaper_table
           step_r <= '0;
           if (start && !refused) state_r <= request_write_r ? STATE_WRITE : STATE_READ;
         end
-        STATE_READ: state_r <= STATE_IDLE;
+        STATE_READ: state_r <= STATE_REPLY;
+        STATE_REPLY: state_r <= STATE_IDLE;
         STATE_WRITE: begin
           step_r <= step_r + 1'b1;
           if (int'(step_r) == STEP_PUSH) state_r <= STATE_IDLE;
@@ -236,8 +238,8 @@ module stm_shaper_table
   endfunction
 
   // Read both words of the node
-  assign o_rd_en   = (start && !request_write_r && !refused) || at_step(write_step, STEP_READ);
-  assign o_rd_node = start ? NODE_W'(request_index_r[15:1]) : node_r;
+  assign o_rd_en   = state_r == STATE_READ || at_step(write_step, STEP_READ);
+  assign o_rd_node = node_r;
 
   // Answer reads, refusals and writes
   always_comb begin
@@ -246,7 +248,7 @@ module stm_shaper_table
       rsp_nxt.ack   = 1'b1;
       rsp_nxt.error = 1'b1;
     end
-    if (state_r == STATE_READ) begin
+    if (state_r == STATE_REPLY) begin
       rsp_nxt.ack = 1'b1;
       rsp_nxt.data[RATE_W-1:0] = peak_r ? i_cfg.peak.rate : i_cfg.committed.rate;
       rsp_nxt.data[63:40] = peak_r ? i_cfg.peak.burst : i_cfg.committed.burst;
@@ -301,18 +303,20 @@ module stm_shaper_table
   end
 
   // One multiplier serves both refills and the due time
-  always_ff @(posedge i_clk) begin
+  always_comb begin
+    mul_a = '0;
+    mul_b = '0;
     if (at_step(write_step, STEP_MUL_COMMITTED)) begin
-      mul_a_r <= MUL_A_W'(old_r.committed.rate);
-      mul_b_r <= elapsed_cap_r;
+      mul_a = MUL_A_W'(old_r.committed.rate);
+      mul_b = elapsed_cap_r;
     end
     if (at_step(write_step, STEP_MUL_PEAK)) begin
-      mul_a_r <= MUL_A_W'(old_r.peak.rate);
-      mul_b_r <= elapsed_cap_r;
+      mul_a = MUL_A_W'(old_r.peak.rate);
+      mul_b = elapsed_cap_r;
     end
     if (at_step(write_step, STEP_MUL_DUE)) begin
-      mul_a_r <= eval_debt_r;
-      mul_b_r <= MUL_B_W'(new_cfg_r.recip);
+      mul_a = eval_debt_r;
+      mul_b = MUL_B_W'(new_cfg_r.recip);
     end
   end
 
@@ -321,8 +325,8 @@ module stm_shaper_table
       .B_W(MUL_B_W)
   ) u_mul (
       .i_clk    (i_clk),
-      .i_a      (mul_a_r),
-      .i_b      (mul_b_r),
+      .i_a      (mul_a),
+      .i_b      (mul_b),
       .o_product(product)
   );
 
