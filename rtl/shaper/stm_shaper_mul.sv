@@ -27,8 +27,8 @@ module stm_shaper_mul #(
 
   logic     [ A_FULL_W-1:0] a_full;
   logic     [ B_FULL_W-1:0] b_full;
-  logic     [ A_PART_W-1:0] a_part_r [B_PARTS] [A_PARTS];
-  logic     [ B_PART_W-1:0] b_part_r [B_PARTS] [A_PARTS];
+  logic     [ A_FULL_W-1:0] a_r;
+  logic     [ B_FULL_W-1:0] b_r;
   partial_t                 partial_r[B_PARTS] [A_PARTS];
   row_t                     row_r    [B_PARTS];
   row_t                     row      [B_PARTS];
@@ -37,22 +37,17 @@ module stm_shaper_mul #(
   assign a_full = A_FULL_W'(i_a);
   assign b_full = B_FULL_W'(i_b);
 
-  // Register the operands once for each partial product, so every operand bit
-  // drives one multiplier
+  // Register the operands
   always_ff @(posedge i_clk) begin
-    for (int j = 0; j < B_PARTS; j++) begin
-      for (int i = 0; i < A_PARTS; i++) begin
-        a_part_r[j][i] <= a_full[i*A_PART_W+:A_PART_W];
-        b_part_r[j][i] <= b_full[j*B_PART_W+:B_PART_W];
-      end
-    end
+    a_r <= a_full;
+    b_r <= b_full;
   end
 
   // Form every partial product, each in a stage of its own
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < B_PARTS; j++) begin
       for (int i = 0; i < A_PARTS; i++) begin
-        partial_r[j][i] <= PARTIAL_W'(a_part_r[j][i]) * PARTIAL_W'(b_part_r[j][i]);
+        partial_r[j][i] <= PARTIAL_W'(a_r[i*A_PART_W+:A_PART_W]) * PARTIAL_W'(b_r[j*B_PART_W+:B_PART_W]);
       end
     end
   end
