@@ -90,8 +90,9 @@ Stage Work
       cap the elapsed time. Form the tokens for the capped and the uncapped
       outcome and the debt of both for the due time.
 3-5   Multiply rate by elapsed time for both buckets, and both debts by the
-      reciprocal. Each multiplier forms partial products of at most 16 by
-      16 bits, sums them by rows, then sums the rows.
+      reciprocal. Each multiplier takes its operands from stage 2, forms
+      partial products of at most 16 by 16 bits, sums them by rows, then
+      sums the rows.
 6     Cap the refill at the burst and choose the tokens and due product.
 7     Floor and write back the state, count the budget, add the due time.
 8     Landing registers.
@@ -155,9 +156,9 @@ The new base is formed as follows:
   subtraction, and the token width holds the few frames by which it can lie
   below the floor.
 
-The base carries the commit time. A charge read in the cycle of the commit
-takes the new settings from a bypass register, and later charges read them
-from copy A. A charge uses the settings base instead of its state word while
+The base carries the commit time. The charges read in the cycle of the
+commit and in the next take the new settings from a bypass register, and
+later charges read them from copy A. A charge uses the settings base instead of its state word while
 the state word is older than the base, which is the case for every charge
 read before the commit. The charges in flight at the commit are marked
 stale, so later charges do not count them as pending twice.
@@ -172,22 +173,57 @@ table engine registers the inputs of its one shared multiplier, and the commit
 adds the last matched length to the running sum and subtracts the total from
 the clamped tokens in one cycle.
 
+Synthesis
+~~~~~~~~~
+
+The unit was synthesized alone at 4,096 nodes with the macros mapped, using
+the shipped synthesis script and constraints:
+
+.. code-block:: sh
+
+   make synth TOP=stm_shaper TOP_LIST=rtl/shaper.f \
+        SYNTH_LISTS="rtl/asap7.f rtl/common.f rtl/shaper.f" \
+        SYNTH_UNITS="u_pipe u_table" SYNTH_DIR=$PWD/build/synth_shaper
+
+Slack is the worst setup slack of the paths that end in the unit, before any
+repair, as in the design's own synthesis results.
+
+========== ========== ======== ====== =========
+Unit       Slack (ps) Failing  Cells  Registers
+========== ========== ======== ====== =========
+u_pipe     -170.6     92       21,144 4,686
+u_table    -178.3     33       12,632 2,700
+Total      -178.3     125      62,298 13,480
+========== ========== ======== ====== =========
+
+The four RAMs take 48 macros of 2,048 x 39 bits, which are most of the area.
+Every failing path but one ends in a multiplier's partial products, which
+synthesis builds for area because its estimate of the layout meets the clock
+with 38.2 ps to spare (worst ``u_pipe.wait_r`` to ``u_pipe.s7_r``). The other
+is the divider's remainder step (-29.7 ps). Place and route were not run.
+
 Assertions
 ----------
 
-======================== ==================================================
-Assertion                Checks
-======================== ==================================================
-``committed_within_burst`` No committed bucket written above its burst
-``peak_within_burst``    No peak bucket written above its burst
-``base_within_burst``    No base read above its burst
-``commit_within_burst``  No settings write leaves tokens above the burst
-``time_moves_forward``   A base is never newer than the charge
-``time_steps_by_one``    ``i_now`` steps by one every cycle
-``charge_after_init``    No charge before the clear sweep ends
-``writes_taken``         The RAMs take every write after the sweep
-``eval_held_until_taken`` An evaluation stays until taken
-======================== ==================================================
+========================== ================================================
+Assertion                  Checks
+========================== ================================================
+``committed_within_burst`` No committed bucket is written above its burst
+``peak_within_burst``      No peak bucket is written above its burst
+``base_within_burst``      No base is read above its burst
+``commit_within_burst``    No settings write leaves tokens above the burst
+``time_moves_forward``     A base is never newer than its charge
+``time_steps_by_one``      ``i_now`` steps by one every cycle
+``charge_after_init``      No charge arrives before the clear sweep ends
+``charge_node_in_range``   Every charged node exists
+``writes_taken``           The RAMs take every write after the sweep
+``one_request_at_a_time``  No request arrives while one waits
+``divider_ready_at_clamp`` The reciprocal is ready when a write clamps
+``eval_fits``              An evaluation always finds room in the FIFO
+``eval_held_until_taken``  An evaluation stays until it is taken
+``start_when_idle``        The divider starts only when idle
+``divisor_normalized``     The divisor has its top bit set while dividing
+========================== ================================================
 
 Limits
 ------
@@ -223,6 +259,8 @@ Test               Case
 ``random``         Random charges, writes, reads and evaluation backpressure
 ``reset``          Reset under traffic and a read in the first cycle after
 ``eval_hold``      A third write waits until an evaluation is taken
-``rate_*``         Charges only while the node is pickable for 10^6 cycles
-                   after its first park, byte count within 1% or one frame
+``rate_*``         Charges only while the node is pickable, and counts the
+                   bytes of the 10^6 cycles after the node is first held back
+                   (parked, or limited by its picks in flight), which must be
+                   within 1% or one frame of the setting
 ================== ==========================================================
