@@ -21,11 +21,12 @@ Port               Dir    Meaning
 ``i_charge_len``   in     Frame length, 0 for a pick that found no frame
 ``i_charge_green`` in     The node was green at the pick
 ``o_land_valid``   out    Landing of the charge of 8 cycles ago
+``o_land_node``    out    Node of the landing
 ``o_land_budget``  out    Whole frames the node may still start, 0 to 63
 ``o_land_green``   out    Committed bucket on and not in debt
 ``o_land_due``     out    Time at which the budget is 1 again (budget 0)
-``o_eval_*``       out    The same three results after a settings write,
-                          held until ``i_eval_ready``
+``o_eval_*``       out    Node and the same three results after a settings
+                          write, held until ``i_eval_ready``
 ``i_cfg_req``      in     Config bus, table ``TABLE_ID`` only
 ``o_cfg_rsp``      out    Config bus response
 ``o_init_done``    out    The clear sweep has ended

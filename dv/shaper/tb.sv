@@ -259,6 +259,7 @@ module tb;
   int len_low = LEN_MIN;
   int len_high = LEN_MAX;
   int ready_percent = 100;
+  int empty_percent = 5;
 
   // Rate test state
   bit rate_mode = 1'b0;
@@ -619,8 +620,17 @@ module tb;
       end else if (rate_mode) begin
         rate_step();
       end else if (charge_percent > 0 && $urandom_range(99, 0) < charge_percent) begin
-        void'(drive_charge(random_node(), $urandom_range(len_high, len_low),
-                           $urandom_range(99, 0) < green_percent));
+        // Some picks find their queue empty and charge no bytes
+        void'(drive_charge(
+            random_node(),
+            ($urandom_range(
+                99, 0
+            ) < empty_percent) ? 0 : $urandom_range(
+                len_high, len_low
+            ),
+            $urandom_range(
+                99, 0) < green_percent
+        ));
       end
     end
   endtask
