@@ -64,17 +64,25 @@ Memories
 ============== =============== =====================================================
 Array          Entries x bits  Contents
 ============== =============== =====================================================
-State A and B  N x 154         Committed and peak tokens after the last charge, and
-                               its time
+State A0, A1   N x 154         Committed and peak tokens after the last charge, and
+and B                          its time
 Settings A, B  N x 306         Both buckets' rate and burst, the reciprocal, and the
                                tokens and time of the last settings write (the base)
+Live flags     N flip-flops    Which of A0 and A1 holds the newest state of the node
 ============== =============== =====================================================
 
-Copy A of each array is read by the charge pipeline and copy B by the table
-engine. Both copies take the same writes: the pipeline writes the state and
-the table engine writes the settings. All four arrays sit behind
-``stm_ram_1r1w``. After reset every word is cleared, one node per cycle, so
-every bucket starts off, and ``o_init_done`` rises after ``NODES`` cycles.
+The charge pipeline reads the A arrays and the table engine the B arrays. The
+pipeline writes the state and the table engine the settings, and each writes
+every copy of its array except as follows. The state is read and written in
+every cycle, and a banked RAM of single-port macros cannot take both in one
+bank for long. Copy A is therefore split into A0 and A1: a cycle's state write
+goes to the one that its charge does not read, and the node's live flag
+records where it went. No RAM of copy A sees a read and a write in one cycle.
+The other arrays meet a read and a write in one cycle only for a table
+access, which the RAM wrapper's write buffer absorbs. All arrays sit behind
+``stm_ram_1r1w``. After reset every word of every copy is cleared, one node per
+cycle, so every bucket starts off, and ``o_init_done`` rises after ``NODES``
+cycles.
 
 Charge pipeline
 ---------------
@@ -229,18 +237,19 @@ Assertion                  Checks
 Limits
 ------
 
-The RAMs must take a write in every cycle, which ``stm_ram_1r1w`` does in
-simulation. The banked mapping onto single-port macros can refuse a write,
-and the shaper has no queue for it yet, so ``writes_taken`` fails there. The
-settings base makes every write independent of the charge stream, at the cost
-of two copies of a 306-bit word per node (3.8 Mbit in all at 4,096 nodes).
+The settings base makes every write independent of the charge stream, and the
+split of copy A keeps the macros from refusing a state write. Together they
+cost 1,074 bits per node (4.4 Mbit at 4,096 nodes) and a live flag per node in
+flip-flops.
 
 Verification
 ------------
 
 The unit bench ``dv/shaper`` runs the three sizes (16, 256 and 4,096 nodes)
 against the shaping functions of the reference model, which it applies with
-the folding and write rules above. It checks every landing and evaluation,
+the folding and write rules above. The bench ``dv/shaper_macros`` runs the
+same testbench on the banked macro RAMs, where ``writes_taken`` checks that no
+write is refused. It checks every landing and evaluation,
 every response, and the due time of every result with a budget of 0.
 
 ================== ==========================================================

@@ -39,7 +39,7 @@ module stm_shaper
   logic        [NODE_W-1:0] sweep_node_r;
   logic                     sweep_done_r;
   logic                     sweep_write;
-  logic        [       3:0] wr_ready;
+  logic        [       4:0] wr_ready;
 
   // State words: copy A for charges, copy B for settings writes
   logic                     state_wr_en;
@@ -49,6 +49,12 @@ module stm_shaper
   logic        [NODE_W-1:0] pipe_wr_node;
   node_state_t              pipe_wr_data;
   node_state_t              state_a;
+  node_state_t              state_a0;
+  node_state_t              state_a1;
+  logic        [ NODES-1:0] live_r;
+  logic                     read_copy;
+  logic                     read_copy_r;
+  logic                     write_copy;
   node_state_t              state_b;
 
   // Settings words, the same two copies
@@ -104,19 +110,54 @@ module stm_shaper
     end
   end
 
+  // Copy A is two RAMs. A cycle's write goes to the one its read does not use,
+  // and a flag per node names the RAM with its newest word, so that no RAM
+  // sees a read and a write in one cycle and the banked macros never refuse
+  assign read_copy  = live_r[i_charge_node];
+  assign write_copy = i_charge_valid && !read_copy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= '0;
+    end else if (sweep_done_r && pipe_wr_en) begin
+      live_r[pipe_wr_node] <= write_copy;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_copy_r <= read_copy;
+  end
+
+  assign state_a = read_copy_r ? state_a1 : state_a0;
+
   stm_ram_1r1w #(
       .DEPTH(NODES),
       .WIDTH(NODE_STATE_W)
-  ) u_state_a (
+  ) u_state_a0 (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_rd_en   (i_charge_valid),
+      .i_rd_en   (i_charge_valid && !read_copy),
       .i_rd_addr (i_charge_node),
-      .o_rd_data (state_a),
-      .i_wr_en   (state_wr_en),
+      .o_rd_data (state_a0),
+      .i_wr_en   (state_wr_en && (!sweep_done_r || !write_copy)),
       .i_wr_addr (state_wr_node),
       .i_wr_data (state_wr_data),
       .o_wr_ready(wr_ready[0])
+  );
+
+  stm_ram_1r1w #(
+      .DEPTH(NODES),
+      .WIDTH(NODE_STATE_W)
+  ) u_state_a1 (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_rd_en   (i_charge_valid && read_copy),
+      .i_rd_addr (i_charge_node),
+      .o_rd_data (state_a1),
+      .i_wr_en   (state_wr_en && (!sweep_done_r || write_copy)),
+      .i_wr_addr (state_wr_node),
+      .i_wr_data (state_wr_data),
+      .o_wr_ready(wr_ready[4])
   );
 
   stm_ram_1r1w #(

@@ -1,0 +1,10 @@
++define+STM_RAM_MACROS
+rtl/common/asap7/fakeram7_2048x39.sv
+rtl/common/asap7/fakeram7_256x34.sv
+rtl/common/asap7/fakeram7_64x28.sv
+-f rtl/asap7.f
+-f rtl/common.f
+-f rtl/shaper.f
++incdir+dv/model
+dv/model/stm_ref_pkg.sv
+dv/shaper/tb.sv
