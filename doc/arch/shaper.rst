@@ -5,7 +5,7 @@ Shaper
 level. The scheduler has three instances, one each for queues, groups and
 ports. Every pick that the scheduler charges arrives on ``i_charge_*``, one per
 cycle with no backpressure, and lands on ``o_land_*`` exactly
-``SHAPER_LATENCY`` (8) cycles later with the node's budget, color and due
+``SHAPER_LATENCY`` (9) cycles later with the node's budget, color and due
 time. A table write changes a bucket's settings and is followed by an
 evaluation of the node on ``o_eval_*``.
 
@@ -20,7 +20,7 @@ Port               Dir    Meaning
 ``i_charge_node``  in     Node charged
 ``i_charge_len``   in     Frame length, 0 for a pick that found no frame
 ``i_charge_green`` in     The node was green at the pick
-``o_land_valid``   out    Landing of the charge of 8 cycles ago
+``o_land_valid``   out    Landing of the charge of 9 cycles ago
 ``o_land_node``    out    Node of the landing
 ``o_land_budget``  out    Whole frames the node may still start, 0 to 63
 ``o_land_green``   out    Committed bucket on and not in debt
@@ -90,25 +90,27 @@ Charge pipeline
 ===== =====================================================================
 Stage Work
 ===== =====================================================================
-0     The charge arrives, reads both A copies and is matched against the
-      node numbers of the charges in flight.
-1     Take the settings from the last write if it was to this node in one
+0     The charge arrives and is registered.
+1     Read the settings and the state (from A0 or A1, by the node's live
+      flag). Match the node against the charges in flight.
+2     Take the settings from the last write if it was to this node in one
       of the two previous cycles. Compare the two times and form both
       elapsed times. Sum the lengths of the matched charges (pending bytes).
-2     Take the base (the state, or the settings write if it is newer) and
+3     Take the base (the state, or the settings write if it is newer) and
       cap the elapsed time. Form the tokens for the capped and the uncapped
       outcome and the debt of both for the due time.
-3-5   Multiply rate by elapsed time for both buckets, and both debts by the
-      reciprocal. Each multiplier takes its operands from stage 2, forms
+4-6   Multiply rate by elapsed time for both buckets, and both debts by the
+      reciprocal. Each multiplier takes its operands from stage 3, forms
       partial products of at most 16 by 16 bits, sums them by rows, then
       sums the rows.
-6     Cap the refill at the burst and choose the tokens and due product.
-7     Floor and write back the state, count the budget, add the due time.
-8     Landing registers.
+7     Cap the refill at the burst and choose the tokens and due product.
+8     Floor and write back the state, count the budget, add the due time.
+9     Landing registers.
 ===== =====================================================================
 
-A charge writes its state back in stage 7, so the charges of the same node
-read in the 7 cycles before it are not in the word that it reads. Their
+A charge writes its state back in stage 8, 7 cycles after its read, so the
+charges of the same node read in the 7 cycles before it are not in the word
+that it reads. Their
 lengths, with its own, are its pending bytes. It refills the base to its own
 time, caps at the burst once, and subtracts the pending bytes together. A node
 charged every cycle therefore never waits for the result of the previous
@@ -124,7 +126,7 @@ so the debt at the charge divided by the rate equals the debt at the base
 divided by the rate less the elapsed cycles. The due time is therefore the
 base time plus (9,216 - allowance - base tokens + pending bytes) / rate. When
 the refill is capped, the debt is (9,216 - allowance - burst + pending bytes),
-counted from the charge. Both products are formed and stage 6 picks one. The
+counted from the charge. Both products are formed and stage 7 picks one. The
 debt and the reciprocal are rounded up, so a due time is never early. It is
 late by at most one cycle while the wait is under 2^28 cycles, which covers a
 maximum frame plus its allowance at 1 Mb/s, and by one more cycle for every
@@ -157,10 +159,10 @@ The new base is formed as follows:
   allowance of that bucket's own rate. The other bucket is only refilled.
 * Turning a bucket on (old rate 0) starts it full at the burst. Turning it
   off sets its tokens to 0.
-* The node's charges that arrive from 7 cycles before the state read up to the
-  cycle before the commit are spent from the clamped tokens, because the state
-  read did not see them. The table engine matches each charge against the
-  written node as it arrives and sums the lengths. A bucket turned on or off
+* The node's charges read from 7 cycles before the state read up to the cycle
+  before the commit are spent from the clamped tokens, because the state read
+  did not see them. The table engine matches each charge against the written
+  node as it arrives and sums the lengths. A bucket turned on or off
   spends none. The new base is not floored, which keeps the commit to one
   subtraction, and the token width holds the few frames by which it can lie
   below the floor.
@@ -175,12 +177,13 @@ stale, so later charges do not count them as pending twice.
 Timing
 ------
 
-The node compares of the pending-bytes sum are made in stage 0 against the
-arriving node number, so stage 1 holds only the adder tree of eight 14-bit
-lengths. The budget of stage 7 compares a 10-bit value with 63 constants. The
-table engine registers the inputs of its one shared multiplier, and the commit
-adds the last matched length to the running sum and subtracts the total from
-the clamped tokens in one cycle.
+The charge is registered before it reads the RAMs, so no RAM address comes
+straight from a port and the live flag is looked up from a register. The node
+compares of the pending-bytes sum are made in stage 1, so stage 2 holds only
+the adder tree of eight 14-bit lengths. The budget of stage 8 compares a
+10-bit value with 63 constants. The table engine shares one multiplier for its
+three products, and the commit subtracts the registered sum of matched lengths
+from the clamped tokens.
 
 Synthesis
 ~~~~~~~~~

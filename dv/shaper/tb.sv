@@ -12,8 +12,10 @@ module tb;
   localparam int RESET_CYCLES = 6;
 
   // Timing of the unit as its design notes give it
-  localparam int FOLD_SPAN = SHAPER_LATENCY - 1;
+  localparam int WRITE_BACK = 8;
+  localparam int FOLD_SPAN = WRITE_BACK - 1;
   localparam int COMMIT_AFTER_READ = 11;
+  localparam int COMMIT_TO_ACK = 2;
 
   // Sizes under test
   typedef enum int {
@@ -219,7 +221,7 @@ module tb;
     // Last charge written back before a read in the given cycle
     function automatic shape_op written_before(input longint at_cycle);
       for (int i = ops.size() - 1; i >= 0; i--) begin
-        if (ops[i].cycle <= at_cycle - SHAPER_LATENCY) return ops[i];
+        if (ops[i].cycle <= at_cycle - WRITE_BACK) return ops[i];
       end
       return null;
     endfunction
@@ -559,7 +561,7 @@ module tb;
       if (!cfg_busy) begin
         note("config ack without a request");
       end else begin
-        check_response(cfg_active, dut.cfg_rsp, cycle - 1);
+        check_response(cfg_active, dut.cfg_rsp, cycle - COMMIT_TO_ACK);
         cfg_busy = 1'b0;
       end
     end

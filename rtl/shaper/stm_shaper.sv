@@ -52,6 +52,8 @@ module stm_shaper
   node_state_t              state_a0;
   node_state_t              state_a1;
   logic        [ NODES-1:0] live_r;
+  logic                     read_valid;
+  logic        [NODE_W-1:0] read_node;
   logic                     read_copy;
   logic                     read_copy_r;
   logic                     write_copy;
@@ -113,8 +115,8 @@ module stm_shaper
   // Copy A is two RAMs. A cycle's write goes to the one its read does not use,
   // and a flag per node names the RAM with its newest word, so that no RAM
   // sees a read and a write in one cycle and the banked macros never refuse
-  assign read_copy  = live_r[i_charge_node];
-  assign write_copy = i_charge_valid && !read_copy;
+  assign read_copy  = live_r[read_node];
+  assign write_copy = read_valid && !read_copy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -136,8 +138,8 @@ module stm_shaper
   ) u_state_a0 (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_rd_en   (i_charge_valid && !read_copy),
-      .i_rd_addr (i_charge_node),
+      .i_rd_en   (read_valid && !read_copy),
+      .i_rd_addr (read_node),
       .o_rd_data (state_a0),
       .i_wr_en   (state_wr_en && (!sweep_done_r || !write_copy)),
       .i_wr_addr (state_wr_node),
@@ -151,8 +153,8 @@ module stm_shaper
   ) u_state_a1 (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_rd_en   (i_charge_valid && read_copy),
-      .i_rd_addr (i_charge_node),
+      .i_rd_en   (read_valid && read_copy),
+      .i_rd_addr (read_node),
       .o_rd_data (state_a1),
       .i_wr_en   (state_wr_en && (!sweep_done_r || write_copy)),
       .i_wr_addr (state_wr_node),
@@ -181,8 +183,8 @@ module stm_shaper
   ) u_cfg_a (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_rd_en   (i_charge_valid),
-      .i_rd_addr (i_charge_node),
+      .i_rd_en   (read_valid),
+      .i_rd_addr (read_node),
       .o_rd_data (cfg_a),
       .i_wr_en   (cfg_wr_en),
       .i_wr_addr (cfg_wr_node),
@@ -217,6 +219,8 @@ module stm_shaper
       .i_charge_node  (i_charge_node),
       .i_charge_len   (i_charge_len),
       .i_charge_green (i_charge_green),
+      .o_read_valid   (read_valid),
+      .o_read_node    (read_node),
       .i_state        (state_a),
       .i_cfg          (cfg_a),
       .i_commit_valid (commit_valid),

@@ -14,7 +14,9 @@ module stm_shaper_pipe
     input  logic        [  NODE_W-1:0] i_charge_node,
     input  logic        [   LEN_W-1:0] i_charge_len,
     input  logic                       i_charge_green,
-    // Words read at the charge, one cycle later
+    // Node words, read a cycle after the charge arrives
+    output logic                       o_read_valid,
+    output logic        [  NODE_W-1:0] o_read_node,
     input  node_state_t                i_state,
     input  node_cfg_t                  i_cfg,
     // Settings write in this cycle
@@ -135,15 +137,22 @@ module stm_shaper_pipe
   token_t                        written_peak;
   logic      [     BUDGET_W-1:0] budget7;
 
-  // Tag the charge
-  assign tag_in = '{
-          valid: i_charge_valid,
-          fresh: 1'b1,
-          green: i_charge_green,
-          node: i_charge_node,
-          len: i_charge_len,
-          now: i_now
-      };
+  // Register the charge, which then reads the node words
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_in.valid <= 1'b0;
+    end else begin
+      tag_in.valid <= i_charge_valid;
+    end
+    tag_in.fresh <= 1'b1;
+    tag_in.green <= i_charge_green;
+    tag_in.node  <= i_charge_node;
+    tag_in.len   <= i_charge_len;
+    tag_in.now   <= i_now;
+  end
+
+  assign o_read_valid = tag_in.valid;
+  assign o_read_node  = tag_in.node;
 
   // A settings write stales the charges of its node already in flight
   always_ff @(posedge i_clk) begin
@@ -196,7 +205,7 @@ module stm_shaper_pipe
   always_comb begin
     match_in = '0;
     for (int k = 1; k < FLIGHT; k++) begin
-      match_in[k+1] = tag_r[k].valid && tag_r[k].fresh && tag_r[k].node == i_charge_node &&
+      match_in[k+1] = tag_r[k].valid && tag_r[k].fresh && tag_r[k].node == tag_in.node &&
           !(i_commit_valid && tag_r[k].node == i_commit_node);
     end
   end

@@ -30,8 +30,8 @@ package stm_shaper_pkg;
   // Sums of charge lengths
   localparam int PEND_W = 20;
 
-  // Stages from the charge to the landing register, all of them in flight
-  localparam int FLIGHT = SHAPER_LATENCY;
+  // Stages from the state read to the landing register, all of them in flight
+  localparam int FLIGHT = 8;
 
   // Settings write: cycles from the state read to the commit
   localparam int COMMIT_STEP = 11;

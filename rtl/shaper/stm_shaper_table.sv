@@ -44,7 +44,7 @@ module stm_shaper_table
 
   // Steps of a write, counted from its start; the divider is done at step 33
   localparam int STEP_READ = 23;
-  localparam int STEP_GATHER = STEP_READ - 6;
+  localparam int STEP_GATHER = STEP_READ - 7;
   localparam int STEP_WORDS = STEP_READ + 1;
   localparam int STEP_COMPARE = STEP_READ + 2;
   localparam int STEP_BASE = STEP_READ + 3;
@@ -267,7 +267,7 @@ module stm_shaper_table
   // Take the base as a charge would, and refill it to the commit
   always_ff @(posedge i_clk) begin
     now_r <= i_now;
-    if (at_step(write_step, STEP_READ)) write_time_r <= now_r + TIME_W'(COMMIT_STEP + 1);
+    if (at_step(write_step, STEP_READ)) write_time_r <= now_r + TIME_W'(COMMIT_STEP);
     if (at_step(write_step, STEP_WORDS)) begin
       old_r             <= i_cfg;
       state_committed_r <= i_state.committed;
@@ -399,8 +399,9 @@ module stm_shaper_table
     end
   end
 
-  // Match each arriving charge, and sum those read from seven cycles before the
-  // state read up to the cycle before the commit
+  // Match each charge as it arrives, a cycle before its state read, and sum
+  // those read from seven cycles before the state read up to the cycle before
+  // the commit
   always_ff @(posedge i_clk) begin
     match_r       <= i_charge_valid && i_charge_node == node_r;
     match_green_r <= i_charge_green;
@@ -422,11 +423,9 @@ module stm_shaper_table
 
   // Commit: the charges that the state read missed are spent from the new base
   assign final_committed = spend_committed_r ? clamped_committed_r - pend_tokens(
-      pend_committed_r + last_committed
+      pend_committed_r
   ) : clamped_committed_r;
-  assign final_peak = spend_peak_r ? clamped_peak_r - pend_tokens(
-      pend_peak_r + last_peak
-  ) : clamped_peak_r;
+  assign final_peak = spend_peak_r ? clamped_peak_r - pend_tokens(pend_peak_r) : clamped_peak_r;
 
   assign o_commit_valid = at_step(write_step, STEP_COMMIT);
   assign o_commit_node = node_r;
