@@ -203,16 +203,19 @@ repair, as in the design's own synthesis results.
 ========== ========== ======== ====== =========
 Unit       Slack (ps) Failing  Cells  Registers
 ========== ========== ======== ====== =========
-u_pipe     -170.6     92       21,144 4,686
-u_table    -178.3     33       12,632 2,700
-Total      -178.3     125      62,298 13,480
+u_pipe     -185.6     117      21,682 4,762
+u_table    -134.6     43       12,782 2,700
+Total      -185.6     160      87,933 18,637
 ========== ========== ======== ====== =========
 
-The four RAMs take 48 macros of 2,048 x 39 bits, which are most of the area.
-Every failing path but one ends in a multiplier's partial products, which
-synthesis builds for area because its estimate of the layout meets the clock
-with 38.2 ps to spare (worst ``u_pipe.wait_r`` to ``u_pipe.s7_r``). The other
-is the divider's remainder step (-29.7 ps). Place and route were not run.
+The five RAMs take 56 macros of 2,048 x 39 bits, which are most of the area,
+and the live flags and their read multiplexer most of the cells outside the
+two units. The worst paths end in the multipliers' partial products and final
+sums. Others end in stage 7 (the cap and the choice of due product), stage 2
+(the pending-bytes sum), the landing's due time and the divider's remainder.
+Synthesis builds these adders for area, because its estimate of the layout
+meets the clock with 6.5 ps to spare (worst ``u_pipe.tag_r`` to
+``u_pipe.s2_r``). Place and route were not run.
 
 Assertions
 ----------
