@@ -46,7 +46,9 @@ severity, the fix and the test or run that covers it. Test names refer to
      - A node is pickable while its peak tokens, less 9,216 bytes per pick of
        unknown length, stay above minus its debt allowance, the larger of one
        maximum frame and 8,192 cycles of its peak rate.
-     - Not written yet. The shaper is not in this release.
+     - ``shaper rate_400g`` at the unit level: a 400 Gb/s node with a
+       9,216-byte burst and 128-byte frames, charged only while pickable,
+       sends its rate within 0.01%. The scheduler is not yet in that loop
    * - 4
      - A queue returns from the wheel with almost no tokens and blocks its
        list head for the round trip. Passing over such a head needs two pops
@@ -71,7 +73,9 @@ severity, the fix and the test or run that covers it. Test names refer to
      - Major
      - Charges of one node within the pipeline depth are summed in a
        pending-bytes register and folded in together.
-     - Not written yet. The shaper is not in this release.
+     - ``shaper every_cycle`` and ``shaper full_every_cycle`` (one node
+       charged every cycle, every landing checked against the model), and
+       the shaper's synthesis alone (Synthesis in the shaper's design notes)
    * - 7
      - A queue with committed 1 Gb/s and peak 10 Gb/s runs at 10 Gb/s. Both
        buckets are charged, and the committed bucket stays negative for
@@ -79,7 +83,9 @@ severity, the fix and the test or run that covers it. Test names refer to
      - Major
      - The committed bucket is charged only for frames picked while the
        node is green.
-     - Not written yet. The shaper is not in this release.
+     - ``shaper green`` at the unit level (red picks leave the committed
+       bucket alone). The shaped-mode test at the top level is not written
+       yet
    * - 8
      - A queue of 20,000 descriptors is flushed under full traffic. With the
        flush in the dequeue slot nothing leaves any port for 44 us.
