@@ -55,6 +55,9 @@ Class or function  What it predicts
                    (the start of its fine slot), the return order by fine slot and
                    park order, the outcome of an unlink that meets a return
 ``wheel_*``        Fine and coarse slot of a due time, fine or coarse placement
+``shape_*``        Refill capped at the burst, a charge, the budget, the color, the
+                   due time, the allowance, the clamp and turn-on of a rewritten
+                   bucket, and the refusal of a shaping write
 ``reg_*``          Register kind, reset value, writable bits, W1C update and
                    ``o_irq``
 ``pack_*``         Field packing of each table
@@ -104,6 +107,7 @@ Bench             Reduced size                                             Full 
                   block for the logs
 ``sched``         ``QUEUES`` = 64, ``GROUPS`` = 8, ``PORTS`` = 4             Default parameters
 ``wheel``         ``NODES`` = 64                                           4,096 nodes
+``shaper``        ``NODES`` = 16 and 256                                   4,096 nodes
 ================= ======================================================== ==========================
 
 Ordered release
@@ -401,6 +405,40 @@ lateness      Sparse parks with ready high, every return within   Calendar wheel
 reset         Reset with nodes parked, a park from the first      Reset and initialization
               cycle after it, no stale return
 ============= =================================================== ===================================
+
+Shaper
+~~~~~~
+
+The bench ``dv/shaper`` runs the three sizes (16, 256 and 4,096 nodes)
+against the shaping functions of the reference model, which it applies with
+the folding and write rules of the shaper's design notes. It checks every
+landing and evaluation, every table response, and the due time of every
+result with a budget of 0, within one cycle as those notes allow. The bench
+``dv/shaper_macros`` runs the same testbench on the banked macro RAMs, where
+the assertion ``writes_taken`` checks that no RAM write is refused.
+
+================== ==========================================================
+Test               Case
+================== ==========================================================
+``smoke``          A few writes, reads and charges
+``refusals``       The refused writes and reads, and reads that show nothing
+                   changed
+``boundary``       Budget at 0 tokens, at exactly 9,216 less the allowance,
+                   one byte under it, deep debt down to the floor, refill
+                   capped at the burst
+``green``          Red picks leave the committed bucket alone
+``rewrite``        Rewrites of a node in debt to lower and higher rates, and
+                   buckets turned off and on
+``rates``          Due times at 1 Mb/s, 1 Gb/s, 100 Gb/s and 400 Gb/s
+``every_cycle``    One node charged every cycle while it is rewritten
+``random``         Random charges, writes, reads and evaluation backpressure
+``reset``          Reset under traffic and a read in the first cycle after
+``eval_hold``      A third write waits until an evaluation is taken
+``rate_*``         Charges only while the node is pickable, and counts the
+                   bytes of the 10^6 cycles after the node is first held back
+                   (parked, or limited by its picks in flight), which must be
+                   within 1% or one frame of the setting
+================== ==========================================================
 
 Top-level tests
 ---------------

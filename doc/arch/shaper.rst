@@ -251,32 +251,5 @@ flip-flops.
 Verification
 ------------
 
-The unit bench ``dv/shaper`` runs the three sizes (16, 256 and 4,096 nodes)
-against the shaping functions of the reference model, which it applies with
-the folding and write rules above. The bench ``dv/shaper_macros`` runs the
-same testbench on the banked macro RAMs, where ``writes_taken`` checks that no
-write is refused. It checks every landing and evaluation,
-every response, and the due time of every result with a budget of 0.
-
-================== ==========================================================
-Test               Case
-================== ==========================================================
-``smoke``          A few writes, reads and charges
-``refusals``       The refused writes and reads, and reads that show nothing
-                   changed
-``boundary``       Budget at 0 tokens, at exactly 9,216 less the allowance,
-                   one byte under it, deep debt down to the floor, refill
-                   capped at the burst
-``green``          Red picks leave the committed bucket alone
-``rewrite``        Rewrites of a node in debt to lower and higher rates, and
-                   buckets turned off and on
-``rates``          Due times at 1 Mb/s, 1 Gb/s, 100 Gb/s and 400 Gb/s
-``every_cycle``    One node charged every cycle while it is rewritten
-``random``         Random charges, writes, reads and evaluation backpressure
-``reset``          Reset under traffic and a read in the first cycle after
-``eval_hold``      A third write waits until an evaluation is taken
-``rate_*``         Charges only while the node is pickable, and counts the
-                   bytes of the 10^6 cycles after the node is first held back
-                   (parked, or limited by its picks in flight), which must be
-                   within 1% or one frame of the setting
-================== ==========================================================
+The unit benches ``shaper`` and ``shaper_macros`` are described with the
+other unit benches in the verification chapter (Shaper).
