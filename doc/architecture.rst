@@ -35,14 +35,17 @@ widths at every parameter size.
 ``stm_ram_1r1w`` is the only place an array over 4,096 bits is declared. It has
 one read and one write port. A read returns its word in the cycle after
 ``i_rd_en``. A read in the same cycle as a write to the same address returns
-the old word. The read data is undefined in a cycle that follows no read.
+the old word. The read data holds the last word read until the next read.
 
 For synthesis the define ``STM_RAM_MACROS`` maps every array over 4,096 bits
 onto banks of the PDK's single-port fakeram macros (``stm_ram_banked``, file
-list ``rtl/asap7.f``). The low address bits pick the bank. A read takes its
-bank in the cycle it is asked for. A write whose bank is being read waits in a
-four-entry write buffer that reads search, so a read still returns the newest
-word. ``o_wr_ready`` falls while the buffer is full. Writes still waiting in the
+list ``rtl/asap7.f``). The bank of a word is the XOR of its address's slices of
+bank-number width, so that the class lists of many nodes do not share one bank.
+A RAM of 256 words or more has at least 16 banks, and fills its macros only in
+part where it needs to, so that a write rarely meets a read of its bank. A read
+takes its bank in the cycle it is asked for. A write whose bank is being read
+waits in a four-entry write buffer that reads search, so a read still returns
+the newest word. ``o_wr_ready`` falls while the buffer is full. Writes still waiting in the
 buffer are lost in a reset, which is harmless because every unit sweeps its
 RAMs after reset. The bit-flip and refusal hooks exist only in the simulation
 model, so error-injection tests run on the model. The write port has a ready, ``o_wr_ready``, which depends only on
@@ -113,17 +116,25 @@ that is taken is answered in the same cycle as its pick.
 Pacer and scheduler
 ~~~~~~~~~~~~~~~~~~~
 
-================= ========== ====================================================
-Signal            Direction  Meaning
-================= ========== ====================================================
-``offer_valid``   pacer out  Offer one port this cycle; a credit is reserved
-``offer_port``    pacer out  Port
-``offer_done``    sched out  One per offer, in offer order
-``offer_taken``   sched out  The offer produced a pick
-``offer_port``    sched out  Port of the offer that is done
-``port_backlog``  sched out  One bit per port: it has a queue the scheduler can
-                             pick. It may be stale by a few cycles.
-================= ========== ====================================================
+===================== ========== ====================================================
+Signal                Direction  Meaning
+===================== ========== ====================================================
+``offer_valid``       pacer out  Offer one port this cycle; a credit is reserved
+``offer_port``        pacer out  Port
+``offer_done``        sched out  One per offer, in offer order
+``offer_taken``       sched out  The offer produced a pick
+``offer_port``        sched out  Port of the offer that is done
+``port_backlog``      sched out  One bit per port: it has a queue the scheduler can
+                                 pick. It may be stale by a few cycles.
+``switch_busy``       pacer out  A layout switch runs
+``switch_scan``       pacer out  Pulse: compare the shadow group map with the active
+                                 one
+``switch_scan_done``  sched out  Pulse, with ``switch_ports``: old and new port of
+                                 every group whose port changes
+``switch_install``    pacer out  Pulse: the new calendar and limits take effect, and
+                                 the scheduler installs its group map
+``switch_done``       sched out  Pulse: the groups have moved to their new ports
+===================== ========== ====================================================
 
 Buffer manager to pacer
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -159,6 +170,9 @@ QUEUE_SCHED ``stm_sched``
 GROUP_SCHED ``stm_sched``     Owns the group-to-port map
 PORT        ``stm_pacer``
 CALENDAR    ``stm_pacer``
+LAYOUT_CAL  ``stm_pacer``     Shadow calendar
+LAYOUT_PORT ``stm_pacer``     Shadow credit limits
+LAYOUT      ``stm_pacer``     Starts a layout switch
 =========== ================= ================================================
 
 Global settings (``stm_gcfg_t``), counters and events are plain signals between
