@@ -91,6 +91,9 @@ M036 ``stm_pacer_switch`` full, 4-bit table index     A request reaches the swit
                                                       table, and none of its tables
                                                       has more than 16 entries, so
                                                       ``< 16`` and ``<= 16`` agree
+M040 ``stm_shaper_pipe``  16 nodes, multipliers black At the floor both compares
+                          boxes                       choose the floor, which is
+                                                      the value itself
 ==== ==================== =========================== ==============================
 
 The proofs of M004 and M005 run at reduced sizes, because at full size the
@@ -126,6 +129,13 @@ The pacer rows (M008 and M033 to M036) were run alone with
 ``dv/mutants/run.sh`` and ``dv/mutants/equiv/prove.sh`` after the layout switch
 was added: 4 killed and M036 proved in 151 s. The full table was not run again
 for that change.
+
+The shaper rows (M038 to M041) were drawn with ``MUTANT_UNITS=shaper`` and run
+alone with ``dv/mutants/run.sh M038 M039 M040 M041``. M041 survived its first
+test, so it names ``shaper_macros full_bank``, which puts a read and a write
+into one bank of the macro RAMs in every cycle and catches it. The run ended
+with ``3 killed, 1 proved, 0 survived, 0 waived, 0 not run``. The full table
+was not run again for these rows.
 
 ========= =====
 Outcome   Rows
@@ -178,6 +188,10 @@ are those of the draw.
    M035,pacer,rtl/pacer/stm_pacer_switch.sv:129,"``port_clear[port] = !stop_r[port] || (!i_port_reserved[port] && !i_port_outstanding[port]);``","``port_clear[port] = !stop_r[port] || (!i_port_reserved[port] || !i_port_outstanding[port]);``",``top:layout_busy:1``
    M036,pacer,rtl/pacer/stm_pacer_switch.sv:78,"``assign cfg_slot_in_range = (int'(i_cfg_req.index) < CALENDAR_SLOTS);``","``assign cfg_slot_in_range = (int'(i_cfg_req.index) <= CALENDAR_SLOTS);``",proof M036
    M037,sched,rtl/sched/stm_sched.sv:893,"``o_cfg_rsp.data  <= (stage4_cfg_r && !cfg_r.write && !cfg_error) ? cfg_rd_data : '0;``","``o_cfg_rsp.data  <= (stage4_cfg_r || !cfg_r.write && !cfg_error) ? cfg_rd_data : '0;``",``sched:random:1``
+   M038,shaper,rtl/shaper/stm_shaper_table.sv:455,"``if (at_step(write_step, STEP_SHIFT)) begin``","``if (!(at_step(write_step, STEP_SHIFT))) begin``",``shaper:random:1``
+   M039,shaper,rtl/shaper/stm_shaper_table.sv:251,"``if (state_r == STATE_REPLY) begin``","``if (!(state_r == STATE_REPLY)) begin``",``shaper:random:1``
+   M040,shaper,rtl/shaper/stm_shaper_pipe.sv:358,"``(s7_r.committed < TOKEN_FLOOR) ? TOKEN_FLOOR : s7_r.committed;``","``(s7_r.committed <= TOKEN_FLOOR) ? TOKEN_FLOOR : s7_r.committed;``",proof M040
+   M041,shaper,rtl/shaper/stm_shaper.sv:119,"``assign write_copy = read_valid && !read_copy;``","``assign write_copy = read_valid && read_copy;``",``shaper_macros:full_bank:1``
 
 Rows that left the table
 ------------------------

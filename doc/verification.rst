@@ -494,6 +494,8 @@ Test               Case
 ``random``         Random charges, writes, reads and evaluation backpressure
 ``reset``          Reset under traffic and a read in the first cycle after
 ``eval_hold``      A third write waits until an evaluation is taken
+``full_bank``      Charges in every cycle to nodes that share one bank of the
+                   macro RAMs
 ``rate_*``         Charges only while the node is pickable, and counts the
                    bytes of the 10^6 cycles after the node is first held back
                    (parked, or limited by its picks in flight), which must be

@@ -262,6 +262,7 @@ module tb;
   int len_high = LEN_MAX;
   int ready_percent = 100;
   int empty_percent = 5;
+  int node_list[$];
 
   // Rate test state
   bit rate_mode = 1'b0;
@@ -503,6 +504,7 @@ module tb;
   charge_t charge_script[$];
 
   function automatic int random_node();
+    if (node_list.size() > 0) return node_list[$urandom_range(node_list.size()-1, 0)];
     if (hot_nodes > 0 && $urandom_range(99, 0) < hot_percent)
       return $urandom_range(hot_nodes - 1, 0);
     return $urandom_range(node_count - 1, 0);
@@ -1153,6 +1155,25 @@ module tb;
     finish_test();
   endtask
 
+  // Charges every cycle to 256 nodes whose address bits, folded four at a time
+  // by exclusive or, are all zero. The banked macro RAMs pick a bank by that
+  // fold, so a read and a write meet in one bank in every cycle unless the
+  // write goes to the other copy.
+  task automatic test_bank();
+    start(SIZE_QUEUE, 64'h0000_0000_0500_0000);
+    for (int high = 0; high < 256; high++)
+      node_list.push_back(high * 16 + ((high % 16) ^ (high / 16)));
+    foreach (node_list[i]) begin
+      if (i < 32)
+        write_bucket(node_list[i], 1'b1, shape_rate_of(real'($urandom_range(100, 10))),
+                     3 * LEN_MAX);
+    end
+    wait_config();
+    charge_percent = 100;
+    wait_cycles(5000);
+    finish_test();
+  endtask
+
   // A write waits while the evaluation FIFO is full
   task automatic test_eval_hold();
     longint third_sent;
@@ -1234,6 +1255,7 @@ module tb;
       "rate_400g": test_rate(400.0, LEN_MAX, 128, 128);
       "reset": test_reset();
       "eval_hold": test_eval_hold();
+      "full_bank": test_bank();
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $finish;
