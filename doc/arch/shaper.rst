@@ -200,22 +200,24 @@ the shipped synthesis script and constraints:
 Slack is the worst setup slack of the paths that end in the unit, before any
 repair, as in the design's own synthesis results.
 
-========== ========== ======== ====== =========
-Unit       Slack (ps) Failing  Cells  Registers
-========== ========== ======== ====== =========
-u_pipe     -185.6     117      21,682 4,762
-u_table    -134.6     43       12,782 2,700
-Total      -185.6     160      87,933 18,637
-========== ========== ======== ====== =========
+========== ========== ======== ======= =========
+Unit       Slack (ps) Failing  Cells   Registers
+========== ========== ======== ======= =========
+u_pipe     -187.6     92       21,743  4,762
+u_table    -139.0     27       12,558  2,700
+Total      -187.6     335      113,411 18,729
+========== ========== ======== ======= =========
 
-The five RAMs take 56 macros of 2,048 x 39 bits, which are most of the area,
-and the live flags and their read multiplexer most of the cells outside the
-two units. The worst paths end in the multipliers' partial products and final
-sums. Others end in stage 7 (the cap and the choice of due product), stage 2
-(the pending-bytes sum), the landing's due time and the divider's remainder.
-Synthesis builds these adders for area, because its estimate of the layout
-meets the clock with 6.5 ps to spare (worst ``u_pipe.tag_r`` to
-``u_pipe.s2_r``). Place and route were not run.
+The five RAMs take 528 macros of 256 x 34 bits in 16 banks each, which are
+most of the area. The live flags with their read multiplexer and the RAM
+wrappers' write buffers make up most of the cells outside the two units, and
+their address paths most of the other failing endpoints (the worst -18.8 ps,
+from ``u_table.node_r`` into settings copy B). The worst paths end in the
+multipliers' partial products. Others end in the multipliers' final sums,
+stage 7 (the cap and the choice of due product), stage 2 (the pending-bytes
+sum), the landing's due time and the divider's remainder. Synthesis builds
+these adders for area, because its estimate of the layout meets the clock
+with 61.0 ps to spare. Place and route were not run.
 
 Assertions
 ----------
