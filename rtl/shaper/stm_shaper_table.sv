@@ -92,6 +92,7 @@ module stm_shaper_table
   state_e                       state_r;
   logic         [   STEP_W-1:0] step_r;
   logic         [   STEP_W-1:0] write_step;
+  logic                         rd_en_r;
   logic                         start;
   logic                         divide_start;
   logic                         divide_done;
@@ -238,7 +239,16 @@ module stm_shaper_table
   endfunction
 
   // Read both words of the node
-  assign o_rd_en   = state_r == STATE_READ || at_step(write_step, STEP_READ);
+  // Register the read enable a cycle ahead, so the RAMs see it from a flip-flop
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_en_r <= 1'b0;
+    end else begin
+      rd_en_r <= (start && !request_write_r && !refused) || at_step(write_step, STEP_READ - 1);
+    end
+  end
+
+  assign o_rd_en   = rd_en_r;
   assign o_rd_node = node_r;
 
   // Answer reads, refusals and writes
