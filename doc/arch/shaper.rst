@@ -203,21 +203,21 @@ repair, as in the design's own synthesis results.
 ========== ========== ======== ======= =========
 Unit       Slack (ps) Failing  Cells   Registers
 ========== ========== ======== ======= =========
-u_pipe     -187.6     92       21,743  4,762
-u_table    -139.0     27       12,558  2,700
-Total      -187.6     335      113,411 18,729
+u_pipe     -189.9     94       21,927  4,762
+u_table    -193.6     60       12,829  2,701
+Total      -193.6     1,496    114,264 18,730
 ========== ========== ======== ======= =========
 
 The five RAMs take 528 macros of 256 x 34 bits in 16 banks each, which are
 most of the area. The live flags with their read multiplexer and the RAM
-wrappers' write buffers make up most of the cells outside the two units, and
-their address paths most of the other failing endpoints (the worst -18.8 ps,
-from ``u_table.node_r`` into settings copy B). The worst paths end in the
-multipliers' partial products. Others end in the multipliers' final sums,
-stage 7 (the cap and the choice of due product), stage 2 (the pending-bytes
-sum), the landing's due time and the divider's remainder. Synthesis builds
-these adders for area, because its estimate of the layout meets the clock
-with 61.0 ps to spare. Place and route were not run.
+wrappers make up most of the cells outside the two units. Most failing
+endpoints are macro pins behind the wrappers' own write buffers (the worst
+-153.6 ps in settings copy A). In ``u_pipe`` the worst paths end in the
+multipliers' partial products, and others in their final sums, stage 7 and
+the landing's due time. In ``u_table`` they run from the step register
+through the refill of a write. Synthesis builds these adders for area,
+because its estimate of the layout meets the clock with 52 ps to spare.
+Place and route were not run.
 
 Assertions
 ----------
