@@ -743,8 +743,8 @@ Accuracy
 For rates of 1 Gb/s and more, a node whose backlog never runs out and whose
 parent and port can carry its rate sends bytes within 1% or one maximum frame
 (9,216 bytes), whichever is larger, of its peak rate times the cycles, over
-any window of 1,000,000 cycles that starts after the node was first parked.
-Before that, a node can send its burst and its debt allowance on top of its
-rate. In shaped mode a child's committed rate is met as long as the committed
+any window of 1,000,000 cycles that starts after the node was first held back
+by its shaper (no longer pickable). Before that, a node can send its burst and
+its debt allowance on top of its rate. In shaped mode a child's committed rate is met as long as the committed
 rates of its parent's children add up to no more than what the parent can
 send.
