@@ -71,10 +71,12 @@ Interrupt
 ---------
 
 Each ``IRQ_STATUS`` bit is set by its event pulse and cleared by a write of 1.
-The new value is ``(status & ~clear) | event``, so an event in the cycle of the
-clearing write keeps the bit set. ``INIT_DONE`` is the rising edge of
-``i_init_done`` seen through a register that resets to 0, so it is also set
-when the sweep is already over in the first cycle after reset. ``o_irq`` is
+The event pulses pass through one register (``irq_event_r``) first, because the
+register file takes a write one cycle after it is applied. The new value is
+``(status & ~clear) | event_r``, so an event in the cycle in which the clearing
+write is applied meets the clear and keeps the bit set. ``INIT_DONE`` is the
+rising edge of ``i_init_done`` seen through a register that resets to 0, so it
+is also set when the sweep is already over in the first cycle after reset. ``o_irq`` is
 the OR of status AND enable, taken from flip-flops.
 
 Timeout and late logs

@@ -154,6 +154,7 @@ module stm_regs
   logic                           command_start;
   logic        [    IRQ_BITS-1:0] irq_clear;
   logic        [    IRQ_BITS-1:0] irq_event;
+  logic        [    IRQ_BITS-1:0] irq_event_r;
 
   // Read decode
   logic                           ar_take;
@@ -270,10 +271,13 @@ module stm_regs
   assign irq_event[IRQ_ECC_DOUBLE] = i_ecc_double_evt;
   assign irq_event[IRQ_TIMEOUT] = i_timeout_valid;
 
-  // Update the register file
+  // Update the register file. Events are taken one cycle late because the
+  // clear lands one cycle after the write is applied, and an event of the
+  // apply cycle must meet the clear and win.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       init_done_r         <= 1'b0;
+      irq_event_r         <= '0;
       irq_status_r        <= '0;
       irq_enable_r        <= '0;
       timeout_r           <= TIMEOUT_RESET;
@@ -287,7 +291,8 @@ module stm_regs
       tbl_data1_r         <= '0;
     end else begin
       init_done_r  <= i_init_done;
-      irq_status_r <= (irq_status_r & ~irq_clear) | irq_event;
+      irq_event_r  <= irq_event;
+      irq_status_r <= (irq_status_r & ~irq_clear) | irq_event_r;
       if (update_r) begin
         case (write_word)
           REG_IRQ_ENABLE: begin
