@@ -1,60 +1,63 @@
-// Register unit table window
+// Register unit bench
 
 module tb;
   import stm_pkg::*;
+  import stm_ref_pkg::*;
 
-  localparam int WATCHDOG_CYCLES = 100000;
+  localparam int WATCHDOG_CYCLES = 200000;
   localparam int ACK_LIMIT = 64;
   localparam int END_SLACK = 32;
+  localparam int DESCRIPTORS = 65536;
 
-  // Register map
-  localparam logic [15:0] ADDR_TBL_ID = 16'h0040;
-  localparam logic [15:0] ADDR_TBL_INDEX = 16'h0044;
-  localparam logic [15:0] ADDR_TBL_DATA0 = 16'h0048;
-  localparam logic [15:0] ADDR_TBL_DATA1 = 16'h004C;
-  localparam logic [15:0] ADDR_TBL_CMD = 16'h0050;
-  localparam logic [15:0] ADDR_TBL_STATUS = 16'h0054;
+  // Table window commands and status bits
   localparam logic [31:0] CMD_READ = 32'h1;
   localparam logic [31:0] CMD_WRITE = 32'h2;
   localparam logic [31:0] STATUS_BUSY = 32'h1;
   localparam logic [31:0] STATUS_ERROR = 32'h2;
 
-  logic                  i_clk;
-  logic                  i_rst_n;
-  logic                  awvalid;
-  logic                  awready;
-  logic           [15:0] awaddr;
-  logic                  wvalid;
-  logic                  wready;
-  logic           [31:0] wdata;
-  logic           [ 3:0] wstrb;
-  logic                  bvalid;
-  logic                  bready;
-  logic           [ 1:0] bresp;
-  logic                  arvalid;
-  logic                  arready;
-  logic           [15:0] araddr;
-  logic                  rvalid;
-  logic                  rready;
-  logic           [31:0] rdata;
-  logic           [ 1:0] rresp;
-  logic                  irq;
-  stm_cfg_req_t          cfg_req;
-  stm_cfg_rsp_t          cfg_rsp;
-  stm_gcfg_t             gcfg;
-  logic                  init_done;
+  logic                i_clk;
+  logic                i_rst_n;
+  logic                awvalid;
+  logic                awready;
+  logic         [15:0] awaddr;
+  logic                wvalid;
+  logic                wready;
+  logic         [31:0] wdata;
+  logic         [ 3:0] wstrb;
+  logic                bvalid;
+  logic                bready;
+  logic         [ 1:0] bresp;
+  logic                arvalid;
+  logic                arready;
+  logic         [15:0] araddr;
+  logic                rvalid;
+  logic                rready;
+  logic         [31:0] rdata;
+  logic         [ 1:0] rresp;
+  logic                irq;
+  stm_cfg_req_t        cfg_req;
+  stm_cfg_rsp_t        cfg_rsp;
+  stm_gcfg_t           gcfg;
+  logic                init_done;
+  stm_buf_cnt_t        buf_cnt;
+  logic                reject_evt;
+  logic                drop_evt;
+  logic                resync_evt;
+  logic                ecc_single_evt;
+  logic                ecc_double_evt;
+  logic                timeout_valid;
 
-  int                    errors;
-  int                    seed;
-  longint                cycle;
+  int                  errors;
+  int                  seed;
+  longint              cycle;
 
   // Owner model: answer after a set delay, or never when the delay is negative
-  int                    owner_delay;
-  logic                  owner_error;
-  logic           [63:0] owner_data;
-  int                    requests;
-  longint                request_cycle;
-  stm_cfg_req_t          last_request;
+  int                  owner_delay;
+  logic                owner_error;
+  logic         [63:0] owner_data;
+  int                  requests;
+  longint              request_cycle;
+  stm_cfg_req_t        last_request;
 
   initial i_clk = 1'b0;
   always #5 i_clk = ~i_clk;
@@ -87,20 +90,26 @@ module tb;
       .o_gcfg(gcfg),
       .i_init_done(init_done),
       .i_order_cnt('0),
-      .i_buf_cnt('0),
+      .i_buf_cnt(buf_cnt),
       .i_pacer_cnt('0),
-      .i_reject_evt(1'b0),
-      .i_drop_evt(1'b0),
-      .i_resync_evt(1'b0),
-      .i_ecc_single_evt(1'b0),
-      .i_ecc_double_evt(1'b0),
-      .i_timeout_valid(1'b0),
+      .i_reject_evt(reject_evt),
+      .i_drop_evt(drop_evt),
+      .i_resync_evt(resync_evt),
+      .i_ecc_single_evt(ecc_single_evt),
+      .i_ecc_double_evt(ecc_double_evt),
+      .i_timeout_valid(timeout_valid),
       .i_timeout_flow('0),
       .i_timeout_ticket('0),
       .i_late_valid(1'b0),
       .i_late_flow('0),
       .i_late_ticket('0)
   );
+
+  // Counters read 0 except the free count, which reads the full pool
+  always_comb begin
+    buf_cnt = '0;
+    buf_cnt.free_count = COUNT_W'(DESCRIPTORS);
+  end
 
   // Watchdog
   initial begin
@@ -143,6 +152,7 @@ module tb;
   endfunction
 
   `include "tb_axil_master.svh"
+  `include "tb_access.svh"
 
   // Read with the response checked, and give the cycle of the read data
   task automatic axi_read_checked(input logic [15:0] address, output logic [31:0] data,
@@ -177,16 +187,16 @@ module tb;
     expect_error = (delay < 0) || error;
     sent_before = requests;
 
-    axi_write(ADDR_TBL_ID, 32'(table_id), 4'hF, response);
-    axi_write(ADDR_TBL_INDEX, 32'(index), 4'hF, response);
-    axi_write(ADDR_TBL_DATA0, data[31:0], 4'hF, response);
-    axi_write(ADDR_TBL_DATA1, data[63:32], 4'hF, response);
-    axi_write(ADDR_TBL_CMD, write ? CMD_WRITE : CMD_READ, 4'hF, response);
+    axi_write(REG_TBL_ID, 32'(table_id), 4'hF, response);
+    axi_write(REG_TBL_INDEX, 32'(index), 4'hF, response);
+    axi_write(REG_TBL_DATA0, data[31:0], 4'hF, response);
+    axi_write(REG_TBL_DATA1, data[63:32], 4'hF, response);
+    axi_write(REG_TBL_CMD, write ? CMD_WRITE : CMD_READ, 4'hF, response);
     if (response != 2'b00) fail($sformatf("TBL_CMD write got response %0d", response));
 
     // Poll until the command ends
     do begin
-      axi_read_checked(ADDR_TBL_STATUS, status, seen);
+      axi_read_checked(REG_TBL_STATUS, status, seen);
       if (requests > sent_before + 1) fail("more than one request for one command");
       if (seen > request_cycle + ACK_LIMIT + END_SLACK && requests > sent_before) begin
         fail($sformatf("still busy %0d cycles after the request", seen - request_cycle));
@@ -207,22 +217,47 @@ module tb;
 
     // Check the end of the command
     if (delay < 0 && done_cycle <= request_cycle + ACK_LIMIT) begin
-      fail($sformatf("command without an ack ended %0d cycles after the request",
-                     done_cycle - request_cycle));
+      fail($sformatf(
+           "command without an ack ended %0d cycles after the request", done_cycle - request_cycle
+           ));
     end
     if (((status & STATUS_ERROR) != 0) != expect_error) begin
-      fail($sformatf("ERROR is %0d after an ack delay of %0d with error %0d",
-                     (status & STATUS_ERROR) != 0, delay, error));
+      fail($sformatf(
+           "ERROR is %0d after an ack delay of %0d with error %0d",
+           (status & STATUS_ERROR) != 0,
+           delay,
+           error
+           ));
     end
     if (!write && !expect_error) begin
-      axi_read_checked(ADDR_TBL_DATA0, word, seen);
+      axi_read_checked(REG_TBL_DATA0, word, seen);
       if (word !== owner_data[31:0]) fail("TBL_DATA0 differs from the read data");
-      axi_read_checked(ADDR_TBL_DATA1, word, seen);
+      axi_read_checked(REG_TBL_DATA1, word, seen);
       if (word !== owner_data[63:32]) fail("TBL_DATA1 differs from the read data");
     end
-    $display("%s table %0d index %0d, ack delay %0d, error %0d: ended after %0d cycles, status 0x%0x",
-             write ? "write" : "read", table_id, index, delay, error,
-             done_cycle - request_cycle, status);
+    $display(
+        "%s table %0d index %0d, ack delay %0d, error %0d: ended after %0d cycles, status 0x%0x",
+        write ? "write" : "read", table_id, index, delay, error, done_cycle - request_cycle,
+        status);
+  endtask
+
+  task automatic test_ack_timeout();
+    $display("owner never acks");
+    run_command(1'b0, -1, 1'b0);
+    run_command(1'b1, -1, 1'b0);
+
+    $display("owner acks at the last allowed cycle");
+    run_command(1'b0, ACK_LIMIT, 1'b0);
+    run_command(1'b1, ACK_LIMIT, 1'b0);
+    run_command(1'b0, ACK_LIMIT, 1'b1);
+
+    $display("owner acks after random delays");
+    for (int n = 0; n < 20; n++) begin
+      run_command(1'($urandom()), $urandom_range(1, ACK_LIMIT), ($urandom_range(0, 3) == 0));
+    end
+
+    $display("timeout again after normal commands");
+    run_command(1'b1, -1, 1'b0);
   endtask
 
   initial begin
@@ -236,9 +271,11 @@ module tb;
     wdata = '0;
     wstrb = '0;
     araddr = '0;
+    {reject_evt, drop_evt, resync_evt, ecc_single_evt, ecc_double_evt, timeout_valid} = '0;
     init_done = 1'b1;
     owner_delay = -1;
     cycle = 0;
+    $display("test %s seed %0d", test, seed);
 
     // Reset
     i_rst_n = 1'b0;
@@ -248,24 +285,10 @@ module tb;
     repeat (4) @(posedge i_clk);
 
     case (test)
-      "ack_timeout": begin
-        $display("owner never acks");
-        run_command(1'b0, -1, 1'b0);
-        run_command(1'b1, -1, 1'b0);
-
-        $display("owner acks at the last allowed cycle");
-        run_command(1'b0, ACK_LIMIT, 1'b0);
-        run_command(1'b1, ACK_LIMIT, 1'b0);
-        run_command(1'b0, ACK_LIMIT, 1'b1);
-
-        $display("owner acks after random delays");
-        for (int n = 0; n < 20; n++) begin
-          run_command(1'($urandom()), $urandom_range(1, ACK_LIMIT), ($urandom_range(0, 3) == 0));
-        end
-
-        $display("timeout again after normal commands");
-        run_command(1'b1, -1, 1'b0);
-      end
+      "ack_timeout": test_ack_timeout();
+      "access": test_access();
+      "first_cycle": test_first_cycle();
+      "interrupts": test_interrupts();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
