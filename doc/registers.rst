@@ -130,22 +130,34 @@ or no answer from the table within 64 cycles. While ``BUSY`` is 1, writes of
 SLVERR and are ignored, and so does a write of ``TBL_CMD`` with both bits set.
 Writing 0 to ``TBL_CMD`` does nothing.
 
-==== ================= ============ ===== ==========================================
-ID   Table             Entries      Type  Owner
-==== ================= ============ ===== ==========================================
-0x01 ``FLOW``          ``FLOWS``    RW    Ordered release
-0x02 ``QUEUE``         ``QUEUES``   RW    Buffer manager
-0x03 ``QUEUE_STAT``    ``QUEUES``   RO    Buffer manager
-0x04 ``QUEUE_DROP``    ``QUEUES``   RW    Buffer manager
-0x05 ``GROUP_ADM``     ``GROUPS``   RW    Buffer manager
-0x06 ``QUEUE_SCHED``   ``QUEUES``   RW    Scheduler
-0x07 ``GROUP_SCHED``   ``GROUPS``   RW    Scheduler
-0x08 ``PORT``          ``PORTS``    RW    Port pacer
-0x09 ``CALENDAR``      16           RW    Port pacer
-0x0E ``LAYOUT_CAL``    16           RW    Port pacer
-0x0F ``LAYOUT_PORT``   ``PORTS``    RW    Port pacer
-0x11 ``LAYOUT``        1            RW    Port pacer
-==== ================= ============ ===== ==========================================
+==== ================= ============== ===== ==========================================
+ID   Table             Entries        Type  Owner
+==== ================= ============== ===== ==========================================
+0x01 ``FLOW``          ``FLOWS``      RW    Ordered release
+0x02 ``QUEUE``         ``QUEUES``     RW    Buffer manager
+0x03 ``QUEUE_STAT``    ``QUEUES``     RO    Buffer manager
+0x04 ``QUEUE_DROP``    ``QUEUES``     RW    Buffer manager
+0x05 ``GROUP_ADM``     ``GROUPS``     RW    Buffer manager
+0x06 ``QUEUE_SCHED``   ``QUEUES``     RW    Scheduler
+0x07 ``GROUP_SCHED``   ``GROUPS``     RW    Scheduler
+0x08 ``PORT``          ``PORTS``      RW    Port pacer
+0x09 ``CALENDAR``      16             RW    Port pacer
+0x0A ``PORT_SCHED``    ``PORTS``      RW    Scheduler
+0x0B ``QUEUE_SHAPE``   2 ``QUEUES``   RW    Shaper
+0x0C ``GROUP_SHAPE``   2 ``GROUPS``   RW    Shaper
+0x0D ``PORT_SHAPE``    2 ``PORTS``    RW    Shaper
+0x0E ``LAYOUT_CAL``    16             RW    Port pacer
+0x0F ``LAYOUT_PORT``   ``PORTS``      RW    Port pacer
+0x10 ``LAYOUT_GRP``    ``GROUPS``     RW    Scheduler
+0x11 ``LAYOUT``        1              RW    Port pacer
+==== ================= ============== ===== ==========================================
+
+A shaping table holds two entries per node. Entry ``2n`` is the committed
+bucket of node ``n`` and entry ``2n + 1`` its peak bucket.
+
+In this release ``PORT_SCHED``, the three shaping tables and ``LAYOUT_GRP``
+have no owner yet, so every command to them ends with ``ERROR`` after the
+64-cycle time-out.
 
 Table fields
 ------------
@@ -171,33 +183,74 @@ Table           Bits      Field          Type Reset and meaning
 ``GROUP_ADM``   [48:32]   occupancy      RO   Descriptors queued in the group
 ``QUEUE_SCHED`` [2:0]     priority       RW   0 highest to 7, reset 0
 ``QUEUE_SCHED`` [35:16]   quantum        RW   Bytes, 9,216 or more, reset 9,216
-``GROUP_SCHED`` [1:0]     mode           RW   0 SP, 1 DWRR, reset 1
+``GROUP_SCHED`` [1:0]     mode           RW   0 SP, 1 DWRR, 2 shaped, reset 1
 ``GROUP_SCHED`` [11:8]    port           RW   Reset ``g mod PORTS``
+``GROUP_SCHED`` [18:16]   priority       RW   0 highest to 7, reset 0
+``GROUP_SCHED`` [51:32]   quantum        RW   Bytes, 9,216 or more, reset 9,216
 ``PORT``        [15:0]    limit          RW   Credit limit, reset 32
 ``PORT``        [31:16]   sent           RO   Descriptors sent, wrapping
 ``PORT``        [47:32]   consumed       RO   Last count returned by the egress
 ``CALENDAR``    [3:0]     port           RW   Port of the slot, reset the slot number
+``PORT_SCHED``  [1:0]     mode           RW   0 SP, 1 DWRR, 2 shaped, reset 1
+``*_SHAPE``     [32:0]    rate           RW   Bytes per cycle with 26 fraction bits,
+                                              0 turns the bucket off, reset 0
+``*_SHAPE``     [63:40]   burst          RW   Bytes, reset 0
 ``LAYOUT_CAL``  [3:0]     port           RW   Shadow ``CALENDAR`` slot
 ``LAYOUT_PORT`` [15:0]    limit          RW   Shadow ``PORT`` limit
+``LAYOUT_GRP``  [3:0]     port           RW   Shadow ``GROUP_SCHED`` port
 ``LAYOUT``      [0]       start / busy   RW   Write 1 to start a switch; reads 1 while
                                               it runs
 ``LAYOUT``      [63:32]   switches       RO   Switches completed, wrapping
 =============== ========= ============== ==== ===========================================
 
+A shaping rate of 400 Gb/s at 450 MHz is 7,456,540,444 and 1 Gb/s is
+18,641,351. The lowest rate that is not 0 is 18,641 (1 Mb/s), and a bucket
+that is on needs a burst of 9,216 bytes or more.
+
 The owners refuse these writes with ``ERROR`` and change nothing:
 
-* ``QUEUE`` with a new group while the queue's length is not 0.
-* ``QUEUE_SCHED`` with a quantum below 9,216, or a new priority while the queue
-  has backlog.
-* ``GROUP_SCHED`` with mode 2 or 3, or a new mode or port while any queue of the
-  group has backlog.
-* ``FLOW`` with a new mode while ``pending`` is 1.
-* ``CALENDAR``, ``PORT`` with a new limit, ``LAYOUT_CAL``, ``LAYOUT_PORT``, and
-  ``LAYOUT`` with bit 0 set, while a layout switch is busy.
+* ``QUEUE`` with a group at or beyond ``GROUPS``.
+* ``QUEUE_SCHED`` with a quantum below 9,216, or with a new priority while a
+  walk of another parent runs.
+* ``GROUP_SCHED`` with mode 3, with a port at or beyond ``PORTS``, with a
+  quantum below 9,216, with a change that needs a walk while another walk
+  runs, or with a new port while a layout switch is busy.
+* ``PORT_SCHED`` with mode 3, or with a new mode while another walk runs.
+* ``QUEUE_SHAPE``, ``GROUP_SHAPE`` and ``PORT_SHAPE`` with a rate that is not
+  0 and below 18,641, or with a rate that is not 0 and a burst below 9,216.
+* ``FLOW`` with a new mode while ``pending`` is 1 or the flow has timed-out
+  tickets remembered.
+* ``CALENDAR``, ``PORT`` with a new limit, the layout tables, and ``LAYOUT``
+  with bit 0 set, while a layout switch is busy.
+
+A walk moves the listed children of one parent to their new class or parent.
+Only one runs at a time, so you retry a refused write. A ``QUEUE`` write may
+move a queue that holds descriptors to another group, and its length moves
+with it.
 
 A ``PORT`` write changes the limit for new offers. Descriptors already picked
 for the port are still sent, so a lowered limit can be exceeded by those picks.
 A ``CALENDAR`` write applies to the next offer. A slot that names a port at or
-above ``PORTS`` is never offered. A ``CALENDAR`` or ``PORT`` write outside a
-layout switch also writes the shadow entry, so you write into ``LAYOUT_CAL``
-and ``LAYOUT_PORT`` only what the next switch changes.
+above ``PORTS`` is never offered. A ``CALENDAR``, ``PORT`` or
+``GROUP_SCHED.port`` write outside a layout switch also writes the shadow
+entry, so you write into ``LAYOUT_CAL``, ``LAYOUT_PORT`` and ``LAYOUT_GRP``
+only what the next switch changes.
+
+Cost to the datapath
+--------------------
+
+A table command takes one slot of its owner's memory, so the datapath loses
+at most one cycle for it. The top-level test ``table_traffic`` runs the same
+scripted traffic at one enqueue and one dequeue per cycle twice from reset,
+once with back-to-back table commands to every owner and once without, and
+counts what the commands cost.
+
+======================================= ============ =====================
+Result                                  Target       Measured
+======================================= ============ =====================
+Enqueues lost per table command         at most 1    0.53
+Dequeues lost per table command         at most 1    0.33
+======================================= ============ =====================
+
+The figures are from ``top table_traffic`` with seed 1 (116 commands in a
+window of 4,000 cycles).

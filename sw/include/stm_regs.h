@@ -113,8 +113,13 @@
 #define STM_TBL_GROUP_SCHED          0x07u
 #define STM_TBL_PORT                 0x08u
 #define STM_TBL_CALENDAR             0x09u
+#define STM_TBL_PORT_SCHED           0x0Au
+#define STM_TBL_QUEUE_SHAPE          0x0Bu
+#define STM_TBL_GROUP_SHAPE          0x0Cu
+#define STM_TBL_PORT_SHAPE           0x0Du
 #define STM_TBL_LAYOUT_CAL           0x0Eu
 #define STM_TBL_LAYOUT_PORT          0x0Fu
+#define STM_TBL_LAYOUT_GRP           0x10u
 #define STM_TBL_LAYOUT               0x11u
 
 /* Table fields as bit offsets and masks in the 64-bit word {TBL_DATA1, TBL_DATA0} */
@@ -158,8 +163,29 @@
 #define STM_GROUP_SCHED_MODE_MASK    0x3ull
 #define STM_GROUP_SCHED_PORT_SHIFT   8u
 #define STM_GROUP_SCHED_PORT_MASK    0xFull
+#define STM_GROUP_SCHED_PRIORITY_SHIFT 16u
+#define STM_GROUP_SCHED_PRIORITY_MASK  0x7ull
+#define STM_GROUP_SCHED_QUANTUM_SHIFT  32u
+#define STM_GROUP_SCHED_QUANTUM_MASK   0xFFFFFull
 #define STM_GROUP_MODE_SP            0u
 #define STM_GROUP_MODE_DWRR          1u
+#define STM_GROUP_MODE_SHAPED        2u
+#define STM_QUANTUM_MIN              9216u
+
+/* PORT_SCHED; the modes are those of GROUP_SCHED */
+#define STM_PORT_SCHED_MODE_SHIFT    0u
+#define STM_PORT_SCHED_MODE_MASK     0x3ull
+
+/* QUEUE_SHAPE, GROUP_SHAPE and PORT_SHAPE: entry 2n + bucket of node n */
+#define STM_SHAPE_COMMITTED          0u
+#define STM_SHAPE_PEAK               1u
+#define STM_SHAPE_RATE_SHIFT         0u
+#define STM_SHAPE_RATE_MASK          0x1FFFFFFFFull
+#define STM_SHAPE_RATE_FRACTION_BITS 26u
+#define STM_SHAPE_RATE_MIN           18641u
+#define STM_SHAPE_BURST_SHIFT        40u
+#define STM_SHAPE_BURST_MASK         0xFFFFFFull
+#define STM_SHAPE_BURST_MIN          9216u
 
 #define STM_PORT_LIMIT_SHIFT         0u
 #define STM_PORT_LIMIT_MASK          0xFFFFull
@@ -177,6 +203,8 @@
 #define STM_LAYOUT_CAL_PORT_MASK     0xFull
 #define STM_LAYOUT_PORT_LIMIT_SHIFT  0u
 #define STM_LAYOUT_PORT_LIMIT_MASK   0xFFFFull
+#define STM_LAYOUT_GRP_PORT_SHIFT    0u
+#define STM_LAYOUT_GRP_PORT_MASK     0xFull
 #define STM_LAYOUT_START             0x1ull
 #define STM_LAYOUT_BUSY              0x1ull
 #define STM_LAYOUT_SWITCHES_SHIFT    32u
