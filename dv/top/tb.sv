@@ -294,6 +294,7 @@ module tb;
   `include "tb_axil.svh"
   `include "tb_tests.svh"
   `include "tb_layout.svh"
+  `include "tb_regs.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection and watchdog
@@ -383,5 +384,10 @@ module tb;
   `TOP_TEST(layout_busy)
   `TOP_TEST(layout_switch)
   `TOP_TEST(layout_reset)
+  `TOP_TEST(table_traffic)
+  `TOP_TEST(first_access)
+  `TOP_TEST(soft_reset_access)
+  `TOP_TEST(irq_resync)
+  `TOP_TEST(irq_errmon)
 
 endmodule

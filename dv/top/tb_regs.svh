@@ -1,0 +1,426 @@
+  // ---------------------------------------------------------------------------
+  // Register tests at the top level
+
+  // Error monitor registers and interrupt bits, from the interface specification
+  localparam logic [15:0] ADDR_FLUSH = 16'h0080;
+  localparam logic [15:0] ADDR_FLUSH_COUNT = 16'h0084;
+  localparam logic [15:0] ADDR_STUCK_LOG = 16'h0090;
+  localparam int IRQ_BIT_QUARANTINE = 7;
+  localparam int IRQ_BIT_AUDIT = 8;
+  localparam int IRQ_BIT_STUCK = 9;
+  localparam int IRQ_BIT_FLUSH_DONE = 10;
+  localparam int IRQ_BITS_ALL = 11;
+
+  // Traffic of the table access measurement
+  localparam int TRAFFIC_FLOWS = 256;
+  localparam int TRAFFIC_FILL_END = 16000;
+  localparam int TRAFFIC_LEAD = 500;
+  localparam int TRAFFIC_WINDOW = 4000;
+
+  // ---------------------------------------------------------------------------
+  // Table accesses under full traffic
+
+  int traffic_flow_list[$];
+  int traffic_fill_queues[$];
+  int traffic_queues_after[$];
+  int traffic_lengths[$];
+
+  // Draw the traffic once, so both runs replay exactly the same script
+  task automatic draw_traffic();
+    traffic_flow_list.delete();
+    traffic_fill_queues.delete();
+    traffic_queues_after.delete();
+    traffic_lengths.delete();
+    for (int index = 0; index < TRAFFIC_FLOWS; index++) begin
+      traffic_flow_list.push_back(random_flow_not_in(traffic_flow_list));
+    end
+    for (int queue = 0; queue < QUEUES; queue++) begin
+      traffic_fill_queues.push_back(queue);
+      traffic_fill_queues.push_back(queue);
+    end
+    traffic_fill_queues.shuffle();
+    repeat (TRAFFIC_LEAD + TRAFFIC_WINDOW + 2000) begin
+      traffic_queues_after.push_back($urandom_range(QUEUES - 1, 0));
+    end
+    repeat (traffic_fill_queues.size() + traffic_queues_after.size()) begin
+      traffic_lengths.push_back($urandom_range(LEN_MAX, LEN_MIN));
+    end
+  endtask
+
+  // Queue tickets for the scripted flows, one per cycle, with scripted descriptors
+  task automatic script_tickets(input int queues[$], input int first);
+    foreach (queues[index]) begin
+      parser_script.push_back(traffic_flow_list[(first + index) % TRAFFIC_FLOWS]);
+      desc_script_queue.push_back(queues[index]);
+      desc_script_len.push_back(traffic_lengths[first + index]);
+    end
+  endtask
+
+  // One table access that changes nothing, mirrored in the model, chosen in turn
+  task automatic neutral_access(input int turn);
+    int queue = $urandom_range(QUEUES - 1, 0);
+    int group = $urandom_range(GROUPS - 1, 0);
+    int port = $urandom_range(PORTS - 1, 0);
+    int flow = traffic_flow_list[$urandom_range(TRAFFIC_FLOWS - 1, 0)];
+    logic [63:0] data;
+    bit error;
+    case (turn % 12)
+      0: table_read(TBL_FLOW, flow, data);
+      1: table_read(TBL_QUEUE, queue, data);
+      2: begin
+        logic [63:0] word = buf_model.table_read(TBL_QUEUE, queue);
+        if (!buf_model.table_write(TBL_QUEUE, queue, word)) fail("the model refuses a QUEUE rewrite");
+        table_write(TBL_QUEUE, queue, word, 1'b0, "QUEUE rewrite under traffic");
+      end
+      3: table_read(TBL_QUEUE_STAT, queue, data);
+      4: table_read(TBL_QUEUE_DROP, queue, data);
+      5: table_read(TBL_GROUP_ADM, group, data);
+      6: table_read(TBL_QUEUE_SCHED, queue, data);
+      7: begin
+        table_write(TBL_QUEUE_SCHED, queue, pack_queue_sched(3'd0, QUANTUM_W'(QUANTUM_MIN)), 1'b0,
+                    "QUEUE_SCHED rewrite under traffic");
+      end
+      8: table_read(TBL_GROUP_SCHED, group, data);
+      9: begin
+        table_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_DWRR), group_port[group]), 1'b0,
+                    "GROUP_SCHED rewrite under traffic");
+      end
+      10: table_write(TBL_PORT, port, pack_port(16'd32, '0, '0), 1'b0, "PORT rewrite under traffic");
+      default: table_read(TBL_CALENDAR, port, data);
+    endcase
+  endtask
+
+  // Run the scripted traffic from reset and count enqueues and dequeues in the window
+  task automatic traffic_run(input bit with_accesses, output longint enqueues, output longint dequeues,
+                             output int accesses);
+    longint window_start;
+    longint window_end;
+    longint start_releases;
+    longint start_sends;
+    start_block();
+    traffic_defaults();
+    axil_delay_max = 0;
+    engine_turn = 0;
+    return_turn = 0;
+    latency_fixed = 30;
+    engine_by_flow = 1'b1;
+    accesses = 0;
+
+    // Fill every queue with the ports held, then open them at a fixed cycle
+    hold_ports();
+    script_tickets(traffic_fill_queues, 0);
+    wait_completions_done();
+    if (cycle > reset_end_cycle + TRAFFIC_FILL_END) begin
+      fail($sformatf("fill ended %0d cycles after reset, later than planned", cycle - reset_end_cycle));
+    end
+    while (cycle < reset_end_cycle + TRAFFIC_FILL_END) @(posedge clk);
+    open_ports(32);
+    script_tickets(traffic_queues_after, traffic_fill_queues.size());
+    window_start = cycle + TRAFFIC_LEAD;
+    window_end = window_start + TRAFFIC_WINDOW;
+    while (cycle < window_start) @(posedge clk);
+    start_releases = releases_seen;
+    start_sends = sends_seen;
+
+    // Access tables back to back through the window, leaving room for the last one
+    if (with_accesses) begin
+      axil_delay_max = 2;
+      while (cycle < window_end - 80) begin
+        neutral_access(accesses);
+        accesses++;
+      end
+      axil_delay_max = 0;
+    end
+    while (cycle < window_end) @(posedge clk);
+    enqueues = releases_seen - start_releases;
+    dequeues = sends_seen - start_sends;
+    note($sformatf("%s: %0d enqueues and %0d dequeues in %0d cycles, %0d table accesses",
+                   with_accesses ? "with accesses" : "without accesses", enqueues, dequeues,
+                   TRAFFIC_WINDOW, accesses));
+    parser_script.delete();
+    desc_script_queue.delete();
+    desc_script_len.delete();
+  endtask
+
+  // A table access costs the datapath at most one cycle
+  task automatic test_table_traffic();
+    longint base_enqueues;
+    longint base_dequeues;
+    longint enqueues;
+    longint dequeues;
+    int unused;
+    int accesses;
+    real lost_enqueues;
+    real lost_dequeues;
+    draw_traffic();
+
+    note("scripted traffic without table accesses");
+    traffic_run(1'b0, base_enqueues, base_dequeues, unused);
+    if (real'(base_enqueues) < 0.95 * TRAFFIC_WINDOW || real'(base_dequeues) < 0.95 * TRAFFIC_WINDOW) begin
+      fail($sformatf("the traffic is not full: %0d enqueues and %0d dequeues in %0d cycles", base_enqueues,
+                     base_dequeues, TRAFFIC_WINDOW));
+    end
+    drain("traffic without accesses");
+
+    note("the same traffic with table accesses");
+    traffic_run(1'b1, enqueues, dequeues, accesses);
+    if (accesses < 50) fail($sformatf("only %0d table accesses in the window", accesses));
+    lost_enqueues = real'(base_enqueues - enqueues) / real'(accesses);
+    lost_dequeues = real'(base_dequeues - dequeues) / real'(accesses);
+    measure("table_access_enqueues_lost_per_access", lost_enqueues);
+    measure("table_access_dequeues_lost_per_access", lost_dequeues);
+    if (base_enqueues - enqueues > accesses) begin
+      fail($sformatf("%0d table accesses cost %0d enqueues", accesses, base_enqueues - enqueues));
+    end
+    if (base_dequeues - dequeues > accesses) begin
+      fail($sformatf("%0d table accesses cost %0d dequeues", accesses, base_dequeues - dequeues));
+    end
+    drain("traffic with accesses");
+    check_counters();
+    check_pool();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Access in the first cycle after a reset
+
+  // Present a write and a read with the valids already high, and give the cycle they are taken
+  task automatic present_access(input logic [15:0] write_address, input logic [31:0] data,
+                                input logic [15:0] read_address);
+    axil_awvalid <= 1'b1;
+    axil_awaddr  <= write_address;
+    axil_wvalid  <= 1'b1;
+    axil_wdata   <= data;
+    axil_wstrb   <= 4'hF;
+    axil_arvalid <= 1'b1;
+    axil_araddr  <= read_address;
+    axil_bready  <= 1'b1;
+    axil_rready  <= 1'b1;
+  endtask
+
+  // Drop each valid once it is taken, and wait for both replies
+  task automatic finish_access(output logic [1:0] write_resp, output logic [31:0] read_data,
+                               output logic [1:0] read_resp);
+    bit write_done = 1'b0;
+    bit read_done = 1'b0;
+    longint start = cycle;
+    while (!write_done || !read_done) begin
+      @(posedge clk);
+      if (axil_awvalid && axil_awready) axil_awvalid <= 1'b0;
+      if (axil_wvalid && axil_wready) axil_wvalid <= 1'b0;
+      if (axil_arvalid && axil_arready) axil_arvalid <= 1'b0;
+      if (axil_bvalid && axil_bready) begin
+        write_resp = axil_bresp;
+        write_done = 1'b1;
+        axil_bready <= 1'b0;
+      end
+      if (axil_rvalid && axil_rready) begin
+        read_data = axil_rdata;
+        read_resp = axil_rresp;
+        read_done = 1'b1;
+        axil_rready <= 1'b0;
+      end
+      if (cycle - start > 100) begin
+        fail("no reply to the access after reset");
+        return;
+      end
+    end
+  endtask
+
+  task automatic test_first_access();
+    logic [1:0] write_resp;
+    logic [31:0] read_data;
+    logic [1:0] read_resp;
+    logic [31:0] status;
+    start_block();
+    traffic_defaults();
+    pick_flows(16);
+    run_tickets(600);
+    parser_on = 1'b1;
+
+    for (int round = 0; round < 3; round++) begin
+      logic [31:0] timeout_value = 32'h100 << round;
+      logic [15:0] read_address = (round == 0) ? REG_ID : (round == 1) ? REG_STATUS : REG_TIMEOUT;
+      logic [31:0] expected = (round == 0) ? ID_VALUE : (round == 1) ? 32'h0 : reg_reset(REG_TIMEOUT, DESCRIPTORS);
+      note($sformatf("hard reset in mid-traffic, round %0d", round));
+      rst_n <= 1'b0;
+      wait_cycles(3);
+      parser_on = 1'b0;
+      reset_models();
+
+      // Raise the valids in reset, and expect the transfers in the first cycle after it
+      present_access(REG_TIMEOUT, timeout_value, read_address);
+      wait_cycles(2);
+      rst_n <= 1'b1;
+      reset_end_cycle = cycle + 1;
+      finish_access(write_resp, read_data, read_resp);
+      if (aw_taken_at != reset_end_cycle || w_taken_at != reset_end_cycle || ar_taken_at != reset_end_cycle) begin
+        fail($sformatf("accesses taken %0d, %0d and %0d cycles after reset ended, expected 0",
+                       aw_taken_at - reset_end_cycle, w_taken_at - reset_end_cycle,
+                       ar_taken_at - reset_end_cycle));
+      end
+      if (write_resp !== RESP_OKAY) fail($sformatf("TIMEOUT write after reset got response %0d", write_resp));
+      if (read_resp !== RESP_OKAY || read_data !== expected) begin
+        fail($sformatf("read of 0x%04h in the first cycle after reset got %h response %0d, expected %h",
+                       read_address, read_data, read_resp, expected));
+      end
+      reg_expect(REG_TIMEOUT, timeout_value, "TIMEOUT written in the first cycle after reset");
+      reg_write(REG_TIMEOUT, reg_reset(REG_TIMEOUT, DESCRIPTORS));
+      wait_init();
+      reg_read(REG_IRQ_STATUS, status);
+      if (!status[IRQ_INIT_DONE]) fail("IRQ_STATUS.INIT_DONE not set after the sweep");
+      run_tickets(400);
+      parser_on = 1'b1;
+    end
+    parser_on = 1'b0;
+    drain("after the resets");
+    check_counters();
+  endtask
+
+  // Access in the first cycle after a soft reset ends, with a table command waiting for it
+  task automatic test_soft_reset_access();
+    logic [1:0] write_resp;
+    logic [31:0] read_data;
+    logic [1:0] read_resp;
+    logic [31:0] status;
+    logic [31:0] data;
+    longint ready_cycle;
+    start_block();
+    traffic_defaults();
+    pick_flows(16);
+    run_tickets(600);
+    drain("before the soft reset");
+
+    note("soft reset");
+    reg_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    reg_write(REG_CTRL, 32'h1);
+    reg_expect(REG_CTRL, 32'h1, "CTRL.SOFT_RESET while the sweep runs");
+    reg_expect(REG_STATUS, 32'h0, "STATUS while the sweep runs");
+    if (dut.datapath_ready) fail("the datapath is ready right after a soft reset");
+
+    // A table command waits until the sweep has ended
+    reg_write(REG_TBL_ID, 32'(TBL_PORT));
+    reg_write(REG_TBL_INDEX, 32'd1);
+    reg_write(REG_TBL_CMD, 32'h1);
+    reg_read(REG_TBL_STATUS, status);
+    if (!status[0]) fail("table command during the soft reset is not busy");
+
+    // Present a write and a read in the first cycle with the datapath ready again
+    ready_cycle = cycle;
+    do begin
+      @(negedge clk);
+      if (cycle - ready_cycle > SWEEP_LIMIT + 100) begin
+        fail("the soft reset sweep does not end");
+        break;
+      end
+    end while (!dut.datapath_ready);
+    present_access(REG_TIMEOUT, 32'h0000_0900, REG_STATUS);
+    ready_cycle = cycle;
+    finish_access(write_resp, read_data, read_resp);
+    if (aw_taken_at != ready_cycle || ar_taken_at != ready_cycle) begin
+      fail($sformatf("accesses taken %0d and %0d cycles after the soft reset ended", aw_taken_at - ready_cycle,
+                     ar_taken_at - ready_cycle));
+    end
+    if (read_data !== 32'h1) fail($sformatf("STATUS reads %h in the first cycle after the soft reset", read_data));
+    reg_expect(REG_TIMEOUT, 32'h0000_0900, "TIMEOUT written in the first cycle after the soft reset");
+    reg_expect(REG_CTRL, 32'h0, "CTRL.SOFT_RESET after the sweep");
+    reg_read(REG_IRQ_STATUS, status);
+    if (!status[IRQ_INIT_DONE]) fail("IRQ_STATUS.INIT_DONE not set after the soft reset");
+    table_wait(status);
+    if (status[1]) fail("table command issued during the soft reset ended with ERROR");
+    reg_read(REG_TBL_DATA0, data);
+    if (data[15:0] !== 16'd32) fail($sformatf("PORT 1 limit reads %0d after the soft reset", data[15:0]));
+    reg_write(REG_TIMEOUT, reg_reset(REG_TIMEOUT, DESCRIPTORS));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Interrupt sources at the top level
+
+  // Raise, mask, unmask and clear one bit, with the others cleared
+  task automatic irq_cycle(input int source, input string name);
+    logic [31:0] status;
+    logic [31:0] bit_mask = 32'(1) << source;
+    reg_read(REG_IRQ_STATUS, status);
+    if (!status[source]) begin
+      fail($sformatf("IRQ_STATUS.%s not set by its event", name));
+      return;
+    end
+    reg_write(REG_IRQ_STATUS, ~bit_mask);
+    reg_write(REG_IRQ_ENABLE, ~bit_mask);
+    wait_cycles(2);
+    if (irq) fail($sformatf("o_irq high with only %s set and masked", name));
+    reg_write(REG_IRQ_ENABLE, bit_mask);
+    wait_cycles(2);
+    if (!irq) fail($sformatf("o_irq low with %s set and enabled", name));
+    reg_write(REG_IRQ_STATUS, bit_mask);
+    reg_read(REG_IRQ_STATUS, status);
+    if (status[source]) fail($sformatf("IRQ_STATUS.%s not cleared by a write of 1", name));
+    wait_cycles(2);
+    if (irq) fail($sformatf("o_irq high after %s was cleared", name));
+    reg_write(REG_IRQ_ENABLE, 32'h0);
+    note($sformatf("%s raised, masked and cleared", name));
+  endtask
+
+  // A lost credit return leads to a sync request and sets RESYNC
+  task automatic test_irq_resync();
+    logic [31:0] status;
+    start_block();
+    traffic_defaults();
+    reg_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    reg_expect(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after clearing every bit");
+    resync_interval = 32'd200;
+    resync_changed_at = cycle;
+    reg_write(REG_RESYNC_INTERVAL, resync_interval);
+    pick_flows(8);
+    traffic_queues.push_back(5);
+    lost_percent = 100;
+    run_tickets(40);
+    `WAIT_FOR(syncs_seen != 0, 5000, "a sync request")
+    lost_percent = 0;
+    `WAIT_FOR(egress_settled(), 5000, "credit returns to settle")
+    wait_cycles(8);
+    irq_cycle(IRQ_RESYNC, "RESYNC");
+    reg_expect(REG_CNT_RESYNCS, 32'(syncs_seen), "CNT_RESYNCS");
+    drain("resync");
+    check_counters();
+  endtask
+
+  // The error monitor's sources that can be raised without a fault: flush done and stuck queue
+  task automatic test_irq_errmon();
+    logic [31:0] status;
+    logic [31:0] data;
+    logic [1:0] resp;
+    start_block();
+    traffic_defaults();
+    reg_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    note("FLUSH_DONE from a flush of an empty queue");
+    axil_write(ADDR_FLUSH, 32'h8000_0000 | 32'd17, 4'hF, resp);
+    if (resp !== RESP_OKAY) fail($sformatf("FLUSH write got response %0d", resp));
+    wait_cycles(80);
+    reg_read(ADDR_FLUSH, data);
+    if (data !== 32'd17) fail($sformatf("FLUSH reads %h after the flush of an empty queue", data));
+    reg_read(ADDR_FLUSH_COUNT, data);
+    if (data !== 32'd0) fail($sformatf("FLUSH_COUNT reads %0d after the flush of an empty queue", data));
+    irq_cycle(IRQ_BIT_FLUSH_DONE, "FLUSH_DONE");
+
+    note("STUCK from a backlogged queue behind a held port");
+    hold_ports();
+    pick_flows(4);
+    traffic_queues.push_back(33);
+    run_tickets(4);
+    wait_completions_done();
+    reg_write(REG_WATCHDOG_INTERVAL, 32'd256);
+    wait_cycles(256 + QUEUES + 64);
+    irq_cycle(IRQ_BIT_STUCK, "STUCK");
+    reg_read(ADDR_STUCK_LOG, data);
+    if (data !== (32'h8000_0000 | 32'd33)) fail($sformatf("STUCK_LOG reads %h, expected queue 33", data));
+    reg_write(REG_WATCHDOG_INTERVAL, reg_reset(REG_WATCHDOG_INTERVAL, DESCRIPTORS));
+    open_ports(32);
+
+    note("reserved bits above the error monitor's stay 0");
+    reg_write(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
+    reg_expect(REG_IRQ_ENABLE, 32'((1 << IRQ_BITS_ALL) - 1), "IRQ_ENABLE with every bit written");
+    reg_write(REG_IRQ_ENABLE, 32'h0);
+    drain("error monitor interrupts");
+    check_counters();
+  endtask
