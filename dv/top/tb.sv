@@ -386,8 +386,11 @@ module tb;
   `TOP_TEST(layout_reset)
   `TOP_TEST(table_traffic)
   `TOP_TEST(first_access)
-  `TOP_TEST(soft_reset_access)
+  `TOP_TEST(soft_access)
   `TOP_TEST(irq_resync)
   `TOP_TEST(irq_errmon)
+  `TOP_TEST(irq_ecc)
+  `TOP_TEST(header_fields)
+  `TOP_TEST(header_unowned)
 
 endmodule

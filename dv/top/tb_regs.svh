@@ -277,7 +277,7 @@
   endtask
 
   // Access in the first cycle after a soft reset ends, with a table command waiting for it
-  task automatic test_soft_reset_access();
+  task automatic test_soft_access();
     logic [1:0] write_resp;
     logic [31:0] read_data;
     logic [1:0] read_resp;
@@ -423,4 +423,214 @@
     reg_write(REG_IRQ_ENABLE, 32'h0);
     drain("error monitor interrupts");
     check_counters();
+  endtask
+
+  // Flip the given code bits in every word of the descriptor memory
+  task automatic flip_descriptor_bits(input int bits[$]);
+`ifndef STM_RAM_MACROS
+    for (int address = 0; address < DESCRIPTORS; address++) begin
+      foreach (bits[index]) dut.u_bufmgr.u_store.u_desc.flip_bit(address, bits[index]);
+    end
+`else
+    fail("the RAM macro mapping has no bit flip");
+`endif
+  endtask
+
+  // Queue a few descriptors behind held ports, corrupt them, then let them go
+  task automatic send_corrupted(input int count, input int bits[$]);
+    longint sent_before = sends_seen;
+    hold_ports();
+    run_tickets(count);
+    wait_completions_done();
+    flip_descriptor_bits(bits);
+    open_ports(32);
+    `WAIT_FOR(sends_seen >= sent_before + count || buf_model.queued == 0, 5000, "the corrupted descriptors")
+    wait_cycles(20);
+  endtask
+
+  // ECC_SINGLE and ECC_DOUBLE from bit flips in the descriptor memory
+  task automatic test_irq_ecc();
+    logic [31:0] count;
+    start_block();
+    traffic_defaults();
+    pick_flows(4);
+    traffic_queues.push_back(5);
+    reg_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    // Code bit 0 is the overall parity, so flipping it alone is a single-bit error
+    note("single-bit errors in eight queued descriptors");
+    send_corrupted(8, '{0});
+    irq_cycle(IRQ_ECC_SINGLE, "ECC_SINGLE");
+    reg_read(REG_CNT_ECC_SINGLE, count);
+    // A head descriptor read before the flip is not read again, so fewer than eight may count
+    if (count < 1 || count > 8) fail($sformatf("CNT_ECC_SINGLE reads %0d after up to eight corrected reads", count));
+    note($sformatf("CNT_ECC_SINGLE reads %0d", count));
+    reg_expect(REG_CNT_ECC_DOUBLE, 32'h0, "CNT_ECC_DOUBLE after single-bit errors");
+    drain("single-bit errors");
+
+    // Code bits 1 and 2 are check bits, so the data bits stay intact
+    note("a double-bit error in one queued descriptor");
+    send_corrupted(1, '{1, 2});
+    irq_cycle(IRQ_ECC_DOUBLE, "ECC_DOUBLE");
+    reg_read(REG_CNT_ECC_DOUBLE, count);
+    if (count < 1) fail("CNT_ECC_DOUBLE reads 0 after a double-bit error");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Table fields through the register header
+
+  import "DPI-C" function int hdr_count();
+  import "DPI-C" function string hdr_name(input int index);
+  import "DPI-C" function longint hdr_value(input int index);
+
+  longint header_entry[string];
+
+  function automatic longint hdr(input string name);
+    if (header_entry.num() == 0) begin
+      for (int index = 0; index < hdr_count(); index++) header_entry[hdr_name(index)] = hdr_value(index);
+    end
+    if (!header_entry.exists(name)) begin
+      fail($sformatf("the register header lacks %s", name));
+      return 0;
+    end
+    return header_entry[name];
+  endfunction
+
+  // Place a value into a field of a table word, at the header's position
+  function automatic logic [63:0] field_put(input string field, input longint value);
+    return (64'(value) & 64'(hdr({field, "_MASK"}))) << hdr({field, "_SHIFT"});
+  endfunction
+
+  function automatic longint field_get(input logic [63:0] word, input string field);
+    return longint'((word >> hdr({field, "_SHIFT"})) & 64'(hdr({field, "_MASK"})));
+  endfunction
+
+  function automatic logic [7:0] table_of(input string name);
+    return 8'(hdr({"STM_TBL_", name}));
+  endfunction
+
+  // Read one entry and compare the named fields with their expected values
+  task automatic fields_expect(input string table_name, input int index, input string fields[$],
+                               input longint expected[$]);
+    logic [63:0] word;
+    table_read(table_of(table_name), index, word);
+    foreach (fields[position]) begin
+      if (field_get(word, fields[position]) != expected[position])
+        fail($sformatf("%s entry %0d: %s reads %0d, expected %0d (word %h)", table_name, index, fields[position],
+                       field_get(word, fields[position]), expected[position], word));
+    end
+  endtask
+
+  // Every field of the landed tables, placed and read at the header's positions
+  task automatic test_header_fields();
+    logic [63:0] word;
+    ref_flow state;
+    int flow = 100;
+    int queue = 200;
+    int group = 13;
+    start_block();
+    traffic_defaults();
+
+    note("FLOW after five tickets and a mode write");
+    repeat (5) parser_script.push_back(flow);
+    wait_completions_done();
+    void'(model_settle());
+    state = order_model.get(flow);
+    fields_expect("FLOW", flow, '{"STM_FLOW_MODE", "STM_FLOW_PENDING", "STM_FLOW_NEXT_TICKET", "STM_FLOW_NOW_SERVING"},
+                  '{0, 0, longint'(state.next_ticket), longint'(state.serving)});
+    if (!order_model.write_mode(flow, MODE_UNORDERED)) fail("the model refuses the mode write");
+    table_write(table_of("FLOW"), flow, field_put("STM_FLOW_MODE", 1), 1'b0, "FLOW mode");
+    state = order_model.get(flow);
+    fields_expect("FLOW", flow, '{"STM_FLOW_MODE", "STM_FLOW_NEXT_TICKET", "STM_FLOW_BOUNDARY"},
+                  '{1, longint'(state.next_ticket), longint'(state.boundary)});
+
+    note("QUEUE, QUEUE_STAT, GROUP_ADM and QUEUE_DROP");
+    word = field_put("STM_QUEUE_ENABLE", 1) | field_put("STM_QUEUE_GROUP", group) |
+        field_put("STM_QUEUE_MAXIMUM", 1000) | field_put("STM_QUEUE_RESERVED", 7);
+    if (!buf_model.table_write(TBL_QUEUE, queue, word)) fail("the model refuses the QUEUE write");
+    table_write(table_of("QUEUE"), queue, word, 1'b0, "QUEUE");
+    fields_expect("QUEUE", queue, '{"STM_QUEUE_ENABLE", "STM_QUEUE_GROUP", "STM_QUEUE_MAXIMUM", "STM_QUEUE_RESERVED"},
+                  '{1, group, 1000, 7});
+    hold_ports();
+    pick_flows(2);
+    traffic_queues.push_back(queue);
+    run_tickets(3);
+    wait_completions_done();
+    fields_expect("QUEUE_STAT", queue, '{"STM_QUEUE_STAT_LENGTH"}, '{longint'(buf_model.length[queue])});
+    word = field_put("STM_GROUP_ADM_MAXIMUM", 5000);
+    if (!buf_model.table_write(TBL_GROUP_ADM, group, word)) fail("the model refuses the GROUP_ADM write");
+    table_write(table_of("GROUP_ADM"), group, word, 1'b0, "GROUP_ADM");
+    fields_expect("GROUP_ADM", group, '{"STM_GROUP_ADM_MAXIMUM", "STM_GROUP_ADM_OCCUPANCY"},
+                  '{5000, longint'(buf_model.occupancy[group])});
+    word = field_put("STM_QUEUE_DROP_COUNT", 32'hDEAD_0123);
+    if (!buf_model.table_write(TBL_QUEUE_DROP, queue + 1, word)) fail("the model refuses the QUEUE_DROP write");
+    table_write(table_of("QUEUE_DROP"), queue + 1, word, 1'b0, "QUEUE_DROP");
+    fields_expect("QUEUE_DROP", queue + 1, '{"STM_QUEUE_DROP_COUNT"}, '{32'hDEAD_0123});
+
+    note("QUEUE_SCHED and GROUP_SCHED");
+    table_write(table_of("QUEUE_SCHED"), 300, field_put("STM_QUEUE_SCHED_PRIORITY", 5) |
+                field_put("STM_QUEUE_SCHED_QUANTUM", 10000), 1'b0, "QUEUE_SCHED");
+    fields_expect("QUEUE_SCHED", 300, '{"STM_QUEUE_SCHED_PRIORITY", "STM_QUEUE_SCHED_QUANTUM"}, '{5, 10000});
+    table_write(table_of("QUEUE_SCHED"), 300, field_put("STM_QUEUE_SCHED_QUANTUM", hdr("STM_QUANTUM_MIN") - 1), 1'b1,
+                "QUEUE_SCHED below the least quantum");
+    table_write(table_of("GROUP_SCHED"), 40, field_put("STM_GROUP_SCHED_MODE", hdr("STM_GROUP_MODE_SP")) |
+                field_put("STM_GROUP_SCHED_PORT", 7), 1'b0, "GROUP_SCHED");
+    group_port[40] = PORT_W'(7);
+    fields_expect("GROUP_SCHED", 40, '{"STM_GROUP_SCHED_MODE", "STM_GROUP_SCHED_PORT"}, '{hdr("STM_GROUP_MODE_SP"), 7});
+
+    note("PORT, CALENDAR and the layout tables");
+    set_port_limit(6, 20);
+    fields_expect("PORT", 6, '{"STM_PORT_LIMIT", "STM_PORT_SENT", "STM_PORT_CONSUMED"},
+                  '{20, longint'(egress_received[6]), longint'(block_consumed[6])});
+    fields_expect("LAYOUT_PORT", 6, '{"STM_LAYOUT_PORT_LIMIT"}, '{20});
+    calendar_relax_until = cycle + 100000;
+    table_write(table_of("CALENDAR"), 4, field_put("STM_CALENDAR_PORT", 9), 1'b0, "CALENDAR");
+    calendar[4] = PORT_W'(9);
+    calendar_relax_until = cycle + 64;
+    fields_expect("CALENDAR", 4, '{"STM_CALENDAR_PORT"}, '{9});
+    fields_expect("LAYOUT_CAL", 4, '{"STM_LAYOUT_CAL_PORT"}, '{9});
+    table_read(table_of("LAYOUT"), 0, word);
+    if ((word & 64'(hdr("STM_LAYOUT_BUSY"))) != 0) fail("LAYOUT busy without a switch");
+    fields_expect("LAYOUT", 0, '{"STM_LAYOUT_SWITCHES"}, '{0});
+
+    open_ports(32);
+    drain("header fields");
+    check_counters();
+  endtask
+
+  // Fields of the tables whose owners come with the scheduler and shaper work
+  task automatic test_header_unowned();
+    int node_field[3] = '{QUEUES, GROUPS, PORTS};
+    string shape_table[3] = '{"QUEUE_SHAPE", "GROUP_SHAPE", "PORT_SHAPE"};
+    start_block();
+    traffic_defaults();
+
+    note("PORT_SCHED");
+    table_write(table_of("PORT_SCHED"), 3, field_put("STM_PORT_SCHED_MODE", hdr("STM_GROUP_MODE_SP")), 1'b0,
+                "PORT_SCHED");
+    fields_expect("PORT_SCHED", 3, '{"STM_PORT_SCHED_MODE"}, '{hdr("STM_GROUP_MODE_SP")});
+    table_write(table_of("PORT_SCHED"), 3, field_put("STM_PORT_SCHED_MODE", 3), 1'b1, "PORT_SCHED mode 3");
+    fields_expect("PORT_SCHED", 5, '{"STM_PORT_SCHED_MODE"}, '{hdr("STM_GROUP_MODE_DWRR")});
+
+    note("GROUP_SCHED priority and quantum, and LAYOUT_GRP");
+    table_write(table_of("GROUP_SCHED"), 41, field_put("STM_GROUP_SCHED_MODE", hdr("STM_GROUP_MODE_DWRR")) |
+                field_put("STM_GROUP_SCHED_PORT", 41 % PORTS) | field_put("STM_GROUP_SCHED_PRIORITY", 3) |
+                field_put("STM_GROUP_SCHED_QUANTUM", 12000), 1'b0, "GROUP_SCHED");
+    fields_expect("GROUP_SCHED", 41, '{"STM_GROUP_SCHED_PRIORITY", "STM_GROUP_SCHED_QUANTUM"}, '{3, 12000});
+    fields_expect("LAYOUT_GRP", 41, '{"STM_LAYOUT_GRP_PORT"}, '{41 % PORTS});
+
+    for (int level = 0; level < 3; level++) begin
+      int entry = 2 * (node_field[level] - 1) + int'(hdr("STM_SHAPE_PEAK"));
+      note(shape_table[level]);
+      fields_expect(shape_table[level], entry, '{"STM_SHAPE_RATE", "STM_SHAPE_BURST"}, '{0, 0});
+      table_write(table_of(shape_table[level]), entry, field_put("STM_SHAPE_RATE", 18641351) |
+                  field_put("STM_SHAPE_BURST", 20000), 1'b0, shape_table[level]);
+      fields_expect(shape_table[level], entry, '{"STM_SHAPE_RATE", "STM_SHAPE_BURST"}, '{18641351, 20000});
+      table_write(table_of(shape_table[level]), entry, field_put("STM_SHAPE_RATE", hdr("STM_SHAPE_RATE_MIN") - 1) |
+                  field_put("STM_SHAPE_BURST", 20000), 1'b1, {shape_table[level], " below the least rate"});
+      table_write(table_of(shape_table[level]), entry, field_put("STM_SHAPE_RATE", hdr("STM_SHAPE_RATE_MIN")) |
+                  field_put("STM_SHAPE_BURST", hdr("STM_SHAPE_BURST_MIN") - 1), 1'b1,
+                  {shape_table[level], " below the least burst"});
+      table_write(table_of(shape_table[level]), entry, '0, 1'b0, {shape_table[level], " off"});
+    end
   endtask

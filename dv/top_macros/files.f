@@ -7,4 +7,5 @@ rtl/common/asap7/fakeram7_64x28.sv
 +incdir+dv/model
 +incdir+dv/top
 dv/model/stm_ref_pkg.sv
+dv/regs_header/regs_header.c
 dv/top/tb.sv
