@@ -127,6 +127,13 @@ The pacer rows (M008 and M033 to M036) were run alone with
 was added: 4 killed and M036 proved in 151 s. The full table was not run again
 for that change.
 
+The register rows (M011, M015, M031, M038 and M039) were run alone with
+``dv/mutants/run.sh`` after M038 and M039 were drawn with
+``MUTANT_UNITS=regs draw.sh 11 2``: 4 killed and M015 proved. M039 lets the
+write address ready through in reset, and its test was set to
+``regs:first_cycle:1`` before the rows were run. The full table was not run
+again for that change, and the counts below do not include M038 and M039.
+
 ========= =====
 Outcome   Rows
 ========= =====
@@ -178,6 +185,8 @@ are those of the draw.
    M035,pacer,rtl/pacer/stm_pacer_switch.sv:129,"``port_clear[port] = !stop_r[port] || (!i_port_reserved[port] && !i_port_outstanding[port]);``","``port_clear[port] = !stop_r[port] || (!i_port_reserved[port] || !i_port_outstanding[port]);``",``top:layout_busy:1``
    M036,pacer,rtl/pacer/stm_pacer_switch.sv:78,"``assign cfg_slot_in_range = (int'(i_cfg_req.index) < CALENDAR_SLOTS);``","``assign cfg_slot_in_range = (int'(i_cfg_req.index) <= CALENDAR_SLOTS);``",proof M036
    M037,sched,rtl/sched/stm_sched.sv:893,"``o_cfg_rsp.data  <= (stage4_cfg_r && !cfg_r.write && !cfg_error) ? cfg_rd_data : '0;``","``o_cfg_rsp.data  <= (stage4_cfg_r || !cfg_r.write && !cfg_error) ? cfg_rd_data : '0;``",``sched:random:1``
+   M038,regs,rtl/regs/stm_regs_table.sv:94,"``if (!known_table || !index_in_range || (write_r && read_only_table)) begin``","``if (!known_table || index_in_range || (write_r && read_only_table)) begin``",``regs:ack_timeout:1``
+   M039,regs,rtl/regs/stm_regs.sv:191,"``assign o_axil_awready = i_rst_n && aw_ready_r;``","``assign o_axil_awready = i_rst_n || aw_ready_r;``",``regs:first_cycle:1``
 
 Rows that left the table
 ------------------------

@@ -462,6 +462,42 @@ reset         Reset with nodes parked, a park from the first      Reset and init
               cycle after it, no stale return
 ============= =================================================== ===================================
 
+Register unit
+~~~~~~~~~~~~~
+
+The bench ``dv/regs`` drives ``stm_regs`` alone through the shared AXI4-Lite
+master and its own channel drivers. A monitor pairs every write address with
+its data, and every read with its reply, and checks each reply against a
+shadow of the register map kept with the model's ``reg_*`` functions. A write
+whose halves are both in by cycle R must reply in R + 2, and a read accepted
+from R + 2 on must return the written value, a read accepted earlier the old
+one. Replies must hold stable while their ready is low, and no ready may be
+high in reset. An owner model answers the table commands after a set delay or
+never, and the event inputs are driven by the bench. The header bench
+``dv/regs_header`` compares every entry of ``sw/include/stm_regs.h`` with the
+RTL packages and runs the ``PORT``, ``CALENDAR`` and layout tables against the
+pacer.
+
+============= =================================================== ===================================
+Test          What it checks                                      Specification rule
+============= =================================================== ===================================
+ack_timeout   Table commands whose owner acks after 1 to 64       Table window
+              cycles, never, or with an error
+access        Reset value of every offset, every strobe lane of   AXI4-Lite slave, Registers
+              every writable register, refused writes, then
+              streams of 40 back-to-back writes and 60 writes
+              interleaved with reads, with address and data
+              together, address first, data first and mixed, and
+              the write and read readies held low 1 to 5 cycles
+first_cycle   Six resets with a write and a read presented in     Reset and initialization
+              reset, taken in the first cycle after it, with
+              replies pending into the reset and the sweep still
+              running in two rounds
+interrupts    Every ``IRQ_STATUS`` bit raised while masked,       Interrupts
+              enabled, cleared with and without its byte lane,
+              and an event 0 to 5 cycles into a clearing write
+============= =================================================== ===================================
+
 Top-level tests
 ---------------
 
@@ -470,7 +506,10 @@ ports only. All configuration goes over AXI4-Lite, with the table window for
 the tables, so no test reaches into the design to set it up. The one
 hierarchical probe is a monitor on the documented interface from ordered
 release to the buffer manager (``u_order.o_enq_valid``), which checks release
-order and measures release rates.
+order and measures release rates. Two register tests also reach in without
+setting anything up. ``irq_ecc`` flips code bits in the descriptor memory
+through the RAM wrapper's simulation hook, and ``soft_access`` watches the
+datapath's ready to find the first cycle after a soft reset.
 
 The bench is built from these models, each an ``always`` block or a set of
 tasks in ``dv/top``:
@@ -614,6 +653,30 @@ layout_switch    4x100G to 1x400G while the queues drain, every   Layout switch 
 layout_reset     ``i_rst_n`` while a switch waits for a held      Layout switch, Reset and
                  port, then the reset tables, traffic and a new   initialization
                  switch
+table_traffic    The same scripted traffic at one enqueue and one Table window (cost to the datapath)
+                 dequeue per cycle, twice from reset, without and
+                 with back-to-back table commands to every owner.
+                 The lost enqueues and dequeues per command are
+                 printed as ``MEASURE`` lines and must be at most
+                 one each
+first_access     Three hard resets in mid-traffic, each with a    Reset and initialization
+                 write and a read presented in reset and taken in
+                 the first cycle after it
+soft_access      A table command waiting through a soft reset,    Soft reset
+                 and a write and a read in the first cycle after
+                 the sweep
+irq_resync       ``RESYNC`` from a lost credit return, raised,    Interrupts, Dequeue stream and
+                 masked and cleared                               credits
+irq_ecc          ``ECC_SINGLE`` and ``ECC_DOUBLE`` from bit flips Interrupts, Memory errors
+                 in the descriptor memory's check bits
+irq_errmon       ``FLUSH_DONE`` from a flush of an empty queue    Interrupts, Queue flush, Stuck-queue
+                 and ``STUCK`` from a queue behind a held port    watchdog
+header_fields    Every field of the landed tables written and     Table window, register header
+                 read at the positions of ``stm_regs.h``, with
+                 the read-only fields compared with the model
+header_unowned   The same for ``PORT_SCHED``, the shaping         Table window, Shaping
+                 tables, ``LAYOUT_GRP`` and the group priority
+                 and quantum, with the refused shaping writes
 ================ ================================================ ===================================
 
 The layout tests take the cycle of the install from the pacer's
