@@ -521,6 +521,13 @@ first_cycle   Six resets with a write and a read presented in     Reset and init
 interrupts    Every ``IRQ_STATUS`` bit raised while masked,       Interrupts
               enabled, cleared with and without its byte lane,
               and an event 0 to 5 cycles into a clearing write
+window        Window writes and a second command refused while    Table window
+              busy, commands that start nothing, a refused read
+              that keeps the data registers, unknown tables, the
+              last entry and one beyond it of every table, the
+              read-only table, and a command held until the sweep
+              ends, each with the requests on the config bus
+              counted
 ============= =================================================== ===================================
 
 Top-level tests

@@ -289,6 +289,7 @@ module tb;
       "access": test_access();
       "first_cycle": test_first_cycle();
       "interrupts": test_interrupts();
+      "window": test_window();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
