@@ -452,8 +452,8 @@ Layout switch
 
 A layout switch changes the calendar, the credit limits and the group-to-port
 map together while traffic runs, for example from 4x100G to 1x400G. You write
-the new layout into the shadow tables ``LAYOUT_CALENDAR``, ``LAYOUT_PORT`` and
-``LAYOUT_GROUP`` and then write 1 to bit 0 of entry 0 of the ``LAYOUT`` table.
+the new layout into the shadow tables ``LAYOUT_CAL``, ``LAYOUT_PORT`` and
+``LAYOUT_GRP`` and then write 1 to bit 0 of entry 0 of the ``LAYOUT`` table.
 After ``i_rst_n`` and after every switch, the shadow tables hold the layout in
 force. A write of ``CALENDAR``, ``PORT.limit`` or ``GROUP_SCHED.port`` outside
 a switch also writes the shadow entry, so you only write into the shadow tables
@@ -571,7 +571,8 @@ Interrupts
 ~~~~~~~~~~
 
 Each ``IRQ_STATUS`` bit is set by its event and cleared by writing 1 to it. An
-event in the same cycle as the clearing write wins, so the bit stays set.
+event in the cycle in which the clearing write is applied wins, so the bit
+stays set.
 ``o_irq`` is high while any bit is set in both ``IRQ_STATUS`` and
 ``IRQ_ENABLE``.
 
@@ -599,10 +600,10 @@ write 1 to ``TBL_CMD``, poll ``TBL_STATUS`` until ``BUSY`` is 0, and read
 too and write 2 to ``TBL_CMD``. A command ends with ``ERROR`` set for an
 unknown table, an index beyond the table, a write that the table refuses, or
 a write to a read-only table. A write of ``TBL_CMD`` while ``BUSY`` is 1, or
-with both bits set, gets SLVERR and is ignored. A write of ``TBL_CMD`` with
-neither bit set, or without byte 0 in its strobes, gets OKAY and starts
-nothing. So does a write of ``TBL_ID``,
-``TBL_INDEX`` or the data registers while ``BUSY`` is 1.
+with both bits set, gets SLVERR and is ignored. So does a write of ``TBL_ID``,
+``TBL_INDEX`` or the data registers while ``BUSY`` is 1. A write of
+``TBL_CMD`` with neither bit set, or without byte 0 in its strobes, gets OKAY
+and starts nothing.
 
 A table access takes one slot of the owning unit's memory, so the datapath
 loses at most one cycle for it. Fields not listed read 0 and are ignored on

@@ -538,15 +538,22 @@
   // ---------------------------------------------------------------------------
   // Interrupts
 
-  string irq_names[IRQ_BITS] = '{
-      "INIT_DONE",
-      "REJECT",
-      "DROP",
-      "RESYNC",
-      "ECC_SINGLE",
-      "ECC_DOUBLE",
-      "TIMEOUT"
-  };
+  function automatic string irq_name(input int source);
+    case (source)
+      0: return "INIT_DONE";
+      1: return "REJECT";
+      2: return "DROP";
+      3: return "RESYNC";
+      4: return "ECC_SINGLE";
+      5: return "ECC_DOUBLE";
+      6: return "TIMEOUT";
+      7: return "QUARANTINE";
+      8: return "AUDIT";
+      9: return "STUCK";
+      10: return "FLUSH_DONE";
+      default: return $sformatf("bit %0d", source);
+    endcase
+  endfunction
 
   logic [31:0] irq_status_model;
   logic [31:0] irq_enable_model;
@@ -640,7 +647,7 @@
 
     for (int source = 0; source < IRQ_BITS; source++) begin
       logic [31:0] bit_mask = 32'(1) << source;
-      $display("source %0d %s", source, irq_names[source]);
+      $display("source %0d %s", source, irq_name(source));
       irq_write(REG_IRQ_STATUS, 32'hFFFF_FFFF, 4'hF);
       irq_write(REG_IRQ_ENABLE, 32'h0, 4'hF);
       irq_check("all clear");
