@@ -539,8 +539,8 @@ the tables, so no test reaches into the design to set it up. The one
 hierarchical probe is a monitor on the documented interface from ordered
 release to the buffer manager (``u_order.o_enq_valid``), which checks release
 order and measures release rates. Two register tests also reach in without
-setting anything up. ``irq_ecc`` flips code bits in the descriptor memory
-through the RAM wrapper's simulation hook, and ``soft_access`` watches the
+setting anything up. ``irq_ecc`` and ``irq_errmon`` flip code bits in the
+descriptor and link memories through the RAM wrapper's simulation hook, and ``soft_access`` watches the
 datapath's ready to find the first cycle after a soft reset.
 
 The bench is built from these models, each an ``always`` block or a set of
@@ -701,8 +701,11 @@ irq_resync       ``RESYNC`` from a lost credit return, raised,    Interrupts, De
                  masked and cleared                               credits
 irq_ecc          ``ECC_SINGLE`` and ``ECC_DOUBLE`` from bit flips Interrupts, Memory errors
                  in the descriptor memory's check bits
-irq_errmon       ``FLUSH_DONE`` from a flush of an empty queue    Interrupts, Queue flush, Stuck-queue
-                 and ``STUCK`` from a queue behind a held port    watchdog
+irq_errmon       ``FLUSH_DONE`` from a flush of an empty queue,   Interrupts, Queue flush, Stuck-queue
+                 ``STUCK`` from a queue behind a held port, and   watchdog, Memory errors
+                 ``QUARANTINE`` from check-bit flips in its next
+                 pointers. ``AUDIT`` is not raised, because it
+                 needs a fault in the design's own counts
 header_fields    Every field of the landed tables written and     Table window, register header
                  read at the positions of ``stm_regs.h``, with
                  the read-only fields compared with the model

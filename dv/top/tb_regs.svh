@@ -4,9 +4,9 @@
   // Error monitor registers and interrupt bits, from the interface specification
   localparam logic [15:0] ADDR_FLUSH = 16'h0080;
   localparam logic [15:0] ADDR_FLUSH_COUNT = 16'h0084;
+  localparam logic [15:0] ADDR_QUARANTINE_LOG = 16'h0088;
   localparam logic [15:0] ADDR_STUCK_LOG = 16'h0090;
   localparam int IRQ_BIT_QUARANTINE = 7;
-  localparam int IRQ_BIT_AUDIT = 8;
   localparam int IRQ_BIT_STUCK = 9;
   localparam int IRQ_BIT_FLUSH_DONE = 10;
   localparam int IRQ_BITS_ALL = 11;
@@ -384,7 +384,8 @@
     check_counters();
   endtask
 
-  // The error monitor's sources that can be raised without a fault: flush done and stuck queue
+  // The error monitor's sources: flush done, stuck queue and quarantine. The audit
+  // never fires without a fault in the design itself, so it is not raised here.
   task automatic test_irq_errmon();
     logic [31:0] status;
     logic [31:0] data;
@@ -415,14 +416,32 @@
     reg_read(ADDR_STUCK_LOG, data);
     if (data !== (32'h8000_0000 | 32'd33)) fail($sformatf("STUCK_LOG reads %h, expected queue 33", data));
     reg_write(REG_WATCHDOG_INTERVAL, reg_reset(REG_WATCHDOG_INTERVAL, DESCRIPTORS));
-    open_ports(32);
 
     note("reserved bits above the error monitor's stay 0");
     reg_write(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
     reg_expect(REG_IRQ_ENABLE, 32'((1 << IRQ_BITS_ALL) - 1), "IRQ_ENABLE with every bit written");
     reg_write(REG_IRQ_ENABLE, 32'h0);
-    drain("error monitor interrupts");
-    check_counters();
+
+    // Code bits 1 and 2 of a link word are check bits, so the pointer itself stays intact.
+    // The quarantined queue keeps its descriptors, so the test ends without a drain.
+    note("QUARANTINE from a double-bit error in the next pointers of queue 33");
+    flip_link_bits('{1, 2});
+    open_ports(32);
+    wait_cycles(200);
+    irq_cycle(IRQ_BIT_QUARANTINE, "QUARANTINE");
+    reg_read(ADDR_QUARANTINE_LOG, data);
+    if (data !== (32'h8000_0000 | 32'd33)) fail($sformatf("QUARANTINE_LOG reads %h, expected queue 33", data));
+  endtask
+
+  // Flip the given code bits in every word of link copy 0
+  task automatic flip_link_bits(input int bits[$]);
+`ifndef STM_RAM_MACROS
+    for (int address = 0; address < DESCRIPTORS; address++) begin
+      foreach (bits[index]) dut.u_bufmgr.u_store.u_link0.flip_bit(address, bits[index]);
+    end
+`else
+    fail("the RAM macro mapping has no bit flip");
+`endif
   endtask
 
   // Flip the given code bits in every word of the descriptor memory
