@@ -479,12 +479,12 @@ module tb;
         end
         checked++;
       end else if (!(name.substr(0, 8) inside {"STM_PORT_", "STM_CALEN", "STM_LAYOU"})) begin
-        $display("  not held in this RTL, not compared: %s", name);
+        $display("  not held in the RTL packages, left to the top-level header tests: %s", name);
         unchecked++;
       end
     end
-    $display("compared %0d header entries with the RTL packages, %0d left to the owners", checked,
-             unchecked);
+    $display("compared %0d header entries with the RTL packages, %0d left to the top-level tests",
+             checked, unchecked);
   endtask
 
   // Check the header against register behaviour

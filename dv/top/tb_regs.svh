@@ -134,9 +134,10 @@
     while (cycle < window_end) @(posedge clk);
     enqueues = releases_seen - start_releases;
     dequeues = sends_seen - start_sends;
-    note($sformatf("%s: %0d enqueues and %0d dequeues in %0d cycles, %0d table accesses",
-                   with_accesses ? "with accesses" : "without accesses", enqueues, dequeues,
-                   TRAFFIC_WINDOW, accesses));
+    if (with_accesses) note($sformatf("with accesses: %0d enqueues and %0d dequeues in %0d cycles, %0d table accesses",
+                                      enqueues, dequeues, TRAFFIC_WINDOW, accesses));
+    else note($sformatf("without accesses: %0d enqueues and %0d dequeues in %0d cycles", enqueues, dequeues,
+                        TRAFFIC_WINDOW));
     parser_script.delete();
     desc_script_queue.delete();
     desc_script_len.delete();
