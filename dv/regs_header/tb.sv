@@ -417,6 +417,42 @@ module tb;
     rtl["STM_TBL_LAYOUT_CAL"] = 64'(TBL_LAYOUT_CAL);
     rtl["STM_TBL_LAYOUT_PORT"] = 64'(TBL_LAYOUT_PORT);
     rtl["STM_TBL_LAYOUT"] = 64'(TBL_LAYOUT);
+    rtl["STM_TBL_PORT_SCHED"] = 64'(TBL_PORT_SCHED);
+    rtl["STM_TBL_QUEUE_SHAPE"] = 64'(TBL_QUEUE_SHAPE);
+    rtl["STM_TBL_GROUP_SHAPE"] = 64'(TBL_GROUP_SHAPE);
+    rtl["STM_TBL_PORT_SHAPE"] = 64'(TBL_PORT_SHAPE);
+    rtl["STM_TBL_LAYOUT_GRP"] = 64'(TBL_LAYOUT_GRP);
+
+    // Field widths that the shared package fixes
+    rtl["STM_GROUP_MODE_SHAPED"] = 64'(ARB_SHAPED);
+    rtl["STM_QUANTUM_MIN"] = 64'(LEN_MAX);
+    rtl["STM_QUEUE_SCHED_PRIORITY_MASK"] = (64'(1) << PRIO_W) - 1;
+    rtl["STM_QUEUE_SCHED_QUANTUM_MASK"] = (64'(1) << QUANTUM_W) - 1;
+    rtl["STM_GROUP_SCHED_PRIORITY_MASK"] = (64'(1) << PRIO_W) - 1;
+    rtl["STM_GROUP_SCHED_QUANTUM_MASK"] = (64'(1) << QUANTUM_W) - 1;
+    rtl["STM_GROUP_SCHED_PORT_MASK"] = (64'(1) << PORT_W) - 1;
+    rtl["STM_PORT_SCHED_MODE_MASK"] = (64'(1) << $bits(stm_arb_e)) - 1;
+    rtl["STM_SHAPE_RATE_MASK"] = (64'(1) << RATE_W) - 1;
+    rtl["STM_SHAPE_RATE_FRACTION_BITS"] = 64'(RATE_FRAC);
+    rtl["STM_SHAPE_RATE_MIN"] = 64'(RATE_MIN);
+    rtl["STM_SHAPE_BURST_MASK"] = (64'(1) << BURST_W) - 1;
+    rtl["STM_SHAPE_BURST_MIN"] = 64'(LEN_MAX);
+    rtl["STM_QUEUE_GROUP_MASK"] = (64'(1) << GROUP_W) - 1;
+    rtl["STM_QUEUE_MAXIMUM_MASK"] = (64'(1) << COUNT_W) - 1;
+    rtl["STM_QUEUE_RESERVED_MASK"] = (64'(1) << COUNT_W) - 1;
+    rtl["STM_QUEUE_STAT_LENGTH_MASK"] = (64'(1) << COUNT_W) - 1;
+    rtl["STM_GROUP_ADM_MAXIMUM_MASK"] = (64'(1) << COUNT_W) - 1;
+    rtl["STM_GROUP_ADM_OCCUPANCY_MASK"] = (64'(1) << COUNT_W) - 1;
+    rtl["STM_FLOW_NEXT_TICKET_MASK"] = (64'(1) << TICKET_W) - 1;
+    rtl["STM_FLOW_NOW_SERVING_MASK"] = (64'(1) << TICKET_W) - 1;
+    rtl["STM_FLOW_BOUNDARY_MASK"] = (64'(1) << TICKET_W) - 1;
+    rtl["STM_PORT_LIMIT_MASK"] = (64'(1) << CREDIT_W) - 1;
+    rtl["STM_PORT_SENT_MASK"] = (64'(1) << CREDIT_W) - 1;
+    rtl["STM_PORT_CONSUMED_MASK"] = (64'(1) << CREDIT_W) - 1;
+    rtl["STM_CALENDAR_PORT_MASK"] = (64'(1) << PORT_W) - 1;
+    rtl["STM_LAYOUT_CAL_PORT_MASK"] = (64'(1) << PORT_W) - 1;
+    rtl["STM_LAYOUT_PORT_LIMIT_MASK"] = (64'(1) << CREDIT_W) - 1;
+    rtl["STM_LAYOUT_GRP_PORT_MASK"] = (64'(1) << PORT_W) - 1;
     rtl["STM_CALENDAR_SLOTS"] = 64'(CALENDAR_SLOTS);
     rtl["STM_GROUP_MODE_SP"] = 64'(ARB_SP);
     rtl["STM_GROUP_MODE_DWRR"] = 64'(ARB_DWRR);
@@ -443,12 +479,12 @@ module tb;
         end
         checked++;
       end else if (!(name.substr(0, 8) inside {"STM_PORT_", "STM_CALEN", "STM_LAYOU"})) begin
-        $display("  not held in this RTL, not compared: %s", name);
+        $display("  not held in the RTL packages, left to the top-level header tests: %s", name);
         unchecked++;
       end
     end
-    $display("compared %0d header entries with the RTL packages, %0d left to the owners", checked,
-             unchecked);
+    $display("compared %0d header entries with the RTL packages, %0d left to the top-level tests",
+             checked, unchecked);
   endtask
 
   // Check the header against register behaviour

@@ -294,6 +294,7 @@ module tb;
   `include "tb_axil.svh"
   `include "tb_tests.svh"
   `include "tb_layout.svh"
+  `include "tb_regs.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection and watchdog
@@ -383,5 +384,13 @@ module tb;
   `TOP_TEST(layout_busy)
   `TOP_TEST(layout_switch)
   `TOP_TEST(layout_reset)
+  `TOP_TEST(table_traffic)
+  `TOP_TEST(first_access)
+  `TOP_TEST(soft_access)
+  `TOP_TEST(irq_resync)
+  `TOP_TEST(irq_errmon)
+  `TOP_TEST(irq_ecc)
+  `TOP_TEST(header_fields)
+  `TOP_TEST(header_unowned)
 
 endmodule
