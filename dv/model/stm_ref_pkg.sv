@@ -384,12 +384,20 @@ package stm_ref_pkg;
     return word;
   endfunction
 
-  function automatic logic [63:0] pack_group_sched(input logic [1:0] mode,
-                                                   input logic [PORT_W-1:0] port);
+  function automatic logic [63:0] pack_group_sched(
+      input logic [1:0] mode, input logic [PORT_W-1:0] port,
+      input logic [PRIO_W-1:0] priority_level = '0,
+      input logic [QUANTUM_W-1:0] quantum = QUANTUM_W'(QUANTUM_MIN));
     logic [63:0] word = '0;
     word[1:0] = mode;
     word[11:8] = port;
+    word[18:16] = priority_level;
+    word[51:32] = quantum;
     return word;
+  endfunction
+
+  function automatic logic [63:0] pack_port_sched(input logic [1:0] mode);
+    return 64'(mode);
   endfunction
 
   function automatic logic [63:0] pack_port(input logic [CREDIT_W-1:0] limit,
@@ -414,7 +422,8 @@ package stm_ref_pkg;
       TBL_QUEUE_DROP: return 64'hFFFF_FFFF;
       TBL_GROUP_ADM: return 64'h1_FFFF;
       TBL_QUEUE_SCHED: return pack_queue_sched('1, '1);
-      TBL_GROUP_SCHED: return pack_group_sched('1, '1);
+      TBL_GROUP_SCHED: return pack_group_sched('1, '1, '1, '1);
+      TBL_PORT_SCHED: return pack_port_sched('1);
       TBL_PORT: return 64'hFFFF;
       TBL_CALENDAR: return 64'hF;
       default: return '0;
@@ -427,7 +436,7 @@ package stm_ref_pkg;
       TBL_FLOW: return flows;
       TBL_QUEUE, TBL_QUEUE_STAT, TBL_QUEUE_DROP, TBL_QUEUE_SCHED: return queues;
       TBL_GROUP_ADM, TBL_GROUP_SCHED: return groups;
-      TBL_PORT: return ports;
+      TBL_PORT, TBL_PORT_SCHED: return ports;
       TBL_CALENDAR: return CALENDAR_SLOTS;
       default: return 0;
     endcase

@@ -1,4 +1,4 @@
-  // Queue-level scheduler model
+  // Scheduler model: ports, groups and queues
 
   // Outcome of a table write when the bench cannot see the exact moment it is applied
   typedef enum int {
@@ -15,11 +15,12 @@
     int quantum[];
     int group_mode[];
     int group_port[];
+    int group_priority[];
+    int group_quantum[];
+    int port_mode[];
     int backlog[];
     int queue_group[];
     int group_backlog[];
-    bit group_listed[];
-    int offers_since_empty[];
     longint picks = 0;
     longint notices = 0;
 
@@ -34,9 +35,10 @@
       queue_group = new[queues];
       group_mode = new[groups];
       group_port = new[groups];
+      group_priority = new[groups];
+      group_quantum = new[groups];
       group_backlog = new[groups];
-      group_listed = new[groups];
-      offers_since_empty = new[groups];
+      port_mode = new[ports];
       foreach (quantum[queue]) begin
         priority_level[queue] = 0;
         quantum[queue] = QUANTUM_MIN;
@@ -46,15 +48,26 @@
       foreach (group_mode[group]) begin
         group_mode[group] = int'(ARB_DWRR);
         group_port[group] = group % ports;
+        group_priority[group] = 0;
+        group_quantum[group] = QUANTUM_MIN;
         group_backlog[group] = 0;
-        group_listed[group] = 1'b0;
-        offers_since_empty[group] = 0;
       end
+      foreach (port_mode[port]) port_mode[port] = int'(ARB_DWRR);
     endfunction
 
-    // Class list a queue joins when it is activated
+    // Class a child joins under its parent's mode; with no committed rate a shaped child is red
+    function automatic int class_in(input int mode, input int priority_value);
+      if (mode == int'(ARB_SP)) return priority_value;
+      if (mode == int'(ARB_SHAPED)) return 1;
+      return 0;
+    endfunction
+
     function automatic int class_of(input int queue);
-      return (group_mode[queue_group[queue]] == int'(ARB_SP)) ? priority_level[queue] : 0;
+      return class_in(group_mode[queue_group[queue]], priority_level[queue]);
+    endfunction
+
+    function automatic int group_class(input int group);
+      return class_in(port_mode[group_port[group]], group_priority[group]);
     endfunction
 
     // Count one notice of a queue, carrying the group the buffer manager names
@@ -62,37 +75,16 @@
       if (backlog[queue] == 0) queue_group[queue] = group;
       backlog[queue]++;
       group_backlog[queue_group[queue]]++;
-      group_listed[queue_group[queue]] = 1'b1;
-      offers_since_empty[queue_group[queue]] = 0;
       notices++;
     endfunction
 
     // Count one pick; 0 when the queue had no backlog
     function automatic bit pick(input int queue);
-      int group = queue_group[queue];
       if (backlog[queue] == 0) return 1'b0;
       backlog[queue]--;
-      group_backlog[group]--;
-      if (group_backlog[group] == 0) offers_since_empty[group] = 0;
+      group_backlog[queue_group[queue]]--;
       picks++;
       return 1'b1;
-    endfunction
-
-    // Count an offer made after a group of the port emptied
-    function automatic void offer(input int port, input int settle_offers);
-      foreach (group_listed[group]) begin
-        if (group_listed[group] && group_port[group] == port && group_backlog[group] == 0) begin
-          offers_since_empty[group]++;
-          if (offers_since_empty[group] >= settle_offers) group_listed[group] = 1'b0;
-        end
-      end
-    endfunction
-
-    // Groups still listed at a port, for the settle bound of offer()
-    function automatic int listed_at(input int port);
-      int count = 0;
-      foreach (group_listed[group]) if (group_listed[group] && group_port[group] == port) count++;
-      return count;
     endfunction
 
     function automatic bit port_has_backlog(input int port);
@@ -112,18 +104,32 @@
 
     // Expected outcome of a GROUP_SCHED write
     function automatic ref_verdict_e group_sched_verdict(input int index, input logic [63:0] data);
-      bit new_mode;
-      bit new_port;
+      bit changed;
       if (index >= groups) return VERDICT_REFUSE;
-      if (data[1]) return VERDICT_REFUSE;
+      if (data[1:0] == 2'd3) return VERDICT_REFUSE;
       if (int'(data[11:8]) >= ports) return VERDICT_REFUSE;
-      new_mode = int'(data[1:0]) != group_mode[index];
-      new_port = int'(data[11:8]) != group_port[index];
-      if ((new_mode || new_port) && group_backlog[index] != 0) return VERDICT_REFUSE;
-      if (new_port && group_listed[index]) begin
-        return (offers_since_empty[index] == 0) ? VERDICT_REFUSE : VERDICT_EITHER;
-      end
+      if (int'(data[51:32]) < QUANTUM_MIN) return VERDICT_REFUSE;
+      changed = int'(data[1:0]) != group_mode[index] || int'(data[11:8]) != group_port[index] ||
+          int'(data[18:16]) != group_priority[index];
+      if (changed && group_backlog[index] != 0) return VERDICT_REFUSE;
       return VERDICT_ACCEPT;
+    endfunction
+
+    // Expected outcome of a PORT_SCHED write
+    function automatic ref_verdict_e port_sched_verdict(input int index, input logic [63:0] data);
+      if (index >= ports) return VERDICT_REFUSE;
+      if (data[1:0] == 2'd3) return VERDICT_REFUSE;
+      if (int'(data[1:0]) != port_mode[index] && port_has_backlog(index)) return VERDICT_REFUSE;
+      return VERDICT_ACCEPT;
+    endfunction
+
+    function automatic ref_verdict_e verdict(input logic [7:0] table_id, input int index,
+                                             input logic [63:0] data);
+      case (table_id)
+        TBL_QUEUE_SCHED: return queue_sched_verdict(index, data);
+        TBL_GROUP_SCHED: return group_sched_verdict(index, data);
+        default: return port_sched_verdict(index, data);
+      endcase
     endfunction
 
     // Apply an accepted write
@@ -135,6 +141,10 @@
       end else if (table_id == TBL_GROUP_SCHED) begin
         group_mode[index] = int'(data[1:0]);
         group_port[index] = int'(data[11:8]);
+        group_priority[index] = int'(data[18:16]);
+        group_quantum[index] = int'(data[51:32]);
+      end else if (table_id == TBL_PORT_SCHED) begin
+        port_mode[index] = int'(data[1:0]);
       end
     endfunction
 
@@ -143,8 +153,10 @@
         return pack_queue_sched(PRIO_W'(priority_level[index]), QUANTUM_W'(quantum[index]));
       end
       if (table_id == TBL_GROUP_SCHED) begin
-        return pack_group_sched(2'(group_mode[index]), PORT_W'(group_port[index]));
+        return pack_group_sched(2'(group_mode[index]), PORT_W'(group_port[index]),
+                                PRIO_W'(group_priority[index]), QUANTUM_W'(group_quantum[index]));
       end
+      if (table_id == TBL_PORT_SCHED) return pack_port_sched(2'(port_mode[index]));
       return '0;
     endfunction
 
@@ -163,5 +175,22 @@
       end
       expected_share(member_quantum, member_priority, backlogged,
                      stm_arb_e'(group_mode[queue_group[members[0]]]), share);
+    endfunction
+
+    // Long-run byte shares of some groups of one port with constant backlog
+    function automatic void group_shares(input int members[], output real share[]);
+      int member_quantum[];
+      int member_priority[];
+      bit backlogged[];
+      member_quantum = new[members.size()];
+      member_priority = new[members.size()];
+      backlogged = new[members.size()];
+      foreach (members[index]) begin
+        member_quantum[index] = group_quantum[members[index]];
+        member_priority[index] = group_priority[members[index]];
+        backlogged[index] = 1'b1;
+      end
+      expected_share(member_quantum, member_priority, backlogged,
+                     stm_arb_e'(port_mode[group_port[members[0]]]), share);
     endfunction
   endclass

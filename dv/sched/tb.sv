@@ -178,7 +178,6 @@ module tb;
   int offer_fixed_port = 0;
   int offer_percent = 100;
   offer_t offers_open[$];
-  bit track_listing = 1'b0;
 
   // Config bus
   stm_cfg_req_t cfg_request;
@@ -193,6 +192,9 @@ module tb;
   int last_event_cycle[];
   int group_event_cycle[];
   int mode_since[];
+  int port_mode_since[];
+  int group_ready_cycle[];
+  longint group_bytes[];
   bit members[][int];
   longint bytes[];
   int picks_of[];
@@ -334,7 +336,10 @@ module tb;
                      group, model.group_port[group], port));
     end
     if (trace) $display("TRACE cycle %0d: pick queue %0d port %0d", cycle, queue, port);
-    if (model.backlog[queue] > 0) sp_check(queue);
+    if (model.backlog[queue] > 0) begin
+      sp_check(queue);
+      port_sp_check(group);
+    end
     if (!model.pick(queue)) begin
       fail($sformatf("pick of queue %0d without backlog", queue));
       return;
@@ -346,15 +351,10 @@ module tb;
       starved[queue] = 1'b1;
     end
 
-    // Offers already in flight can take an emptied group off its port list
-    if (model.group_backlog[group] == 0) begin
-      foreach (offers_open[index]) begin
-        if (offers_open[index].port == port) model.offers_since_empty[group]++;
-      end
-    end
     len = lengths[queue].pop_front();
     void'(notice_cycles[queue].pop_front());
     bytes[queue] += len;
+    group_bytes[group] += len;
     picks_of[queue]++;
     pick_sequence.push_back(queue);
     pick_cycles.push_back(cycle);
@@ -371,6 +371,23 @@ module tb;
     last_result_due = result.due;
     result_fifo.push_back(result);
     in_flight[queue]++;
+  endfunction
+
+  // No group of a higher class may wait in an SP port once its notice has settled
+  function automatic void port_sp_check(input int group);
+    int port = model.group_port[group];
+    if (model.port_mode[port] != int'(ARB_SP) || cycle - port_mode_since[port] < SETTLE_CYCLES) return;
+    for (int other = 0; other < groups; other++) begin
+      if (other != group && model.group_port[other] == port && model.group_backlog[other] > 0 &&
+          model.group_priority[other] < model.group_priority[group] &&
+          cycle - group_ready_cycle[other] >= SETTLE_CYCLES) begin
+        fail($sformatf("SP port %0d picked group %0d (priority %0d) while group %0d (priority %0d) has had backlog for %0d cycles",
+                       port, group, model.group_priority[group], other,
+                       model.group_priority[other], cycle - group_ready_cycle[other]));
+        return;
+      end
+    end
+    sp_checks++;
   endfunction
 
   // No element of a higher class may wait in an SP group once its notice has settled
@@ -407,6 +424,7 @@ module tb;
       int queue = int'(notice_queue);
       int group = int'(notice_group);
       if (model.backlog[queue] == 0) members[group][queue] = 1'b1;
+      if (model.group_backlog[group] == 0) group_ready_cycle[group] = cycle;
       notice_cycles[queue].push_back(cycle);
       model.notice(queue, group);
       if (trace) $display("TRACE cycle %0d: notice queue %0d group %0d", cycle, queue, group);
@@ -422,10 +440,6 @@ module tb;
       offer.cycle = cycle;
       offers_open.push_back(offer);
       offers_made++;
-      if (track_listing) begin
-        model.offer(offer.port, (ram_stall_percent != 0) ? (1 << 30) :
-                    2 * model.listed_at(offer.port) + 16);
-      end
     end
     if (result_valid) results_sent++;
   endfunction
@@ -565,19 +579,23 @@ module tb;
     ref_verdict_e verdict;
     ref_verdict_e verdict_acked;
     int sent = cycle;
-    int target;
     bit acked;
     logic [63:0] read_data;
-    bit moved;
-    verdict = (table_id == TBL_QUEUE_SCHED) ? model.queue_sched_verdict(index, data) :
-        model.group_sched_verdict(index, data);
+    bit moved = 1'b0;
+    verdict = model.verdict(table_id, index, data);
     cfg_access(1'b1, table_id, index, data, acked, error, read_data);
-    verdict_acked = (table_id == TBL_QUEUE_SCHED) ? model.queue_sched_verdict(index, data) :
-        model.group_sched_verdict(index, data);
+    verdict_acked = model.verdict(table_id, index, data);
 
     // Backlog that moved around the request makes the outcome timing dependent
-    if (table_id == TBL_QUEUE_SCHED) moved = index < queues && last_event_cycle[index] >= sent - 8;
-    else moved = index < groups && group_event_cycle[index] >= sent - 8;
+    if (table_id == TBL_QUEUE_SCHED) begin
+      moved = index < queues && last_event_cycle[index] >= sent - 8;
+    end else if (table_id == TBL_GROUP_SCHED) begin
+      moved = index < groups && group_event_cycle[index] >= sent - 8;
+    end else begin
+      for (int group = 0; group < groups; group++) begin
+        if (model.group_port[group] == index && group_event_cycle[group] >= sent - 8) moved = 1'b1;
+      end
+    end
     if (moved || verdict != verdict_acked) verdict = VERDICT_EITHER;
     if (!acked) begin
       fail($sformatf("no acknowledge for table %0d index %0d", table_id, index));
@@ -592,24 +610,46 @@ module tb;
       if (table_id == TBL_QUEUE_SCHED) begin
         fail($sformatf("table %0d index %0d write %h accepted, expected refused (backlog %0d, priority %0d)",
                        table_id, index, data, model.backlog[index], model.priority_level[index]));
-      end else begin
-        fail($sformatf("table %0d index %0d write %h accepted, expected refused (backlog %0d, mode %0d, port %0d, listed %0d, %0d offers since it emptied)",
+      end else if (table_id == TBL_GROUP_SCHED) begin
+        fail($sformatf("table %0d index %0d write %h accepted, expected refused (backlog %0d, mode %0d, port %0d, priority %0d)",
                        table_id, index, data, model.group_backlog[index], model.group_mode[index],
-                       model.group_port[index], model.group_listed[index],
-                       model.offers_since_empty[index]));
+                       model.group_port[index], model.group_priority[index]));
+      end else begin
+        fail($sformatf("table %0d index %0d write %h accepted, expected refused (mode %0d)",
+                       table_id, index, data, model.port_mode[index]));
       end
     end
     if (trace) begin
       $display("TRACE cycle %0d: table %0d index %0d write %h sent %0d error %0d verdict %s",
                cycle, table_id, index, data, sent, error, verdict.name());
     end
-    if (!error && index < ((table_id == TBL_QUEUE_SCHED) ? queues : groups)) begin
-      if (table_id == TBL_GROUP_SCHED && int'(data[1:0]) != model.group_mode[index]) begin
+    if (!error) begin
+      if (table_id == TBL_GROUP_SCHED && index < groups &&
+          int'(data[1:0]) != model.group_mode[index]) begin
         mode_since[index] = cycle;
       end
-      model.table_apply(table_id, index, data);
+      if (table_id == TBL_PORT_SCHED && index < ports &&
+          int'(data[1:0]) != model.port_mode[index]) begin
+        port_mode_since[index] = cycle;
+      end
+      if (table_id == TBL_GROUP_SCHED && index < groups &&
+          int'(data[11:8]) != model.group_port[index]) begin
+        int new_port = int'(data[11:8]);
+        if (new_port < ports) port_mode_since[new_port] = cycle;
+      end
+      if (table_id == TBL_GROUP_SCHED && index < groups &&
+          int'(data[18:16]) != model.group_priority[index]) begin
+        port_mode_since[model.group_port[index]] = cycle;
+      end
+      if (index < model_size(table_id)) model.table_apply(table_id, index, data);
     end
   endtask
+
+  function automatic int model_size(input logic [7:0] table_id);
+    if (table_id == TBL_QUEUE_SCHED) return queues;
+    if (table_id == TBL_GROUP_SCHED) return groups;
+    return ports;
+  endfunction
 
   task automatic expect_write(input logic [7:0] table_id, input int index,
                               input logic [63:0] data, input bit refused);
@@ -641,8 +681,17 @@ module tb;
                                                           QUANTUM_W'(quantum)), 1'b0);
   endtask
 
-  task automatic set_group(input int group, input int mode, input int port);
-    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(mode), PORT_W'(port)), 1'b0);
+  task automatic set_group(input int group, input int mode, input int port,
+                           input int priority_level = -1, input int quantum = -1);
+    if (priority_level < 0) priority_level = model.group_priority[group];
+    if (quantum < 0) quantum = model.group_quantum[group];
+    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(mode), PORT_W'(port),
+                                                          PRIO_W'(priority_level),
+                                                          QUANTUM_W'(quantum)), 1'b0);
+  endtask
+
+  task automatic set_port(input int port, input int mode);
+    expect_write(TBL_PORT_SCHED, port, pack_port_sched(2'(mode)), 1'b0);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -673,21 +722,6 @@ module tb;
   // Port backlog must agree with the picks still possible once everything is still
   task automatic check_port_backlog();
     step(SETTLE_CYCLES);
-
-    // Offer stale ports as the pacer would, because an emptied group leaves its port list only then
-    for (int round = 0; round < groups + 4; round++) begin
-      for (int port = 0; port < ports; port++) begin
-        if (dut.port_backlog[port] && !model.port_has_backlog(port)) begin
-          offer_mode = OFFER_FIXED;
-          offer_fixed_port = port;
-          offer_percent = 100;
-          step();
-          offer_mode = OFFER_OFF;
-          step(ANSWER_LIMIT);
-        end
-      end
-    end
-    step(SETTLE_CYCLES);
     for (int port = 0; port < ports; port++) begin
       if (dut.port_backlog[port] !== model.port_has_backlog(port)) begin
         fail($sformatf("port %0d backlog bit %0d, expected %0d", port, dut.port_backlog[port],
@@ -709,6 +743,7 @@ module tb;
   endtask
 
   function automatic void clear_stats();
+    foreach (group_bytes[group]) group_bytes[group] = 0;
     foreach (bytes[queue]) begin
       bytes[queue] = 0;
       picks_of[queue] = 0;
@@ -761,6 +796,31 @@ module tb;
                                     seen > expected[index] * (1.0 + tolerance))) begin
         fail($sformatf("%s: queue %0d byte share %.4f, expected %.4f within %.0f%%", label,
                        queue, seen, expected[index], tolerance * 100.0));
+      end
+    end
+  endtask
+
+  // Compare byte shares of groups kept backlogged with the model
+  task automatic check_group_shares(input string label, input int groups_list[],
+                                    input real tolerance);
+    real expected[];
+    longint total = 0;
+    model.group_shares(groups_list, expected);
+    foreach (groups_list[index]) total += group_bytes[groups_list[index]];
+    foreach (groups_list[index]) begin
+      int group = groups_list[index];
+      real seen = (total > 0) ? real'(group_bytes[group]) / real'(total) : 0.0;
+      $display("MEASURE %s group %0d quantum %0d priority %0d bytes %0d share %.4f expected %.4f",
+               label, group, model.group_quantum[group], model.group_priority[group],
+               group_bytes[group], seen, expected[index]);
+      if (expected[index] == 0.0 && group_bytes[group] != 0) begin
+        fail($sformatf("%s: group %0d got %0d bytes, expected none", label, group,
+                       group_bytes[group]));
+      end
+      if (expected[index] > 0.0 && (seen < expected[index] * (1.0 - tolerance) ||
+                                    seen > expected[index] * (1.0 + tolerance))) begin
+        fail($sformatf("%s: group %0d byte share %.4f, expected %.4f within %.0f%%", label,
+                       group, seen, expected[index], tolerance * 100.0));
       end
     end
   endtask
@@ -1011,6 +1071,55 @@ module tb;
     drain("equal priority");
   endtask
 
+  // Groups of one port under SP, DWRR or shaped arbitration
+  task automatic test_port_mode(input stm_arb_e mode, input int picks_wanted);
+    int group_list[] = '{0, 1, 2, 3};
+    int quanta[] = '{9216, 18432, 27648, 46080};
+    int priorities[] = '{3, 0, 7, 1};
+    int per_group = queues / groups;
+    int queue_list[4];
+    int previous = -1;
+    string label = (mode == ARB_SP) ? "port_sp" : (mode == ARB_DWRR) ? "port_dwrr" : "port_shaped";
+
+    // Four groups with one queue each under port 0
+    set_port(0, int'(mode));
+    foreach (group_list[index]) begin
+      set_group(group_list[index], int'(ARB_DWRR), 0, priorities[index], quanta[index]);
+      queue_list[index] = group_list[index] * per_group;
+    end
+
+    // Everything queued first, then served in group priority order under SP
+    foreach (queue_list[index]) notice(queue_list[index], 12, 0);
+    wait_notices();
+    step(SETTLE_CYCLES);
+    clear_stats();
+    offer_until(0, model.notices, 20000);
+    if (mode == ARB_SP) begin
+      foreach (pick_sequence[index]) begin
+        int level = model.group_priority[model.queue_group[pick_sequence[index]]];
+        if (level < previous) begin
+          fail($sformatf("pick %0d of queue %0d in a group at priority %0d after priority %0d",
+                         index, pick_sequence[index], level, previous));
+          break;
+        end
+        previous = level;
+      end
+    end
+    drain($sformatf("%s order", label));
+
+    // Shares with every group backlogged
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = 0;
+    offer_percent = 50;
+    keep_backlog(queue_list, 48, 0, 200);
+    clear_stats();
+    keep_backlog(queue_list, 48, 0, picks_wanted);
+    offer_mode = OFFER_OFF;
+    check_group_shares(label, group_list, 0.03);
+    drain(label);
+    check_port_backlog();
+  endtask
+
   // Quanta of 9,216 with 9,000-byte and 100-byte frames share bytes equally
   task automatic test_row16(input int rounds);
     int members_list[] = '{0, 1};
@@ -1044,7 +1153,6 @@ module tb;
     bit acked;
     bit error;
     logic [63:0] seen;
-    track_listing = 1'b1;
 
     // Reset values
     for (int index = 0; index < queues; index += queues / 8) table_check(TBL_QUEUE_SCHED, index);
@@ -1059,8 +1167,19 @@ module tb;
     table_check(TBL_QUEUE_SCHED, queue);
     expect_write(TBL_QUEUE_SCHED, queues, pack_queue_sched(3'd1, 20'(QUANTUM_MIN)), 1'b1);
     expect_write(TBL_GROUP_SCHED, groups, pack_group_sched(2'd1, 4'd0), 1'b1);
-    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'd2, PORT_W'(old_port)), 1'b1);
     expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'd3, PORT_W'(old_port)), 1'b1);
+    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'd1, PORT_W'(old_port), 3'd0,
+                                                          20'(QUANTUM_MIN - 1)), 1'b1);
+    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'd2, PORT_W'(old_port), 3'd5,
+                                                          20'd30000), 1'b0);
+    table_check(TBL_GROUP_SCHED, group);
+    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'd1, PORT_W'(old_port)), 1'b0);
+    expect_write(TBL_PORT_SCHED, old_port, pack_port_sched(2'd3), 1'b1);
+    expect_write(TBL_PORT_SCHED, ports, pack_port_sched(2'd0), 1'b1);
+    expect_write(TBL_PORT_SCHED, old_port, pack_port_sched(2'd2), 1'b0);
+    table_check(TBL_PORT_SCHED, old_port);
+    expect_write(TBL_PORT_SCHED, old_port, pack_port_sched(2'd1), 1'b0);
+    for (int port = 0; port < ports; port++) table_check(TBL_PORT_SCHED, port);
     if (ports < PORTS_MAX) begin
       expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'd1, PORT_W'(ports)), 1'b1);
     end
@@ -1079,13 +1198,18 @@ module tb;
     expect_write(TBL_QUEUE_SCHED, queue, pack_queue_sched(3'd2, 20'd20000), 1'b0);
     table_check(TBL_QUEUE_SCHED, queue);
 
-    // Backlogged group: mode and port refused, the same values accepted
+    // Backlogged group: mode, port and priority refused, the same values and a quantum accepted
     expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_SP), PORT_W'(old_port)), 1'b1);
     expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_DWRR), PORT_W'(new_port)), 1'b1);
+    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_DWRR), PORT_W'(old_port), 3'd3),
+                 1'b1);
+    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_DWRR), PORT_W'(old_port), 3'd0,
+                                                          20'd40000), 1'b0);
     expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_DWRR), PORT_W'(old_port)), 1'b0);
+    expect_write(TBL_PORT_SCHED, old_port, pack_port_sched(2'(ARB_SP)), 1'b1);
     table_check(TBL_GROUP_SCHED, group);
 
-    // Empty the group by single offers, then the port change finds it still listed
+    // Empty the group by single offers, then the port change is taken at once
     while (model.group_backlog[group] > 0) begin
       offer_mode = OFFER_FIXED;
       offer_fixed_port = old_port;
@@ -1094,18 +1218,7 @@ module tb;
       offer_mode = OFFER_OFF;
       step(ANSWER_LIMIT);
     end
-    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_DWRR), PORT_W'(new_port)), 1'b1);
-    table_check(TBL_GROUP_SCHED, group);
-
-    // One offer of the old port takes the group off its list
-    for (int index = 0; index < 3; index++) begin
-      offer_mode = OFFER_FIXED;
-      offer_fixed_port = old_port;
-      step();
-      offer_mode = OFFER_OFF;
-      step(ANSWER_LIMIT);
-    end
-    if (model.offers_since_empty[group] == 0) fail("no offer counted after the group emptied");
+    step(SETTLE_CYCLES);
     expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_DWRR), PORT_W'(new_port)), 1'b0);
     table_check(TBL_GROUP_SCHED, group);
 
@@ -1153,13 +1266,11 @@ module tb;
     end
     drain("tables");
     check_port_backlog();
-    track_listing = 1'b0;
   endtask
 
   // Random notices, offers, result latencies and table writes
   task automatic test_random(input int cycles);
     int start = cycle;
-    track_listing = 1'b1;
     result_latency_min = 2;
     result_latency_max = 24;
     offer_mode = OFFER_BACKLOG;
@@ -1190,10 +1301,18 @@ module tb;
         int group = $urandom_range(groups - 1, 0);
         bit error;
         int port = ($urandom_range(9, 0) == 0) ? $urandom_range(15, 0) : $urandom_range(ports - 1, 0);
+        int quantum = ($urandom_range(4, 0) == 0) ? $urandom_range(QUANTUM_MIN, 0) :
+            $urandom_range(4 * QUANTUM_MIN, QUANTUM_MIN);
         table_write(TBL_GROUP_SCHED, group, pack_group_sched(2'($urandom_range(3, 0) == 0 ?
                                                                 $urandom_range(3, 0) :
-                                                                $urandom_range(1, 0)),
-                                                             PORT_W'(port)), error);
+                                                                $urandom_range(2, 0)),
+                                                             PORT_W'(port),
+                                                             PRIO_W'($urandom_range(7, 0)),
+                                                             QUANTUM_W'(quantum)), error);
+      end else if (choice < 9) begin
+        bit error;
+        table_write(TBL_PORT_SCHED, $urandom_range(ports, 0),
+                    pack_port_sched(2'($urandom_range(3, 0))), error);
       end else if (choice < 10) begin
         int queue = $urandom_range(queues - 1, 0);
         table_check(TBL_QUEUE_SCHED, queue);
@@ -1208,7 +1327,7 @@ module tb;
     check_port_backlog();
     for (int queue = 0; queue < queues; queue += (full ? 97 : 1)) table_check(TBL_QUEUE_SCHED, queue);
     for (int group = 0; group < groups; group += (full ? 13 : 1)) table_check(TBL_GROUP_SCHED, group);
-    track_listing = 1'b0;
+    for (int port = 0; port < ports; port++) table_check(TBL_PORT_SCHED, port);
   endtask
 
   task automatic wait_init();
@@ -1256,6 +1375,9 @@ module tb;
     starved = new[QUEUES_MAX];
     group_event_cycle = new[GROUPS_MAX];
     mode_since = new[GROUPS_MAX];
+    port_mode_since = new[PORTS_MAX];
+    group_ready_cycle = new[GROUPS_MAX];
+    group_bytes = new[GROUPS_MAX];
     members = new[GROUPS_MAX];
     foreach (last_event_cycle[queue]) last_event_cycle[queue] = -1000;
     foreach (group_event_cycle[group]) group_event_cycle[group] = -1000;
@@ -1277,6 +1399,9 @@ module tb;
       "dwrr_fixed": test_dwrr_share(30000, 1024);
       "priority": test_priority(8000);
       "row16": test_row16(150);
+      "port_sp": test_port_mode(ARB_SP, 4000);
+      "port_dwrr": test_port_mode(ARB_DWRR, 12000);
+      "port_shaped": test_port_mode(ARB_SHAPED, 12000);
       "tables": test_tables();
       "random": test_random(full ? 20000 : 30000);
       default: fail($sformatf("unknown test %s", test_name));

@@ -12,6 +12,9 @@ package stm_sched_pkg;
   localparam int NODE_W = QUEUE_W;
   localparam int LIST_COUNT_W = QUEUE_W + 1;
 
+  // Class lists per parent
+  localparam int CLASS_W = 3;
+
   // State of one striped list
   typedef struct packed {
     logic [LIST_COUNT_W-1:0]      count;
@@ -31,6 +34,29 @@ package stm_sched_pkg;
   function automatic logic [NODE_W-1:0] list_head(input logic [LANES-1:0][NODE_W-1:0] head,
                                                   input logic [LANE_W-1:0] pop_lane);
     return head[pop_lane];
+  endfunction
+
+  // Lowest class that holds a child
+  function automatic logic [CLASS_W-1:0] lowest_class(input logic [CLASSES-1:0] busy);
+    logic [CLASS_W-1:0] class_id;
+    class_id = '0;
+    for (int index = CLASSES - 1; index >= 0; index--) begin
+      if (busy[index]) class_id = CLASS_W'(index);
+    end
+    return class_id;
+  endfunction
+
+  // Class that a child joins under its parent's mode. Until the shaper colors a child, every
+  // child of a shaped parent is red, because its committed bucket is off.
+  function automatic logic [CLASS_W-1:0] class_of(input logic [1:0] mode,
+                                                  input logic [PRIO_W-1:0] prio);
+    logic [CLASS_W-1:0] class_id;
+    case (mode)
+      2'(ARB_SP): class_id = CLASS_W'(prio);
+      2'(ARB_SHAPED): class_id = CLASS_W'(1);
+      default: class_id = '0;
+    endcase
+    return class_id;
   endfunction
 
 endpackage

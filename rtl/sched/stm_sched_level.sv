@@ -1,0 +1,753 @@
+// One scheduler level
+
+module stm_sched_level
+  import stm_pkg::*;
+  import stm_sched_pkg::*;
+#(
+    parameter int LISTS    = 2048,
+    parameter int NODES    = 4096,
+    parameter int ARRIVALS = 1,
+    parameter int LIST_W   = (LISTS > 1) ? $clog2(LISTS) : 1,
+    parameter int INDEX_W  = (NODES > 1) ? $clog2(NODES) : 1,
+    parameter int PARENT_W = (LIST_W > CLASS_W) ? LIST_W - CLASS_W : 1
+) (
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    output logic                               o_init_done,
+    output logic                               o_pick_hold,
+    output logic                               o_cfg_hold,
+    // Arrivals of backlog, each possibly activating its node
+    input  logic [ ARRIVALS-1:0]               i_arrive_valid,
+    input  logic [ ARRIVALS-1:0][  NODE_W-1:0] i_arrive_node,
+    input  logic [ ARRIVALS-1:0][PARENT_W-1:0] i_arrive_parent,
+    input  logic [ ARRIVALS-1:0][         1:0] i_arrive_mode,
+    // Pick look, decided two cycles later
+    input  logic                               i_look_valid,
+    input  logic [   LIST_W-1:0]               i_look_list,
+    output logic                               o_miss,
+    output logic                               o_take,
+    output logic [   NODE_W-1:0]               o_take_node,
+    output logic                               o_take_remove,
+    // Refunds of pick results
+    input  logic                               i_refund_valid,
+    input  logic [   NODE_W-1:0]               i_refund_node,
+    input  logic [    LEN_W-1:0]               i_refund_len,
+    input  logic                               i_refund_empty,
+    // Node settings, read in the look slot and answered a cycle later
+    input  logic                               i_cfg_look,
+    input  logic [  INDEX_W-1:0]               i_cfg_node,
+    output logic [   PRIO_W-1:0]               o_cfg_prio,
+    output logic [QUANTUM_W-1:0]               o_cfg_quantum,
+    input  logic                               i_cfg_write,
+    input  logic [  INDEX_W-1:0]               i_cfg_write_node,
+    input  logic [   PRIO_W-1:0]               i_cfg_write_prio,
+    input  logic [QUANTUM_W-1:0]               i_cfg_write_quantum,
+    // Lists that hold nodes, and listed nodes
+    output logic [    LISTS-1:0]               o_list_busy,
+    output logic [    NODES-1:0]               o_listed
+);
+
+  localparam int QCFG_W = PRIO_W + QUANTUM_W;
+  localparam int QSTATE_W = COUNT_W + DEFICIT_W;
+  localparam int ACTIVATION_DEPTH = 16;
+
+  // Results keep arriving for the whole buffer manager pipeline after picks pause
+  localparam int RESULT_QUEUE_DEPTH = 16;
+
+  // RAMs without the arrival counts
+  localparam int RAM_QSTATE = 0;
+  localparam int RAM_REFUND_RESULT = 1;
+  localparam int RAM_REFUND_PICK = 2;
+  localparam int RAM_QCFG = 3;
+  localparam int RAMS = 4;
+
+  typedef logic [DEFICIT_W-1:0] deficit_t;
+
+  // Activation waiting for its list push
+  typedef struct packed {
+    logic [NODE_W-1:0] node;
+    logic [LIST_W-1:0] list;
+  } activation_t;
+
+  localparam int ACTIVATION_W = $bits(activation_t);
+
+  // Pick-side state per node
+  typedef struct packed {
+    logic [COUNT_W-1:0] picks;
+    deficit_t           credit;
+  } qstate_t;
+
+  // Settings per node
+  typedef struct packed {
+    logic [PRIO_W-1:0]    prio;
+    logic [QUANTUM_W-1:0] quantum;
+  } qcfg_t;
+
+  // Sweeps and write queue levels
+  logic            [    RAMS-1:0]               ram_init_done;
+  logic            [    RAMS-1:0]               ram_hold;
+  logic            [ARRIVALS-1:0]               arrive_init_done;
+  logic            [ARRIVALS-1:0]               count_init_done;
+  logic            [ARRIVALS-1:0]               prio_init_done;
+  // Arrivals cannot be paused, so their write queue levels go unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [ARRIVALS-1:0]               arrive_hold;
+  logic            [ARRIVALS-1:0]               count_hold;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [ARRIVALS-1:0]               prio_hold;
+  logic                                         list_init_done;
+  logic                                         list_hold;
+  logic                                         init_done_r;
+  logic                                         pick_hold_r;
+
+  // Arrival pipeline
+  logic            [ARRIVALS-1:0]               arrive1_valid_r;
+  logic            [ARRIVALS-1:0][  NODE_W-1:0] arrive1_node_r;
+  logic            [ARRIVALS-1:0][PARENT_W-1:0] arrive1_parent_r;
+  logic            [ARRIVALS-1:0][         1:0] arrive1_mode_r;
+  logic            [ARRIVALS-1:0]               arrive1_listed_r;
+  logic            [ COUNT_W-1:0]               arrive_rd          [ARRIVALS];
+  logic            [  PRIO_W-1:0]               arrive_prio_rd     [ARRIVALS];
+  logic            [ COUNT_W-1:0]               arrive_new         [ARRIVALS];
+  logic            [ARRIVALS-1:0]               arrive_wr_last_r;
+  logic            [ARRIVALS-1:0][  NODE_W-1:0] arrive_wr_node_r;
+  logic            [ COUNT_W-1:0]               arrive_wr_count_r  [ARRIVALS];
+  logic            [ARRIVALS-1:0]               activate;
+  activation_t                                  activation         [ARRIVALS];
+
+  // Activations
+  activation_t                                  act_fifo_head      [ARRIVALS];
+  logic            [ARRIVALS-1:0]               act_fifo_empty;
+  logic            [ARRIVALS-1:0]               act_fifo_full;
+  logic            [ARRIVALS-1:0]               act_fifo_pop;
+  // The FIFO fill is checked by its own assertions
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [         4:0]               act_fifo_count     [ARRIVALS];
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                         act_turn_r;
+  logic                                         act_pop;
+  activation_t                                  act_head;
+  logic                                         act1_valid_r;
+  activation_t                                  act1_r;
+
+  // Refunds
+  logic                                         refund1_valid_r;
+  logic            [  NODE_W-1:0]               refund1_node_r;
+  deficit_t                                     refund1_value_r;
+  deficit_t                                     refund_rd;
+  deficit_t                                     refund_new;
+  logic                                         refund_wr_last_r;
+  logic            [  NODE_W-1:0]               refund_wr_node_r;
+  deficit_t                                     refund_wr_value_r;
+
+  // Look and head stage
+  logic                                         head_live_r;
+  logic                                         head_cfg_r;
+  logic            [  LIST_W-1:0]               head_list_r;
+  stm_list_state_t                              look_state;
+  stm_list_state_t                              head_base;
+  stm_list_state_t                              head_state;
+  logic            [  NODE_W-1:0]               head_node;
+  logic            [  NODE_W-1:0]               head_read_node;
+  logic            [  NODE_W-1:0]               head_look_node;
+  logic            [  NODE_W-1:0]               decide_next;
+  logic                                         head_same;
+  logic                                         head_follow;
+  logic                                         head_pickable;
+
+  // Decide stage
+  logic                                         decide_live_r;
+  logic            [  LIST_W-1:0]               decide_list_r;
+  stm_list_state_t                              decide_state_r;
+  logic            [  NODE_W-1:0]               decide_node_r;
+  logic                                         decide_follow_r;
+  logic            [ COUNT_W-1:0]               follow_count_r     [ARRIVALS];
+  deficit_t                                     follow_refund_r;
+  qcfg_t                                        follow_qcfg_r;
+  logic            [ COUNT_W-1:0]               pick_count_rd      [ARRIVALS];
+  logic            [ COUNT_W-1:0]               pick_count         [ARRIVALS];
+  logic            [ COUNT_W-1:0]               pick_arrived;
+  qstate_t                                      pick_qstate_rd;
+  deficit_t                                     pick_refund_rd;
+  qcfg_t                                        pick_qcfg_rd;
+  qcfg_t                                        pick_qcfg;
+  qstate_t                                      pick_qstate;
+  deficit_t                                     pick_refund;
+  logic            [ COUNT_W-1:0]               pick_backlog;
+  deficit_t                                     pick_estimate;
+  deficit_t                                     pick_remaining;
+  logic                                         pick_take;
+  logic                                         pick_remove;
+  logic                                         pick_rotate;
+  qstate_t                                      pick_qstate_new;
+  logic                                         qstate_wr_last_r;
+  logic            [  NODE_W-1:0]               qstate_wr_node_r;
+  qstate_t                                      qstate_wr_value_r;
+  logic                                         qstate_wr2_last_r;
+  logic            [  NODE_W-1:0]               qstate_wr2_node_r;
+  qstate_t                                      qstate_wr2_value_r;
+
+  // List updates
+  logic                                         new_pick_valid;
+  logic            [  LIST_W-1:0]               new_pick_list;
+  stm_list_state_t                              new_pick_state;
+  logic                                         new_act_valid;
+  logic            [  LIST_W-1:0]               new_act_list;
+  // An activation push only sets its list busy, so its new state goes unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  stm_list_state_t                              new_act_state;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [   LISTS-1:0]               list_busy_r;
+  logic            [   NODES-1:0]               listed_r;
+
+  // Wait for every sweep
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_done_r <= 1'b0;
+    end else begin
+      init_done_r <= (&ram_init_done) && (&arrive_init_done) && (&count_init_done) &&
+          (&prio_init_done) && list_init_done;
+    end
+  end
+
+  assign o_init_done = init_done_r;
+
+  // Pause picks while a write queue behind them fills. Results follow the picks, so the refund
+  // queues count here although results cannot be paused themselves.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_hold_r <= 1'b0;
+    end else begin
+      pick_hold_r <= ram_hold[RAM_QSTATE] || ram_hold[RAM_REFUND_RESULT] ||
+          ram_hold[RAM_REFUND_PICK];
+    end
+  end
+
+  assign o_pick_hold = pick_hold_r || list_hold;
+  assign o_cfg_hold  = ram_hold[RAM_QCFG] || (|prio_hold);
+
+  // ---------------------------------------------------------------------------
+  // Arrivals
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arrive1_valid_r  <= '0;
+      arrive_wr_last_r <= '0;
+    end else begin
+      arrive1_valid_r  <= i_arrive_valid;
+      arrive_wr_last_r <= arrive1_valid_r;
+    end
+  end
+
+  for (genvar path = 0; path < ARRIVALS; path++) begin : g_arrival
+    always_ff @(posedge i_clk) begin
+      arrive1_node_r[path]    <= i_arrive_node[path];
+      arrive1_parent_r[path]  <= i_arrive_parent[path];
+      arrive1_mode_r[path]    <= i_arrive_mode[path];
+      arrive_wr_node_r[path]  <= arrive1_node_r[path];
+      arrive_wr_count_r[path] <= arrive_new[path];
+    end
+
+    // Count the arrival, taking the previous write of the same node
+    always_comb begin
+      arrive_new[path] = arrive_rd[path];
+      if (arrive_wr_last_r[path] && arrive_wr_node_r[path] == arrive1_node_r[path]) begin
+        arrive_new[path] = arrive_wr_count_r[path];
+      end
+      arrive_new[path] = arrive_new[path] + 1'b1;
+    end
+
+    // Look up the listed flag as the arrival comes, taking this cycle's updates of it
+    always_ff @(posedge i_clk) begin
+      arrive1_listed_r[path] <=
+          (listed_r[i_arrive_node[path][INDEX_W-1:0]] &&
+           !(pick_take && pick_remove && decide_node_r == i_arrive_node[path])) ||
+          (|(activate & arrive_match(i_arrive_node[path])));
+    end
+
+    always_comb begin
+      activation[path].node = arrive1_node_r[path];
+      activation[path].list = LIST_W'({
+        arrive1_parent_r[path], class_of(arrive1_mode_r[path], arrive_prio_rd[path])
+      });
+    end
+
+    stm_sched_ram #(
+        .DEPTH(NODES),
+        .WIDTH(COUNT_W)
+    ) u_arrive (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .o_init_done(arrive_init_done[path]),
+        .i_rd_en(i_arrive_valid[path]),
+        .i_rd_addr(i_arrive_node[path][INDEX_W-1:0]),
+        .o_rd_data(arrive_rd[path]),
+        .i_wr_en(arrive1_valid_r[path]),
+        .i_wr_addr(arrive1_node_r[path][INDEX_W-1:0]),
+        .i_wr_data(arrive_new[path]),
+        .o_hold(arrive_hold[path])
+    );
+
+    stm_sched_ram #(
+        .DEPTH(NODES),
+        .WIDTH(COUNT_W)
+    ) u_count (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .o_init_done(count_init_done[path]),
+        .i_rd_en(head_live_r),
+        .i_rd_addr(head_read_node[INDEX_W-1:0]),
+        .o_rd_data(pick_count_rd[path]),
+        .i_wr_en(arrive1_valid_r[path]),
+        .i_wr_addr(arrive1_node_r[path][INDEX_W-1:0]),
+        .i_wr_data(arrive_new[path]),
+        .o_hold(count_hold[path])
+    );
+
+    stm_sched_ram #(
+        .DEPTH(NODES),
+        .WIDTH(PRIO_W)
+    ) u_prio (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .o_init_done(prio_init_done[path]),
+        .i_rd_en(i_arrive_valid[path]),
+        .i_rd_addr(i_arrive_node[path][INDEX_W-1:0]),
+        .o_rd_data(arrive_prio_rd[path]),
+        .i_wr_en(i_cfg_write),
+        .i_wr_addr(i_cfg_write_node),
+        .i_wr_data(i_cfg_write_prio),
+        .o_hold(prio_hold[path])
+    );
+
+    stm_fifo #(
+        .WIDTH(ACTIVATION_W),
+        .DEPTH(ACTIVATION_DEPTH)
+    ) u_activations (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (activate[path]),
+        .i_data (activation[path]),
+        .i_pop  (act_fifo_pop[path]),
+        .o_data (act_fifo_head[path]),
+        .o_empty(act_fifo_empty[path]),
+        .o_full (act_fifo_full[path]),
+        .o_count(act_fifo_count[path])
+    );
+  end
+
+  // Arrivals of earlier paths in this cycle that name a node
+  function automatic logic [ARRIVALS-1:0] arrive_match(input logic [NODE_W-1:0] node);
+    logic [ARRIVALS-1:0] match;
+    for (int path = 0; path < ARRIVALS; path++) begin
+      match[path] = (arrive1_node_r[path] == node);
+    end
+    return match;
+  endfunction
+
+  // Activate a node that is in no list yet, once when two paths name it in one cycle
+  always_comb begin
+    for (int path = 0; path < ARRIVALS; path++) begin
+      activate[path] = arrive1_valid_r[path] && !arrive1_listed_r[path];
+      for (int earlier = 0; earlier < path; earlier++) begin
+        if (activate[earlier] && arrive1_node_r[earlier] == arrive1_node_r[path]) begin
+          activate[path] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Activations
+
+  // Serve the activation FIFOs in turn
+  always_comb begin
+    act_fifo_pop = '0;
+    act_head     = act_fifo_head[0];
+    act_pop      = !(&act_fifo_empty) && init_done_r && !list_hold;
+    if (ARRIVALS > 1 && (act_fifo_empty[0] || (act_turn_r && !act_fifo_empty[ARRIVALS-1]))) begin
+      act_fifo_pop[ARRIVALS-1] = act_pop;
+      act_head = act_fifo_head[ARRIVALS-1];
+    end else begin
+      act_fifo_pop[0] = act_pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      act_turn_r   <= 1'b0;
+      act1_valid_r <= 1'b0;
+    end else begin
+      if (act_pop) act_turn_r <= !act_turn_r;
+      act1_valid_r <= act_pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    act1_r <= act_head;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Refunds
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refund1_valid_r  <= 1'b0;
+      refund_wr_last_r <= 1'b0;
+    end else begin
+      refund1_valid_r  <= i_refund_valid;
+      refund_wr_last_r <= refund1_valid_r;
+    end
+  end
+
+  // Return the unknown-length charge less the real length
+  always_ff @(posedge i_clk) begin
+    refund1_node_r <= i_refund_node;
+    refund1_value_r <= i_refund_empty ? DEFICIT_W'(UNKNOWN_LEN) :
+        DEFICIT_W'(UNKNOWN_LEN) - DEFICIT_W'(i_refund_len);
+    refund_wr_node_r <= refund1_node_r;
+    refund_wr_value_r <= refund_new;
+  end
+
+  always_comb begin
+    refund_new = refund_rd;
+    if (refund_wr_last_r && refund_wr_node_r == refund1_node_r) begin
+      refund_new = refund_wr_value_r;
+    end
+    refund_new = refund_new + refund1_value_r;
+  end
+
+  stm_sched_ram #(
+      .DEPTH(NODES),
+      .WIDTH(DEFICIT_W),
+      .QUEUE_DEPTH(RESULT_QUEUE_DEPTH),
+      .HOLD_LEVEL(4)
+  ) u_refund_result (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init_done(ram_init_done[RAM_REFUND_RESULT]),
+      .i_rd_en(i_refund_valid),
+      .i_rd_addr(i_refund_node[INDEX_W-1:0]),
+      .o_rd_data(refund_rd),
+      .i_wr_en(refund1_valid_r),
+      .i_wr_addr(refund1_node_r[INDEX_W-1:0]),
+      .i_wr_data(refund_new),
+      .o_hold(ram_hold[RAM_REFUND_RESULT])
+  );
+
+  stm_sched_ram #(
+      .DEPTH(NODES),
+      .WIDTH(DEFICIT_W),
+      .QUEUE_DEPTH(RESULT_QUEUE_DEPTH),
+      .HOLD_LEVEL(4)
+  ) u_refund_pick (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init_done(ram_init_done[RAM_REFUND_PICK]),
+      .i_rd_en(head_live_r),
+      .i_rd_addr(head_read_node[INDEX_W-1:0]),
+      .o_rd_data(pick_refund_rd),
+      .i_wr_en(refund1_valid_r),
+      .i_wr_addr(refund1_node_r[INDEX_W-1:0]),
+      .i_wr_data(refund_new),
+      .o_hold(ram_hold[RAM_REFUND_PICK])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Head stage
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_live_r <= 1'b0;
+      head_cfg_r  <= 1'b0;
+    end else begin
+      head_live_r <= i_look_valid;
+      head_cfg_r  <= i_cfg_look;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    head_list_r <= i_look_list;
+  end
+
+  // Take the pick decided in this cycle, which closes the loop in one cycle
+  always_comb begin
+    head_base = look_state;
+    if (new_act_valid && new_act_list == head_list_r) head_base = new_act_state;
+    head_state = head_base;
+    if (new_pick_valid && new_pick_list == head_list_r) head_state = new_pick_state;
+    head_node = list_head(head_state.head, head_state.pop_lane);
+  end
+
+  // Read the node RAMs without waiting for the decision. Behind a pick of the same list the
+  // head is either that pick's node again, whose state the decide stage forwards, or the next
+  // lane's head, which is read here. Otherwise an activation changes the head only of an empty
+  // list.
+  always_comb begin
+    head_same = head_live_r && decide_live_r && (decide_list_r == head_list_r);
+    decide_next = decide_state_r.head[decide_state_r.pop_lane+1'b1];
+    head_look_node = list_head(look_state.head, look_state.pop_lane);
+    if (act1_valid_r && new_act_list == head_list_r && look_state.count == '0) begin
+      head_look_node = act1_r.node;
+    end
+    head_read_node = head_same ? decide_next : head_look_node;
+    head_follow = head_same &&
+        (!(pick_remove || pick_rotate) || decide_state_r.count == LIST_COUNT_W'(1));
+
+    // An activation merged into a list that its last node just left becomes the head, which
+    // was not read, so this look makes no pick
+    head_pickable = head_live_r && (head_state.count != '0) &&
+        !(head_same && pick_remove && decide_state_r.count == LIST_COUNT_W'(1));
+  end
+
+  assign o_miss = head_live_r && !head_pickable;
+
+  stm_sched_list #(
+      .LISTS (LISTS),
+      .NODES (NODES),
+      .LIST_W(LIST_W)
+  ) u_lists (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init_done(list_init_done),
+      .o_hold(list_hold),
+      .i_look_en(i_look_valid),
+      .i_look_list(i_look_list),
+      .o_look_state(look_state),
+      .i_pick_look(decide_live_r),
+      .i_pick_valid(decide_live_r && (pick_remove || pick_rotate)),
+      .i_pick_list(decide_list_r),
+      .i_pick_state(decide_state_r),
+      .i_pick_pop(1'b1),
+      .i_pick_push(pick_rotate),
+      .i_pick_node(decide_node_r),
+      .i_act_look(act_pop),
+      .i_act_look_list(act_head.list),
+      .i_act_valid(act1_valid_r),
+      .i_act_list(act1_r.list),
+      .i_act_node(act1_r.node),
+      .o_new_pick_valid(new_pick_valid),
+      .o_new_pick_list(new_pick_list),
+      .o_new_pick_state(new_pick_state),
+      .o_new_act_valid(new_act_valid),
+      .o_new_act_list(new_act_list),
+      .o_new_act_state(new_act_state)
+  );
+
+  stm_sched_ram #(
+      .DEPTH(NODES),
+      .WIDTH(QSTATE_W),
+      .SWEEP_VALUE(QSTATE_W'(QUANTUM_MIN))
+  ) u_qstate (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init_done(ram_init_done[RAM_QSTATE]),
+      .i_rd_en(head_live_r),
+      .i_rd_addr(head_read_node[INDEX_W-1:0]),
+      .o_rd_data(pick_qstate_rd),
+      .i_wr_en(qstate_wr_last_r),
+      .i_wr_addr(qstate_wr_node_r[INDEX_W-1:0]),
+      .i_wr_data(qstate_wr_value_r),
+      .o_hold(ram_hold[RAM_QSTATE])
+  );
+
+  // The config slot reads the settings in the pick's place
+  stm_sched_ram #(
+      .DEPTH(NODES),
+      .WIDTH(QCFG_W),
+      .SWEEP_VALUE(QCFG_W'(QUANTUM_MIN))
+  ) u_qcfg (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init_done(ram_init_done[RAM_QCFG]),
+      .i_rd_en(head_live_r || head_cfg_r),
+      .i_rd_addr(head_cfg_r ? i_cfg_node : head_read_node[INDEX_W-1:0]),
+      .o_rd_data(pick_qcfg_rd),
+      .i_wr_en(i_cfg_write),
+      .i_wr_addr(i_cfg_write_node),
+      .i_wr_data({i_cfg_write_prio, i_cfg_write_quantum}),
+      .o_hold(ram_hold[RAM_QCFG])
+  );
+
+  assign o_cfg_prio    = pick_qcfg_rd.prio;
+  assign o_cfg_quantum = pick_qcfg_rd.quantum;
+
+  // ---------------------------------------------------------------------------
+  // Decide stage
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      decide_live_r <= 1'b0;
+    end else begin
+      decide_live_r <= head_pickable;
+    end
+  end
+
+  // Keep the values of this pick for a pick of the same node in the next cycle
+  always_ff @(posedge i_clk) begin
+    decide_follow_r <= head_follow;
+    follow_count_r  <= pick_count;
+    follow_refund_r <= pick_refund;
+    follow_qcfg_r   <= pick_qcfg;
+  end
+
+  always_ff @(posedge i_clk) begin
+    decide_list_r  <= head_list_r;
+    decide_state_r <= head_state;
+    decide_node_r  <= head_node;
+  end
+
+  // Take writes that the RAM reads missed
+  always_comb begin
+    pick_arrived = '0;
+    for (int path = 0; path < ARRIVALS; path++) begin
+      pick_count[path] = decide_follow_r ? follow_count_r[path] : pick_count_rd[path];
+      if (arrive_wr_last_r[path] && arrive_wr_node_r[path] == decide_node_r) begin
+        pick_count[path] = arrive_wr_count_r[path];
+      end
+      if (arrive1_valid_r[path] && arrive1_node_r[path] == decide_node_r) begin
+        pick_count[path] = arrive_new[path];
+      end
+      pick_arrived = pick_arrived + pick_count[path];
+    end
+
+    pick_qstate = pick_qstate_rd;
+    if (qstate_wr2_last_r && qstate_wr2_node_r == decide_node_r) begin
+      pick_qstate = qstate_wr2_value_r;
+    end
+    if (qstate_wr_last_r && qstate_wr_node_r == decide_node_r) begin
+      pick_qstate = qstate_wr_value_r;
+    end
+
+    pick_qcfg   = decide_follow_r ? follow_qcfg_r : pick_qcfg_rd;
+
+    pick_refund = decide_follow_r ? follow_refund_r : pick_refund_rd;
+    if (refund_wr_last_r && refund_wr_node_r == decide_node_r) begin
+      pick_refund = refund_wr_value_r;
+    end
+  end
+
+  // Stay at the head, rotate with a new quantum, or leave when emptied
+  always_comb begin
+    pick_take              = decide_live_r;
+    pick_backlog           = pick_arrived - pick_qstate.picks;
+    pick_estimate          = pick_qstate.credit + pick_refund;
+    pick_remaining         = pick_estimate - DEFICIT_W'(UNKNOWN_LEN);
+    pick_remove            = (pick_backlog == COUNT_W'(1));
+    pick_rotate            = !pick_remove && ($signed(pick_remaining) <= 0);
+
+    pick_qstate_new.picks  = pick_qstate.picks + 1'b1;
+    pick_qstate_new.credit = pick_qstate.credit - DEFICIT_W'(UNKNOWN_LEN);
+    if (pick_rotate || pick_remove) begin
+      pick_qstate_new.credit = pick_qstate_new.credit + DEFICIT_W'(pick_qcfg.quantum);
+    end
+    // Forget unused deficit of an emptied node, keep an overshoot
+    if (pick_remove && $signed(pick_remaining) > 0) begin
+      pick_qstate_new.credit = DEFICIT_W'(pick_qcfg.quantum) - pick_refund;
+    end
+  end
+
+  assign o_take        = pick_take;
+  assign o_take_node   = decide_node_r;
+  assign o_take_remove = pick_remove;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      qstate_wr_last_r  <= 1'b0;
+      qstate_wr2_last_r <= 1'b0;
+    end else begin
+      qstate_wr_last_r  <= pick_take;
+      qstate_wr2_last_r <= qstate_wr_last_r;
+    end
+  end
+
+  // Write the pick state one cycle late, to keep the decision away from the RAM. The decide
+  // stage forwards the last two writes, because a read misses the write of its own cycle.
+  always_ff @(posedge i_clk) begin
+    qstate_wr_node_r   <= decide_node_r;
+    qstate_wr_value_r  <= pick_qstate_new;
+    qstate_wr2_node_r  <= qstate_wr_node_r;
+    qstate_wr2_value_r <= qstate_wr_value_r;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flags
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      listed_r <= '0;
+    end else begin
+      if (pick_take && pick_remove) listed_r[decide_node_r[INDEX_W-1:0]] <= 1'b0;
+      for (int path = 0; path < ARRIVALS; path++) begin
+        if (activate[path]) listed_r[arrive1_node_r[path][INDEX_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      list_busy_r <= '0;
+    end else begin
+      if (new_pick_valid) list_busy_r[new_pick_list] <= (new_pick_state.count != '0);
+      if (new_act_valid) list_busy_r[new_act_list] <= 1'b1;
+    end
+  end
+
+  assign o_list_busy = list_busy_r;
+  assign o_listed    = listed_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+
+  no_empty_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_take |-> pick_backlog != '0);
+
+  read_is_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_pickable |-> head_node == (head_follow ? decide_node_r : head_read_node));
+
+  activations_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (activate & act_fifo_full) == '0);
+
+  arrivals_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_arrive_valid[0] |-> int'(i_arrive_node[0]) < NODES);
+
+  refund_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_refund_valid |-> int'(i_refund_node) < NODES);
+
+  looks_after_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_look_valid || (|i_arrive_valid)) |-> init_done_r);
+
+  look_or_config :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(head_live_r && head_cfg_r));
+
+`ifndef SYNTHESIS
+  // Shadow of list membership, for the assertions only
+  logic [NODES-1:0] in_list_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_list_r <= '0;
+    end else begin
+      if (pick_take && pick_remove) in_list_r[decide_node_r[INDEX_W-1:0]] <= 1'b0;
+      if (act1_valid_r) in_list_r[act1_r.node[INDEX_W-1:0]] <= 1'b1;
+    end
+  end
+
+  activated_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      act1_valid_r |-> !in_list_r[act1_r.node[INDEX_W-1:0]]);
+
+  picked_from_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_take |-> in_list_r[decide_node_r[INDEX_W-1:0]]);
+
+  listed_has_backlog :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      act1_valid_r |-> listed_r[act1_r.node[INDEX_W-1:0]]);
+`endif
+
+endmodule
