@@ -78,6 +78,13 @@
       notices++;
     endfunction
 
+    // Move a queue and its backlog to another group
+    function automatic void regroup(input int queue, input int group);
+      group_backlog[queue_group[queue]] -= backlog[queue];
+      group_backlog[group] += backlog[queue];
+      queue_group[queue] = group;
+    endfunction
+
     // Count one pick; 0 when the queue had no backlog
     function automatic bit pick(input int queue);
       if (backlog[queue] == 0) return 1'b0;
@@ -94,42 +101,57 @@
       return 1'b0;
     endfunction
 
-    // Expected outcome of a QUEUE_SCHED write
-    function automatic ref_verdict_e queue_sched_verdict(input int index, input logic [63:0] data);
-      if (index >= queues) return VERDICT_REFUSE;
-      if (int'(data[35:16]) < QUANTUM_MIN) return VERDICT_REFUSE;
-      if (int'(data[2:0]) != priority_level[index] && backlog[index] != 0) return VERDICT_REFUSE;
-      return VERDICT_ACCEPT;
-    endfunction
-
-    // Expected outcome of a GROUP_SCHED write
-    function automatic ref_verdict_e group_sched_verdict(input int index, input logic [63:0] data);
-      bit changed;
-      if (index >= groups) return VERDICT_REFUSE;
-      if (data[1:0] == 2'd3) return VERDICT_REFUSE;
-      if (int'(data[11:8]) >= ports) return VERDICT_REFUSE;
-      if (int'(data[51:32]) < QUANTUM_MIN) return VERDICT_REFUSE;
-      changed = int'(data[1:0]) != group_mode[index] || int'(data[11:8]) != group_port[index] ||
-          int'(data[18:16]) != group_priority[index];
-      if (changed && group_backlog[index] != 0) return VERDICT_REFUSE;
-      return VERDICT_ACCEPT;
-    endfunction
-
-    // Expected outcome of a PORT_SCHED write
-    function automatic ref_verdict_e port_sched_verdict(input int index, input logic [63:0] data);
-      if (index >= ports) return VERDICT_REFUSE;
-      if (data[1:0] == 2'd3) return VERDICT_REFUSE;
-      if (int'(data[1:0]) != port_mode[index] && port_has_backlog(index)) return VERDICT_REFUSE;
-      return VERDICT_ACCEPT;
-    endfunction
-
+    // Expected outcome of a write when no walk runs. A write that needs a walk while another
+    // walk runs is refused, which the caller judges from the time of the last walk.
     function automatic ref_verdict_e verdict(input logic [7:0] table_id, input int index,
                                              input logic [63:0] data);
       case (table_id)
-        TBL_QUEUE_SCHED: return queue_sched_verdict(index, data);
-        TBL_GROUP_SCHED: return group_sched_verdict(index, data);
-        default: return port_sched_verdict(index, data);
+        TBL_QUEUE_SCHED: begin
+          if (index >= queues || int'(data[35:16]) < QUANTUM_MIN) return VERDICT_REFUSE;
+        end
+        TBL_GROUP_SCHED: begin
+          if (index >= groups || data[1:0] == 2'd3 || int'(data[11:8]) >= ports ||
+              int'(data[51:32]) < QUANTUM_MIN) begin
+            return VERDICT_REFUSE;
+          end
+        end
+        default: begin
+          if (index >= ports || data[1:0] == 2'd3) return VERDICT_REFUSE;
+        end
       endcase
+      return VERDICT_ACCEPT;
+    endfunction
+
+    // A write that moves backlogged children to another class or parent needs a walk
+    function automatic bit needs_walk(input logic [7:0] table_id, input int index,
+                                      input logic [63:0] data);
+      case (table_id)
+        TBL_QUEUE_SCHED: return int'(data[2:0]) != priority_level[index] && backlog[index] != 0;
+        TBL_GROUP_SCHED: begin
+          return group_backlog[index] != 0 &&
+              (int'(data[1:0]) != group_mode[index] || int'(data[11:8]) != group_port[index] ||
+               int'(data[18:16]) != group_priority[index]);
+        end
+        default: return int'(data[1:0]) != port_mode[index] && port_has_backlog(index);
+      endcase
+    endfunction
+
+    // A write that changes a class or a parent needs a walk whenever children are listed
+    function automatic bit moves_children(input logic [7:0] table_id, input int index,
+                                          input logic [63:0] data);
+      case (table_id)
+        TBL_QUEUE_SCHED: return int'(data[2:0]) != priority_level[index];
+        TBL_GROUP_SCHED: begin
+          return int'(data[1:0]) != group_mode[index] || int'(data[11:8]) != group_port[index] ||
+              int'(data[18:16]) != group_priority[index];
+        end
+        default: return int'(data[1:0]) != port_mode[index];
+      endcase
+    endfunction
+
+    // Children that a walk of the write's parent visits at most
+    function automatic int walk_children(input logic [7:0] table_id);
+      return (table_id == TBL_QUEUE_SCHED || table_id == TBL_GROUP_SCHED) ? queues : groups;
     endfunction
 
     // Apply an accepted write

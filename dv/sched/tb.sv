@@ -13,6 +13,8 @@ module tb;
   localparam int ANSWER_LIMIT = 16;
   localparam int SETTLE_CYCLES = 40;
   localparam int FAIR_SLOTS = 1 << 15;
+  localparam int REJOIN_CYCLES = 12;
+  localparam int NOTICE_LAG = 8;
 
   // Offer policies of the pacer model
   typedef enum int {
@@ -46,6 +48,9 @@ module tb;
   logic notice_valid = 1'b0;
   logic [QUEUE_W-1:0] notice_queue = '0;
   logic [GROUP_W-1:0] notice_group = '0;
+  logic regroup_valid = 1'b0;
+  logic [QUEUE_W-1:0] regroup_queue = '0;
+  logic [GROUP_W-1:0] regroup_group = '0;
   logic offer_valid = 1'b0;
   logic [PORT_W-1:0] offer_port = '0;
   logic result_valid = 1'b0;
@@ -57,6 +62,8 @@ module tb;
   // Outputs of both sizes
   typedef struct packed {
     logic                 init_done;
+    logic                 notice_ready;
+    logic                 regroup_ready;
     logic                 offer_done;
     logic                 offer_taken;
     logic [PORT_W-1:0]    offer_port;
@@ -86,6 +93,11 @@ module tb;
       .i_notice_valid(notice_valid),
       .i_notice_queue(notice_queue),
       .i_notice_group(notice_group),
+      .o_notice_ready(small_out.notice_ready),
+      .i_regroup_valid(regroup_valid),
+      .i_regroup_queue(regroup_queue),
+      .i_regroup_group(regroup_group),
+      .o_regroup_ready(small_out.regroup_ready),
       .i_offer_valid(offer_valid),
       .i_offer_port(offer_port),
       .o_offer_done(small_out.offer_done),
@@ -114,6 +126,11 @@ module tb;
       .i_notice_valid(notice_valid),
       .i_notice_queue(notice_queue),
       .i_notice_group(notice_group),
+      .o_notice_ready(full_out.notice_ready),
+      .i_regroup_valid(regroup_valid),
+      .i_regroup_queue(regroup_queue),
+      .i_regroup_group(regroup_group),
+      .o_regroup_ready(full_out.regroup_ready),
       .i_offer_valid(offer_valid),
       .i_offer_port(offer_port),
       .o_offer_done(full_out.offer_done),
@@ -132,10 +149,12 @@ module tb;
   );
 
   // Test state
+  // A notice, or a group change of a queue when regroup is set
   typedef struct {
     int queue;
     int group;
     int len;
+    bit regroup;
   } notice_t;
 
   typedef struct {
@@ -163,6 +182,19 @@ module tb;
   // Buffer manager side
   notice_t notice_fifo[$];
   int notice_gap_percent = 0;
+  int skid_left = NOTICE_SKID;
+  int skid_use_percent = 50;
+  int notices_after_ready_fell = 0;
+  int regroups_done = 0;
+  int walk_until = -1;
+  int port_change_cycle[];
+  int port_from[];
+  int last_refused[PORTS_MAX];
+  int group_lag_empty[GROUPS_MAX];
+  offer_t group_notice_log[$];
+  int recent_notices[$];
+  int regroup_cycle[];
+  int regroup_from[];
   int notice_len_now = 0;
   int lengths[][$];
   int pending_notices[];
@@ -310,6 +342,7 @@ module tb;
     if (dut.offer_taken !== dut.pick_valid) begin
       fail($sformatf("answer taken %0d with pick valid %0d", dut.offer_taken, dut.pick_valid));
     end
+    if (dut.offer_taken !== 1'b1) last_refused[offer.port] = cycle;
     if (dut.offer_taken === 1'b1) begin
       offers_taken++;
       answers_at_last_take = offers_answered;
@@ -331,7 +364,11 @@ module tb;
       fail($sformatf("pick of queue %0d for port %0d, offer was port %0d", queue, dut.pick_port,
                      port));
     end
-    if (model.group_port[group] != port) begin
+    // Picks made before a change of group or port may still come for the old port
+    if (model.group_port[group] != port &&
+        !(cycle - regroup_cycle[queue] <= ANSWER_LIMIT &&
+          model.group_port[regroup_from[queue]] == port) &&
+        !(cycle - port_change_cycle[group] <= ANSWER_LIMIT && port_from[group] == port)) begin
       fail($sformatf("pick of queue %0d of group %0d (port %0d) on an offer of port %0d", queue,
                      group, model.group_port[group], port));
     end
@@ -355,6 +392,12 @@ module tb;
     void'(notice_cycles[queue].pop_front());
     bytes[queue] += len;
     group_bytes[group] += len;
+    recent_notices.delete();
+    for (int index = group_notice_log.size() - 1; index >= 0; index--) begin
+      if (group_notice_log[index].cycle < cycle - NOTICE_LAG) break;
+      if (group_notice_log[index].port == group) recent_notices.push_back(index);
+    end
+    if (model.group_backlog[group] - recent_notices.size() <= 0) group_lag_empty[group] = cycle;
     picks_of[queue]++;
     pick_sequence.push_back(queue);
     pick_cycles.push_back(cycle);
@@ -373,17 +416,37 @@ module tb;
     in_flight[queue]++;
   endfunction
 
+  // Cycle of the oldest element of a group
+  function automatic int oldest_notice(input int group);
+    int oldest = cycle;
+    bit queued[int];
+    queued = members[group];
+    foreach (queued[queue]) begin
+      if (notice_cycles[queue].size() > 0 && notice_cycles[queue][0] < oldest) begin
+        oldest = notice_cycles[queue][0];
+      end
+    end
+    return oldest;
+  endfunction
+
   // No group of a higher class may wait in an SP port once its notice has settled
   function automatic void port_sp_check(input int group);
     int port = model.group_port[group];
     if (model.port_mode[port] != int'(ARB_SP) || cycle - port_mode_since[port] < SETTLE_CYCLES) return;
+
+    // A group pick that found its queue's class just emptied is answered not taken, and the
+    // group rejoins its class list a few cycles later. So does a group whose count ran out
+    // while its latest notices were still on their way.
+    if (cycle - last_refused[port] <= REJOIN_CYCLES) return;
     for (int other = 0; other < groups; other++) begin
       if (other != group && model.group_port[other] == port && model.group_backlog[other] > 0 &&
           model.group_priority[other] < model.group_priority[group] &&
-          cycle - group_ready_cycle[other] >= SETTLE_CYCLES) begin
-        fail($sformatf("SP port %0d picked group %0d (priority %0d) while group %0d (priority %0d) has had backlog for %0d cycles",
+          cycle - group_ready_cycle[other] >= SETTLE_CYCLES &&
+          cycle - group_lag_empty[other] > REJOIN_CYCLES &&
+          oldest_notice(other) <= cycle - SETTLE_CYCLES) begin
+        fail($sformatf("SP port %0d picked group %0d (priority %0d) while group %0d (priority %0d) holds an element noticed %0d cycles ago",
                        port, group, model.group_priority[group], other,
-                       model.group_priority[other], cycle - group_ready_cycle[other]));
+                       model.group_priority[other], cycle - oldest_notice(other)));
         return;
       end
     end
@@ -418,6 +481,30 @@ module tb;
     end
   endfunction
 
+  // A group change taken at this edge
+  function automatic void take_regroup();
+    int queue = int'(regroup_queue);
+    int group = int'(regroup_group);
+    int old = model.queue_group[queue];
+    if (trace) $display("TRACE cycle %0d: regroup queue %0d from group %0d to %0d", cycle, queue, old, group);
+    if (members[old].exists(queue)) begin
+      members[old].delete(queue);
+      members[group][queue] = 1'b1;
+    end
+    if (model.group_backlog[group] == 0 && model.backlog[queue] > 0) group_ready_cycle[group] = cycle;
+    regroup_cycle[queue] = cycle;
+    regroup_from[queue] = old;
+    if (old != group) note_walk(old, queue);
+    model.regroup(queue, group);
+    mode_since[group] = (walk_until > cycle) ? walk_until : cycle;
+    port_mode_since[model.group_port[group]] = mode_since[group];
+    group_event_cycle[old] = cycle;
+    group_event_cycle[group] = cycle;
+    last_event_cycle[queue] = cycle;
+    last_activity_cycle = cycle;
+    regroups_done++;
+  endfunction
+
   // Inputs that the unit takes at this edge
   function automatic void take_inputs();
     if (notice_valid) begin
@@ -425,6 +512,8 @@ module tb;
       int group = int'(notice_group);
       if (model.backlog[queue] == 0) members[group][queue] = 1'b1;
       if (model.group_backlog[group] == 0) group_ready_cycle[group] = cycle;
+      group_notice_log.push_back('{port: group, cycle: cycle});
+      if (group_notice_log.size() > 64) void'(group_notice_log.pop_front());
       notice_cycles[queue].push_back(cycle);
       model.notice(queue, group);
       if (trace) $display("TRACE cycle %0d: notice queue %0d group %0d", cycle, queue, group);
@@ -468,10 +557,12 @@ module tb;
   // One process drives every input, so each signal gets exactly one assignment per edge
   always @(posedge clk) begin
     logic next_notice_valid;
+    logic next_regroup_valid;
     logic next_offer_valid;
     logic next_result_valid;
     stm_cfg_req_t next_cfg;
     next_notice_valid = 1'b0;
+    next_regroup_valid = 1'b0;
     next_offer_valid = 1'b0;
     next_result_valid = 1'b0;
     next_cfg = '0;
@@ -485,10 +576,29 @@ module tb;
       take_config();
       take_inputs();
 
-      // Notice
-      if (notice_fifo.size() > 0 && $urandom_range(99, 0) >= notice_gap_percent &&
-          (ram_stall_percent == 0 || $urandom_range(3, 0) == 0)) begin
+      // Notice within the ready and its skid, or a group change held until taken
+      if (regroup_valid && dut.regroup_ready === 1'b1) begin
+        take_regroup();
+        next_regroup_valid = 1'b0;
+      end else if (regroup_valid) begin
+        next_regroup_valid = 1'b1;
+      end
+      if (dut.notice_ready === 1'b1) skid_left = NOTICE_SKID;
+      if (!next_regroup_valid && notice_fifo.size() > 0 && notice_fifo[0].regroup) begin
         automatic notice_t item = notice_fifo.pop_front();
+        next_regroup_valid = 1'b1;
+        regroup_queue <= QUEUE_W'(item.queue);
+        regroup_group <= GROUP_W'(item.group);
+      end else if (!next_regroup_valid && notice_fifo.size() > 0 &&
+                   $urandom_range(99, 0) >= notice_gap_percent &&
+                   (ram_stall_percent == 0 || $urandom_range(3, 0) == 0) &&
+                   (dut.notice_ready === 1'b1 ||
+                    (skid_left > 0 && $urandom_range(99, 0) < skid_use_percent))) begin
+        automatic notice_t item = notice_fifo.pop_front();
+        if (dut.notice_ready !== 1'b1) begin
+          skid_left--;
+          notices_after_ready_fell++;
+        end
         next_notice_valid = 1'b1;
         notice_queue <= QUEUE_W'(item.queue);
         notice_group <= GROUP_W'(item.group);
@@ -522,6 +632,7 @@ module tb;
       end
     end
     notice_valid <= next_notice_valid;
+    regroup_valid <= next_regroup_valid;
     offer_valid <= next_offer_valid;
     result_valid <= next_result_valid;
     cfg_req <= next_cfg;
@@ -542,13 +653,25 @@ module tb;
       item.group = (group >= 0) ? group : next_group[queue];
       next_group[queue] = item.group;
       item.len = (len > 0) ? len : $urandom_range(LEN_MAX, LEN_MIN);
+      item.regroup = 1'b0;
       notice_fifo.push_back(item);
       pending_notices[queue]++;
     end
   endtask
 
+  // Queue a group change of a queue behind the notices sent so far
+  task automatic regroup(input int queue, input int group);
+    notice_t item;
+    item.queue = queue;
+    item.group = group;
+    item.len = 0;
+    item.regroup = 1'b1;
+    next_group[queue] = group;
+    notice_fifo.push_back(item);
+  endtask
+
   task automatic wait_notices();
-    while (notice_fifo.size() > 0) step();
+    while (notice_fifo.size() > 0 || regroup_valid) step();
     step(2);
   endtask
 
@@ -582,9 +705,17 @@ module tb;
     bit acked;
     logic [63:0] read_data;
     bit moved = 1'b0;
+    bit needs_walk;
     verdict = model.verdict(table_id, index, data);
+    needs_walk = (verdict == VERDICT_ACCEPT) && model.needs_walk(table_id, index, data);
     cfg_access(1'b1, table_id, index, data, acked, error, read_data);
     verdict_acked = model.verdict(table_id, index, data);
+
+    // A write that needs a walk is refused while an earlier walk may still run
+    if (verdict == VERDICT_ACCEPT && model.moves_children(table_id, index, data) &&
+        sent <= walk_until) begin
+      verdict = VERDICT_EITHER;
+    end
 
     // Backlog that moved around the request makes the outcome timing dependent
     if (table_id == TBL_QUEUE_SCHED) begin
@@ -623,27 +754,55 @@ module tb;
       $display("TRACE cycle %0d: table %0d index %0d write %h sent %0d error %0d verdict %s",
                cycle, table_id, index, data, sent, error, verdict.name());
     end
+    if (!error && index < model_size(table_id) &&
+        (needs_walk || model.needs_walk(table_id, index, data))) begin
+      note_walk(table_id == TBL_PORT_SCHED ? -1 : walked_group(table_id, index), index);
+    end
     if (!error) begin
+      int settle_start = (walk_until > cycle) ? walk_until : cycle;
       if (table_id == TBL_GROUP_SCHED && index < groups &&
           int'(data[1:0]) != model.group_mode[index]) begin
-        mode_since[index] = cycle;
+        mode_since[index] = settle_start;
+      end
+      if (table_id == TBL_QUEUE_SCHED && index < queues &&
+          int'(data[2:0]) != model.priority_level[index]) begin
+        mode_since[model.queue_group[index]] = settle_start;
       end
       if (table_id == TBL_PORT_SCHED && index < ports &&
           int'(data[1:0]) != model.port_mode[index]) begin
-        port_mode_since[index] = cycle;
+        port_mode_since[index] = settle_start;
       end
       if (table_id == TBL_GROUP_SCHED && index < groups &&
           int'(data[11:8]) != model.group_port[index]) begin
         int new_port = int'(data[11:8]);
-        if (new_port < ports) port_mode_since[new_port] = cycle;
+        port_change_cycle[index] = cycle;
+        port_from[index] = model.group_port[index];
+        if (new_port < ports) port_mode_since[new_port] = settle_start;
       end
       if (table_id == TBL_GROUP_SCHED && index < groups &&
           int'(data[18:16]) != model.group_priority[index]) begin
-        port_mode_since[model.group_port[index]] = cycle;
+        port_mode_since[model.group_port[index]] = settle_start;
       end
       if (index < model_size(table_id)) model.table_apply(table_id, index, data);
     end
   endtask
+
+  // Queue-level parent of a table write
+  function automatic int walked_group(input logic [7:0] table_id, input int index);
+    return (table_id == TBL_QUEUE_SCHED) ? model.queue_group[index] : index;
+  endfunction
+
+  // Keep the time by which a walk of a group's queues and of every port's groups has ended
+  function automatic void note_walk(input int group, input int index);
+    int children = 0;
+    for (int other = 0; other < groups; other++) if (model.group_backlog[other] > 0) children++;
+    if (group >= 0) begin
+      for (int queue = 0; queue < queues; queue++) begin
+        if (model.queue_group[queue] == group && model.backlog[queue] > 0) children++;
+      end
+    end
+    walk_until = cycle + 2 * (children + 2 * CLASSES) + 64;
+  endfunction
 
   function automatic int model_size(input logic [7:0] table_id);
     if (table_id == TBL_QUEUE_SCHED) return queues;
@@ -697,6 +856,11 @@ module tb;
   // ---------------------------------------------------------------------------
   // Test helpers
 
+  // Wait until a walk started by the last writes may have ended
+  task automatic wait_walk();
+    while (cycle <= walk_until) step();
+  endtask
+
   // Offer until every notice is picked and every result is back
   task automatic drain(input string label, input int limit = 200000);
     int start = cycle;
@@ -721,6 +885,25 @@ module tb;
 
   // Port backlog must agree with the picks still possible once everything is still
   task automatic check_port_backlog();
+    int stale_offers = 0;
+    step(SETTLE_CYCLES);
+
+    // A group whose backlog left with a queue that changed group is dropped when its port is
+    // next offered, so offer such ports as the pacer would
+    for (int round = 0; round < 4; round++) begin
+      for (int port = 0; port < ports; port++) begin
+        if (dut.port_backlog[port] && !model.port_has_backlog(port)) begin
+          offer_mode = OFFER_FIXED;
+          offer_fixed_port = port;
+          offer_percent = 100;
+          step();
+          offer_mode = OFFER_OFF;
+          step(ANSWER_LIMIT);
+          stale_offers++;
+        end
+      end
+    end
+    if (stale_offers > 0) $display("cycle %0d: %0d offers dropped stale groups", cycle, stale_offers);
     step(SETTLE_CYCLES);
     for (int port = 0; port < ports; port++) begin
       if (dut.port_backlog[port] !== model.port_has_backlog(port)) begin
@@ -1120,6 +1303,79 @@ module tb;
     check_port_backlog();
   endtask
 
+  // Strict priority switched to DWRR under backlog gives the starved queue its share
+  task automatic test_sp_to_dwrr(input int picks_wanted);
+    int members_list[] = '{0, 1};
+    set_group(0, int'(ARB_SP), 0);
+    set_queue(0, 0, 9216);
+    set_queue(1, 7, 18432);
+
+    // Queue 1 starves while queue 0 has backlog
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = 0;
+    offer_percent = 50;
+    keep_backlog(members_list, 48, 0, 200);
+    clear_stats();
+    keep_backlog(members_list, 48, 0, picks_wanted / 4);
+    check_shares("sp_before", members_list, 0.02);
+
+    // Switch with both queues backlogged, and measure once the walk has ended
+    set_group(0, int'(ARB_DWRR), 0);
+    while (cycle <= walk_until) keep_backlog(members_list, 48, 0, 1);
+    keep_backlog(members_list, 48, 0, 200);
+    clear_stats();
+    keep_backlog(members_list, 48, 0, picks_wanted);
+    offer_mode = OFFER_OFF;
+    check_shares("sp_to_dwrr", members_list, 0.03);
+    drain("sp to dwrr");
+  endtask
+
+  // A backlogged queue moves to an empty group under traffic, then back and forth
+  task automatic test_regroup(input int moves);
+    int per_group = queues / groups;
+    int queue = 3 * per_group + 1;
+    int home = 3;
+    int away = (groups > 9) ? 9 : groups - 2;
+    int other = 3 * per_group + 2;
+    int picks_at_move;
+    notice(queue, 100, 0);
+    notice(other, 20, 0);
+    wait_notices();
+    step(SETTLE_CYCLES);
+    if (model.group_backlog[away] != 0) fail($sformatf("group %0d is not empty", away));
+
+    // Move with offers running, then keep enqueuing under the new group
+    offer_mode = OFFER_MODEL;
+    offer_percent = 60;
+    step(20);
+    picks_at_move = picks_of[queue];
+    regroup(queue, away);
+    notice(queue, 20, 0);
+    wait_notices();
+    step(200);
+    $display("MEASURE regroup queue %0d moved from group %0d to %0d with backlog, %0d picks before the move",
+             queue, home, away, picks_at_move);
+    drain("regroup");
+    check_port_backlog();
+    if (model.group_backlog[home] != 0 || model.group_backlog[away] != 0) begin
+      fail("groups keep backlog after the drain");
+    end
+
+    // Back and forth while the queue is enqueued and dequeued every cycle
+    offer_mode = OFFER_MODEL;
+    offer_percent = 100;
+    for (int move = 0; move < moves; move++) begin
+      notice(queue, 4, 0);
+      regroup(queue, (move % 2 == 0) ? home : away);
+      notice(queue, 4, 0);
+      while (notice_fifo.size() > 2) step();
+    end
+    wait_notices();
+    $display("MEASURE regroup %0d group changes taken under traffic", regroups_done);
+    drain("regroup back and forth");
+    check_port_backlog();
+  endtask
+
   // Quanta of 9,216 with 9,000-byte and 100-byte frames share bytes equally
   task automatic test_row16(input int rounds);
     int members_list[] = '{0, 1};
@@ -1191,36 +1447,34 @@ module tb;
     cfg_access(1'b1, TBL_QUEUE, 0, 64'h1, acked, error, seen);
     if (acked) fail("the scheduler answered a QUEUE table write");
 
-    // Backlogged queue: priority refused, quantum alone accepted
+    // Backlogged queue: a new priority is taken with a walk, and a second one waits for it
     notice(queue, 6, 0);
     wait_notices();
-    expect_write(TBL_QUEUE_SCHED, queue, pack_queue_sched(3'd4, 20'(QUANTUM_MIN)), 1'b1);
+    expect_write(TBL_QUEUE_SCHED, queue, pack_queue_sched(3'd4, 20'(QUANTUM_MIN)), 1'b0);
+    table_write(TBL_QUEUE_SCHED, queue, pack_queue_sched(3'd3, 20'(QUANTUM_MIN)), error);
+    wait_walk();
     expect_write(TBL_QUEUE_SCHED, queue, pack_queue_sched(3'd2, 20'd20000), 1'b0);
+    wait_walk();
     table_check(TBL_QUEUE_SCHED, queue);
 
-    // Backlogged group: mode, port and priority refused, the same values and a quantum accepted
-    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_SP), PORT_W'(old_port)), 1'b1);
-    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_DWRR), PORT_W'(new_port)), 1'b1);
-    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_DWRR), PORT_W'(old_port), 3'd3),
-                 1'b1);
+    // Backlogged group: mode, priority and port changes are taken
+    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_SP), PORT_W'(old_port)), 1'b0);
+    wait_walk();
+    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_SP), PORT_W'(old_port), 3'd3),
+                 1'b0);
+    wait_walk();
+    expect_write(TBL_PORT_SCHED, old_port, pack_port_sched(2'(ARB_SP)), 1'b0);
+    wait_walk();
+    expect_write(TBL_PORT_SCHED, old_port, pack_port_sched(2'(ARB_DWRR)), 1'b0);
+    wait_walk();
     expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_DWRR), PORT_W'(old_port), 3'd0,
                                                           20'd40000), 1'b0);
-    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_DWRR), PORT_W'(old_port)), 1'b0);
-    expect_write(TBL_PORT_SCHED, old_port, pack_port_sched(2'(ARB_SP)), 1'b1);
+    wait_walk();
     table_check(TBL_GROUP_SCHED, group);
-
-    // Empty the group by single offers, then the port change is taken at once
-    while (model.group_backlog[group] > 0) begin
-      offer_mode = OFFER_FIXED;
-      offer_fixed_port = old_port;
-      offer_percent = 100;
-      step();
-      offer_mode = OFFER_OFF;
-      step(ANSWER_LIMIT);
-    end
-    step(SETTLE_CYCLES);
     expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_DWRR), PORT_W'(new_port)), 1'b0);
+    wait_walk();
     table_check(TBL_GROUP_SCHED, group);
+    check_port_backlog();
 
     // The moved group is served on its new port only
     notice(queue, 10, 0);
@@ -1316,6 +1570,10 @@ module tb;
       end else if (choice < 10) begin
         int queue = $urandom_range(queues - 1, 0);
         table_check(TBL_QUEUE_SCHED, queue);
+      end else if (choice < 13) begin
+        int queue = ($urandom_range(3, 0) == 0) ? $urandom_range(queues - 1, 0) :
+            $urandom_range(15, 0);
+        regroup(queue, $urandom_range(groups - 1, 0));
       end
       step();
       if ((cycle - start) % 5000 == 0) begin
@@ -1378,6 +1636,12 @@ module tb;
     port_mode_since = new[PORTS_MAX];
     group_ready_cycle = new[GROUPS_MAX];
     group_bytes = new[GROUPS_MAX];
+    regroup_cycle = new[QUEUES_MAX];
+    port_change_cycle = new[GROUPS_MAX];
+    port_from = new[GROUPS_MAX];
+    foreach (port_change_cycle[group]) port_change_cycle[group] = -1000;
+    regroup_from = new[QUEUES_MAX];
+    foreach (regroup_cycle[queue]) regroup_cycle[queue] = -1000;
     members = new[GROUPS_MAX];
     foreach (last_event_cycle[queue]) last_event_cycle[queue] = -1000;
     foreach (group_event_cycle[group]) group_event_cycle[group] = -1000;
@@ -1399,6 +1663,8 @@ module tb;
       "dwrr_fixed": test_dwrr_share(30000, 1024);
       "priority": test_priority(8000);
       "row16": test_row16(150);
+      "sp_to_dwrr": test_sp_to_dwrr(12000);
+      "regroup": test_regroup(full ? 40 : 100);
       "port_sp": test_port_mode(ARB_SP, 4000);
       "port_dwrr": test_port_mode(ARB_DWRR, 12000);
       "port_shaped": test_port_mode(ARB_SHAPED, 12000);

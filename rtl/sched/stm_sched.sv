@@ -15,6 +15,12 @@ module stm_sched
     input  logic                       i_notice_valid,
     input  logic         [QUEUE_W-1:0] i_notice_queue,
     input  logic         [GROUP_W-1:0] i_notice_group,
+    output logic                       o_notice_ready,
+    // Group changes of queues, in order with the notices
+    input  logic                       i_regroup_valid,
+    input  logic         [QUEUE_W-1:0] i_regroup_queue,
+    input  logic         [GROUP_W-1:0] i_regroup_group,
+    output logic                       o_regroup_ready,
     // Port offers
     input  logic                       i_offer_valid,
     input  logic         [ PORT_W-1:0] i_offer_port,
@@ -45,10 +51,16 @@ module stm_sched
   localparam int QPARENT_W = (QLIST_W > CLASS_W) ? QLIST_W - CLASS_W : 1;
   localparam int GPARENT_W = (GLIST_W > CLASS_W) ? GLIST_W - CLASS_W : 1;
 
-  // Group arrivals: notices, and picks that found no queue
+  // Group arrivals: notices, picks that found no queue, and backlog of a queue that changed
+  // group
   localparam int NOTICE = 0;
   localparam int RETURN = 1;
-  localparam int GROUP_ARRIVALS = 2;
+  localparam int MOVE = 2;
+  localparam int GROUP_ARRIVALS = 3;
+
+  // Count a notice at its group only once its queue can be in a class list, so that a group
+  // pick finds the queue: three cycles from the notice to the activation push
+  localparam int NOTICE_DELAY = 3;
 
   // Picks whose results are outstanding, beyond the 16 that the result latency allows
   localparam int CONTEXT_DEPTH = 32;
@@ -78,13 +90,72 @@ module stm_sched
   logic         [GROUP_ARRIVALS-1:0][   NODE_W-1:0] group_arrive_node;
   logic         [GROUP_ARRIVALS-1:0][GPARENT_W-1:0] group_arrive_parent;
   logic         [GROUP_ARRIVALS-1:0][          1:0] group_arrive_mode;
+  logic         [GROUP_ARRIVALS-1:0][  COUNT_W-1:0] group_arrive_delta;
+  logic                                             group_arrive_hold;
+  logic                                             queue_arrive_hold;
+
+  // Walks
+  logic                                             group_walk_busy;
+  logic                                             queue_walk_busy;
+  logic                                             group_walk_start_r;
+  logic         [     GPARENT_W-1:0]                group_walk_parent_r;
+  logic         [               1:0]                group_walk_mode_r;
+  logic                                             group_walk_move_r;
+  logic         [      GINDEX_W-1:0]                group_walk_node_r;
+  logic         [     GPARENT_W-1:0]                group_walk_to_r;
+  logic         [               1:0]                group_walk_to_mode_r;
+  logic                                             queue_walk_start_r;
+  logic         [     QPARENT_W-1:0]                queue_walk_parent_r;
+  logic         [               1:0]                queue_walk_mode_r;
+  logic                                             queue_walk_move_r;
+  logic         [      QINDEX_W-1:0]                queue_walk_node_r;
+  logic         [     QPARENT_W-1:0]                queue_walk_to_r;
+  logic         [               1:0]                queue_walk_to_mode_r;
+  logic                                             queue_walk_moved;
+  logic         [       COUNT_W-1:0]                queue_walk_moved_backlog;
+  logic                                             walk_any;
+
+  // Queue-to-group map, written by notices and group changes
+  logic                                             map_rd_en;
+  logic         [      QINDEX_W-1:0]                map_rd_addr;
+  logic         [       GROUP_W-1:0]                map_notice_rd;
+  logic         [       GROUP_W-1:0]                map_regroup_rd;
+  logic         [        QUEUES-1:0]                map_live_r;
+  logic                                             map_live_sel_r;
+  logic                                             map_fwd_r;
+  logic         [       GROUP_W-1:0]                map_fwd_group_r;
+  logic         [       GROUP_W-1:0]                map_group;
+  logic         [               1:0]                map_init_done;
+  // The regroup bank never refuses for long, because regroups come one at a time
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [               1:0]                map_hold;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Group change of a queue
+  logic                                             regroup_take;
+  logic                                             regroup1_valid_r;
+  logic         [      QINDEX_W-1:0]                regroup_queue_r;
+  logic         [       GROUP_W-1:0]                regroup_group_r;
+  logic         [       GROUP_W-1:0]                regroup_old_r;
+  logic                                             regroup_active_r;
+  logic         [       COUNT_W-1:0]                regroup_post_r;
+  logic                                             regroup_listed;
+  logic                                             move_old_r;
+  logic                                             move_new_r;
+  logic         [       COUNT_W-1:0]                move_count_r;
+  logic                                             notice_ready_r;
   logic                                             group_look_valid;
   logic         [       GLIST_W-1:0]                group_look_list;
-  // A group pick that finds no queue is returned through the queue level's miss
+  // Removals show in the list flags, a group pick that finds no queue returns through the
+  // queue level's miss, and the queue level's arrivals are the notices themselves
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                             group_miss;
+  logic                                             group_walk_moved;
+  logic         [       COUNT_W-1:0]                group_walk_moved_backlog;
   logic                                             group_remove;
   logic                                             queue_remove;
+  logic                                             queue_arriving_valid;
+  logic         [        NODE_W-1:0]                queue_arriving_node;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                             group_take;
   logic         [        NODE_W-1:0]                group_node;
@@ -107,6 +178,11 @@ module stm_sched
   logic                                             notice1_valid_r;
   logic         [       QUEUE_W-1:0]                notice1_queue_r;
   logic         [       GROUP_W-1:0]                notice1_group_r;
+  logic         [  NOTICE_DELAY-1:0]                notice_delay_valid_r;
+  logic         [  NOTICE_DELAY-1:0][ GINDEX_W-1:0] notice_delay_group_r;
+  logic         [        GROUPS-1:0]                group_notice_in_flight;
+  logic         [GROUP_ARRIVALS-1:0]                group_arriving_valid;
+  logic         [GROUP_ARRIVALS-1:0][   NODE_W-1:0] group_arriving_node;
   logic                                             return1_valid_r;
   logic         [      GINDEX_W-1:0]                return1_group_r;
 
@@ -147,6 +223,7 @@ module stm_sched
   logic         [      GINDEX_W-1:0]                stage4_group_r;
   logic         [        PRIO_W-1:0]                stage4_gprio_r;
   logic         [     QUANTUM_W-1:0]                stage4_gquantum_r;
+  logic         [       GROUP_W-1:0]                stage4_map_r;
 
   // Config decision
   logic                                             cfg_queue_table;
@@ -163,6 +240,11 @@ module stm_sched
   logic                                             cfg_queue_in_flight;
   logic                                             cfg_group_in_flight;
   logic                                             cfg_port_in_flight;
+  logic                                             cfg_queue_walk;
+  logic                                             cfg_group_queue_walk;
+  logic                                             cfg_group_group_walk;
+  logic                                             cfg_port_walk;
+  logic         [       GROUP_W-1:0]                cfg_queue_group;
   logic         [        PRIO_W-1:0]                cfg_prio;
   logic         [     QUANTUM_W-1:0]                cfg_quantum;
   logic         [              63:0]                cfg_rd_data;
@@ -191,7 +273,7 @@ module stm_sched
     if (!i_rst_n) begin
       init_done_r <= 1'b0;
     end else begin
-      init_done_r <= group_init_done && queue_init_done;
+      init_done_r <= group_init_done && queue_init_done && (&map_init_done);
     end
   end
 
@@ -212,6 +294,35 @@ module stm_sched
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      notice_delay_valid_r <= '0;
+    end else begin
+      notice_delay_valid_r <= {notice_delay_valid_r[NOTICE_DELAY-2:0], i_notice_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    notice_delay_group_r <= {notice_delay_group_r[NOTICE_DELAY-2:0], i_notice_group[GINDEX_W-1:0]};
+  end
+
+  // Groups with an arrival on its way to their count
+  always_comb begin
+    group_notice_in_flight = '0;
+    if (i_notice_valid) group_notice_in_flight[i_notice_group[GINDEX_W-1:0]] = 1'b1;
+    for (int stage = 0; stage < NOTICE_DELAY; stage++) begin
+      if (notice_delay_valid_r[stage]) group_notice_in_flight[notice_delay_group_r[stage]] = 1'b1;
+    end
+    for (int path = 0; path < GROUP_ARRIVALS; path++) begin
+      if (group_arrive_valid[path]) begin
+        group_notice_in_flight[group_arrive_node[path][GINDEX_W-1:0]] = 1'b1;
+      end
+      if (group_arriving_valid[path]) begin
+        group_notice_in_flight[group_arriving_node[path][GINDEX_W-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     notice1_queue_r <= i_notice_queue;
     notice1_group_r <= i_notice_group;
     return1_group_r <= stage3_group_r;
@@ -219,17 +330,28 @@ module stm_sched
 
   // Count a notice at its group, and return a group pick that found no queue
   always_comb begin
-    group_arrive_valid[NOTICE] = i_notice_valid;
-    group_arrive_node[NOTICE] = NODE_W'(i_notice_group);
+    group_arrive_valid[NOTICE] = notice_delay_valid_r[NOTICE_DELAY-1];
+    group_arrive_node[NOTICE] = NODE_W'(notice_delay_group_r[NOTICE_DELAY-1]);
     group_arrive_parent[NOTICE] =
-        GPARENT_W'(group_port_r[i_notice_group[GINDEX_W-1:0]][PINDEX_W-1:0]);
-    group_arrive_mode[NOTICE]   =
-        port_mode_r[group_port_r[i_notice_group[GINDEX_W-1:0]][PINDEX_W-1:0]];
+        GPARENT_W'(group_port_r[notice_delay_group_r[NOTICE_DELAY-1]][PINDEX_W-1:0]);
+    group_arrive_mode[NOTICE] =
+        port_mode_r[group_port_r[notice_delay_group_r[NOTICE_DELAY-1]][PINDEX_W-1:0]];
 
     group_arrive_valid[RETURN] = queue_miss;
     group_arrive_node[RETURN] = NODE_W'(stage3_group_r);
     group_arrive_parent[RETURN] = GPARENT_W'(group_port_r[stage3_group_r][PINDEX_W-1:0]);
     group_arrive_mode[RETURN] = port_mode_r[group_port_r[stage3_group_r][PINDEX_W-1:0]];
+
+    group_arrive_valid[MOVE] = move_old_r || move_new_r;
+    group_arrive_node[MOVE] = NODE_W'(move_old_r ? regroup_old_r : regroup_group_r);
+    group_arrive_parent[MOVE] =
+        GPARENT_W'(group_port_r[group_arrive_node[MOVE][GINDEX_W-1:0]][PINDEX_W-1:0]);
+    group_arrive_mode[MOVE] =
+        port_mode_r[group_port_r[group_arrive_node[MOVE][GINDEX_W-1:0]][PINDEX_W-1:0]];
+
+    group_arrive_delta[NOTICE] = COUNT_W'(1);
+    group_arrive_delta[RETURN] = COUNT_W'(1);
+    group_arrive_delta[MOVE] = move_old_r ? -move_count_r : move_count_r;
   end
 
   // ---------------------------------------------------------------------------
@@ -237,7 +359,7 @@ module stm_sched
 
   assign cfg_busy = stage1_cfg_r || stage2_cfg_r || stage3_cfg_r || stage4_cfg_r;
   assign cfg_inject = cfg_pending_r && init_done_r && !cfg_busy && !group_cfg_hold &&
-      !queue_cfg_hold;
+      !queue_cfg_hold && !regroup_take && !regroup1_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -291,16 +413,18 @@ module stm_sched
   end
 
   always_ff @(posedge i_clk) begin
-    stage1_port_r     <= i_offer_port;
-    stage2_port_r     <= stage1_port_r;
-    stage3_port_r     <= stage2_port_r;
-    stage3_group_r    <= group_node[GINDEX_W-1:0];
-    stage3_gprio_r    <= group_cfg_prio;
+    stage1_port_r <= i_offer_port;
+    stage2_port_r <= stage1_port_r;
+    stage3_port_r <= stage2_port_r;
+    stage3_group_r <= group_node[GINDEX_W-1:0];
+    stage3_gprio_r <= group_cfg_prio;
     stage3_gquantum_r <= group_cfg_quantum;
-    stage4_port_r     <= stage3_port_r;
-    stage4_group_r    <= stage3_group_r;
-    stage4_gprio_r    <= stage3_gprio_r;
+    stage4_port_r <= stage3_port_r;
+    stage4_group_r <= stage3_group_r;
+    stage4_gprio_r <= stage3_gprio_r;
     stage4_gquantum_r <= stage3_gquantum_r;
+    stage4_map_r      <= (notice1_valid_r && notice1_queue_r[QINDEX_W-1:0] == cfg_queue) ?
+        notice1_group_r : map_group;
   end
 
   // ---------------------------------------------------------------------------
@@ -316,16 +440,28 @@ module stm_sched
       .o_init_done(group_init_done),
       .o_pick_hold(group_pick_hold),
       .o_cfg_hold(group_cfg_hold),
+      .o_arrive_hold(group_arrive_hold),
       .i_arrive_valid(group_arrive_valid),
       .i_arrive_node(group_arrive_node),
       .i_arrive_parent(group_arrive_parent),
       .i_arrive_mode(group_arrive_mode),
+      .i_arrive_delta(group_arrive_delta),
       .i_look_valid(group_look_valid),
       .i_look_list(group_look_list),
       .o_miss(group_miss),
       .o_take(group_take),
       .o_take_node(group_node),
       .o_take_remove(group_remove),
+      .i_walk_start(group_walk_start_r),
+      .i_walk_parent(group_walk_parent_r),
+      .i_walk_mode(group_walk_mode_r),
+      .i_walk_move(group_walk_move_r),
+      .i_walk_move_node(NODE_W'(group_walk_node_r)),
+      .i_walk_move_parent(group_walk_to_r),
+      .i_walk_move_mode(group_walk_to_mode_r),
+      .o_walk_busy(group_walk_busy),
+      .o_walk_moved(group_walk_moved),
+      .o_walk_moved_backlog(group_walk_moved_backlog),
       .i_refund_valid(i_result_valid),
       .i_refund_node(NODE_W'(context_head.group)),
       .i_refund_len(i_result_len),
@@ -339,6 +475,8 @@ module stm_sched
       .i_cfg_write_prio(cfg_prio),
       .i_cfg_write_quantum(cfg_quantum),
       .o_list_busy(group_list_busy),
+      .o_arriving_valid(group_arriving_valid),
+      .o_arriving_node(group_arriving_node),
       .o_listed(group_listed)
   );
 
@@ -365,16 +503,28 @@ module stm_sched
       .o_init_done(queue_init_done),
       .o_pick_hold(queue_pick_hold),
       .o_cfg_hold(queue_cfg_hold),
+      .o_arrive_hold(queue_arrive_hold),
       .i_arrive_valid(i_notice_valid),
       .i_arrive_node(NODE_W'(i_notice_queue)),
       .i_arrive_parent(QPARENT_W'(i_notice_group[GINDEX_W-1:0])),
       .i_arrive_mode(group_mode_r[i_notice_group[GINDEX_W-1:0]]),
+      .i_arrive_delta(COUNT_W'(1)),
       .i_look_valid(queue_look_valid),
       .i_look_list(queue_look_list),
       .o_miss(queue_miss),
       .o_take(queue_take),
       .o_take_node(queue_node),
       .o_take_remove(queue_remove),
+      .i_walk_start(queue_walk_start_r),
+      .i_walk_parent(queue_walk_parent_r),
+      .i_walk_mode(queue_walk_mode_r),
+      .i_walk_move(queue_walk_move_r),
+      .i_walk_move_node(NODE_W'(queue_walk_node_r)),
+      .i_walk_move_parent(queue_walk_to_r),
+      .i_walk_move_mode(queue_walk_to_mode_r),
+      .o_walk_busy(queue_walk_busy),
+      .o_walk_moved(queue_walk_moved),
+      .o_walk_moved_backlog(queue_walk_moved_backlog),
       .i_refund_valid(i_result_valid),
       .i_refund_node(NODE_W'(i_result_queue)),
       .i_refund_len(i_result_len),
@@ -388,6 +538,8 @@ module stm_sched
       .i_cfg_write_prio(cfg_prio),
       .i_cfg_write_quantum(cfg_quantum),
       .o_list_busy(queue_list_busy),
+      .o_arriving_valid(queue_arriving_valid),
+      .o_arriving_node(queue_arriving_node),
       .o_listed(queue_listed)
   );
 
@@ -449,41 +601,52 @@ module stm_sched
     cfg_queue_in_flight = queue_listed[cfg_queue] ||
         (notice1_valid_r && notice1_queue_r[QINDEX_W-1:0] == cfg_queue) ||
         (i_notice_valid && i_notice_queue[QINDEX_W-1:0] == cfg_queue);
-    cfg_group_in_flight = group_listed[cfg_group] ||
-        (notice1_valid_r && notice1_group_r[GINDEX_W-1:0] == cfg_group) ||
-        (i_notice_valid && i_notice_group[GINDEX_W-1:0] == cfg_group) ||
+    cfg_group_in_flight = group_listed[cfg_group] || group_notice_in_flight[cfg_group] ||
         (return1_valid_r && return1_group_r == cfg_group) ||
         (queue_miss && stage3_group_r == cfg_group);
     cfg_port_in_flight = 1'b0;
     for (int group = 0; group < GROUPS; group++) begin
       if (group_port_r[group][PINDEX_W-1:0] == cfg_port &&
-          (group_listed[group] ||
-           (notice1_valid_r && int'(notice1_group_r[GINDEX_W-1:0]) == group) ||
-           (i_notice_valid && int'(i_notice_group[GINDEX_W-1:0]) == group) ||
+          (group_listed[group] || group_notice_in_flight[group] ||
            (return1_valid_r && int'(return1_group_r) == group) ||
            (queue_miss && int'(stage3_group_r) == group))) begin
         cfg_port_in_flight = 1'b1;
       end
     end
 
+    // Take the group of the queue from the latest notice still on its way to the map
+    cfg_queue_group = stage4_map_r;
+    if (notice1_valid_r && notice1_queue_r[QINDEX_W-1:0] == cfg_queue) begin
+      cfg_queue_group = notice1_group_r;
+    end
+    if (i_notice_valid && i_notice_queue[QINDEX_W-1:0] == cfg_queue) begin
+      cfg_queue_group = i_notice_group;
+    end
+
+    // Walk the lists that hold children whose class or parent changes
+    cfg_queue_walk = cfg_queue_table && cfg_prio != queue_cfg_prio && cfg_queue_in_flight;
+    cfg_group_queue_walk = cfg_group_table && cfg_r.data[1:0] != group_mode_r[cfg_group] &&
+        cfg_group_in_flight;
+    cfg_group_group_walk = cfg_group_table && cfg_group_in_flight &&
+        (cfg_prio != stage4_gprio_r || cfg_r.data[8+:PORT_W] != group_port_r[cfg_group]);
+    cfg_port_walk = cfg_port_table && cfg_r.data[1:0] != port_mode_r[cfg_port] &&
+        cfg_port_in_flight;
+
     cfg_error = !cfg_index_ok;
     if (cfg_r.write && cfg_queue_table && cfg_index_ok) begin
       if (cfg_quantum < QUANTUM_W'(QUANTUM_MIN)) cfg_error = 1'b1;
-      if (cfg_prio != queue_cfg_prio && cfg_queue_in_flight) cfg_error = 1'b1;
     end
     if (cfg_r.write && cfg_group_table && cfg_index_ok) begin
       if (cfg_r.data[1:0] > 2'(ARB_SHAPED)) cfg_error = 1'b1;
       if (int'(cfg_r.data[8+:PORT_W]) >= PORTS) cfg_error = 1'b1;
       if (cfg_quantum < QUANTUM_W'(QUANTUM_MIN)) cfg_error = 1'b1;
-      if (cfg_group_in_flight &&
-          (cfg_r.data[1:0] != group_mode_r[cfg_group] ||
-           cfg_r.data[8+:PORT_W] != group_port_r[cfg_group] || cfg_prio != stage4_gprio_r)) begin
-        cfg_error = 1'b1;
-      end
     end
     if (cfg_r.write && cfg_port_table && cfg_index_ok) begin
       if (cfg_r.data[1:0] > 2'(ARB_SHAPED)) cfg_error = 1'b1;
-      if (cfg_r.data[1:0] != port_mode_r[cfg_port] && cfg_port_in_flight) cfg_error = 1'b1;
+    end
+    if (cfg_r.write && walk_any &&
+        (cfg_queue_walk || cfg_group_queue_walk || cfg_group_group_walk || cfg_port_walk)) begin
+      cfg_error = 1'b1;
     end
 
     cfg_write_queue = stage4_cfg_r && cfg_r.write && cfg_queue_table && !cfg_error;
@@ -514,7 +677,205 @@ module stm_sched
     end
   end
 
+  // Start the walks of an accepted write
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_walk_start_r <= 1'b0;
+      group_walk_start_r <= 1'b0;
+    end else begin
+      queue_walk_start_r <= (cfg_write_queue && cfg_queue_walk) ||
+          (cfg_write_group && cfg_group_queue_walk) ||
+          (regroup1_valid_r && regroup_listed && map_group != regroup_group_r);
+      group_walk_start_r <= (cfg_write_group && cfg_group_group_walk) ||
+          (cfg_write_port && cfg_port_walk);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (regroup1_valid_r) begin
+      queue_walk_parent_r  <= QPARENT_W'(map_group[GINDEX_W-1:0]);
+      queue_walk_mode_r    <= group_mode_r[map_group[GINDEX_W-1:0]];
+      queue_walk_move_r    <= 1'b1;
+      queue_walk_node_r    <= regroup_queue_r;
+      queue_walk_to_r      <= QPARENT_W'(regroup_group_r[GINDEX_W-1:0]);
+      queue_walk_to_mode_r <= group_mode_r[regroup_group_r[GINDEX_W-1:0]];
+    end else if (cfg_write_group) begin
+      queue_walk_parent_r <= QPARENT_W'(cfg_group);
+      queue_walk_mode_r   <= cfg_r.data[1:0];
+      queue_walk_move_r   <= 1'b0;
+    end else begin
+      queue_walk_parent_r <= QPARENT_W'(cfg_queue_group[GINDEX_W-1:0]);
+      queue_walk_mode_r   <= group_mode_r[cfg_queue_group[GINDEX_W-1:0]];
+      queue_walk_move_r   <= 1'b0;
+    end
+  end
+
+  // A group that changes port moves to its new port's lists
+  always_ff @(posedge i_clk) begin
+    if (cfg_write_port) begin
+      group_walk_parent_r <= GPARENT_W'(cfg_port);
+      group_walk_mode_r   <= cfg_r.data[1:0];
+      group_walk_move_r   <= 1'b0;
+    end else begin
+      group_walk_parent_r  <= GPARENT_W'(group_port_r[cfg_group][PINDEX_W-1:0]);
+      group_walk_mode_r    <= port_mode_r[group_port_r[cfg_group][PINDEX_W-1:0]];
+      group_walk_move_r    <= (cfg_r.data[8+:PORT_W] != group_port_r[cfg_group]);
+      group_walk_node_r    <= cfg_group;
+      group_walk_to_r      <= GPARENT_W'(cfg_r.data[8+:PINDEX_W]);
+      group_walk_to_mode_r <= port_mode_r[cfg_r.data[8+:PINDEX_W]];
+    end
+  end
+
+  assign walk_any = group_walk_busy || queue_walk_busy || group_walk_start_r ||
+      queue_walk_start_r || regroup1_valid_r || regroup_active_r;
+
+  // ---------------------------------------------------------------------------
+  // Queue-to-group map
+
+  // Read for a group change in its first cycle, and for the config slot in stage 2
+  assign map_rd_en = regroup_take || stage2_cfg_r;
+  assign map_rd_addr = regroup_take ? i_regroup_queue[QINDEX_W-1:0] : cfg_queue;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      map_live_r <= '0;
+    end else begin
+      if (notice1_valid_r) map_live_r[notice1_queue_r[QINDEX_W-1:0]] <= 1'b0;
+      if (regroup1_valid_r) map_live_r[regroup_queue_r] <= 1'b1;
+    end
+  end
+
+  // Take a write of the read's own cycle, which the RAM read misses
+  always_ff @(posedge i_clk) begin
+    if (map_rd_en) begin
+      map_live_sel_r  <= map_live_r[map_rd_addr];
+      map_fwd_r       <= notice1_valid_r && notice1_queue_r[QINDEX_W-1:0] == map_rd_addr;
+      map_fwd_group_r <= notice1_group_r;
+    end
+  end
+
+  always_comb begin
+    map_group = map_live_sel_r ? map_regroup_rd : map_notice_rd;
+    if (map_fwd_r) map_group = map_fwd_group_r;
+  end
+
+  stm_sched_ram #(
+      .DEPTH(QUEUES),
+      .WIDTH(GROUP_W),
+      .QUEUE_DEPTH(16),
+      .HOLD_LEVEL(4)
+  ) u_map_notice (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init_done(map_init_done[0]),
+      .i_rd_en(map_rd_en),
+      .i_rd_addr(map_rd_addr),
+      .o_rd_data(map_notice_rd),
+      .i_wr_en(notice1_valid_r),
+      .i_wr_addr(notice1_queue_r[QINDEX_W-1:0]),
+      .i_wr_data(notice1_group_r),
+      .o_hold(map_hold[0])
+  );
+
+  stm_sched_ram #(
+      .DEPTH(QUEUES),
+      .WIDTH(GROUP_W)
+  ) u_map_regroup (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init_done(map_init_done[1]),
+      .i_rd_en(map_rd_en),
+      .i_rd_addr(map_rd_addr),
+      .o_rd_data(map_regroup_rd),
+      .i_wr_en(regroup1_valid_r),
+      .i_wr_addr(regroup_queue_r),
+      .i_wr_data(regroup_group_r),
+      .o_hold(map_hold[1])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Group changes
+
+  // Take a change only while no walk runs and no config access is under way
+  assign o_regroup_ready = init_done_r && !walk_any && !cfg_busy && !cfg_pending_r &&
+      !move_old_r && !move_new_r;
+  assign regroup_take = i_regroup_valid && o_regroup_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      regroup1_valid_r <= 1'b0;
+    end else begin
+      regroup1_valid_r <= regroup_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (regroup_take) begin
+      regroup_queue_r <= i_regroup_queue[QINDEX_W-1:0];
+      regroup_group_r <= i_regroup_group;
+    end
+    if (regroup1_valid_r) regroup_old_r <= map_group;
+  end
+
+  // A notice of the cycle before counts under the old group
+  assign regroup_listed = queue_listed[regroup_queue_r] ||
+      (notice1_valid_r && notice1_queue_r[QINDEX_W-1:0] == regroup_queue_r);
+
+  // Count the queue's notices after the change, which its new group has already counted
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      regroup_active_r <= 1'b0;
+      regroup_post_r   <= '0;
+    end else begin
+      if (regroup_take) begin
+        regroup_active_r <= 1'b1;
+        regroup_post_r   <= '0;
+      end else if (regroup_active_r && !regroup1_valid_r && !queue_walk_start_r &&
+                   !queue_walk_busy) begin
+        regroup_active_r <= 1'b0;
+      end
+      if (regroup_active_r && i_notice_valid &&
+          i_notice_queue[QINDEX_W-1:0] == regroup_queue_r) begin
+        regroup_post_r <= regroup_post_r + 1'b1;
+      end
+    end
+  end
+
+  // Move the queue's backlog from its old group to the new one when the walk moves the queue
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      move_old_r <= 1'b0;
+      move_new_r <= 1'b0;
+    end else begin
+      if (queue_walk_moved && queue_walk_moved_backlog != regroup_post_r) begin
+        move_old_r <= 1'b1;
+      end else if (move_old_r) begin
+        move_old_r <= 1'b0;
+        move_new_r <= 1'b1;
+      end else begin
+        move_new_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (queue_walk_moved) move_count_r <= queue_walk_moved_backlog - regroup_post_r;
+  end
+
+  // Pause notices while a count queue fills or a walk runs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      notice_ready_r <= 1'b0;
+    end else begin
+      notice_ready_r <= init_done_r && !group_arrive_hold && !queue_arrive_hold &&
+          !map_hold[0] && !walk_any;
+    end
+  end
+
+  assign o_notice_ready = notice_ready_r;
+
   // Group and port settings
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int group = 0; group < GROUPS; group++) begin

@@ -16,11 +16,13 @@ module stm_sched_level
     output logic                               o_init_done,
     output logic                               o_pick_hold,
     output logic                               o_cfg_hold,
+    output logic                               o_arrive_hold,
     // Arrivals of backlog, each possibly activating its node
     input  logic [ ARRIVALS-1:0]               i_arrive_valid,
     input  logic [ ARRIVALS-1:0][  NODE_W-1:0] i_arrive_node,
     input  logic [ ARRIVALS-1:0][PARENT_W-1:0] i_arrive_parent,
     input  logic [ ARRIVALS-1:0][         1:0] i_arrive_mode,
+    input  logic [ ARRIVALS-1:0][ COUNT_W-1:0] i_arrive_delta,
     // Pick look, decided two cycles later
     input  logic                               i_look_valid,
     input  logic [   LIST_W-1:0]               i_look_list,
@@ -28,6 +30,17 @@ module stm_sched_level
     output logic                               o_take,
     output logic [   NODE_W-1:0]               o_take_node,
     output logic                               o_take_remove,
+    // Walk of one parent's lists after a change of its mode, a child's class or a parent
+    input  logic                               i_walk_start,
+    input  logic [ PARENT_W-1:0]               i_walk_parent,
+    input  logic [          1:0]               i_walk_mode,
+    input  logic                               i_walk_move,
+    input  logic [   NODE_W-1:0]               i_walk_move_node,
+    input  logic [ PARENT_W-1:0]               i_walk_move_parent,
+    input  logic [          1:0]               i_walk_move_mode,
+    output logic                               o_walk_busy,
+    output logic                               o_walk_moved,
+    output logic [  COUNT_W-1:0]               o_walk_moved_backlog,
     // Refunds of pick results
     input  logic                               i_refund_valid,
     input  logic [   NODE_W-1:0]               i_refund_node,
@@ -42,8 +55,10 @@ module stm_sched_level
     input  logic [  INDEX_W-1:0]               i_cfg_write_node,
     input  logic [   PRIO_W-1:0]               i_cfg_write_prio,
     input  logic [QUANTUM_W-1:0]               i_cfg_write_quantum,
-    // Lists that hold nodes, and listed nodes
+    // Lists that hold nodes, listed nodes, and arrivals about to list theirs
     output logic [    LISTS-1:0]               o_list_busy,
+    output logic [ ARRIVALS-1:0]               o_arriving_valid,
+    output logic [ ARRIVALS-1:0][  NODE_W-1:0] o_arriving_node,
     output logic [    NODES-1:0]               o_listed
 );
 
@@ -53,6 +68,10 @@ module stm_sched_level
 
   // Results keep arriving for the whole buffer manager pipeline after picks pause
   localparam int RESULT_QUEUE_DEPTH = 16;
+
+  // Arrivals keep coming for the notice skid after the hold rises
+  localparam int ARRIVE_QUEUE_DEPTH = 16;
+  localparam int ACT_PICK_W = (ARRIVALS > 1) ? $clog2(ARRIVALS) : 1;
 
   // RAMs without the arrival counts
   localparam int RAM_QSTATE = 0;
@@ -84,121 +103,143 @@ module stm_sched_level
   } qcfg_t;
 
   // Sweeps and write queue levels
-  logic            [    RAMS-1:0]               ram_init_done;
-  logic            [    RAMS-1:0]               ram_hold;
-  logic            [ARRIVALS-1:0]               arrive_init_done;
-  logic            [ARRIVALS-1:0]               count_init_done;
-  logic            [ARRIVALS-1:0]               prio_init_done;
-  // Arrivals cannot be paused, so their write queue levels go unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic            [ARRIVALS-1:0]               arrive_hold;
-  logic            [ARRIVALS-1:0]               count_hold;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic            [ARRIVALS-1:0]               prio_hold;
-  logic                                         list_init_done;
-  logic                                         list_hold;
-  logic                                         init_done_r;
-  logic                                         pick_hold_r;
+  logic            [      RAMS-1:0]               ram_init_done;
+  logic            [      RAMS-1:0]               ram_hold;
+  logic            [  ARRIVALS-1:0]               arrive_init_done;
+  logic            [  ARRIVALS-1:0]               count_init_done;
+  logic            [  ARRIVALS-1:0]               prio_init_done;
+  logic            [  ARRIVALS-1:0]               arrive_hold;
+  logic            [  ARRIVALS-1:0]               count_hold;
+  logic            [  ARRIVALS-1:0]               prio_hold;
+  logic                                           list_init_done;
+  logic                                           list_hold;
+  logic                                           init_done_r;
+  logic                                           pick_hold_r;
 
   // Arrival pipeline
-  logic            [ARRIVALS-1:0]               arrive1_valid_r;
-  logic            [ARRIVALS-1:0][  NODE_W-1:0] arrive1_node_r;
-  logic            [ARRIVALS-1:0][PARENT_W-1:0] arrive1_parent_r;
-  logic            [ARRIVALS-1:0][         1:0] arrive1_mode_r;
-  logic            [ARRIVALS-1:0]               arrive1_listed_r;
-  logic            [ COUNT_W-1:0]               arrive_rd          [ARRIVALS];
-  logic            [  PRIO_W-1:0]               arrive_prio_rd     [ARRIVALS];
-  logic            [ COUNT_W-1:0]               arrive_new         [ARRIVALS];
-  logic            [ARRIVALS-1:0]               arrive_wr_last_r;
-  logic            [ARRIVALS-1:0][  NODE_W-1:0] arrive_wr_node_r;
-  logic            [ COUNT_W-1:0]               arrive_wr_count_r  [ARRIVALS];
-  logic            [ARRIVALS-1:0]               activate;
-  activation_t                                  activation         [ARRIVALS];
+  logic            [  ARRIVALS-1:0]               arrive1_valid_r;
+  logic            [  ARRIVALS-1:0][  NODE_W-1:0] arrive1_node_r;
+  logic            [  ARRIVALS-1:0][PARENT_W-1:0] arrive1_parent_r;
+  logic            [  ARRIVALS-1:0][         1:0] arrive1_mode_r;
+  logic            [  ARRIVALS-1:0][ COUNT_W-1:0] arrive1_delta_r;
+  logic            [  ARRIVALS-1:0]               arrive1_listed_r;
+  logic            [   COUNT_W-1:0]               arrive_rd          [ARRIVALS];
+  logic            [    PRIO_W-1:0]               arrive_prio_rd     [ARRIVALS];
+  logic            [   COUNT_W-1:0]               arrive_new         [ARRIVALS];
+  logic            [  ARRIVALS-1:0]               arrive_wr_last_r;
+  logic            [  ARRIVALS-1:0][  NODE_W-1:0] arrive_wr_node_r;
+  logic            [   COUNT_W-1:0]               arrive_wr_count_r  [ARRIVALS];
+  logic            [  ARRIVALS-1:0]               activate;
+  activation_t                                    activation         [ARRIVALS];
 
   // Activations
-  activation_t                                  act_fifo_head      [ARRIVALS];
-  logic            [ARRIVALS-1:0]               act_fifo_empty;
-  logic            [ARRIVALS-1:0]               act_fifo_full;
-  logic            [ARRIVALS-1:0]               act_fifo_pop;
+  activation_t                                    act_fifo_head      [ARRIVALS];
+  logic            [  ARRIVALS-1:0]               act_fifo_empty;
+  logic            [  ARRIVALS-1:0]               act_fifo_full;
+  logic            [  ARRIVALS-1:0]               act_fifo_pop;
   // The FIFO fill is checked by its own assertions
   /* verilator lint_off UNUSEDSIGNAL */
-  logic            [         4:0]               act_fifo_count     [ARRIVALS];
+  logic            [           4:0]               act_fifo_count     [ARRIVALS];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                         act_turn_r;
-  logic                                         act_pop;
-  activation_t                                  act_head;
-  logic                                         act1_valid_r;
-  activation_t                                  act1_r;
+  logic                                           act_turn_r;
+  logic            [ACT_PICK_W-1:0]               act_pick;
+  logic                                           act_pop;
+  activation_t                                    act_head;
+  logic                                           act1_valid_r;
+  activation_t                                    act1_r;
 
   // Refunds
-  logic                                         refund1_valid_r;
-  logic            [  NODE_W-1:0]               refund1_node_r;
-  deficit_t                                     refund1_value_r;
-  deficit_t                                     refund_rd;
-  deficit_t                                     refund_new;
-  logic                                         refund_wr_last_r;
-  logic            [  NODE_W-1:0]               refund_wr_node_r;
-  deficit_t                                     refund_wr_value_r;
+  logic                                           refund1_valid_r;
+  logic            [    NODE_W-1:0]               refund1_node_r;
+  deficit_t                                       refund1_value_r;
+  deficit_t                                       refund_rd;
+  deficit_t                                       refund_new;
+  logic                                           refund_wr_last_r;
+  logic            [    NODE_W-1:0]               refund_wr_node_r;
+  deficit_t                                       refund_wr_value_r;
 
   // Look and head stage
-  logic                                         head_live_r;
-  logic                                         head_cfg_r;
-  logic            [  LIST_W-1:0]               head_list_r;
-  stm_list_state_t                              look_state;
-  stm_list_state_t                              head_base;
-  stm_list_state_t                              head_state;
-  logic            [  NODE_W-1:0]               head_node;
-  logic            [  NODE_W-1:0]               head_read_node;
-  logic            [  NODE_W-1:0]               head_look_node;
-  logic            [  NODE_W-1:0]               decide_next;
-  logic                                         head_same;
-  logic                                         head_follow;
-  logic                                         head_pickable;
+  logic                                           head_live_r;
+  logic                                           head_walk_r;
+  logic                                           head_dropped_r;
+  logic                                           head_any;
+  logic                                           look_live;
+  logic                                           look_blocked;
+  logic                                           look_en;
+  logic            [    LIST_W-1:0]               look_list;
+  logic                                           head_cfg_r;
+  logic            [    LIST_W-1:0]               head_list_r;
+  stm_list_state_t                                look_state;
+  stm_list_state_t                                head_base;
+  stm_list_state_t                                head_state;
+  logic            [    NODE_W-1:0]               head_node;
+  logic            [    NODE_W-1:0]               head_read_node;
+  logic            [    NODE_W-1:0]               head_look_node;
+  logic            [    NODE_W-1:0]               decide_next;
+  logic                                           head_same;
+  logic                                           head_follow;
+  logic                                           head_pickable;
 
   // Decide stage
-  logic                                         decide_live_r;
-  logic            [  LIST_W-1:0]               decide_list_r;
-  stm_list_state_t                              decide_state_r;
-  logic            [  NODE_W-1:0]               decide_node_r;
-  logic                                         decide_follow_r;
-  logic            [ COUNT_W-1:0]               follow_count_r     [ARRIVALS];
-  deficit_t                                     follow_refund_r;
-  qcfg_t                                        follow_qcfg_r;
-  logic            [ COUNT_W-1:0]               pick_count_rd      [ARRIVALS];
-  logic            [ COUNT_W-1:0]               pick_count         [ARRIVALS];
-  logic            [ COUNT_W-1:0]               pick_arrived;
-  qstate_t                                      pick_qstate_rd;
-  deficit_t                                     pick_refund_rd;
-  qcfg_t                                        pick_qcfg_rd;
-  qcfg_t                                        pick_qcfg;
-  qstate_t                                      pick_qstate;
-  deficit_t                                     pick_refund;
-  logic            [ COUNT_W-1:0]               pick_backlog;
-  deficit_t                                     pick_estimate;
-  deficit_t                                     pick_remaining;
-  logic                                         pick_take;
-  logic                                         pick_remove;
-  logic                                         pick_rotate;
-  qstate_t                                      pick_qstate_new;
-  logic                                         qstate_wr_last_r;
-  logic            [  NODE_W-1:0]               qstate_wr_node_r;
-  qstate_t                                      qstate_wr_value_r;
-  logic                                         qstate_wr2_last_r;
-  logic            [  NODE_W-1:0]               qstate_wr2_node_r;
-  qstate_t                                      qstate_wr2_value_r;
+  logic                                           decide_live_r;
+  logic                                           decide_walk_r;
+  logic                                           decide_any;
+  logic            [    LIST_W-1:0]               decide_list_r;
+  stm_list_state_t                                decide_state_r;
+  logic            [    NODE_W-1:0]               decide_node_r;
+  logic                                           decide_follow_r;
+  logic            [   COUNT_W-1:0]               follow_count_r     [ARRIVALS];
+  deficit_t                                       follow_refund_r;
+  qcfg_t                                          follow_qcfg_r;
+  logic            [   COUNT_W-1:0]               pick_count_rd      [ARRIVALS];
+  logic            [   COUNT_W-1:0]               pick_count         [ARRIVALS];
+  logic            [   COUNT_W-1:0]               pick_arrived;
+  qstate_t                                        pick_qstate_rd;
+  deficit_t                                       pick_refund_rd;
+  qcfg_t                                          pick_qcfg_rd;
+  qcfg_t                                          pick_qcfg;
+  qstate_t                                        pick_qstate;
+  deficit_t                                       pick_refund;
+  logic            [   COUNT_W-1:0]               pick_backlog;
+  deficit_t                                       pick_estimate;
+  deficit_t                                       pick_remaining;
+  logic                                           pick_take;
+  logic                                           pick_remove;
+  logic                                           pick_stale;
+  logic                                           pick_leave;
+  logic                                           pick_drop;
+  logic                                           pick_rotate;
+  qstate_t                                        pick_qstate_new;
+  logic                                           qstate_wr_last_r;
+  logic            [    NODE_W-1:0]               qstate_wr_node_r;
+  qstate_t                                        qstate_wr_value_r;
+  logic                                           qstate_wr2_last_r;
+  logic            [    NODE_W-1:0]               qstate_wr2_node_r;
+  qstate_t                                        qstate_wr2_value_r;
+
+  // Walk
+  logic                                           walk_busy;
+  logic            [  PARENT_W-1:0]               walk_parent;
+  logic                                           walk_look;
+  logic            [    LIST_W-1:0]               walk_look_list;
+  logic                                           walk_push_valid;
+  logic            [    NODE_W-1:0]               walk_push_node;
+  logic            [    LIST_W-1:0]               walk_push_list;
+  logic                                           walk_push_taken;
+  logic                                           walk_quiet;
 
   // List updates
-  logic                                         new_pick_valid;
-  logic            [  LIST_W-1:0]               new_pick_list;
-  stm_list_state_t                              new_pick_state;
-  logic                                         new_act_valid;
-  logic            [  LIST_W-1:0]               new_act_list;
+  logic                                           new_pick_valid;
+  logic            [    LIST_W-1:0]               new_pick_list;
+  stm_list_state_t                                new_pick_state;
+  logic                                           new_act_valid;
+  logic            [    LIST_W-1:0]               new_act_list;
   // An activation push only sets its list busy, so its new state goes unused
   /* verilator lint_off UNUSEDSIGNAL */
-  stm_list_state_t                              new_act_state;
+  stm_list_state_t                                new_act_state;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic            [   LISTS-1:0]               list_busy_r;
-  logic            [   NODES-1:0]               listed_r;
+  logic            [     LISTS-1:0]               list_busy_r;
+  logic            [     NODES-1:0]               listed_r;
 
   // Wait for every sweep
   always_ff @(posedge i_clk) begin
@@ -226,6 +267,15 @@ module stm_sched_level
   assign o_pick_hold = pick_hold_r || list_hold;
   assign o_cfg_hold  = ram_hold[RAM_QCFG] || (|prio_hold);
 
+  // Ask for a pause of the arrivals while their count queues fill or a walk waits for them
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_arrive_hold <= 1'b0;
+    end else begin
+      o_arrive_hold <= (|arrive_hold) || (|count_hold) || walk_busy;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Arrivals
 
@@ -244,6 +294,7 @@ module stm_sched_level
       arrive1_node_r[path]    <= i_arrive_node[path];
       arrive1_parent_r[path]  <= i_arrive_parent[path];
       arrive1_mode_r[path]    <= i_arrive_mode[path];
+      arrive1_delta_r[path]   <= i_arrive_delta[path];
       arrive_wr_node_r[path]  <= arrive1_node_r[path];
       arrive_wr_count_r[path] <= arrive_new[path];
     end
@@ -254,14 +305,14 @@ module stm_sched_level
       if (arrive_wr_last_r[path] && arrive_wr_node_r[path] == arrive1_node_r[path]) begin
         arrive_new[path] = arrive_wr_count_r[path];
       end
-      arrive_new[path] = arrive_new[path] + 1'b1;
+      arrive_new[path] = arrive_new[path] + arrive1_delta_r[path];
     end
 
     // Look up the listed flag as the arrival comes, taking this cycle's updates of it
     always_ff @(posedge i_clk) begin
       arrive1_listed_r[path] <=
           (listed_r[i_arrive_node[path][INDEX_W-1:0]] &&
-           !(pick_take && pick_remove && decide_node_r == i_arrive_node[path])) ||
+           !(pick_drop && decide_node_r == i_arrive_node[path])) ||
           (|(activate & arrive_match(i_arrive_node[path])));
     end
 
@@ -274,7 +325,9 @@ module stm_sched_level
 
     stm_sched_ram #(
         .DEPTH(NODES),
-        .WIDTH(COUNT_W)
+        .WIDTH(COUNT_W),
+        .QUEUE_DEPTH(ARRIVE_QUEUE_DEPTH),
+        .HOLD_LEVEL(4)
     ) u_arrive (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
@@ -290,12 +343,14 @@ module stm_sched_level
 
     stm_sched_ram #(
         .DEPTH(NODES),
-        .WIDTH(COUNT_W)
+        .WIDTH(COUNT_W),
+        .QUEUE_DEPTH(ARRIVE_QUEUE_DEPTH),
+        .HOLD_LEVEL(4)
     ) u_count (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
         .o_init_done(count_init_done[path]),
-        .i_rd_en(head_live_r),
+        .i_rd_en(head_any),
         .i_rd_addr(head_read_node[INDEX_W-1:0]),
         .o_rd_data(pick_count_rd[path]),
         .i_wr_en(arrive1_valid_r[path]),
@@ -348,7 +403,8 @@ module stm_sched_level
   // Activate a node that is in no list yet, once when two paths name it in one cycle
   always_comb begin
     for (int path = 0; path < ARRIVALS; path++) begin
-      activate[path] = arrive1_valid_r[path] && !arrive1_listed_r[path];
+      activate[path] = arrive1_valid_r[path] && !arrive1_listed_r[path] &&
+          (arrive1_delta_r[path] != '0) && !arrive1_delta_r[path][COUNT_W-1];
       for (int earlier = 0; earlier < path; earlier++) begin
         if (activate[earlier] && arrive1_node_r[earlier] == arrive1_node_r[path]) begin
           activate[path] = 1'b0;
@@ -360,16 +416,29 @@ module stm_sched_level
   // ---------------------------------------------------------------------------
   // Activations
 
-  // Serve the activation FIFOs in turn
+  // Serve the walk's pushes first, then the activation FIFOs in turn
   always_comb begin
     act_fifo_pop = '0;
-    act_head     = act_fifo_head[0];
-    act_pop      = !(&act_fifo_empty) && init_done_r && !list_hold;
-    if (ARRIVALS > 1 && (act_fifo_empty[0] || (act_turn_r && !act_fifo_empty[ARRIVALS-1]))) begin
-      act_fifo_pop[ARRIVALS-1] = act_pop;
-      act_head = act_fifo_head[ARRIVALS-1];
+    walk_push_taken = 1'b0;
+    act_head = act_fifo_head[0];
+    act_pop = (walk_push_valid || !(&act_fifo_empty)) && init_done_r && !list_hold;
+    if (walk_push_valid) begin
+      walk_push_taken = act_pop;
+      act_head.node   = walk_push_node;
+      act_head.list   = walk_push_list;
     end else begin
-      act_fifo_pop[0] = act_pop;
+      act_fifo_pop[act_pick] = act_pop;
+      act_head = act_fifo_head[act_pick];
+    end
+  end
+
+  // Alternate the search order of the FIFOs
+  always_comb begin
+    act_pick = '0;
+    for (int index = ARRIVALS - 1; index >= 0; index--) begin
+      if (!act_fifo_empty[act_turn_r?ARRIVALS-1-index : index]) begin
+        act_pick = ACT_PICK_W'(act_turn_r ? ARRIVALS - 1 - index : index);
+      end
     end
   end
 
@@ -444,7 +513,7 @@ module stm_sched_level
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .o_init_done(ram_init_done[RAM_REFUND_PICK]),
-      .i_rd_en(head_live_r),
+      .i_rd_en(head_any),
       .i_rd_addr(head_read_node[INDEX_W-1:0]),
       .o_rd_data(pick_refund_rd),
       .i_wr_en(refund1_valid_r),
@@ -456,19 +525,33 @@ module stm_sched_level
   // ---------------------------------------------------------------------------
   // Head stage
 
+  // A walk takes the look slot, and looks of the walked parent wait for it
+  always_comb begin
+    look_blocked = walk_busy && (PARENT_W'(i_look_list >> CLASS_W) == walk_parent);
+    look_live    = i_look_valid && !walk_look && !look_blocked;
+    look_en      = look_live || walk_look;
+    look_list    = walk_look ? walk_look_list : i_look_list;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_live_r <= 1'b0;
-      head_cfg_r  <= 1'b0;
+      head_live_r    <= 1'b0;
+      head_walk_r    <= 1'b0;
+      head_dropped_r <= 1'b0;
+      head_cfg_r     <= 1'b0;
     end else begin
-      head_live_r <= i_look_valid;
-      head_cfg_r  <= i_cfg_look;
+      head_live_r    <= look_live;
+      head_walk_r    <= walk_look;
+      head_dropped_r <= i_look_valid && !look_live;
+      head_cfg_r     <= i_cfg_look;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    head_list_r <= i_look_list;
+    head_list_r <= look_list;
   end
+
+  assign head_any = head_live_r || head_walk_r;
 
   // Take the pick decided in this cycle, which closes the loop in one cycle
   always_comb begin
@@ -484,7 +567,7 @@ module stm_sched_level
   // lane's head, which is read here. Otherwise an activation changes the head only of an empty
   // list.
   always_comb begin
-    head_same = head_live_r && decide_live_r && (decide_list_r == head_list_r);
+    head_same = head_any && decide_any && (decide_list_r == head_list_r);
     decide_next = decide_state_r.head[decide_state_r.pop_lane+1'b1];
     head_look_node = list_head(look_state.head, look_state.pop_lane);
     if (act1_valid_r && new_act_list == head_list_r && look_state.count == '0) begin
@@ -492,15 +575,15 @@ module stm_sched_level
     end
     head_read_node = head_same ? decide_next : head_look_node;
     head_follow = head_same &&
-        (!(pick_remove || pick_rotate) || decide_state_r.count == LIST_COUNT_W'(1));
+        (!(pick_leave || pick_rotate) || decide_state_r.count == LIST_COUNT_W'(1));
 
     // An activation merged into a list that its last node just left becomes the head, which
     // was not read, so this look makes no pick
-    head_pickable = head_live_r && (head_state.count != '0) &&
-        !(head_same && pick_remove && decide_state_r.count == LIST_COUNT_W'(1));
+    head_pickable = head_any && (head_state.count != '0) &&
+        !(head_same && pick_leave && decide_state_r.count == LIST_COUNT_W'(1));
   end
 
-  assign o_miss = head_live_r && !head_pickable;
+  assign o_miss = (head_live_r && !head_pickable) || head_dropped_r;
 
   stm_sched_list #(
       .LISTS (LISTS),
@@ -511,11 +594,11 @@ module stm_sched_level
       .i_rst_n(i_rst_n),
       .o_init_done(list_init_done),
       .o_hold(list_hold),
-      .i_look_en(i_look_valid),
-      .i_look_list(i_look_list),
+      .i_look_en(look_en),
+      .i_look_list(look_list),
       .o_look_state(look_state),
-      .i_pick_look(decide_live_r),
-      .i_pick_valid(decide_live_r && (pick_remove || pick_rotate)),
+      .i_pick_look(decide_any),
+      .i_pick_valid(decide_any && (pick_leave || pick_rotate)),
       .i_pick_list(decide_list_r),
       .i_pick_state(decide_state_r),
       .i_pick_pop(1'b1),
@@ -542,7 +625,7 @@ module stm_sched_level
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .o_init_done(ram_init_done[RAM_QSTATE]),
-      .i_rd_en(head_live_r),
+      .i_rd_en(head_any),
       .i_rd_addr(head_read_node[INDEX_W-1:0]),
       .o_rd_data(pick_qstate_rd),
       .i_wr_en(qstate_wr_last_r),
@@ -560,7 +643,7 @@ module stm_sched_level
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .o_init_done(ram_init_done[RAM_QCFG]),
-      .i_rd_en(head_live_r || head_cfg_r),
+      .i_rd_en(head_any || head_cfg_r),
       .i_rd_addr(head_cfg_r ? i_cfg_node : head_read_node[INDEX_W-1:0]),
       .o_rd_data(pick_qcfg_rd),
       .i_wr_en(i_cfg_write),
@@ -578,10 +661,14 @@ module stm_sched_level
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       decide_live_r <= 1'b0;
+      decide_walk_r <= 1'b0;
     end else begin
-      decide_live_r <= head_pickable;
+      decide_live_r <= head_pickable && head_live_r;
+      decide_walk_r <= head_pickable && head_walk_r;
     end
   end
+
+  assign decide_any = decide_live_r || decide_walk_r;
 
   // Keep the values of this pick for a pick of the same node in the next cycle
   always_ff @(posedge i_clk) begin
@@ -627,14 +714,18 @@ module stm_sched_level
     end
   end
 
-  // Stay at the head, rotate with a new quantum, or leave when emptied
+  // Stay at the head, rotate with a new quantum, or leave when emptied. A head without
+  // backlog leaves without a pick, and a walked node leaves for its new list.
   always_comb begin
-    pick_take              = decide_live_r;
     pick_backlog           = pick_arrived - pick_qstate.picks;
+    pick_stale             = decide_live_r && (pick_backlog == '0);
+    pick_take              = decide_live_r && !pick_stale;
     pick_estimate          = pick_qstate.credit + pick_refund;
     pick_remaining         = pick_estimate - DEFICIT_W'(UNKNOWN_LEN);
-    pick_remove            = (pick_backlog == COUNT_W'(1));
-    pick_rotate            = !pick_remove && ($signed(pick_remaining) <= 0);
+    pick_remove            = pick_take && (pick_backlog == COUNT_W'(1));
+    pick_rotate            = pick_take && !pick_remove && ($signed(pick_remaining) <= 0);
+    pick_drop              = pick_remove || pick_stale;
+    pick_leave             = pick_drop || decide_walk_r;
 
     pick_qstate_new.picks  = pick_qstate.picks + 1'b1;
     pick_qstate_new.credit = pick_qstate.credit - DEFICIT_W'(UNKNOWN_LEN);
@@ -671,13 +762,58 @@ module stm_sched_level
   end
 
   // ---------------------------------------------------------------------------
+  // Walk
+
+  // Start the walk once earlier activations are in their lists, because their classes were
+  // chosen under the old settings
+  always_comb begin
+    walk_quiet = (&act_fifo_empty) && (arrive1_valid_r == '0) && !act1_valid_r;
+  end
+
+  stm_sched_walk #(
+      .LIST_W  (LIST_W),
+      .PARENT_W(PARENT_W)
+  ) u_walk (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(i_walk_start),
+      .i_parent(i_walk_parent),
+      .i_mode(i_walk_mode),
+      .i_move(i_walk_move),
+      .i_move_node(i_walk_move_node),
+      .i_move_parent(i_walk_move_parent),
+      .i_move_mode(i_walk_move_mode),
+      .o_busy(walk_busy),
+      .o_parent(walk_parent),
+      .i_quiet(walk_quiet),
+      .i_slot_taken(i_cfg_look),
+      .o_look(walk_look),
+      .o_look_list(walk_look_list),
+      .i_count_valid(head_walk_r),
+      .i_count(head_state.count),
+      .i_drop(head_walk_r && !head_pickable),
+      .i_pop_valid(decide_walk_r),
+      .i_pop_node(decide_node_r),
+      .i_pop_prio(pick_qcfg.prio),
+      .o_pop_moved(o_walk_moved),
+      .o_push_valid(walk_push_valid),
+      .o_push_node(walk_push_node),
+      .o_push_list(walk_push_list),
+      .i_push_taken(walk_push_taken)
+  );
+
+  assign o_walk_busy          = walk_busy;
+  assign o_walk_moved_backlog = pick_backlog;
+
+  // ---------------------------------------------------------------------------
   // Flags
+
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       listed_r <= '0;
     end else begin
-      if (pick_take && pick_remove) listed_r[decide_node_r[INDEX_W-1:0]] <= 1'b0;
+      if (pick_drop) listed_r[decide_node_r[INDEX_W-1:0]] <= 1'b0;
       for (int path = 0; path < ARRIVALS; path++) begin
         if (activate[path]) listed_r[arrive1_node_r[path][INDEX_W-1:0]] <= 1'b1;
       end
@@ -695,6 +831,9 @@ module stm_sched_level
 
   assign o_list_busy = list_busy_r;
   assign o_listed    = listed_r;
+
+  assign o_arriving_valid = arrive1_valid_r;
+  assign o_arriving_node  = arrive1_node_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -722,7 +861,7 @@ module stm_sched_level
       (i_look_valid || (|i_arrive_valid)) |-> init_done_r);
 
   look_or_config :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(head_live_r && head_cfg_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(head_any && head_cfg_r));
 
 `ifndef SYNTHESIS
   // Shadow of list membership, for the assertions only
@@ -732,7 +871,7 @@ module stm_sched_level
     if (!i_rst_n) begin
       in_list_r <= '0;
     end else begin
-      if (pick_take && pick_remove) in_list_r[decide_node_r[INDEX_W-1:0]] <= 1'b0;
+      if (pick_leave) in_list_r[decide_node_r[INDEX_W-1:0]] <= 1'b0;
       if (act1_valid_r) in_list_r[act1_r.node[INDEX_W-1:0]] <= 1'b1;
     end
   end
