@@ -60,69 +60,69 @@ module stm_top
 );
 
   // Config bus and status
-  stm_cfg_req_t                  cfg_req;
-  stm_cfg_rsp_t                  cfg_rsp;
-  stm_cfg_rsp_t                  order_cfg_rsp;
-  stm_cfg_rsp_t                  bufmgr_cfg_rsp;
-  stm_cfg_rsp_t                  sched_cfg_rsp;
-  stm_cfg_rsp_t                  pacer_cfg_rsp;
-  stm_gcfg_t                     gcfg;
-  stm_order_cnt_t                order_cnt;
-  stm_buf_cnt_t                  buf_cnt;
-  stm_pacer_cnt_t                pacer_cnt;
-  logic                          order_init_done;
-  logic                          bufmgr_init_done;
-  logic                          sched_init_done;
-  logic                          datapath_ready;
-  logic                          reject_evt;
-  logic                          drop_evt;
-  logic                          resync_evt;
-  logic                          timeout_valid;
-  logic           [  FLOW_W-1:0] timeout_flow;
-  logic           [TICKET_W-1:0] timeout_ticket;
-  logic                          late_valid;
-  logic           [  FLOW_W-1:0] late_flow;
-  logic           [TICKET_W-1:0] late_ticket;
+  stm_cfg_req_t   cfg_req;
+  stm_cfg_rsp_t   cfg_rsp;
+  stm_cfg_rsp_t   order_cfg_rsp;
+  stm_cfg_rsp_t   bufmgr_cfg_rsp;
+  stm_cfg_rsp_t   sched_cfg_rsp;
+  stm_cfg_rsp_t   pacer_cfg_rsp;
+  stm_gcfg_t      gcfg;
+  stm_order_cnt_t order_cnt;
+  stm_buf_cnt_t   buf_cnt;
+  stm_pacer_cnt_t pacer_cnt;
+  logic           order_init_done;
+  logic           bufmgr_init_done;
+  logic           sched_init_done;
+  logic           datapath_ready;
+  logic           reject_evt;
+  logic           drop_evt;
+  logic           resync_evt;
+  logic           timeout_valid;
+  logic [FLOW_W-1:0] timeout_flow;
+  logic [TICKET_W-1:0] timeout_ticket;
+  logic           late_valid;
+  logic [FLOW_W-1:0] late_flow;
+  logic [TICKET_W-1:0] late_ticket;
   // Error addresses wait for the error monitor's logs
   /* verilator lint_off UNUSEDSIGNAL */
-  stm_ecc_evt_t                  ecc_desc;
-  stm_ecc_evt_t                  ecc_link0;
-  stm_ecc_evt_t                  ecc_link1;
+  stm_ecc_evt_t   ecc_desc;
+  stm_ecc_evt_t   ecc_link0;
+  stm_ecc_evt_t   ecc_link1;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Enqueue path
-  logic                          enq_valid;
-  stm_desc_t                     enq_desc;
-  logic                          enq_ready;
-  logic                          notice_valid;
-  logic           [ QUEUE_W-1:0] notice_queue;
-  logic           [ GROUP_W-1:0] notice_group;
+  logic           enq_valid;
+  stm_desc_t      enq_desc;
+  logic           enq_ready;
+  logic           notice_valid;
+  logic [QUEUE_W-1:0] notice_queue;
+  logic [GROUP_W-1:0] notice_group;
   // The buffer manager neither pauses its notices nor sends group changes yet
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                          notice_ready;
-  logic                          regroup_ready;
+  logic           notice_ready;
+  logic           regroup_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
 
   // Pick path
-  logic                          offer_valid;
-  logic           [  PORT_W-1:0] offer_port;
-  logic                          offer_done;
-  logic                          offer_taken;
-  logic           [  PORT_W-1:0] offer_done_port;
-  logic           [   PORTS-1:0] port_backlog;
-  logic                          pick_valid;
-  logic           [ QUEUE_W-1:0] pick_queue;
-  logic           [  PORT_W-1:0] pick_port;
-  logic                          pick_ready;
-  logic                          result_valid;
-  logic           [ QUEUE_W-1:0] result_queue;
-  logic           [   LEN_W-1:0] result_len;
-  logic                          result_empty;
-  logic                          deq_valid;
-  logic           [  PORT_W-1:0] deq_port;
-  stm_desc_t                     deq_desc;
-  logic                          deq_empty;
+  logic               offer_valid;
+  logic [ PORT_W-1:0] offer_port;
+  logic               offer_done;
+  logic               offer_taken;
+  logic [ PORT_W-1:0] offer_done_port;
+  logic [  PORTS-1:0] port_backlog;
+  logic               pick_valid;
+  logic [QUEUE_W-1:0] pick_queue;
+  logic [ PORT_W-1:0] pick_port;
+  logic               pick_ready;
+  logic               result_valid;
+  logic [QUEUE_W-1:0] result_queue;
+  logic [  LEN_W-1:0] result_len;
+  logic               result_empty;
+  logic               deq_valid;
+  logic [ PORT_W-1:0] deq_port;
+  stm_desc_t          deq_desc;
+  logic               deq_empty;
 
   assign datapath_ready = order_init_done && bufmgr_init_done && sched_init_done;
   assign cfg_rsp = order_cfg_rsp | bufmgr_cfg_rsp | sched_cfg_rsp | pacer_cfg_rsp;
@@ -202,7 +202,7 @@ module stm_top
   stm_sched #(
       .QUEUES(QUEUES),
       .GROUPS(GROUPS),
-      .PORTS (PORTS)
+      .PORTS(PORTS)
   ) u_sched (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
