@@ -18,6 +18,8 @@
     int group_priority[];
     int group_quantum[];
     int port_mode[];
+    int layout_port[];
+    bit switch_busy = 1'b0;
     int backlog[];
     int queue_group[];
     int group_backlog[];
@@ -38,6 +40,7 @@
       group_priority = new[groups];
       group_quantum = new[groups];
       group_backlog = new[groups];
+      layout_port = new[groups];
       port_mode = new[ports];
       foreach (quantum[queue]) begin
         priority_level[queue] = 0;
@@ -51,6 +54,7 @@
         group_priority[group] = 0;
         group_quantum[group] = QUANTUM_MIN;
         group_backlog[group] = 0;
+        layout_port[group] = group % ports;
       end
       foreach (port_mode[port]) port_mode[port] = int'(ARB_DWRR);
     endfunction
@@ -114,6 +118,10 @@
               int'(data[51:32]) < QUANTUM_MIN) begin
             return VERDICT_REFUSE;
           end
+          if (switch_busy && int'(data[11:8]) != group_port[index]) return VERDICT_REFUSE;
+        end
+        TBL_LAYOUT_GRP: begin
+          if (index >= groups || int'(data[3:0]) >= ports || switch_busy) return VERDICT_REFUSE;
         end
         default: begin
           if (index >= ports || data[1:0] == 2'd3) return VERDICT_REFUSE;
@@ -126,6 +134,7 @@
     function automatic bit needs_walk(input logic [7:0] table_id, input int index,
                                       input logic [63:0] data);
       case (table_id)
+        TBL_LAYOUT_GRP: return 1'b0;
         TBL_QUEUE_SCHED: return int'(data[2:0]) != priority_level[index] && backlog[index] != 0;
         TBL_GROUP_SCHED: begin
           return group_backlog[index] != 0 &&
@@ -140,6 +149,7 @@
     function automatic bit moves_children(input logic [7:0] table_id, input int index,
                                           input logic [63:0] data);
       case (table_id)
+        TBL_LAYOUT_GRP: return 1'b0;
         TBL_QUEUE_SCHED: return int'(data[2:0]) != priority_level[index];
         TBL_GROUP_SCHED: begin
           return int'(data[1:0]) != group_mode[index] || int'(data[11:8]) != group_port[index] ||
@@ -165,9 +175,30 @@
         group_port[index] = int'(data[11:8]);
         group_priority[index] = int'(data[18:16]);
         group_quantum[index] = int'(data[51:32]);
+        if (!switch_busy) layout_port[index] = group_port[index];
       end else if (table_id == TBL_PORT_SCHED) begin
         port_mode[index] = int'(data[1:0]);
+      end else if (table_id == TBL_LAYOUT_GRP) begin
+        layout_port[index] = int'(data[3:0]);
       end
+    endfunction
+
+    // Ports that a layout switch affects through the group map: old and new port of every
+    // group whose port changes
+    function automatic logic [PORTS_MAX-1:0] switch_ports();
+      logic [PORTS_MAX-1:0] affected = '0;
+      foreach (layout_port[group]) begin
+        if (layout_port[group] != group_port[group]) begin
+          affected[group_port[group]] = 1'b1;
+          affected[layout_port[group]] = 1'b1;
+        end
+      end
+      return affected;
+    endfunction
+
+    // The shadow map takes effect
+    function automatic void switch_install();
+      foreach (layout_port[group]) group_port[group] = layout_port[group];
     endfunction
 
     function automatic logic [63:0] table_read(input logic [7:0] table_id, input int index);
@@ -179,6 +210,7 @@
                                 PRIO_W'(group_priority[index]), QUANTUM_W'(group_quantum[index]));
       end
       if (table_id == TBL_PORT_SCHED) return pack_port_sched(2'(port_mode[index]));
+      if (table_id == TBL_LAYOUT_GRP) return 64'(layout_port[index]);
       return '0;
     endfunction
 

@@ -49,6 +49,10 @@ module tb;
   logic [QUEUE_W-1:0] notice_queue = '0;
   logic [GROUP_W-1:0] notice_group = '0;
   logic regroup_valid = 1'b0;
+  logic switch_busy = 1'b0;
+  logic switch_scan = 1'b0;
+  logic switch_install = 1'b0;
+  bit switch_stopped[PORTS_MAX];
   logic [QUEUE_W-1:0] regroup_queue = '0;
   logic [GROUP_W-1:0] regroup_group = '0;
   logic offer_valid = 1'b0;
@@ -68,6 +72,9 @@ module tb;
     logic                 offer_taken;
     logic [PORT_W-1:0]    offer_port;
     logic [PORTS_MAX-1:0] port_backlog;
+    logic                 switch_scan_done;
+    logic [PORTS_MAX-1:0] switch_ports;
+    logic                 switch_done;
     logic                 pick_valid;
     logic [QUEUE_W-1:0]   pick_queue;
     logic [PORT_W-1:0]    pick_port;
@@ -78,8 +85,10 @@ module tb;
   dut_out_t full_out;
   dut_out_t dut;
   logic [SMALL_PORTS-1:0] small_backlog;
+  logic [SMALL_PORTS-1:0] small_switch_ports;
 
   assign small_out.port_backlog = PORTS_MAX'(small_backlog);
+  assign small_out.switch_ports = PORTS_MAX'(small_switch_ports);
   assign dut = full ? full_out : small_out;
 
   stm_sched #(
@@ -111,6 +120,12 @@ module tb;
       .i_result_queue(result_queue),
       .i_result_len(result_len),
       .i_result_empty(result_empty),
+      .i_switch_busy(switch_busy),
+      .i_switch_scan(switch_scan),
+      .o_switch_scan_done(small_out.switch_scan_done),
+.o_switch_ports(small_switch_ports),
+      .i_switch_install(switch_install),
+      .o_switch_done(small_out.switch_done),
       .i_cfg_req(cfg_req),
       .o_cfg_rsp(small_out.cfg_rsp)
   );
@@ -144,6 +159,12 @@ module tb;
       .i_result_queue(result_queue),
       .i_result_len(result_len),
       .i_result_empty(result_empty),
+      .i_switch_busy(switch_busy),
+      .i_switch_scan(switch_scan),
+      .o_switch_scan_done(full_out.switch_scan_done),
+      .o_switch_ports(full_out.switch_ports),
+      .i_switch_install(switch_install),
+      .o_switch_done(full_out.switch_done),
       .i_cfg_req(cfg_req),
       .o_cfg_rsp(full_out.cfg_rsp)
   );
@@ -545,7 +566,7 @@ module tb;
       end
       OFFER_MODEL: begin
         for (int port = 0; port < ports; port++) begin
-          if (model.port_has_backlog(port)) candidates.push_back(port);
+          if (model.port_has_backlog(port) && !switch_stopped[port]) candidates.push_back(port);
         end
         if (candidates.size() == 0) return -1;
         return candidates[$urandom_range(candidates.size() - 1, 0)];
@@ -806,7 +827,7 @@ module tb;
 
   function automatic int model_size(input logic [7:0] table_id);
     if (table_id == TBL_QUEUE_SCHED) return queues;
-    if (table_id == TBL_GROUP_SCHED) return groups;
+    if (table_id == TBL_GROUP_SCHED || table_id == TBL_LAYOUT_GRP) return groups;
     return ports;
   endfunction
 
@@ -1376,6 +1397,76 @@ module tb;
     check_port_backlog();
   endtask
 
+  // Layout switch of every group onto port 0 while traffic drains, as from four ports to one
+  task automatic test_switch(input int rounds);
+    logic [PORTS_MAX-1:0] expected;
+    int start;
+    int per_group = queues / groups;
+    int moved_picks;
+    bit error;
+    for (int group = 0; group < groups; group++) notice(group * per_group, 8, 0);
+    wait_notices();
+    offer_mode = OFFER_MODEL;
+    offer_percent = 80;
+    for (int round = 0; round < rounds; round++) begin
+      int target = (round % 2 == 0) ? 0 : -1;
+
+      // Write the new layout into the shadow map, then start
+      for (int group = 0; group < groups; group++) begin
+        int port = (target >= 0) ? target : group % ports;
+        expect_write(TBL_LAYOUT_GRP, group, 64'(port), 1'b0);
+      end
+      table_check(TBL_LAYOUT_GRP, 1);
+      table_check(TBL_GROUP_SCHED, 1);
+      for (int group = 0; group < groups; group++) notice(group * per_group + 1, 2, 0);
+      expected = model.switch_ports();
+      switch_busy = 1'b1;
+      model.switch_busy = 1'b1;
+      foreach (switch_stopped[port]) switch_stopped[port] = expected[port];
+      step(ANSWER_LIMIT);
+
+      // Refused while busy
+      expect_write(TBL_LAYOUT_GRP, 0, 64'(1), 1'b1);
+      table_write(TBL_GROUP_SCHED, 1, pack_group_sched(2'(model.group_mode[1]),
+                                                       PORT_W'((model.group_port[1] + 1) % ports),
+                                                       PRIO_W'(model.group_priority[1]),
+                                                       QUANTUM_W'(model.group_quantum[1])), error);
+      if (!error) fail("a port change was taken during a layout switch");
+
+      // Scan, then install and wait for the move
+      switch_scan = 1'b1;
+      step();
+      switch_scan = 1'b0;
+      start = cycle;
+      while (dut.switch_scan_done !== 1'b1 && cycle - start < groups + 16) step();
+      if (dut.switch_scan_done !== 1'b1) fail("no scan answer within GROUPS + 16 cycles");
+      if (dut.switch_ports !== expected) begin
+        fail($sformatf("scan found ports %b, expected %b", dut.switch_ports, expected));
+      end
+      step(4);
+      switch_install = 1'b1;
+      step();
+      switch_install = 1'b0;
+      foreach (port_change_cycle[group]) begin
+        port_change_cycle[group] = cycle;
+        port_from[group] = model.group_port[group];
+      end
+      model.switch_install();
+      start = cycle;
+      while (dut.switch_done !== 1'b1 && cycle - start < 2 * ports * (groups + 16) + 64) step();
+      if (dut.switch_done !== 1'b1) fail("the group move of the layout switch did not end");
+      $display("MEASURE switch round %0d ports %b moved in %0d cycles", round, expected,
+               cycle - start);
+      switch_busy = 1'b0;
+      model.switch_busy = 1'b0;
+      foreach (switch_stopped[port]) switch_stopped[port] = 1'b0;
+      table_check(TBL_GROUP_SCHED, 1);
+      step(200);
+    end
+    drain("switch");
+    check_port_backlog();
+  endtask
+
   // Quanta of 9,216 with 9,000-byte and 100-byte frames share bytes equally
   task automatic test_row16(input int rounds);
     int members_list[] = '{0, 1};
@@ -1664,6 +1755,7 @@ module tb;
       "priority": test_priority(8000);
       "row16": test_row16(150);
       "sp_to_dwrr": test_sp_to_dwrr(12000);
+      "switch": test_switch(4);
       "regroup": test_regroup(full ? 40 : 100);
       "port_sp": test_port_mode(ARB_SP, 4000);
       "port_dwrr": test_port_mode(ARB_DWRR, 12000);

@@ -36,6 +36,13 @@ module stm_sched
     input  logic         [QUEUE_W-1:0] i_result_queue,
     input  logic         [  LEN_W-1:0] i_result_len,
     input  logic                       i_result_empty,
+    // Layout switch with the pacer
+    input  logic                       i_switch_busy,
+    input  logic                       i_switch_scan,
+    output logic                       o_switch_scan_done,
+    output logic         [  PORTS-1:0] o_switch_ports,
+    input  logic                       i_switch_install,
+    output logic                       o_switch_done,
     // Config bus
     input  stm_cfg_req_t               i_cfg_req,
     output stm_cfg_rsp_t               o_cfg_rsp
@@ -99,21 +106,26 @@ module stm_sched
   logic                                             queue_walk_busy;
   logic                                             group_walk_start_r;
   logic         [     GPARENT_W-1:0]                group_walk_parent_r;
-  logic         [               1:0]                group_walk_mode_r;
-  logic                                             group_walk_move_r;
-  logic         [      GINDEX_W-1:0]                group_walk_node_r;
-  logic         [     GPARENT_W-1:0]                group_walk_to_r;
-  logic         [               1:0]                group_walk_to_mode_r;
+  logic                                             group_walk_pop;
+  logic         [        NODE_W-1:0]                group_walk_node;
+  logic         [     GPARENT_W-1:0]                group_walk_to;
+  logic         [               1:0]                group_walk_to_mode;
   logic                                             queue_walk_start_r;
   logic         [     QPARENT_W-1:0]                queue_walk_parent_r;
-  logic         [               1:0]                queue_walk_mode_r;
-  logic                                             queue_walk_move_r;
-  logic         [      QINDEX_W-1:0]                queue_walk_node_r;
-  logic         [     QPARENT_W-1:0]                queue_walk_to_r;
-  logic         [               1:0]                queue_walk_to_mode_r;
+  logic                                             queue_walk_pop;
+  logic         [        NODE_W-1:0]                queue_walk_node;
+  logic         [       COUNT_W-1:0]                queue_walk_backlog;
+  logic         [     QPARENT_W-1:0]                queue_walk_to;
+  logic         [               1:0]                queue_walk_to_mode;
   logic                                             queue_walk_moved;
-  logic         [       COUNT_W-1:0]                queue_walk_moved_backlog;
   logic                                             walk_any;
+
+  // Layout switch
+  logic         [        GROUPS-1:0][   PORT_W-1:0] layout_port_r;
+  logic         [         PORTS-1:0]                switch_left_r;
+  logic                                             switch_moving_r;
+  logic         [      PINDEX_W-1:0]                switch_next;
+  logic                                             switch_walk;
 
   // Queue-to-group map, written by notices and group changes
   logic                                             map_rd_en;
@@ -150,8 +162,7 @@ module stm_sched
   // queue level's miss, and the queue level's arrivals are the notices themselves
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                             group_miss;
-  logic                                             group_walk_moved;
-  logic         [       COUNT_W-1:0]                group_walk_moved_backlog;
+  logic         [       COUNT_W-1:0]                group_walk_backlog;
   logic                                             group_remove;
   logic                                             queue_remove;
   logic                                             queue_arriving_valid;
@@ -229,6 +240,8 @@ module stm_sched
   logic                                             cfg_queue_table;
   logic                                             cfg_group_table;
   logic                                             cfg_port_table;
+  logic                                             cfg_layout_table;
+  logic                                             cfg_write_layout;
   logic                                             cfg_index_ok;
   logic                                             cfg_error;
   logic                                             cfg_write_queue;
@@ -373,7 +386,7 @@ module stm_sched
 
   assign cfg_request = i_cfg_req.valid &&
       (i_cfg_req.table_id == TBL_QUEUE_SCHED || i_cfg_req.table_id == TBL_GROUP_SCHED ||
-       i_cfg_req.table_id == TBL_PORT_SCHED);
+       i_cfg_req.table_id == TBL_PORT_SCHED || i_cfg_req.table_id == TBL_LAYOUT_GRP);
 
   always_ff @(posedge i_clk) begin
     if (cfg_request) begin
@@ -454,14 +467,12 @@ module stm_sched
       .o_take_remove(group_remove),
       .i_walk_start(group_walk_start_r),
       .i_walk_parent(group_walk_parent_r),
-      .i_walk_mode(group_walk_mode_r),
-      .i_walk_move(group_walk_move_r),
-      .i_walk_move_node(NODE_W'(group_walk_node_r)),
-      .i_walk_move_parent(group_walk_to_r),
-      .i_walk_move_mode(group_walk_to_mode_r),
       .o_walk_busy(group_walk_busy),
-      .o_walk_moved(group_walk_moved),
-      .o_walk_moved_backlog(group_walk_moved_backlog),
+      .o_walk_pop(group_walk_pop),
+      .o_walk_pop_node(group_walk_node),
+      .o_walk_pop_backlog(group_walk_backlog),
+      .i_walk_pop_parent(group_walk_to),
+      .i_walk_pop_mode(group_walk_to_mode),
       .i_refund_valid(i_result_valid),
       .i_refund_node(NODE_W'(context_head.group)),
       .i_refund_len(i_result_len),
@@ -517,14 +528,12 @@ module stm_sched
       .o_take_remove(queue_remove),
       .i_walk_start(queue_walk_start_r),
       .i_walk_parent(queue_walk_parent_r),
-      .i_walk_mode(queue_walk_mode_r),
-      .i_walk_move(queue_walk_move_r),
-      .i_walk_move_node(NODE_W'(queue_walk_node_r)),
-      .i_walk_move_parent(queue_walk_to_r),
-      .i_walk_move_mode(queue_walk_to_mode_r),
       .o_walk_busy(queue_walk_busy),
-      .o_walk_moved(queue_walk_moved),
-      .o_walk_moved_backlog(queue_walk_moved_backlog),
+      .o_walk_pop(queue_walk_pop),
+      .o_walk_pop_node(queue_walk_node),
+      .o_walk_pop_backlog(queue_walk_backlog),
+      .i_walk_pop_parent(queue_walk_to),
+      .i_walk_pop_mode(queue_walk_to_mode),
       .i_refund_valid(i_result_valid),
       .i_refund_node(NODE_W'(i_result_queue)),
       .i_refund_len(i_result_len),
@@ -589,11 +598,13 @@ module stm_sched
     cfg_queue_table = (cfg_r.table_id == TBL_QUEUE_SCHED);
     cfg_group_table = (cfg_r.table_id == TBL_GROUP_SCHED);
     cfg_port_table = (cfg_r.table_id == TBL_PORT_SCHED);
+    cfg_layout_table = (cfg_r.table_id == TBL_LAYOUT_GRP);
     cfg_queue = cfg_r.index[QINDEX_W-1:0];
     cfg_group = cfg_r.index[GINDEX_W-1:0];
     cfg_port = cfg_r.index[PINDEX_W-1:0];
     cfg_index_ok = cfg_queue_table ? (int'(cfg_r.index) < QUEUES) :
-        cfg_group_table ? (int'(cfg_r.index) < GROUPS) : (int'(cfg_r.index) < PORTS);
+        (cfg_group_table || cfg_layout_table) ? (int'(cfg_r.index) < GROUPS) :
+        (int'(cfg_r.index) < PORTS);
 
     cfg_prio = cfg_queue_table ? cfg_r.data[PRIO_W-1:0] : cfg_r.data[16+:PRIO_W];
     cfg_quantum = cfg_queue_table ? cfg_r.data[16+:QUANTUM_W] : cfg_r.data[32+:QUANTUM_W];
@@ -644,6 +655,15 @@ module stm_sched
     if (cfg_r.write && cfg_port_table && cfg_index_ok) begin
       if (cfg_r.data[1:0] > 2'(ARB_SHAPED)) cfg_error = 1'b1;
     end
+    if (cfg_r.write && cfg_layout_table && cfg_index_ok) begin
+      if (int'(cfg_r.data[PORT_W-1:0]) >= PORTS || i_switch_busy) cfg_error = 1'b1;
+    end
+
+    // The group map stays as it is while a layout switch runs
+    if (cfg_r.write && cfg_group_table && i_switch_busy &&
+        cfg_r.data[8+:PORT_W] != group_port_r[cfg_group]) begin
+      cfg_error = 1'b1;
+    end
     if (cfg_r.write && walk_any &&
         (cfg_queue_walk || cfg_group_queue_walk || cfg_group_group_walk || cfg_port_walk)) begin
       cfg_error = 1'b1;
@@ -652,6 +672,7 @@ module stm_sched
     cfg_write_queue = stage4_cfg_r && cfg_r.write && cfg_queue_table && !cfg_error;
     cfg_write_group = stage4_cfg_r && cfg_r.write && cfg_group_table && !cfg_error;
     cfg_write_port = stage4_cfg_r && cfg_r.write && cfg_port_table && !cfg_error;
+    cfg_write_layout = stage4_cfg_r && cfg_r.write && cfg_layout_table && !cfg_error;
 
     cfg_rd_data = '0;
     if (cfg_queue_table) begin
@@ -662,6 +683,8 @@ module stm_sched
       cfg_rd_data[8+:PORT_W]     = group_port_r[cfg_group];
       cfg_rd_data[16+:PRIO_W]    = stage4_gprio_r;
       cfg_rd_data[32+:QUANTUM_W] = stage4_gquantum_r;
+    end else if (cfg_layout_table) begin
+      cfg_rd_data[PORT_W-1:0] = layout_port_r[cfg_group];
     end else begin
       cfg_rd_data[1:0] = port_mode_r[cfg_port];
     end
@@ -687,53 +710,109 @@ module stm_sched
           (cfg_write_group && cfg_group_queue_walk) ||
           (regroup1_valid_r && regroup_listed && map_group != regroup_group_r);
       group_walk_start_r <= (cfg_write_group && cfg_group_group_walk) ||
-          (cfg_write_port && cfg_port_walk);
+          (cfg_write_port && cfg_port_walk) || switch_walk;
     end
   end
 
+  // Keep the walked group for the whole walk, because walked queues go back under it
   always_ff @(posedge i_clk) begin
     if (regroup1_valid_r) begin
-      queue_walk_parent_r  <= QPARENT_W'(map_group[GINDEX_W-1:0]);
-      queue_walk_mode_r    <= group_mode_r[map_group[GINDEX_W-1:0]];
-      queue_walk_move_r    <= 1'b1;
-      queue_walk_node_r    <= regroup_queue_r;
-      queue_walk_to_r      <= QPARENT_W'(regroup_group_r[GINDEX_W-1:0]);
-      queue_walk_to_mode_r <= group_mode_r[regroup_group_r[GINDEX_W-1:0]];
-    end else if (cfg_write_group) begin
+      queue_walk_parent_r <= QPARENT_W'(map_group[GINDEX_W-1:0]);
+    end else if (cfg_write_group && cfg_group_queue_walk) begin
       queue_walk_parent_r <= QPARENT_W'(cfg_group);
-      queue_walk_mode_r   <= cfg_r.data[1:0];
-      queue_walk_move_r   <= 1'b0;
-    end else begin
+    end else if (cfg_write_queue && cfg_queue_walk) begin
       queue_walk_parent_r <= QPARENT_W'(cfg_queue_group[GINDEX_W-1:0]);
-      queue_walk_mode_r   <= group_mode_r[cfg_queue_group[GINDEX_W-1:0]];
-      queue_walk_move_r   <= 1'b0;
     end
   end
 
-  // A group that changes port moves to its new port's lists
+  // Walk the group's old port when it changes port
   always_ff @(posedge i_clk) begin
-    if (cfg_write_port) begin
+    if (switch_walk) begin
+      group_walk_parent_r <= GPARENT_W'(switch_next);
+    end else if (cfg_write_port) begin
       group_walk_parent_r <= GPARENT_W'(cfg_port);
-      group_walk_mode_r   <= cfg_r.data[1:0];
-      group_walk_move_r   <= 1'b0;
     end else begin
-      group_walk_parent_r  <= GPARENT_W'(group_port_r[cfg_group][PINDEX_W-1:0]);
-      group_walk_mode_r    <= port_mode_r[group_port_r[cfg_group][PINDEX_W-1:0]];
-      group_walk_move_r    <= (cfg_r.data[8+:PORT_W] != group_port_r[cfg_group]);
-      group_walk_node_r    <= cfg_group;
-      group_walk_to_r      <= GPARENT_W'(cfg_r.data[8+:PINDEX_W]);
-      group_walk_to_mode_r <= port_mode_r[cfg_r.data[8+:PINDEX_W]];
+      group_walk_parent_r <= GPARENT_W'(group_port_r[cfg_group][PINDEX_W-1:0]);
     end
+  end
+
+  // Push a walked node under its parent and mode of now, a queue that changes group under
+  // its new group
+  always_comb begin
+    group_walk_to = GPARENT_W'(group_port_r[group_walk_node[GINDEX_W-1:0]][PINDEX_W-1:0]);
+    group_walk_to_mode = port_mode_r[group_port_r[group_walk_node[GINDEX_W-1:0]][PINDEX_W-1:0]];
+
+    queue_walk_moved = queue_walk_pop && regroup_active_r &&
+        (queue_walk_node[QINDEX_W-1:0] == regroup_queue_r);
+    queue_walk_to = queue_walk_moved ? QPARENT_W'(regroup_group_r[GINDEX_W-1:0]) :
+        queue_walk_parent_r;
+    queue_walk_to_mode = group_mode_r[queue_walk_to[GINDEX_W-1:0]];
   end
 
   assign walk_any = group_walk_busy || queue_walk_busy || group_walk_start_r ||
-      queue_walk_start_r || regroup1_valid_r || regroup_active_r;
+      queue_walk_start_r || regroup1_valid_r || regroup_active_r || switch_moving_r;
+
+  // ---------------------------------------------------------------------------
+  // Layout switch
+
+  // Compare the shadow group map with the one in force
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_switch_scan_done <= 1'b0;
+      o_switch_ports     <= '0;
+    end else begin
+      o_switch_scan_done <= i_switch_scan;
+      if (i_switch_scan) begin
+        o_switch_ports <= '0;
+        for (int group = 0; group < GROUPS; group++) begin
+          if (layout_port_r[group] != group_port_r[group]) begin
+            o_switch_ports[group_port_r[group][PINDEX_W-1:0]]  <= 1'b1;
+            o_switch_ports[layout_port_r[group][PINDEX_W-1:0]] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Install the shadow map, then walk every port that a group left, one after another
+  always_comb begin
+    switch_next = '0;
+    for (int port = PORTS - 1; port >= 0; port--) begin
+      if (switch_left_r[port]) switch_next = PINDEX_W'(port);
+    end
+    switch_walk = switch_moving_r && (switch_left_r != '0) && !group_walk_busy &&
+        !group_walk_start_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      switch_left_r   <= '0;
+      switch_moving_r <= 1'b0;
+      o_switch_done   <= 1'b0;
+    end else begin
+      o_switch_done <= 1'b0;
+      if (i_switch_install) begin
+        switch_moving_r <= 1'b1;
+        for (int group = 0; group < GROUPS; group++) begin
+          if (layout_port_r[group] != group_port_r[group]) begin
+            switch_left_r[group_port_r[group][PINDEX_W-1:0]] <= 1'b1;
+          end
+        end
+      end else if (switch_walk) begin
+        switch_left_r[switch_next] <= 1'b0;
+      end else if (switch_moving_r && switch_left_r == '0 && !group_walk_busy &&
+                   !group_walk_start_r) begin
+        switch_moving_r <= 1'b0;
+        o_switch_done   <= 1'b1;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Queue-to-group map
 
   // Read for a group change in its first cycle, and for the config slot in stage 2
-  assign map_rd_en = regroup_take || stage2_cfg_r;
+  assign map_rd_en   = regroup_take || stage2_cfg_r;
   assign map_rd_addr = regroup_take ? i_regroup_queue[QINDEX_W-1:0] : cfg_queue;
 
   always_ff @(posedge i_clk) begin
@@ -847,7 +926,7 @@ module stm_sched
       move_old_r <= 1'b0;
       move_new_r <= 1'b0;
     end else begin
-      if (queue_walk_moved && queue_walk_moved_backlog != regroup_post_r) begin
+      if (queue_walk_moved && queue_walk_backlog != regroup_post_r) begin
         move_old_r <= 1'b1;
       end else if (move_old_r) begin
         move_old_r <= 1'b0;
@@ -859,7 +938,7 @@ module stm_sched
   end
 
   always_ff @(posedge i_clk) begin
-    if (queue_walk_moved) move_count_r <= queue_walk_moved_backlog - regroup_post_r;
+    if (queue_walk_moved) move_count_r <= queue_walk_backlog - regroup_post_r;
   end
 
   // Pause notices while a count queue fills or a walk runs
@@ -882,9 +961,22 @@ module stm_sched
         group_mode_r[group] <= 2'(ARB_DWRR);
         group_port_r[group] <= PORT_W'(group % PORTS);
       end
+    end else if (i_switch_install) begin
+      group_port_r <= layout_port_r;
     end else if (cfg_write_group) begin
       group_mode_r[cfg_group] <= cfg_r.data[1:0];
       group_port_r[cfg_group] <= cfg_r.data[8+:PORT_W];
+    end
+  end
+
+  // Shadow group map, written with the map outside a switch
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        layout_port_r[group] <= PORT_W'(group % PORTS);
+      end
+    end else if (cfg_write_layout || (cfg_write_group && !i_switch_busy)) begin
+      layout_port_r[cfg_group] <= cfg_group_table ? cfg_r.data[8+:PORT_W] : cfg_r.data[PORT_W-1:0];
     end
   end
 
@@ -936,6 +1028,14 @@ module stm_sched
   notice_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_notice_valid |-> (int'(i_notice_queue) < QUEUES) && (int'(i_notice_group) < GROUPS));
+
+  walked_group_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      group_walk_pop |-> int'(group_walk_node) < GROUPS);
+
+  install_after_scan :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_switch_install |-> i_switch_busy && !switch_moving_r);
 
   group_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

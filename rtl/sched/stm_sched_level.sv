@@ -33,14 +33,12 @@ module stm_sched_level
     // Walk of one parent's lists after a change of its mode, a child's class or a parent
     input  logic                               i_walk_start,
     input  logic [ PARENT_W-1:0]               i_walk_parent,
-    input  logic [          1:0]               i_walk_mode,
-    input  logic                               i_walk_move,
-    input  logic [   NODE_W-1:0]               i_walk_move_node,
-    input  logic [ PARENT_W-1:0]               i_walk_move_parent,
-    input  logic [          1:0]               i_walk_move_mode,
     output logic                               o_walk_busy,
-    output logic                               o_walk_moved,
-    output logic [  COUNT_W-1:0]               o_walk_moved_backlog,
+    output logic                               o_walk_pop,
+    output logic [   NODE_W-1:0]               o_walk_pop_node,
+    output logic [  COUNT_W-1:0]               o_walk_pop_backlog,
+    input  logic [ PARENT_W-1:0]               i_walk_pop_parent,
+    input  logic [          1:0]               i_walk_pop_mode,
     // Refunds of pick results
     input  logic                               i_refund_valid,
     input  logic [   NODE_W-1:0]               i_refund_node,
@@ -778,11 +776,6 @@ module stm_sched_level
       .i_rst_n(i_rst_n),
       .i_start(i_walk_start),
       .i_parent(i_walk_parent),
-      .i_mode(i_walk_mode),
-      .i_move(i_walk_move),
-      .i_move_node(i_walk_move_node),
-      .i_move_parent(i_walk_move_parent),
-      .i_move_mode(i_walk_move_mode),
       .o_busy(walk_busy),
       .o_parent(walk_parent),
       .i_quiet(walk_quiet),
@@ -795,15 +788,18 @@ module stm_sched_level
       .i_pop_valid(decide_walk_r),
       .i_pop_node(decide_node_r),
       .i_pop_prio(pick_qcfg.prio),
-      .o_pop_moved(o_walk_moved),
+      .i_pop_parent(i_walk_pop_parent),
+      .i_pop_mode(i_walk_pop_mode),
       .o_push_valid(walk_push_valid),
       .o_push_node(walk_push_node),
       .o_push_list(walk_push_list),
       .i_push_taken(walk_push_taken)
   );
 
-  assign o_walk_busy          = walk_busy;
-  assign o_walk_moved_backlog = pick_backlog;
+  assign o_walk_busy        = walk_busy;
+  assign o_walk_pop         = decide_walk_r;
+  assign o_walk_pop_node    = decide_node_r;
+  assign o_walk_pop_backlog = pick_backlog;
 
   // ---------------------------------------------------------------------------
   // Flags

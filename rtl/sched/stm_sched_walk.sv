@@ -12,11 +12,6 @@ module stm_sched_walk
     // Request, taken while idle
     input  logic                    i_start,
     input  logic [    PARENT_W-1:0] i_parent,
-    input  logic [             1:0] i_mode,
-    input  logic                    i_move,
-    input  logic [      NODE_W-1:0] i_move_node,
-    input  logic [    PARENT_W-1:0] i_move_parent,
-    input  logic [             1:0] i_move_mode,
     output logic                    o_busy,
     output logic [    PARENT_W-1:0] o_parent,
     // Arrivals and their activations have drained, and the look slot is free
@@ -31,7 +26,8 @@ module stm_sched_walk
     input  logic                    i_pop_valid,
     input  logic [      NODE_W-1:0] i_pop_node,
     input  logic [      PRIO_W-1:0] i_pop_prio,
-    output logic                    o_pop_moved,
+    input  logic [    PARENT_W-1:0] i_pop_parent,
+    input  logic [             1:0] i_pop_mode,
     // Pushes into the new lists
     output logic                    o_push_valid,
     output logic [      NODE_W-1:0] o_push_node,
@@ -61,11 +57,7 @@ module stm_sched_walk
   walk_state_e                    state_r;
   walk_state_e                    state_nxt;
   logic        [    PARENT_W-1:0] parent_r;
-  logic        [             1:0] mode_r;
-  logic                           move_r;
-  logic        [      NODE_W-1:0] move_node_r;
-  logic        [    PARENT_W-1:0] move_parent_r;
-  logic        [             1:0] move_mode_r;
+
   logic        [     CLASS_W-1:0] class_r;
   logic        [     CLASS_W-1:0] class_nxt;
   logic        [LIST_COUNT_W-1:0] left_r;
@@ -155,26 +147,13 @@ module stm_sched_walk
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == WALK_IDLE && i_start) begin
-      parent_r      <= i_parent;
-      mode_r        <= i_mode;
-      move_r        <= i_move;
-      move_node_r   <= i_move_node;
-      move_parent_r <= i_move_parent;
-      move_mode_r   <= i_move_mode;
-    end
+    if (state_r == WALK_IDLE && i_start) parent_r <= i_parent;
   end
 
-  // Push every popped node into its class under its new parent
-  assign o_pop_moved = i_pop_valid && move_r && (i_pop_node == move_node_r);
-
+  // Push every popped node into its class under its parent of now
   always_comb begin
     push_in.node = i_pop_node;
-    if (o_pop_moved) begin
-      push_in.list = LIST_W'({move_parent_r, class_of(move_mode_r, i_pop_prio)});
-    end else begin
-      push_in.list = LIST_W'({parent_r, class_of(mode_r, i_pop_prio)});
-    end
+    push_in.list = LIST_W'({i_pop_parent, class_of(i_pop_mode, i_pop_prio)});
   end
 
   stm_fifo #(

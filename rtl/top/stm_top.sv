@@ -97,10 +97,14 @@ module stm_top
   logic           notice_valid;
   logic [QUEUE_W-1:0] notice_queue;
   logic [GROUP_W-1:0] notice_group;
-  // The buffer manager neither pauses its notices nor sends group changes yet
+  // The buffer manager neither pauses its notices nor sends group changes yet, and the pacer
+  // runs no layout switch with the scheduler yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic           notice_ready;
   logic           regroup_ready;
+  logic           switch_scan_done;
+  logic [PORTS-1:0] switch_ports;
+  logic           switch_done;
   /* verilator lint_on UNUSEDSIGNAL */
 
 
@@ -228,6 +232,12 @@ module stm_top
       .i_result_queue(result_queue),
       .i_result_len(result_len),
       .i_result_empty(result_empty),
+      .i_switch_busy(1'b0),
+      .i_switch_scan(1'b0),
+      .o_switch_scan_done(switch_scan_done),
+      .o_switch_ports(switch_ports),
+      .i_switch_install(1'b0),
+      .o_switch_done(switch_done),
       .i_cfg_req(cfg_req),
       .o_cfg_rsp(sched_cfg_rsp)
   );
