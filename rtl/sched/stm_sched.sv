@@ -165,10 +165,13 @@ module stm_sched
   logic         [       COUNT_W-1:0]                group_walk_backlog;
   logic                                             group_remove;
   logic                                             queue_remove;
+  logic                                             queue_decide_live;
   logic                                             queue_arriving_valid;
   logic         [        NODE_W-1:0]                queue_arriving_node;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                             group_take;
+  logic                                             group_decide_live;
+  logic                                             stage3_cancel_r;
   logic         [        NODE_W-1:0]                group_node;
   logic         [        PRIO_W-1:0]                group_cfg_prio;
   logic         [     QUANTUM_W-1:0]                group_cfg_quantum;
@@ -406,22 +409,24 @@ module stm_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage1_offer_r <= 1'b0;
-      stage1_cfg_r   <= 1'b0;
+      stage1_cfg_r <= 1'b0;
+      stage3_cancel_r <= 1'b0;
       stage2_offer_r <= 1'b0;
-      stage2_cfg_r   <= 1'b0;
+      stage2_cfg_r <= 1'b0;
       stage3_offer_r <= 1'b0;
-      stage3_cfg_r   <= 1'b0;
+      stage3_cfg_r <= 1'b0;
       stage4_offer_r <= 1'b0;
-      stage4_cfg_r   <= 1'b0;
+      stage4_cfg_r <= 1'b0;
     end else begin
       stage1_offer_r <= i_offer_valid;
-      stage1_cfg_r   <= cfg_inject;
+      stage1_cfg_r <= cfg_inject;
+      stage3_cancel_r <= group_decide_live && !group_take;
       stage2_offer_r <= stage1_offer_r;
-      stage2_cfg_r   <= stage1_cfg_r;
+      stage2_cfg_r <= stage1_cfg_r;
       stage3_offer_r <= stage2_offer_r;
-      stage3_cfg_r   <= stage2_cfg_r;
+      stage3_cfg_r <= stage2_cfg_r;
       stage4_offer_r <= stage3_offer_r;
-      stage4_cfg_r   <= stage3_cfg_r;
+      stage4_cfg_r <= stage3_cfg_r;
     end
   end
 
@@ -462,6 +467,8 @@ module stm_sched
       .i_look_valid(group_look_valid),
       .i_look_list(group_look_list),
       .o_miss(group_miss),
+      .i_look_cancel(1'b0),
+      .o_decide_live(group_decide_live),
       .o_take(group_take),
       .o_take_node(group_node),
       .o_take_remove(group_remove),
@@ -497,7 +504,7 @@ module stm_sched
   // Choose the class from the group of stage 2, which is a register. A class emptied by a pick
   // still in flight makes the queue level miss, and the group pick is returned.
   always_comb begin
-    queue_look_valid = group_take;
+    queue_look_valid = group_decide_live;
     queue_look_list = QLIST_W'({
       group_node[GINDEX_W-1:0],
       lowest_class(queue_classes(queue_list_busy, group_node[GINDEX_W-1:0]))
@@ -523,6 +530,8 @@ module stm_sched
       .i_look_valid(queue_look_valid),
       .i_look_list(queue_look_list),
       .o_miss(queue_miss),
+      .i_look_cancel(stage3_cancel_r),
+      .o_decide_live(queue_decide_live),
       .o_take(queue_take),
       .o_take_node(queue_node),
       .o_take_remove(queue_remove),

@@ -26,6 +26,8 @@ module stm_sched_level
     // Pick look, decided two cycles later
     input  logic                               i_look_valid,
     input  logic [   LIST_W-1:0]               i_look_list,
+    input  logic                               i_look_cancel,
+    output logic                               o_decide_live,
     output logic                               o_miss,
     output logic                               o_take,
     output logic [   NODE_W-1:0]               o_take_node,
@@ -161,6 +163,7 @@ module stm_sched_level
   logic                                           head_walk_r;
   logic                                           head_dropped_r;
   logic                                           head_any;
+  logic                                           head_live;
   logic                                           look_live;
   logic                                           look_blocked;
   logic                                           look_en;
@@ -192,6 +195,9 @@ module stm_sched_level
   logic            [   COUNT_W-1:0]               pick_count_rd      [ARRIVALS];
   logic            [   COUNT_W-1:0]               pick_count         [ARRIVALS];
   logic            [   COUNT_W-1:0]               pick_arrived;
+  logic            [   COUNT_W-1:0]               pick_base          [ARRIVALS];
+  logic            [   COUNT_W-1:0]               pick_missed        [ARRIVALS];
+  logic            [   COUNT_W-1:0]               arrive_wr_delta_r  [ARRIVALS];
   qstate_t                                        pick_qstate_rd;
   deficit_t                                       pick_refund_rd;
   qcfg_t                                          pick_qcfg_rd;
@@ -295,6 +301,7 @@ module stm_sched_level
       arrive1_delta_r[path]   <= i_arrive_delta[path];
       arrive_wr_node_r[path]  <= arrive1_node_r[path];
       arrive_wr_count_r[path] <= arrive_new[path];
+      arrive_wr_delta_r[path] <= arrive1_delta_r[path];
     end
 
     // Count the arrival, taking the previous write of the same node
@@ -549,7 +556,8 @@ module stm_sched_level
     head_list_r <= look_list;
   end
 
-  assign head_any = head_live_r || head_walk_r;
+  assign head_any  = head_live_r || head_walk_r;
+  assign head_live = head_live_r && !i_look_cancel;
 
   // Take the pick decided in this cycle, which closes the loop in one cycle
   always_comb begin
@@ -581,7 +589,7 @@ module stm_sched_level
         !(head_same && pick_leave && decide_state_r.count == LIST_COUNT_W'(1));
   end
 
-  assign o_miss = (head_live_r && !head_pickable) || head_dropped_r;
+  assign o_miss = (head_live && !head_pickable) || (head_dropped_r && !i_look_cancel);
 
   stm_sched_list #(
       .LISTS (LISTS),
@@ -661,12 +669,13 @@ module stm_sched_level
       decide_live_r <= 1'b0;
       decide_walk_r <= 1'b0;
     end else begin
-      decide_live_r <= head_pickable && head_live_r;
+      decide_live_r <= head_pickable && head_live;
       decide_walk_r <= head_pickable && head_walk_r;
     end
   end
 
-  assign decide_any = decide_live_r || decide_walk_r;
+  assign decide_any    = decide_live_r || decide_walk_r;
+  assign o_decide_live = decide_live_r;
 
   // Keep the values of this pick for a pick of the same node in the next cycle
   always_ff @(posedge i_clk) begin
@@ -682,18 +691,22 @@ module stm_sched_level
     decide_node_r  <= head_node;
   end
 
-  // Take writes that the RAM reads missed
+  // Add the arrivals that the RAM reads missed. Each is added as its delta rather than taken
+  // as its new count, so that the backlog is one sum and not a chain of adds.
   always_comb begin
     pick_arrived = '0;
     for (int path = 0; path < ARRIVALS; path++) begin
-      pick_count[path] = decide_follow_r ? follow_count_r[path] : pick_count_rd[path];
-      if (arrive_wr_last_r[path] && arrive_wr_node_r[path] == decide_node_r) begin
-        pick_count[path] = arrive_wr_count_r[path];
+      pick_base[path]   = decide_follow_r ? follow_count_r[path] : pick_count_rd[path];
+      pick_missed[path] = '0;
+      if (!decide_follow_r && arrive_wr_last_r[path] &&
+          arrive_wr_node_r[path] == decide_node_r) begin
+        pick_missed[path] = arrive_wr_delta_r[path];
       end
       if (arrive1_valid_r[path] && arrive1_node_r[path] == decide_node_r) begin
-        pick_count[path] = arrive_new[path];
+        pick_missed[path] = pick_missed[path] + arrive1_delta_r[path];
       end
-      pick_arrived = pick_arrived + pick_count[path];
+      pick_count[path] = pick_base[path] + pick_missed[path];
+      pick_arrived = pick_arrived + pick_base[path] + pick_missed[path];
     end
 
     pick_qstate = pick_qstate_rd;
@@ -783,7 +796,7 @@ module stm_sched_level
       .o_look(walk_look),
       .o_look_list(walk_look_list),
       .i_count_valid(head_walk_r),
-      .i_count(head_state.count),
+      .i_count(look_state.count),
       .i_drop(head_walk_r && !head_pickable),
       .i_pop_valid(decide_walk_r),
       .i_pop_node(decide_node_r),

@@ -63,6 +63,7 @@ module stm_sched_walk
   logic        [LIST_COUNT_W-1:0] left_r;
   logic        [LIST_COUNT_W-1:0] left_nxt;
   logic        [             1:0] flight_r;
+  logic        [             1:0] done_r;
   logic        [             1:0] flight_nxt;
   logic                           room;
   logic                           last_class;
@@ -127,9 +128,18 @@ module stm_sched_walk
 
   assign o_look_list = LIST_W'({parent_r, class_r});
 
-  // Count looks until they pop a node or find none
+  // Count looks until they pop a node or find none, a cycle late to keep the pick decision
+  // away from the walk's state
   always_comb begin
-    flight_nxt = flight_r + 2'(o_look) - 2'(i_pop_valid) - 2'(i_drop);
+    flight_nxt = flight_r + 2'(o_look) - done_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_r <= '0;
+    end else begin
+      done_r <= 2'(i_pop_valid) + 2'(i_drop);
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -182,6 +192,9 @@ module stm_sched_walk
   pops_were_looked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_pop_valid || i_drop || i_count_valid) |-> flight_r != '0);
+
+  pops_fit_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(flight_r) <= 3);
 
   start_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == WALK_IDLE);
