@@ -219,6 +219,7 @@ module stm_sched
 
   // Offer pipeline
   logic         [       CLASS_W-1:0]                offer_class;
+  logic         [         PORTS-1:0][  CLASS_W-1:0] port_class_r;
   logic                                             stage1_offer_r;
   logic                                             stage1_cfg_r;
   logic         [        PORT_W-1:0]                stage1_port_r;
@@ -353,10 +354,10 @@ module stm_sched
     group_arrive_mode[NOTICE] =
         port_mode_r[group_port_r[notice_delay_group_r[NOTICE_DELAY-1]][PINDEX_W-1:0]];
 
-    group_arrive_valid[RETURN] = queue_miss;
-    group_arrive_node[RETURN] = NODE_W'(stage3_group_r);
-    group_arrive_parent[RETURN] = GPARENT_W'(group_port_r[stage3_group_r][PINDEX_W-1:0]);
-    group_arrive_mode[RETURN] = port_mode_r[group_port_r[stage3_group_r][PINDEX_W-1:0]];
+    group_arrive_valid[RETURN] = return1_valid_r;
+    group_arrive_node[RETURN] = NODE_W'(return1_group_r);
+    group_arrive_parent[RETURN] = GPARENT_W'(group_port_r[return1_group_r][PINDEX_W-1:0]);
+    group_arrive_mode[RETURN] = port_mode_r[group_port_r[return1_group_r][PINDEX_W-1:0]];
 
     group_arrive_valid[MOVE] = move_old_r || move_new_r;
     group_arrive_node[MOVE] = NODE_W'(move_old_r ? regroup_old_r : regroup_group_r);
@@ -401,7 +402,7 @@ module stm_sched
   // Stage 0: the port's lowest busy class
 
   always_comb begin
-    offer_class      = lowest_class(group_classes(group_list_busy, i_offer_port));
+    offer_class      = port_class_r[i_offer_port[PINDEX_W-1:0]];
     group_look_valid = i_offer_valid && !cfg_inject && !pick_hold;
     group_look_list  = GLIST_W'({i_offer_port[PINDEX_W-1:0], offer_class});
   end
@@ -621,15 +622,11 @@ module stm_sched
     cfg_queue_in_flight = queue_listed[cfg_queue] ||
         (notice1_valid_r && notice1_queue_r[QINDEX_W-1:0] == cfg_queue) ||
         (i_notice_valid && i_notice_queue[QINDEX_W-1:0] == cfg_queue);
-    cfg_group_in_flight = group_listed[cfg_group] || group_notice_in_flight[cfg_group] ||
-        (return1_valid_r && return1_group_r == cfg_group) ||
-        (queue_miss && stage3_group_r == cfg_group);
+    cfg_group_in_flight = group_listed[cfg_group] || group_notice_in_flight[cfg_group];
     cfg_port_in_flight = 1'b0;
     for (int group = 0; group < GROUPS; group++) begin
       if (group_port_r[group][PINDEX_W-1:0] == cfg_port &&
-          (group_listed[group] || group_notice_in_flight[group] ||
-           (return1_valid_r && int'(return1_group_r) == group) ||
-           (queue_miss && int'(stage3_group_r) == group))) begin
+          (group_listed[group] || group_notice_in_flight[group])) begin
         cfg_port_in_flight = 1'b1;
       end
     end
@@ -997,13 +994,16 @@ module stm_sched
     end
   end
 
-  // Ports whose lists hold a group
+  // Ports whose lists hold a group, and the class each port serves next. The choice is a
+  // cycle old when an offer uses it, to keep the list flags off the offer's list read.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_port_backlog <= '0;
+      port_class_r   <= '0;
     end else begin
       for (int port = 0; port < PORTS; port++) begin
         o_port_backlog[port] <= |group_classes(group_list_busy, PORT_W'(port));
+        port_class_r[port]   <= lowest_class(group_classes(group_list_busy, PORT_W'(port)));
       end
     end
   end
