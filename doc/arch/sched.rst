@@ -1,12 +1,40 @@
-Scheduler (queue level)
-=======================
+Scheduler
+=========
 
 ``stm_sched`` makes one pick per cycle for the port that the pacer offers. It
-chooses the next group of that port round robin, then the head queue of the
-group's lowest non-empty class, and sends the queue to the buffer manager.
-Every offer is answered on ``o_offer_done`` five cycles after it arrives,
-taken or not, so answers come in offer order. The shaper, the wheel
-and group-level classes are not built in this release.
+chooses the port's group from the port's class lists, then the group's queue
+from the group's class lists, and sends the queue to the buffer manager. Every
+offer is answered on ``o_offer_done`` five cycles after it arrives, taken or
+not, so answers come in offer order. The shaper and the calendar wheel are not
+connected in this release, so every node counts as unshaped (see Limits).
+
+Levels
+------
+
+The group level and the queue level are two instances of one level unit
+(``stm_sched_level``). A level holds the class lists of its parents, the
+backlog and the DWRR deficit of its nodes, and the pick stages that decide
+what a pick does to the head of a list.
+
+============= =============================== ====== ======================
+Instance      Lists                           Nodes  Parent
+============= =============================== ====== ======================
+``u_groups``  port x class (PORTS x 8)        groups port
+``u_queues``  group x class (GROUPS x 8)      queues group
+============= =============================== ====== ======================
+
+A parent serves its lowest class that holds a child. The class of a child is
+chosen when it is pushed into a list.
+
+========== ====================================================================
+Mode       Class of a child
+========== ====================================================================
+SP         The child's priority
+DWRR       0
+Shaped     0 while the child is green, 1 while it is red. Until the shaper is
+           connected every child is red, so a shaped parent serves its
+           children by DWRR in class 1.
+========== ====================================================================
 
 Lists
 -----
@@ -15,111 +43,108 @@ Eligible nodes are kept in striped lists (``stm_sched_list``). Element n of a
 list sits in lane n mod 4, each lane is a singly linked list, and a list is
 described by its count, the lane to pop next, and a head and a tail per lane.
 Because consecutive pops touch different lanes, the link read that finds a
-lane's next head has four pops to complete. Two instances are used:
+lane's next head has four pops to complete.
 
-================= ============================ ======
-Instance          Lists                        Nodes
-================= ============================ ======
-``u_queue_lists`` group x class (GROUPS x 8)   queues
-``u_port_lists``  one per port                 groups
-================= ============================ ======
-
-Each instance takes per cycle one pick operation (pop the head, optionally
-push a node at the tail) and one activation push. A pick and an activation
-on the same list are merged into one state update. The list state has two
-writers and two readers, so it is held in four banks with a live-value table
-that records per list which writer wrote last. Links have two banks and a
-live bit per node for the same reason. A popped lane's new head arrives from
+Each list unit takes per cycle one pick operation (pop the head, optionally
+push it back at the tail) and one push from the activation port. A pick and
+a push on the same list are merged into one state update. The list state has
+two writers and two readers, so it is held in four banks with a live-value
+table that records per list which writer wrote last. Links have two banks and
+a live bit per node for the same reason. A popped lane's new head arrives from
 the link read one cycle after the pop, so each state is written one cycle late
-and readers take the two newest writes of each writer from pipeline
-registers.
+and readers take the two newest writes of each writer from pipeline registers.
 
-The link read for a pick is issued as soon as the pick reaches stage 4, before
-the decision says whether the head leaves. The data is used only when it does.
-A push computes its link address from the forwarded list state, which comes
-late in the cycle. The link write is therefore registered and reaches the
-link RAM one cycle after the push. A link read in that cycle compares its
-address with both registered writes and takes the matching word instead of
-the RAM data.
+The activation port is fed from FIFOs in this order: pushes of a walk, then
+the activation FIFO of each arrival path in turn.
 
 Pick pipeline
 -------------
 
-======= ==============================================================
-Stage   Work
-======= ==============================================================
-0       Offer arrives. Look up the port's list.
-1       Head group of the port. Pop it, and push it back unless it has no
-        listed queue. Choose the lowest busy class. Nothing is popped
-        while writes are paused (see below).
-2       Look up the chosen class list from registered values.
-3       Apply the pick and activation of this cycle to the list state and
-        take the head queue. Read the counts, deficit and quantum of the
-        queue that can be the head whatever stage 4 decides.
-4       Decide: stay at the head, rotate, or leave. Update the list,
-        counts and deficit. Register the pick and the offer answer.
-======= ==============================================================
+===== ============ ===========================================================
+Stage Level        Work
+===== ============ ===========================================================
+0     groups       Offer arrives. Take the port's lowest busy class, chosen in
+                   the cycle before, and look up that list.
+1     groups       Apply the group decision of this cycle to the list state
+                   and take the head group. Read the group's counts, deficit
+                   and settings.
+2     groups       Decide the group pick. Choose the group's lowest busy
+                   class and look up that queue list.
+3     queues       Apply the queue decision and take the head queue. Read the
+                   queue's counts, deficit and settings. A group pick of
+                   stage 2 that left without a pick cancels this look.
+4     queues       Decide the queue pick.
+5     --           Register the pick and the offer answer.
+===== ============ ===========================================================
 
-Stage 2 holds nothing but registers. It keeps the forwarded port list state
-and the class choice of stage 1 away from the address of the queue list
-RAM.
-
-Two loops close in a single cycle. The decision in stage 4 feeds the list
-state of stage 3 when both stages hold the same list, and the port list pick
-in stage 1 feeds the forwarded port list state of the next offer. The decision
-reaches only registers. The per-queue RAMs of stage 3 are read at an address
-that does not depend on it, as the table shows.
+At a pick the head stays at the head, is rotated (its DWRR estimate is used up,
+so it gains its quantum and goes to the tail), or leaves its list (the pick
+takes its last descriptor). A head whose backlog is already zero leaves its
+list without a pick, which costs that offer. Each level closes one loop in a
+single cycle: the decision of stage 2 (or 4) feeds the list state of stage 1
+(or 3) when both stages hold the same list. The node RAMs of stage 1 and 3 are
+read at an address that does not depend on the decision.
 
 =============================== ===================== ======================
-Stage 4 on the list of stage 3  RAMs read at          Stage 4 next cycle uses
+Decision on the list being read RAMs read at          Decision next cycle uses
 =============================== ===================== ======================
 No, or no pick                  Head of the list      RAM data
-Yes, and the head stays, or     Next lane's head of   Values of the previous
-rotates alone in its list       stage 4 (not used)    pick, forwarded
-Yes, and the head leaves        Next lane's head of   RAM data
-                                stage 4
+Yes, and the head stays, or     Next lane's head      Values of the previous
+rotates alone in its list       (not used)            pick, forwarded
+Yes, and the head leaves        Next lane's head      RAM data
 =============================== ===================== ======================
 
-The next lane's head is the second node of the list, which becomes the head
-whenever the head leaves a list of two or more nodes.
+Backlog
+-------
 
-Backlog and deficit
--------------------
+A node's backlog is the sum of its arrival counts less its pick count. Every
+arrival path writes a count of its own, and only the decision writes the pick
+count. The decision adds the arrivals that its RAM reads missed as their
+deltas, so the backlog is one sum. A queue's arrivals are the notices. A
+group's arrivals are:
 
-Backlog is kept as a notice count, written only by the notice path, and a
-pick count, written only by stage 4. Stage 4 takes the notice count from a
-RAM copy and forwards the notice writes of the previous and the current
-cycle, so the backlog it sees is exact and a listed queue always has
-backlog. The pick count and credit are written to their RAM one cycle after
-the decision, so stage 4 forwards the writes of the last two picks. A pick
-that leaves the backlog at zero takes the queue off its list.
+========== =================================================================
+Path       Arrival
+========== =================================================================
+Notice     A notice of one of its queues, three cycles after the notice, so
+           that the queue is in its class list before the group counts it
+Return     A group pick that found no queue (+1)
+Move       The backlog of a queue that changed group (+k at the new group,
+           -k at the old one)
+========== =================================================================
 
-The DWRR deficit is the sum of a pick-side credit and a result-side refund.
-Every pick subtracts 9,216 bytes from the credit. Every result adds back
-9,216 less the real length (all 9,216 for an empty result). The estimate that
-a pick sees is therefore the real deficit less ``9,216 - length`` for each of
-the queue's picks still in flight. A head whose estimate is no longer
-positive after its pick is rotated and gains its quantum. Because the quantum
-is at least 9,216 bytes, a rotated queue reaches the head again with a
-positive estimate, and overshoot carries into the next round. After reset
-every credit holds 9,216.
+A group is taken off its port's list at the pick that takes its last
+descriptor, so a port's backlog bit is set exactly while one of its lists
+holds a group. A group pick whose queue level finds no queue is answered not
+taken and returned to the group's count, and the group rejoins its class list
+at the tail if that pick had taken it off.
 
-A queue that empties is given one quantum for its next round. A negative
+DWRR
+----
+
+The deficit is the sum of a pick-side credit and a result-side refund. Every
+pick subtracts 9,216 bytes from the credit. Every result adds back 9,216 less
+the real length (all 9,216 for an empty result). The estimate that a pick sees
+is therefore the real deficit less ``9,216 - length`` for each of the node's
+picks still in flight. A head whose estimate is no longer positive after its
+pick is rotated and gains its quantum. Because the quantum is at least 9,216
+bytes, a rotated node reaches the head again with a positive estimate, and
+overshoot carries into the next round. After reset every credit holds 9,216.
+
+A node that empties is given one quantum for its next round. A negative
 estimate after its last pick is kept. A positive one is dropped by setting the
 credit to the quantum less the refund read at that pick. The refunds of picks
-still in flight arrive after that and are kept, for the reason given below.
+still in flight arrive after that and are kept, so a node that returns with the
+same frames resumes at the turn length it had.
 
-Carried deficit
----------------
+Groups are charged the same way. The pick-context FIFO (32 entries) keeps the
+group of every pick until its result, so a result refunds the group that the
+pick was made for, also after the queue changed group.
 
 A turn ends when the estimate runs out, which is while the refunds of the
-queue's last picks are still in flight. Those refunds carry into the next
-round along with any overshoot. Once every turn is exactly one quantum long,
-the queue carries about ``min(n, L) x (9,216 - length)`` bytes from one turn
-to the next, where n is the number of frames per turn, L the number of the
-queue's picks in flight and all frames have one length. The table shows the
-steady state at the top level with 1,024-byte frames and a result 9 cycles
-after the pick (L = 9).
+node's last picks are still in flight. Those refunds carry into the next round
+along with any overshoot. The table shows the steady state at the top level
+with 1,024-byte frames and a result 9 cycles after the pick.
 
 ========== ================ ========================
 Quantum    Frames per turn  Real deficit at the head
@@ -129,132 +154,161 @@ Quantum    Frames per turn  Real deficit at the head
 27,648     27               109,568
 ========== ================ ========================
 
-A queue that reaches the head with a different deficit takes longer or
-shorter turns until it settles. This happens after reset, when a queue
-returns with a different frame length, and when its quantum changes. Byte
-shares measured over a window are therefore exact only to within each
-queue's change in carry, which is at most about ``L x 9,216`` bytes plus one
-quantum per queue, and they converge to the quanta as the window grows. A queue
-builds its carry by the part of its quantum that it does not use in a turn,
-so a small quantum settles slowly. For example, queues of the table that start
-from 9,216 bytes take one frame each in their first turn, and the queue with
-quantum 9,216 still takes 8 frames per turn after 20 rounds. Queues that
-arrive with 96,256 bytes carried from 512-byte frames take 14 frames in their
-first turn, and the queue with quantum 9,216 takes 10 frames per turn until it
-settles in the tenth round.
-
-The refunds in flight are kept when a queue empties. Dropping them would make
-the queue build its carry again from one quantum, so its first turns of every
-new backlog would be short. With them kept, a queue that returns with the
-same frames resumes at the turn length it had.
+Byte shares measured over a window are exact only to within each node's change
+in carry, which is at most about ``L x 9,216`` bytes plus one quantum, where L
+is the node's picks in flight, and they converge to the quanta as the window
+grows.
 
 Activations
 -----------
 
-A notice reads and increments the notice count, and if the queue is not
-listed it marks it listed, counts it in its group and queues an activation
-with its class (its priority in SP mode, 0 in DWRR). Activations are pushed
-into the class list from a 16-entry FIFO at one per cycle. The first listed
-queue of a group also pushes the group onto its port's list.
+An arrival reads and adds to its count, and if the node is not listed it marks
+it listed and queues an activation with its list: the parent it names and the
+class under the parent's mode. Activations are pushed from 16-entry FIFOs at
+one per cycle.
 
-``o_port_backlog`` has one bit per port whose list holds a group. A port list
-update is registered before it sets or clears the bit, so the bit follows the
-list two cycles after the update.
+Walks
+-----
+
+A write that changes a class or a parent of listed children starts a walk of
+the affected parent's class lists:
+
+==================================== ===========================================
+Change                               Walk
+==================================== ===========================================
+Queue priority                       Queue lists of the queue's group
+Group mode                           Queue lists of the group
+Group priority or port               Group lists of the group's old port
+Port mode                            Group lists of the port
+Queue group (``i_regroup_*``)        Queue lists of the old group
+Layout switch install                Group lists of every port a group left
+==================================== ===========================================
+
+The write takes effect at once. The walk then waits until the level's
+activation FIFOs are empty, because their classes were chosen under the old
+settings. For each class in turn it looks up the list, reads its count, and
+pops that many nodes through the pick pipeline. Every popped node is pushed
+into its class under its parent of now, which is its new group or port for the
+node that moved. A walk takes at most two cycles per class plus one cycle per
+child. It takes the look slot of its level, so offers in those cycles are not
+taken, and looks of the walked parent are answered not taken until it ends.
+Notices are paused while a walk runs. Only one walk runs at a time, and a
+write that needs a walk while another runs is refused.
+
+Group changes
+-------------
+
+``i_regroup_valid`` carries a queue and its new group, in order with the
+notices, and is taken while no walk and no config access runs. The scheduler
+keeps its own queue-to-group map, written by every notice and by every group
+change. If the queue is listed, the walk of its old group moves it to the new
+group's lists, and when the walk pops it, its backlog less the notices that
+came after the change (which the new group has already counted) moves from the
+old group's count to the new one's. Picks made before the change are charged
+to the old group.
+
+Layout switch
+-------------
+
+The scheduler owns the shadow group map (``LAYOUT_GRP``). A ``GROUP_SCHED``
+write outside a switch also writes the shadow entry. While ``i_switch_busy``
+is high, writes of ``LAYOUT_GRP`` and port changes in ``GROUP_SCHED`` are
+refused. ``i_switch_scan`` compares the shadow map with the one in force, and
+one cycle later ``o_switch_scan_done`` pulses with ``o_switch_ports`` set for
+the old and new port of every group whose port differs. ``i_switch_install``
+copies the shadow map into the map in force in one cycle, and the walks of
+every port that a group left then move those groups. ``o_switch_done`` pulses
+when the last walk has ended.
 
 Hazards
 -------
 
-* A notice and the removal of the same queue in one cycle: the removal sees
-  the notice through forwarding, so the queue is not removed, and the notice
-  sees the queue as listed.
-* A group whose last queue empties is still on its port's list. It is popped
-  without a pick when the port next reaches it, which costs that offer. The
-  group's count of listed queues drops one cycle after the pick that empties
-  it, so an offer in that cycle can still push the group back.
+* A notice and the removal of the same node in one cycle: the removal sees the
+  notice through forwarding, so the node is not removed, and the notice sees
+  the node as listed.
 * A pick that finds its class emptied by an earlier pick in flight makes no
-  pick. Stage 1 sees a class go empty only in the cycle after the stage 4
-  decision that empties it, so a group that is offered in every cycle loses
-  up to three offers each time its lowest class empties.
-* A pick and an activation on the same list in one cycle are merged.
-* A pick that follows the last queue of its list out while an activation
-  enters the same list would find the activated queue at the head, whose
-  state was not read. It makes no pick and the offer is answered not taken.
+  pick. The class choice sees a class go empty only in the cycle after the
+  decision that empties it, so a group that is offered in every cycle loses up
+  to two offers each time its lowest class empties. The group pick is
+  returned, and if it had taken the group off its port's list, the group
+  rejoins it a few cycles later, so a lower class of the port can be served in
+  between.
+* A group whose count reaches zero while the latest notices of its queues are
+  still on their way leaves its port's list and rejoins when they arrive, so a
+  lower class of the port can be served in between.
+* A port's class choice is one cycle old, so an offer that follows the pick
+  that empties a class finds that list empty and is not taken.
+* A group whose backlog moved away with a queue that changed group can stay in
+  its port's list with a count of zero. It leaves the list when its port is
+  next offered, which costs that offer.
+* A pick that follows the last node of its list out while an activation enters
+  the same list would find the activated node at the head, whose state was not
+  read. It makes no pick and the offer is answered not taken.
 
 Memories
 --------
 
 Every memory is a ``stm_sched_ram``, which is a ``stm_ram_1r1w`` with a write
-queue and a clear sweep of its own.
+queue and a clear sweep of its own. N is the level's node count and L its list
+count.
 
-=================== ================================= ====== ===========
-Memory              Entries x bits                    Copies Write queue
-=================== ================================= ====== ===========
-List state banks    GROUPS x 8 x 111                  4      8
-Queue links         QUEUES x 12                       2      8
-Port list state     PORTS x 111                       4      8
-Group links         GROUPS x 12                       2      8
-Notice count        QUEUES x 17                       2      8
-Pick count, credit  QUEUES x 41                       1      8
-Refund              QUEUES x 24                       2      16
-Priority            QUEUES x 3                        1      8
-Priority, quantum   QUEUES x 23                       1      8
-=================== ================================= ====== ===========
+======================== ======================== ====== =========== ==========
+Memory                   Entries x bits           Copies Write queue Per
+======================== ======================== ====== =========== ==========
+List state banks         L x 111                  4      8           level
+Links                    N x 12                   2      8           level
+Arrival count            N x 17                   2      16          path
+Priority                 N x 3                    1      8           path
+Pick count, credit       N x 41                   1      8           level
+Refund                   N x 24                   2      16          level
+Priority, quantum        N x 23                   1      8           level
+Queue-to-group map       QUEUES x 8               2      16 and 8    scheduler
+======================== ======================== ====== =========== ==========
 
-After reset each RAM that needs it writes its clear value into every entry,
-one entry per accepted write. The list state banks of the pick writer and the
-per-queue RAMs are swept. Credits and quanta start at 9,216. The sweep takes
-QUEUES cycles when no write is refused, and one more cycle for each refused
-write. ``o_init_done`` rises one cycle after the last sweep ends.
+After reset each RAM that needs it writes its clear value into every entry, one
+entry per accepted write. Credits and quanta start at 9,216. ``o_init_done``
+rises one cycle after the last sweep ends.
 
 Refused RAM writes
 ------------------
 
-A RAM can refuse a write (``o_wr_ready`` low), and the notices and results
-that cause most writes have no ready. Each ``stm_sched_ram`` therefore keeps
+A RAM can refuse a write (``o_wr_ready`` low). Each ``stm_sched_ram`` keeps
 refused writes in a small write queue and drains one entry into the RAM in
-each cycle in which the RAM is ready. A new write goes straight to the RAM
-only when the queue is empty. Otherwise it joins the queue, so the queue never
-holds two entries for one address. A write to an address that is already
-queued replaces the queued word. If that entry drains in the same cycle, the
-new word is written instead. A read searches the queue along with the RAM
-and returns the queued word on a hit. The wrapper therefore behaves like a RAM
-that never refuses, with the same read-first timing, as long as the queue does
-not overflow.
-
-A queue shrinks only in a ready cycle without a new write to another address.
-At one write per cycle, random refusals would fill any queue, so the unit
-pauses the writers that it can pause once a queue holds 4 or more entries:
+each cycle in which the RAM is ready, and a read searches the queue along with
+the RAM. The unit pauses every writer that it can pause once a queue holds 4
+or more entries:
 
 ================================ ===============================================
 Queues at 4 or more              Paused
 ================================ ===============================================
-List banks and links, either     New picks (offers answered not taken) and
-level                            activation pushes
+List banks and links             New picks (offers answered not taken) and
+                                 activation pushes
 Pick count and credit, refunds   New picks
-Priority, quantum                Config table accesses
-Notice counts                    Nothing, because notices cannot be paused
+Priorities, settings             Config table accesses
+Arrival counts, notice map       Notices (``o_notice_ready`` falls)
 ================================ ===============================================
 
-Results follow picks, so pausing picks also relieves the refund queues. Those
-queues are 16 deep, because results keep arriving for as long as the buffer
-manager holds picks. With 10% of writes refused on every RAM, the testbench
-sees between 71% and 78% of offers taken when every offer could make a pick
-(rotation over 4,096 queues, or 256 groups under one port). One queue alone keeps one
-pick per cycle, because its writes merge in the queues.
+``o_notice_ready`` is registered. After it falls, up to ``NOTICE_SKID`` = 8
+more notices arrive, and the arrival queues hold 16 entries, so 4 queued
+entries, one cycle of the ready register and 8 notices fit. Results cannot be
+paused. They follow the picks, at most 16 of which are outstanding, and their
+refund queues hold 16 entries. Group returns and moves follow picks and group
+changes, so they stop with the picks. The regroup bank of the map takes one
+write per group change, and group changes wait for the end of each walk.
+
+With 10% of writes refused on every RAM, 67% to 73% of offers are taken when
+every offer could make a pick (``sched`` tests ``full_rotate`` seed 2,
+``full_port_groups`` seed 2, ``full_list_push`` seed 2). One queue alone keeps
+one pick per cycle, because its writes merge in the queues.
 
 Tables
 ------
 
-``QUEUE_SCHED`` and ``GROUP_SCHED`` are served in a slot of the pick pipeline,
-so an access costs one offer, which is answered not taken. You will see
-these writes refused:
-
-* a quantum below 9,216,
-* a new priority while the queue has backlog,
-* mode 2 or 3, or a port beyond ``PORTS``,
-* a new mode or port while a queue of the group has backlog,
-* a new port while the group is still on its old port's list after its last
-  queue emptied. The group leaves that list when the port is next offered.
+``QUEUE_SCHED``, ``GROUP_SCHED``, ``PORT_SCHED`` and ``LAYOUT_GRP`` are served
+in a slot of the pick pipeline, so an access costs one offer, which is answered
+not taken. The mode and port of a group, the mode of a port and the shadow map
+are flip-flops. The refusals are those of the specification's table list.
+A ``LAYOUT_GRP`` write with a port at or beyond ``PORTS`` is refused as well.
 
 Assertions
 ----------
@@ -262,19 +316,25 @@ Assertions
 ======================== =====================================================
 Assertion                Checks
 ======================== =====================================================
-no_empty_pick            No pick of a queue whose backlog is zero
+no_empty_pick            No pick of a node whose backlog is zero
 offer_answered           Every offer is answered five cycles later
 answer_has_offer         Every answer has an offer
 taken_means_pick         A taken answer comes with a pick
-read_is_head             The head of stage 3 is the queue whose RAM words it
-                         read, or the queue that stage 4 forwards
-cfg_slot_has_request     A config slot carries a captured request
+pick_has_offer           A queue pick belongs to an offer
+read_is_head             The head of stage 1 or 3 is the node whose RAM words
+                         it read, or the node that the decision forwards
+look_or_config           A config slot and a look never share a stage
 activations_fit          No activation is pushed into a full FIFO
-activated_once           An activated queue is in no list
-picked_from_list         A picked queue is in a list
+activated_once           An activated node is in no list
+picked_from_list         A picked node is in a list
+listed_has_backlog       A pushed node is listed
+context_fits             No pick finds the pick-context FIFO full
+result_has_pick          Every result has a pick context
+pushes_fit               No walk pop finds its push FIFO full
+start_when_idle          A walk starts only when none runs
+install_after_scan       An install comes during a switch and not during a move
 pop_needs_node           No pop of an empty list
 push_has_room            No push into a full list
-pick_was_looked          A list pick has its link read issued
 links_disjoint           The two link writes of a cycle differ
 queue_fits               No write finds its RAM's write queue full
 one_entry_per_address    A write matches at most one queued entry
@@ -284,6 +344,10 @@ writes_after_sweep       No write reaches a RAM before its sweep ends
 Limits
 ------
 
-Notices cannot be paused. A long run of notices at one per cycle to different
-queues, while the notice count RAMs refuse writes, can overflow their queues
-and fires ``queue_fits``.
+* The shaper and the calendar wheel are not connected. No node is ever
+  pending or parked, a shaped parent serves every child as red, and
+  ``o_port_backlog`` does not yet leave out ports parked by their shaper.
+* The error monitor hooks (blocking a queue and lowering its backlog without a
+  pick) are not built.
+* A walk takes its level's look slot, so offers of other parents lose picks
+  while it runs, and notices are paused for the whole walk.
