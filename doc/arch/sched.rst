@@ -4,7 +4,7 @@ Scheduler
 ``stm_sched`` makes one pick per cycle for the port that the pacer offers. It
 chooses the port's group from the port's class lists, then the group's queue
 from the group's class lists, and sends the queue to the buffer manager. Every
-offer is answered on ``o_offer_done`` five cycles after it arrives, taken or
+offer is answered on ``o_offer_done`` six cycles after it arrives, taken or
 not, so answers come in offer order. The shaper and the calendar wheel are not
 connected in this release, so every node counts as unshaped (see Limits).
 
@@ -63,27 +63,28 @@ Pick pipeline
 ===== ============ ===========================================================
 Stage Level        Work
 ===== ============ ===========================================================
-0     groups       Offer arrives. Take the port's lowest busy class, chosen in
-                   the cycle before, and look up that list.
-1     groups       Apply the group decision of this cycle to the list state
+0     --           Register the offer.
+1     groups       Take the port's lowest busy class, chosen in the cycle
+                   before, and look up that list.
+2     groups       Apply the group decision of this cycle to the list state
                    and take the head group. Read the group's counts, deficit
                    and settings.
-2     groups       Decide the group pick. Choose the group's lowest busy
+3     groups       Decide the group pick. Choose the group's lowest busy
                    class and look up that queue list.
-3     queues       Apply the queue decision and take the head queue. Read the
+4     queues       Apply the queue decision and take the head queue. Read the
                    queue's counts, deficit and settings. A group pick of
-                   stage 2 that left without a pick cancels this look.
-4     queues       Decide the queue pick.
-5     --           Register the pick and the offer answer.
+                   stage 3 that left without a pick cancels this look.
+5     queues       Decide the queue pick.
+6     --           Register the pick and the offer answer.
 ===== ============ ===========================================================
 
 At a pick the head stays at the head, is rotated (its DWRR estimate is used up,
 so it gains its quantum and goes to the tail), or leaves its list (the pick
 takes its last descriptor). A head whose backlog is already zero leaves its
 list without a pick, which costs that offer. Each level closes one loop in a
-single cycle: the decision of stage 2 (or 4) feeds the list state of stage 1
-(or 3) when both stages hold the same list. The node RAMs of stage 1 and 3 are
-read at an address that does not depend on the decision.
+single cycle: the decision of stage 3 (or 5) feeds the list state of stage 2
+(or 4) when both stages hold the same list. The node RAMs of stages 2 and 4
+are read at an address that does not depend on the decision.
 
 =============================== ===================== ======================
 Decision on the list being read RAMs read at          Decision next cycle uses
@@ -317,11 +318,11 @@ Assertions
 Assertion                Checks
 ======================== =====================================================
 no_empty_pick            No pick of a node whose backlog is zero
-offer_answered           Every offer is answered five cycles later
+offer_answered           Every offer is answered six cycles later
 answer_has_offer         Every answer has an offer
 taken_means_pick         A taken answer comes with a pick
 pick_has_offer           A queue pick belongs to an offer
-read_is_head             The head of stage 1 or 3 is the node whose RAM words
+read_is_head             The head of stage 2 or 4 is the node whose RAM words
                          it read, or the node that the decision forwards
 look_or_config           A config slot and a look never share a stage
 activations_fit          No activation is pushed into a full FIFO

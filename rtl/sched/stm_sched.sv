@@ -218,8 +218,11 @@ module stm_sched
   logic                                             cfg_busy;
 
   // Offer pipeline
+  logic                                             offer_valid_r;
+  logic         [        PORT_W-1:0]                offer_port_r;
   logic         [       CLASS_W-1:0]                offer_class;
   logic         [         PORTS-1:0][  CLASS_W-1:0] port_class_r;
+  logic         [        GROUPS-1:0][  CLASS_W-1:0] group_class_r;
   logic                                             stage1_offer_r;
   logic                                             stage1_cfg_r;
   logic         [        PORT_W-1:0]                stage1_port_r;
@@ -401,10 +404,24 @@ module stm_sched
   // ---------------------------------------------------------------------------
   // Stage 0: the port's lowest busy class
 
+  // Register the offer first, because its port chooses the list RAM's address
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_valid_r <= 1'b0;
+    end else begin
+      offer_valid_r <= i_offer_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    offer_port_r <= i_offer_port;
+  end
+
+
   always_comb begin
-    offer_class      = port_class_r[i_offer_port[PINDEX_W-1:0]];
-    group_look_valid = i_offer_valid && !cfg_inject && !pick_hold;
-    group_look_list  = GLIST_W'({i_offer_port[PINDEX_W-1:0], offer_class});
+    offer_class      = port_class_r[offer_port_r[PINDEX_W-1:0]];
+    group_look_valid = offer_valid_r && !cfg_inject && !pick_hold;
+    group_look_list  = GLIST_W'({offer_port_r[PINDEX_W-1:0], offer_class});
   end
 
   always_ff @(posedge i_clk) begin
@@ -419,7 +436,7 @@ module stm_sched
       stage4_offer_r <= 1'b0;
       stage4_cfg_r <= 1'b0;
     end else begin
-      stage1_offer_r <= i_offer_valid;
+      stage1_offer_r <= offer_valid_r;
       stage1_cfg_r <= cfg_inject;
       stage3_cancel_r <= group_decide_live && !group_take;
       stage2_offer_r <= stage1_offer_r;
@@ -432,7 +449,7 @@ module stm_sched
   end
 
   always_ff @(posedge i_clk) begin
-    stage1_port_r <= i_offer_port;
+    stage1_port_r <= offer_port_r;
     stage2_port_r <= stage1_port_r;
     stage3_port_r <= stage2_port_r;
     stage3_group_r <= group_node[GINDEX_W-1:0];
@@ -506,10 +523,7 @@ module stm_sched
   // still in flight makes the queue level miss, and the group pick is returned.
   always_comb begin
     queue_look_valid = group_decide_live;
-    queue_look_list = QLIST_W'({
-      group_node[GINDEX_W-1:0],
-      lowest_class(queue_classes(queue_list_busy, group_node[GINDEX_W-1:0]))
-    });
+    queue_look_list = QLIST_W'({group_node[GINDEX_W-1:0], group_class_r[group_node[GINDEX_W-1:0]]});
   end
 
   stm_sched_level #(
@@ -1008,15 +1022,26 @@ module stm_sched
     end
   end
 
+  // Choose each group's class a cycle ahead too, to keep the group pick off the queue list read
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      group_class_r <= '0;
+    end else begin
+      for (int group = 0; group < GROUPS; group++) begin
+        group_class_r[group] <= lowest_class(queue_classes(queue_list_busy, GINDEX_W'(group)));
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Assertions
 
   offer_answered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_offer_valid |-> ##5 o_offer_done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_offer_valid |-> ##6 o_offer_done);
 
   answer_has_offer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_offer_done |-> $past(
-      i_offer_valid, 5
+      i_offer_valid, 6
   ));
 
   cfg_slot_has_request :

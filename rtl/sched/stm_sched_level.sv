@@ -157,6 +157,9 @@ module stm_sched_level
   logic                                           refund_wr_last_r;
   logic            [    NODE_W-1:0]               refund_wr_node_r;
   deficit_t                                       refund_wr_value_r;
+  logic                                           refund_wr2_last_r;
+  logic            [    NODE_W-1:0]               refund_wr2_node_r;
+  deficit_t                                       refund_wr2_value_r;
 
   // Look and head stage
   logic                                           head_live_r;
@@ -466,11 +469,13 @@ module stm_sched_level
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      refund1_valid_r  <= 1'b0;
-      refund_wr_last_r <= 1'b0;
+      refund1_valid_r   <= 1'b0;
+      refund_wr_last_r  <= 1'b0;
+      refund_wr2_last_r <= 1'b0;
     end else begin
-      refund1_valid_r  <= i_refund_valid;
-      refund_wr_last_r <= refund1_valid_r;
+      refund1_valid_r   <= i_refund_valid;
+      refund_wr_last_r  <= refund1_valid_r;
+      refund_wr2_last_r <= refund_wr_last_r;
     end
   end
 
@@ -481,10 +486,15 @@ module stm_sched_level
         DEFICIT_W'(UNKNOWN_LEN) - DEFICIT_W'(i_refund_len);
     refund_wr_node_r <= refund1_node_r;
     refund_wr_value_r <= refund_new;
+    refund_wr2_node_r <= refund_wr_node_r;
+    refund_wr2_value_r <= refund_wr_value_r;
   end
 
   always_comb begin
     refund_new = refund_rd;
+    if (refund_wr2_last_r && refund_wr2_node_r == refund1_node_r) begin
+      refund_new = refund_wr2_value_r;
+    end
     if (refund_wr_last_r && refund_wr_node_r == refund1_node_r) begin
       refund_new = refund_wr_value_r;
     end
@@ -503,9 +513,9 @@ module stm_sched_level
       .i_rd_en(i_refund_valid),
       .i_rd_addr(i_refund_node[INDEX_W-1:0]),
       .o_rd_data(refund_rd),
-      .i_wr_en(refund1_valid_r),
-      .i_wr_addr(refund1_node_r[INDEX_W-1:0]),
-      .i_wr_data(refund_new),
+      .i_wr_en(refund_wr_last_r),
+      .i_wr_addr(refund_wr_node_r[INDEX_W-1:0]),
+      .i_wr_data(refund_wr_value_r),
       .o_hold(ram_hold[RAM_REFUND_RESULT])
   );
 
@@ -521,9 +531,9 @@ module stm_sched_level
       .i_rd_en(head_any),
       .i_rd_addr(head_read_node[INDEX_W-1:0]),
       .o_rd_data(pick_refund_rd),
-      .i_wr_en(refund1_valid_r),
-      .i_wr_addr(refund1_node_r[INDEX_W-1:0]),
-      .i_wr_data(refund_new),
+      .i_wr_en(refund_wr_last_r),
+      .i_wr_addr(refund_wr_node_r[INDEX_W-1:0]),
+      .i_wr_data(refund_wr_value_r),
       .o_hold(ram_hold[RAM_REFUND_PICK])
   );
 
@@ -720,6 +730,9 @@ module stm_sched_level
     pick_qcfg   = decide_follow_r ? follow_qcfg_r : pick_qcfg_rd;
 
     pick_refund = decide_follow_r ? follow_refund_r : pick_refund_rd;
+    if (!decide_follow_r && refund_wr2_last_r && refund_wr2_node_r == decide_node_r) begin
+      pick_refund = refund_wr2_value_r;
+    end
     if (refund_wr_last_r && refund_wr_node_r == decide_node_r) begin
       pick_refund = refund_wr_value_r;
     end

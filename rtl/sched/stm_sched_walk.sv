@@ -63,7 +63,8 @@ module stm_sched_walk
   logic        [LIST_COUNT_W-1:0] left_r;
   logic        [LIST_COUNT_W-1:0] left_nxt;
   logic        [             1:0] flight_r;
-  logic        [             1:0] done_r;
+  logic                           look_d1_r;
+  logic                           look_d2_r;
   logic        [             1:0] flight_nxt;
   logic                           room;
   logic                           last_class;
@@ -128,17 +129,19 @@ module stm_sched_walk
 
   assign o_look_list = LIST_W'({parent_r, class_r});
 
-  // Count looks until they pop a node or find none, a cycle late to keep the pick decision
-  // away from the walk's state
+  // Count looks until they reach the decision, where a pop is pushed in the same cycle. This
+  // keeps the pick decision away from the walk's state.
   always_comb begin
-    flight_nxt = flight_r + 2'(o_look) - done_r;
+    flight_nxt = flight_r + 2'(o_look) - 2'(look_d2_r);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      done_r <= '0;
+      look_d1_r <= 1'b0;
+      look_d2_r <= 1'b0;
     end else begin
-      done_r <= 2'(i_pop_valid) + 2'(i_drop);
+      look_d1_r <= o_look;
+      look_d2_r <= look_d1_r;
     end
   end
 
@@ -194,7 +197,10 @@ module stm_sched_walk
       (i_pop_valid || i_drop || i_count_valid) |-> flight_r != '0);
 
   pops_fit_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(flight_r) <= 3);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(flight_r) <= 2);
+
+  pop_of_look :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop_valid |-> look_d2_r);
 
   start_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == WALK_IDLE);
