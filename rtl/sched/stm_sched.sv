@@ -145,6 +145,7 @@ module stm_sched
 
   // Group change of a queue
   logic                                             regroup_take;
+  logic                                             regroup0_valid_r;
   logic                                             regroup1_valid_r;
   logic         [      QINDEX_W-1:0]                regroup_queue_r;
   logic         [       GROUP_W-1:0]                regroup_group_r;
@@ -379,7 +380,7 @@ module stm_sched
 
   assign cfg_busy = stage1_cfg_r || stage2_cfg_r || stage3_cfg_r || stage4_cfg_r;
   assign cfg_inject = cfg_pending_r && init_done_r && !cfg_busy && !group_cfg_hold &&
-      !queue_cfg_hold && !regroup_take && !regroup1_valid_r;
+      !queue_cfg_hold && !regroup_take && !regroup0_valid_r && !regroup1_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -770,7 +771,8 @@ module stm_sched
   end
 
   assign walk_any = group_walk_busy || queue_walk_busy || group_walk_start_r ||
-      queue_walk_start_r || regroup1_valid_r || regroup_active_r || switch_moving_r;
+      queue_walk_start_r || regroup0_valid_r || regroup1_valid_r || regroup_active_r ||
+      switch_moving_r;
 
   // ---------------------------------------------------------------------------
   // Layout switch
@@ -831,9 +833,9 @@ module stm_sched
   // ---------------------------------------------------------------------------
   // Queue-to-group map
 
-  // Read for a group change in its first cycle, and for the config slot in stage 2
-  assign map_rd_en   = regroup_take || stage2_cfg_r;
-  assign map_rd_addr = regroup_take ? i_regroup_queue[QINDEX_W-1:0] : cfg_queue;
+  // Read for a group change in its second cycle, and for the config slot in stage 2
+  assign map_rd_en   = regroup0_valid_r || stage2_cfg_r;
+  assign map_rd_addr = regroup0_valid_r ? regroup_queue_r : cfg_queue;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -902,9 +904,11 @@ module stm_sched
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      regroup0_valid_r <= 1'b0;
       regroup1_valid_r <= 1'b0;
     end else begin
-      regroup1_valid_r <= regroup_take;
+      regroup0_valid_r <= regroup_take;
+      regroup1_valid_r <= regroup0_valid_r;
     end
   end
 
@@ -916,9 +920,9 @@ module stm_sched
     if (regroup1_valid_r) regroup_old_r <= map_group;
   end
 
-  // A notice of the cycle before counts under the old group
-  assign regroup_listed = queue_listed[regroup_queue_r] ||
-      (notice1_valid_r && notice1_queue_r[QINDEX_W-1:0] == regroup_queue_r);
+  // A notice of the cycle of the change counts under the old group, and has listed the queue
+  // by now
+  assign regroup_listed = queue_listed[regroup_queue_r];
 
   // Count the queue's notices after the change, which its new group has already counted
   always_ff @(posedge i_clk) begin
@@ -929,7 +933,8 @@ module stm_sched
       if (regroup_take) begin
         regroup_active_r <= 1'b1;
         regroup_post_r   <= '0;
-      end else if (regroup_active_r && !regroup1_valid_r && !queue_walk_start_r &&
+      end else if (regroup_active_r && !regroup0_valid_r && !regroup1_valid_r &&
+                   !queue_walk_start_r &&
                    !queue_walk_busy) begin
         regroup_active_r <= 1'b0;
       end

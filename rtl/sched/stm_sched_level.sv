@@ -246,6 +246,11 @@ module stm_sched_level
   stm_list_state_t                                new_act_state;
   /* verilator lint_on UNUSEDSIGNAL */
   logic            [     LISTS-1:0]               list_busy_r;
+  logic                                           busy_pick_r;
+  logic            [    LIST_W-1:0]               busy_pick_list_r;
+  logic                                           busy_pick_set_r;
+  logic                                           busy_act_r;
+  logic            [    LIST_W-1:0]               busy_act_list_r;
   logic            [     NODES-1:0]               listed_r;
 
   // Wait for every sweep
@@ -846,12 +851,30 @@ module stm_sched_level
     if (!i_rst_n) begin
       list_busy_r <= '0;
     end else begin
-      if (new_pick_valid) list_busy_r[new_pick_list] <= (new_pick_state.count != '0);
-      if (new_act_valid) list_busy_r[new_act_list] <= 1'b1;
+      if (busy_pick_r) list_busy_r[busy_pick_list_r] <= busy_pick_set_r;
+      if (busy_act_r) list_busy_r[busy_act_list_r] <= 1'b1;
     end
   end
 
   assign o_list_busy = list_busy_r;
+
+  // Register the list updates before they reach the flags, to keep the flags out of the
+  // decision's loop
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_pick_r <= 1'b0;
+      busy_act_r  <= 1'b0;
+    end else begin
+      busy_pick_r <= new_pick_valid;
+      busy_act_r  <= new_act_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    busy_pick_list_r <= new_pick_list;
+    busy_pick_set_r  <= (new_pick_state.count != '0);
+    busy_act_list_r  <= new_act_list;
+  end
   assign o_listed    = listed_r;
 
   assign o_arriving_valid = arrive1_valid_r;
