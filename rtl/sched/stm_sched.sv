@@ -65,6 +65,10 @@ module stm_sched
   localparam int MOVE = 2;
   localparam int GROUP_ARRIVALS = 3;
 
+  // The group decision does not take returns and moves of its own cycle. A group that such
+  // an arrival would have kept listed is listed again by it.
+  localparam logic [GROUP_ARRIVALS-1:0] GROUP_LATE_PATHS = 3'b110;
+
   // Count a notice at its group only once its queue can be in a class list, so that a group
   // pick finds the queue: three cycles from the notice to the activation push
   localparam int NOTICE_DELAY = 3;
@@ -470,7 +474,8 @@ module stm_sched
   stm_sched_level #(
       .LISTS   (GLISTS),
       .NODES   (GROUPS),
-      .ARRIVALS(GROUP_ARRIVALS)
+      .ARRIVALS  (GROUP_ARRIVALS),
+      .LATE_PATHS(GROUP_LATE_PATHS)
   ) u_groups (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),

@@ -7,6 +7,8 @@ module stm_sched_level
     parameter int LISTS    = 2048,
     parameter int NODES    = 4096,
     parameter int ARRIVALS = 1,
+    // Arrival paths whose arrivals the decision of the same cycle does not take
+    parameter logic [ARRIVALS-1:0] LATE_PATHS = '0,
     parameter int LIST_W   = (LISTS > 1) ? $clog2(LISTS) : 1,
     parameter int INDEX_W  = (NODES > 1) ? $clog2(NODES) : 1,
     parameter int PARENT_W = (LIST_W > CLASS_W) ? LIST_W - CLASS_W : 1
@@ -416,7 +418,9 @@ module stm_sched_level
   // Activate a node that is in no list yet, once when two paths name it in one cycle
   always_comb begin
     for (int path = 0; path < ARRIVALS; path++) begin
-      activate[path] = arrive1_valid_r[path] && !arrive1_listed_r[path] &&
+      activate[path] = arrive1_valid_r[path] &&
+          (!arrive1_listed_r[path] ||
+           (LATE_PATHS[path] && pick_drop && decide_node_r == arrive1_node_r[path])) &&
           (arrive1_delta_r[path] != '0) && !arrive1_delta_r[path][COUNT_W-1];
       for (int earlier = 0; earlier < path; earlier++) begin
         if (activate[earlier] && arrive1_node_r[earlier] == arrive1_node_r[path]) begin
@@ -713,11 +717,13 @@ module stm_sched_level
     for (int path = 0; path < ARRIVALS; path++) begin
       pick_base[path]   = decide_follow_r ? follow_count_r[path] : pick_count_rd[path];
       pick_missed[path] = '0;
-      if (!decide_follow_r && arrive_wr_last_r[path] &&
+      // A late path's arrival of the cycle before is in neither the RAM word nor the
+      // forwarded count
+      if ((!decide_follow_r || LATE_PATHS[path]) && arrive_wr_last_r[path] &&
           arrive_wr_node_r[path] == decide_node_r) begin
         pick_missed[path] = arrive_wr_delta_r[path];
       end
-      if (arrive1_valid_r[path] && arrive1_node_r[path] == decide_node_r) begin
+      if (!LATE_PATHS[path] && arrive1_valid_r[path] && arrive1_node_r[path] == decide_node_r) begin
         pick_missed[path] = pick_missed[path] + arrive1_delta_r[path];
       end
       pick_count[path] = pick_base[path] + pick_missed[path];
