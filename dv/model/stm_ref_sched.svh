@@ -23,6 +23,9 @@
     int backlog[];
     int queue_group[];
     int group_backlog[];
+    bit blocked[];
+    bit blocked_queues[int];
+    longint unpicks = 0;
     longint picks = 0;
     longint notices = 0;
 
@@ -35,6 +38,7 @@
       quantum = new[queues];
       backlog = new[queues];
       queue_group = new[queues];
+      blocked = new[queues];
       group_mode = new[groups];
       group_port = new[groups];
       group_priority = new[groups];
@@ -98,11 +102,36 @@
       return 1'b1;
     endfunction
 
+    // A port has backlog while a queue of one of its groups has backlog and is not blocked
     function automatic bit port_has_backlog(input int port);
       foreach (group_backlog[group]) begin
-        if (group_backlog[group] > 0 && group_port[group] == port) return 1'b1;
+        if (group_port[group] == port && group_backlog[group] > blocked_backlog(group)) begin
+          return 1'b1;
+        end
       end
       return 1'b0;
+    endfunction
+
+    function automatic int blocked_backlog(input int group);
+      int sum = 0;
+      foreach (blocked_queues[queue]) if (queue_group[queue] == group) sum += backlog[queue];
+      return sum;
+    endfunction
+
+    // Block or release a queue for the error monitor
+    function automatic void block(input int queue, input bit set);
+      blocked[queue] = set;
+      if (set) blocked_queues[queue] = 1'b1;
+      else blocked_queues.delete(queue);
+    endfunction
+
+    // One descriptor of a blocked queue leaves without a pick
+    function automatic bit unpick(input int queue);
+      if (backlog[queue] == 0 || !blocked[queue]) return 1'b0;
+      backlog[queue]--;
+      group_backlog[queue_group[queue]]--;
+      unpicks++;
+      return 1'b1;
     endfunction
 
     // Expected outcome of a write when no walk runs. A write that needs a walk while another

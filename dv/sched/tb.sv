@@ -50,6 +50,11 @@ module tb;
   logic [GROUP_W-1:0] notice_group = '0;
   logic regroup_valid = 1'b0;
   logic switch_busy = 1'b0;
+  logic block_valid = 1'b0;
+  logic [QUEUE_W-1:0] block_queue = '0;
+  logic block_set = 1'b0;
+  logic unpick_valid = 1'b0;
+  logic [QUEUE_W-1:0] unpick_queue = '0;
   logic switch_scan = 1'b0;
   logic switch_install = 1'b0;
   bit switch_stopped[PORTS_MAX];
@@ -107,6 +112,11 @@ module tb;
       .i_regroup_queue(regroup_queue),
       .i_regroup_group(regroup_group),
       .o_regroup_ready(small_out.regroup_ready),
+      .i_block_valid(block_valid),
+      .i_block_queue(block_queue),
+      .i_block_set(block_set),
+      .i_unpick_valid(unpick_valid),
+      .i_unpick_queue(unpick_queue),
       .i_offer_valid(offer_valid),
       .i_offer_port(offer_port),
       .o_offer_done(small_out.offer_done),
@@ -146,6 +156,11 @@ module tb;
       .i_regroup_queue(regroup_queue),
       .i_regroup_group(regroup_group),
       .o_regroup_ready(full_out.regroup_ready),
+      .i_block_valid(block_valid),
+      .i_block_queue(block_queue),
+      .i_block_set(block_set),
+      .i_unpick_valid(unpick_valid),
+      .i_unpick_queue(unpick_queue),
       .i_offer_valid(offer_valid),
       .i_offer_port(offer_port),
       .o_offer_done(full_out.offer_done),
@@ -239,6 +254,15 @@ module tb;
   bit cfg_acked = 1'b0;
   int cfg_sent_cycle = 0;
   stm_cfg_rsp_t cfg_answer;
+
+  // Error monitor side: 0 release, 1 block, 2 unpick
+  typedef struct {
+    int queue;
+    int kind;
+  } hook_t;
+
+  hook_t hook_fifo[$];
+  int block_cycle[];
 
   // Scoreboard state
   int notice_cycles[][$];
@@ -394,6 +418,9 @@ module tb;
                      group, model.group_port[group], port));
     end
     if (trace) $display("TRACE cycle %0d: pick queue %0d port %0d", cycle, queue, port);
+    if (model.blocked[queue] && cycle - block_cycle[queue] > ANSWER_LIMIT) begin
+      fail($sformatf("pick of queue %0d, blocked since cycle %0d", queue, block_cycle[queue]));
+    end
     if (model.backlog[queue] > 0) begin
       sp_check(queue);
       port_sp_check(group);
@@ -443,7 +470,8 @@ module tb;
     bit queued[int];
     queued = members[group];
     foreach (queued[queue]) begin
-      if (notice_cycles[queue].size() > 0 && notice_cycles[queue][0] < oldest) begin
+      if (!model.blocked[queue] && notice_cycles[queue].size() > 0 &&
+          notice_cycles[queue][0] < oldest) begin
         oldest = notice_cycles[queue][0];
       end
     end
@@ -481,7 +509,8 @@ module tb;
     if (model.group_mode[group] != int'(ARB_SP) || cycle - mode_since[group] < SETTLE_CYCLES) return;
     waiting = members[group];
     foreach (waiting[other]) begin
-      if (other != queue && model.priority_level[other] < model.priority_level[queue] &&
+      if (other != queue && !model.blocked[other] &&
+          model.priority_level[other] < model.priority_level[queue] &&
           cycle - notice_cycles[other][0] >= SETTLE_CYCLES) begin
         fail($sformatf("SP group %0d picked queue %0d (priority %0d) while queue %0d (priority %0d) holds an element noticed %0d cycles ago",
                        group, queue, model.priority_level[queue], other,
@@ -552,6 +581,25 @@ module tb;
       offers_made++;
     end
     if (result_valid) results_sent++;
+    if (block_valid) begin
+      int queue = int'(block_queue);
+      model.block(queue, block_set);
+      block_cycle[queue] = cycle;
+      if (trace) $display("TRACE cycle %0d: block queue %0d set %0d", cycle, queue, block_set);
+    end
+    if (unpick_valid) begin
+      int queue = int'(unpick_queue);
+      int group = model.queue_group[queue];
+      if (!model.unpick(queue)) begin
+        fail($sformatf("unpick of queue %0d with backlog %0d, blocked %0d", queue,
+                       model.backlog[queue] + 1, model.blocked[queue]));
+      end else begin
+        void'(lengths[queue].pop_front());
+        void'(notice_cycles[queue].pop_front());
+        if (model.backlog[queue] == 0) members[group].delete(queue);
+      end
+      if (trace) $display("TRACE cycle %0d: unpick queue %0d", cycle, queue);
+    end
   endfunction
 
   function automatic int choose_port();
@@ -579,11 +627,15 @@ module tb;
   always @(posedge clk) begin
     logic next_notice_valid;
     logic next_regroup_valid;
+    logic next_block_valid;
+    logic next_unpick_valid;
     logic next_offer_valid;
     logic next_result_valid;
     stm_cfg_req_t next_cfg;
     next_notice_valid = 1'b0;
     next_regroup_valid = 1'b0;
+    next_block_valid = 1'b0;
+    next_unpick_valid = 1'b0;
     next_offer_valid = 1'b0;
     next_result_valid = 1'b0;
     next_cfg = '0;
@@ -645,6 +697,19 @@ module tb;
         result_empty <= 1'b0;
       end
 
+      // Block, release or unpick, one per cycle
+      if (hook_fifo.size() > 0) begin
+        automatic hook_t item = hook_fifo.pop_front();
+        if (item.kind == 2) begin
+          next_unpick_valid = 1'b1;
+          unpick_queue <= QUEUE_W'(item.queue);
+        end else begin
+          next_block_valid = 1'b1;
+          block_queue <= QUEUE_W'(item.queue);
+          block_set <= (item.kind == 1);
+        end
+      end
+
       // Config request
       if (cfg_send) begin
         next_cfg = cfg_request;
@@ -654,6 +719,8 @@ module tb;
     end
     notice_valid <= next_notice_valid;
     regroup_valid <= next_regroup_valid;
+    block_valid <= next_block_valid;
+    unpick_valid <= next_unpick_valid;
     offer_valid <= next_offer_valid;
     result_valid <= next_result_valid;
     cfg_req <= next_cfg;
@@ -889,7 +956,8 @@ module tb;
     offer_percent = 100;
     forever begin
       step();
-      if (notice_fifo.size() == 0 && model.picks == model.notices && offers_open.size() == 0 &&
+      if (notice_fifo.size() == 0 && model.picks + model.unpicks == model.notices &&
+          offers_open.size() == 0 &&
           result_fifo.size() == 0 && !notice_valid && !result_valid)
         break;
       if (cycle - start > limit) begin
@@ -935,7 +1003,7 @@ module tb;
   endtask
 
   task automatic check_end();
-    if (model.picks != model.notices) begin
+    if (model.picks + model.unpicks != model.notices) begin
       fail($sformatf("%0d notices, %0d picks", model.notices, model.picks));
     end
     if (offers_answered != offers_made) begin
@@ -1467,6 +1535,58 @@ module tb;
     check_port_backlog();
   endtask
 
+  // Queues blocked under traffic, flushed in part or whole, and released
+  task automatic test_block(input int rounds);
+    int members_list[] = '{0, 1, 2, 3};
+    int group_picks;
+    for (int round = 0; round < rounds; round++) begin
+      int blocked = 1 + round % 3;
+      int flushed;
+
+      // Block one queue while all four are served
+      offer_mode = OFFER_FIXED;
+      offer_fixed_port = 0;
+      offer_percent = 60;
+      keep_backlog(members_list, 16, 0, 100);
+      hook_fifo.push_back('{queue: blocked, kind: 1});
+      while (hook_fifo.size() > 0) step();
+      group_picks = picks_of[blocked];
+      keep_backlog(members_list, 16, 0, 200);
+
+      // Flush part of its backlog, or all of it every third round
+      flushed = (round % 3 == 2) ? model.backlog[blocked] : model.backlog[blocked] / 2;
+      for (int index = 0; index < flushed; index++) hook_fifo.push_back('{queue: blocked, kind: 2});
+      while (hook_fifo.size() > 0) step();
+      $display("cycle %0d: queue %0d blocked, %0d flushed, %0d left", cycle, blocked, flushed,
+               model.backlog[blocked]);
+
+      // Move it to another group while blocked every third round
+      if (round % 3 == 1) begin
+        regroup(blocked, groups - 1 - round % 2);
+        wait_notices();
+      end
+
+      // The others drain, and the port shows no backlog for the blocked queue alone
+      offer_mode = OFFER_MODEL;
+      offer_percent = 100;
+      while (model.port_has_backlog(0)) step();
+      offer_mode = OFFER_OFF;
+      step(ANSWER_LIMIT);
+      check_port_backlog();
+
+      // Released, it drains
+      hook_fifo.push_back('{queue: blocked, kind: 0});
+      while (hook_fifo.size() > 0) step();
+      step(SETTLE_CYCLES);
+      drain($sformatf("block round %0d", round));
+      check_port_backlog();
+    end
+    $display("MEASURE block %0d rounds, %0d descriptors flushed, %0d picked", rounds,
+             model.unpicks, model.picks);
+    for (int queue = 0; queue < 4; queue++) if (next_group[queue] != 0) regroup(queue, 0);
+    wait_notices();
+  endtask
+
   // Quanta of 9,216 with 9,000-byte and 100-byte frames share bytes equally
   task automatic test_row16(input int rounds);
     int members_list[] = '{0, 1};
@@ -1728,6 +1848,7 @@ module tb;
     group_ready_cycle = new[GROUPS_MAX];
     group_bytes = new[GROUPS_MAX];
     regroup_cycle = new[QUEUES_MAX];
+    block_cycle = new[QUEUES_MAX];
     port_change_cycle = new[GROUPS_MAX];
     port_from = new[GROUPS_MAX];
     foreach (port_change_cycle[group]) port_change_cycle[group] = -1000;
@@ -1756,6 +1877,7 @@ module tb;
       "row16": test_row16(150);
       "sp_to_dwrr": test_sp_to_dwrr(12000);
       "switch": test_switch(4);
+      "block": test_block(6);
       "regroup": test_regroup(full ? 40 : 100);
       "port_sp": test_port_mode(ARB_SP, 4000);
       "port_dwrr": test_port_mode(ARB_DWRR, 12000);

@@ -21,6 +21,12 @@ module stm_sched
     input  logic         [QUEUE_W-1:0] i_regroup_queue,
     input  logic         [GROUP_W-1:0] i_regroup_group,
     output logic                       o_regroup_ready,
+    // Error monitor: block or release a queue, and lower its backlog without a pick
+    input  logic                       i_block_valid,
+    input  logic         [QUEUE_W-1:0] i_block_queue,
+    input  logic                       i_block_set,
+    input  logic                       i_unpick_valid,
+    input  logic         [QUEUE_W-1:0] i_unpick_queue,
     // Port offers
     input  logic                       i_offer_valid,
     input  logic         [ PORT_W-1:0] i_offer_port,
@@ -64,6 +70,14 @@ module stm_sched
   localparam int RETURN = 1;
   localparam int MOVE = 2;
   localparam int GROUP_ARRIVALS = 3;
+
+  // Queue arrivals: notices, and descriptors that left without a pick
+  localparam int UNPICK = 1;
+  localparam int QUEUE_ARRIVALS = 2;
+
+  // Blocks and releases waiting for their probe
+  localparam int HOOK_SLOTS = 4;
+  localparam int HOOK_W = $clog2(HOOK_SLOTS);
 
   // The group decision does not take returns and moves of its own cycle. A group that such
   // an arrival would have kept listed is listed again by it.
@@ -147,6 +161,45 @@ module stm_sched
   logic         [               1:0]                map_hold;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Queue arrivals
+  logic         [  QUEUE_ARRIVALS-1:0]              queue_arrive_valid;
+  logic         [  QUEUE_ARRIVALS-1:0][   NODE_W-1:0] queue_arrive_node;
+  logic         [  QUEUE_ARRIVALS-1:0][QPARENT_W-1:0] queue_arrive_parent;
+  logic         [  QUEUE_ARRIVALS-1:0][          1:0] queue_arrive_mode;
+  logic         [  QUEUE_ARRIVALS-1:0][  COUNT_W-1:0] queue_arrive_delta;
+
+  // Blocked queues, and queues whose backlog their group does not count
+  logic         [          QUEUES-1:0]              blocked_r;
+  logic         [          QUEUES-1:0]              excluded_r;
+  logic         [      HOOK_SLOTS-1:0]              hook_valid_r;
+  logic         [      HOOK_SLOTS-1:0][QINDEX_W-1:0] hook_queue_r;
+  logic         [      HOOK_SLOTS-1:0]              hook_set_r;
+  logic         [      HOOK_SLOTS-1:0][  COUNT_W-1:0] hook_notices_r;
+  logic         [      HOOK_SLOTS-1:0][  COUNT_W-1:0] hook_unpicks_r;
+  logic         [          HOOK_W:0]                hook_fill;
+  logic                                             hook_push;
+  logic                                             hook_pop;
+  logic                                             hook_read;
+  logic                                             hook_read_r;
+  logic                                             hook_group_valid_r;
+  logic         [         GROUP_W-1:0]              hook_group_r;
+  logic                                             hook_probe;
+  logic                                             hook_probe_sent_r;
+  logic                                             queue_probe_done;
+  logic         [          NODE_W-1:0]              queue_probe_node;
+  logic         [         COUNT_W-1:0]              queue_probe_backlog;
+  logic         [          PRIO_W-1:0]              queue_probe_prio;
+  logic                                             release_now;
+  logic                                             relist_valid;
+  logic         [         QLIST_W-1:0]              relist_list;
+  logic                                             hook_move_valid_r;
+  logic         [         GROUP_W-1:0]              hook_move_group_r;
+  logic         [         COUNT_W-1:0]              hook_move_delta_r;
+  logic                                             notice_counted;
+  logic         [         GROUP_W-1:0]              move_group;
+  logic                                             queue_late;
+  logic                                             stage4_miss_r;
+
   // Group change of a queue
   logic                                             regroup_take;
   logic                                             regroup0_valid_r;
@@ -171,8 +224,12 @@ module stm_sched
   logic                                             group_remove;
   logic                                             queue_remove;
   logic                                             queue_decide_live;
-  logic                                             queue_arriving_valid;
-  logic         [        NODE_W-1:0]                queue_arriving_node;
+  logic                                             group_probe_done;
+  logic                [   NODE_W-1:0]              group_probe_node;
+  logic                [  COUNT_W-1:0]              group_probe_backlog;
+  logic                [   PRIO_W-1:0]              group_probe_prio;
+  logic         [  QUEUE_ARRIVALS-1:0]              queue_arriving_valid;
+  logic         [  QUEUE_ARRIVALS-1:0][   NODE_W-1:0] queue_arriving_node;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                             group_take;
   logic                                             group_decide_live;
@@ -312,9 +369,11 @@ module stm_sched
     if (!i_rst_n) begin
       notice1_valid_r <= 1'b0;
       return1_valid_r <= 1'b0;
+      stage4_miss_r   <= 1'b0;
     end else begin
       notice1_valid_r <= i_notice_valid;
-      return1_valid_r <= queue_miss;
+      return1_valid_r <= stage4_miss_r || queue_late;
+      stage4_miss_r   <= queue_miss;
     end
   end
 
@@ -322,7 +381,7 @@ module stm_sched
     if (!i_rst_n) begin
       notice_delay_valid_r <= '0;
     end else begin
-      notice_delay_valid_r <= {notice_delay_valid_r[NOTICE_DELAY-2:0], i_notice_valid};
+      notice_delay_valid_r <= {notice_delay_valid_r[NOTICE_DELAY-2:0], notice_counted};
     end
   end
 
@@ -350,7 +409,7 @@ module stm_sched
   always_ff @(posedge i_clk) begin
     notice1_queue_r <= i_notice_queue;
     notice1_group_r <= i_notice_group;
-    return1_group_r <= stage3_group_r;
+    return1_group_r <= stage4_group_r;
   end
 
   // Count a notice at its group, and return a group pick that found no queue
@@ -367,8 +426,11 @@ module stm_sched
     group_arrive_parent[RETURN] = GPARENT_W'(group_port_r[return1_group_r][PINDEX_W-1:0]);
     group_arrive_mode[RETURN] = port_mode_r[group_port_r[return1_group_r][PINDEX_W-1:0]];
 
-    group_arrive_valid[MOVE] = move_old_r || move_new_r;
-    group_arrive_node[MOVE] = NODE_W'(move_old_r ? regroup_old_r : regroup_group_r);
+    group_arrive_valid[MOVE] = move_old_r || move_new_r || hook_move_valid_r;
+    move_group = hook_move_group_r;
+    if (move_new_r) move_group = regroup_group_r;
+    if (move_old_r) move_group = regroup_old_r;
+    group_arrive_node[MOVE] = NODE_W'(move_group);
     group_arrive_parent[MOVE] =
         GPARENT_W'(group_port_r[group_arrive_node[MOVE][GINDEX_W-1:0]][PINDEX_W-1:0]);
     group_arrive_mode[MOVE] =
@@ -376,11 +438,28 @@ module stm_sched
 
     group_arrive_delta[NOTICE] = COUNT_W'(1);
     group_arrive_delta[RETURN] = COUNT_W'(1);
-    group_arrive_delta[MOVE] = move_old_r ? -move_count_r : move_count_r;
+    group_arrive_delta[MOVE] = move_old_r ? -move_count_r :
+        move_new_r ? move_count_r : hook_move_delta_r;
+  end
+
+  // Count notices at the queue, and a descriptor that left without a pick as a negative one
+  always_comb begin
+    queue_arrive_valid[NOTICE]  = i_notice_valid;
+    queue_arrive_node[NOTICE]   = NODE_W'(i_notice_queue);
+    queue_arrive_parent[NOTICE] = QPARENT_W'(i_notice_group[GINDEX_W-1:0]);
+    queue_arrive_mode[NOTICE]   = group_mode_r[i_notice_group[GINDEX_W-1:0]];
+    queue_arrive_delta[NOTICE]  = COUNT_W'(1);
+
+    queue_arrive_valid[UNPICK]  = i_unpick_valid;
+    queue_arrive_node[UNPICK]   = NODE_W'(i_unpick_queue);
+    queue_arrive_parent[UNPICK] = '0;
+    queue_arrive_mode[UNPICK]   = '0;
+    queue_arrive_delta[UNPICK]  = '1;
   end
 
   // ---------------------------------------------------------------------------
   // Config requests
+
 
   assign cfg_busy = stage1_cfg_r || stage2_cfg_r || stage3_cfg_r || stage4_cfg_r;
   assign cfg_inject = cfg_pending_r && init_done_r && !cfg_busy && !group_cfg_hold &&
@@ -519,6 +598,16 @@ module stm_sched
       .o_list_busy(group_list_busy),
       .o_arriving_valid(group_arriving_valid),
       .o_arriving_node(group_arriving_node),
+      .i_probe_valid(1'b0),
+      .i_probe_node('0),
+      .o_probe_done(group_probe_done),
+      .o_probe_node(group_probe_node),
+      .o_probe_backlog(group_probe_backlog),
+      .o_probe_prio(group_probe_prio),
+      .i_relist_valid(1'b0),
+      .i_relist_node('0),
+      .i_relist_list('0),
+      .i_head_block(1'b0),
       .o_listed(group_listed)
   );
 
@@ -535,7 +624,7 @@ module stm_sched
   stm_sched_level #(
       .LISTS   (QLISTS),
       .NODES   (QUEUES),
-      .ARRIVALS(1)
+      .ARRIVALS(QUEUE_ARRIVALS)
   ) u_queues (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -543,11 +632,11 @@ module stm_sched
       .o_pick_hold(queue_pick_hold),
       .o_cfg_hold(queue_cfg_hold),
       .o_arrive_hold(queue_arrive_hold),
-      .i_arrive_valid(i_notice_valid),
-      .i_arrive_node(NODE_W'(i_notice_queue)),
-      .i_arrive_parent(QPARENT_W'(i_notice_group[GINDEX_W-1:0])),
-      .i_arrive_mode(group_mode_r[i_notice_group[GINDEX_W-1:0]]),
-      .i_arrive_delta(COUNT_W'(1)),
+      .i_arrive_valid(queue_arrive_valid),
+      .i_arrive_node(queue_arrive_node),
+      .i_arrive_parent(queue_arrive_parent),
+      .i_arrive_mode(queue_arrive_mode),
+      .i_arrive_delta(queue_arrive_delta),
       .i_look_valid(queue_look_valid),
       .i_look_list(queue_look_list),
       .o_miss(queue_miss),
@@ -579,6 +668,16 @@ module stm_sched
       .o_list_busy(queue_list_busy),
       .o_arriving_valid(queue_arriving_valid),
       .o_arriving_node(queue_arriving_node),
+      .i_probe_valid(hook_probe),
+      .i_probe_node(NODE_W'(hook_queue_r[0])),
+      .o_probe_done(queue_probe_done),
+      .o_probe_node(queue_probe_node),
+      .o_probe_backlog(queue_probe_backlog),
+      .o_probe_prio(queue_probe_prio),
+      .i_relist_valid(relist_valid),
+      .i_relist_node(queue_probe_node),
+      .i_relist_list(relist_list),
+      .i_head_block(blocked_r[queue_node[QINDEX_W-1:0]]),
       .o_listed(queue_listed)
   );
 
@@ -839,8 +938,8 @@ module stm_sched
   // Queue-to-group map
 
   // Read for a group change in its second cycle, and for the config slot in stage 2
-  assign map_rd_en   = regroup0_valid_r || stage2_cfg_r;
-  assign map_rd_addr = regroup0_valid_r ? regroup_queue_r : cfg_queue;
+  assign map_rd_en   = regroup0_valid_r || stage2_cfg_r || hook_read;
+  assign map_rd_addr = regroup0_valid_r ? regroup_queue_r : hook_read ? hook_queue_r[0] : cfg_queue;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -904,7 +1003,7 @@ module stm_sched
 
   // Take a change only while no walk runs and no config access is under way
   assign o_regroup_ready = init_done_r && !walk_any && !cfg_busy && !cfg_pending_r &&
-      !move_old_r && !move_new_r;
+      !move_old_r && !move_new_r && (hook_valid_r == '0) && !hook_move_valid_r;
   assign regroup_take = i_regroup_valid && o_regroup_ready;
 
   always_ff @(posedge i_clk) begin
@@ -956,7 +1055,8 @@ module stm_sched
       move_old_r <= 1'b0;
       move_new_r <= 1'b0;
     end else begin
-      if (queue_walk_moved && queue_walk_backlog != regroup_post_r) begin
+      if (queue_walk_moved && queue_walk_backlog != regroup_post_r &&
+          !excluded_r[regroup_queue_r]) begin
         move_old_r <= 1'b1;
       end else if (move_old_r) begin
         move_old_r <= 1'b0;
@@ -983,7 +1083,134 @@ module stm_sched
 
   assign o_notice_ready = notice_ready_r;
 
+  // ---------------------------------------------------------------------------
+  // Blocked queues
+
+  // A queue pick that found its queue empty or blocked returns its group pick
+  assign queue_late = queue_decide_live && !queue_take;
+
+  // Take a block or release in order. A blocked queue is picked no more at once, and its
+  // group stops counting its notices. Its backlog leaves the group's count when its probe
+  // reads it, less the notices that came after the block and plus the descriptors that
+  // left without a pick meanwhile, which the group's count did not follow.
+  assign hook_push = i_block_valid;
+  assign hook_pop  = queue_probe_done;
+  assign hook_fill = (HOOK_W + 1)'($countones(hook_valid_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hook_valid_r <= '0;
+    end else begin
+      for (int slot = 0; slot < HOOK_SLOTS; slot++) begin
+        logic [HOOK_SLOTS:0] valid_next;
+        valid_next = {1'b0, hook_valid_r};
+        if (hook_pop) valid_next = valid_next >> 1;
+        if (hook_push) valid_next[hook_fill-(hook_pop ? 1 : 0)] = 1'b1;
+        hook_valid_r[slot] <= valid_next[slot];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < HOOK_SLOTS; slot++) begin
+      int from;
+      from = hook_pop ? slot + 1 : slot;
+      if (from < HOOK_SLOTS) begin
+        hook_queue_r[slot] <= hook_queue_r[from];
+        hook_set_r[slot] <= hook_set_r[from];
+        hook_notices_r[slot] <= hook_notices_r[from] +
+            COUNT_W'(i_notice_valid && i_notice_queue[QINDEX_W-1:0] == hook_queue_r[from]);
+        hook_unpicks_r[slot] <= hook_unpicks_r[from] +
+            COUNT_W'(i_unpick_valid && i_unpick_queue[QINDEX_W-1:0] == hook_queue_r[from]);
+      end
+      if (hook_push && int'(hook_fill) - int'(hook_pop) == slot) begin
+        hook_queue_r[slot] <= i_block_queue[QINDEX_W-1:0];
+        hook_set_r[slot] <= i_block_set;
+        hook_notices_r[slot] <= '0;
+        hook_unpicks_r[slot] <=
+            COUNT_W'(i_unpick_valid && i_unpick_queue == i_block_queue);
+      end
+    end
+  end
+
+  // Read the queue's group in a free cycle of the map, then probe the queue's backlog in a
+  // look slot that no walk and no config access takes
+  assign hook_read = hook_valid_r[0] && !hook_read_r && !hook_group_valid_r && !walk_any &&
+      !regroup_take && !regroup0_valid_r && !stage2_cfg_r && !cfg_inject;
+  assign hook_probe = hook_group_valid_r && !hook_probe_sent_r && !stage2_cfg_r &&
+      !queue_walk_busy && !queue_walk_start_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hook_read_r        <= 1'b0;
+      hook_group_valid_r <= 1'b0;
+      hook_probe_sent_r  <= 1'b0;
+    end else begin
+      hook_read_r <= hook_read;
+      if (hook_read_r) begin
+        hook_group_valid_r <= 1'b1;
+      end else if (hook_pop) begin
+        hook_group_valid_r <= 1'b0;
+      end
+      if (hook_probe) begin
+        hook_probe_sent_r <= 1'b1;
+      end else if (hook_pop) begin
+        hook_probe_sent_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hook_read_r) hook_group_r <= map_group;
+  end
+
+  // Release the queue, give its group its backlog back, and list it again
+  assign release_now = queue_probe_done && !hook_set_r[0];
+  assign relist_valid = release_now && (queue_probe_backlog != '0) &&
+      !queue_listed[queue_probe_node[QINDEX_W-1:0]] &&
+      !(queue_arriving_valid[NOTICE] && queue_arriving_node[NOTICE] == queue_probe_node);
+  assign relist_list = QLIST_W'({hook_group_r[GINDEX_W-1:0],
+                                 class_of(group_mode_r[hook_group_r[GINDEX_W-1:0]],
+                                          queue_probe_prio)});
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blocked_r  <= '0;
+      excluded_r <= '0;
+    end else begin
+      if (release_now) begin
+        blocked_r[hook_queue_r[0]]  <= 1'b0;
+        excluded_r[hook_queue_r[0]] <= 1'b0;
+      end
+      if (i_block_valid && i_block_set) begin
+        blocked_r[i_block_queue[QINDEX_W-1:0]]  <= 1'b1;
+        excluded_r[i_block_queue[QINDEX_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  // A notice of a queue that its group does not count, unless released in this cycle
+  assign notice_counted = i_notice_valid && !(excluded_r[i_notice_queue[QINDEX_W-1:0]] &&
+      !(release_now && hook_queue_r[0] == i_notice_queue[QINDEX_W-1:0]));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hook_move_valid_r <= 1'b0;
+    end else begin
+      hook_move_valid_r <= queue_probe_done &&
+          (hook_set_r[0] ? (queue_probe_backlog + hook_unpicks_r[0] != hook_notices_r[0]) :
+                           (queue_probe_backlog != '0));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    hook_move_group_r <= hook_group_r;
+    hook_move_delta_r <= hook_set_r[0] ?
+        hook_notices_r[0] - queue_probe_backlog - hook_unpicks_r[0] : queue_probe_backlog;
+  end
+
   // Group and port settings
+
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -1072,6 +1299,23 @@ module stm_sched
   notice_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_notice_valid |-> (int'(i_notice_queue) < QUEUES) && (int'(i_notice_group) < GROUPS));
+
+  hooks_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_block_valid |-> int'(hook_fill) - int'(hook_pop) < HOOK_SLOTS);
+
+  unpick_of_blocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_unpick_valid |-> blocked_r[i_unpick_queue[QINDEX_W-1:0]] ||
+                         (i_block_valid && i_block_set && i_block_queue == i_unpick_queue));
+
+  probe_is_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      queue_probe_done |-> hook_valid_r[0] && queue_probe_node[QINDEX_W-1:0] == hook_queue_r[0]);
+
+  moves_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hook_move_valid_r |-> !move_old_r && !move_new_r);
 
   walked_group_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -43,6 +43,19 @@ module stm_sched_level
     output logic [  COUNT_W-1:0]               o_walk_pop_backlog,
     input  logic [ PARENT_W-1:0]               i_walk_pop_parent,
     input  logic [          1:0]               i_walk_pop_mode,
+    // A node's backlog read in the look slot, answered two cycles later, and a push of a
+    // node into a list outside its arrivals
+    input  logic                               i_probe_valid,
+    input  logic [   NODE_W-1:0]               i_probe_node,
+    output logic                               o_probe_done,
+    output logic [   NODE_W-1:0]               o_probe_node,
+    output logic [  COUNT_W-1:0]               o_probe_backlog,
+    output logic [   PRIO_W-1:0]               o_probe_prio,
+    input  logic                               i_relist_valid,
+    input  logic [   NODE_W-1:0]               i_relist_node,
+    input  logic [   LIST_W-1:0]               i_relist_list,
+    // The node of the decision may not be picked
+    input  logic                               i_head_block,
     // Refunds of pick results
     input  logic                               i_refund_valid,
     input  logic [   NODE_W-1:0]               i_refund_node,
@@ -166,6 +179,9 @@ module stm_sched_level
   // Look and head stage
   logic                                           head_live_r;
   logic                                           head_walk_r;
+  logic                                           head_probe_r;
+  logic            [    NODE_W-1:0]               probe_node_r;
+  logic                                           head_read;
   logic                                           head_dropped_r;
   logic                                           head_any;
   logic                                           head_live;
@@ -189,6 +205,7 @@ module stm_sched_level
   // Decide stage
   logic                                           decide_live_r;
   logic                                           decide_walk_r;
+  logic                                           decide_probe_r;
   logic                                           decide_any;
   logic            [    LIST_W-1:0]               decide_list_r;
   stm_list_state_t                                decide_state_r;
@@ -226,8 +243,19 @@ module stm_sched_level
   logic            [    NODE_W-1:0]               qstate_wr2_node_r;
   qstate_t                                        qstate_wr2_value_r;
 
+  // Pushes of probed nodes
+  activation_t                                   relist_in;
+  activation_t                                   relist_head;
+  logic                                          relist_empty;
+  logic                                          relist_full;
+  logic                                          relist_taken;
+  // The relist FIFO fill is checked by its own assertions
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [               2:0]              relist_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Walk
-  logic                                           walk_busy;
+  logic                                          walk_busy;
   logic            [  PARENT_W-1:0]               walk_parent;
   logic                                           walk_look;
   logic            [    LIST_W-1:0]               walk_look_list;
@@ -365,7 +393,7 @@ module stm_sched_level
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
         .o_init_done(count_init_done[path]),
-        .i_rd_en(head_any),
+.i_rd_en(head_read),
         .i_rd_addr(head_read_node[INDEX_W-1:0]),
         .o_rd_data(pick_count_rd[path]),
         .i_wr_en(arrive1_valid_r[path]),
@@ -438,11 +466,16 @@ module stm_sched_level
     act_fifo_pop = '0;
     walk_push_taken = 1'b0;
     act_head = act_fifo_head[0];
-    act_pop = (walk_push_valid || !(&act_fifo_empty)) && init_done_r && !list_hold;
+    relist_taken = 1'b0;
+    act_pop = (walk_push_valid || !relist_empty || !(&act_fifo_empty)) && init_done_r &&
+        !list_hold;
     if (walk_push_valid) begin
       walk_push_taken = act_pop;
-      act_head.node   = walk_push_node;
-      act_head.list   = walk_push_list;
+      act_head.node = walk_push_node;
+      act_head.list = walk_push_list;
+    end else if (!relist_empty) begin
+      relist_taken = act_pop;
+      act_head = relist_head;
     end else begin
       act_fifo_pop[act_pick] = act_pop;
       act_head = act_fifo_head[act_pick];
@@ -537,7 +570,7 @@ module stm_sched_level
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .o_init_done(ram_init_done[RAM_REFUND_PICK]),
-      .i_rd_en(head_any),
+.i_rd_en(head_read),
       .i_rd_addr(head_read_node[INDEX_W-1:0]),
       .o_rd_data(pick_refund_rd),
       .i_wr_en(refund_wr_last_r),
@@ -552,7 +585,7 @@ module stm_sched_level
   // A walk takes the look slot, and looks of the walked parent wait for it
   always_comb begin
     look_blocked = walk_busy && (PARENT_W'(i_look_list >> CLASS_W) == walk_parent);
-    look_live    = i_look_valid && !walk_look && !look_blocked;
+    look_live    = i_look_valid && !walk_look && !i_probe_valid && !look_blocked;
     look_en      = look_live || walk_look;
     look_list    = walk_look ? walk_look_list : i_look_list;
   end
@@ -561,21 +594,25 @@ module stm_sched_level
     if (!i_rst_n) begin
       head_live_r    <= 1'b0;
       head_walk_r    <= 1'b0;
+      head_probe_r   <= 1'b0;
       head_dropped_r <= 1'b0;
       head_cfg_r     <= 1'b0;
     end else begin
       head_live_r    <= look_live;
       head_walk_r    <= walk_look;
+      head_probe_r   <= i_probe_valid;
       head_dropped_r <= i_look_valid && !look_live;
       head_cfg_r     <= i_cfg_look;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    head_list_r <= look_list;
+    head_list_r  <= look_list;
+    probe_node_r <= i_probe_node;
   end
 
   assign head_any  = head_live_r || head_walk_r;
+  assign head_read = head_any || head_probe_r;
   assign head_live = head_live_r && !i_look_cancel;
 
   // Take the pick decided in this cycle, which closes the loop in one cycle
@@ -598,7 +635,7 @@ module stm_sched_level
     if (act1_valid_r && new_act_list == head_list_r && look_state.count == '0) begin
       head_look_node = act1_r.node;
     end
-    head_read_node = head_same ? decide_next : head_look_node;
+    head_read_node = head_probe_r ? probe_node_r : head_same ? decide_next : head_look_node;
     head_follow = head_same &&
         (!(pick_leave || pick_rotate) || decide_state_r.count == LIST_COUNT_W'(1));
 
@@ -650,7 +687,7 @@ module stm_sched_level
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .o_init_done(ram_init_done[RAM_QSTATE]),
-      .i_rd_en(head_any),
+.i_rd_en(head_read),
       .i_rd_addr(head_read_node[INDEX_W-1:0]),
       .o_rd_data(pick_qstate_rd),
       .i_wr_en(qstate_wr_last_r),
@@ -668,7 +705,7 @@ module stm_sched_level
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .o_init_done(ram_init_done[RAM_QCFG]),
-      .i_rd_en(head_any || head_cfg_r),
+.i_rd_en(head_read || head_cfg_r),
       .i_rd_addr(head_cfg_r ? i_cfg_node : head_read_node[INDEX_W-1:0]),
       .o_rd_data(pick_qcfg_rd),
       .i_wr_en(i_cfg_write),
@@ -685,11 +722,13 @@ module stm_sched_level
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      decide_live_r <= 1'b0;
-      decide_walk_r <= 1'b0;
+      decide_live_r  <= 1'b0;
+      decide_walk_r  <= 1'b0;
+      decide_probe_r <= 1'b0;
     end else begin
       decide_live_r <= head_pickable && head_live;
-      decide_walk_r <= head_pickable && head_walk_r;
+      decide_walk_r  <= head_pickable && head_walk_r;
+      decide_probe_r <= head_probe_r;
     end
   end
 
@@ -707,7 +746,7 @@ module stm_sched_level
   always_ff @(posedge i_clk) begin
     decide_list_r  <= head_list_r;
     decide_state_r <= head_state;
-    decide_node_r  <= head_node;
+    decide_node_r  <= head_probe_r ? probe_node_r : head_node;
   end
 
   // Add the arrivals that the RAM reads missed. Each is added as its delta rather than taken
@@ -753,7 +792,7 @@ module stm_sched_level
   // backlog leaves without a pick, and a walked node leaves for its new list.
   always_comb begin
     pick_backlog           = pick_arrived - pick_qstate.picks;
-    pick_stale             = decide_live_r && (pick_backlog == '0);
+    pick_stale             = decide_live_r && ((pick_backlog == '0) || i_head_block);
     pick_take              = decide_live_r && !pick_stale;
     pick_estimate          = pick_qstate.credit + pick_refund;
     pick_remaining         = pick_estimate - DEFICIT_W'(UNKNOWN_LEN);
@@ -774,6 +813,11 @@ module stm_sched_level
   end
 
   assign o_take        = pick_take;
+
+  assign o_probe_done    = decide_probe_r;
+  assign o_probe_node    = decide_node_r;
+  assign o_probe_backlog = pick_backlog;
+  assign o_probe_prio    = pick_qcfg.prio;
   assign o_take_node   = decide_node_r;
   assign o_take_remove = pick_remove;
 
@@ -797,12 +841,34 @@ module stm_sched_level
   end
 
   // ---------------------------------------------------------------------------
+  // Pushes of probed nodes
+
+  assign relist_in.node = i_relist_node;
+  assign relist_in.list = i_relist_list;
+
+  stm_fifo #(
+      .WIDTH(ACTIVATION_W),
+      .DEPTH(4)
+  ) u_relists (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_relist_valid),
+      .i_data (relist_in),
+      .i_pop  (relist_taken),
+      .o_data (relist_head),
+      .o_empty(relist_empty),
+      .o_full (relist_full),
+      .o_count(relist_count)
+  );
+
+  // ---------------------------------------------------------------------------
   // Walk
+
 
   // Start the walk once earlier activations are in their lists, because their classes were
   // chosen under the old settings
   always_comb begin
-    walk_quiet = (&act_fifo_empty) && (arrive1_valid_r == '0) && !act1_valid_r;
+    walk_quiet = (&act_fifo_empty) && relist_empty && (arrive1_valid_r == '0) && !act1_valid_r;
   end
 
   stm_sched_walk #(
@@ -850,6 +916,7 @@ module stm_sched_level
       for (int path = 0; path < ARRIVALS; path++) begin
         if (activate[path]) listed_r[arrive1_node_r[path][INDEX_W-1:0]] <= 1'b1;
       end
+      if (i_relist_valid) listed_r[i_relist_node[INDEX_W-1:0]] <= 1'b1;
     end
   end
 
@@ -910,6 +977,17 @@ module stm_sched_level
   looks_after_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_look_valid || (|i_arrive_valid)) |-> init_done_r);
+
+  relists_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_relist_valid |-> !relist_full);
+
+  relist_of_unlisted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_relist_valid |-> !listed_r[i_relist_node[INDEX_W-1:0]]);
+
+  probe_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_probe_valid |-> !walk_look && !i_cfg_look);
 
   look_or_config :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(head_any && head_cfg_r));

@@ -97,8 +97,8 @@ module stm_top
   logic           notice_valid;
   logic [QUEUE_W-1:0] notice_queue;
   logic [GROUP_W-1:0] notice_group;
-  // The buffer manager neither pauses its notices nor sends group changes yet, and the pacer
-  // runs no layout switch with the scheduler yet
+  // The buffer manager neither pauses its notices nor sends group changes yet, the pacer runs
+  // no layout switch with the scheduler yet, and no error monitor blocks queues yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic           notice_ready;
   logic           regroup_ready;
@@ -219,6 +219,11 @@ module stm_top
       .i_regroup_queue('0),
       .i_regroup_group('0),
       .o_regroup_ready(regroup_ready),
+      .i_block_valid(1'b0),
+      .i_block_queue('0),
+      .i_block_set(1'b0),
+      .i_unpick_valid(1'b0),
+      .i_unpick_queue('0),
       .i_offer_valid(offer_valid),
       .i_offer_port(offer_port),
       .o_offer_done(offer_done),
