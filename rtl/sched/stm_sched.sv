@@ -84,8 +84,8 @@ module stm_sched
   localparam logic [GROUP_ARRIVALS-1:0] GROUP_LATE_PATHS = 3'b110;
 
   // Count a notice at its group only once its queue can be in a class list, so that a group
-  // pick finds the queue: three cycles from the notice to the activation push
-  localparam int NOTICE_DELAY = 3;
+  // pick finds the queue: four cycles from the notice to the activation push
+  localparam int NOTICE_DELAY = 4;
 
   // Picks whose results are outstanding, beyond the 16 that the result latency allows
   localparam int CONTEXT_DEPTH = 32;
@@ -162,41 +162,41 @@ module stm_sched
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Queue arrivals
-  logic         [  QUEUE_ARRIVALS-1:0]              queue_arrive_valid;
-  logic         [  QUEUE_ARRIVALS-1:0][   NODE_W-1:0] queue_arrive_node;
-  logic         [  QUEUE_ARRIVALS-1:0][QPARENT_W-1:0] queue_arrive_parent;
-  logic         [  QUEUE_ARRIVALS-1:0][          1:0] queue_arrive_mode;
-  logic         [  QUEUE_ARRIVALS-1:0][  COUNT_W-1:0] queue_arrive_delta;
+  logic         [QUEUE_ARRIVALS-1:0]                queue_arrive_valid;
+  logic         [QUEUE_ARRIVALS-1:0][   NODE_W-1:0] queue_arrive_node;
+  logic         [QUEUE_ARRIVALS-1:0][QPARENT_W-1:0] queue_arrive_parent;
+  logic         [QUEUE_ARRIVALS-1:0][          1:0] queue_arrive_mode;
+  logic         [QUEUE_ARRIVALS-1:0][  COUNT_W-1:0] queue_arrive_delta;
 
   // Blocked queues, and queues whose backlog their group does not count
-  logic         [          QUEUES-1:0]              blocked_r;
-  logic         [          QUEUES-1:0]              excluded_r;
-  logic         [      HOOK_SLOTS-1:0]              hook_valid_r;
-  logic         [      HOOK_SLOTS-1:0][QINDEX_W-1:0] hook_queue_r;
-  logic         [      HOOK_SLOTS-1:0]              hook_set_r;
-  logic         [      HOOK_SLOTS-1:0][  COUNT_W-1:0] hook_notices_r;
-  logic         [      HOOK_SLOTS-1:0][  COUNT_W-1:0] hook_unpicks_r;
+  logic         [        QUEUES-1:0]                blocked_r;
+  logic         [        QUEUES-1:0]                excluded_r;
+  logic         [    HOOK_SLOTS-1:0]                hook_valid_r;
+  logic         [    HOOK_SLOTS-1:0][ QINDEX_W-1:0] hook_queue_r;
+  logic         [    HOOK_SLOTS-1:0]                hook_set_r;
+  logic         [    HOOK_SLOTS-1:0][  COUNT_W-1:0] hook_notices_r;
+  logic         [    HOOK_SLOTS-1:0][  COUNT_W-1:0] hook_unpicks_r;
   logic         [          HOOK_W:0]                hook_fill;
   logic                                             hook_push;
   logic                                             hook_pop;
   logic                                             hook_read;
   logic                                             hook_read_r;
   logic                                             hook_group_valid_r;
-  logic         [         GROUP_W-1:0]              hook_group_r;
+  logic         [       GROUP_W-1:0]                hook_group_r;
   logic                                             hook_probe;
   logic                                             hook_probe_sent_r;
   logic                                             queue_probe_done;
-  logic         [          NODE_W-1:0]              queue_probe_node;
-  logic         [         COUNT_W-1:0]              queue_probe_backlog;
-  logic         [          PRIO_W-1:0]              queue_probe_prio;
+  logic         [        NODE_W-1:0]                queue_probe_node;
+  logic         [       COUNT_W-1:0]                queue_probe_backlog;
+  logic         [        PRIO_W-1:0]                queue_probe_prio;
   logic                                             release_now;
   logic                                             relist_valid;
-  logic         [         QLIST_W-1:0]              relist_list;
+  logic         [       QLIST_W-1:0]                relist_list;
   logic                                             hook_move_valid_r;
-  logic         [         GROUP_W-1:0]              hook_move_group_r;
-  logic         [         COUNT_W-1:0]              hook_move_delta_r;
+  logic         [       GROUP_W-1:0]                hook_move_group_r;
+  logic         [       COUNT_W-1:0]                hook_move_delta_r;
   logic                                             notice_counted;
-  logic         [         GROUP_W-1:0]              move_group;
+  logic         [       GROUP_W-1:0]                move_group;
   logic                                             queue_late;
   logic                                             stage4_miss_r;
 
@@ -225,11 +225,11 @@ module stm_sched
   logic                                             queue_remove;
   logic                                             queue_decide_live;
   logic                                             group_probe_done;
-  logic                [   NODE_W-1:0]              group_probe_node;
-  logic                [  COUNT_W-1:0]              group_probe_backlog;
-  logic                [   PRIO_W-1:0]              group_probe_prio;
-  logic         [  QUEUE_ARRIVALS-1:0]              queue_arriving_valid;
-  logic         [  QUEUE_ARRIVALS-1:0][   NODE_W-1:0] queue_arriving_node;
+  logic         [        NODE_W-1:0]                group_probe_node;
+  logic         [       COUNT_W-1:0]                group_probe_backlog;
+  logic         [        PRIO_W-1:0]                group_probe_prio;
+  logic         [QUEUE_ARRIVALS-1:0]                queue_arriving_valid;
+  logic         [QUEUE_ARRIVALS-1:0][   NODE_W-1:0] queue_arriving_node;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                             group_take;
   logic                                             group_decide_live;
@@ -251,6 +251,9 @@ module stm_sched
   logic         [        QUEUES-1:0]                queue_listed;
 
   // Notices in flight
+  logic                                             notice_valid_r;
+  logic         [       QUEUE_W-1:0]                notice_queue_r;
+  logic         [       GROUP_W-1:0]                notice_group_r;
   logic                                             notice1_valid_r;
   logic         [       QUEUE_W-1:0]                notice1_queue_r;
   logic         [       GROUP_W-1:0]                notice1_group_r;
@@ -371,10 +374,24 @@ module stm_sched
       return1_valid_r <= 1'b0;
       stage4_miss_r   <= 1'b0;
     end else begin
-      notice1_valid_r <= i_notice_valid;
+      notice1_valid_r <= notice_valid_r;
       return1_valid_r <= stage4_miss_r || queue_late;
       stage4_miss_r   <= queue_miss;
     end
+  end
+
+  // Register the notice before its RAM reads
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      notice_valid_r <= 1'b0;
+    end else begin
+      notice_valid_r <= i_notice_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    notice_queue_r <= i_notice_queue;
+    notice_group_r <= i_notice_group;
   end
 
   always_ff @(posedge i_clk) begin
@@ -386,13 +403,14 @@ module stm_sched
   end
 
   always_ff @(posedge i_clk) begin
-    notice_delay_group_r <= {notice_delay_group_r[NOTICE_DELAY-2:0], i_notice_group[GINDEX_W-1:0]};
+    notice_delay_group_r <= {notice_delay_group_r[NOTICE_DELAY-2:0], notice_group_r[GINDEX_W-1:0]};
   end
 
   // Groups with an arrival on its way to their count
   always_comb begin
     group_notice_in_flight = '0;
     if (i_notice_valid) group_notice_in_flight[i_notice_group[GINDEX_W-1:0]] = 1'b1;
+    if (notice_valid_r) group_notice_in_flight[notice_group_r[GINDEX_W-1:0]] = 1'b1;
     for (int stage = 0; stage < NOTICE_DELAY; stage++) begin
       if (notice_delay_valid_r[stage]) group_notice_in_flight[notice_delay_group_r[stage]] = 1'b1;
     end
@@ -407,8 +425,8 @@ module stm_sched
   end
 
   always_ff @(posedge i_clk) begin
-    notice1_queue_r <= i_notice_queue;
-    notice1_group_r <= i_notice_group;
+    notice1_queue_r <= notice_queue_r;
+    notice1_group_r <= notice_group_r;
     return1_group_r <= stage4_group_r;
   end
 
@@ -444,10 +462,10 @@ module stm_sched
 
   // Count notices at the queue, and a descriptor that left without a pick as a negative one
   always_comb begin
-    queue_arrive_valid[NOTICE]  = i_notice_valid;
-    queue_arrive_node[NOTICE]   = NODE_W'(i_notice_queue);
-    queue_arrive_parent[NOTICE] = QPARENT_W'(i_notice_group[GINDEX_W-1:0]);
-    queue_arrive_mode[NOTICE]   = group_mode_r[i_notice_group[GINDEX_W-1:0]];
+    queue_arrive_valid[NOTICE]  = notice_valid_r;
+    queue_arrive_node[NOTICE]   = NODE_W'(notice_queue_r);
+    queue_arrive_parent[NOTICE] = QPARENT_W'(notice_group_r[GINDEX_W-1:0]);
+    queue_arrive_mode[NOTICE]   = group_mode_r[notice_group_r[GINDEX_W-1:0]];
     queue_arrive_delta[NOTICE]  = COUNT_W'(1);
 
     queue_arrive_valid[UNPICK]  = i_unpick_valid;
@@ -740,6 +758,7 @@ module stm_sched
 
     cfg_queue_in_flight = queue_listed[cfg_queue] ||
         (notice1_valid_r && notice1_queue_r[QINDEX_W-1:0] == cfg_queue) ||
+        (notice_valid_r && notice_queue_r[QINDEX_W-1:0] == cfg_queue) ||
         (i_notice_valid && i_notice_queue[QINDEX_W-1:0] == cfg_queue);
     cfg_group_in_flight = group_listed[cfg_group] || group_notice_in_flight[cfg_group];
     cfg_port_in_flight = 1'b0;
@@ -754,6 +773,9 @@ module stm_sched
     cfg_queue_group = stage4_map_r;
     if (notice1_valid_r && notice1_queue_r[QINDEX_W-1:0] == cfg_queue) begin
       cfg_queue_group = notice1_group_r;
+    end
+    if (notice_valid_r && notice_queue_r[QINDEX_W-1:0] == cfg_queue) begin
+      cfg_queue_group = notice_group_r;
     end
     if (i_notice_valid && i_notice_queue[QINDEX_W-1:0] == cfg_queue) begin
       cfg_queue_group = i_notice_group;
@@ -938,7 +960,7 @@ module stm_sched
   // Queue-to-group map
 
   // Read for a group change in its second cycle, and for the config slot in stage 2
-  assign map_rd_en   = regroup0_valid_r || stage2_cfg_r || hook_read;
+  assign map_rd_en = regroup0_valid_r || stage2_cfg_r || hook_read;
   assign map_rd_addr = regroup0_valid_r ? regroup_queue_r : hook_read ? hook_queue_r[0] : cfg_queue;
 
   always_ff @(posedge i_clk) begin
@@ -953,9 +975,11 @@ module stm_sched
   // Take a write of the read's own cycle, which the RAM read misses
   always_ff @(posedge i_clk) begin
     if (map_rd_en) begin
-      map_live_sel_r  <= map_live_r[map_rd_addr];
-      map_fwd_r       <= notice1_valid_r && notice1_queue_r[QINDEX_W-1:0] == map_rd_addr;
-      map_fwd_group_r <= notice1_group_r;
+      map_live_sel_r <= map_live_r[map_rd_addr];
+      map_fwd_r <= (notice1_valid_r && notice1_queue_r[QINDEX_W-1:0] == map_rd_addr) ||
+          (notice_valid_r && notice_queue_r[QINDEX_W-1:0] == map_rd_addr);
+      map_fwd_group_r <= (notice_valid_r && notice_queue_r[QINDEX_W-1:0] == map_rd_addr) ?
+          notice_group_r : notice1_group_r;
     end
   end
 
@@ -1024,9 +1048,9 @@ module stm_sched
     if (regroup1_valid_r) regroup_old_r <= map_group;
   end
 
-  // A notice of the cycle of the change counts under the old group, and has listed the queue
-  // by now
-  assign regroup_listed = queue_listed[regroup_queue_r];
+  // A notice of the cycle of the change counts under the old group
+  assign regroup_listed = queue_listed[regroup_queue_r] ||
+      (notice1_valid_r && notice1_queue_r[QINDEX_W-1:0] == regroup_queue_r);
 
   // Count the queue's notices after the change, which its new group has already counted
   always_ff @(posedge i_clk) begin
@@ -1042,8 +1066,8 @@ module stm_sched
                    !queue_walk_busy) begin
         regroup_active_r <= 1'b0;
       end
-      if (regroup_active_r && i_notice_valid &&
-          i_notice_queue[QINDEX_W-1:0] == regroup_queue_r) begin
+      if (regroup_active_r && !regroup0_valid_r && notice_valid_r &&
+          notice_queue_r[QINDEX_W-1:0] == regroup_queue_r) begin
         regroup_post_r <= regroup_post_r + 1'b1;
       end
     end
@@ -1094,7 +1118,7 @@ module stm_sched
   // reads it, less the notices that came after the block and plus the descriptors that
   // left without a pick meanwhile, which the group's count did not follow.
   assign hook_push = i_block_valid;
-  assign hook_pop  = queue_probe_done;
+  assign hook_pop = queue_probe_done;
   assign hook_fill = (HOOK_W + 1)'($countones(hook_valid_r));
 
   always_ff @(posedge i_clk) begin
@@ -1105,7 +1129,7 @@ module stm_sched
         logic [HOOK_SLOTS:0] valid_next;
         valid_next = {1'b0, hook_valid_r};
         if (hook_pop) valid_next = valid_next >> 1;
-        if (hook_push) valid_next[hook_fill-(hook_pop ? 1 : 0)] = 1'b1;
+        if (hook_push) valid_next[hook_fill-(hook_pop?1 : 0)] = 1'b1;
         hook_valid_r[slot] <= valid_next[slot];
       end
     end
@@ -1119,7 +1143,7 @@ module stm_sched
         hook_queue_r[slot] <= hook_queue_r[from];
         hook_set_r[slot] <= hook_set_r[from];
         hook_notices_r[slot] <= hook_notices_r[from] +
-            COUNT_W'(i_notice_valid && i_notice_queue[QINDEX_W-1:0] == hook_queue_r[from]);
+            COUNT_W'(notice_valid_r && notice_queue_r[QINDEX_W-1:0] == hook_queue_r[from]);
         hook_unpicks_r[slot] <= hook_unpicks_r[from] +
             COUNT_W'(i_unpick_valid && i_unpick_queue[QINDEX_W-1:0] == hook_queue_r[from]);
       end
@@ -1127,8 +1151,7 @@ module stm_sched
         hook_queue_r[slot] <= i_block_queue[QINDEX_W-1:0];
         hook_set_r[slot] <= i_block_set;
         hook_notices_r[slot] <= '0;
-        hook_unpicks_r[slot] <=
-            COUNT_W'(i_unpick_valid && i_unpick_queue == i_block_queue);
+        hook_unpicks_r[slot] <= COUNT_W'(i_unpick_valid && i_unpick_queue == i_block_queue);
       end
     end
   end
@@ -1169,9 +1192,9 @@ module stm_sched
   assign relist_valid = release_now && (queue_probe_backlog != '0) &&
       !queue_listed[queue_probe_node[QINDEX_W-1:0]] &&
       !(queue_arriving_valid[NOTICE] && queue_arriving_node[NOTICE] == queue_probe_node);
-  assign relist_list = QLIST_W'({hook_group_r[GINDEX_W-1:0],
-                                 class_of(group_mode_r[hook_group_r[GINDEX_W-1:0]],
-                                          queue_probe_prio)});
+  assign relist_list = QLIST_W'({
+    hook_group_r[GINDEX_W-1:0], class_of(group_mode_r[hook_group_r[GINDEX_W-1:0]], queue_probe_prio)
+  });
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -1190,8 +1213,8 @@ module stm_sched
   end
 
   // A notice of a queue that its group does not count, unless released in this cycle
-  assign notice_counted = i_notice_valid && !(excluded_r[i_notice_queue[QINDEX_W-1:0]] &&
-      !(release_now && hook_queue_r[0] == i_notice_queue[QINDEX_W-1:0]));
+  assign notice_counted = notice_valid_r && !(excluded_r[notice_queue_r[QINDEX_W-1:0]] &&
+      !(release_now && hook_queue_r[0] == notice_queue_r[QINDEX_W-1:0]));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -159,6 +159,9 @@ module stm_sched_level
   logic                                           act_turn_r;
   logic            [ACT_PICK_W-1:0]               act_pick;
   logic                                           act_pop;
+  logic                                           act_take;
+  logic                                           act_stage_valid_r;
+  activation_t                                    act_stage_r;
   activation_t                                    act_head;
   logic                                           act1_valid_r;
   activation_t                                    act1_r;
@@ -244,18 +247,18 @@ module stm_sched_level
   qstate_t                                        qstate_wr2_value_r;
 
   // Pushes of probed nodes
-  activation_t                                   relist_in;
-  activation_t                                   relist_head;
-  logic                                          relist_empty;
-  logic                                          relist_full;
-  logic                                          relist_taken;
+  activation_t                                    relist_in;
+  activation_t                                    relist_head;
+  logic                                           relist_empty;
+  logic                                           relist_full;
+  logic                                           relist_taken;
   // The relist FIFO fill is checked by its own assertions
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [               2:0]              relist_count;
+  logic            [           2:0]               relist_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Walk
-  logic                                          walk_busy;
+  logic                                           walk_busy;
   logic            [  PARENT_W-1:0]               walk_parent;
   logic                                           walk_look;
   logic            [    LIST_W-1:0]               walk_look_list;
@@ -393,7 +396,7 @@ module stm_sched_level
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
         .o_init_done(count_init_done[path]),
-.i_rd_en(head_read),
+        .i_rd_en(head_read),
         .i_rd_addr(head_read_node[INDEX_W-1:0]),
         .o_rd_data(pick_count_rd[path]),
         .i_wr_en(arrive1_valid_r[path]),
@@ -467,12 +470,12 @@ module stm_sched_level
     walk_push_taken = 1'b0;
     act_head = act_fifo_head[0];
     relist_taken = 1'b0;
-    act_pop = (walk_push_valid || !relist_empty || !(&act_fifo_empty)) && init_done_r &&
-        !list_hold;
+    act_pop = (walk_push_valid || !relist_empty || !(&act_fifo_empty)) &&
+        (!act_stage_valid_r || act_take);
     if (walk_push_valid) begin
       walk_push_taken = act_pop;
-      act_head.node = walk_push_node;
-      act_head.list = walk_push_list;
+      act_head.node   = walk_push_node;
+      act_head.list   = walk_push_list;
     end else if (!relist_empty) begin
       relist_taken = act_pop;
       act_head = relist_head;
@@ -492,18 +495,28 @@ module stm_sched_level
     end
   end
 
+  // Stage the next activation in a register, so that its list read starts from a register
+  assign act_take = act_stage_valid_r && init_done_r && !list_hold;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      act_turn_r   <= 1'b0;
-      act1_valid_r <= 1'b0;
+      act_turn_r        <= 1'b0;
+      act_stage_valid_r <= 1'b0;
+      act1_valid_r      <= 1'b0;
     end else begin
       if (act_pop) act_turn_r <= !act_turn_r;
-      act1_valid_r <= act_pop;
+      if (act_pop) begin
+        act_stage_valid_r <= 1'b1;
+      end else if (act_take) begin
+        act_stage_valid_r <= 1'b0;
+      end
+      act1_valid_r <= act_take;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    act1_r <= act_head;
+    if (act_pop) act_stage_r <= act_head;
+    if (act_take) act1_r <= act_stage_r;
   end
 
   // ---------------------------------------------------------------------------
@@ -570,7 +583,7 @@ module stm_sched_level
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .o_init_done(ram_init_done[RAM_REFUND_PICK]),
-.i_rd_en(head_read),
+      .i_rd_en(head_read),
       .i_rd_addr(head_read_node[INDEX_W-1:0]),
       .o_rd_data(pick_refund_rd),
       .i_wr_en(refund_wr_last_r),
@@ -666,8 +679,8 @@ module stm_sched_level
       .i_pick_pop(1'b1),
       .i_pick_push(pick_rotate),
       .i_pick_node(decide_node_r),
-      .i_act_look(act_pop),
-      .i_act_look_list(act_head.list),
+      .i_act_look(act_take),
+      .i_act_look_list(act_stage_r.list),
       .i_act_valid(act1_valid_r),
       .i_act_list(act1_r.list),
       .i_act_node(act1_r.node),
@@ -687,7 +700,7 @@ module stm_sched_level
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .o_init_done(ram_init_done[RAM_QSTATE]),
-.i_rd_en(head_read),
+      .i_rd_en(head_read),
       .i_rd_addr(head_read_node[INDEX_W-1:0]),
       .o_rd_data(pick_qstate_rd),
       .i_wr_en(qstate_wr_last_r),
@@ -705,7 +718,7 @@ module stm_sched_level
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .o_init_done(ram_init_done[RAM_QCFG]),
-.i_rd_en(head_read || head_cfg_r),
+      .i_rd_en(head_read || head_cfg_r),
       .i_rd_addr(head_cfg_r ? i_cfg_node : head_read_node[INDEX_W-1:0]),
       .o_rd_data(pick_qcfg_rd),
       .i_wr_en(i_cfg_write),
@@ -726,7 +739,7 @@ module stm_sched_level
       decide_walk_r  <= 1'b0;
       decide_probe_r <= 1'b0;
     end else begin
-      decide_live_r <= head_pickable && head_live;
+      decide_live_r  <= head_pickable && head_live;
       decide_walk_r  <= head_pickable && head_walk_r;
       decide_probe_r <= head_probe_r;
     end
@@ -812,14 +825,14 @@ module stm_sched_level
     end
   end
 
-  assign o_take        = pick_take;
+  assign o_take          = pick_take;
 
   assign o_probe_done    = decide_probe_r;
   assign o_probe_node    = decide_node_r;
   assign o_probe_backlog = pick_backlog;
   assign o_probe_prio    = pick_qcfg.prio;
-  assign o_take_node   = decide_node_r;
-  assign o_take_remove = pick_remove;
+  assign o_take_node     = decide_node_r;
+  assign o_take_remove   = pick_remove;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -868,7 +881,8 @@ module stm_sched_level
   // Start the walk once earlier activations are in their lists, because their classes were
   // chosen under the old settings
   always_comb begin
-    walk_quiet = (&act_fifo_empty) && relist_empty && (arrive1_valid_r == '0) && !act1_valid_r;
+    walk_quiet = (&act_fifo_empty) && relist_empty && (arrive1_valid_r == '0) &&
+        !act_stage_valid_r && !act1_valid_r;
   end
 
   stm_sched_walk #(
