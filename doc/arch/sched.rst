@@ -69,8 +69,8 @@ Stage Level        Work
 2     groups       Apply the group decision of this cycle to the list state
                    and take the head group. Read the group's counts, deficit
                    and settings.
-3     groups       Decide the group pick. Choose the group's lowest busy
-                   class and look up that queue list.
+3     groups       Decide the group pick. Take the group's lowest busy class,
+                   chosen in the cycle before, and look up that queue list.
 4     queues       Apply the queue decision and take the head queue. Read the
                    queue's counts, deficit and settings. A group pick of
                    stage 3 that left without a pick cancels this look.
@@ -107,16 +107,20 @@ group's arrivals are:
 ========== =================================================================
 Path       Arrival
 ========== =================================================================
-Notice     A notice of one of its queues, three cycles after the notice, so
-           that the queue is in its class list before the group counts it
-Return     A group pick that found no queue (+1)
+Notice     A notice of one of its queues, four cycles after the notice, so
+           that the queue is in its class list before the group counts it.
+           A notice of a blocked queue is not counted.
+Return     A group pick whose queue pick found no queue, or found its queue
+           empty or blocked (+1)
 Move       The backlog of a queue that changed group (+k at the new group,
-           -k at the old one)
+           -k at the old one), or of a queue that was blocked or released
 ========== =================================================================
 
 A group is taken off its port's list at the pick that takes its last
 descriptor, so a port's backlog bit is set exactly while one of its lists
-holds a group. A group pick whose queue level finds no queue is answered not
+holds a group. The group decision leaves out the returns and moves of its own
+cycle to keep its sum short, and a group that such an arrival would have kept
+listed is listed again by it. A group pick whose queue level finds no queue is answered not
 taken and returned to the group's count, and the group rejoins its class list
 at the tail if that pick had taken it off.
 
@@ -208,6 +212,26 @@ came after the change (which the new group has already counted) moves from the
 old group's count to the new one's. Picks made before the change are charged
 to the old group.
 
+Blocked queues
+--------------
+
+The error monitor blocks a queue with ``i_block_valid`` and ``i_block_set``
+high, and releases it with ``i_block_set`` low. A blocked queue is picked no
+more from the next cycle on. If it is listed, it leaves its class list when a
+pick next reaches it, which costs that offer. Its group stops counting its
+notices, and a probe of the queue's backlog through the queue level's look
+slot then moves that backlog out of the group's count, less the notices that
+came after the block and plus the descriptors that left without a pick
+meanwhile. ``i_unpick_valid`` lowers a blocked queue's backlog by one. A
+release probes the queue again, gives its backlog back to its group, lists
+the queue if it has backlog, and lets it be picked. Blocks and releases are
+taken in order from a queue of four, one probe at a time, and group changes
+wait while any is queued.
+
+The error monitor must send an unpick only for a blocked queue and only for a
+descriptor that no pick took. A pick whose result comes back empty has already
+lowered the backlog.
+
 Layout switch
 -------------
 
@@ -228,17 +252,17 @@ Hazards
   notice through forwarding, so the node is not removed, and the notice sees
   the node as listed.
 * A pick that finds its class emptied by an earlier pick in flight makes no
-  pick. The class choice sees a class go empty only in the cycle after the
-  decision that empties it, so a group that is offered in every cycle loses up
-  to two offers each time its lowest class empties. The group pick is
-  returned, and if it had taken the group off its port's list, the group
+  pick. The list flags follow a list update one cycle late and the class
+  choices are made a cycle ahead, so a group that is offered in every cycle
+  loses up to three offers each time its lowest class empties. The group pick
+  is returned, and if it had taken the group off its port's list, the group
   rejoins it a few cycles later, so a lower class of the port can be served in
   between.
 * A group whose count reaches zero while the latest notices of its queues are
   still on their way leaves its port's list and rejoins when they arrive, so a
   lower class of the port can be served in between.
-* A port's class choice is one cycle old, so an offer that follows the pick
-  that empties a class finds that list empty and is not taken.
+* A port's class choice is up to two cycles old, so an offer that follows the
+  pick that empties a class finds that list empty and is not taken.
 * A group whose backlog moved away with a queue that changed group can stay in
   its port's list with a count of zero. It leaves the list when its port is
   next offered, which costs that offer.
@@ -322,6 +346,9 @@ offer_answered           Every offer is answered six cycles later
 answer_has_offer         Every answer has an offer
 taken_means_pick         A taken answer comes with a pick
 pick_has_offer           A queue pick belongs to an offer
+hooks_fit                No block or release finds the queue of four full
+unpick_of_blocked        An unpick names a blocked queue
+probe_is_head            A probe answers the oldest block or release
 read_is_head             The head of stage 2 or 4 is the node whose RAM words
                          it read, or the node that the decision forwards
 look_or_config           A config slot and a look never share a stage
@@ -348,7 +375,6 @@ Limits
 * The shaper and the calendar wheel are not connected. No node is ever
   pending or parked, a shaped parent serves every child as red, and
   ``o_port_backlog`` does not yet leave out ports parked by their shaper.
-* The error monitor hooks (blocking a queue and lowering its backlog without a
-  pick) are not built.
+
 * A walk takes its level's look slot, so offers of other parents lose picks
   while it runs, and notices are paused for the whole walk.

@@ -87,6 +87,9 @@ module stm_sched
   // pick finds the queue: four cycles from the notice to the activation push
   localparam int NOTICE_DELAY = 4;
 
+  // Sources of group arrivals that a config write must see
+  localparam int ARRIVING = 2 + NOTICE_DELAY + 2 * GROUP_ARRIVALS;
+
   // Picks whose results are outstanding, beyond the 16 that the result latency allows
   localparam int CONTEXT_DEPTH = 32;
 
@@ -259,7 +262,8 @@ module stm_sched
   logic         [       GROUP_W-1:0]                notice1_group_r;
   logic         [  NOTICE_DELAY-1:0]                notice_delay_valid_r;
   logic         [  NOTICE_DELAY-1:0][ GINDEX_W-1:0] notice_delay_group_r;
-  logic         [        GROUPS-1:0]                group_notice_in_flight;
+  logic         [      ARRIVING-1:0]                arriving_valid;
+  logic         [      ARRIVING-1:0][ GINDEX_W-1:0] arriving_group;
   logic         [GROUP_ARRIVALS-1:0]                group_arriving_valid;
   logic         [GROUP_ARRIVALS-1:0][   NODE_W-1:0] group_arriving_node;
   logic                                             return1_valid_r;
@@ -406,21 +410,21 @@ module stm_sched
     notice_delay_group_r <= {notice_delay_group_r[NOTICE_DELAY-2:0], notice_group_r[GINDEX_W-1:0]};
   end
 
-  // Groups with an arrival on its way to their count
+  // Arrivals on their way to a group's count
   always_comb begin
-    group_notice_in_flight = '0;
-    if (i_notice_valid) group_notice_in_flight[i_notice_group[GINDEX_W-1:0]] = 1'b1;
-    if (notice_valid_r) group_notice_in_flight[notice_group_r[GINDEX_W-1:0]] = 1'b1;
+    arriving_valid[0] = i_notice_valid;
+    arriving_group[0] = i_notice_group[GINDEX_W-1:0];
+    arriving_valid[1] = notice_valid_r;
+    arriving_group[1] = notice_group_r[GINDEX_W-1:0];
     for (int stage = 0; stage < NOTICE_DELAY; stage++) begin
-      if (notice_delay_valid_r[stage]) group_notice_in_flight[notice_delay_group_r[stage]] = 1'b1;
+      arriving_valid[2+stage] = notice_delay_valid_r[stage];
+      arriving_group[2+stage] = notice_delay_group_r[stage];
     end
     for (int path = 0; path < GROUP_ARRIVALS; path++) begin
-      if (group_arrive_valid[path]) begin
-        group_notice_in_flight[group_arrive_node[path][GINDEX_W-1:0]] = 1'b1;
-      end
-      if (group_arriving_valid[path]) begin
-        group_notice_in_flight[group_arriving_node[path][GINDEX_W-1:0]] = 1'b1;
-      end
+      arriving_valid[2+NOTICE_DELAY+path] = group_arrive_valid[path];
+      arriving_group[2+NOTICE_DELAY+path] = group_arrive_node[path][GINDEX_W-1:0];
+      arriving_valid[2+NOTICE_DELAY+GROUP_ARRIVALS+path] = group_arriving_valid[path];
+      arriving_group[2+NOTICE_DELAY+GROUP_ARRIVALS+path] = group_arriving_node[path][GINDEX_W-1:0];
     end
   end
 
@@ -760,11 +764,21 @@ module stm_sched
         (notice1_valid_r && notice1_queue_r[QINDEX_W-1:0] == cfg_queue) ||
         (notice_valid_r && notice_queue_r[QINDEX_W-1:0] == cfg_queue) ||
         (i_notice_valid && i_notice_queue[QINDEX_W-1:0] == cfg_queue);
-    cfg_group_in_flight = group_listed[cfg_group] || group_notice_in_flight[cfg_group];
+    // Compare each arrival with the written node, which is shallower than marking the
+    // arriving groups in a vector
+    cfg_group_in_flight = group_listed[cfg_group];
     cfg_port_in_flight = 1'b0;
     for (int group = 0; group < GROUPS; group++) begin
-      if (group_port_r[group][PINDEX_W-1:0] == cfg_port &&
-          (group_listed[group] || group_notice_in_flight[group])) begin
+      if (group_port_r[group][PINDEX_W-1:0] == cfg_port && group_listed[group]) begin
+        cfg_port_in_flight = 1'b1;
+      end
+    end
+    for (int source = 0; source < ARRIVING; source++) begin
+      if (arriving_valid[source] && arriving_group[source] == cfg_group) begin
+        cfg_group_in_flight = 1'b1;
+      end
+      if (arriving_valid[source] &&
+          group_port_r[arriving_group[source]][PINDEX_W-1:0] == cfg_port) begin
         cfg_port_in_flight = 1'b1;
       end
     end
