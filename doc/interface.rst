@@ -308,6 +308,15 @@ same cycle. Admission decisions use queue and group lengths that include every
 dequeue of an earlier cycle. The order between an admission and a dequeue of
 one cycle is free, so a test of a threshold must hold the queue still.
 
+A ``QUEUE`` write may give a queue that holds descriptors a new group. The
+queue's length then leaves the old group's occupancy and joins the new group's
+at one point between the request and the acknowledge. Every descriptor of the
+queue admitted or dequeued before that point counts in the old group, and every
+one after it in the new group, so both occupancies stay exact. The order of the
+queue's descriptors is kept. In this release the scheduler does not yet move a
+backlogged queue between its groups' lists, so the queue is scheduled in its
+old group until it empties.
+
 Scheduling
 ----------
 
@@ -455,8 +464,9 @@ the switch, every port whose credit limit changes, and the old and new port of
 every group whose port changes. It proceeds as follows:
 
 1. Offers to the affected ports stop. Picks already made for them are sent.
-2. Every affected port that has descriptors outstanding gets a sync request
-   (and more, at the resync interval, until its credits are back).
+2. Every affected port that has descriptors outstanding gets a sync request,
+   and more at the resync interval (every 1,024 cycles while
+   ``RESYNC_INTERVAL`` is 0) until its credits are back.
 3. When no affected port has a descriptor outstanding, the new calendar,
    limits and group-to-port map take effect in one cycle, and the groups that
    changed port move to their new port's lists.
@@ -464,7 +474,7 @@ every group whose port changes. It proceeds as follows:
 
 Enqueue continues throughout, and ports that the switch does not affect are
 offered as usual. No descriptor is lost or reordered within a queue. A switch
-that changes nothing ends within a few cycles.
+that changes nothing ends within ``GROUPS`` + 32 cycles.
 
 While a switch is busy, a write of a shadow table, of ``CALENDAR``, of
 ``PORT.limit``, of ``GROUP_SCHED.port`` or another start is refused with

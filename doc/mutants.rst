@@ -13,7 +13,10 @@ The table ``dv/mutants/mutants.tsv`` holds one row per mutant with its
 identifier, unit, file, line, operator, old text, new text and the test that
 catches it. ``dv/mutants/draw.sh SEED COUNT`` draws the lines with ``shuf``
 across the units, half of them in control logic, and picks each fault from a
-fixed list of operators. The table is committed before the rows run. A later
+fixed list of operators. ``MUTANT_UNITS`` limits a draw to the units it
+names and ``MUTANT_FILES`` to the files that match its pattern, for rows of a
+unit or module that lands after the first draw. The table is committed before
+the rows run. A later
 draw only adds rows, and a row leaves the table only if it does not build or
 its line is gone.
 
@@ -61,29 +64,34 @@ because the matching of memory words between the two designs gave false
 differences. Submodules that the mutation does not touch can be read as
 black boxes on both sides.
 
-==== ================== =========================== =============================
-ID   Module             Size                        Why it is equivalent
-==== ================== =========================== =============================
-M001 ``stm_order_hold`` full (16 ranges)            The extra loop pass writes
-                                                    ``merge_hit[RANGES]``, which
-                                                    is beyond the vector, and
-                                                    such a write is ignored
-M012 ``stm_order_hold`` full (16 ranges)            The extra pass writes only
-                                                    the ``_nxt`` entries of a
-                                                    range that does not exist
-M004 ``stm_order_rob``  16 entries, RAM black box   The extra pass writes group
-                                                    entries beyond
-                                                    ``group_any_r`` and
-                                                    ``group_slot_r``
-M005 ``stm_sched``      64 queues, 8 groups,        The extra reset pass writes
-                        4 ports, RAM and list unit  a group beyond the table
-                        black boxes
-M015 ``stm_regs_table`` full                        The ack timer is 7 bits wide
-                                                    and starts from 0 at every
-                                                    request. Counting down, it
-                                                    reaches 64 after 64 cycles
-                                                    too, because 128 - 64 = 64
-==== ================== =========================== =============================
+==== ==================== =========================== ==============================
+ID   Module               Size                        Why it is equivalent
+==== ==================== =========================== ==============================
+M001 ``stm_order_hold``   full (16 ranges)            The extra loop pass writes
+                                                      ``merge_hit[RANGES]``, which
+                                                      is beyond the vector, and
+                                                      such a write is ignored
+M012 ``stm_order_hold``   full (16 ranges)            The extra pass writes only
+                                                      the ``_nxt`` entries of a
+                                                      range that does not exist
+M004 ``stm_order_rob``    16 entries, RAM black box   The extra pass writes group
+                                                      entries beyond
+                                                      ``group_any_r`` and
+                                                      ``group_slot_r``
+M005 ``stm_sched``        64 queues, 8 groups,        The extra reset pass writes
+                          4 ports, RAM and list unit  a group beyond the table
+                          black boxes
+M015 ``stm_regs_table``   full                        The ack timer is 7 bits wide
+                                                      and starts from 0 at every
+                                                      request. Counting down, it
+                                                      reaches 64 after 64 cycles
+                                                      too, because 128 - 64 = 64
+M036 ``stm_pacer_switch`` full, 4-bit table index     A request reaches the switch
+                                                      only with an index inside its
+                                                      table, and none of its tables
+                                                      has more than 16 entries, so
+                                                      ``< 16`` and ``<= 16`` agree
+==== ==================== =========================== ==============================
 
 The proofs of M004 and M005 run at reduced sizes, because at full size the
 reorder buffer was still being read and the scheduler still being partitioned
@@ -99,14 +107,25 @@ command must end with ``ERROR`` only when no ack came, and not before 64
 cycles have passed. The top level cannot reach this path, because every table
 that the register unit accepts has an owner.
 
+The proof of M036 wraps the switch in ``dv/mutants/equiv/M036.sv``, which
+drives the table index with 4 bits, because the register unit refuses an
+index beyond the table before any owner sees it. The request nets stay
+unmatched, so every partition sees the narrow index.
+
 No row is waived.
 
 Results
 -------
 
-``make mutants`` was run on a clean checkout of the tree with all six units
-listed. It took 299 s, of which the five proofs took 238 s, and ended with
+``make mutants`` was run on the tree with all six units listed, after M014
+was replaced by M037, while other jobs shared the machine. It took 621 s, of
+which the five proofs took 526 s, and ended with
 ``25 killed, 5 proved, 0 survived, 0 waived, 0 not run``.
+
+The pacer rows (M008 and M033 to M036) were run alone with
+``dv/mutants/run.sh`` and ``dv/mutants/equiv/prove.sh`` after the layout switch
+was added: 4 killed and M036 proved in 151 s. The full table was not run again
+for that change.
 
 ========= =====
 Outcome   Rows
@@ -137,7 +156,6 @@ are those of the draw.
    M011,regs,rtl/regs/stm_regs.sv:217,"``if (update_r && (write_word == REG_IRQ_STATUS)) begin``","``if (update_r || (write_word == REG_IRQ_STATUS)) begin``",``top:registers:1``
    M012,order,rtl/order/stm_order_hold.sv:177,"``for (int k = 0; k < RANGES; k++) begin``","``for (int k = 0; k <= RANGES; k++) begin``",proof M012
    M013,order,rtl/order/stm_order_rob.sv:511,"``skip_push_count    = 2'(pick_timeout) + 2'(successor_timeout);``","``skip_push_count    = 2'(pick_timeout) - 2'(successor_timeout);``",``order_timeout:lost_random:1``
-   M014,bufmgr,rtl/bufmgr/stm_bufmgr.sv:802,"``if (m_enq_r.write) begin``","``if (!(m_enq_r.write)) begin``",``bufmgr:random:1``
    M015,regs,rtl/regs/stm_regs_table.sv:101,"``timer_nxt = timer_r + 1'b1;``","``timer_nxt = timer_r - 1'b1;``",proof M015
    M016,wheel,rtl/wheel/stm_wheel.sv:600,"``assign drain_pop_ready = (!out_valid_r || i_return_ready) && !c_unlink;``","``assign drain_pop_ready = (!out_valid_r || i_return_ready) || !c_unlink;``",``wheel:random:1``
    M017,bufmgr,rtl/bufmgr/stm_bufmgr.sv:962,"``.i_wr_en(sweep_write || (advance && enq_we)),``","``.i_wr_en(sweep_write || (advance || enq_we)),``",``bufmgr:random:1``
@@ -155,11 +173,16 @@ are those of the draw.
    M030,bufmgr,rtl/bufmgr/stm_bufmgr.sv:947,"``.i_wr_en(sweep_write || (advance && enq_we)),``","``.i_wr_en(sweep_write || (advance || enq_we)),``",``bufmgr:random:1``
    M031,regs,rtl/regs/stm_regs.sv:391,"``assign late_log_push = i_late_valid && (!late_log_full || late_log_pop);``","``assign late_log_push = i_late_valid || (!late_log_full || late_log_pop);``",``top:registers:1``
    M032,wheel,rtl/wheel/stm_wheel.sv:528,"``if (!c_open) begin``","``if (c_open) begin``",``wheel:random:1``
+   M033,pacer,rtl/pacer/stm_pacer.sv:513,"``balance_matches[port] = (balance_r[port] + pending) ==``","``balance_matches[port] = (balance_r[port]) ==``",``top:random_mixed:1``
+   M034,pacer,rtl/pacer/stm_pacer.sv:69,"``if (request[slot]) begin``","``if (!(request[slot])) begin``",``top:random_mixed:1``
+   M035,pacer,rtl/pacer/stm_pacer_switch.sv:129,"``port_clear[port] = !stop_r[port] || (!i_port_reserved[port] && !i_port_outstanding[port]);``","``port_clear[port] = !stop_r[port] || (!i_port_reserved[port] || !i_port_outstanding[port]);``",``top:layout_busy:1``
+   M036,pacer,rtl/pacer/stm_pacer_switch.sv:78,"``assign cfg_slot_in_range = (int'(i_cfg_req.index) < CALENDAR_SLOTS);``","``assign cfg_slot_in_range = (int'(i_cfg_req.index) <= CALENDAR_SLOTS);``",proof M036
+   M037,sched,rtl/sched/stm_sched.sv:893,"``o_cfg_rsp.data  <= (stage4_cfg_r && !cfg_r.write && !cfg_error) ? cfg_rd_data : '0;``","``o_cfg_rsp.data  <= (stage4_cfg_r || !cfg_r.write && !cfg_error) ? cfg_rd_data : '0;``",``sched:random:1``
 
 Rows that left the table
 ------------------------
 
-Two rows left the table because their lines are gone. A replacement of the
+Three rows left the table because their lines are gone. A replacement of the
 same class was drawn for each with ``draw.sh SEED 1 CLASS``.
 
 ==== ====================================== ========================================= ===========
@@ -170,4 +193,7 @@ M027 ``stm_sched.sv``, ``notice_activate``  The listed flag of the notified queu
 M010 ``stm_order_hold.sv``, next ticket     The hold table now compares its ranges a  M032,
      of a range                             cycle ahead                               control,
                                                                                       seed 3
+M014 ``stm_bufmgr.sv``, the write branch of The table access moved to                 M037,
+     the ``QUEUE`` table access             ``stm_bufmgr_meet.sv`` when the buffer    control,
+                                            manager was split                         seed 4
 ==== ====================================== ========================================= ===========

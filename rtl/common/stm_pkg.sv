@@ -35,8 +35,8 @@ package stm_pkg;
   // Port timing
   localparam int TICKET_LATENCY = 3;
   localparam int PICK_SKID = 8;
-  localparam int CFG_ACK_TIMEOUT = 64;
   localparam int NOTICE_SKID = 8;
+  localparam int CFG_ACK_TIMEOUT = 64;
 
   // Time and shaping
   localparam int TIME_W = 48;

@@ -4,8 +4,8 @@ module stm_ram_banked #(
     parameter int DEPTH = 1024,
     parameter int WIDTH = 72,
     parameter int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-    parameter int MACRO_DEPTH = (DEPTH >= 4096) ? 2048 : (DEPTH >= 512) ? 256 : 64,
-    parameter int MACRO_WIDTH = (DEPTH >= 4096) ? 39 : (DEPTH >= 512) ? 34 : 28,
+    parameter int MACRO_DEPTH = (DEPTH >= 8192) ? 2048 : (DEPTH >= 1024) ? 256 : 64,
+    parameter int MACRO_WIDTH = (DEPTH >= 8192) ? 39 : (DEPTH >= 1024) ? 34 : 28,
     parameter int BUFFER_DEPTH = 4
 ) (
     input  logic              i_clk,
@@ -19,8 +19,11 @@ module stm_ram_banked #(
     output logic              o_wr_ready
 );
 
-  // Each bank is one row of macros, and the low address bits pick the bank
-  localparam int MIN_BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  // Each bank is one row of macros. Use 16 banks or more from 256 words up,
+  // filling the macros only in part where needed, because with a read and a
+  // write every cycle fewer banks still fill the write buffer now and then.
+  localparam int MACRO_BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int MIN_BANKS = (DEPTH >= 256 && MACRO_BANKS < 16) ? 16 : MACRO_BANKS;
   localparam int BANK_W = (MIN_BANKS > 2) ? $clog2(MIN_BANKS) : 1;
   localparam int BANKS = 1 << BANK_W;
   localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -40,11 +43,24 @@ module stm_ram_banked #(
     logic [ENTRY_W-1:0] second_slot;
   } candidates_t;
 
-  // Each helper reads only its own part of the address
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Fold the whole address into the bank number, so that tables indexed by
+  // {node, class} do not put every node's class 0 into one bank. For a given
+  // row the fold is a permutation of the low bits, so no two words meet.
   function automatic bank_t bank_of(input logic [ADDR_W-1:0] addr);
-    return addr[BANK_W-1:0];
+    bank_t bank;
+    bank = '0;
+    for (int low = 0; low < ADDR_W; low += BANK_W) begin
+      for (int bit_index = 0; bit_index < BANK_W; bit_index++) begin
+        if (low + bit_index < ADDR_W) begin
+          bank[bit_index] ^= addr[low+bit_index];
+        end
+      end
+    end
+    return bank;
   endfunction
+
+  // The row reads only the upper part of the address
+  /* verilator lint_off UNUSEDSIGNAL */
 
   function automatic row_t row_of(input logic [ADDR_W-1:0] addr);
     return MACRO_ADDR_W'(addr[ADDR_W-1:BANK_W]);
@@ -75,6 +91,8 @@ module stm_ram_banked #(
   logic        [BUFFER_DEPTH-1:0] valid_r;
   logic        [BUFFER_DEPTH-1:0] valid_nxt;
   logic        [      ADDR_W-1:0] addr_r            [BUFFER_DEPTH];
+  // Keep each entry's bank, so that no fold sits behind the slot selects
+  bank_t                          bank_r            [BUFFER_DEPTH];
   logic        [       WIDTH-1:0] data_r            [BUFFER_DEPTH];
   bank_list_t                     buffer_banks;
 
@@ -147,12 +165,12 @@ module stm_ram_banked #(
   // first entry, or else the first entry of another bank, so the read only
   // picks between two registered candidates.
   always_comb begin
-    first_bank    = bank_of(addr_r[first_slot_r]);
+    first_bank    = bank_r[first_slot_r];
     first_row     = row_of(addr_r[first_slot_r]);
-    second_bank   = bank_of(addr_r[second_slot_r]);
+    second_bank   = bank_r[second_slot_r];
     second_row    = row_of(addr_r[second_slot_r]);
 
-    first_blocked = i_rd_en && (bank_of(i_rd_addr) == first_bank);
+    first_blocked = i_rd_en && first_valid_r && (bank_of(i_rd_addr) == first_bank);
     drain         = first_blocked ? second_valid_r : first_valid_r;
     drain_slot    = first_blocked ? second_slot_r : first_slot_r;
     drain_bank    = first_blocked ? second_bank : first_bank;
@@ -202,7 +220,7 @@ module stm_ram_banked #(
   always_comb begin
     free_mask = '0;
     for (int i = 0; i < BUFFER_DEPTH; i++) begin
-      buffer_banks[i] = bank_of(addr_r[i]);
+      buffer_banks[i] = bank_r[i];
       alloc_banks[i]  = buffer_banks[i];
     end
     free_mask[free_slot] = 1'b1;
@@ -229,22 +247,22 @@ module stm_ram_banked #(
     if (!i_rst_n) begin
       valid_r        <= '0;
       first_valid_r  <= 1'b0;
+      first_slot_r   <= '0;
       second_valid_r <= 1'b0;
+      second_slot_r  <= '0;
     end else begin
       valid_r        <= valid_nxt;
       first_valid_r  <= candidates_nxt.first_valid;
+      first_slot_r   <= candidates_nxt.first_slot;
       second_valid_r <= candidates_nxt.second_valid;
+      second_slot_r  <= candidates_nxt.second_slot;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    first_slot_r  <= candidates_nxt.first_slot;
-    second_slot_r <= candidates_nxt.second_slot;
   end
 
   always_ff @(posedge i_clk) begin
     if (wr_merge || wr_alloc) begin
       addr_r[wr_slot] <= i_wr_addr;
+      bank_r[wr_slot] <= bank_of(i_wr_addr);
       data_r[wr_slot] <= i_wr_data;
     end
   end

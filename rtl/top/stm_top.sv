@@ -97,16 +97,11 @@ module stm_top
   logic           notice_valid;
   logic [QUEUE_W-1:0] notice_queue;
   logic [GROUP_W-1:0] notice_group;
-  // The buffer manager neither pauses its notices nor sends group changes yet, the pacer runs
-  // no layout switch with the scheduler yet, and no error monitor blocks queues yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic           notice_ready;
-  logic           regroup_ready;
-  logic           switch_scan_done;
-  logic [PORTS-1:0] switch_ports;
-  logic           switch_done;
-  /* verilator lint_on UNUSEDSIGNAL */
-
+  logic               regroup_valid;
+  logic [QUEUE_W-1:0] regroup_queue;
+  logic [GROUP_W-1:0] regroup_group;
+  logic               regroup_ready;
 
   // Pick path
   logic               offer_valid;
@@ -127,6 +122,14 @@ module stm_top
   logic [ PORT_W-1:0] deq_port;
   stm_desc_t          deq_desc;
   logic               deq_empty;
+
+  // Layout switch between the pacer and the scheduler
+  logic               switch_busy;
+  logic               switch_scan;
+  logic               switch_scan_done;
+  logic [  PORTS-1:0] switch_ports;
+  logic               switch_install;
+  logic               switch_done;
 
   assign datapath_ready = order_init_done && bufmgr_init_done && sched_init_done;
   assign cfg_rsp = order_cfg_rsp | bufmgr_cfg_rsp | sched_cfg_rsp | pacer_cfg_rsp;
@@ -181,6 +184,11 @@ module stm_top
       .o_notice_valid(notice_valid),
       .o_notice_queue(notice_queue),
       .o_notice_group(notice_group),
+      .i_notice_ready(notice_ready),
+      .o_regroup_valid(regroup_valid),
+      .o_regroup_queue(regroup_queue),
+      .o_regroup_group(regroup_group),
+      .i_regroup_ready(regroup_ready),
       .i_pick_valid(pick_valid),
       .i_pick_queue(pick_queue),
       .i_pick_port(pick_port),
@@ -215,10 +223,11 @@ module stm_top
       .i_notice_queue(notice_queue),
       .i_notice_group(notice_group),
       .o_notice_ready(notice_ready),
-      .i_regroup_valid(1'b0),
-      .i_regroup_queue('0),
-      .i_regroup_group('0),
+      .i_regroup_valid(regroup_valid),
+      .i_regroup_queue(regroup_queue),
+      .i_regroup_group(regroup_group),
       .o_regroup_ready(regroup_ready),
+      // No error monitor blocks queues yet
       .i_block_valid(1'b0),
       .i_block_queue('0),
       .i_block_set(1'b0),
@@ -237,11 +246,11 @@ module stm_top
       .i_result_queue(result_queue),
       .i_result_len(result_len),
       .i_result_empty(result_empty),
-      .i_switch_busy(1'b0),
-      .i_switch_scan(1'b0),
+      .i_switch_busy(switch_busy),
+      .i_switch_scan(switch_scan),
       .o_switch_scan_done(switch_scan_done),
       .o_switch_ports(switch_ports),
-      .i_switch_install(1'b0),
+      .i_switch_install(switch_install),
       .o_switch_done(switch_done),
       .i_cfg_req(cfg_req),
       .o_cfg_rsp(sched_cfg_rsp)
@@ -276,7 +285,13 @@ module stm_top
       .o_cfg_rsp(pacer_cfg_rsp),
       .i_gcfg(gcfg),
       .o_cnt(pacer_cnt),
-      .o_resync_evt(resync_evt)
+      .o_resync_evt(resync_evt),
+      .o_switch_busy(switch_busy),
+      .o_switch_scan(switch_scan),
+      .i_switch_scan_done(switch_scan_done),
+      .i_switch_ports(switch_ports),
+      .o_switch_install(switch_install),
+      .i_switch_done(switch_done)
   );
 
   stm_regs #(
