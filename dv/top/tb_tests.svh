@@ -1376,8 +1376,9 @@
     table_write(TBL_QUEUE_SCHED, 77, pack_queue_sched(3'd3, 20'd10000), 1'b0, "QUEUE_SCHED");
     table_expect(TBL_QUEUE_SCHED, 77, pack_queue_sched(3'd3, 20'd10000), '1, "QUEUE_SCHED after write");
     table_write(TBL_QUEUE_SCHED, 77, pack_queue_sched(3'd3, 20'd9215), 1'b1, "QUEUE_SCHED small quantum");
-    table_write(TBL_GROUP_SCHED, 5, pack_group_sched(2'd2, 4'd5), 1'b1, "GROUP_SCHED mode 2");
+    table_write(TBL_GROUP_SCHED, 5, pack_group_sched(2'd2, 4'd5), 1'b0, "GROUP_SCHED mode 2");
     table_write(TBL_GROUP_SCHED, 5, pack_group_sched(2'd3, 4'd5), 1'b1, "GROUP_SCHED mode 3");
+    table_write(TBL_GROUP_SCHED, 5, pack_group_sched(2'd1, 4'd5), 1'b0, "GROUP_SCHED restore");
     table_write(TBL_PORT, 4, 64'hFFFF_FFFF_FFFF_FFFF, 1'b0, "PORT all ones");
     table_expect(TBL_PORT, 4, pack_port(16'hFFFF, 16'd0, 16'd0), '1, "PORT read-only fields");
     table_write(TBL_PORT, 4, pack_port(16'd32, 16'd0, 16'd0), 1'b0, "PORT restore");
