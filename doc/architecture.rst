@@ -93,6 +93,12 @@ Signal            Direction  Meaning
 ``result_queue``  bufmgr out Its queue
 ``result_len``    bufmgr out The dequeued frame length, for charging
 ``result_empty``  bufmgr out The pick found the queue empty; nothing was sent
+``notice_ready``  sched out  Level, from a register. The scheduler takes up to
+                             ``NOTICE_SKID`` = 8 notices after it falls.
+``regroup_valid`` bufmgr out A queue's group changed, in order with the notices
+``regroup_queue`` bufmgr out The queue
+``regroup_group`` bufmgr out Its new group
+``regroup_ready`` sched out  Taken when valid and ready
 ================= ========== ===================================================
 
 Scheduler to buffer manager
@@ -135,6 +141,25 @@ Signal                Direction  Meaning
                                  the scheduler installs its group map
 ``switch_done``       sched out  Pulse: the groups have moved to their new ports
 ===================== ========== ====================================================
+
+Error monitor and scheduler
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================= ========== ===================================================
+Signal            Direction  Meaning
+================= ========== ===================================================
+``block_valid``   errmon out Block or release a queue; no ready, always taken
+``block_queue``   errmon out The queue
+``block_set``     errmon out 1: pick the queue no more (quarantine or flush),
+                             0: release it
+``unpick_valid``  errmon out One descriptor of a blocked queue left without a
+                             pick (flushed); no ready, always taken
+``unpick_queue``  errmon out The queue
+================= ========== ===================================================
+
+An unpick names a blocked queue and a descriptor that no pick took. The
+scheduler queues up to four blocks and releases. These ports are tied off in
+``stm_top`` until the error monitor drives them.
 
 Buffer manager to pacer
 ~~~~~~~~~~~~~~~~~~~~~~~
