@@ -369,6 +369,33 @@ one_entry_per_address    A write matches at most one queued entry
 writes_after_sweep       No write reaches a RAM before its sweep ends
 ======================== =====================================================
 
+Timing
+------
+
+The scheduler alone at full size was synthesized at the slow corner with the
+project's constraints (every port has 40% of the 2,222 ps period outside the
+unit):
+
+.. code-block:: sh
+
+   printf -- '-f rtl/common.f\n-f rtl/sched.f\n' > build/sched.f
+   make synth TOP=stm_sched TOP_LIST=build/sched.f SYNTH_UNITS="u_groups u_queues"
+
+============ ========= ============== ======= =========== =======
+Level        Slack     Layout estimate Failing Flip-flops  Macros
+============ ========= ============== ======= =========== =======
+``u_groups`` -601.9 ps +26.8 ps       8,042   25,776      208
+``u_queues`` -350.4 ps +9.6 ps        5,083   28,803      464
+============ ========= ============== ======= =========== =======
+
+The worst paths run from the looked list state, through the head node that it
+names, to the address of the node RAMs read in the same stage (stage 2 or 4),
+and on through the banked RAM wrapper's bank choice. The decision loops
+themselves close in the layout estimate. Runs of earlier states of this design,
+before the RAM wrapper took 16 banks for 256 words or more, gave between
+-109.8 ps and -443.4 ps for ``u_groups``, so small changes move the worst
+path by a lot.
+
 Limits
 ------
 
