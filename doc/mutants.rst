@@ -145,7 +145,6 @@ are those of the draw.
    :widths: 6,8,22,28,28,8
 
    M001,order,rtl/order/stm_order_hold.sv:140,"``for (int k = 0; k < RANGES; k++) begin``","``for (int k = 0; k <= RANGES; k++) begin``",proof M001
-   M002,wheel,rtl/wheel/stm_wheel.sv:647,"``drain_load = keep_state_r == KEEP_LOAD && keep_job_r == JOB_ADVANCE;``","``drain_load = keep_state_r != KEEP_LOAD && keep_job_r == JOB_ADVANCE;``",``wheel:random:1``
    M003,wheel,rtl/wheel/stm_wheel.sv:613,"``if (drain_pop) out_node_r <= drain_pop_entry[ENTRY_W-1-:NODE_W];``","``if (drain_pop) out_node_r <= drain_pop_entry[ENTRY_W-2-:NODE_W];``",``wheel:random:1``
    M004,order,rtl/order/stm_order_rob.sv:317,"``for (int g = 0; g < GROUPS; g++) begin``","``for (int g = 0; g <= GROUPS; g++) begin``",proof M004
    M005,sched,rtl/sched/stm_sched.sv:888,"``for (int group = 0; group < GROUPS; group++) begin``","``for (int group = 0; group <= GROUPS; group++) begin``",proof M005
@@ -157,7 +156,6 @@ are those of the draw.
    M012,order,rtl/order/stm_order_hold.sv:177,"``for (int k = 0; k < RANGES; k++) begin``","``for (int k = 0; k <= RANGES; k++) begin``",proof M012
    M013,order,rtl/order/stm_order_rob.sv:511,"``skip_push_count    = 2'(pick_timeout) + 2'(successor_timeout);``","``skip_push_count    = 2'(pick_timeout) - 2'(successor_timeout);``",``order_timeout:lost_random:1``
    M015,regs,rtl/regs/stm_regs_table.sv:101,"``timer_nxt = timer_r + 1'b1;``","``timer_nxt = timer_r - 1'b1;``",proof M015
-   M016,wheel,rtl/wheel/stm_wheel.sv:600,"``assign drain_pop_ready = (!out_valid_r || i_return_ready) && !c_unlink;``","``assign drain_pop_ready = (!out_valid_r || i_return_ready) || !c_unlink;``",``wheel:random:1``
    M017,bufmgr,rtl/bufmgr/stm_bufmgr.sv:962,"``.i_wr_en(sweep_write || (advance && enq_we)),``","``.i_wr_en(sweep_write || (advance || enq_we)),``",``bufmgr:random:1``
    M018,sched,rtl/sched/stm_sched.sv:623,"``.i_act_look_list({act_head.group[GINDEX_W-1:0], act_head.class_id}),``","``.i_act_look_list({act_head.group[GINDEX_W-1:1], act_head.class_id}),``",``sched:random:1``
    M019,sched,rtl/sched/stm_sched.sv:340,"``.i_wr_addr(notice1_queue_r[QINDEX_W-1:0]),``","``.i_wr_addr(notice1_queue_r[QINDEX_W-1:1]),``",``sched:random:1``
@@ -178,11 +176,13 @@ are those of the draw.
    M035,pacer,rtl/pacer/stm_pacer_switch.sv:129,"``port_clear[port] = !stop_r[port] || (!i_port_reserved[port] && !i_port_outstanding[port]);``","``port_clear[port] = !stop_r[port] || (!i_port_reserved[port] || !i_port_outstanding[port]);``",``top:layout_busy:1``
    M036,pacer,rtl/pacer/stm_pacer_switch.sv:78,"``assign cfg_slot_in_range = (int'(i_cfg_req.index) < CALENDAR_SLOTS);``","``assign cfg_slot_in_range = (int'(i_cfg_req.index) <= CALENDAR_SLOTS);``",proof M036
    M037,sched,rtl/sched/stm_sched.sv:893,"``o_cfg_rsp.data  <= (stage4_cfg_r && !cfg_r.write && !cfg_error) ? cfg_rd_data : '0;``","``o_cfg_rsp.data  <= (stage4_cfg_r || !cfg_r.write && !cfg_error) ? cfg_rd_data : '0;``",``sched:random:1``
+   M038,order,rtl/order/stm_order_rob.sv:295,"``if (i_remembered) begin``","``if (!(i_remembered)) begin``",``order:random:1``
+   M039,wheel,rtl/wheel/stm_wheel_cursor.sv:56,"``next_state_e [1:0]             state_r;``","``next_state_e [1:1]             state_r;``",``wheel:random:1``
 
 Rows that left the table
 ------------------------
 
-Three rows left the table because their lines are gone. A replacement of the
+Five rows left the table because their lines are gone. A replacement of the
 same class was drawn for each with ``draw.sh SEED 1 CLASS``.
 
 ==== ====================================== ========================================= ===========
@@ -196,4 +196,9 @@ M010 ``stm_order_hold.sv``, next ticket     The hold table now compares its rang
 M014 ``stm_bufmgr.sv``, the write branch of The table access moved to                 M037,
      the ``QUEUE`` table access             ``stm_bufmgr_meet.sv`` when the buffer    control,
                                             manager was split                         seed 4
+M002 ``stm_wheel.sv``, load of the drain    Slot upkeep no longer has a state machine M038,
+     cursor                                 and loads a cursor in the cycle after     control,
+                                            the list word is read                     seed 4
+M016 ``stm_wheel.sv``, pop ready of the     The drain pops into a two-node return     M039, other,
+     drain                                  buffer and no longer waits for the ready  seed 5
 ==== ====================================== ========================================= ===========
