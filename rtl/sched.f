@@ -1,5 +1,4 @@
 rtl/sched/stm_sched_pkg.sv
-rtl/sched/stm_sched_ram.sv
 rtl/sched/stm_sched_list.sv
 rtl/sched/stm_sched_walk.sv
 rtl/sched/stm_sched_level.sv

@@ -273,8 +273,9 @@ Hazards
 Memories
 --------
 
-Every memory is a ``stm_sched_ram``, which is a ``stm_ram_1r1w`` with a write
-queue and a clear sweep of its own. N is the level's node count and L its list
+Every memory is a ``stm_ram_queued``, which is a ``stm_ram_1r1w`` with a write
+queue and a clear sweep of its own, used without its buffered writes and read
+forwarding. N is the level's node count and L its list
 count.
 
 ======================== ======================== ====== =========== ==========
@@ -297,7 +298,7 @@ rises one cycle after the last sweep ends.
 Refused RAM writes
 ------------------
 
-A RAM can refuse a write (``o_wr_ready`` low). Each ``stm_sched_ram`` keeps
+A RAM can refuse a write (``o_wr_ready`` low). Each ``stm_ram_queued`` keeps
 refused writes in a small write queue and drains one entry into the RAM in
 each cycle in which the RAM is ready, and a read searches the queue along with
 the RAM. The unit pauses every writer that it can pause once a queue holds 4
@@ -364,9 +365,8 @@ install_after_scan       An install comes during a switch and not during a move
 pop_needs_node           No pop of an empty list
 push_has_room            No push into a full list
 links_disjoint           The two link writes of a cycle differ
-queue_fits               No write finds its RAM's write queue full
-one_entry_per_address    A write matches at most one queued entry
-writes_after_sweep       No write reaches a RAM before its sweep ends
+writes_never_refused     No RAM write queue refuses a write
+queues_keep_room         No RAM write queue fills
 ======================== =====================================================
 
 Timing

@@ -162,6 +162,8 @@ module stm_sched
   // The regroup bank never refuses for long, because regroups come one at a time
   /* verilator lint_off UNUSEDSIGNAL */
   logic         [               1:0]                map_hold;
+  logic         [               1:0]                map_ready;
+  logic         [               1:0][          4:0] map_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Queue arrivals
@@ -1002,7 +1004,7 @@ module stm_sched
     if (map_fwd_r) map_group = map_fwd_group_r;
   end
 
-  stm_sched_ram #(
+  stm_ram_queued #(
       .DEPTH(QUEUES),
       .WIDTH(GROUP_W),
       .QUEUE_DEPTH(16),
@@ -1017,12 +1019,15 @@ module stm_sched
       .i_wr_en(notice1_valid_r),
       .i_wr_addr(notice1_queue_r[QINDEX_W-1:0]),
       .i_wr_data(notice1_group_r),
+      .o_wr_ready(map_ready[0]),
+      .o_level(map_level[0]),
       .o_hold(map_hold[0])
   );
 
-  stm_sched_ram #(
-      .DEPTH(QUEUES),
-      .WIDTH(GROUP_W)
+  stm_ram_queued #(
+      .DEPTH  (QUEUES),
+      .WIDTH  (GROUP_W),
+      .LEVEL_W(5)
   ) u_map_regroup (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -1033,6 +1038,8 @@ module stm_sched
       .i_wr_en(regroup1_valid_r),
       .i_wr_addr(regroup_queue_r),
       .i_wr_data(regroup_group_r),
+      .o_wr_ready(map_ready[1]),
+      .o_level(map_level[1]),
       .o_hold(map_hold[1])
   );
 
@@ -1373,5 +1380,9 @@ module stm_sched
   offers_after_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_offer_valid || i_notice_valid) |-> init_done_r);
+
+  map_writes_never_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (&map_ready) && (int'(map_level[0]) < 16) && (int'(map_level[1]) < 16));
 
 endmodule

@@ -95,6 +95,9 @@ module stm_sched_level
   localparam int RAM_QCFG = 3;
   localparam int RAMS = 4;
 
+  // Write queue fill, wide enough for every queue depth used here
+  localparam int LEVEL_W = 5;
+
   typedef logic [DEFICIT_W-1:0] deficit_t;
 
   // Activation waiting for its list push
@@ -126,6 +129,16 @@ module stm_sched_level
   logic            [  ARRIVALS-1:0]               arrive_hold;
   logic            [  ARRIVALS-1:0]               count_hold;
   logic            [  ARRIVALS-1:0]               prio_hold;
+  logic            [  ARRIVALS-1:0]               arrive_ready;
+  logic            [  ARRIVALS-1:0]               count_ready;
+  logic            [  ARRIVALS-1:0]               prio_ready;
+  logic            [  ARRIVALS-1:0][ LEVEL_W-1:0] arrive_level;
+  logic            [  ARRIVALS-1:0][ LEVEL_W-1:0] count_level;
+  logic            [  ARRIVALS-1:0][ LEVEL_W-1:0] prio_level;
+  logic            [      RAMS-1:0]               ram_ready;
+  logic            [      RAMS-1:0][ LEVEL_W-1:0] ram_level;
+  logic                                           queues_taken;
+  logic                                           queues_room;
   logic                                           list_init_done;
   logic                                           list_hold;
   logic                                           init_done_r;
@@ -369,7 +382,8 @@ module stm_sched_level
       });
     end
 
-    stm_sched_ram #(
+    stm_ram_queued #(
+        .LEVEL_W(LEVEL_W),
         .DEPTH(NODES),
         .WIDTH(COUNT_W),
         .QUEUE_DEPTH(ARRIVE_QUEUE_DEPTH),
@@ -384,10 +398,13 @@ module stm_sched_level
         .i_wr_en(arrive1_valid_r[path]),
         .i_wr_addr(arrive1_node_r[path][INDEX_W-1:0]),
         .i_wr_data(arrive_new[path]),
+        .o_wr_ready(arrive_ready[path]),
+        .o_level(arrive_level[path]),
         .o_hold(arrive_hold[path])
     );
 
-    stm_sched_ram #(
+    stm_ram_queued #(
+        .LEVEL_W(LEVEL_W),
         .DEPTH(NODES),
         .WIDTH(COUNT_W),
         .QUEUE_DEPTH(ARRIVE_QUEUE_DEPTH),
@@ -402,12 +419,15 @@ module stm_sched_level
         .i_wr_en(arrive1_valid_r[path]),
         .i_wr_addr(arrive1_node_r[path][INDEX_W-1:0]),
         .i_wr_data(arrive_new[path]),
+        .o_wr_ready(count_ready[path]),
+        .o_level(count_level[path]),
         .o_hold(count_hold[path])
     );
 
-    stm_sched_ram #(
-        .DEPTH(NODES),
-        .WIDTH(PRIO_W)
+    stm_ram_queued #(
+        .LEVEL_W(LEVEL_W),
+        .DEPTH  (NODES),
+        .WIDTH  (PRIO_W)
     ) u_prio (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
@@ -418,6 +438,8 @@ module stm_sched_level
         .i_wr_en(i_cfg_write),
         .i_wr_addr(i_cfg_write_node),
         .i_wr_data(i_cfg_write_prio),
+        .o_wr_ready(prio_ready[path]),
+        .o_level(prio_level[path]),
         .o_hold(prio_hold[path])
     );
 
@@ -556,7 +578,8 @@ module stm_sched_level
     refund_new = refund_new + refund1_value_r;
   end
 
-  stm_sched_ram #(
+  stm_ram_queued #(
+      .LEVEL_W(LEVEL_W),
       .DEPTH(NODES),
       .WIDTH(DEFICIT_W),
       .QUEUE_DEPTH(RESULT_QUEUE_DEPTH),
@@ -571,10 +594,13 @@ module stm_sched_level
       .i_wr_en(refund_wr_last_r),
       .i_wr_addr(refund_wr_node_r[INDEX_W-1:0]),
       .i_wr_data(refund_wr_value_r),
+      .o_wr_ready(ram_ready[RAM_REFUND_RESULT]),
+      .o_level(ram_level[RAM_REFUND_RESULT]),
       .o_hold(ram_hold[RAM_REFUND_RESULT])
   );
 
-  stm_sched_ram #(
+  stm_ram_queued #(
+      .LEVEL_W(LEVEL_W),
       .DEPTH(NODES),
       .WIDTH(DEFICIT_W),
       .QUEUE_DEPTH(RESULT_QUEUE_DEPTH),
@@ -589,6 +615,8 @@ module stm_sched_level
       .i_wr_en(refund_wr_last_r),
       .i_wr_addr(refund_wr_node_r[INDEX_W-1:0]),
       .i_wr_data(refund_wr_value_r),
+      .o_wr_ready(ram_ready[RAM_REFUND_PICK]),
+      .o_level(ram_level[RAM_REFUND_PICK]),
       .o_hold(ram_hold[RAM_REFUND_PICK])
   );
 
@@ -692,7 +720,8 @@ module stm_sched_level
       .o_new_act_state(new_act_state)
   );
 
-  stm_sched_ram #(
+  stm_ram_queued #(
+      .LEVEL_W(LEVEL_W),
       .DEPTH(NODES),
       .WIDTH(QSTATE_W),
       .SWEEP_VALUE(QSTATE_W'(QUANTUM_MIN))
@@ -706,11 +735,14 @@ module stm_sched_level
       .i_wr_en(qstate_wr_last_r),
       .i_wr_addr(qstate_wr_node_r[INDEX_W-1:0]),
       .i_wr_data(qstate_wr_value_r),
+      .o_wr_ready(ram_ready[RAM_QSTATE]),
+      .o_level(ram_level[RAM_QSTATE]),
       .o_hold(ram_hold[RAM_QSTATE])
   );
 
   // The config slot reads the settings in the pick's place
-  stm_sched_ram #(
+  stm_ram_queued #(
+      .LEVEL_W(LEVEL_W),
       .DEPTH(NODES),
       .WIDTH(QCFG_W),
       .SWEEP_VALUE(QCFG_W'(QUANTUM_MIN))
@@ -724,6 +756,8 @@ module stm_sched_level
       .i_wr_en(i_cfg_write),
       .i_wr_addr(i_cfg_write_node),
       .i_wr_data({i_cfg_write_prio, i_cfg_write_quantum}),
+      .o_wr_ready(ram_ready[RAM_QCFG]),
+      .o_level(ram_level[RAM_QCFG]),
       .o_hold(ram_hold[RAM_QCFG])
   );
 
@@ -1031,5 +1065,27 @@ module stm_sched_level
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       act1_valid_r |-> listed_r[act1_r.node[INDEX_W-1:0]]);
 `endif
+
+  // Write queues
+  always_comb begin
+    queues_taken = (&ram_ready) && (&arrive_ready) && (&count_ready) && (&prio_ready);
+    queues_room  = 1'b1;
+    for (int ram = 0; ram < RAMS; ram++) begin
+      if (int'(ram_level[ram]) >= ((ram == RAM_QSTATE || ram == RAM_QCFG) ? 8 : 16)) begin
+        queues_room = 1'b0;
+      end
+    end
+    for (int path = 0; path < ARRIVALS; path++) begin
+      if (int'(arrive_level[path]) >= ARRIVE_QUEUE_DEPTH) queues_room = 1'b0;
+      if (int'(count_level[path]) >= ARRIVE_QUEUE_DEPTH) queues_room = 1'b0;
+      if (int'(prio_level[path]) >= 8) queues_room = 1'b0;
+    end
+  end
+
+  writes_never_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queues_taken);
+
+  queues_keep_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queues_room);
 
 endmodule

@@ -43,6 +43,7 @@ module stm_sched_list
   localparam int PICK = 0;
   localparam int ACT = 1;
   localparam int WRITERS = 2;
+  localparam int QUEUE_DEPTH = 8;
 
   // Delayed state write of one writer
   typedef struct packed {
@@ -52,60 +53,66 @@ module stm_sched_list
   } pending_t;
 
   // Write queue levels
-  logic            [     WRITERS-1:0] bank_hold            [WRITERS];
-  logic            [     WRITERS-1:0] link_hold;
-  logic            [     WRITERS-1:0] link_init_done;
-  logic                               hold_r;
+  logic            [     WRITERS-1:0]      bank_hold            [WRITERS];
+  logic            [     WRITERS-1:0]      link_hold;
+  logic            [     WRITERS-1:0]      bank_ready           [WRITERS];
+  logic            [     WRITERS-1:0][3:0] bank_level           [WRITERS];
+  logic            [     WRITERS-1:0]      link_ready;
+  logic                                    queues_taken;
+  logic                                    queues_room;
+  logic            [     WRITERS-1:0][3:0] link_level;
+  logic            [     WRITERS-1:0]      link_init_done;
+  logic                                    hold_r;
 
   // Initialization sweep
-  logic            [     WRITERS-1:0] bank_init_done       [WRITERS];
-  logic                               init_done_r;
+  logic            [     WRITERS-1:0]      bank_init_done       [WRITERS];
+  logic                                    init_done_r;
 
   // Banks and live-value table
-  logic            [LIST_STATE_W-1:0] bank_rd_data         [WRITERS] [WRITERS];
-  logic                               bank_wr_en           [WRITERS];
-  logic            [      LIST_W-1:0] bank_wr_addr         [WRITERS];
-  stm_list_state_t                    bank_wr_data         [WRITERS];
-  logic            [       LISTS-1:0] live_r;
-  logic                               look_live_r;
-  logic                               act_live_r;
-  logic            [      LIST_W-1:0] look_list_r;
+  logic            [LIST_STATE_W-1:0]      bank_rd_data         [WRITERS] [WRITERS];
+  logic                                    bank_wr_en           [WRITERS];
+  logic            [      LIST_W-1:0]      bank_wr_addr         [WRITERS];
+  stm_list_state_t                         bank_wr_data         [WRITERS];
+  logic            [       LISTS-1:0]      live_r;
+  logic                                    look_live_r;
+  logic                                    act_live_r;
+  logic            [      LIST_W-1:0]      look_list_r;
 
   // Links
-  logic            [      NODE_W-1:0] link_rd_data         [WRITERS];
-  logic                               link_push_en         [WRITERS];
-  logic            [      NODE_W-1:0] link_push_addr       [WRITERS];
-  logic            [      NODE_W-1:0] link_push_data       [WRITERS];
-  logic                               link_wr_en_r         [WRITERS];
-  logic            [      NODE_W-1:0] link_wr_addr_r       [WRITERS];
-  logic            [      NODE_W-1:0] link_wr_data_r       [WRITERS];
-  logic                               link_bypass_r;
-  logic            [      NODE_W-1:0] link_bypass_data_r;
-  logic                               link_rd_en;
-  logic            [     INDEX_W-1:0] link_rd_addr;
-  logic            [       NODES-1:0] link_owner_r;
-  logic                               link_owner_sel_r;
-  logic            [      NODE_W-1:0] link_value;
+  logic            [      NODE_W-1:0]      link_rd_data         [WRITERS];
+  logic                                    link_push_en         [WRITERS];
+  logic            [      NODE_W-1:0]      link_push_addr       [WRITERS];
+  logic            [      NODE_W-1:0]      link_push_data       [WRITERS];
+  logic                                    link_wr_en_r         [WRITERS];
+  logic            [      NODE_W-1:0]      link_wr_addr_r       [WRITERS];
+  logic            [      NODE_W-1:0]      link_wr_data_r       [WRITERS];
+  logic                                    link_bypass_r;
+  logic            [      NODE_W-1:0]      link_bypass_data_r;
+  logic                                    link_rd_en;
+  logic            [     INDEX_W-1:0]      link_rd_addr;
+  logic            [       NODES-1:0]      link_owner_r;
+  logic                                    link_owner_sel_r;
+  logic            [      NODE_W-1:0]      link_value;
 
   // Operations of this cycle
-  pending_t                           pick_d1_r;
-  logic                               pick_d1_patch_r;
-  logic            [      LANE_W-1:0] pick_d1_patch_lane_r;
-  pending_t                           pick_d1_view;
-  pending_t                           pick_d2_r;
-  pending_t                           act_d1_r;
-  pending_t                           act_d2_r;
-  stm_list_state_t                    pick_d1_patched;
-  stm_list_state_t                    pick_in;
-  stm_list_state_t                    pick_new;
-  stm_list_state_t                    act_in;
-  stm_list_state_t                    act_new;
-  stm_list_state_t                    look_ram;
-  stm_list_state_t                    act_ram;
-  logic                               merged;
-  logic                               act_alone;
-  logic                               pick_patch;
-  logic            [      LANE_W-1:0] pick_patch_lane;
+  pending_t                                pick_d1_r;
+  logic                                    pick_d1_patch_r;
+  logic            [      LANE_W-1:0]      pick_d1_patch_lane_r;
+  pending_t                                pick_d1_view;
+  pending_t                                pick_d2_r;
+  pending_t                                act_d1_r;
+  pending_t                                act_d2_r;
+  stm_list_state_t                         pick_d1_patched;
+  stm_list_state_t                         pick_in;
+  stm_list_state_t                         pick_new;
+  stm_list_state_t                         act_in;
+  stm_list_state_t                         act_new;
+  stm_list_state_t                         look_ram;
+  stm_list_state_t                         act_ram;
+  logic                                    merged;
+  logic                                    act_alone;
+  logic                                    pick_patch;
+  logic            [      LANE_W-1:0]      pick_patch_lane;
 
   // Push one node behind the list tail
   function automatic void push_node(inout stm_list_state_t state, input logic [NODE_W-1:0] node,
@@ -283,7 +290,7 @@ module stm_sched_list
 
   for (genvar writer = 0; writer < WRITERS; writer++) begin : g_writer
     for (genvar reader = 0; reader < WRITERS; reader++) begin : g_reader
-      stm_sched_ram #(
+      stm_ram_queued #(
           .DEPTH(LISTS),
           .WIDTH(LIST_STATE_W),
           .SWEEP(writer == PICK)
@@ -297,11 +304,13 @@ module stm_sched_list
           .i_wr_en(bank_wr_en[writer]),
           .i_wr_addr(bank_wr_addr[writer]),
           .i_wr_data(bank_wr_data[writer]),
+          .o_wr_ready(bank_ready[writer][reader]),
+          .o_level(bank_level[writer][reader]),
           .o_hold(bank_hold[writer][reader])
       );
     end
 
-    stm_sched_ram #(
+    stm_ram_queued #(
         .DEPTH(NODES),
         .WIDTH(NODE_W),
         .SWEEP(1'b0)
@@ -315,6 +324,8 @@ module stm_sched_list
         .i_wr_en(link_wr_en_r[writer]),
         .i_wr_addr(link_wr_addr_r[writer][INDEX_W-1:0]),
         .i_wr_data(link_wr_data_r[writer]),
+        .o_wr_ready(link_ready[writer]),
+        .o_level(link_level[writer]),
         .o_hold(link_hold[writer])
     );
   end
@@ -404,5 +415,25 @@ module stm_sched_list
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_act_valid |-> int'(i_act_node) < NODES) and
       (i_pick_valid && i_pick_push |-> int'(i_pick_node) < NODES));
+
+  // Write queues
+  always_comb begin
+    queues_taken = 1'b1;
+    queues_room  = 1'b1;
+    for (int writer = 0; writer < WRITERS; writer++) begin
+      if (bank_wr_en[writer] && !(&bank_ready[writer])) queues_taken = 1'b0;
+      if (link_wr_en_r[writer] && !link_ready[writer]) queues_taken = 1'b0;
+      if (int'(link_level[writer]) >= QUEUE_DEPTH) queues_room = 1'b0;
+      for (int reader = 0; reader < WRITERS; reader++) begin
+        if (int'(bank_level[writer][reader]) >= QUEUE_DEPTH) queues_room = 1'b0;
+      end
+    end
+  end
+
+  writes_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queues_taken);
+
+  queues_keep_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queues_room);
 
 endmodule
