@@ -87,8 +87,8 @@ module stm_sched
   // pick finds the queue: four cycles from the notice to the activation push
   localparam int NOTICE_DELAY = 4;
 
-  // Sources of group arrivals that a config write must see
-  localparam int ARRIVING = 2 + NOTICE_DELAY + 2 * GROUP_ARRIVALS;
+  // Group arrivals that a config write must see
+  localparam int ARRIVING = 2 * GROUP_ARRIVALS;
 
   // Picks whose results are outstanding, beyond the 16 that the result latency allows
   localparam int CONTEXT_DEPTH = 32;
@@ -412,21 +412,14 @@ module stm_sched
     notice_delay_group_r <= {notice_delay_group_r[NOTICE_DELAY-2:0], notice_group_r[GINDEX_W-1:0]};
   end
 
-  // Arrivals on their way to a group's count
+  // Arrivals that took the settings of this cycle or earlier on their way to a group's
+  // list. A later arrival takes the settings of a write of this cycle.
   always_comb begin
-    arriving_valid[0] = i_notice_valid;
-    arriving_group[0] = i_notice_group[GINDEX_W-1:0];
-    arriving_valid[1] = notice_valid_r;
-    arriving_group[1] = notice_group_r[GINDEX_W-1:0];
-    for (int stage = 0; stage < NOTICE_DELAY; stage++) begin
-      arriving_valid[2+stage] = notice_delay_valid_r[stage];
-      arriving_group[2+stage] = notice_delay_group_r[stage];
-    end
     for (int path = 0; path < GROUP_ARRIVALS; path++) begin
-      arriving_valid[2+NOTICE_DELAY+path] = group_arrive_valid[path];
-      arriving_group[2+NOTICE_DELAY+path] = group_arrive_node[path][GINDEX_W-1:0];
-      arriving_valid[2+NOTICE_DELAY+GROUP_ARRIVALS+path] = group_arriving_valid[path];
-      arriving_group[2+NOTICE_DELAY+GROUP_ARRIVALS+path] = group_arriving_node[path][GINDEX_W-1:0];
+      arriving_valid[path] = group_arrive_valid[path];
+      arriving_group[path] = group_arrive_node[path][GINDEX_W-1:0];
+      arriving_valid[GROUP_ARRIVALS+path] = group_arriving_valid[path];
+      arriving_group[GROUP_ARRIVALS+path] = group_arriving_node[path][GINDEX_W-1:0];
     end
   end
 
@@ -764,8 +757,7 @@ module stm_sched
 
     cfg_queue_in_flight = queue_listed[cfg_queue] ||
         (notice1_valid_r && notice1_queue_r[QINDEX_W-1:0] == cfg_queue) ||
-        (notice_valid_r && notice_queue_r[QINDEX_W-1:0] == cfg_queue) ||
-        (i_notice_valid && i_notice_queue[QINDEX_W-1:0] == cfg_queue);
+        (notice_valid_r && notice_queue_r[QINDEX_W-1:0] == cfg_queue);
     // Compare each arrival with the written node, which is shallower than marking the
     // arriving groups in a vector
     cfg_group_in_flight = group_listed[cfg_group];
@@ -793,9 +785,7 @@ module stm_sched
     if (notice_valid_r && notice_queue_r[QINDEX_W-1:0] == cfg_queue) begin
       cfg_queue_group = notice_group_r;
     end
-    if (i_notice_valid && i_notice_queue[QINDEX_W-1:0] == cfg_queue) begin
-      cfg_queue_group = i_notice_group;
-    end
+
 
     // Walk the lists that hold children whose class or parent changes
     cfg_queue_walk = cfg_queue_table && cfg_prio != queue_cfg_prio && cfg_queue_in_flight;
