@@ -480,7 +480,7 @@ module stm_sched
 
   assign cfg_busy = stage1_cfg_r || stage2_cfg_r || stage3_cfg_r || stage4_cfg_r;
   assign cfg_inject = cfg_pending_r && init_done_r && !cfg_busy && !group_cfg_hold &&
-      !queue_cfg_hold && !regroup_take && !regroup0_valid_r && !regroup1_valid_r;
+      !queue_cfg_hold && !regroup0_valid_r && !regroup1_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -1170,7 +1170,7 @@ module stm_sched
   // Read the queue's group in a free cycle of the map, then probe the queue's backlog in a
   // look slot that no walk and no config access takes
   assign hook_read = hook_valid_r[0] && !hook_read_r && !hook_group_valid_r && !walk_any &&
-      !regroup_take && !regroup0_valid_r && !stage2_cfg_r && !cfg_inject;
+      !regroup0_valid_r && !stage2_cfg_r && !cfg_inject;
   assign hook_probe = hook_group_valid_r && !hook_probe_sent_r && !stage2_cfg_r &&
       !queue_walk_busy && !queue_walk_start_r;
 
@@ -1333,6 +1333,10 @@ module stm_sched
   notice_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_notice_valid |-> (int'(i_notice_queue) < QUEUES) && (int'(i_notice_group) < GROUPS));
+
+  config_and_regroup_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(cfg_inject && regroup_take) && !(hook_read && regroup_take));
 
   hooks_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
