@@ -381,20 +381,21 @@ unit):
    printf -- '-f rtl/common.f\n-f rtl/sched.f\n' > build/sched.f
    make synth TOP=stm_sched TOP_LIST=build/sched.f SYNTH_UNITS="u_groups u_queues"
 
-============ ========= ============== ======= =========== =======
+============ ========= =============== ======= =========== =======
 Level        Slack     Layout estimate Failing Flip-flops  Macros
-============ ========= ============== ======= =========== =======
-``u_groups`` -601.9 ps +26.8 ps       8,042   25,776      208
-``u_queues`` -350.4 ps +9.6 ps        5,083   28,803      464
-============ ========= ============== ======= =========== =======
+============ ========= =============== ======= =========== =======
+``u_groups`` -360.1 ps met             3,651   25,776      208
+``u_queues`` -293.2 ps met             2,387   28,803      464
+============ ========= =============== ======= =========== =======
 
-The worst paths run from the looked list state, through the head node that it
-names, to the address of the node RAMs read in the same stage (stage 2 or 4),
-and on through the banked RAM wrapper's bank choice. The decision loops
-themselves close in the layout estimate. Runs of earlier states of this design,
-before the RAM wrapper took 16 banks for 256 words or more, gave between
--109.8 ps and -443.4 ps for ``u_groups``, so small changes move the worst
-path by a lot.
+The worst paths run from the list state that a look reads, through the head
+node that it names, to the address of the node RAMs read in the same stage
+(stage 2 or 4), and on through the banked RAM wrapper's bank choice. A head
+that a pick popped one cycle before comes from the link RAM's read data, so
+the path runs from one RAM's read data to another RAM's address. The decision
+loops close in the layout estimate, whose worst path over both levels has
++64.9 ps. Runs of other states of this design gave between -109.8 ps and
+-601.9 ps for ``u_groups``, so small changes move the worst path by a lot.
 
 Limits
 ------
