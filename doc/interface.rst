@@ -356,7 +356,7 @@ pick, each pick is first counted as 9,216 bytes and corrected later. Over any
 window, a child's bytes therefore differ from its proportional share by at
 most one quantum plus 9,216 bytes for each of its picks in flight, and the
 difference does not grow with the window. A pick's length is known at most
-16 cycles after the pick, so a child has at most 16 picks in flight. The
+24 cycles after the pick, so a child has at most 24 picks in flight. The
 quantum is 9,216 bytes or more, so a child at the head of the round always
 has a positive deficit.
 
@@ -452,8 +452,8 @@ Layout switch
 
 A layout switch changes the calendar, the credit limits and the group-to-port
 map together while traffic runs, for example from 4x100G to 1x400G. You write
-the new layout into the shadow tables ``LAYOUT_CALENDAR``, ``LAYOUT_PORT`` and
-``LAYOUT_GROUP`` and then write 1 to bit 0 of entry 0 of the ``LAYOUT`` table.
+the new layout into the shadow tables ``LAYOUT_CAL``, ``LAYOUT_PORT`` and
+``LAYOUT_GRP`` and then write 1 to bit 0 of entry 0 of the ``LAYOUT`` table.
 After ``i_rst_n`` and after every switch, the shadow tables hold the layout in
 force. A write of ``CALENDAR``, ``PORT.limit`` or ``GROUP_SCHED.port`` outside
 a switch also writes the shadow entry, so you only write into the shadow tables
@@ -743,8 +743,8 @@ Accuracy
 For rates of 1 Gb/s and more, a node whose backlog never runs out and whose
 parent and port can carry its rate sends bytes within 1% or one maximum frame
 (9,216 bytes), whichever is larger, of its peak rate times the cycles, over
-any window of 1,000,000 cycles that starts after the node was first parked.
-Before that, a node can send its burst and its debt allowance on top of its
-rate. In shaped mode a child's committed rate is met as long as the committed
+any window of 1,000,000 cycles that starts after the node was first held back
+by its shaper (no longer pickable). Before that, a node can send its burst and
+its debt allowance on top of its rate. In shaped mode a child's committed rate is met as long as the committed
 rates of its parent's children add up to no more than what the parent can
 send.

@@ -15,7 +15,7 @@ root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 cd "$root"
 table=${MUTANTS_TABLE:-dv/mutants/mutants.tsv}
 # Draw from the units named in MUTANT_UNITS, else from every unit
-read -ra units <<<"${MUTANT_UNITS:-order bufmgr sched pacer regs wheel}"
+read -ra units <<<"${MUTANT_UNITS:-order bufmgr sched pacer regs wheel shaper}"
 operators=(invert_condition swap_equality and_to_or off_by_one swap_less stuck_at drop_term swap_plus_minus drop_negation)
 
 # Give shuf a repeatable stream for each draw
