@@ -194,11 +194,14 @@ activation FIFOs are empty, because their classes were chosen under the old
 settings. For each class in turn it looks up the list, reads its count, and
 pops that many nodes through the pick pipeline. Every popped node is pushed
 into its class under its parent of now, which is its new group or port for the
-node that moved. A walk takes at most two cycles per class plus one cycle per
-child. It takes the look slot of its level, so offers in those cycles are not
-taken, and looks of the walked parent are answered not taken until it ends.
-Notices are paused while a walk runs. Only one walk runs at a time, and a
-write that needs a walk while another runs is refused.
+node that moved. The walk takes its level's look slot in every cycle in which
+no pick of another parent wants it, and every second slot when one does, so
+it takes at most two cycles per child plus two per class, and the other
+parents keep at least half of the level's looks. Looks of the walked parent
+are answered not taken until the walk ends. Notices are paused while a walk
+runs. Only one walk runs at a time, and a write that needs a walk while
+another runs is refused. ``o_walk_busy`` tells the buffer manager while a
+walk, a group change or a block keeps a new group change waiting.
 
 Group changes
 -------------
@@ -404,5 +407,6 @@ Limits
   pending or parked, a shaped parent serves every child as red, and
   ``o_port_backlog`` does not yet leave out ports parked by their shaper.
 
-* A walk takes its level's look slot, so offers of other parents lose picks
-  while it runs, and notices are paused for the whole walk.
+* A walk takes every second look slot of its level from the other parents
+  (``sched walk_share``: 0.50 picks per cycle for the other group of the
+  port), and notices are paused for the whole walk.

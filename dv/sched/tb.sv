@@ -70,6 +70,7 @@ module tb;
     logic                 init_done;
     logic                 notice_ready;
     logic                 regroup_ready;
+    logic                 walk_busy;
     logic                 offer_done;
     logic                 offer_taken;
     logic [PORT_W-1:0]    offer_port;
@@ -109,6 +110,7 @@ module tb;
       .i_regroup_queue(regroup_queue),
       .i_regroup_group(regroup_group),
       .o_regroup_ready(small_out.regroup_ready),
+      .o_walk_busy(small_out.walk_busy),
       .i_block_valid(block_valid),
       .i_block_queue(block_queue),
       .i_block_set(block_set),
@@ -153,6 +155,7 @@ module tb;
       .i_regroup_queue(regroup_queue),
       .i_regroup_group(regroup_group),
       .o_regroup_ready(full_out.regroup_ready),
+      .o_walk_busy(full_out.walk_busy),
       .i_block_valid(block_valid),
       .i_block_queue(block_queue),
       .i_block_set(block_set),
@@ -1579,6 +1582,53 @@ module tb;
     wait_notices();
   endtask
 
+  // A walk of one group under full traffic of another group of the same port
+  task automatic test_walk_share();
+    int per_group = queues / groups;
+    int walked[$];
+    int other = per_group;
+    int members_list[];
+    int start;
+    int walk_cycles = 0;
+    int other_picks;
+    int offers_at_start;
+    int limit = 2 * (per_group + 2 * CLASSES) + 32;
+    for (int queue = 0; queue < per_group; queue++) walked.push_back(queue);
+    members_list = new[per_group + 1];
+    foreach (walked[index]) members_list[index] = walked[index];
+    members_list[per_group] = other;
+    set_group(0, int'(ARB_SP), 0);
+    set_group(1, int'(ARB_DWRR), 0);
+    foreach (members_list[index]) notice(members_list[index], 40, LEN_MAX);
+    notice(other, 200, LEN_MAX);
+    wait_notices();
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = 0;
+    offer_percent = 100;
+    step(100);
+
+    // Switch group 0 to DWRR with every queue listed, and count while the walk runs
+    clear_stats();
+    offers_at_start = offers_made;
+    fork
+      set_group(0, int'(ARB_DWRR), 0);
+      begin
+        while (dut.walk_busy !== 1'b1) step();
+        start = cycle;
+        other_picks = picks_of[other];
+        while (dut.walk_busy === 1'b1) step();
+        walk_cycles = cycle - start;
+        other_picks = picks_of[other] - other_picks;
+      end
+    join
+    $display("MEASURE walk_share walk of %0d queues took %0d cycles, the other group made %0d picks meanwhile (%.2f per cycle)",
+             per_group, walk_cycles, other_picks, real'(other_picks) / real'(walk_cycles));
+    if (walk_cycles > limit) fail($sformatf("walk took %0d cycles, bound %0d", walk_cycles, limit));
+    if (other_picks == 0) fail("the other group made no pick during the walk");
+    offer_mode = OFFER_OFF;
+    drain("walk share");
+  endtask
+
   // Quanta of 9,216 with 9,000-byte and 100-byte frames share bytes equally
   task automatic test_row16(input int rounds);
     int members_list[] = '{0, 1};
@@ -1861,6 +1911,7 @@ module tb;
       "sp_to_dwrr": test_sp_to_dwrr(12000);
       "switch": test_switch(4);
       "block": test_block(6);
+      "walk_share": test_walk_share();
       "regroup": test_regroup(full ? 40 : 100);
       "port_sp": test_port_mode(ARB_SP, 4000);
       "port_dwrr": test_port_mode(ARB_DWRR, 12000);

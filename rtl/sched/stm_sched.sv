@@ -21,6 +21,7 @@ module stm_sched
     input  logic         [QUEUE_W-1:0] i_regroup_queue,
     input  logic         [GROUP_W-1:0] i_regroup_group,
     output logic                       o_regroup_ready,
+    output logic                       o_walk_busy,
     // Error monitor: block or release a queue, and lower its backlog without a pick
     input  logic                       i_block_valid,
     input  logic         [QUEUE_W-1:0] i_block_queue,
@@ -1104,6 +1105,15 @@ module stm_sched
 
   always_ff @(posedge i_clk) begin
     if (queue_walk_moved) move_count_r <= queue_walk_backlog - regroup_post_r;
+  end
+
+  // Tell the buffer manager while a group change would wait for a walk or a block
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_walk_busy <= 1'b0;
+    end else begin
+      o_walk_busy <= walk_any || (hook_valid_r != '0) || hook_move_valid_r;
+    end
   end
 
   // Pause notices while a count queue fills or a walk runs

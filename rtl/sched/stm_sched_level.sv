@@ -931,6 +931,7 @@ module stm_sched_level
       .o_parent(walk_parent),
       .i_quiet(walk_quiet),
       .i_slot_taken(i_cfg_look),
+      .i_slot_wanted(i_look_valid && !look_blocked),
       .o_look(walk_look),
       .o_look_list(walk_look_list),
       .i_count_valid(head_walk_r),

@@ -17,6 +17,7 @@ module stm_sched_walk
     // Arrivals and their activations have drained, and the look slot is free
     input  logic                    i_quiet,
     input  logic                    i_slot_taken,
+    input  logic                    i_slot_wanted,
     // Looks issued into the pick pipeline, and what they found
     output logic                    o_look,
     output logic [      LIST_W-1:0] o_look_list,
@@ -78,7 +79,9 @@ module stm_sched_walk
   assign o_parent = parent_r;
 
   // Look only while the re-push FIFO has room for every look in flight
-  assign room = (int'(push_count) + int'(flight_r) + 1 < DEPTH) && !i_slot_taken;
+  // Leave every second look slot to a pick of another parent that wants it, so both go on
+  assign room = (int'(push_count) + int'(flight_r) + 1 < DEPTH) && !i_slot_taken &&
+      !(i_slot_wanted && look_d1_r);
   assign last_class = (class_r == CLASS_W'(CLASSES - 1));
 
   always_comb begin

@@ -102,6 +102,10 @@ module stm_top
   logic [QUEUE_W-1:0] regroup_queue;
   logic [GROUP_W-1:0] regroup_group;
   logic               regroup_ready;
+  // The buffer manager does not yet refuse group changes while a walk runs
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               walk_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Pick path
   logic               offer_valid;
@@ -227,6 +231,7 @@ module stm_top
       .i_regroup_queue(regroup_queue),
       .i_regroup_group(regroup_group),
       .o_regroup_ready(regroup_ready),
+      .o_walk_busy(walk_busy),
       // No error monitor blocks queues yet
       .i_block_valid(1'b0),
       .i_block_queue('0),
