@@ -320,8 +320,10 @@ Arrival counts, notice map       Notices (``o_notice_ready`` falls)
 ``o_notice_ready`` is registered. After it falls, up to ``NOTICE_SKID`` = 8
 more notices arrive, and the arrival queues hold 16 entries, so 4 queued
 entries, one cycle of the ready register and 8 notices fit. Results cannot be
-paused. They follow the picks, at most 16 of which are outstanding, and their
-refund queues hold 16 entries. Group returns and moves follow picks and group
+paused. They follow the picks, up to 24 of which are outstanding (16 in the
+buffer manager's pick buffer and 8 in its pipeline), and their refund queues
+hold 16 entries, so a refund queue overflows only if its RAM refuses more than
+12 of the results that follow a pause (``queues_keep_room`` checks this). Group returns and moves follow picks and group
 changes, so they stop with the picks. The regroup bank of the map takes one
 write per group change, and group changes wait for the end of each walk.
 
