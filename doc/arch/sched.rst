@@ -54,8 +54,9 @@ a live bit per node for the same reason. A popped lane's new head arrives from
 the link read one cycle after the pop, so each state is written one cycle late
 and readers take the two newest writes of each writer from pipeline registers.
 
-The activation port is fed from FIFOs in this order: pushes of a walk, then
-the activation FIFO of each arrival path in turn.
+The activation port is fed through a staging register, so that its list read
+starts from a register, from FIFOs in this order: pushes of a walk, relists of
+released queues, then the activation FIFO of each arrival path in turn.
 
 Pick pipeline
 -------------
