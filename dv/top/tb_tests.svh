@@ -836,6 +836,10 @@
     end
   endtask
 
+  // Equal group quanta: one quantum plus 9,216 bytes per pick in flight
+  localparam int GROUP_SHARE_FRAMES = 300;
+  localparam longint GROUP_SHARE_BOUND = 9216 + 24 * 9216;
+
   task automatic test_sched_share();
     int flow = 200;
     int port = 3;
@@ -894,28 +898,32 @@
     check_dwrr_window(dwrr_queues, quanta);
     note($sformatf("first DWRR turns (queue x frames): %s", run_lengths(deq_log_queue, 12)));
 
-    // Groups of one port take turns
-    note("group round robin");
+    // Groups of one port share it by DWRR over equal group quanta
+    note("group share");
     set_port_limit(port, 0);
-    load_script(flow, rr_queues, 20, 256);
+    load_script(flow, rr_queues, GROUP_SHARE_FRAMES, 1024);
     deq_log_queue.delete();
+    deq_log_len.delete();
     log_deq = 1'b1;
     set_port_limit(port, 32);
-    `WAIT_FOR(buf_model.queued == 0, 5000, "round-robin queues to empty")
+    `WAIT_FOR(buf_model.queued == 0, 200000, "group share queues to empty")
     log_deq = 1'b0;
     begin
+      longint ahead = 0;
+      longint worst = 0;
       int left[int];
-      left[48] = 20;
-      left[304] = 20;
+      left[48] = GROUP_SHARE_FRAMES;
+      left[304] = GROUP_SHARE_FRAMES;
       foreach (deq_log_queue[index]) begin
         int queue = deq_log_queue[index];
-        int other = (queue == 48) ? 304 : 48;
-        if (index > 0 && deq_log_queue[index-1] == queue && left[other] > 0) begin
-          fail($sformatf("group of queue %0d picked twice in a row while the other group had backlog", queue));
-          break;
-        end
+        if (left[48] == 0 || left[304] == 0) break;
+        ahead += (queue == 48) ? deq_log_len[index] : -deq_log_len[index];
+        if ((ahead < 0 ? -ahead : ahead) > worst) worst = (ahead < 0 ? -ahead : ahead);
         left[queue]--;
       end
+      measure("group_share_worst_lead_bytes", real'(worst));
+      if (worst > GROUP_SHARE_BOUND)
+        fail($sformatf("one group led the other by %0d bytes, more than %0d", worst, GROUP_SHARE_BOUND));
     end
     drain("scheduling");
     check_counters();
