@@ -94,9 +94,12 @@ severity, the fix and the test or run that covers it. Test names refer to
      - Major
      - The mode belongs to each ticket. A mode write records the boundary,
        completions are routed by it, and a further write is refused until
-       the ordered tickets before the previous boundary are released.
+       the ordered tickets before the previous boundary are released. The
+       request for ticket ``B + 2048`` waits while ordered tickets before
+       ``B`` are outstanding, so every ticket is judged in its own mode.
      - ``order mode``, ``order full_mode``, ``order mode_twice``,
-       ``order old_unordered``, ``top mode_switch``
+       ``order old_unordered``, ``order boundary_stall``,
+       ``top mode_switch``
    * - 10
      - A group in strict priority is switched to DWRR. The priority-7 child
        stays in class list 7 while class 0 has backlog and starves.
@@ -128,12 +131,11 @@ severity, the fix and the test or run that covers it. Test names refer to
        released in place of the new one.
      - Major
      - Timed-out ticket numbers are remembered per flow for the engine
-       lifetime, and a request that would reissue one is held. The table
-       has 16 ranges. When it is full the oldest range is dropped early and
-       counted, so the hazard remains for the tickets of a dropped range.
+       lifetime, and a request that would reissue one waits. The table has
+       16 ranges, and a timeout waits for a free range rather than drop one.
      - ``order_timeout hold_expiry``, ``order_timeout hold_late``,
-       ``order_timeout late_twice``, ``order_timeout full_hold_table``,
-       ``top timeout_logs``
+       ``order_timeout late_twice``, ``order_timeout hold_table``,
+       ``order_timeout full_hold_table``, ``top timeout_logs``
    * - 14
      - A soft reset restarts the pacer's sent counts and each flow's tickets.
        The egress still reports its old consumed count, so the port never

@@ -105,10 +105,10 @@ Ticket requests
 ---------------
 
 The parser asks for one ticket per packet. A request transfers ``i_tkt_flow``.
-Exactly ``TICKET_LATENCY`` = 3 cycles after the cycle of the transfer,
-``o_tkt_rsp_valid`` is high for one cycle with the same flow and its ticket.
-Responses come in request order and have no backpressure. One request can
-transfer every cycle.
+``TICKET_LATENCY`` = 3 cycles after the cycle of the transfer,
+``o_tkt_rsp_valid`` is high for one cycle with the same flow and its ticket,
+unless the request waits (see below). Responses come in request order and
+have no backpressure. One request can transfer every cycle.
 
 Each flow has a 12-bit next-ticket counter. It is 0 after ``i_rst_n`` and
 increases by one, modulo 4,096, for every request of the flow, whatever the
@@ -116,11 +116,23 @@ flow's mode. Requests of one flow in consecutive cycles get consecutive
 tickets.
 
 A ticket of an ordered flow reserves a reorder-buffer (ROB) entry when it is
-issued. ``o_tkt_ready`` is low during initialization and while fewer than four
-ROB entries are free and unclaimed by requests still in the issue pipeline. It
-depends on ``i_tkt_valid`` and ``i_tkt_flow`` only for that hold. At most ``ROB_ENTRIES``
-ordered tickets are outstanding at any time. A request may also be held
-while its flow would reissue a timed-out ticket number (see Timeout).
+issued. ``o_tkt_ready`` is low during initialization, while fewer than four
+ROB entries are free and unclaimed by requests still in the issue pipeline,
+and while a request waits. It depends on internal state only, never on
+``i_tkt_valid`` or ``i_tkt_flow``. At most ``ROB_ENTRIES`` ordered tickets are
+outstanding at any time.
+
+A request waits when its flow would be issued a ticket number that the block
+still remembers as timed out (see Timeout), or a ticket 2,048 or more past a
+boundary that is still in force (see Release mode and the boundary). The
+request is transferred as usual and waits inside the block. The request
+transferred in the next cycle, if any, waits behind it. ``o_tkt_ready`` is
+low from the cycle after the first transfer until the cycle before the last
+waiting request is issued, and no request is transferred meanwhile. The
+response of a waiting request comes 2 cycles after its issue, so later than
+``TICKET_LATENCY``, and the responses stay in request order. A waiting
+request is issued once its reason has gone, and the ticket it gets is the
+same number it would have got at once.
 
 Completions
 -----------
@@ -144,14 +156,22 @@ A ticket ``t`` belongs to the new mode if ``(t - B) mod 4096 < 2048`` and to
 the old mode otherwise.
 
 The boundary stays in force for 2,048 tickets. When the flow issues ticket
-``B + 2048`` or any later ticket while no ordered ticket before ``B`` is
-outstanding, the boundary is retired, and from then on every ticket of the
-flow belongs to the current mode. While ordered tickets before ``B`` are still
-outstanding the boundary is kept, so tickets 2,048 or more past it are issued
-and handled in the old mode until the timeout has skipped the stuck tickets. Engines must
-therefore return every completion, duplicates included, before its flow has
-issued 2,048 further tickets. A completion that comes later can be handled in
-the wrong mode.
+``B + 2048`` while no ordered ticket before ``B`` is outstanding, the boundary
+is retired, and from then on every ticket of the flow belongs to the current
+mode. While ordered tickets before ``B`` are still outstanding, the request
+for ticket ``B + 2048`` waits until they have been released (completed or
+skipped by the timeout), and then retires the boundary. No ticket is ever
+issued 2,048 or more past a boundary in force, so the mode of every ticket
+follows from its number alone.
+
+An engine must return every completion of a ticket ``t``, duplicates
+included, before its flow is issued ticket ``t + 2048``. This is the one rule
+that keeps an unordered ticket's completion in its own mode: the flow may
+switch modes and retire the new boundary within those 2,048 tickets, and a
+later completion is then judged in the new mode. An ordered ticket's
+completion is in no such danger, because a late one is judged against the
+flow's ordered tickets (late or out of window) or against the remembered
+timed-out tickets.
 
 A flow that becomes ordered starts serving at ``B``. Tickets issued before the
 write and outstanding in the old unordered mode are handled as unordered
@@ -221,11 +241,13 @@ An ordered ticket that is not completed in time is skipped, so a lost
 completion or a dead engine never holds its flow for long. ``TIMEOUT`` is in
 cycles, and 0 disables the timeout. The block counts age in ticks of
 ``TIMEOUT / 16`` cycles (rounded down, at least one cycle). A ticket has
-expired once 17 ticks have passed since its issue, the cycle of its request
-transfer. With ``TIMEOUT`` a multiple of 16 it therefore expires between
+expired once 17 ticks have passed since its issue, which is the cycle of its
+request transfer, or for a request that waited, 3 cycles before its response.
+With ``TIMEOUT`` a multiple of 16 it therefore expires between
 ``TIMEOUT`` and 17/16 of ``TIMEOUT`` cycles after issue. An expired head is
 skipped within 8 cycles, and expired heads of different flows are skipped at
-a rate of at least one every 4 cycles.
+a rate of at least one every 4 cycles, as long as the table of remembered
+tickets has room (see below).
 
 An expired ticket that is incomplete is skipped once it is the flow's
 now-serving ticket. It is released as a skip exactly as an engine skip would
@@ -251,11 +273,9 @@ completion of a timed-out ticket must never be taken for the reissued one.
 The block therefore remembers each flow's timed-out tickets for at least
 ``ENGINE_LIFETIME`` cycles after the timeout and at most 17/16 of it after the
 last timeout of the same range (see below). While it remembers ticket ``t`` of
-flow ``f``, a request of flow ``f`` that would be issued ``t`` is held with
-``o_tkt_ready`` low. This hold is the
-one case in which ``o_tkt_ready`` depends on ``i_tkt_flow``. An engine must
-complete or abandon every ticket within ``ENGINE_LIFETIME`` cycles of its
-timeout.
+flow ``f``, a request of flow ``f`` that would be issued ``t`` waits (see
+Ticket requests). An engine must complete or abandon every ticket within
+``ENGINE_LIFETIME`` cycles of its timeout.
 
 The timed-out tickets are remembered in a table of ranges. A range holds
 one flow and the tickets from its first to its last timed-out ticket, and every
@@ -263,18 +283,19 @@ ticket in it is held, including those between that were completed in time. A
 timed-out ticket joins a range of its flow when it lies 1 to 16 tickets past
 the range's last ticket and less than 1,024 past its first. Otherwise it takes
 a free range. The lifetime is counted in ticks of ``ENGINE_LIFETIME / 16``
-cycles (rounded down, at least one cycle), and a range is dropped 17 ticks
-after the last ticket joined it. A late completion of any ticket of a range is
+cycles (rounded down, at least one cycle), and a range ends 17 ticks after
+the last ticket joined it. A late completion of any ticket of a range is
 counted late. A late completion does not end the hold, because an engine may
 send a duplicate of it, so a range always lasts its full lifetime. With
 ``ENGINE_LIFETIME`` = 0 nothing is remembered.
 
-The timeout never waits for the table. When a timed-out ticket needs a range
-and none is free, the range with the least lifetime left is dropped early and
-counted in ``HOLD_DROPPED``. A late completion of a ticket of a dropped range
-can then be taken for a reissued ticket, if its flow has issued 4,096 tickets
-since. The size of the table is given in the unit's design notes and in the
-register guide.
+No range is ever dropped early. A timeout is taken only while the free
+ranges exceed, by two, the timeouts already taken and not yet recorded. Each
+of those may need a range of its own. Otherwise the expired head waits until
+a range ends, and so does its flow. When more flows time out within one
+``ENGINE_LIFETIME`` than the table has ranges, their timeouts are therefore
+spread over several lifetimes, and the ROB can fill meanwhile. The size of
+the table is given in the unit's design notes and in the register guide.
 
 Admission and queues
 --------------------
@@ -439,7 +460,6 @@ Offset Name                    Type Reset      Description
 0x0064 ``TIMEOUT_LOG_LOST``    RO   0          Timeout log entries lost
 0x0068 ``LATE_LOG``            RO   0          Read removes: [31] valid, [27:16] flow, [11:0] ticket
 0x006C ``LATE_LOG_LOST``       RO   0          Late log entries lost
-0x0070 ``HOLD_DROPPED``        RO   0          Ranges of timed-out tickets dropped early
 0x0040 ``TBL_ID``              RW   0          [7:0] table
 0x0044 ``TBL_INDEX``           RW   0          [15:0] table index
 0x0048 ``TBL_DATA0``           RW   0          Table word bits [31:0]

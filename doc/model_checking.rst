@@ -123,8 +123,8 @@ What the models leave out
   any order. A mode write against a timed-out ticket and its hold is covered
   only by ``ticket`` with one engine.
 * The hold is one range per flow, which every timed-out ticket joins. The
-  rules for joining a range, the table size and the early drop of a range
-  (``HOLD_DROPPED``) are left out.
+  rules for joining a range, the table size and the wait of a timeout for a
+  free range are left out.
 * In the ticket model a request of ticket ``B + 4`` waits while ordered
   tickets before the boundary are outstanding (decision 3). With 3-bit
   tickets the flow would otherwise come round to its own outstanding tickets.

@@ -39,7 +39,6 @@ Offset       Name                    Type Reset        Fields
 0x0064       ``TIMEOUT_LOG_LOST``    RO   0            Timeout reports that found the log full
 0x0068       ``LATE_LOG``            RO   0            [31] valid, [27:16] flow, [11:0] ticket
 0x006C       ``LATE_LOG_LOST``       RO   0            Late reports that found the log full
-0x0070       ``HOLD_DROPPED``        RO   0            Ranges of timed-out tickets dropped early
 ============ ======================= ==== ============ ================================================
 
 Unlisted bits read 0 and are ignored on write.
@@ -55,10 +54,9 @@ drain a log by reading until bit 31 is clear. A report that finds its log
 full is dropped and counted in the log's ``_LOST`` register.
 
 Timed-out ticket numbers are held back from reissue in a table of 16 ranges.
-When a timed-out ticket needs a range and all 16 are taken, the range with the
-least lifetime left is dropped early and counted in ``HOLD_DROPPED``, which
-wraps at 32 bits like the counters. A count above 0 tells you that a late
-completion may have been taken for a reissued ticket.
+No range is dropped early. When the table is nearly full, further timeouts
+wait until a range ends, so with more than about 14 flows timing out within
+one ``ENGINE_LIFETIME`` you will see timeouts later than ``TIMEOUT``.
 
 Counters
 --------

@@ -66,22 +66,28 @@ report from ``TIMEOUT`` to 17/16 of ``TIMEOUT`` plus 8 cycles after the issue
 passes.
 
 ``ref_order_timeout`` wraps ``ref_order`` with the timeout, the two logs and
-the hold table of timed-out ranges. The table is modelled with 16 ranges, the
-join rule and the early drop of the range with the least lifetime left. A
-range counts as held until ``ENGINE_LIFETIME`` after its last join and as
+the hold table of timed-out ranges. The table is modelled with 16 ranges and
+the join rule. A timeout recorded while the model holds 16 ranges shows that
+the oldest one has ended in the unit, and the test fails if that range is
+still surely held. A range counts as held until ``ENGINE_LIFETIME`` after its last join and as
 ended 17 ticks after it, each with 8 cycles of slack, and a reissue of a held
 number ends it in the model. A late completion leaves its range as it is. While
 a range of a flow may be ending, the bench takes the ``pending`` bit and the
-outcome of a mode write from the unit. Ranges joined within one tick of each other have
-the same age in ticks, so an early drop may take any of them. The model marks
-such ranges, and once a later event touches one it checks ``hold_dropped``
-only against ``CNT_TIMEOUTS`` as an upper bound and prints why.
+outcome of a mode write from the unit.
+
+A request that the model may hold, and every request behind it, is issued in
+the model only at its response, and the test fails if the model surely holds
+the ticket two cycles before that response. The benches record the cycles in
+which ``o_tkt_ready`` is high and fail if it was high between a waiting
+request's normal response time and two cycles before its response.
 
 The timeout bench checks the skip latency every cycle. A head that has been
 expired for more than 8 cycles, plus one cycle for its report, must see a
-timeout report at least every 4 cycles until it is skipped. A request that is
-held while the model remembers nothing for its flow fails the test when at
-least four ROB entries are free beyond the departures of the last 16 cycles.
+timeout report at least every 4 cycles until it is skipped. While the model's
+ranges and the expired heads together could leave fewer than two free ranges
+in the unit, the deadline moves with the cycle, because the unit may hold its
+timeouts back. Ready low while no request waits fails the test when at least
+four ROB entries are free beyond the departures of the last 16 cycles.
 
 The order scoreboard knows now-serving only as far as the released
 descriptors show it. A stray completion is therefore sent only where its
@@ -177,9 +183,9 @@ hold_late          ``order_timeout``: late completions at once, 2,000  Timeout (
                    least ``ENGINE_LIFETIME`` after the timeout
 logs               ``order_timeout``: ``TIMEOUT_LOG`` and ``LATE_LOG`` Timeout, Registers, Interrupts
                    with 20 events each, 16 entries in order, the
-                   ``_LOST`` counts, ``IRQ_STATUS.TIMEOUT``, and
-                   ``HOLD_DROPPED`` after one range more than the
-                   table holds
+                   ``_LOST`` counts, ``IRQ_STATUS.TIMEOUT``, and a
+                   timeout that waits for a range after one range more
+                   than the table holds
 engines            ``order_timeout``: engines that lose completions,   Timeout
                    deliver some after their timeout and one that dies
 lost_random        ``order_timeout``: random traffic with lost, late   Timeout, Ordered completions
@@ -188,12 +194,18 @@ lost_random        ``order_timeout``: random traffic with lost, late   Timeout, 
 dead_flow          ``order_timeout`` at full size: a dead engine's     Timeout, design review row 2
                    flow takes three requests in four, ticket ready
                    stays high and the flow loses one entry per request
-hold_table         ``order_timeout`` at full size: 24 flows lose       Timeout (hold of timed-out tickets)
-                   completions in three rounds against 16 ranges. The
-                   timeouts keep their latency, the oldest ranges are
-                   dropped and counted in ``hold_dropped``, a dropped
-                   flow reissues at once, and a kept flow stays held
-                   after its late completion until the range ends
+hold_table         ``order_timeout``, 16 flows at reduced size and 64   Timeout (hold of timed-out tickets),
+                   at full size lose ticket 0 within one lifetime.     Ticket requests
+                   The timeouts wait for ranges, each flow runs to
+                   the wrap and asks for ticket 0 again, its late
+                   completion three quarters of a lifetime after its
+                   timeout is late, and every reissued ticket
+                   releases its own descriptor
+boundary_stall     A flow switched to unordered with ordered tickets   Release mode and the boundary,
+                   0 and 3 stuck issues up to ``B + 2047``, the next   Ticket requests
+                   request and one of another flow wait with ready
+                   low, the stuck completions are released in
+                   order, and the waiting requests then issue
 mode_twice         Counterexample 1: further writes refused while the  Release mode and the boundary
                    first boundary is in force, in both directions, and
                    four held completions of the first mode admitted as
@@ -506,7 +518,8 @@ timeout_logs     ``TIMEOUT`` = 2,048 and ``ENGINE_LIFETIME`` =    Timeout, Regis
                  its own, and 16 flows lose one ticket each,
                  200 cycles apart. ``CNT_TIMEOUTS``, both logs
                  in order and emptied by reads, 8 timeout and 4
-                 late entries lost, ``HOLD_DROPPED`` = 2,
+                 late entries lost, the last timeouts waiting for
+                 a range,
                  ``IRQ_STATUS.TIMEOUT`` with and without its
                  enable, ``o_irq``, and 16 background flows
                  delivered in order and exactly once
@@ -527,9 +540,11 @@ when a later ticket of its flow is released, which fails the test if the
 ticket cannot have expired yet, or once 17 ticks and 8 cycles have passed since
 its issue. The losses of different flows lie more than one tick plus 8 cycles
 apart, so both give the order in which the block logs them. The hold table is
-modelled with 144 cycles of slack around each join for the same reason. The
-two ranges that are dropped early are each more than one lifetime tick older
-than every other range, so ``HOLD_DROPPED`` is exact.
+modelled with 144 cycles of slack around each join for the same reason. A
+lost head is not skipped in the model while the model's ranges and expired
+lost heads could leave fewer than two free ranges in the block, and the
+timeouts that waited for a range are logged in an order that the
+specification leaves free, so that log is compared as a set.
 
 Planned tests
 ~~~~~~~~~~~~~

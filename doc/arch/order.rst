@@ -19,7 +19,8 @@ Module             Contents
 ``stm_order_wbuf`` Small write queue in front of a RAM write port, with a
                    lookup of the newest queued write to an address
 ``stm_order_tick`` Age tick of ``interval / 16`` cycles, at least one cycle
-``stm_order_hold`` Table of timed-out ticket ranges and the request hold
+``stm_order_hold`` Table of timed-out ticket ranges, the request hold and
+                   the room check for timeouts
 ================== ==========================================================
 
 ``stm_order_pkg`` holds the per-flow record types and the two window
@@ -42,7 +43,8 @@ Stage     Path                  Work
 ========= ===================== ==============================================
 I0        Ticket issue          Accept the request (or a FLOW table slot),
                                 read the issue RAM
-I1        Ticket issue          Forward from the write queue, take the next
+I1        Ticket issue          Forward from the write queue, park a request
+                                that must wait, take the next
                                 ticket, decide the ticket's mode, take the
                                 offered free entry, queue the record write
 I2        Ticket issue          Allocate the entry and link it behind the
@@ -88,6 +90,7 @@ Descriptor RAM      ``ROB_ENTRIES`` x 72         Descriptor with SECDED (64 + 8)
 Entry flip-flops    ``ROB_ENTRIES`` x 55         valid, complete, head, skip, timed out,
                                                  link valid, link (10), flow (12),
                                                  ticket (12), ready-list link (10), age (5)
+Wait buffer         2 x 12                       Flows of the parked requests
 Hold table          16 x 54                      valid, flow (12), first (12), last (12),
                                                  next ticket (12), age (5)
 =================== ============================ =========================================
@@ -127,22 +130,40 @@ unordered), and the new entry starts as the flow's head.
 
 ``o_tkt_ready`` is low while fewer than four entries are free after the
 claims of requests in I1 and I2, while the issue or mode write queue could
-overflow, and in the one cycle a FLOW table access takes the I0 slot. Apart
-from the hold of timed-out tickets (see Timeout) it depends only on internal
-state.
+overflow, in the one cycle a FLOW table access takes the I0 slot, and while
+the wait buffer holds a request. All of these are registers, so the ready
+depends on no input.
+
+Waiting requests
+~~~~~~~~~~~~~~~~
+
+A request in I1 must wait when the hold table covers its ticket (see Hold of
+timed-out tickets), or when its flow's boundary is in force, the ticket is
+2,048 or more past it and an old ordered ticket is still outstanding (see
+Boundary retirement). The request is then not issued. It is parked in the
+two-entry wait buffer, and so is the request taken in I0 in the same cycle,
+which is squashed on its way to I1. The buffer keeps request order. While it
+is not empty, the port takes no request, and its oldest entry is retried
+through I0 whenever no retry is in I1, so a retry takes every other I0 slot.
+A retry that must still wait stays in the buffer, and one that passes leaves
+it. A FLOW table access takes the I0 slot ahead of a retry.
+
+A ticket that waits is issued with the same number later, so the hold
+table's copy of the flow's next ticket and the issue record follow only
+issued tickets. The ticket's age starts at its retry, and its response comes
+two cycles after it leaves I1.
 
 Boundary retirement
 ~~~~~~~~~~~~~~~~~~~
 
-A ticket at ``B + 2048`` or beyond, issued while the flow's ``switched`` bit
-is set, retires the boundary unless old ordered tickets are outstanding.
-That is the case when the flow is unordered and its last entry is still valid,
-belongs to the flow and holds a ticket in the half window before ``B``. Such
-an entry is an
-ordered ticket before the boundary, or one issued in the old mode after
-``B + 2048`` while the boundary was kept, which counts as before ``B``
-because tickets are compared modulo 4,096. The retiring ticket itself
-already takes the current mode. The issue record is written back with
+A ticket at ``B + 2048``, issued while the flow's ``switched`` bit is set,
+retires the boundary unless old ordered tickets are outstanding. That is the
+case when the flow is unordered and its last entry is still valid, belongs to
+the flow and holds a ticket in the half window before ``B``. Such an entry is
+an ordered ticket before the boundary. The request then waits (see Waiting
+requests) until that entry has been released, so no ticket is ever issued in
+the old mode 2,048 or more past ``B``. The retiring ticket itself already
+takes the current mode. The issue record is written back with
 ``switched`` cleared, and in I2 the cleared record is pushed into the mode
 write queue, where the completion path finds it (C1 looks up the queue and the
 last write that reached the RAM ahead of the RAM word). A completion of the
@@ -156,8 +177,7 @@ distance 0 from its new boundary.
 
 A new ordered entry is linked behind the flow's last entry whenever that entry
 is still valid and belongs to the flow. The last entry always holds the flow's
-newest ordered ticket, so a ticket issued in the old mode past ``B + 2048``
-waits behind the stuck tickets before ``B``.
+newest ordered ticket.
 
 Completions
 ~~~~~~~~~~~
@@ -274,8 +294,8 @@ Completion of a held ticket of an unordered   The hold lookup in C1 sends it to 
 flow                                          where it is late.
 Mode write while a timeout of its flow is     The hold table counts the range being
 recorded                                      recorded, and the write is refused.
-Request while the same flow is in I1          The hold compares the next-ticket copy plus
-                                              one.
+Request of the same flow behind a waiting     It is parked behind the waiting one and
+request                                       retried after it, so both keep their order.
 RAM write refused                             Issue and descriptor writes wait in small
                                               queues that gate the readies. Now-serving and
                                               mode writes are made only when the port is
@@ -370,49 +390,40 @@ reported timeout is recorded in the cycle after its report:
 * It extends a range of its flow when it is 1 to 16 tickets past the range's
   last ticket and less than 1,024 past its first. The age restarts.
 * Otherwise it takes the lowest free range.
-* With no free range, it takes the range with the least lifetime left (the
-  highest age, the lowest range among equals), which is dropped early and
-  counted in ``hold_dropped``.
 * With ``ENGINE_LIFETIME`` = 0 it is not recorded.
 
-The range to drop is found without comparing ages. A 16 x 16 matrix of
-flip-flops records, for every pair of ranges, which one joined last, and the
-range that joined before all others has the highest age. Ticks age every range
-alike, so this order never changes between records. A full table has recorded
-into every range since reset, so the matrix is complete whenever it is used
-and it is not reset. A drop in the cycle in which that range would age out
-anyway is not counted.
+A free range is always there, because the ROB marks a timeout only while the
+table allows it. The table counts the marks that are not yet reported
+(``pending``), up by the marks of each cycle (two at most, the picker's and the
+successor's) and down by each report. It allows marks while the free ranges
+are at least ``pending + 2``, registered at every edge from the next state of
+both. Every mark therefore finds a range when it is recorded, even if none of
+them merges. A mark that is not allowed leaves the head incomplete, and the
+picker finds it again once a range has ended. A dead flow whose timeouts all
+merge into one range is throttled the same way while the table is nearly
+full, because a mark does not know yet whether it will merge.
 
-A range is dropped at its 17th tick after the last ticket joined it. A late
+A range ends at its 17th tick after the last ticket joined it. A late
 completion leaves the range as it is, because an engine may still send a
 second copy of it. The completion path looks up {flow, ticket} in every range
 in C1 and registers the result for C2. A mode write in I1 compares its flow
 with every range, and with the timeout being recorded in that cycle, to find
 whether the flow is held.
 
-The next-ticket copy follows every ticket of the flow in I1. A request in I0
-is held when a range of its flow covers the copy, or the copy plus one when
-I1 holds a ticket of the same flow. Both range compares are made a cycle
-ahead, from the state each range will have after the edge. That state depends
-on whether a timeout is recorded into the range, and the record choice comes
-too late to select before the edge. The compares are therefore made for the
-range kept, extended and started, all six results are registered with the
-choice, and the choice selects among them after the edge. The request then
-needs one 12-bit flow compare per range, a registered select and an OR. This is the
-only path from an input to ``o_tkt_ready``, and it sets the size of the
-table. With 16 ranges the flow compare and the OR over the ranges fit in the
-time left between the input and output delays of the ports. With 32 they
-would not. A new range starts with the copy
-one past its ticket. The copy can then lag the real next ticket, but both lie
-outside the range, and the next ticket of the flow in I1 makes it exact. The
-ticket number cannot come round again before the range is recorded, because
-the entry stays in the ROB until it is released and at most 1,024 ordered and
-2,048 unordered tickets can follow it there.
-
-The timeout never waits for the table. An early drop forgets the oldest
-tickets, and a late completion of one of them can then be taken for a
-reissued ticket once its flow has issued 4,096 more. You can see from
-``HOLD_DROPPED`` whether that risk was ever taken.
+The next-ticket copy follows every ticket issued from I1. A request in I1 must
+wait when a range of its flow covers the copy, which is then its own ticket.
+The range compare is made a cycle ahead, from the state each range will have
+after the edge. That state depends on whether a timeout is recorded into the
+range, and the record choice comes too late to select before the edge. The
+compare is therefore made for the range kept, extended and started, the three
+results are registered with the choice, and the choice selects among them
+after the edge. The request in I1 then needs one 12-bit flow compare per
+range, a registered select and an OR. A new range starts with the copy one
+past its ticket. The copy can then lag the real next ticket, but both lie
+outside the range, and the next ticket of the flow issued from I1 makes it
+exact. The ticket number cannot come round again before the range is
+recorded, because the entry stays in the ROB until it is released and at most
+1,024 ordered and 2,047 unordered tickets can follow it there.
 
 Timing
 ------
@@ -511,8 +522,10 @@ Assertion                                Checks
 ``completion_outcome_onehot``            A completion has at most one outcome.
 ``tkt_ready_after_init``,                Neither ready is high before the sweep and
 ``cpl_ready_after_init``                 ``i_datapath_ready``.
-``ticket_latency``                       A response follows every transfer three cycles
-                                         later.
+``ticket_latency``,                      A response follows every ticket issued from I1
+``response_follows_issue``               two cycles later, and only such a ticket.
+``request_reaches_i1``                   A request that is not parked reaches I1 in the
+                                         next cycle.
 ``enq_valid_held``                       ``o_enq_valid`` and ``o_enq_desc`` are stable
                                          while ``i_enq_ready`` is low.
 ``output_queues_never_overflow``,        No queue is pushed when full.
@@ -534,15 +547,20 @@ Assertion                                Checks
                                          boundary is in force or it has a range.
 ``held_ticket_is_late``                  A completion of a held ticket is late and never
                                          accepted.
-``held_request_waits``                   A held request is never taken.
-``record_one_slot``                      A record takes exactly one range.
-``drop_needs_full``                      A range is dropped early only when every range
-                                         is taken and none can be extended.
-``oldest_has_highest_age``               With a full table exactly one range joined before
-                                         all others, and it has the highest age.
+``waiting_blocks_requests``              No request is taken while one waits.
+``wait_buffer_room``                     The wait buffer never holds more than two
+                                         requests.
+``replay_parked``                        A retry in I1 is the oldest parked request.
+``old_mode_window``                      No ticket is issued 2,048 or more past a
+                                         boundary in force.
+``record_one_slot``,                     A record takes exactly one range, and there is
+``record_finds_room``                    always one.
+``marks_within_room``,                   Marks are made only while the table allows them,
+``pending_within_free``                  and the marks not yet recorded never exceed the
+                                         free ranges.
 ``range_span``                           No range spans 1,024 tickets or more.
-``covers_current``                       The range compares made a cycle ahead equal the
-                                         compares of the present range with the
-                                         next-ticket copy and the copy plus one.
+``covers_current``                       The range compare made a cycle ahead equals the
+                                         compare of the present range with the
+                                         next-ticket copy.
 ``count_settles``                        The tick counter restarts after a tick.
 ======================================== ==================================================

@@ -47,7 +47,6 @@ package stm_ref_pkg;
   localparam logic [15:0] REG_TIMEOUT_LOG_LOST = 16'h0064;
   localparam logic [15:0] REG_LATE_LOG = 16'h0068;
   localparam logic [15:0] REG_LATE_LOG_LOST = 16'h006C;
-  localparam logic [15:0] REG_HOLD_DROPPED = 16'h0070;
   localparam logic [15:0] REG_TBL_ID = 16'h0040;
   localparam logic [15:0] REG_TBL_INDEX = 16'h0044;
   localparam logic [15:0] REG_TBL_DATA0 = 16'h0048;
@@ -77,7 +76,7 @@ package stm_ref_pkg;
   localparam logic [15:0] REG_CNT_ECC_DOUBLE = 16'h016C;
   localparam logic [15:0] REG_CNT_SENT = 16'h0180;
   localparam logic [15:0] REG_CNT_RESYNCS = 16'h0184;
-  localparam int REG_COUNT = 44;
+  localparam int REG_COUNT = 43;
 
   localparam logic [31:0] ID_VALUE = 32'h53544D31;
   localparam int IRQ_BITS = 7;
@@ -196,6 +195,14 @@ package stm_ref_pkg;
     function automatic ref_flow get(input int flow);
       if (!flow_state.exists(flow)) flow_state[flow] = new();
       return flow_state[flow];
+    endfunction
+
+    // The flow's next ticket is half the ticket space past a boundary that old ordered
+    // tickets keep open, so its issue waits until they are released
+    function automatic bit issue_waits(input int flow);
+      ref_flow state = get(flow);
+      return state.boundary_in_force() && state.stuck_before_boundary() &&
+          ticket_distance(state.boundary, state.next_ticket) >= TICKET_HALF;
     endfunction
 
     // Issue one ticket, returned with the mode it belongs to
@@ -707,7 +714,7 @@ package stm_ref_pkg;
       REG_IRQ_STATUS: return REG_W1C;
       REG_TBL_CMD: return REG_WO;
       REG_ID, REG_STATUS, REG_TIMEOUT_LOG, REG_TIMEOUT_LOG_LOST, REG_LATE_LOG, REG_LATE_LOG_LOST,
-      REG_HOLD_DROPPED, REG_TBL_STATUS, REG_CNT_TICKETS, REG_CNT_COMPLETIONS, REG_CNT_DUPLICATES,
+      REG_TBL_STATUS, REG_CNT_TICKETS, REG_CNT_COMPLETIONS, REG_CNT_DUPLICATES,
       REG_CNT_LATE, REG_CNT_OUT_OF_WINDOW, REG_CNT_SKIPS, REG_CNT_RELEASED, REG_CNT_UNORDERED,
       REG_CNT_TIMEOUTS, REG_CNT_ACCEPTED, REG_CNT_DEQUEUED, REG_CNT_DROP_QUEUE, REG_CNT_DROP_GROUP,
       REG_CNT_DROP_SHARED, REG_CNT_DROP_POOL, REG_CNT_DROP_ERROR, REG_CNT_DROP_FLUSH,

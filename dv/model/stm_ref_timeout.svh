@@ -50,9 +50,6 @@
     logic [TICKET_W-1:0] last;
     longint last_join;
 
-    // Set when an early drop could have taken this range instead of another
-    bit tied = 1'b0;
-
     function new(input int flow, input logic [TICKET_W-1:0] ticket, input longint cycle);
       this.flow = flow;
       first = ticket;
@@ -84,12 +81,9 @@
     longint issue_cycle[int];
     bit skipped[int];
 
-    // Hold table, early drops and how sure the model is of both
+    // Hold table and how sure the model is of it
     ref_hold_range ranges[$];
-    ref_hold_range ghosts[$];
-    logic [31:0] hold_dropped = '0;
-    int hold_dropped_maybe = 0;
-    int tied_drops = 0;
+    int full_table_records = 0;
     bit exact = 1'b1;
     string inexact_reason = "";
 
@@ -134,35 +128,23 @@
       for (int index = ranges.size() - 1; index >= 0; index--) begin
         if (surely_gone(ranges[index], cycle)) ranges.delete(index);
       end
-      for (int index = ghosts.size() - 1; index >= 0; index--) begin
-        if (surely_gone(ghosts[index], cycle)) ghosts.delete(index);
-      end
-      clear_ghosts();
     endfunction
 
-    // Once no tied range is left, the unit has dropped the same ranges as the model
-    function automatic void clear_ghosts();
-      foreach (ranges[index]) if (ranges[index].tied) return;
-      ghosts.delete();
-    endfunction
-
-    // Index of the range holding the ticket, or -1; touching a doubtful range ends exactness
+    // Index of the range holding the ticket, or -1
     function automatic int find_range(input int flow, input logic [TICKET_W-1:0] ticket);
       int found = -1;
       foreach (ranges[index]) begin
         if (found < 0 && ranges[index].covers(flow, ticket)) found = index;
       end
-      if (found >= 0 && ranges[found].tied) begin
-        lose_exactness($sformatf("flow %0d ticket %0d lies in a range an early drop may have taken",
-                                 flow, ticket));
-      end
-      foreach (ghosts[index]) begin
-        if (ghosts[index].covers(flow, ticket)) begin
-          lose_exactness($sformatf("flow %0d ticket %0d lies in a range an early drop may have kept",
-                                   flow, ticket));
-        end
-      end
       return found;
+    endfunction
+
+    // The unit may hold back a timeout for lack of ranges: it marks a timeout only while
+    // the free ranges exceed the marks not yet recorded by two. Each expired head may be
+    // such a mark.
+    function automatic bit may_wait_for_room(input longint cycle, input int expired_heads);
+      forget(cycle);
+      return ranges.size() + expired_heads + 2 > hold_ranges;
     endfunction
 
     // Issue a ticket and note its cycle
@@ -173,10 +155,7 @@
       issue_cycle[key_of(flow, ticket)] = cycle;
 
       // A reissued number shows that its range has ended in the unit
-      if (found >= 0) begin
-        ranges.delete(found);
-        clear_ghosts();
-      end
+      if (found >= 0) ranges.delete(found);
       return ticket;
     endfunction
 
@@ -218,63 +197,45 @@
       return -1;
     endfunction
 
-    // Record a timeout in the hold table
-    function automatic void record(input int flow, input logic [TICKET_W-1:0] ticket,
-                                   input longint cycle);
+    // Record a timeout in the hold table; returns an empty string or what was wrong
+    function automatic string record(input int flow, input logic [TICKET_W-1:0] ticket,
+                                     input longint cycle);
       ref_hold_range fresh;
       int oldest = -1;
-      if (engine_lifetime == 0) return;
+      if (engine_lifetime == 0) return "";
       forget(cycle);
 
       // Join a range of the flow
-      foreach (ghosts[index]) begin
-        if (ghosts[index].flow == flow && ghosts[index].may_join(ticket)) begin
-          lose_exactness($sformatf("flow %0d ticket %0d may join a range an early drop took", flow,
-                                   ticket));
-        end
-      end
       foreach (ranges[index]) begin
         if (ranges[index].flow == flow && ranges[index].may_join(ticket)) begin
-          if (ranges[index].tied) begin
-            lose_exactness($sformatf("flow %0d ticket %0d joins a range an early drop may have taken",
-                                     flow, ticket));
-          end
           if (!surely_held(ranges[index], cycle)) begin
             lose_exactness($sformatf("flow %0d ticket %0d joins a range near its end", flow,
                                      ticket));
           end
           ranges[index].last = ticket;
           ranges[index].last_join = cycle;
-          return;
+          return "";
         end
       end
 
-      // Drop the range with the least lifetime left when the table is full
-      if (ranges.size() >= hold_ranges) begin
-        longint tick = timeout_tick(32'(engine_lifetime));
-        int candidates = 0;
+      // A full table in the model means the oldest range has ended in the unit, because the
+      // unit records a timeout only into a free range. Ranges age alike, so the oldest ends
+      // first, and one still surely held shows a forgotten hold.
+      while (ranges.size() >= hold_ranges) begin
+        oldest = 0;
         foreach (ranges[index]) begin
-          if (oldest < 0 || ranges[index].last_join < ranges[oldest].last_join) oldest = index;
+          if (ranges[index].last_join < ranges[oldest].last_join) oldest = index;
         end
-
-        // Ranges joined within one tick of the oldest may have the same age in ticks
-        foreach (ranges[index]) begin
-          if (ranges[index].last_join < ranges[oldest].last_join + tick) candidates++;
-        end
-        if (!surely_held(ranges[oldest], cycle)) hold_dropped_maybe++;
-        else hold_dropped++;
-        if (candidates > 1) begin
-          tied_drops++;
-          foreach (ranges[index]) begin
-            if (ranges[index].last_join < ranges[oldest].last_join + tick) ranges[index].tied = 1'b1;
-          end
-          ghosts.push_back(ranges[oldest]);
+        if (surely_held(ranges[oldest], cycle)) begin
+          return $sformatf("timeout of flow %0d ticket %0d recorded while all %0d ranges are held",
+                           flow, ticket, hold_ranges);
         end
         ranges.delete(oldest);
-        clear_ghosts();
+        full_table_records++;
       end
       fresh = new(flow, ticket, cycle);
       ranges.push_back(fresh);
+      return "";
     endfunction
 
     // Apply a timeout seen at the output; returns an empty string or what was wrong
@@ -302,8 +263,7 @@
       skipped[key] = 1'b1;
       timeouts++;
       timeout_log.push(flow, ticket);
-      record(flow, ticket, cycle);
-      return "";
+      return record(flow, ticket, cycle);
     endfunction
 
     // The block still remembers the ticket
@@ -334,10 +294,9 @@
       foreach (ranges[index]) begin
         if (ranges[index].flow == flow) begin
           maybe = 1'b1;
-          if (surely_held(ranges[index], cycle) && !ranges[index].tied) sure = 1'b1;
+          if (surely_held(ranges[index], cycle)) sure = 1'b1;
         end
       end
-      foreach (ghosts[index]) if (ghosts[index].flow == flow) maybe = 1'b1;
       doubt = maybe && !sure;
       return sure;
     endfunction

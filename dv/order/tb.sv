@@ -100,10 +100,12 @@ module tb;
     int delay;
   } request_t;
 
+  // A deferred request waits in the unit, and the model issues its ticket at the response
   typedef struct {
     int due;
     int flow;
     logic [TICKET_W-1:0] ticket;
+    bit deferred;
   } response_t;
 
   ref_order model;
@@ -118,6 +120,7 @@ module tb;
   request_t request_queue[$];
   completion_t completion_queue[$];
   response_t response_queue[$];
+  response_t pending_issue[$];
   completion_t engine_pool[$];
   stm_desc_t unordered_expected[int][$];
   int release_cycle[int];
@@ -132,6 +135,11 @@ module tb;
   int timeout_pulses = 0;
   int late_expected[$];
   int issue_hold_cycles = 0;
+  int deferred_count = 0;
+  int responses_done = 0;
+  int wait_cycles_seen = 0;
+  int ready_high_count = 0;
+  int ready_high_at[int];
   int enq_ready_percent = 100;
   int request_gap_percent = 0;
   int engine_percent = 0;
@@ -224,13 +232,23 @@ module tb;
   task automatic ticket_driver();
     forever begin
       @(posedge clk);
+      // Count the cycles with ready high, to check the waits against them
+      ready_high_count += int'(rst_n && tkt_ready === 1'b1);
+      ready_high_at[cycle] = ready_high_count;
+      if (rst_n && response_queue.size() > 0 && response_queue[0].due < cycle) wait_cycles_seen++;
       if (tkt_valid && tkt_ready && rst_n) begin
         stm_mode_e mode;
         response_t response;
         response.flow = int'(tkt_flow);
-        response.ticket = model.issue(int'(tkt_flow), mode);
         response.due = cycle + TICKET_LATENCY;
-        issue_cycle[key_of(response.flow, response.ticket)] = cycle;
+        response.deferred = (deferred_count > 0) || (pending_issue.size() > 0) ||
+            model.issue_waits(response.flow);
+        if (response.deferred) begin
+          deferred_count++;
+        end else begin
+          response.ticket = model.issue(int'(tkt_flow), mode);
+          issue_cycle[key_of(response.flow, response.ticket)] = cycle;
+        end
         response_queue.push_back(response);
         if (request_queue.size() > 0) void'(request_queue.pop_front());
         requests_done++;
@@ -254,14 +272,73 @@ module tb;
   task automatic response_checker();
     forever begin
       @(posedge clk);
+      while (pending_issue.size() > 0 && !model.issue_waits(pending_issue[0].flow)) begin
+        stm_mode_e mode;
+        response_t issued = pending_issue.pop_front();
+        if (model.issue(issued.flow, mode) != issued.ticket) begin
+          fail($sformatf("the model issued another ticket than %0d to flow %0d", issued.ticket,
+                         issued.flow));
+        end
+        issue_cycle[key_of(issued.flow, issued.ticket)] = issued.due;
+        if (engine_on) begin
+          completion_t item;
+          item.flow = issued.flow;
+          item.ticket = issued.ticket;
+          item.skip = ($urandom_range(99, 0) < skip_percent);
+          item.desc = make_desc(issued.flow, issued.ticket, 8'($urandom_range(8'hED, 0)), 1'b0);
+          item.delay = 0;
+          engine_pool.push_back(item);
+        end
+      end
       if (!rst_n) begin
         while (response_queue.size() > 0 && response_queue[0].due <= cycle) begin
           void'(response_queue.pop_front());
         end
         continue;
       end
-      if (response_queue.size() > 0 && response_queue[0].due == cycle) begin
+      if (response_queue.size() > 0 && response_queue[0].deferred && rsp_valid) begin
+        stm_mode_e mode;
         response_t expected = response_queue.pop_front();
+        ref_flow state = model.get(expected.flow);
+        deferred_count--;
+        responses_done++;
+        if (cycle < expected.due) fail($sformatf("early ticket response for flow %0d", expected.flow));
+
+        // Ready stays low from the request's own response time until it leaves I1
+        if (cycle - 2 >= expected.due && ready_high_at.exists(expected.due - 1) &&
+            ready_high_at[cycle - 2] != ready_high_at[expected.due - 1]) begin
+          fail($sformatf("ticket ready high in %0d cycles while flow %0d waited",
+                         ready_high_at[cycle - 2] - ready_high_at[expected.due - 1],
+                         expected.flow));
+        end
+
+        // Old ordered tickets before the boundary must all be completed by now
+        for (logic [TICKET_W-1:0] ticket = state.serving; ticket != model.ordered_limit(state);
+             ticket++) begin
+          if (model.issue_waits(expected.flow) && !state.is_completed(ticket)) begin
+            fail($sformatf("flow %0d issued ticket %0d while old ticket %0d is open", expected.flow,
+                           state.next_ticket, ticket));
+            break;
+          end
+        end
+        // The model issues it once it has seen the old tickets leave
+        expected.ticket = state.next_ticket;
+        foreach (pending_issue[index]) begin
+          if (pending_issue[index].flow == expected.flow) expected.ticket++;
+        end
+        $display("cycle %0d: flow %0d ticket %0d issued %0d cycles after its request", cycle,
+                 expected.flow, expected.ticket, cycle - expected.due + TICKET_LATENCY);
+        if (int'(rsp_flow) != expected.flow || rsp_ticket != expected.ticket) begin
+          fail($sformatf("ticket response flow %0d ticket %0d, expected flow %0d ticket %0d",
+                         rsp_flow, rsp_ticket, expected.flow, expected.ticket));
+        end
+        expected.due = cycle - TICKET_LATENCY;
+        pending_issue.push_back(expected);
+      end else if (response_queue.size() > 0 && response_queue[0].deferred) begin
+        // Still waiting
+      end else if (response_queue.size() > 0 && response_queue[0].due == cycle) begin
+        response_t expected = response_queue.pop_front();
+        responses_done++;
         if (!rsp_valid) begin
           fail($sformatf("no ticket response for flow %0d ticket %0d", expected.flow,
                          expected.ticket));
@@ -517,7 +594,7 @@ module tb;
 
   task automatic wait_requests();
     int start = cycle;
-    while (request_queue.size() > 0 || response_queue.size() > 0) begin
+    while (request_queue.size() > 0 || response_queue.size() > 0 || pending_issue.size() > 0) begin
       @(posedge clk);
       if (cycle - start > 20000) begin
         fail("ticket requests stalled");
@@ -552,7 +629,7 @@ module tb;
     int start = cycle;
     forever begin
       @(posedge clk);
-      if (request_queue.size() == 0 && response_queue.size() == 0 &&
+      if (request_queue.size() == 0 && response_queue.size() == 0 && pending_issue.size() == 0 &&
           completion_queue.size() == 0 && !cpl_valid && !tkt_valid &&
           (!engine_on || engine_pool.size() == 0) && cycle - last_activity_cycle > idle_cycles &&
           cycle - start > idle_cycles) begin
@@ -1117,6 +1194,67 @@ module tb;
     check_flow_entry(flow);
   endtask
 
+  // Unordered flow whose old ordered tickets stay out until its issue reaches B + 2048
+  task automatic test_boundary_stall();
+    int flow = 13;
+    int other = 14;
+    int start;
+    stm_order_cnt_t at_start;
+    timeout_cycles = 0;
+
+    // Ordered tickets 0 to 3, then the switch, with 1 and 2 completed behind 0
+    request(flow, 4);
+    wait_requests();
+    write_mode(flow, MODE_UNORDERED);
+    complete(flow, 12'd1);
+    complete(flow, 12'd2);
+    wait_quiet();
+    at_start = cnt;
+
+    // Unordered tickets up to the boundary window's end, then one more and one of another flow
+    engine_on = 1'b1;
+    engine_percent = 100;
+    request(flow, TICKET_HALF + 1);
+    request(other, 2);
+    start = cycle;
+    while (!(response_queue.size() > 0 && response_queue[0].deferred &&
+             cycle > response_queue[0].due + 200)) begin
+      @(posedge clk);
+      if (cycle - start > 20000) begin
+        fail("the flow never reached the stall");
+        return;
+      end
+    end
+    $display("cycle %0d: flow %0d waits at ticket %0d, boundary %0d, %0d requests behind it",
+             cycle, flow, model.get(flow).next_ticket, model.get(flow).boundary,
+             response_queue.size() - 1);
+    if (!model.issue_waits(flow)) fail("the model does not expect the issue to wait");
+    if (tkt_ready !== 1'b0) fail("ticket ready high while the flow waits");
+    if (cnt.tickets != at_start.tickets + TICKET_HALF) begin
+      fail($sformatf("%0d tickets issued before the stall, expected %0d",
+                     cnt.tickets - at_start.tickets, TICKET_HALF));
+    end
+
+    // The stuck completions come in the old mode, after which the issue goes on
+    complete(flow, 12'd3);
+    complete(flow, 12'd0);
+    wait_requests();
+    wait_quiet();
+    engine_on = 1'b0;
+    check_quiet_state();
+    $display("cycle %0d: released +%0d, unordered +%0d, %0d cycles with a request waiting",
+             cycle, cnt.released - at_start.released, cnt.unordered - at_start.unordered,
+             wait_cycles_seen);
+    if (model.get(flow).boundary_in_force()) fail("the boundary was not retired in the model");
+    if (cnt.released - at_start.released < 4) fail("the old ordered tickets were not released");
+    if (cnt.unordered - at_start.unordered != TICKET_HALF + 1) begin
+      fail($sformatf("%0d unordered descriptors, expected %0d", cnt.unordered - at_start.unordered,
+                     TICKET_HALF + 1));
+    end
+    check_flow_entry(flow);
+    check_flow_entry(other);
+  endtask
+
   // Ticket issue meeting the release of the flow's last ticket
   task automatic test_issue_release(input int first_offset, input int last_offset);
     int flow = 11;
@@ -1278,6 +1416,7 @@ module tb;
       "mode_twice": test_mode_twice();
       "old_unordered": test_old_unordered();
       "boundary_duplicate": test_boundary_duplicate();
+      "boundary_stall": test_boundary_stall();
       "issue_release": test_issue_release(-4, 10);
       default: fail($sformatf("unknown test %s", test_name));
     endcase

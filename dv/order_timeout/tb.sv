@@ -186,10 +186,12 @@ module tb;
     int delay;
   } request_t;
 
+  // A deferred request may wait in the unit, and the model issues its ticket at the response
   typedef struct {
     longint due;
     int flow;
     logic [TICKET_W-1:0] ticket;
+    bit deferred;
   } response_t;
 
   // A completion whose outcome waits for the unit's reports
@@ -229,6 +231,12 @@ module tb;
   longint late_report[int];
   longint transfer_cycle[int];
   int requests_done = 0;
+  int responses_done = 0;
+  int deferred_count = 0;
+  int waited_responses = 0;
+  longint ready_high_count = 0;
+  longint ready_high_at[longint];
+  longint last_block_cycle = -1000000;
   int completions_done = 0;
   int outputs_seen = 0;
   int reject_pulses = 0;
@@ -374,7 +382,8 @@ module tb;
     int recent = outputs_seen + int'(model.cnt.skips) + timeout_pulses -
         departures[(cycle + 1) % 16];
     if (!hold_watch || !tmodel.exact || stray_hold_flagged.exists(key)) return;
-    if (rob_entries - model.total_outstanding() - recent < 4 || tmodel.may_hold(flow, cycle)) return;
+    if (deferred_count > 0) return;
+    if (rob_entries - model.total_outstanding() - recent < 4) return;
     stray_hold_flagged[key] = 1'b1;
     fail($sformatf("request of flow %0d for ticket %0d held with no remembered ticket, %0d of %0d ROB entries outstanding",
                    flow, model.get(flow).next_ticket, model.total_outstanding(), rob_entries));
@@ -388,23 +397,25 @@ module tb;
       @(posedge clk);
       if (tkt_valid && rst_n && tkt_ready_watch && tkt_ready !== 1'b1) tkt_ready_drops++;
       if (tkt_valid && rst_n && init_done && tkt_ready === 1'b0) check_stray_hold(int'(tkt_flow));
+      ready_high_count += longint'(rst_n && tkt_ready === 1'b1);
+      ready_high_at[cycle] = ready_high_count;
+      if (ready_high_at.exists(cycle - 64)) ready_high_at.delete(cycle - 64);
       if (tkt_valid && tkt_ready && rst_n) begin
         stm_mode_e mode;
         response_t response;
         int flow = int'(tkt_flow);
-        ref_flow state = model.get(flow);
-        if (tmodel.surely_holds(flow, cycle)) begin
-          ref_hold_range range = tmodel.holding(flow);
-          fail($sformatf("flow %0d reissued ticket %0d %0d cycles after the last timeout of its range",
-                         flow, state.next_ticket, cycle - range.last_join));
-        end
         response.flow = flow;
-        response.ticket = tmodel.issue(flow, cycle, mode);
-        if (trace) $display("%0d: ticket flow %0d ticket %0d", cycle, flow, response.ticket);
         response.due = cycle + TICKET_LATENCY;
+        response.deferred = (deferred_count > 0) || tmodel.may_hold(flow, cycle);
+        if (response.deferred) begin
+          deferred_count++;
+        end else begin
+          response.ticket = tmodel.issue(flow, cycle, mode);
+          if (trace) $display("%0d: ticket flow %0d ticket %0d", cycle, flow, response.ticket);
+          transfer_cycle[key_of(flow, response.ticket)] = cycle;
+          if (mode == MODE_ORDERED) open_flows[flow] = 1'b1;
+        end
         response_queue.push_back(response);
-        transfer_cycle[key_of(flow, response.ticket)] = cycle;
-        if (mode == MODE_ORDERED) open_flows[flow] = 1'b1;
         if (request_queue.size() > 0) void'(request_queue.pop_front());
         requests_done++;
         last_activity_cycle = cycle;
@@ -467,8 +478,42 @@ module tb;
   task automatic response_checker();
     forever begin
       @(posedge clk);
-      if (response_queue.size() > 0 && response_queue[0].due == cycle) begin
+      if (response_queue.size() > 0 && response_queue[0].deferred && rsp_valid && rst_n) begin
         response_t expected = response_queue.pop_front();
+        stm_mode_e mode;
+        longint issued = cycle - TICKET_LATENCY;
+        deferred_count--;
+        responses_done++;
+        if (cycle > expected.due) waited_responses++;
+        if (cycle < expected.due) fail($sformatf("early ticket response for flow %0d", expected.flow));
+
+        // The ticket left I1 two cycles ago, and ready stayed low from its own response time
+        if (tmodel.surely_holds(expected.flow, issued + 1)) begin
+          ref_hold_range range = tmodel.holding(expected.flow);
+          fail($sformatf("flow %0d reissued ticket %0d %0d cycles after the last timeout of its range",
+                         expected.flow, model.get(expected.flow).next_ticket,
+                         issued - range.last_join));
+        end
+        if (cycle - 2 >= expected.due && ready_high_at.exists(expected.due - 1) &&
+            ready_high_at.exists(cycle - 2) &&
+            ready_high_at[cycle - 2] != ready_high_at[expected.due - 1]) begin
+          fail($sformatf("ticket ready high while a request of flow %0d waited", expected.flow));
+        end
+        expected.ticket = tmodel.issue(expected.flow, issued, mode);
+        if (trace) $display("%0d: ticket flow %0d ticket %0d", cycle, expected.flow, expected.ticket);
+        transfer_cycle[key_of(expected.flow, expected.ticket)] = issued;
+        if (mode == MODE_ORDERED) open_flows[expected.flow] = 1'b1;
+        if (int'(rsp_flow) != expected.flow || rsp_ticket != expected.ticket) begin
+          fail($sformatf("ticket response flow %0d ticket %0d, expected flow %0d ticket %0d",
+                         rsp_flow, rsp_ticket, expected.flow, expected.ticket));
+        end else if (engine_on) begin
+          engine_take(expected.flow, expected.ticket, issued);
+        end
+      end else if (response_queue.size() > 0 && response_queue[0].deferred) begin
+        // Still waiting
+      end else if (response_queue.size() > 0 && response_queue[0].due == cycle) begin
+        response_t expected = response_queue.pop_front();
+        responses_done++;
         if (!rsp_valid) begin
           fail($sformatf("no ticket response for flow %0d ticket %0d", expected.flow,
                          expected.ticket));
@@ -580,7 +625,15 @@ module tb;
     int worst_ticket = 0;
     longint worst_deadline = 0;
     int flows_done[$];
+    int expired_heads = 0;
     timeout_window(timeout_cycles, earliest, latest);
+
+    // The unit may hold marks back while the hold table could be short of ranges
+    foreach (open_flows[flow]) begin
+      int open = tmodel.open_head(flow);
+      if (open >= 0 && tmodel.age(flow, TICKET_W'(open), cycle) >= earliest) expired_heads++;
+    end
+    if (tmodel.may_wait_for_room(cycle, expired_heads)) last_block_cycle = cycle;
     foreach (open_flows[flow]) begin
       int open;
       int key;
@@ -601,6 +654,7 @@ module tb;
       if (undecided.exists(key)) continue;
       deadline = transfer_cycle[key] + latest;
       if (head_since[flow] > deadline) deadline = head_since[flow];
+      if (last_block_cycle > deadline) deadline = last_block_cycle;
 
       // An engine skip ahead of it leaves the unit at a time the bench cannot see
       if (last_completion.exists(flow) && last_completion[flow] + DECIDE_CYCLES > deadline) begin
@@ -701,7 +755,8 @@ module tb;
           int open = tmodel.first_open(flow);
           int key = key_of(flow, TICKET_W'(open));
           if (open >= 0 && !undecided.exists(key) && !stuck_flagged.exists(key) &&
-              tmodel.age(flow, TICKET_W'(open), cycle) > latest + STUCK_SLACK) begin
+              tmodel.age(flow, TICKET_W'(open), cycle) > latest + STUCK_SLACK &&
+              cycle - last_block_cycle > STUCK_SLACK) begin
             stuck_flagged[key] = 1'b1;
             fail($sformatf("flow %0d ticket %0d not timed out %0d cycles after the request", flow,
                            open, tmodel.age(flow, TICKET_W'(open), cycle)));
@@ -956,29 +1011,16 @@ module tb;
   task automatic check_counts();
     stm_order_cnt_t expected = model.cnt;
     expected.timeouts = tmodel.timeouts;
-    expected.hold_dropped = tmodel.hold_dropped;
-
-    // Early drops near a range's own end, or after a tied choice, leave the count open
-    if (!tmodel.exact || tmodel.hold_dropped_maybe > 0) begin
-      longint low = tmodel.exact ? longint'(tmodel.hold_dropped) : 0;
-      longint high = tmodel.exact ? longint'(tmodel.hold_dropped) + tmodel.hold_dropped_maybe :
-          longint'(tmodel.timeouts);
-      if (cnt.hold_dropped < low || cnt.hold_dropped > high) begin
-        fail($sformatf("hold_dropped %0d, expected %0d to %0d", cnt.hold_dropped, low, high));
-      end
-      $display("cycle %0d: hold_dropped %0d checked against %0d to %0d only (%s)", cycle,
-               cnt.hold_dropped, low, high, tmodel.exact ? "drops near a range end" :
-               tmodel.inexact_reason);
-      expected.hold_dropped = cnt.hold_dropped;
+    if (!tmodel.exact) begin
+      $display("cycle %0d: hold table model not exact (%s)", cycle, tmodel.inexact_reason);
     end
     if (cnt != expected) begin
       fail($sformatf(
-           "counters tkt %0d cpl %0d dup %0d late %0d oow %0d skip %0d rel %0d unord %0d tmo %0d drop %0d, expected %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+           "counters tkt %0d cpl %0d dup %0d late %0d oow %0d skip %0d rel %0d unord %0d tmo %0d, expected %0d %0d %0d %0d %0d %0d %0d %0d %0d",
            cnt.tickets, cnt.completions, cnt.duplicates, cnt.late, cnt.out_of_window, cnt.skips,
-           cnt.released, cnt.unordered, cnt.timeouts, cnt.hold_dropped, expected.tickets,
+           cnt.released, cnt.unordered, cnt.timeouts, expected.tickets,
            expected.completions, expected.duplicates, expected.late, expected.out_of_window,
-           expected.skips, expected.released, expected.unordered, expected.timeouts,
-           expected.hold_dropped));
+           expected.skips, expected.released, expected.unordered, expected.timeouts));
     end
     if (reject_pulses != model.rejects) begin
       fail($sformatf("%0d reject events, expected %0d", reject_pulses, model.rejects));
@@ -993,9 +1035,9 @@ module tb;
       fail($sformatf("ticket ready %0d with %0d of %0d entries outstanding", tkt_ready,
                      model.total_outstanding(), rob_entries));
     end
-    $display("cycle %0d: drained, %0d tickets, %0d completions, %0d released, %0d timeouts, %0d late, %0d ranges dropped",
+    $display("cycle %0d: drained, %0d tickets, %0d completions, %0d released, %0d timeouts, %0d late, %0d responses after a wait",
              cycle, cnt.tickets, completions_done, outputs_seen, tmodel.timeouts,
-             tmodel.late_reports, cnt.hold_dropped);
+             tmodel.late_reports, waited_responses);
     $display("MEASURE skips: expired heads at most %0d cycles past their deadline, longest wait for a skip while one was overdue %0d cycles",
              overdue_worst, overdue_gap_worst);
   endtask
@@ -1025,6 +1067,9 @@ module tb;
   // Engines that lose completions, deliver some late, and one that dies
   task automatic test_engines(input int tickets);
     set_timeout(32'd32);
+
+    // Keep the lifetime short, because timeouts wait while the 16 ranges are taken
+    set_lifetime(32'd1024);
     lost_percent = 3;
     late_percent = 4;
     skip_percent = 8;
@@ -1437,15 +1482,11 @@ module tb;
   // Ask for the flow's next ticket and wait for its transfer, checking the hold meanwhile
   task automatic watch_hold(input int flow, input longint expected_by, input longint give_up,
                             output longint released);
-    int issued = requests_done;
+    int target = responses_done + response_queue.size() + request_queue.size() + 1;
     bit late_noted = 1'b0;
     request(flow, 1);
-    while (requests_done == issued) begin
+    while (responses_done < target) begin
       @(posedge clk);
-      if (requests_done == issued && tkt_valid && tkt_ready !== 1'b0 &&
-          tmodel.surely_holds(flow, cycle)) begin
-        fail($sformatf("ticket ready high for held flow %0d", flow));
-      end
       if (cycle > expected_by && !late_noted) begin
         fail($sformatf("flow %0d still held at cycle %0d, expected by %0d", flow, cycle,
                        expected_by));
@@ -1456,7 +1497,7 @@ module tb;
         break;
       end
     end
-    released = cycle - 1;
+    released = cycle - TICKET_LATENCY - 1;
     wait_requests(100);
   endtask
 
@@ -1589,22 +1630,21 @@ module tb;
     check_log("LATE_LOG", REG_LATE_LOG, tmodel.late_log);
     check_register("TIMEOUT_LOG_LOST", REG_TIMEOUT_LOG_LOST, tmodel.timeout_log.lost);
     check_register("LATE_LOG_LOST", REG_LATE_LOG_LOST, tmodel.late_log.lost);
-    check_register("HOLD_DROPPED", REG_HOLD_DROPPED, tmodel.hold_dropped);
     check_counts();
 
-    // Fill the hold table with ranges too far apart to join, then take one range more
+    // Fill the hold table with ranges too far apart to join, then need one range more. The
+    // timeout waits for a range to end instead of dropping one.
     for (int round = 0; round < HOLD_RANGES / flows; round++) begin
       for (int flow = 0; flow < flows; flow++) lose_first(flow, RANGE_STEP_MAX + 2);
-      wait_requests();
-      wait_drained();
+      wait_requests(int'(3 * lifetime_cycles));
+      wait_drained(40, int'(3 * lifetime_cycles));
     end
     lose_first(0, 1);
-    wait_requests();
-    wait_drained();
-    $display("cycle %0d: %0d ranges, %0d dropped early", cycle, tmodel.ranges.size(),
-             tmodel.hold_dropped);
-    if (tmodel.hold_dropped != 1) fail("the table fill did not need an early drop");
-    check_register("HOLD_DROPPED", REG_HOLD_DROPPED, tmodel.hold_dropped);
+    wait_requests(int'(3 * lifetime_cycles));
+    wait_drained(40, int'(3 * lifetime_cycles));
+    $display("cycle %0d: %0d ranges, %0d timeouts recorded into a full table after a range ended",
+             cycle, tmodel.ranges.size(), tmodel.full_table_records);
+    if (tmodel.full_table_records == 0) fail("the table fill never made a timeout wait");
     check_counts();
   endtask
 
@@ -1630,110 +1670,92 @@ module tb;
     for (int flow = first_flow; flow < first_flow + 8; flow++) request(flow, 6);
   endtask
 
-  // More flows lose completions than the hold table has ranges
-  task automatic test_hold_table();
-    int old_flow = 200;
-    int new_flow = 400;
-    int live_flow = 300;
-    int dropped_flow = old_flow;
-    int kept_flow = old_flow + 8;
-    int phase_heads[3] = '{HOLD_RANGES, 4, 4};
-    longint tick;
-    longint earliest;
-    longint latest;
-    longint released;
-    ref_hold_range range;
-    if (!full) begin
-      fail("the hold table test needs more flows than ranges, run it at full size");
-      return;
-    end
-    set_timeout(32'd64);
-    set_lifetime(32'd16000);
-    tick = timeout_tick(lifetime_cycles);
-    timeout_window(timeout_cycles, earliest, latest);
-    delay_max = 4;
-    enq_ready_percent = 90;
-
-    // Sixteen flows lose their first ticket and fill the table
-    reset_age_stats();
-    for (int flow = old_flow; flow < old_flow + HOLD_RANGES; flow++) lose_first(flow, 4);
-    live_traffic(live_flow);
-    wait_requests();
-    wait_drained();
-    report_fill(0, phase_heads[0], latest);
-
-    // Refresh all but the first four, then four new flows each need a range
-    idle(int'(3 * tick));
-    refresh_ranges(old_flow + 4, HOLD_RANGES - 4);
-    wait_requests();
-    wait_drained();
-    reset_age_stats();
-    for (int flow = new_flow; flow < new_flow + 4; flow++) lose_first(flow, 4);
-    live_traffic(live_flow);
-    wait_requests();
-    wait_drained();
-    report_fill(1, phase_heads[1], latest);
-
-    // Again, so that the next four old flows lose their ranges
-    idle(int'(3 * tick));
-    refresh_ranges(old_flow + 8, HOLD_RANGES - 8);
-    refresh_ranges(new_flow, 4);
-    wait_requests();
-    wait_drained();
-    reset_age_stats();
-    for (int flow = new_flow + 4; flow < new_flow + 8; flow++) lose_first(flow, 4);
-    live_traffic(live_flow);
-    wait_requests();
-    wait_drained();
-    report_fill(2, phase_heads[2], latest);
-    check_counts();
-    if (!tmodel.exact || tmodel.hold_dropped != 8 || range_of(dropped_flow) != null ||
-        range_of(kept_flow) == null) begin
-      fail($sformatf("table fill went off plan: %0d dropped, exact %0d", tmodel.hold_dropped,
-                     tmodel.exact));
-      return;
-    end
-
-    // A flow whose range was dropped reissues its timed-out ticket at once
-    run_flow_to(dropped_flow, 12'd0);
-    watch_hold(dropped_flow, cycle + TICKET_LATENCY + 8, cycle + 2 * lifetime_cycles, released);
-
-    // A kept flow stays held after the late completion of its first ticket, to its range's end
-    complete_now(kept_flow, 12'd0);
-    wait_drained();
-    range = range_of(kept_flow);
-    if (range == null) begin
-      fail("the kept range ended with the late completion of its first ticket");
-    end else begin
-      longint last_join = range.last_join;
-      run_flow_to(kept_flow, 12'd0);
-      watch_hold(kept_flow, last_join + (17 * longint'(lifetime_cycles)) / 16 + HOLD_SLACK,
-                 last_join + 3 * lifetime_cycles, released);
-      $display("MEASURE hold table: flow %0d reissued ticket 0 %0d cycles after the last timeout of its range (ENGINE_LIFETIME %0d)",
-               kept_flow, released - last_join, lifetime_cycles);
-      if (released - last_join < lifetime_cycles - HOLD_SLACK) begin
-        fail($sformatf("ticket 0 of flow %0d held only %0d cycles", kept_flow,
-                       released - last_join));
+  // Send the late completion of every flow's ticket 0 three quarters of a lifetime after its
+  // timeout, inside the time that engines are given
+  task automatic send_late_zeros(input int first_flow, input int count, input longint lifetime);
+    bit sent[int];
+    while (sent.size() < count) begin
+      @(posedge clk);
+      for (int flow = first_flow; flow < first_flow + count; flow++) begin
+        int key = key_of(flow, 12'd0);
+        if (!sent.exists(flow) && timeout_report.exists(key) &&
+            cycle >= timeout_report[key] + (3 * lifetime) / 4) begin
+          complete_now(flow, 12'd0);
+          sent[flow] = 1'b1;
+        end
       end
     end
-    wait_drained();
-    check_counts();
-    check_flow_entry(dropped_flow);
-    check_flow_entry(kept_flow);
   endtask
 
-  // Report one phase of the table fill and bound its timeout ages
-  task automatic report_fill(input int phase, input int heads, input longint latest);
-    longint limit = latest + REPORT_SLACK + SKIP_SPACING * (heads - 1);
-    $display("MEASURE hold table phase %0d: %0d timeouts %0d to %0d cycles after the request (at most %0d), %0d ranges, %0d dropped early, HOLD_DROPPED %0d",
-             phase, age_count, age_min, age_max, limit, tmodel.ranges.size(),
-             tmodel.hold_dropped, cnt.hold_dropped);
-    if (age_count < heads) fail($sformatf("phase %0d: %0d timeouts, expected %0d or more", phase,
-                                          age_count, heads));
-    if (age_max > limit) begin
-      fail($sformatf("phase %0d: a timeout came %0d cycles after its request, at most %0d", phase,
-                     age_max, limit));
+  // Issue tickets of one flow until its next ticket is 0 again
+  task automatic run_to_wrap(input int flow, input longint limit);
+    while (model.get(flow).next_ticket != 12'd0) begin
+      int left = ticket_distance(model.get(flow).next_ticket, 12'd0);
+      request(flow, (left > 64) ? 64 : left);
+      wait_requests(int'(limit));
     end
+  endtask
+
+  // More flows time out within one engine lifetime than the hold table has ranges, and every
+  // flow then issues past the wrap. Timeouts wait for a range, so no hold is forgotten.
+  task automatic test_hold_table();
+    int count = full ? 64 : flows;
+    int first_flow = full ? 200 : 0;
+    longint lifetime = full ? 30000 : 12000;
+    longint start;
+    longint late_before;
+    int taken[$];
+    bit done[int];
+    set_timeout(32'd64);
+    set_lifetime(32'(lifetime));
+    delay_max = 4;
+    enq_ready_percent = 90;
+    late_before = model.cnt.late;
+    reset_age_stats();
+
+    // Every flow loses ticket 0, and the engines complete the tickets behind it
+    for (int flow = first_flow; flow < first_flow + count; flow++) lose_first(flow, full ? 4 : 1);
+    fork
+      send_late_zeros(first_flow, count, lifetime);
+    join_none
+
+    // Take the flows in timeout order; each runs to the wrap and asks for ticket 0 again
+    start = cycle;
+    while (taken.size() < count) begin
+      int next = -1;
+      for (int flow = first_flow; flow < first_flow + count; flow++) begin
+        int key = key_of(flow, 12'd0);
+        if (!done.exists(flow) && timeout_report.exists(key) &&
+            (next < 0 || timeout_report[key] < timeout_report[key_of(next, 12'd0)])) begin
+          next = flow;
+        end
+      end
+      if (next < 0) begin
+        @(posedge clk);
+        if (cycle - start > 40 * lifetime) begin
+          fail($sformatf("only %0d of %0d flows timed out", taken.size(), count));
+          return;
+        end
+        continue;
+      end
+      done[next] = 1'b1;
+      taken.push_back(next);
+      run_to_wrap(next, 4 * lifetime);
+      request(next, 1);
+      wait_requests(int'(4 * lifetime));
+      $display("cycle %0d: flow %0d reissued ticket 0, %0d cycles after its timeout, %0d flows done",
+               cycle, next, cycle - timeout_report[key_of(next, 12'd0)], taken.size());
+    end
+    wait_drained(40, int'(4 * lifetime));
+    check_counts();
+    $display("MEASURE hold table: %0d flows, %0d timeouts %0d to %0d cycles after the request, %0d late, %0d responses after a wait",
+             count, tmodel.timeouts, age_min, age_max, model.cnt.late - late_before,
+             waited_responses);
+    if (model.cnt.late - late_before != count) begin
+      fail($sformatf("%0d late completions, expected %0d", model.cnt.late - late_before, count));
+    end
+    if (age_max < lifetime) fail("no timeout had to wait for a range");
+    if (waited_responses == 0) fail("no reissue of a remembered ticket had to wait");
   endtask
 
   // Late completion of a timed-out ticket around mode writes
@@ -1984,6 +2006,9 @@ module tb;
   task automatic test_random(input int tickets, input int hot_flows);
     int values[] = '{16, 32, 64, 100};
     set_timeout(full ? 32'd256 : values[$urandom_range(values.size() - 1, 0)]);
+
+    // Keep the lifetime short, because timeouts wait while the 16 ranges are taken
+    set_lifetime(32'd2048);
     lost_percent = $urandom_range(5, 1);
     late_percent = $urandom_range(5, 1);
     skip_percent = 10;
@@ -2077,7 +2102,10 @@ module tb;
       "hold_expiry": test_hold_lifetime();
       "hold_late": test_hold_late();
       "logs": test_logs();
-      "hold_table": test_hold_table();
+      "hold_table": begin
+        if (watchdog_limit < 2000000) watchdog_limit = 2000000;
+        test_hold_table();
+      end
       "late_mode": test_late_mode();
       "late_twice": test_late_twice();
       "cpl_timeout": test_cpl_timeout();

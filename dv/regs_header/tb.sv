@@ -161,7 +161,6 @@ module tb;
     order_cnt.released = pattern('h118);
     order_cnt.unordered = pattern('h11C);
     order_cnt.timeouts = pattern('h120);
-    order_cnt.hold_dropped = pattern('h070);
     buf_cnt.accepted = pattern('h140);
     buf_cnt.dequeued = pattern('h144);
     buf_cnt.drops[DROP_QUEUE] = pattern('h148);
@@ -363,7 +362,6 @@ module tb;
     rtl["STM_REG_TIMEOUT_LOG_LOST"] = 64'(REG_TIMEOUT_LOG_LOST);
     rtl["STM_REG_LATE_LOG"] = 64'(REG_LATE_LOG);
     rtl["STM_REG_LATE_LOG_LOST"] = 64'(REG_LATE_LOG_LOST);
-    rtl["STM_REG_HOLD_DROPPED"] = 64'(REG_HOLD_DROPPED);
     rtl["STM_REG_CNT_TICKETS"] = 64'(REG_CNT_TICKETS);
     rtl["STM_REG_CNT_COMPLETIONS"] = 64'(REG_CNT_COMPLETIONS);
     rtl["STM_REG_CNT_DUPLICATES"] = 64'(REG_CNT_DUPLICATES);
@@ -495,7 +493,6 @@ module tb;
         expect_read(name, expected);
       end
     end
-    expect_read("STM_REG_HOLD_DROPPED", pattern('h070));
 
     $display("writable fields");
     expect_write("STM_REG_SHARED_MAX", 32'hFFFF_FFFF, 2'b00);

@@ -308,13 +308,26 @@
   // The top level does not see a timeout when it happens, so the model skips a
   // lost head either when a later ticket of its flow is released (it may have
   // expired) or once it has surely been skipped (17 ticks and 8 cycles of
-  // pipeline). Tests space the losses of different flows so both give one order.
+  // pipeline, with room in the hold table). Tests space the losses of different
+  // flows so both give one order.
   bit lost_ticket[int];
   int lost_flows[$];
 
   function automatic void lose_ticket(input int flow, input logic [TICKET_W-1:0] ticket);
     lost_ticket[timeout_model.key_of(flow, ticket)] = 1'b1;
     if (!listed(flow, lost_flows)) lost_flows.push_back(flow);
+  endfunction
+
+  // Flows whose head is an expired lost ticket, each of which may take a range
+  function automatic int lost_heads();
+    int count = 0;
+    foreach (lost_flows[index]) begin
+      int head = timeout_model.first_open(lost_flows[index]);
+      if (head >= 0 && lost_ticket.exists(timeout_model.key_of(lost_flows[index], TICKET_W'(head))) &&
+          timeout_model.may_have_expired(lost_flows[index], TICKET_W'(head), cycle))
+        count++;
+    end
+    return count;
   endfunction
 
   function automatic void apply_timeouts(input int flow, input bit surely);
@@ -329,7 +342,9 @@
       if (head < 0) break;
       key = timeout_model.key_of(flow, TICKET_W'(head));
       if (!lost_ticket.exists(key)) break;
-      if (surely) due = timeout_model.age(flow, TICKET_W'(head), cycle) >= latest + 8;
+      // A timeout may also wait while the hold table could be short of ranges
+      if (surely) due = timeout_model.age(flow, TICKET_W'(head), cycle) >= latest + 8 &&
+          !timeout_model.may_wait_for_room(cycle, lost_heads());
       else due = timeout_model.may_have_expired(flow, TICKET_W'(head), cycle);
       if (!due) break;
       problem = timeout_model.time_out(flow, TICKET_W'(head), cycle);

@@ -1340,7 +1340,6 @@
     check_log(REG_TIMEOUT_LOG, timeout_model.timeout_log, "TIMEOUT_LOG");
     reg_expect(REG_LATE_LOG_LOST, timeout_model.late_log.lost, "LATE_LOG_LOST");
     check_log(REG_LATE_LOG, timeout_model.late_log, "LATE_LOG");
-    check_hold_dropped();
     timeout_model.timeout = reg_reset(REG_TIMEOUT, DESCRIPTORS);
     reg_write(REG_TIMEOUT, timeout_model.timeout);
 
@@ -1447,8 +1446,8 @@
     end
   endtask
 
-  task automatic wait_timeouts_applied();
-    `WAIT_FOR(lost_ticket.size() == 0, 4 * TOP_TIMEOUT, $sformatf("%0d lost tickets to time out", lost_ticket.size()))
+  task automatic wait_timeouts_applied(input longint limit = 4 * TOP_TIMEOUT);
+    `WAIT_FOR(lost_ticket.size() == 0, limit, $sformatf("%0d lost tickets to time out", lost_ticket.size()))
 
     // Let the counters catch up
     wait_cycles(40);
@@ -1464,6 +1463,27 @@
     end
   endtask
 
+  // Read a log whose entries may come in any order, because timeouts that waited for a
+  // range are taken in an order the specification leaves free
+  task automatic check_log_any_order(input logic [15:0] address, input ref_event_log log,
+                                     input string what);
+    int count = log.entries.size();
+    int left[logic [31:0]];
+    note($sformatf("reading %0d entries of %s in any order", count, what));
+    for (int index = 0; index < count; index++) left[log.read()]++;
+    for (int index = 0; index <= count; index++) begin
+      logic [31:0] data;
+      reg_read(address, data);
+      if (index == count) begin
+        if (data !== 32'h0) fail($sformatf("%s read %0d of %0d reads %h, expected 0", what, index + 1, count + 1, data));
+      end else if (!left.exists(data) || left[data] == 0) begin
+        fail($sformatf("%s read %0d of %0d reads %h, which the model does not hold", what, index + 1, count + 1, data));
+      end else begin
+        left[data]--;
+      end
+    end
+  endtask
+
   // IRQ_STATUS.TIMEOUT and o_irq, with only the TIMEOUT enable in use
   task automatic check_timeout_irq(input bit set, input bit enabled, input string where);
     logic [31:0] status;
@@ -1473,20 +1493,6 @@
     wait_cycles(2);
     if (irq != (set && enabled))
       fail($sformatf("o_irq is %0d %s, expected %0d", irq, where, set && enabled));
-  endtask
-
-  task automatic check_hold_dropped();
-    logic [31:0] data;
-    logic [1:0] resp;
-    axil_read(REG_HOLD_DROPPED, data, resp);
-    if (resp !== RESP_OKAY) fail($sformatf("HOLD_DROPPED read got response %0d", resp));
-    if (!timeout_model.exact || timeout_model.tied_drops != 0 || timeout_model.hold_dropped_maybe != 0) begin
-      fail($sformatf("HOLD_DROPPED cannot be checked exactly (%0d tied, %0d near the end, %s)",
-                     timeout_model.tied_drops, timeout_model.hold_dropped_maybe, timeout_model.inexact_reason));
-    end else if (data !== timeout_model.hold_dropped) begin
-      fail($sformatf("HOLD_DROPPED reads %0d, expected %0d", data, timeout_model.hold_dropped));
-    end
-    measure("hold_dropped", real'(data));
   endtask
 
   // Background traffic keeps running, so wait for the directed completions only
@@ -1593,7 +1599,7 @@
     reg_expect(REG_LATE_LOG_LOST, timeout_model.late_log.lost, "LATE_LOG_LOST");
     check_log(REG_LATE_LOG, timeout_model.late_log, "LATE_LOG after overflow");
 
-    // Sixteen more ranges, 200 cycles apart, so the two oldest are dropped early
+    // Sixteen more ranges, 200 cycles apart, so the last timeouts wait for a range to end
     note("hold table");
     foreach (table_flows[index]) begin
       item_t single[$];
@@ -1602,14 +1608,11 @@
       lose_ticket(table_flows[index], single[0].ticket);
       wait_cycles(200);
     end
-    wait_timeouts_applied();
+    wait_timeouts_applied(4 * TOP_TIMEOUT + 2 * TOP_LIFETIME);
     reg_expect(REG_CNT_TIMEOUTS, timeout_model.timeouts, "CNT_TIMEOUTS after the hold table");
     check_timeout_irq(1'b1, 1'b1, "after the hold table");
-    check_log(REG_TIMEOUT_LOG, timeout_model.timeout_log, "TIMEOUT_LOG of the hold table");
+    check_log_any_order(REG_TIMEOUT_LOG, timeout_model.timeout_log, "TIMEOUT_LOG of the hold table");
     reg_expect(REG_TIMEOUT_LOG_LOST, timeout_model.timeout_log.lost, "TIMEOUT_LOG_LOST after the hold table");
-    if (timeout_model.hold_dropped != 2)
-      fail($sformatf("the model drops %0d ranges early, the test expects 2", timeout_model.hold_dropped));
-    check_hold_dropped();
     measure("timeouts", real'(timeout_model.timeouts));
 
     // Background flows in order and exactly once

@@ -122,7 +122,6 @@ package stm_pkg;
     logic [31:0] released;
     logic [31:0] unordered;
     logic [31:0] timeouts;
-    logic [31:0] hold_dropped;
   } stm_order_cnt_t;
 
   // Buffer manager counters

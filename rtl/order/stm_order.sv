@@ -59,6 +59,8 @@ module stm_order
   localparam int MQ_COUNT_W = $clog2(MQ_DEPTH + 1);
   localparam int AGE_W = 5;
   localparam int HOLD_RANGES = 16;
+  localparam int WAIT_DEPTH = 2;
+  localparam int WAIT_W = $clog2(WAIT_DEPTH + 1);
 
   typedef enum logic [2:0] {
     CFG_IDLE,
@@ -99,6 +101,16 @@ module stm_order
   stm_flow_mode_t                    i2_mode_r;
   logic            [      AGE_W-1:0] i2_age_r;
   logic                              hold;
+  logic                              boundary_stall;
+  logic                              i1_wait;
+  logic                              i1_issue;
+  logic                              i1_replay_r;
+  logic                              squash_i0;
+  logic                              replay_fire;
+  logic            [     WAIT_W-1:0] wait_count_r;
+  logic            [     WAIT_W-1:0] wait_count_nxt;
+  logic            [     FLOW_W-1:0] wait_flow_r        [WAIT_DEPTH];
+  logic            [     FLOW_W-1:0] wait_flow_nxt      [WAIT_DEPTH];
   logic                              i2_valid_r;
   logic                              i2_alloc_r;
   logic            [     FLOW_W-1:0] i2_flow_r;
@@ -192,7 +204,8 @@ module stm_order
   logic                              timeout_tick;
   logic                              lifetime_enable;
   logic                              lifetime_tick;
-  logic                              hold_dropped;
+  logic            [            1:0] rob_marks;
+  logic                              mark_allow;
   logic                              c1_remembered;
   logic                              c2_remembered_r;
   logic                              config_held;
@@ -273,24 +286,73 @@ module stm_order
   assign cfg_issue_slot = sweep_done_r && (cfg_state_r == CFG_ISSUE);
   assign cfg_issue_fire = cfg_issue_slot && wq_room;
   assign mq_room = (int'(mq_count) + 4 <= MQ_DEPTH);
-  assign o_tkt_ready = running && !cfg_issue_slot && wq_room && rob_room && mq_room && !hold;
+  assign o_tkt_ready = running && !cfg_issue_slot && wq_room && rob_room && mq_room
+                    && (wait_count_r == '0);
   assign tkt_fire = i_tkt_valid && o_tkt_ready;
-  assign issue_fire = tkt_fire || cfg_issue_fire;
-  assign issue_addr = cfg_issue_fire ? cfg_flow_r : i_tkt_flow[FLOW_IDX_W-1:0];
+
+  // Retry the oldest waiting request while no retry is in I1
+  assign replay_fire = running && !cfg_issue_slot && wq_room && rob_room && mq_room
+                    && (wait_count_r != '0) && !i1_replay_r;
+  assign issue_fire = tkt_fire || cfg_issue_fire || replay_fire;
+
+  always_comb begin
+    issue_addr = i_tkt_flow[FLOW_IDX_W-1:0];
+    if (cfg_issue_fire) begin
+      issue_addr = cfg_flow_r;
+    end else if (replay_fire) begin
+      issue_addr = wait_flow_r[0][FLOW_IDX_W-1:0];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      i1_valid_r <= 1'b0;
+      i1_valid_r  <= 1'b0;
+      i1_replay_r <= 1'b0;
     end else begin
-      i1_valid_r <= issue_fire;
+      i1_valid_r  <= issue_fire && !squash_i0;
+      i1_replay_r <= replay_fire;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (issue_fire) begin
-      i1_cfg_r  <= cfg_issue_fire;
-      i1_flow_r <= cfg_issue_fire ? FLOW_W'(cfg_flow_r) : i_tkt_flow;
+      i1_cfg_r <= cfg_issue_fire;
+      if (cfg_issue_fire) begin
+        i1_flow_r <= FLOW_W'(cfg_flow_r);
+      end else if (replay_fire) begin
+        i1_flow_r <= wait_flow_r[0];
+      end else begin
+        i1_flow_r <= i_tkt_flow;
+      end
     end
+  end
+
+  // Park a request that must wait, and the request taken behind it, in request order
+  assign squash_i0 = i1_wait && !i1_replay_r && tkt_fire;
+
+  always_comb begin
+    wait_count_nxt = wait_count_r;
+    wait_flow_nxt  = wait_flow_r;
+    if (i1_wait && !i1_replay_r) begin
+      wait_flow_nxt[0] = i1_flow_r;
+      wait_flow_nxt[1] = i_tkt_flow;
+      wait_count_nxt   = WAIT_W'(1) + WAIT_W'(squash_i0);
+    end else if (i1_issue && i1_replay_r) begin
+      wait_flow_nxt[0] = wait_flow_r[1];
+      wait_count_nxt   = wait_count_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_count_r <= '0;
+    end else begin
+      wait_count_r <= wait_count_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wait_flow_r <= wait_flow_nxt;
   end
 
   // Issue RAM with its write queue
@@ -345,10 +407,16 @@ module stm_order
     flow_pending = (issue_record.mode == MODE_UNORDERED) && probe_valid && (probe_flow == i1_index)
                 && TICKET_W'(probe_ticket - issue_record.boundary) >= HALF_TICKETS;
 
-    // Retire the boundary once the ticket is half the ticket space past it
+    // Retire the boundary once the ticket is half the ticket space past it. While old
+    // ordered tickets are still out the request waits instead, because a ticket issued
+    // in the old mode now would be judged in the new one once the boundary retires.
     boundary_distance = issue_ticket - issue_record.boundary;
     retire = !i1_cfg_r && issue_record.switched && (boundary_distance >= HALF_TICKETS)
           && !flow_pending;
+    boundary_stall = !i1_cfg_r && issue_record.switched && (boundary_distance >= HALF_TICKETS)
+                  && flow_pending;
+    i1_wait = i1_valid_r && !i1_cfg_r && (hold || boundary_stall);
+    i1_issue = i1_valid_r && !i1_cfg_r && !i1_wait;
     issue_ordered = (ticket_mode(
       mode_view(
         issue_record.switched && !retire, issue_record.mode, issue_record.boundary
@@ -374,7 +442,7 @@ module stm_order
         issue_update.last_entry = ROB_W'(free_entry);
       end
     end
-    issue_push = i1_valid_r && (!i1_cfg_r || (cfg_change && !cfg_pending));
+    issue_push = i1_issue || (i1_valid_r && i1_cfg_r && cfg_change && !cfg_pending);
   end
 
   // Carry the retirement to the mode copy and the ticks seen since the transfer
@@ -382,7 +450,7 @@ module stm_order
     if (!i_rst_n) begin
       i2_retire_r <= 1'b0;
     end else begin
-      i2_retire_r <= i1_valid_r && retire;
+      i2_retire_r <= i1_issue && retire;
     end
   end
 
@@ -396,7 +464,7 @@ module stm_order
       i2_valid_r  <= 1'b0;
       rsp_valid_r <= 1'b0;
     end else begin
-      i2_valid_r  <= i1_valid_r && !i1_cfg_r;
+      i2_valid_r  <= i1_issue;
       rsp_valid_r <= i2_valid_r;
     end
   end
@@ -628,6 +696,8 @@ module stm_order
       .o_out_of_window(rob_out_of_window),
       .i_tick(timeout_tick),
       .i_timeout_enable(timeout_enable),
+      .i_mark_allow(mark_allow),
+      .o_marks(rob_marks),
       .i_release_allow(release_allow),
       .o_release(release_fire),
       .o_release_flow(release_flow),
@@ -672,17 +742,19 @@ module stm_order
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_tick(lifetime_tick),
+      .i_marks(rob_marks),
+      .i_report(timeout_valid_r),
+      .o_mark_allow(mark_allow),
       .i_record_valid(timeout_valid_r && lifetime_enable),
       .i_record_flow(timeout_flow_r),
       .i_record_ticket(timeout_ticket_r),
-      .o_dropped(hold_dropped),
       .i_lookup_flow(c1_flow_r),
       .i_lookup_ticket(c1_ticket_r),
       .o_lookup_hit(c1_remembered),
-      .i_issue_valid(i1_valid_r && !i1_cfg_r),
+      .i_issue_valid(i1_issue),
       .i_issue_flow(i1_index),
       .i_issue_ticket(issue_ticket),
-      .i_request_flow(i_tkt_flow[FLOW_IDX_W-1:0]),
+      .i_request_flow(i1_index),
       .o_hold(hold),
       .i_config_flow(cfg_flow_r),
       .o_config_held(config_held)
@@ -857,7 +929,6 @@ module stm_order
                            + 32'(unordered_skip);
       cnt_r.timeouts <= cnt_r.timeouts + 32'(release_fire && release_timeout);
       cnt_r.released <= cnt_r.released + 32'(release_fire && !release_skip);
-      cnt_r.hold_dropped <= cnt_r.hold_dropped + 32'(hold_dropped);
       cnt_r.unordered <= cnt_r.unordered + 32'(unordered_pass);
       reject_r <= rob_duplicate || rob_late || rob_out_of_window;
     end
@@ -873,8 +944,20 @@ module stm_order
   cpl_ready_after_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cpl_ready |-> sweep_done_r && i_datapath_ready);
 
+  // A ticket issued from I1 is answered two cycles later, and only such a ticket
   ticket_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tkt_fire |-> ##TICKET_LATENCY o_tkt_rsp_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i1_issue |-> ##(TICKET_LATENCY - 1) o_tkt_rsp_valid);
+
+  response_follows_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tkt_rsp_valid |-> $past(
+      i1_issue, TICKET_LATENCY - 1
+  ));
+
+  // A request that is not parked reaches I1 in the next cycle
+  request_reaches_i1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tkt_fire && !squash_i0 |=> i1_valid_r && !i1_cfg_r && !i1_replay_r);
 
   enq_valid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -906,9 +989,23 @@ module stm_order
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i1_valid_r && i1_cfg_r && (issue_record.switched || config_held) |-> !issue_push);
 
-  // A held request is never taken
-  held_request_waits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold |-> !o_tkt_ready);
+  // No request is taken while one waits, and the waiting ones fit the buffer
+  waiting_blocks_requests :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wait_count_r != '0) |-> !o_tkt_ready);
+
+  wait_buffer_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (int'(wait_count_r) <= WAIT_DEPTH) && !(i1_wait && !i1_replay_r && (wait_count_r != '0)));
+
+  // A retry is in I1 only while its request is still parked
+  replay_parked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i1_replay_r && i1_valid_r |-> (wait_count_r != '0) && (i1_flow_r == wait_flow_r[0]));
+
+  // No ticket is issued in the old mode past the retirement point
+  old_mode_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i1_issue && issue_record.switched |-> retire || !boundary_distance[TICKET_W-1]);
 
   serving_write_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

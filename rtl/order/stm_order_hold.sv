@@ -12,20 +12,23 @@ module stm_order_hold
     input  logic                  i_clk,
     input  logic                  i_rst_n,
     input  logic                  i_tick,
-    // Timed-out ticket, recorded after its release
+    // Timeouts marked in the ROB, and their reports after release
+    input  logic [           1:0] i_marks,
+    input  logic                  i_report,
+    output logic                  o_mark_allow,
+    // Timed-out ticket, recorded in the cycle after its report
     input  logic                  i_record_valid,
     input  logic [FLOW_IDX_W-1:0] i_record_flow,
     input  logic [  TICKET_W-1:0] i_record_ticket,
-    output logic                  o_dropped,
     // Completion in its tag match stage
     input  logic [FLOW_IDX_W-1:0] i_lookup_flow,
     input  logic [  TICKET_W-1:0] i_lookup_ticket,
     output logic                  o_lookup_hit,
-    // Ticket taken from the issue record in I1
+    // Ticket issued from I1
     input  logic                  i_issue_valid,
     input  logic [FLOW_IDX_W-1:0] i_issue_flow,
     input  logic [  TICKET_W-1:0] i_issue_ticket,
-    // Request in I0
+    // Request in I1
     input  logic [FLOW_IDX_W-1:0] i_request_flow,
     output logic                  o_hold,
     // Mode write in I1
@@ -34,43 +37,36 @@ module stm_order_hold
 );
 
   localparam logic [AGE_W-1:0] AGE_EXPIRED = AGE_W'(17);
+  localparam int PENDING_W = $clog2(RANGES + 4);
+  localparam int MARK_ROOM = 2;
 
   logic [    RANGES-1:0] valid_r;
   logic [    RANGES-1:0] valid_nxt;
-  logic [FLOW_IDX_W-1:0] flow_r         [RANGES];
-  logic [  TICKET_W-1:0] first_r        [RANGES];
-  logic [  TICKET_W-1:0] last_r         [RANGES];
-  logic [  TICKET_W-1:0] next_r         [RANGES];
-  logic [     AGE_W-1:0] age_r          [RANGES];
-  logic [FLOW_IDX_W-1:0] flow_nxt       [RANGES];
-  logic [  TICKET_W-1:0] first_nxt      [RANGES];
-  logic [  TICKET_W-1:0] last_nxt       [RANGES];
-  logic [  TICKET_W-1:0] next_nxt       [RANGES];
-  logic [     AGE_W-1:0] age_nxt        [RANGES];
+  logic [FLOW_IDX_W-1:0] flow_r        [RANGES];
+  logic [  TICKET_W-1:0] first_r       [RANGES];
+  logic [  TICKET_W-1:0] last_r        [RANGES];
+  logic [  TICKET_W-1:0] next_r        [RANGES];
+  logic [     AGE_W-1:0] age_r         [RANGES];
+  logic [FLOW_IDX_W-1:0] flow_nxt      [RANGES];
+  logic [  TICKET_W-1:0] first_nxt     [RANGES];
+  logic [  TICKET_W-1:0] last_nxt      [RANGES];
+  logic [  TICKET_W-1:0] next_nxt      [RANGES];
+  logic [     AGE_W-1:0] age_nxt       [RANGES];
   logic [    RANGES-1:0] covers_next;
-  logic [    RANGES-1:0] covers_after;
   logic [    RANGES-1:0] issue_same;
-  logic [  TICKET_W-1:0] next_kept      [RANGES];
-  logic [  TICKET_W-1:0] next_extend    [RANGES];
-  logic [  TICKET_W-1:0] next_fresh     [RANGES];
+  logic [  TICKET_W-1:0] next_kept     [RANGES];
+  logic [  TICKET_W-1:0] next_extend   [RANGES];
+  logic [  TICKET_W-1:0] next_fresh    [RANGES];
   logic [    RANGES-1:0] kept_next;
-  logic [    RANGES-1:0] kept_after;
   logic [    RANGES-1:0] extend_next;
-  logic [    RANGES-1:0] extend_after;
   logic                  fresh_next;
-  logic                  fresh_after;
   logic [    RANGES-1:0] moves_past;
   logic [  TICKET_W-1:0] issue_next;
-  logic [  TICKET_W-1:0] issue_after;
   logic [  TICKET_W-1:0] record_next;
-  logic [  TICKET_W-1:0] record_after;
   logic                  issue_joins;
   logic [    RANGES-1:0] kept_next_r;
-  logic [    RANGES-1:0] kept_after_r;
   logic [    RANGES-1:0] extend_next_r;
-  logic [    RANGES-1:0] extend_after_r;
   logic                  fresh_next_r;
-  logic                  fresh_after_r;
   logic [    RANGES-1:0] extended_r;
   logic [    RANGES-1:0] started_r;
   logic [    RANGES-1:0] lookup_hit;
@@ -79,12 +75,9 @@ module stm_order_hold
   logic [    RANGES-1:0] record_fresh;
   logic                  merge_any;
   logic                  free_any;
-  logic [    RANGES-1:0] before_r       [RANGES];
-  logic [    RANGES-1:0] oldest;
-  logic [    RANGES-1:0] aging_out;
-  logic                  victim_leaving;
-  logic                  dropped;
-  logic                  dropped_r;
+  logic [ PENDING_W-1:0] pending_r;
+  logic [ PENDING_W-1:0] pending_nxt;
+  logic                  mark_allow_r;
 
   function automatic logic in_range(input logic [TICKET_W-1:0] ticket,
                                     input logic [TICKET_W-1:0] first,
@@ -92,18 +85,18 @@ module stm_order_hold
     return (ticket - first) <= (last - first);
   endfunction
 
-  // Match the ticket in I1 with every remembered flow
+  // Match the issued ticket with every remembered flow
   always_comb begin
     for (int k = 0; k < RANGES; k++) begin
       issue_same[k] = i_issue_valid && (flow_r[k] == i_issue_flow);
     end
   end
 
-  // Hold a request whose flow would be issued a remembered ticket
+  // Hold a request whose ticket is remembered
   always_comb begin
     o_hold = 1'b0;
     for (int k = 0; k < RANGES; k++) begin
-      if ((flow_r[k] == i_request_flow) && (issue_same[k] ? covers_after[k] : covers_next[k])) begin
+      if ((flow_r[k] == i_request_flow) && covers_next[k]) begin
         o_hold = 1'b1;
       end
     end
@@ -129,32 +122,7 @@ module stm_order_hold
 
   assign o_lookup_hit = (lookup_hit != '0);
 
-  // Track which range of every pair joined last. A full table has recorded into every range
-  // since reset, which makes the order complete, so the matrix needs no reset.
-  always_comb begin
-    for (int i = 0; i < RANGES; i++) begin
-      oldest[i] = 1'b1;
-      for (int j = 0; j < RANGES; j++) begin
-        if (i != j && !before_r[i][j]) begin
-          oldest[i] = 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < RANGES; i++) begin
-      for (int j = 0; j < RANGES; j++) begin
-        if (record_here[j]) begin
-          before_r[i][j] <= (i != j);
-        end else if (record_here[i]) begin
-          before_r[i][j] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Extend a range of the same flow, else take the lowest free range, else the oldest
+  // Extend a range of the same flow, else take the lowest free range
   always_comb begin
     merge_hit = '0;
     for (int k = 0; k < RANGES; k++) begin
@@ -172,25 +140,24 @@ module stm_order_hold
         record_here[k] = i_record_valid;
       end
     end
-    if (!merge_any && !free_any) begin
-      record_here = i_record_valid ? oldest : '0;
-    end
     record_fresh = merge_any ? '0 : record_here;
   end
 
-  // Count a range dropped early, not one that ages out in this cycle anyway
-  assign victim_leaving = i_tick && ((oldest & aging_out) != '0);
-  assign dropped = i_record_valid && !merge_any && !free_any && !victim_leaving;
+  // Let the ROB mark a timeout only while every mark not yet recorded still finds a free
+  // range, two more included. A full table makes the timeout wait instead of forgetting.
+  assign pending_nxt = pending_r + PENDING_W'(i_marks) - PENDING_W'(i_report);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dropped_r <= 1'b0;
+      pending_r    <= '0;
+      mark_allow_r <= 1'b1;
     end else begin
-      dropped_r <= dropped;
+      pending_r    <= pending_nxt;
+      mark_allow_r <= (int'(RANGES - $countones(valid_nxt)) >= int'(pending_nxt) + MARK_ROOM);
     end
   end
 
-  assign o_dropped = dropped_r;
+  assign o_mark_allow = mark_allow_r;
 
   // Update every range
   always_comb begin
@@ -203,7 +170,6 @@ module stm_order_hold
       age_nxt[k]   = age_r[k];
 
       // Age out
-      aging_out[k] = (age_r[k] + 1'b1 >= AGE_EXPIRED);
       if (i_tick && valid_r[k]) begin
         age_nxt[k] = age_r[k] + 1'b1;
         if (age_r[k] + 1'b1 >= AGE_EXPIRED) begin
@@ -240,33 +206,25 @@ module stm_order_hold
     end
   end
 
-  // Compare the next ticket and the one after with the range kept, extended or started.
-  // Each source of the next ticket is compared on its own and the result is selected,
-  // so no adder waits for a select.
+  // Compare the next ticket with the range kept, extended or started. Each source of the
+  // next ticket is compared on its own and the result is selected, so no adder waits for
+  // a select.
   always_comb begin
-    issue_next   = i_issue_ticket + 1'b1;
-    issue_after  = i_issue_ticket + TICKET_W'(2);
-    record_next  = i_record_ticket + 1'b1;
-    record_after = i_record_ticket + TICKET_W'(2);
+    issue_next  = i_issue_ticket + 1'b1;
+    record_next = i_record_ticket + 1'b1;
     for (int k = 0; k < RANGES; k++) begin
       kept_next[k] = issue_same[k] ? in_range(issue_next, first_r[k], last_r[k]) :
           in_range(next_r[k], first_r[k], last_r[k]);
-      kept_after[k] = issue_same[k] ? in_range(issue_after, first_r[k], last_r[k]) :
-          in_range(next_r[k] + 1'b1, first_r[k], last_r[k]);
       if (issue_same[k]) begin
-        extend_next[k]  = in_range(issue_next, first_r[k], i_record_ticket);
-        extend_after[k] = in_range(issue_after, first_r[k], i_record_ticket);
+        extend_next[k] = in_range(issue_next, first_r[k], i_record_ticket);
       end else if (moves_past[k]) begin
-        extend_next[k]  = in_range(record_next, first_r[k], i_record_ticket);
-        extend_after[k] = in_range(record_after, first_r[k], i_record_ticket);
+        extend_next[k] = in_range(record_next, first_r[k], i_record_ticket);
       end else begin
-        extend_next[k]  = in_range(next_r[k], first_r[k], i_record_ticket);
-        extend_after[k] = in_range(next_r[k] + 1'b1, first_r[k], i_record_ticket);
+        extend_next[k] = in_range(next_r[k], first_r[k], i_record_ticket);
       end
     end
     issue_joins = i_issue_valid && (i_record_flow == i_issue_flow);
-    fresh_next = issue_joins ? (issue_next == i_record_ticket) : (record_next == i_record_ticket);
-    fresh_after = issue_joins ? (issue_after == i_record_ticket) : (record_after == i_record_ticket);
+    fresh_next  = issue_joins ? (issue_next == i_record_ticket) : (record_next == i_record_ticket);
   end
 
   always_ff @(posedge i_clk) begin
@@ -278,24 +236,19 @@ module stm_order_hold
   end
 
   // Register every case and choose after the edge. The record choice is too late to
-  // select among the compares before the edge, and the request port sees only this mux.
+  // select among the compares before the edge.
   always_ff @(posedge i_clk) begin
-    kept_next_r    <= kept_next;
-    kept_after_r   <= kept_after;
-    extend_next_r  <= extend_next;
-    extend_after_r <= extend_after;
-    fresh_next_r   <= fresh_next;
-    fresh_after_r  <= fresh_after;
-    extended_r     <= record_here & ~record_fresh;
-    started_r      <= record_fresh;
+    kept_next_r   <= kept_next;
+    extend_next_r <= extend_next;
+    fresh_next_r  <= fresh_next;
+    extended_r    <= record_here & ~record_fresh;
+    started_r     <= record_fresh;
   end
 
   always_comb begin
     for (int k = 0; k < RANGES; k++) begin
       covers_next[k] = valid_r[k] && (started_r[k] ? fresh_next_r
                                    : (extended_r[k] ? extend_next_r[k] : kept_next_r[k]));
-      covers_after[k] = valid_r[k] && (started_r[k] ? fresh_after_r
-                                    : (extended_r[k] ? extend_after_r[k] : kept_after_r[k]));
     end
   end
 
@@ -309,36 +262,35 @@ module stm_order_hold
     end
   end
 
-  // A record takes exactly one range
+  // A record takes exactly one range, and a range is always there for it
   record_one_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_record_valid |-> $onehot(record_here));
 
-  // Only a full table drops a range early
-  drop_needs_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      dropped |-> (valid_r == '1) && !merge_any);
+  record_finds_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_record_valid |-> merge_any || free_any);
 
+  // Marks wait for room, and every mark is reported once
+  marks_within_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_marks != '0) |-> mark_allow_r);
+
+  pending_within_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_report && (pending_r == '0)) && (int'(pending_r) <= RANGES - $countones(
+      valid_r
+  )));
 
   for (genvar k = 0; k < RANGES; k++) begin : g_range
-    // The compares made a cycle ahead match the present range
+    // The compare made a cycle ahead matches the present range
     covers_current :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (covers_next[k] == (valid_r[k] && in_range(
+        covers_next[k] == (valid_r[k] && in_range(
         next_r[k], first_r[k], last_r[k]
-    ))) && (covers_after[k] == (valid_r[k] && in_range(
-        next_r[k] + 1'b1, first_r[k], last_r[k]
-    ))));
+    )));
 
     // Ranges stay short enough to tell apart from the next wrap
     range_span :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         valid_r[k] |-> int'(TICKET_W'(last_r[k] - first_r[k])) < SPAN_MAX);
-
-    // The range that joined first has the least lifetime left
-    oldest_has_highest_age :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (valid_r == '1) |-> $onehot(
-        oldest
-    ) && (!oldest[k] || (age_r[k] >= age_r[(k+1)%RANGES])));
   end
 
 endmodule

@@ -45,6 +45,8 @@ module stm_order_rob
     // Timeout
     input  logic                       i_tick,
     input  logic                       i_timeout_enable,
+    input  logic                       i_mark_allow,
+    output logic      [           1:0] o_marks,
     // Release
     input  logic                       i_release_allow,
     output logic                       o_release,
@@ -373,13 +375,14 @@ module stm_order_rob
     end
   end
 
-  // Recheck the pick against the present state; a completion in the same cycle wins
+  // Recheck the pick against the present state; a completion in the same cycle wins. A
+  // mark also waits for room in the hold table.
   assign pick_timeout = pick_valid_r && valid_r[pick_entry_r]
-                     && head_r[pick_entry_r] && !complete_r[pick_entry_r] && expired[pick_entry_r]
-                     && !(accept && (c2_entry_r == pick_entry_r));
+                     && i_mark_allow && head_r[pick_entry_r] && !complete_r[pick_entry_r]
+                     && expired[pick_entry_r] && !(accept && (c2_entry_r == pick_entry_r));
 
   // An expired successor is skipped as soon as it becomes head
-  assign successor_timeout = release_fire && successor_valid
+  assign successor_timeout = release_fire && successor_valid && i_mark_allow
                           && !complete_r[successor] && expired[successor]
                           && !(accept && (c2_entry_r == successor));
 
@@ -387,6 +390,8 @@ module stm_order_rob
   assign successor_ready = release_fire && successor_valid
                         && (complete_r[successor] || (accept && (c2_entry_r == successor)));
   assign head_ready = accept && head_r[c2_entry_r];
+
+  assign o_marks = 2'(pick_timeout) + 2'(successor_timeout);
 
   assign o_release = release_fire;
   assign o_release_flow = flow_r[release_entry];

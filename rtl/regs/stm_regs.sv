@@ -74,7 +74,7 @@ module stm_regs
       REG_ID, REG_STATUS, REG_TBL_STATUS, REG_CNT_TICKETS, REG_CNT_COMPLETIONS,
           REG_CNT_DUPLICATES, REG_CNT_LATE, REG_CNT_OUT_OF_WINDOW, REG_CNT_SKIPS,
           REG_CNT_RELEASED, REG_CNT_UNORDERED, REG_CNT_TIMEOUTS, REG_TIMEOUT_LOG,
-          REG_TIMEOUT_LOG_LOST, REG_LATE_LOG, REG_LATE_LOG_LOST, REG_HOLD_DROPPED, REG_CNT_ACCEPTED,
+          REG_TIMEOUT_LOG_LOST, REG_LATE_LOG, REG_LATE_LOG_LOST, REG_CNT_ACCEPTED,
           REG_CNT_DEQUEUED,
           REG_CNT_DROP_QUEUE, REG_CNT_DROP_GROUP, REG_CNT_DROP_SHARED, REG_CNT_DROP_POOL,
           REG_CNT_DROP_ERROR, REG_CNT_DROP_FLUSH, REG_CNT_DROP_QUARANTINE, REG_FREE_COUNT,
@@ -348,7 +348,6 @@ module stm_regs
       REG_TIMEOUT_LOG_LOST: read_value = timeout_log_lost_r;
       REG_LATE_LOG: read_value = log_word(!late_log_empty, late_log_head);
       REG_LATE_LOG_LOST: read_value = late_log_lost_r;
-      REG_HOLD_DROPPED: read_value = i_order_cnt.hold_dropped;
       REG_TBL_ID: read_value = DATA_W'(tbl_id_r);
       REG_TBL_INDEX: read_value = DATA_W'(tbl_index_r);
       REG_TBL_DATA0: read_value = tbl_data0_r;

@@ -26,7 +26,6 @@ package stm_regs_pkg;
   localparam logic [ADDR_W-1:0] REG_TIMEOUT_LOG_LOST = 16'h0064;
   localparam logic [ADDR_W-1:0] REG_LATE_LOG = 16'h0068;
   localparam logic [ADDR_W-1:0] REG_LATE_LOG_LOST = 16'h006C;
-  localparam logic [ADDR_W-1:0] REG_HOLD_DROPPED = 16'h0070;
 
   // Counter offsets
   localparam logic [ADDR_W-1:0] REG_CNT_TICKETS = 16'h0100;

@@ -24,7 +24,6 @@
 #define STM_REG_TIMEOUT_LOG_LOST     0x0064u
 #define STM_REG_LATE_LOG             0x0068u
 #define STM_REG_LATE_LOG_LOST        0x006Cu
-#define STM_REG_HOLD_DROPPED         0x0070u
 
 /* Counters, 32 bits, wrapping */
 #define STM_REG_CNT_TICKETS          0x0100u
