@@ -204,6 +204,14 @@ classified as follows:
 
 Every rejected completion also sets ``IRQ_STATUS.REJECT``.
 
+The ROB keeps each accepted descriptor with SECDED until its release. A
+single-bit error found at the release is corrected, counted in
+``CNT_ECC_SINGLE`` and sets ``IRQ_STATUS.ECC_SINGLE``. A double-bit error drops
+the descriptor, like one in the descriptor memory: it is counted in
+``CNT_RELEASED`` and ``CNT_ECC_DOUBLE``, sets ``IRQ_STATUS.ECC_DOUBLE`` and
+never reaches admission. ``CNT_RELEASED`` less the ROB's double-bit errors is
+therefore the number of ordered descriptors passed on.
+
 Accepted completions are released in ticket order per flow. A released
 descriptor goes to admission and is counted in ``CNT_RELEASED``. A released
 skip is dropped and counted in ``CNT_SKIPS``. Release takes one ticket per
@@ -485,8 +493,8 @@ Offset Name                    Type Reset      Description
 0x015C ``CNT_DROP_FLUSH``      RO   0          Drops, reason ``FLUSH`` (not built)
 0x0160 ``CNT_DROP_QUARANTINE`` RO   0          Drops, reason ``QUARANTINE`` (not built)
 0x0164 ``FREE_COUNT``          RO   pool       Free descriptors, bits [16:0]
-0x0168 ``CNT_ECC_SINGLE``      RO   0          Corrected single-bit errors
-0x016C ``CNT_ECC_DOUBLE``      RO   0          Detected double-bit errors
+0x0168 ``CNT_ECC_SINGLE``      RO   0          Corrected single-bit errors, all memories
+0x016C ``CNT_ECC_DOUBLE``      RO   0          Detected double-bit errors, all memories
 0x0180 ``CNT_SENT``            RO   0          Descriptors sent on the dequeue stream
 0x0184 ``CNT_RESYNCS``         RO   0          Sync requests
 ====== ======================= ==== ========== =====================================================

@@ -493,8 +493,13 @@ The next ticket lives in the issue RAM and now-serving in its own RAM, so a
 sweep can read the one and write the other, one flow per cycle, while the
 ROB flip-flops are cleared.
 
-The descriptor decoder flags single and double errors. The unit has no ECC
-event output yet, so they are not reported.
+The descriptor decoder flags single and double errors in R1. Both flags are
+registered with the entry number in R2 and leave on ``o_ecc_rob`` (an
+``stm_ecc_evt_t``) and in the ``ecc_single`` and ``ecc_double`` fields of
+``o_cnt``. A double-bit error clears the push into the ordered output queue,
+so the descriptor is dropped after its release has been counted. The top
+level ORs the events into the ECC interrupt bits, and the register block adds
+the counts to the buffer manager's.
 
 Assertions
 ----------

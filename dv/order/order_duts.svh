@@ -18,6 +18,7 @@
   logic small_late_valid, full_late_valid;
   logic [FLOW_W-1:0] small_late_flow, full_late_flow;
   logic [TICKET_W-1:0] small_late_ticket, full_late_ticket;
+  stm_ecc_evt_t small_ecc, full_ecc;
 
   stm_order #(
       .FLOWS(SMALL_FLOWS),
@@ -52,7 +53,8 @@
       .o_timeout_ticket(small_timeout_ticket),
       .o_late_valid(small_late_valid),
       .o_late_flow(small_late_flow),
-      .o_late_ticket(small_late_ticket)
+      .o_late_ticket(small_late_ticket),
+      .o_ecc_rob(small_ecc)
   );
 
   stm_order #(
@@ -88,5 +90,6 @@
       .o_timeout_ticket(full_timeout_ticket),
       .o_late_valid(full_late_valid),
       .o_late_flow(full_late_flow),
-      .o_late_ticket(full_late_ticket)
+      .o_late_ticket(full_late_ticket),
+      .o_ecc_rob(full_ecc)
   );

@@ -135,6 +135,10 @@ module tb;
   int timeout_pulses = 0;
   int late_expected[$];
   int issue_hold_cycles = 0;
+  bit ecc_drop[int];
+  int ecc_single_pulses = 0;
+  int ecc_double_pulses = 0;
+  bit ecc_entries[int];
   int deferred_count = 0;
   int responses_done = 0;
   int wait_cycles_seen = 0;
@@ -487,6 +491,12 @@ module tb;
           stm_desc_t expected_desc;
           bit found = model.release_next(flow, expected_ticket, expected_desc);
           while (!found && expire_head(flow)) begin
+            found = model.release_next(flow, expected_ticket, expected_desc);
+          end
+
+          // Pass over the descriptors that a double-bit error drops
+          while (found && ecc_drop.exists(key_of(flow, expected_ticket))) begin
+            ecc_drop.delete(key_of(flow, expected_ticket));
             found = model.release_next(flow, expected_ticket, expected_desc);
           end
           if (!found) begin
@@ -1194,6 +1204,77 @@ module tb;
     check_flow_entry(flow);
   endtask
 
+  // Count the ECC events of the ROB descriptor RAM
+  always @(posedge clk) begin
+    stm_ecc_evt_t event_now;
+    event_now = full ? full_ecc : small_ecc;
+    if (rst_n && event_now.single) ecc_single_pulses++;
+    if (rst_n && event_now.double) ecc_double_pulses++;
+    if (rst_n && (event_now.single || event_now.double)) ecc_entries[int'(event_now.addr)] = 1'b1;
+  end
+
+  // Flip bits of every word of the ROB descriptor RAM, as a fault in the RAM would
+  function automatic void flip_rob_words(input int bits);
+    for (int address = 0; address < rob_entries; address++) begin
+      int first = $urandom_range(71, 0);
+      for (int index = 0; index < bits; index++) begin
+        if (full) u_full.u_rob.u_desc_ram.flip_bit(address, (first + 13 * index) % 72);
+        else u_small.u_rob.u_desc_ram.flip_bit(address, (first + 13 * index) % 72);
+      end
+    end
+  endfunction
+
+  // Single-bit errors in the ROB are corrected, double-bit errors drop the descriptor
+  task automatic test_rob_ecc();
+    int flow = 3;
+    int stored = 7;
+    for (int round = 0; round < 2; round++) begin
+      int bits = round + 1;
+      logic [TICKET_W-1:0] base = model.get(flow).next_ticket;
+      ecc_entries.delete();
+
+      // Hold the first ticket back so the others wait in the RAM
+      request(flow, stored + 1);
+      wait_requests();
+      for (int index = 1; index <= stored; index++) complete(flow, ticket_add(base, index));
+      repeat (40) @(posedge clk);
+      flip_rob_words(bits);
+      $display("cycle %0d: flipped %0d bits in each of %0d ROB words", cycle, bits, rob_entries);
+      if (bits == 1) begin
+        model.cnt.ecc_single += stored;
+      end else begin
+        model.cnt.ecc_double += stored;
+        for (int index = 1; index <= stored; index++) ecc_drop[key_of(flow, ticket_add(base, index))] = 1'b1;
+      end
+      begin
+        int seen = outputs_seen;
+        complete(flow, base);
+        while (outputs_seen == seen) @(posedge clk);
+        repeat (40) @(posedge clk);
+      end
+
+      // Drops at the end of the flow leave no later release to pass them
+      begin
+        logic [TICKET_W-1:0] ticket;
+        stm_desc_t desc;
+        while (ecc_drop.size() > 0 && model.release_next(flow, ticket, desc)) begin
+          if (!ecc_drop.exists(key_of(flow, ticket))) fail($sformatf("ticket %0d was not released", ticket));
+          ecc_drop.delete(key_of(flow, ticket));
+        end
+      end
+      wait_quiet();
+      check_quiet_state();
+      $display("cycle %0d: %0d single and %0d double events on %0d entries, %0d descriptors out",
+               cycle, ecc_single_pulses, ecc_double_pulses, ecc_entries.size(), outputs_seen);
+      if (ecc_entries.size() != stored) fail($sformatf("events on %0d entries, expected %0d", ecc_entries.size(), stored));
+    end
+    if (ecc_single_pulses != stored || ecc_double_pulses != stored) begin
+      fail($sformatf("%0d single and %0d double events, expected %0d each", ecc_single_pulses,
+                     ecc_double_pulses, stored));
+    end
+    if (outputs_seen != stored + 2) fail($sformatf("%0d descriptors out, expected %0d", outputs_seen, stored + 2));
+  endtask
+
   // Unordered flow whose old ordered tickets stay out until its issue reaches B + 2048
   task automatic test_boundary_stall();
     int flow = 13;
@@ -1417,6 +1498,7 @@ module tb;
       "old_unordered": test_old_unordered();
       "boundary_duplicate": test_boundary_duplicate();
       "boundary_stall": test_boundary_stall();
+      "rob_ecc": test_rob_ecc();
       "issue_release": test_issue_release(-4, 10);
       default: fail($sformatf("unknown test %s", test_name));
     endcase

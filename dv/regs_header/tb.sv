@@ -161,6 +161,8 @@ module tb;
     order_cnt.released = pattern('h118);
     order_cnt.unordered = pattern('h11C);
     order_cnt.timeouts = pattern('h120);
+    order_cnt.ecc_single = '0;
+    order_cnt.ecc_double = '0;
     buf_cnt.accepted = pattern('h140);
     buf_cnt.dequeued = pattern('h144);
     buf_cnt.drops[DROP_QUEUE] = pattern('h148);

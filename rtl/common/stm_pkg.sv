@@ -122,6 +122,8 @@ package stm_pkg;
     logic [31:0] released;
     logic [31:0] unordered;
     logic [31:0] timeouts;
+    logic [31:0] ecc_single;
+    logic [31:0] ecc_double;
   } stm_order_cnt_t;
 
   // Buffer manager counters

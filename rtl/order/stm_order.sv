@@ -41,7 +41,9 @@ module stm_order
     output logic           [TICKET_W-1:0] o_timeout_ticket,
     output logic                          o_late_valid,
     output logic           [  FLOW_W-1:0] o_late_flow,
-    output logic           [TICKET_W-1:0] o_late_ticket
+    output logic           [TICKET_W-1:0] o_late_ticket,
+    // ECC events of the ROB descriptor RAM
+    output stm_ecc_evt_t                  o_ecc_rob
 );
 
   localparam int FLOW_IDX_W = (FLOWS > 1) ? $clog2(FLOWS) : 1;
@@ -218,6 +220,7 @@ module stm_order
   logic            [            1:0] desc_inflight;
   logic                              desc_valid;
   stm_desc_t                         desc;
+  stm_ecc_evt_t                      ecc_rob;
 
   // Output
   logic                              ordered_pop;
@@ -706,8 +709,11 @@ module stm_order
       .o_release_timeout(release_timeout),
       .o_desc_inflight(desc_inflight),
       .o_desc_valid(desc_valid),
-      .o_desc(desc)
+      .o_desc(desc),
+      .o_ecc(ecc_rob)
   );
+
+  assign o_ecc_rob = ecc_rob;
 
   // Report timeouts at release and every late completion
   always_ff @(posedge i_clk) begin
@@ -930,6 +936,8 @@ module stm_order
       cnt_r.timeouts <= cnt_r.timeouts + 32'(release_fire && release_timeout);
       cnt_r.released <= cnt_r.released + 32'(release_fire && !release_skip);
       cnt_r.unordered <= cnt_r.unordered + 32'(unordered_pass);
+      cnt_r.ecc_single <= cnt_r.ecc_single + 32'(ecc_rob.single);
+      cnt_r.ecc_double <= cnt_r.ecc_double + 32'(ecc_rob.double);
       reject_r <= rob_duplicate || rob_late || rob_out_of_window;
     end
   end

@@ -11,52 +11,53 @@ module stm_order_rob
     parameter int DQ_COUNT_W = $clog2(DQ_DEPTH + 1),
     parameter int AGE_W = 5
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
     // Free entries
-    output logic      [   ENTRY_W-1:0] o_free_entry,
-    output logic      [     ENTRY_W:0] o_free_count,
+    output logic         [   ENTRY_W-1:0] o_free_entry,
+    output logic         [     ENTRY_W:0] o_free_count,
     // Entry probe
-    input  logic      [   ENTRY_W-1:0] i_probe_entry,
-    output logic                       o_probe_valid,
-    output logic      [FLOW_IDX_W-1:0] o_probe_flow,
-    output logic      [  TICKET_W-1:0] o_probe_ticket,
+    input  logic         [   ENTRY_W-1:0] i_probe_entry,
+    output logic                          o_probe_valid,
+    output logic         [FLOW_IDX_W-1:0] o_probe_flow,
+    output logic         [  TICKET_W-1:0] o_probe_ticket,
     // Allocation
-    input  logic                       i_alloc_valid,
-    input  logic      [   ENTRY_W-1:0] i_alloc_entry,
-    input  logic      [FLOW_IDX_W-1:0] i_alloc_flow,
-    input  logic      [  TICKET_W-1:0] i_alloc_ticket,
-    input  logic      [   ENTRY_W-1:0] i_alloc_pred,
-    input  logic      [     AGE_W-1:0] i_alloc_age,
+    input  logic                          i_alloc_valid,
+    input  logic         [   ENTRY_W-1:0] i_alloc_entry,
+    input  logic         [FLOW_IDX_W-1:0] i_alloc_flow,
+    input  logic         [  TICKET_W-1:0] i_alloc_ticket,
+    input  logic         [   ENTRY_W-1:0] i_alloc_pred,
+    input  logic         [     AGE_W-1:0] i_alloc_age,
     // Ordered completion, tag match stage
-    input  logic                       i_cpl_valid,
-    input  logic      [FLOW_IDX_W-1:0] i_cpl_flow,
-    input  logic      [  TICKET_W-1:0] i_cpl_ticket,
-    input  logic                       i_cpl_skip,
-    input  logic      [    DESC_W-1:0] i_cpl_desc,
-    output logic      [DQ_COUNT_W-1:0] o_desc_queue_count,
+    input  logic                          i_cpl_valid,
+    input  logic         [FLOW_IDX_W-1:0] i_cpl_flow,
+    input  logic         [  TICKET_W-1:0] i_cpl_ticket,
+    input  logic                          i_cpl_skip,
+    input  logic         [    DESC_W-1:0] i_cpl_desc,
+    output logic         [DQ_COUNT_W-1:0] o_desc_queue_count,
     // Ordered completion, ordering stage
-    input  logic      [  TICKET_W-1:0] i_serving,
-    input  logic                       i_remembered,
-    output logic                       o_accepted,
-    output logic                       o_duplicate,
-    output logic                       o_late,
-    output logic                       o_out_of_window,
+    input  logic         [  TICKET_W-1:0] i_serving,
+    input  logic                          i_remembered,
+    output logic                          o_accepted,
+    output logic                          o_duplicate,
+    output logic                          o_late,
+    output logic                          o_out_of_window,
     // Timeout
-    input  logic                       i_tick,
-    input  logic                       i_timeout_enable,
-    input  logic                       i_mark_allow,
-    output logic      [           1:0] o_marks,
+    input  logic                          i_tick,
+    input  logic                          i_timeout_enable,
+    input  logic                          i_mark_allow,
+    output logic         [           1:0] o_marks,
     // Release
-    input  logic                       i_release_allow,
-    output logic                       o_release,
-    output logic      [FLOW_IDX_W-1:0] o_release_flow,
-    output logic      [  TICKET_W-1:0] o_release_ticket,
-    output logic                       o_release_skip,
-    output logic                       o_release_timeout,
-    output logic      [           1:0] o_desc_inflight,
-    output logic                       o_desc_valid,
-    output stm_desc_t                  o_desc
+    input  logic                          i_release_allow,
+    output logic                          o_release,
+    output logic         [FLOW_IDX_W-1:0] o_release_flow,
+    output logic         [  TICKET_W-1:0] o_release_ticket,
+    output logic                          o_release_skip,
+    output logic                          o_release_timeout,
+    output logic         [           1:0] o_desc_inflight,
+    output logic                          o_desc_valid,
+    output stm_desc_t                     o_desc,
+    output stm_ecc_evt_t                  o_ecc
 );
 
   localparam int CODE_W = DESC_W + stm_secded_pkg::check_bits(DESC_W);
@@ -196,12 +197,13 @@ module stm_order_rob
   logic [           CODE_W-1:0] read1_fwd_data_r;
   logic [           CODE_W-1:0] read1_code;
   logic [           DESC_W-1:0] read1_desc;
-  // The ECC flags have no event port yet, so they are left unread
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                         read1_single;
   logic                         read1_double;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [          ENTRY_W-1:0] read1_entry_r;
   logic                         read2_valid_r;
+  logic                         read2_single_r;
+  logic                         read2_double_r;
+  logic [          ENTRY_W-1:0] read2_entry_r;
   logic [           DESC_W-1:0] read2_desc_r;
 
   // Offer a free entry chosen at the previous edge. The choice leaves out the entry
@@ -709,7 +711,20 @@ module stm_order_rob
   always_ff @(posedge i_clk) begin
     read1_fwd_r      <= desc_fwd_hit;
     read1_fwd_data_r <= desc_fwd_data;
+    read1_entry_r    <= release_entry;
     read2_desc_r     <= read1_desc;
+    read2_entry_r    <= read1_entry_r;
+  end
+
+  // Register the decoder flags with the word they belong to
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read2_single_r <= 1'b0;
+      read2_double_r <= 1'b0;
+    end else begin
+      read2_single_r <= read1_valid_r && read1_single;
+      read2_double_r <= read1_valid_r && read1_double;
+    end
   end
 
   assign read1_code = read1_fwd_r ? read1_fwd_data_r : desc_rd_data;
@@ -723,9 +738,17 @@ module stm_order_rob
       .o_double(read1_double)
   );
 
-  assign o_desc_valid    = read2_valid_r;
+  // Drop a descriptor with a double-bit error instead of releasing it
+  assign o_desc_valid    = read2_valid_r && !read2_double_r;
   assign o_desc          = stm_desc_t'(read2_desc_r);
   assign o_desc_inflight = {1'b0, read1_valid_r} + {1'b0, read2_valid_r};
+
+  always_comb begin
+    o_ecc        = '0;
+    o_ecc.single = read2_single_r;
+    o_ecc.double = read2_double_r;
+    o_ecc.addr   = DESC_IDX_W'(read2_entry_r);
+  end
 
   // Release needs head and complete
   release_is_ready :

@@ -375,8 +375,8 @@ module stm_regs
       REG_CNT_DROP_FLUSH: read_value = i_buf_cnt.drops[DROP_FLUSH];
       REG_CNT_DROP_QUARANTINE: read_value = i_buf_cnt.drops[DROP_QUARANTINE];
       REG_FREE_COUNT: read_value = DATA_W'(i_buf_cnt.free_count);
-      REG_CNT_ECC_SINGLE: read_value = i_buf_cnt.ecc_single;
-      REG_CNT_ECC_DOUBLE: read_value = i_buf_cnt.ecc_double;
+      REG_CNT_ECC_SINGLE: read_value = i_buf_cnt.ecc_single + i_order_cnt.ecc_single;
+      REG_CNT_ECC_DOUBLE: read_value = i_buf_cnt.ecc_double + i_order_cnt.ecc_double;
       REG_CNT_SENT: read_value = i_pacer_cnt.sent;
       REG_CNT_RESYNCS: read_value = i_pacer_cnt.resyncs;
       default: read_value = '0;

@@ -88,6 +88,7 @@ module stm_top
   stm_ecc_evt_t   ecc_desc;
   stm_ecc_evt_t   ecc_link0;
   stm_ecc_evt_t   ecc_link1;
+  stm_ecc_evt_t   ecc_rob;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Enqueue path
@@ -154,7 +155,8 @@ module stm_top
       .o_timeout_ticket(timeout_ticket),
       .o_late_valid(late_valid),
       .o_late_flow(late_flow),
-      .o_late_ticket(late_ticket)
+      .o_late_ticket(late_ticket),
+      .o_ecc_rob(ecc_rob)
   );
 
   stm_bufmgr #(
@@ -292,8 +294,8 @@ module stm_top
       .i_reject_evt(reject_evt),
       .i_drop_evt(drop_evt),
       .i_resync_evt(resync_evt),
-      .i_ecc_single_evt(ecc_desc.single || ecc_link0.single || ecc_link1.single),
-      .i_ecc_double_evt(ecc_desc.double || ecc_link0.double || ecc_link1.double),
+      .i_ecc_single_evt(ecc_desc.single || ecc_link0.single || ecc_link1.single || ecc_rob.single),
+      .i_ecc_double_evt(ecc_desc.double || ecc_link0.double || ecc_link1.double || ecc_rob.double),
       .i_timeout_valid(timeout_valid),
       .i_timeout_flow(timeout_flow),
       .i_timeout_ticket(timeout_ticket),
