@@ -59,26 +59,81 @@
   // ---------------------------------------------------------------------------
   // Parser
 
+  // A deferred request may wait in the block; the model issues its ticket only once the
+  // block has issued it and the model has seen what it waited for
   typedef struct {
     int flow;
     logic [TICKET_W-1:0] ticket;
     bit ordered;
     longint due;
+    bit deferred;
   } pending_rsp_t;
 
   pending_rsp_t pending_rsp[$];
+  pending_rsp_t model_issue_pending[$];
+  int deferred_count = 0;
+  int waited_responses = 0;
+  longint ready_high_count = 0;
+  longint ready_high_at[longint];
+
+  // The block may make a request of the flow wait
+  function automatic bit issue_may_wait(input int flow);
+    if (timeout_mode) return timeout_model.order.issue_waits(flow) || timeout_model.may_hold(flow, cycle);
+    return order_model.issue_waits(flow);
+  endfunction
 
   // Record one ticket transfer in the model
   function automatic void ticket_transfer(input int flow);
     pending_rsp_t entry;
     stm_mode_e mode;
     entry.flow = flow;
-    if (timeout_mode) entry.ticket = timeout_model.issue(flow, cycle, mode);
-    else entry.ticket = order_model.issue(flow, mode);
-    entry.ordered = (mode == MODE_ORDERED);
     entry.due = cycle + TICKET_LATENCY;
+    entry.deferred = (deferred_count > 0) || (model_issue_pending.size() > 0) || issue_may_wait(flow);
+    if (entry.deferred) begin
+      deferred_count++;
+    end else begin
+      if (timeout_mode) entry.ticket = timeout_model.issue(flow, cycle, mode);
+      else entry.ticket = order_model.issue(flow, mode);
+      entry.ordered = (mode == MODE_ORDERED);
+    end
     pending_rsp.push_back(entry);
     tickets_sent++;
+  endfunction
+
+  // Issue the waited tickets in the model in request order, once it no longer holds them
+  function automatic void issue_waited();
+    while (model_issue_pending.size() > 0 && !issue_may_wait(model_issue_pending[0].flow)) begin
+      pending_rsp_t entry = model_issue_pending.pop_front();
+      stm_mode_e mode;
+      logic [TICKET_W-1:0] ticket;
+      if (timeout_mode) ticket = timeout_model.issue(entry.flow, entry.due, mode);
+      else ticket = order_model.issue(entry.flow, mode);
+      if (ticket != entry.ticket)
+        fail($sformatf("the model issued ticket %0d to flow %0d, the block %0d", ticket, entry.flow, entry.ticket));
+      entry.ordered = (mode == MODE_ORDERED);
+      ticket_issued(entry);
+    end
+  endfunction
+
+  // Check a response that came after a wait: in order, never early, and with ready low
+  // from the request's own response time until the ticket left the issue pipeline
+  function automatic void waited_response(input pending_rsp_t entry);
+    logic [TICKET_W-1:0] ticket;
+    ref_flow state = timeout_mode ? timeout_model.order.get(entry.flow) : order_model.get(entry.flow);
+    deferred_count--;
+    if (cycle > entry.due) waited_responses++;
+    if (cycle < entry.due) fail($sformatf("early ticket response for flow %0d", entry.flow));
+    if (cycle - 2 >= entry.due && ready_high_at.exists(entry.due - 1) && ready_high_at.exists(cycle - 2) &&
+        ready_high_at[cycle - 2] != ready_high_at[entry.due - 1])
+      fail($sformatf("ticket ready high while a request of flow %0d waited", entry.flow));
+    ticket = state.next_ticket;
+    foreach (model_issue_pending[index]) if (model_issue_pending[index].flow == entry.flow) ticket++;
+    if (int'(tkt_rsp_flow) != entry.flow || tkt_rsp_ticket != ticket)
+      fail($sformatf("ticket response flow %0d ticket %0d, expected flow %0d ticket %0d", tkt_rsp_flow,
+                     tkt_rsp_ticket, entry.flow, ticket));
+    entry.ticket = ticket;
+    entry.due = cycle - TICKET_LATENCY;
+    model_issue_pending.push_back(entry);
   endfunction
 
   // Hand an issued ticket to an engine
@@ -102,9 +157,19 @@
     if (!rst_n) begin
       if (!parser_manual) tkt_valid <= 1'b0;
       pending_rsp.delete();
+      model_issue_pending.delete();
+      deferred_count = 0;
     end else begin
       // Check responses
-      if (tkt_rsp_valid) begin
+      ready_high_count += longint'(tkt_ready === 1'b1);
+      ready_high_at[cycle] = ready_high_count;
+      if (ready_high_at.exists(cycle - 64)) ready_high_at.delete(cycle - 64);
+      issue_waited();
+      if (tkt_rsp_valid && pending_rsp.size() != 0 && pending_rsp[0].deferred) begin
+        waited_response(pending_rsp.pop_front());
+      end else if (pending_rsp.size() != 0 && pending_rsp[0].deferred) begin
+        // Still waiting
+      end else if (tkt_rsp_valid) begin
         if (pending_rsp.size() == 0) begin
           fail($sformatf("ticket response flow %0d ticket %0d with no request", tkt_rsp_flow, tkt_rsp_ticket));
         end else begin

@@ -217,8 +217,8 @@
       reg_expect(drop_address, buf_model.cnt.drops[reason], $sformatf("CNT_DROP_%s", drop.name()));
     end
     reg_expect(16'h0164, 32'(buf_model.free_count()), "FREE_COUNT");
-    reg_expect(16'h0168, 32'h0, "CNT_ECC_SINGLE");
-    reg_expect(16'h016C, 32'h0, "CNT_ECC_DOUBLE");
+    reg_expect(16'h0168, order_model.cnt.ecc_single, "CNT_ECC_SINGLE");
+    reg_expect(16'h016C, order_model.cnt.ecc_double, "CNT_ECC_DOUBLE");
     reg_expect(16'h0180, 32'(sends_seen), "CNT_SENT");
     reg_expect(16'h0184, 32'(syncs_seen), "CNT_RESYNCS");
   endtask
@@ -516,6 +516,87 @@
     if (order_model.get(flow).mode == MODE_UNORDERED) return 64'h0FFF_0000_0FFF_0003;
     return 64'h0FFF_0FFF_0FFF_0003;
   endfunction
+
+  // The request for ticket B + 2048 of a flow whose old ordered ticket is stuck waits, and
+  // so does the request behind it. Ready stays low, and both are answered in order once the
+  // stuck ticket is released.
+  task automatic test_ticket_wait();
+    int flow = 41;
+    int other = 42;
+    item_t items[$];
+    item_t stuck;
+    start_block();
+    traffic_defaults();
+    reg_write(REG_TIMEOUT, 32'h0);
+    manual_flow[flow] = 1'b1;
+    manual_flow[other] = 1'b1;
+    parser_script.push_back(flow);
+    take_held(1, items);
+    stuck = items.pop_front();
+    set_flow_mode(flow, MODE_UNORDERED, 1'b1);
+
+    note("2,048 unordered tickets after the boundary");
+    for (int round = 0; round < 32; round++) begin
+      repeat (64) parser_script.push_back(flow);
+      take_held(64, items);
+      foreach (items[index]) complete_at(items[index], cycle + 1 + index);
+      `WAIT_FOR(direct_items.size() == 0 && !cpl_valid, 2000, "unordered completions")
+    end
+
+    note("the request for B + 2048, and one of another flow behind it");
+    parser_script.push_back(flow);
+    parser_script.push_back(other);
+    wait_cycles(300);
+    if (tkt_ready !== 1'b0) fail("ticket ready high while a request waits");
+    if (pending_rsp.size() != 2 || deferred_count != 2)
+      fail($sformatf("%0d requests waiting, %0d deferred, expected 2", pending_rsp.size(), deferred_count));
+
+    note("the stuck ticket completes");
+    complete_at(stuck, cycle + 1);
+    take_held(2, items);
+    foreach (items[index]) complete_at(items[index], cycle + 1 + index);
+    wait_completions_done();
+    if (waited_responses != 2) fail($sformatf("%0d responses came after a wait, expected 2", waited_responses));
+    if (order_model.get(flow).boundary_in_force()) fail("the boundary was not retired in the model");
+    measure("ticket_wait_responses", real'(waited_responses));
+    drain("ticket wait");
+    check_counters();
+    table_expect(TBL_FLOW, flow, order_model.flow_word(flow), flow_mask(flow), "FLOW after the wait");
+    reg_write(REG_TIMEOUT, reg_reset(REG_TIMEOUT, DESCRIPTORS));
+  endtask
+
+  // Single-bit errors in the reorder buffer's descriptor RAM are corrected on release,
+  // counted and raise the interrupt
+  task automatic test_rob_ecc();
+    int flow = 43;
+    int stored = 8;
+    item_t items[$];
+    item_t head;
+    logic [31:0] status;
+    start_block();
+    traffic_defaults();
+    manual_flow[flow] = 1'b1;
+    repeat (stored + 1) parser_script.push_back(flow);
+    take_held(stored + 1, items);
+    head = items.pop_front();
+    foreach (items[index]) complete_at(items[index], cycle + 1 + index);
+    `WAIT_FOR(direct_items.size() == 0 && !cpl_valid, 2000, "completions behind the head")
+    wait_cycles(40);
+
+    note("one bit flipped in every word of the ROB descriptor RAM");
+    for (int address = 0; address < ROB_ENTRIES; address++) begin
+      dut.u_order.u_rob.u_desc_ram.flip_bit(address, $urandom_range(71, 0));
+    end
+    order_model.cnt.ecc_single += stored;
+    complete_at(head, cycle + 1);
+    wait_completions_done();
+    drain("ROB ECC");
+    check_counters();
+    reg_read(REG_IRQ_STATUS, status);
+    if (!status[IRQ_ECC_SINGLE] || status[IRQ_ECC_DOUBLE])
+      fail($sformatf("IRQ_STATUS %h after %0d corrected errors", status, stored));
+    measure("rob_ecc_single", real'(order_model.cnt.ecc_single));
+  endtask
 
   task automatic test_mode_switch();
     int flow = 33;
@@ -1639,6 +1720,8 @@
       "registers": test_registers();
       "pool": test_pool();
       "timeout_logs": test_timeout_logs();
+      "ticket_wait": test_ticket_wait();
+      "rob_ecc": test_rob_ecc();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
