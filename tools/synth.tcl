@@ -85,6 +85,13 @@ report_wns -max > $out_dir/wns.rpt
 report_tns -max > $out_dir/tns.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
 
+# List every path from an input port to an output port, one line for each pair
+set port_report $out_dir/port_paths.rpt
+close [open $port_report w]
+foreach port [all_inputs -no_clocks] {
+  report_checks -from $port -to [all_outputs] -path_count 100000 -format end >> $port_report
+}
+
 # Write one summary and one path report per unit
 set summary [open $out_dir/units.rpt w]
 puts $summary [format "%-12s %10s %10s %8s" unit cells registers macros]
