@@ -85,12 +85,51 @@ report_wns -max > $out_dir/wns.rpt
 report_tns -max > $out_dir/tns.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
 
-# List every path from an input port to an output port, one line for each pair
-set port_report $out_dir/port_paths.rpt
-close [open $port_report w]
-foreach port [all_inputs -no_clocks] {
-  report_checks -from $port -to [all_outputs] -path_count 100000 -format end >> $port_report
+# List every path from an input port to an output port, one line for each pair. The
+# first report gives each output's worst input; each output is then asked again
+# without the inputs found so far, until no path is left.
+proc port_pairs {path} {
+  set pairs {}
+  set channel [open $path]
+  foreach line [split [read $channel] "\n"] {
+    if {[regexp {^Endpoint (\S+), slack \S+, from (\S+)$} $line -> end start]} {
+      lappend pairs [list $end $start]
+    }
+  }
+  close $channel
+  return $pairs
 }
+set scratch $out_dir/port_paths.tmp
+set report [open $out_dir/port_paths.rpt w]
+report_checks -from [all_inputs -no_clocks] -to [all_outputs] -path_count 100000 -format end > $scratch
+foreach pair [port_pairs $scratch] {
+  set output_port {}
+  foreach port [all_outputs] {
+    if {[get_full_name $port] eq [lindex $pair 0]} {
+      set output_port $port
+    }
+  }
+  set starts [all_inputs -no_clocks]
+  while {[llength $starts] > 0} {
+    report_checks -from $starts -to $output_port -format end > $scratch
+    set found [port_pairs $scratch]
+    if {[llength $found] == 0} {
+      break
+    }
+    set channel [open $scratch]
+    puts -nonewline $report [read $channel]
+    close $channel
+    set kept {}
+    foreach port $starts {
+      if {[get_full_name $port] ne [lindex [lindex $found 0] 1]} {
+        lappend kept $port
+      }
+    }
+    set starts $kept
+  }
+}
+close $report
+file delete $scratch
 
 # Write one summary and one path report per unit
 set summary [open $out_dir/units.rpt w]
