@@ -20,7 +20,13 @@ to eight minutes and 3 GB of memory on eight threads. To synthesize other file
 lists with the same constraints, set ``SYNTH_LISTS`` (for example
 ``make synth SYNTH_LISTS="rtl/asap7.f my.f"``).
 
-The target fails if synthesis stops, if a report is missing, or if the summary
+You synthesize the ordered release unit alone at full size with
+``make synth-order``. It reads ``rtl/asap7.f``, ``rtl/common.f`` and
+``rtl/order.f`` with the same define and constraints, writes into
+``build/synth_order`` and reports ``u_rob`` and ``u_hold``. It takes about three
+minutes.
+
+The targets fail if synthesis stops, if a report is missing, or if the summary
 finds a line that it cannot read. A unit that misses the clock does not fail
 the target, because the timing at this stage is an estimate before placement.
 
@@ -121,9 +127,87 @@ The reorder buffer's tag arrays ``flow_r`` and ``ticket_r`` (1,024 entries
 each) are registers that are compared in full every cycle and read at run-time
 indexes. They account for a large share of the cells of ``u_order``.
 
+Arrays of the ordered release unit
+----------------------------------
+
+Only an array that a one-cycle loop or the associative tag match reads needs
+flip-flops. The table lists every array of ``u_order`` at full size.
+
+======================== ============== ======== ====================================================
+Array                    Bits           Storage  Reader
+======================== ============== ======== ====================================================
+Issue record             4,096 x 36     RAM      I0 read, one request per cycle, no loop
+Mode copy                4,096 x 14     RAM      C0 read, no loop
+Now-serving              4,096 x 12     RAM      C0 read, no loop
+ROB descriptors          1,024 x 72     RAM      R0 read of the released entry, no loop
+``valid_r``,             6 x 1,024      Flops    Release step, ordering stage and timeout pick, one
+``complete_r``,                                  cycle each, and the free entry tree over all
+``head_r``, ``skip_r``,                          entries
+``link_valid_r``,
+``timed_out_r``
+``flow_r``               1,024 x 12     Flops    Associative tag match over all entries
+``ticket_r``             1,024 x 12     Flops    Associative tag match over all entries
+``link_r``               1,024 x 10     Flops    Release step: the successors of the pushed entries
+                                                 and of the third list entry, read in the cycle of
+                                                 the pop or push
+``ready_next_r``         1,024 x 10     Flops    Release step: the pop reads the link of the third
+                                                 entry, which becomes the next third entry
+``age_r``                1,024 x 5      Flops    Every entry steps its own age and is compared for
+                                                 expiry in every cycle
+``c2_match_r``           1,024          Flops    Tag match result, masked in C2
+Hold table               16 x 54        Flops    Associative lookup of the completion and request
+Write queues, wait       under 500      Flops    FIFOs of four to eight entries
+buffer, output queues    each
+======================== ============== ======== ====================================================
+
+Every array that no one-cycle loop reads is already a RAM behind
+``stm_ram_1r1w``. ``link_r`` is read in the release step at five register
+indexes per cycle, each known a cycle ahead, so it could become five RAM copies
+read a cycle early with write forwarding. That was not done, because the
+single-port macros refuse writes on bank conflicts and each copy would need a
+write queue and a second level of forwarding.
+
 Synthesis results move by tens of picoseconds between runs of nearly the same
 RTL, and far more while any path misses by nanoseconds, because synthesis then
 stops working on the other paths.
+
+Ordered release alone
+---------------------
+
+``make synth-order`` on this release gives the following figures. The table
+above still holds the last run of ``make synth`` on the whole design, which was
+not repeated after the changes to the ordered release unit.
+
+========== ============ ========= ========= ==========
+Unit       Slack (ps)   Failing   Cells     Registers
+========== ============ ========= ========= ==========
+u_rob      +73.2        0         298,402   58,868
+u_hold     +21.8        0         7,401     977
+Total      -90.1        77        393,488   62,902
+========== ============ ========= ========= ==========
+
+The release step meets the clock. The 77 failing endpoints all start at the
+input ``i_datapath_ready``, which this run gives the port budget of 889 ps and
+which the top level drives from three registered init flags. The arrays of the
+ROB were not moved, so the flip-flop count stays near 63,000 (see the table of
+arrays).
+
+The summary lists every path from an input port to an output port
+(``port_paths.rpt``). For ``stm_order`` four remain, and each is the gate of a
+ready by reset or initialization, which must act in the same cycle:
+
+==================== =============== ============ ===========================================
+Input                Output          Slack (ps)   Reason
+==================== =============== ============ ===========================================
+``i_datapath_ready`` ``o_tkt_ready`` +277.1       No request is taken before every unit has
+                                                  swept its RAMs
+``i_datapath_ready`` ``o_cpl_ready`` +351.3       As for ``o_tkt_ready``
+``i_rst_n``          ``o_tkt_ready`` +675.0       No port takes a transfer in reset
+``i_rst_n``          ``o_cpl_ready`` +708.8       As for ``o_tkt_ready``
+==================== =============== ============ ===========================================
+
+``o_tkt_ready`` no longer depends on ``i_tkt_flow``, because a request that
+must wait is parked inside the unit.
 
 Not run
 -------

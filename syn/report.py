@@ -91,6 +91,22 @@ def read_failing(path):
     return failing
 
 
+def read_port_paths(path):
+    """Return (slack, start, end) of every path from an input port to an output port."""
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    paths = []
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("#") or line == "no path is found":
+            continue
+        match = ENDPOINT_LINE.match(line)
+        if not match:
+            raise ReportError(f"{path}: cannot parse: {line}")
+        paths.append((float(match.group(2)), match.group(3), match.group(1)))
+    return sorted(paths)
+
+
 def read_estimate(path):
     """Return (slack, start, end) of the paths after the layout estimate, the worst first."""
     paths = []
@@ -118,6 +134,7 @@ def main():
         design_paths = read_paths(report_dir / "timing.rpt")
         failing = read_failing(report_dir / "endpoints.rpt")
         estimate = read_estimate(report_dir / "estimate.rpt")
+        port_paths = read_port_paths(report_dir / "port_paths.rpt")
         unit_paths = {}
         for unit in unit_names:
             if unit not in units:
@@ -147,6 +164,11 @@ def main():
     print("\nworst paths after the layout estimate")
     for slack, start, end in estimate[:PATHS_SHOWN]:
         print(f"  {slack:>9.1f}  {short_name(start)} -> {short_name(end)}")
+
+    # Print every path from an input port to an output port
+    print(f"\npaths from an input port to an output port: {len(port_paths)}")
+    for slack, start, end in port_paths:
+        print(f"  {slack:>9.1f}  {start} -> {end}")
 
     missing = sum(1 for unit in unit_names if unit_paths[unit][0][0] < 0)
     print(f"\nreport: {missing} of {len(unit_names)} units miss the clock")

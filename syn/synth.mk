@@ -14,3 +14,16 @@ synth:
 	@echo "synth: $(TOP) from $(SYNTH_LISTS) into $(SYNTH_DIR)"
 	cd $(ROOT) && $(SYNTH) $(addprefix -D,$(SYNTH_DEFINES)) $(TOP) $(SYNTH_DIR)/files.f $(SYNTH_SDC) $(SYNTH_DIR) $(SYNTH_UNITS) 2>&1 | tee $(SYNTH_DIR)/synth.log
 	cd $(ROOT) && python3 syn/report.py $(SYNTH_DIR) $(SYNTH_UNITS) | tee $(SYNTH_DIR)/summary.txt
+
+# The ordered release unit alone at full size, for its release step
+ORDER_SYNTH_DIR := $(BUILD)/synth_order
+ORDER_SYNTH_UNITS := u_rob u_hold
+
+.PHONY: synth-order
+
+synth-order:
+	@mkdir -p $(ORDER_SYNTH_DIR)
+	@printf -- '-f %s\n' rtl/asap7.f rtl/common.f rtl/order.f > $(ORDER_SYNTH_DIR)/files.f
+	@echo "synth: stm_order into $(ORDER_SYNTH_DIR)"
+	cd $(ROOT) && $(SYNTH) $(addprefix -D,$(SYNTH_DEFINES)) stm_order $(ORDER_SYNTH_DIR)/files.f $(SYNTH_SDC) $(ORDER_SYNTH_DIR) $(ORDER_SYNTH_UNITS) 2>&1 | tee $(ORDER_SYNTH_DIR)/synth.log
+	cd $(ROOT) && python3 syn/report.py $(ORDER_SYNTH_DIR) $(ORDER_SYNTH_UNITS) | tee $(ORDER_SYNTH_DIR)/summary.txt

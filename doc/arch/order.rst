@@ -19,6 +19,9 @@ Module             Contents
 ``stm_order_wbuf`` Small write queue in front of a RAM write port, with a
                    lookup of the newest queued write to an address
 ``stm_order_tick`` Age tick of ``interval / 16`` cycles, at least one cycle
+``stm_order_list`` Registered front of the ready list or the skip list: the
+                   first three entries, the successors of the first two,
+                   the count and its flags, and the list link writes
 ``stm_order_hold`` Table of timed-out ticket ranges, the request hold and
                    the room check for timeouts
 ================== ==========================================================
@@ -239,14 +242,25 @@ arrive in order releases one ticket per cycle, because its successor joins
 the list in the cycle its predecessor leaves. This replaces a 1,024-entry
 round-robin pick.
 
-The entry to release and its successor are both registered at the edge
-before the release. The successor is read from the links of the chosen entry,
-with a link written by the allocation in the same cycle taken over the stored
-one. The release step therefore starts from registers and needs one
-1,024-to-1 multiplexer for the successor's ``complete`` and expired bits and
-decoders for ``head`` and the list links. Reading the link in the release
-cycle itself put two multiplexers and a decoder in series and missed the
-clock (see Timing).
+Each list keeps its front in registers (``stm_order_list``): the first three
+entries, the flow successor of the first two with its valid bit, and the tail.
+The release takes the first entry of one list and its successor straight from
+these registers. A pop moves the second entry and its successor up, moves the
+third entry up and reads its successor from the links, and reads the new third
+entry from the list links. Each of these reads is indexed by a register. A
+push fills the front when the list is short, and the successor of each entry
+that can be pushed (the completion in C2, the timeout pick and the released
+entry's successor) is read from the links at its register index before the
+push choice selects among them. A link written by the allocation in the same
+cycle is taken over the stored one, entry by entry, before the fill. Nothing
+that the release step chooses in a cycle indexes a 1,024-entry array in that
+cycle.
+
+The list links are written one cycle after the push, from registers, so the
+push decision drives no write enable of the 1,024 links directly. The read of
+the third entry's link takes a pending write over the stored link. The list
+flags (one to four entries) are selected by the push count from compares of
+the present count, so no adder lies between the push and the flags.
 
 A release frees the entry, writes ``S = t + 1`` to the now-serving RAM and
 reads the descriptor RAM. A skip is counted and reads nothing. A released
@@ -385,20 +399,26 @@ Hold of timed-out tickets
 ``stm_order_hold`` keeps 16 ranges in flip-flops. A range holds a flow, the
 first and last ticket of a run of timed-out tickets, a copy of the flow's next
 ticket and a 5-bit age in ticks of ``ENGINE_LIFETIME / 16`` cycles. Each
-reported timeout is recorded in the cycle after its report:
+reported timeout is recorded as follows:
 
 * It extends a range of its flow when it is 1 to 16 tickets past the range's
   last ticket and less than 1,024 past its first. The age restarts.
 * Otherwise it takes the lowest free range.
 * With ``ENGINE_LIFETIME`` = 0 it is not recorded.
 
+A timeout is recorded in two steps. In the cycle after its report the range is
+chosen, by comparing the ticket with every range as the record of the previous
+cycle leaves it. In the next cycle the chosen range is written. A range chosen
+for a join that ends in between is started afresh. A mode write in I1 counts
+both records in flight as ranges of their flows.
+
 A free range is always there, because the ROB marks a timeout only while the
 table allows it. The table counts the marks that are not yet reported
 (``pending``), up by the marks of each cycle (two at most, the picker's and the
-successor's) and down by each report. It allows marks while the free ranges
-are at least ``pending + 2``, registered at every edge from the next state of
-both. Every mark therefore finds a range when it is recorded, even if none of
-them merges. A mark that is not allowed leaves the head incomplete, and the
+successor's) and down by each report. It allows marks while the free ranges,
+less one for each record in flight, are at least ``pending + 2``, registered at
+every edge. Every mark therefore finds a range when it is recorded, even if
+none of them merges. A mark that is not allowed leaves the head incomplete, and the
 picker finds it again once a range has ended. A dead flow whose timeouts all
 merge into one range is throttled the same way while the table is nearly
 full, because a mark does not know yet whether it will merge.
@@ -429,27 +449,37 @@ Timing
 ------
 
 The ROB is the largest and slowest part of the unit, so its timing is checked
-with a synthesis of ``stm_order_rob`` alone at the slow corner, with a clock
-of 2,222 ps, 50 ps of uncertainty, 60 ps of input delay and 300 ps of output
-delay. Slack is taken from the synthesis report after mapping.
+with ``make synth-order``, which synthesizes ``stm_order`` alone at full size
+with the constraints of the whole design. Slack is taken from the synthesis
+report after mapping, per submodule (``u_rob``, ``u_hold``).
 
-=========================================== ============ ================================
-Release step                                Worst slack  Worst path
-=========================================== ============ ================================
-Successor read from the links in the        -284 ps      Release choice, link, successor's
-release cycle                                            ``complete`` and expired bits,
-                                                         list links
-Successor registered with the release       +23 ps       Timeout pick, skip list head,
-choice                                                   release choice, link, successor
-                                                         register
-=========================================== ============ ================================
+=============================================== ========= ========= =======================================
+Release step                                    u_rob     u_hold    Worst path
+                                                (ps)      (ps)
+=============================================== ========= ========= =======================================
+Successor read at the release choice, hold      -367.5    -261.6    ``i_gcfg`` timeout through the expiry
+table with the waiting timeouts                                     and the release choice to the
+                                                                    successor register
+Registered list fronts                          -726.9    -55.5     ``i_gcfg`` timeout to the skip list
+Enable and tick period registered               -30.1     -59.6     ``c2_entry_r`` through the push choice
+                                                                    and the link bypass to the second
+                                                                    successor
+Per-entry link bypass, hold record in two       -64.0     -0.3      ``i2_pred_r`` through the link check
+steps, list links written a cycle late                              of the allocation
+Link check of the allocation from the I1        -117.8    +19.0     ``take_skip_r`` through the skip
+probe                                                               pushes and the count adder to the
+                                                                    list flags
+List flags selected by the push count           +73.2     +21.8     ``take_skip_r`` to the ready list
+                                                                    count
+=============================================== ========= ========= =======================================
 
-With the successor registered, the synthesis estimate of the layout gives
-62 ps to spare. The list links still take four writes per cycle, and their
-worst input now has 114 ps of slack. The path into the successor register
-runs from the timeout pick through the check of its ``complete`` bit, the
-release choice and the link multiplexer, so any logic added in front of the
-release choice will show up there first.
+The figures move by tens of picoseconds between runs of nearly the same RTL.
+In the last run 77 endpoints outside the ROB and the hold table miss by up to
+90.1 ps, all from the input ``i_datapath_ready`` to the issue RAM. That input
+is timed with the port budget of 889 ps here, but at the top level it is an
+AND of three registered init flags. In the layout estimate every path of the
+unit meets the clock, the worst with 15.3 ps to spare (``i1_flow_r`` to the
+next-ticket copies of the hold table).
 
 The issue path and the request hold are checked with ``make synth`` on the
 whole chip. The free entry was first found in I1 by a priority search over the
@@ -514,10 +544,20 @@ Assertion                                Checks
                                          the valid head and complete entries.
 ``skip_list_count``,                     Only timed-out entries are on the skip list.
 ``skip_list_timed_out``
-``release_select``                       The registered release choice and list flags
-                                         match the list heads and counts.
-``release_successor``                    The registered successor is the link of the
-                                         registered release entry.
+``release_select``                       The registered choice of the skip list has an
+                                         entry to release.
+``ready_successors``,                    The registered successors of the first two
+``skip_successors``                      entries of each list equal their links.
+``list_fronts_linked``                   The second entry of each list is the list link
+                                         of the first (with no link write pending).
+``pred_live_exact``                      The link check of the allocation from the
+                                         registered I1 probe equals the check on the
+                                         entry bits.
+``flags_follow_count``,                  The flags of each list follow its count, a pop
+``pop_needs_entry``,                     finds an entry, the count stays within the ROB
+``count_in_range``,                      and the front entries are distinct.
+``front_distinct``
+``record_applied``                       A record in its second step takes one range.
 ``free_count_matches``,                  The free count equals the invalid entries and
 ``free_count_bounds``                    stays within ``ROB_ENTRIES``.
 ``alloc_free_entry``                     Allocation takes an invalid entry.

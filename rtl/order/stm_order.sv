@@ -676,6 +676,7 @@ module stm_order
       .o_free_entry(free_entry),
       .o_free_count(free_count),
       .i_probe_entry(issue_record.last_entry[ENTRY_W-1:0]),
+      .i_probe_flow(i1_index),
       .o_probe_valid(probe_valid),
       .o_probe_flow(probe_flow),
       .o_probe_ticket(probe_ticket),

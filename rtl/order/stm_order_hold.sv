@@ -71,10 +71,20 @@ module stm_order_hold
   logic [    RANGES-1:0] started_r;
   logic [    RANGES-1:0] lookup_hit;
   logic [    RANGES-1:0] merge_hit;
-  logic [    RANGES-1:0] record_here;
-  logic [    RANGES-1:0] record_fresh;
+  logic [    RANGES-1:0] choice;
   logic                  merge_any;
   logic                  free_any;
+  logic [    RANGES-1:0] taken;
+  logic [FLOW_IDX_W-1:0] taken_flow    [RANGES];
+  logic [  TICKET_W-1:0] taken_first   [RANGES];
+  logic [  TICKET_W-1:0] taken_last    [RANGES];
+  logic                  rec_valid_r;
+  logic [    RANGES-1:0] rec_here_r;
+  logic                  rec_merge_r;
+  logic [FLOW_IDX_W-1:0] rec_flow_r;
+  logic [  TICKET_W-1:0] rec_ticket_r;
+  logic [    RANGES-1:0] record_here;
+  logic [    RANGES-1:0] record_fresh;
   logic [ PENDING_W-1:0] pending_r;
   logic [ PENDING_W-1:0] pending_nxt;
   logic                  mark_allow_r;
@@ -104,7 +114,8 @@ module stm_order_hold
 
   // Refuse a mode write while its flow has ranges, counting the one recorded now
   always_comb begin
-    o_config_held = i_record_valid && (i_record_flow == i_config_flow);
+    o_config_held = (i_record_valid && (i_record_flow == i_config_flow))
+                 || (rec_valid_r && (rec_flow_r == i_config_flow));
     for (int k = 0; k < RANGES; k++) begin
       if (valid_r[k] && (flow_r[k] == i_config_flow)) begin
         o_config_held = 1'b1;
@@ -122,38 +133,73 @@ module stm_order_hold
 
   assign o_lookup_hit = (lookup_hit != '0);
 
+  // Choose the range of a new timeout in a first step and record it in the next, so the
+  // compares with every range and the update of the chosen one take a cycle each. The
+  // choice sees every range as the record in the second step leaves it.
+  always_comb begin
+    for (int k = 0; k < RANGES; k++) begin
+      taken[k]       = valid_r[k] || rec_here_r[k];
+      taken_flow[k]  = rec_here_r[k] ? rec_flow_r : flow_r[k];
+      taken_first[k] = record_fresh[k] ? rec_ticket_r : first_r[k];
+      taken_last[k]  = rec_here_r[k] ? rec_ticket_r : last_r[k];
+    end
+  end
+
   // Extend a range of the same flow, else take the lowest free range
   always_comb begin
     merge_hit = '0;
     for (int k = 0; k < RANGES; k++) begin
-      merge_hit[k] = valid_r[k] && (flow_r[k] == i_record_flow)
-                  && ((i_record_ticket - last_r[k]) != '0)
-                  && (int'(TICKET_W'(i_record_ticket - last_r[k])) <= MERGE_GAP)
-                  && (int'(TICKET_W'(i_record_ticket - first_r[k])) < SPAN_MAX);
+      merge_hit[k] = taken[k] && (taken_flow[k] == i_record_flow)
+                  && ((i_record_ticket - taken_last[k]) != '0)
+                  && (int'(TICKET_W'(i_record_ticket - taken_last[k])) <= MERGE_GAP)
+                  && (int'(TICKET_W'(i_record_ticket - taken_first[k])) < SPAN_MAX);
     end
-    merge_any   = (merge_hit != '0);
-    free_any    = (valid_r != '1);
-    record_here = '0;
+    merge_any = (merge_hit != '0);
+    free_any  = (taken != '1);
+    choice    = '0;
     for (int k = RANGES - 1; k >= 0; k--) begin
-      if (merge_any ? merge_hit[k] : !valid_r[k]) begin
-        record_here    = '0;
-        record_here[k] = i_record_valid;
+      if (merge_any ? merge_hit[k] : !taken[k]) begin
+        choice    = '0;
+        choice[k] = 1'b1;
       end
     end
-    record_fresh = merge_any ? '0 : record_here;
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_valid_r <= 1'b0;
+      rec_here_r  <= '0;
+    end else begin
+      rec_valid_r <= i_record_valid;
+      rec_here_r  <= i_record_valid ? choice : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rec_merge_r  <= merge_any;
+    rec_flow_r   <= i_record_flow;
+    rec_ticket_r <= i_record_ticket;
+  end
+
+  // A range that aged out since the choice is started afresh
+  assign record_here  = rec_here_r;
+  assign record_fresh = rec_here_r & ~(rec_merge_r ? valid_r : '0);
 
   // Let the ROB mark a timeout only while every mark not yet recorded still finds a free
   // range, two more included. A full table makes the timeout wait instead of forgetting.
-  assign pending_nxt = pending_r + PENDING_W'(i_marks) - PENDING_W'(i_report);
+  // The free ranges are counted before this cycle's record and ageing, and the record is
+  // taken to need a range of its own, so the merge choice stays off this path.
+  assign pending_nxt  = pending_r + PENDING_W'(i_marks) - PENDING_W'(i_report);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_r    <= '0;
       mark_allow_r <= 1'b1;
     end else begin
-      pending_r    <= pending_nxt;
-      mark_allow_r <= (int'(RANGES - $countones(valid_nxt)) >= int'(pending_nxt) + MARK_ROOM);
+      pending_r <= pending_nxt;
+      mark_allow_r <= (int'(RANGES - $countones(
+          valid_r
+      )) - int'(i_record_valid) - int'(rec_valid_r) >= int'(pending_nxt) + MARK_ROOM);
     end
   end
 
@@ -181,10 +227,10 @@ module stm_order_hold
       if (record_here[k]) begin
         valid_nxt[k] = 1'b1;
         age_nxt[k]   = '0;
-        last_nxt[k]  = i_record_ticket;
+        last_nxt[k]  = rec_ticket_r;
         if (record_fresh[k]) begin
-          flow_nxt[k]  = i_record_flow;
-          first_nxt[k] = i_record_ticket;
+          flow_nxt[k]  = rec_flow_r;
+          first_nxt[k] = rec_ticket_r;
         end
       end
       next_nxt[k] = record_fresh[k] ? next_fresh[k] : (record_here[k] ? next_extend[k] : next_kept[k]);
@@ -195,14 +241,14 @@ module stm_order_hold
   // that falls inside an extended range was never exact and moves past it.
   always_comb begin
     for (int k = 0; k < RANGES; k++) begin
-      moves_past[k]  = (next_r[k] - last_r[k] - 1'b1) <= (i_record_ticket - last_r[k] - 1'b1);
+      moves_past[k]  = (next_r[k] - last_r[k] - 1'b1) <= (rec_ticket_r - last_r[k] - 1'b1);
       next_kept[k]   = issue_same[k] ? i_issue_ticket + 1'b1 : next_r[k];
       next_extend[k] = next_kept[k];
       if (!issue_same[k] && moves_past[k]) begin
-        next_extend[k] = i_record_ticket + 1'b1;
+        next_extend[k] = rec_ticket_r + 1'b1;
       end
-      next_fresh[k] = (i_issue_valid && (i_record_flow == i_issue_flow)) ? i_issue_ticket + 1'b1
-                                                                        : i_record_ticket + 1'b1;
+      next_fresh[k] = (i_issue_valid && (rec_flow_r == i_issue_flow)) ? i_issue_ticket + 1'b1
+                                                                        : rec_ticket_r + 1'b1;
     end
   end
 
@@ -211,20 +257,20 @@ module stm_order_hold
   // a select.
   always_comb begin
     issue_next  = i_issue_ticket + 1'b1;
-    record_next = i_record_ticket + 1'b1;
+    record_next = rec_ticket_r + 1'b1;
     for (int k = 0; k < RANGES; k++) begin
       kept_next[k] = issue_same[k] ? in_range(issue_next, first_r[k], last_r[k]) :
           in_range(next_r[k], first_r[k], last_r[k]);
       if (issue_same[k]) begin
-        extend_next[k] = in_range(issue_next, first_r[k], i_record_ticket);
+        extend_next[k] = in_range(issue_next, first_r[k], rec_ticket_r);
       end else if (moves_past[k]) begin
-        extend_next[k] = in_range(record_next, first_r[k], i_record_ticket);
+        extend_next[k] = in_range(record_next, first_r[k], rec_ticket_r);
       end else begin
-        extend_next[k] = in_range(next_r[k], first_r[k], i_record_ticket);
+        extend_next[k] = in_range(next_r[k], first_r[k], rec_ticket_r);
       end
     end
-    issue_joins = i_issue_valid && (i_record_flow == i_issue_flow);
-    fresh_next  = issue_joins ? (issue_next == i_record_ticket) : (record_next == i_record_ticket);
+    issue_joins = i_issue_valid && (rec_flow_r == i_issue_flow);
+    fresh_next  = issue_joins ? (issue_next == rec_ticket_r) : (record_next == rec_ticket_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -264,10 +310,15 @@ module stm_order_hold
 
   // A record takes exactly one range, and a range is always there for it
   record_one_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_record_valid |-> $onehot(record_here));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_record_valid |-> $onehot(choice));
 
   record_finds_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_record_valid |-> merge_any || free_any);
+
+  record_applied :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      rec_here_r
+  ) && (rec_valid_r == (rec_here_r != '0)));
 
   // Marks wait for room, and every mark is reported once
   marks_within_room :

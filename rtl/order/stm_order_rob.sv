@@ -18,6 +18,7 @@ module stm_order_rob
     output logic         [     ENTRY_W:0] o_free_count,
     // Entry probe
     input  logic         [   ENTRY_W-1:0] i_probe_entry,
+    input  logic         [FLOW_IDX_W-1:0] i_probe_flow,
     output logic                          o_probe_valid,
     output logic         [FLOW_IDX_W-1:0] o_probe_flow,
     output logic         [  TICKET_W-1:0] o_probe_ticket,
@@ -66,145 +67,159 @@ module stm_order_rob
   localparam int GROUPS = (ROB_ENTRIES + GROUP_SIZE - 1) / GROUP_SIZE;
   localparam int SLOT_W = $clog2(GROUP_SIZE);
   localparam int TREE_SIZE = 1 << ENTRY_W;
+  localparam int LINK_WRITES = 4;
 
   // Entry state bits
-  logic [      ROB_ENTRIES-1:0] valid_r;
-  logic [      ROB_ENTRIES-1:0] valid_nxt;
-  logic [      ROB_ENTRIES-1:0] complete_r;
-  logic [      ROB_ENTRIES-1:0] complete_nxt;
-  logic [      ROB_ENTRIES-1:0] head_r;
-  logic [      ROB_ENTRIES-1:0] head_nxt;
-  logic [      ROB_ENTRIES-1:0] skip_r;
-  logic [      ROB_ENTRIES-1:0] skip_nxt;
-  logic [      ROB_ENTRIES-1:0] link_valid_r;
-  logic [      ROB_ENTRIES-1:0] link_valid_nxt;
-  logic [      ROB_ENTRIES-1:0] timed_out_r;
-  logic [      ROB_ENTRIES-1:0] timed_out_nxt;
+  logic [      ROB_ENTRIES-1:0]              valid_r;
+  logic [      ROB_ENTRIES-1:0]              valid_nxt;
+  logic [      ROB_ENTRIES-1:0]              complete_r;
+  logic [      ROB_ENTRIES-1:0]              complete_nxt;
+  logic [      ROB_ENTRIES-1:0]              head_r;
+  logic [      ROB_ENTRIES-1:0]              head_nxt;
+  logic [      ROB_ENTRIES-1:0]              skip_r;
+  logic [      ROB_ENTRIES-1:0]              skip_nxt;
+  logic [      ROB_ENTRIES-1:0]              link_valid_r;
+  logic [      ROB_ENTRIES-1:0]              link_valid_nxt;
+  logic [      ROB_ENTRIES-1:0]              timed_out_r;
+  logic [      ROB_ENTRIES-1:0]              timed_out_nxt;
 
   // Entry tags and links
-  logic [       FLOW_IDX_W-1:0] flow_r              [ROB_ENTRIES];
-  logic [         TICKET_W-1:0] ticket_r            [ROB_ENTRIES];
-  logic [          ENTRY_W-1:0] link_r              [ROB_ENTRIES];
-  logic [          ENTRY_W-1:0] ready_next_r        [ROB_ENTRIES];
-  logic [            AGE_W-1:0] age_r               [ROB_ENTRIES];
+  logic [       FLOW_IDX_W-1:0]              flow_r                  [ROB_ENTRIES];
+  logic [         TICKET_W-1:0]              ticket_r                [ROB_ENTRIES];
+  logic [          ENTRY_W-1:0]              link_r                  [ROB_ENTRIES];
+  logic [          ENTRY_W-1:0]              ready_next_r            [ROB_ENTRIES];
+  logic [            AGE_W-1:0]              age_r                   [ROB_ENTRIES];
 
-  logic [            ENTRY_W:0] free_count_r;
-  logic [            ENTRY_W:0] free_count_nxt;
+  logic [            ENTRY_W:0]              free_count_r;
+  logic [            ENTRY_W:0]              free_count_nxt;
 
-  // Ready list
-  logic [          ENTRY_W-1:0] ready_head_r;
-  logic [          ENTRY_W-1:0] ready_head_nxt;
-  logic [          ENTRY_W-1:0] ready_tail_r;
-  logic [          ENTRY_W-1:0] ready_tail_nxt;
-  logic [            ENTRY_W:0] ready_count_r;
-  logic [            ENTRY_W:0] ready_count_nxt;
-  logic [                  1:0] ready_push_count;
-  logic [          ENTRY_W-1:0] ready_push_entry    [          2];
-  logic                         ready_link_tail;
-  logic                         ready_any_r;
-
-  // Skip list of timed-out heads
-  logic [          ENTRY_W-1:0] skip_head_r;
-  logic [          ENTRY_W-1:0] skip_head_nxt;
-  logic [          ENTRY_W-1:0] skip_tail_r;
-  logic [          ENTRY_W-1:0] skip_tail_nxt;
-  logic [            ENTRY_W:0] skip_count_r;
-  logic [            ENTRY_W:0] skip_count_nxt;
-  logic [          ENTRY_W-1:0] skip_push_entry     [          2];
-  logic                         skip_link_tail;
-  logic                         skip_any_r;
-  logic                         prefer_skip_r;
-  logic                         take_skip_r;
-  logic                         take_skip_nxt;
-  logic                         prefer_skip_nxt;
-  logic                         ready_many_r;
-  logic                         skip_many_r;
-  logic                         ready_pop;
-  logic                         skip_pop;
-  logic                         ready_stays;
-  logic                         skip_stays;
-  logic                         ready_any_nxt;
-  logic                         skip_any_nxt;
-  logic [                  1:0] skip_push_count;
-  logic                         ready_many_nxt;
-  logic                         skip_many_nxt;
-  logic [          ENTRY_W-1:0] release_entry_r;
-  logic [          ENTRY_W-1:0] release_entry_nxt;
-  logic                         successor_valid_r;
-  logic                         successor_valid_nxt;
-  logic [          ENTRY_W-1:0] successor_r;
-  logic [          ENTRY_W-1:0] successor_nxt;
+  // Ready list and skip list of timed-out heads
+  logic                                      ready_any;
+  logic                                      ready_any_nxt;
+  logic [            ENTRY_W:0]              ready_count;
+  logic [          ENTRY_W-1:0]              ready_head;
+  logic                                      ready_head_succ_valid;
+  logic [          ENTRY_W-1:0]              ready_head_succ;
+  logic                                      ready_many;
+  logic [          ENTRY_W-1:0]              ready_second;
+  logic                                      ready_second_succ_valid;
+  logic [          ENTRY_W-1:0]              ready_second_succ;
+  logic [          ENTRY_W-1:0]              ready_third;
+  logic [                  1:0]              ready_push_count;
+  logic [                  1:0][ENTRY_W-1:0] ready_push_entry;
+  logic [                  1:0]              ready_push_succ_valid;
+  logic [                  1:0][ENTRY_W-1:0] ready_push_succ;
+  logic [                  1:0]              ready_link_wr_en;
+  logic [                  1:0][ENTRY_W-1:0] ready_link_wr_addr;
+  logic [                  1:0][ENTRY_W-1:0] ready_link_wr_data;
+  logic                                      skip_any;
+  logic                                      skip_any_nxt;
+  logic [            ENTRY_W:0]              skip_count;
+  logic [          ENTRY_W-1:0]              skip_head;
+  logic                                      skip_head_succ_valid;
+  logic [          ENTRY_W-1:0]              skip_head_succ;
+  logic                                      skip_many;
+  logic [          ENTRY_W-1:0]              skip_second;
+  logic                                      skip_second_succ_valid;
+  logic [          ENTRY_W-1:0]              skip_second_succ;
+  logic [          ENTRY_W-1:0]              skip_third;
+  logic [                  1:0]              skip_push_count;
+  logic [                  1:0][ENTRY_W-1:0] skip_push_entry;
+  logic [                  1:0]              skip_push_succ_valid;
+  logic [                  1:0][ENTRY_W-1:0] skip_push_succ;
+  logic [                  1:0]              skip_link_wr_en;
+  logic [                  1:0][ENTRY_W-1:0] skip_link_wr_addr;
+  logic [                  1:0][ENTRY_W-1:0] skip_link_wr_data;
+  logic                                      cpl_link_valid;
+  logic [          ENTRY_W-1:0]              cpl_link;
+  logic                                      pick_link_valid;
+  logic [          ENTRY_W-1:0]              pick_link;
+  logic                                      successor_link_valid;
+  logic [          ENTRY_W-1:0]              successor_link;
+  logic [      LINK_WRITES-1:0]              link_wr_en_r;
+  logic [      LINK_WRITES-1:0][ENTRY_W-1:0] link_wr_addr_r;
+  logic [      LINK_WRITES-1:0][ENTRY_W-1:0] link_wr_data_r;
+  logic [          ENTRY_W-1:0]              ready_third_next;
+  logic [          ENTRY_W-1:0]              skip_third_next;
+  logic                                      ready_pop;
+  logic                                      skip_pop;
+  logic                                      prefer_skip_r;
+  logic                                      prefer_skip_nxt;
+  logic                                      take_skip_r;
+  logic                                      take_skip_nxt;
 
   // Tag match stage
-  logic [      ROB_ENTRIES-1:0] cam_match;
-  logic [          ENTRY_W-1:0] cam_entry;
-  logic [           CODE_W-1:0] cpl_code;
+  logic [      ROB_ENTRIES-1:0]              cam_match;
+  logic [          ENTRY_W-1:0]              cam_entry;
+  logic [           CODE_W-1:0]              cpl_code;
 
   // Ordering stage
-  logic                         c2_valid_r;
-  logic [      ROB_ENTRIES-1:0] c2_match_r;
-  logic [          ENTRY_W-1:0] c2_entry_r;
-  logic [         TICKET_W-1:0] c2_ticket_r;
-  logic                         c2_skip_r;
-  logic [           CODE_W-1:0] c2_code_r;
-  logic [      ROB_ENTRIES-1:0] match_live;
-  logic                         hit;
-  logic                         duplicate;
-  logic                         accept;
-  logic                         miss;
-  logic                         late_window;
-  logic                         hit_timed_out;
-  logic                         late;
+  logic                                      c2_valid_r;
+  logic [      ROB_ENTRIES-1:0]              c2_match_r;
+  logic [          ENTRY_W-1:0]              c2_entry_r;
+  logic [         TICKET_W-1:0]              c2_ticket_r;
+  logic                                      c2_skip_r;
+  logic [           CODE_W-1:0]              c2_code_r;
+  logic [      ROB_ENTRIES-1:0]              match_live;
+  logic                                      hit;
+  logic                                      duplicate;
+  logic                                      accept;
+  logic                                      miss;
+  logic                                      late_window;
+  logic                                      hit_timed_out;
+  logic                                      late;
 
   // Allocation
-  logic [        TREE_SIZE-1:0] free_mask;
-  logic                         tree_found          [  ENTRY_W+1] [TREE_SIZE];
-  logic [          ENTRY_W-1:0] tree_index          [  ENTRY_W+1] [TREE_SIZE];
-  logic [          ENTRY_W-1:0] free_entry_r;
-  logic                         pred_live;
+  logic [        TREE_SIZE-1:0]              free_mask;
+  logic                                      tree_found              [  ENTRY_W+1] [TREE_SIZE];
+  logic [          ENTRY_W-1:0]              tree_index              [  ENTRY_W+1] [TREE_SIZE];
+  logic [          ENTRY_W-1:0]              free_entry_r;
+  logic                                      probe_hit_r;
+  logic                                      probe_released_r;
+  logic                                      pred_live;
 
   // Release
-  logic                         release_fire;
-  logic [          ENTRY_W-1:0] release_entry;
-  logic                         successor_valid;
-  logic [          ENTRY_W-1:0] successor;
-  logic                         successor_ready;
-  logic                         head_ready;
+  logic                                      release_fire;
+  logic [          ENTRY_W-1:0]              release_entry;
+  logic                                      successor_valid;
+  logic [          ENTRY_W-1:0]              successor;
+  logic                                      successor_ready;
+  logic                                      head_ready;
 
   // Timeout
-  logic [      ROB_ENTRIES-1:0] expired;
-  logic [GROUPS*GROUP_SIZE-1:0] candidates;
-  logic [           GROUPS-1:0] group_any_r;
-  logic [           SLOT_W-1:0] group_slot_r        [     GROUPS];
-  logic [           GROUPS-1:0] group_first;
-  logic [GROUPS*GROUP_SIZE-1:0] in_flight;
-  logic                         pick_valid_r;
-  logic [          ENTRY_W-1:0] pick_entry_r;
-  logic                         pick_timeout;
-  logic                         successor_timeout;
+  logic [      ROB_ENTRIES-1:0]              expired;
+  logic [GROUPS*GROUP_SIZE-1:0]              candidates;
+  logic [           GROUPS-1:0]              group_any_r;
+  logic [           SLOT_W-1:0]              group_slot_r            [     GROUPS];
+  logic [           GROUPS-1:0]              group_first;
+  logic [GROUPS*GROUP_SIZE-1:0]              in_flight;
+  logic                                      pick_valid_r;
+  logic [          ENTRY_W-1:0]              pick_entry_r;
+  logic                                      pick_timeout;
+  logic                                      successor_timeout;
 
   // Descriptor read pipeline
-  logic                         desc_push;
-  logic                         desc_wr_en;
-  logic [          ENTRY_W-1:0] desc_wr_addr;
-  logic [           CODE_W-1:0] desc_wr_data;
-  logic                         desc_wr_ready;
-  logic [           CODE_W-1:0] desc_rd_data;
-  logic                         desc_fwd_hit;
-  logic [           CODE_W-1:0] desc_fwd_data;
-  logic                         read1_valid_r;
-  logic                         read1_fwd_r;
-  logic [           CODE_W-1:0] read1_fwd_data_r;
-  logic [           CODE_W-1:0] read1_code;
-  logic [           DESC_W-1:0] read1_desc;
-  logic                         read1_single;
-  logic                         read1_double;
-  logic [          ENTRY_W-1:0] read1_entry_r;
-  logic                         read2_valid_r;
-  logic                         read2_single_r;
-  logic                         read2_double_r;
-  logic [          ENTRY_W-1:0] read2_entry_r;
-  logic [           DESC_W-1:0] read2_desc_r;
+  logic                                      desc_push;
+  logic                                      desc_wr_en;
+  logic [          ENTRY_W-1:0]              desc_wr_addr;
+  logic [           CODE_W-1:0]              desc_wr_data;
+  logic                                      desc_wr_ready;
+  logic [           CODE_W-1:0]              desc_rd_data;
+  logic                                      desc_fwd_hit;
+  logic [           CODE_W-1:0]              desc_fwd_data;
+  logic                                      read1_valid_r;
+  logic                                      read1_fwd_r;
+  logic [           CODE_W-1:0]              read1_fwd_data_r;
+  logic [           CODE_W-1:0]              read1_code;
+  logic [           DESC_W-1:0]              read1_desc;
+  logic                                      read1_single;
+  logic                                      read1_double;
+  logic [          ENTRY_W-1:0]              read1_entry_r;
+  logic                                      read2_valid_r;
+  logic                                      read2_single_r;
+  logic                                      read2_double_r;
+  logic [          ENTRY_W-1:0]              read2_entry_r;
+  logic [           DESC_W-1:0]              read2_desc_r;
 
   // Offer a free entry chosen at the previous edge. The choice leaves out the entry
   // allocated in that cycle and the entry offered in it, which I2 may still take.
@@ -251,6 +266,21 @@ module stm_order_rob
   assign o_probe_valid  = valid_r[i_probe_entry];
   assign o_probe_flow   = flow_r[i_probe_entry];
   assign o_probe_ticket = ticket_r[i_probe_entry];
+
+  // Register the probe of the flow's last entry, which I2 links behind. The entry that I2
+  // allocates in the cycle of the probe counts as valid. An entry released in that cycle
+  // is gone by the next I2, and no entry freed then is allocated in it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      probe_hit_r      <= 1'b0;
+      probe_released_r <= 1'b0;
+    end else begin
+      probe_hit_r      <= (o_probe_valid && (o_probe_flow == i_probe_flow))
+                       || (i_alloc_valid && (i_alloc_entry == i_probe_entry)
+                           && (i_alloc_flow == i_probe_flow));
+      probe_released_r <= release_fire && (release_entry == i_probe_entry);
+    end
+  end
 
   // Match the completion tag
   always_comb begin
@@ -307,13 +337,13 @@ module stm_order_rob
   assign o_late = late;
   assign o_out_of_window = miss && !late_window && !i_remembered;
 
-  // Take the release and its successor, both chosen at the previous edge
-  assign release_entry = release_entry_r;
-  assign release_fire = i_release_allow && (ready_any_r || skip_any_r);
+  // Take the release and its successor from the registered list fronts
+  assign release_entry = take_skip_r ? skip_head : ready_head;
+  assign release_fire = i_release_allow && (ready_any || skip_any);
   assign ready_pop = release_fire && !take_skip_r;
   assign skip_pop = release_fire && take_skip_r;
-  assign successor_valid = successor_valid_r;
-  assign successor = successor_r;
+  assign successor_valid = take_skip_r ? skip_head_succ_valid : ready_head_succ_valid;
+  assign successor = take_skip_r ? skip_head_succ : ready_head_succ;
 
   // Mask the picks still in T1 and T2, which stay incomplete until T2 marks them, so the
   // picker can take a new head every cycle
@@ -402,8 +432,7 @@ module stm_order_rob
   assign o_release_timeout = timed_out_r[release_entry];
 
   // Link behind the flow's newest entry unless it is gone or leaving now
-  assign pred_live = i_alloc_valid && valid_r[i_alloc_pred]
-                  && (flow_r[i_alloc_pred] == i_alloc_flow)
+  assign pred_live = i_alloc_valid && probe_hit_r && !probe_released_r
                   && !(release_fire && (release_entry == i_alloc_pred));
 
   // Update entry bits
@@ -507,154 +536,166 @@ module stm_order_rob
     end
   end
 
-  // Append completed heads to the ready list
+  // Read the links of every entry that can join a list in this cycle. Each index is a
+  // register, and the push choice only selects among the results. A link written by the
+  // allocation in this cycle is taken over the stored one.
+  always_comb begin
+    cpl_link_valid = link_valid_r[c2_entry_r] || (pred_live && (i_alloc_pred == c2_entry_r));
+    cpl_link = (pred_live && (i_alloc_pred == c2_entry_r)) ? i_alloc_entry : link_r[c2_entry_r];
+    pick_link_valid = link_valid_r[pick_entry_r] || (pred_live && (i_alloc_pred == pick_entry_r));
+    pick_link = (pred_live && (i_alloc_pred == pick_entry_r)) ? i_alloc_entry
+                                                              : link_r[pick_entry_r];
+    successor_link_valid = link_valid_r[successor] || (pred_live && (i_alloc_pred == successor));
+    successor_link = (pred_live && (i_alloc_pred == successor)) ? i_alloc_entry : link_r[successor];
+  end
+
+  // Append completed heads to the ready list, with the successor of each
   always_comb begin
     ready_push_count    = 2'(head_ready) + 2'(successor_ready);
     ready_push_entry[0] = head_ready ? c2_entry_r : successor;
     ready_push_entry[1] = successor;
-    ready_stays         = ready_pop ? ready_many_r : ready_any_r;
-    ready_link_tail     = (ready_push_count != '0) && ready_stays;
-
-    ready_head_nxt      = ready_head_r;
-    if (!ready_stays) begin
-      if (ready_push_count != '0) begin
-        ready_head_nxt = ready_push_entry[0];
-      end
-    end else if (ready_pop) begin
-      ready_head_nxt = ready_next_r[release_entry];
-    end
-
-    ready_tail_nxt = ready_tail_r;
-    if (ready_push_count == 2'd1) begin
-      ready_tail_nxt = ready_push_entry[0];
-    end else if (ready_push_count == 2'd2) begin
-      ready_tail_nxt = ready_push_entry[1];
-    end
-
-    // Take the flags from the present count, so the late push and pop only select
-    ready_count_nxt = ready_count_r - (ENTRY_W + 1)'(ready_pop) + (ENTRY_W + 1)'(ready_push_count);
-    ready_any_nxt   = (ready_push_count != '0) || ready_stays;
-    unique case ({
-      ready_push_count, ready_pop
-    })
-      3'b001: ready_many_nxt = (ready_count_r > (ENTRY_W + 1)'(2));
-      3'b000, 3'b011: ready_many_nxt = ready_many_r;
-      3'b010, 3'b101: ready_many_nxt = ready_any_r;
-      default: ready_many_nxt = 1'b1;
-    endcase
   end
+
+  // Take the successors of the pushed entries
+  always_comb begin
+    ready_push_succ_valid[0] = head_ready ? cpl_link_valid : successor_link_valid;
+    ready_push_succ[0]       = head_ready ? cpl_link : successor_link;
+    ready_push_succ_valid[1] = successor_link_valid;
+    ready_push_succ[1]       = successor_link;
+  end
+
+  stm_order_list #(
+      .ROB_ENTRIES(ROB_ENTRIES),
+      .ENTRY_W(ENTRY_W)
+  ) u_ready_list (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_pop(ready_pop),
+      .i_push_count(ready_push_count),
+      .i_push_entry(ready_push_entry),
+      .i_push_succ_valid(ready_push_succ_valid),
+      .i_push_succ(ready_push_succ),
+      .o_third(ready_third),
+      .i_third_next(ready_third_next),
+      .i_third_succ_valid(link_valid_r[ready_third]),
+      .i_third_succ(link_r[ready_third]),
+      .i_alloc_link(pred_live),
+      .i_alloc_pred(i_alloc_pred),
+      .i_alloc_entry(i_alloc_entry),
+      .o_any(ready_any),
+      .o_any_nxt(ready_any_nxt),
+      .o_count(ready_count),
+      .o_head(ready_head),
+      .o_head_succ_valid(ready_head_succ_valid),
+      .o_head_succ(ready_head_succ),
+      .o_many(ready_many),
+      .o_second(ready_second),
+      .o_second_succ_valid(ready_second_succ_valid),
+      .o_second_succ(ready_second_succ),
+      .o_link_wr_en(ready_link_wr_en),
+      .o_link_wr_addr(ready_link_wr_addr),
+      .o_link_wr_data(ready_link_wr_data)
+  );
 
   // Append timed-out heads to the skip list
   always_comb begin
     skip_push_count    = 2'(pick_timeout) + 2'(successor_timeout);
     skip_push_entry[0] = pick_timeout ? pick_entry_r : successor;
     skip_push_entry[1] = successor;
-    skip_stays         = skip_pop ? skip_many_r : skip_any_r;
-    skip_link_tail     = (skip_push_count != '0) && skip_stays;
-
-    skip_head_nxt      = skip_head_r;
-    if (!skip_stays) begin
-      if (skip_push_count != '0) begin
-        skip_head_nxt = skip_push_entry[0];
-      end
-    end else if (skip_pop) begin
-      skip_head_nxt = ready_next_r[release_entry];
-    end
-
-    skip_tail_nxt = skip_tail_r;
-    if (skip_push_count == 2'd1) begin
-      skip_tail_nxt = skip_push_entry[0];
-    end else if (skip_push_count == 2'd2) begin
-      skip_tail_nxt = skip_push_entry[1];
-    end
-
-    skip_count_nxt = skip_count_r - (ENTRY_W + 1)'(skip_pop) + (ENTRY_W + 1)'(skip_push_count);
-    skip_any_nxt   = (skip_push_count != '0) || skip_stays;
-    unique case ({
-      skip_push_count, skip_pop
-    })
-      3'b001: skip_many_nxt = (skip_count_r > (ENTRY_W + 1)'(2));
-      3'b000, 3'b011: skip_many_nxt = skip_many_r;
-      3'b010, 3'b101: skip_many_nxt = skip_any_r;
-      default: skip_many_nxt = 1'b1;
-    endcase
   end
+
+  // Take the successors of the pushed entries
+  always_comb begin
+    skip_push_succ_valid[0] = pick_timeout ? pick_link_valid : successor_link_valid;
+    skip_push_succ[0]       = pick_timeout ? pick_link : successor_link;
+    skip_push_succ_valid[1] = successor_link_valid;
+    skip_push_succ[1]       = successor_link;
+  end
+
+  stm_order_list #(
+      .ROB_ENTRIES(ROB_ENTRIES),
+      .ENTRY_W(ENTRY_W)
+  ) u_skip_list (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_pop(skip_pop),
+      .i_push_count(skip_push_count),
+      .i_push_entry(skip_push_entry),
+      .i_push_succ_valid(skip_push_succ_valid),
+      .i_push_succ(skip_push_succ),
+      .o_third(skip_third),
+      .i_third_next(skip_third_next),
+      .i_third_succ_valid(link_valid_r[skip_third]),
+      .i_third_succ(link_r[skip_third]),
+      .i_alloc_link(pred_live),
+      .i_alloc_pred(i_alloc_pred),
+      .i_alloc_entry(i_alloc_entry),
+      .o_any(skip_any),
+      .o_any_nxt(skip_any_nxt),
+      .o_count(skip_count),
+      .o_head(skip_head),
+      .o_head_succ_valid(skip_head_succ_valid),
+      .o_head_succ(skip_head_succ),
+      .o_many(skip_many),
+      .o_second(skip_second),
+      .o_second_succ_valid(skip_second_succ_valid),
+      .o_second_succ(skip_second_succ),
+      .o_link_wr_en(skip_link_wr_en),
+      .o_link_wr_addr(skip_link_wr_addr),
+      .o_link_wr_data(skip_link_wr_data)
+  );
 
   // Alternate between the lists while both hold entries. A timed-out head waits for at most
   // one ordinary release, and a dead flow still leaves every other release to the live flows.
   always_comb begin
-    prefer_skip_nxt   = release_fire ? !take_skip_r : prefer_skip_r;
-    take_skip_nxt     = skip_any_nxt && (!ready_any_nxt || prefer_skip_nxt);
-    release_entry_nxt = take_skip_nxt ? skip_head_nxt : ready_head_nxt;
+    prefer_skip_nxt = release_fire ? !take_skip_r : prefer_skip_r;
+    take_skip_nxt   = skip_any_nxt && (!ready_any_nxt || prefer_skip_nxt);
   end
 
-  // Look up the successor of the next release a cycle ahead. This keeps the link lookup out
-  // of the path from the release through the successor's bits to the list links.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prefer_skip_r <= 1'b0;
+      take_skip_r   <= 1'b0;
+    end else begin
+      prefer_skip_r <= prefer_skip_nxt;
+      take_skip_r   <= take_skip_nxt;
+    end
+  end
+
+  // Both lists are threaded through the same links, as an entry is on one list at most.
+  // The writes are registered and made a cycle late, to keep the push decision off the
+  // write enables of all 1,024 links, and the reads of the third entries take them over.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_wr_en_r <= '0;
+    end else begin
+      link_wr_en_r <= {skip_link_wr_en, ready_link_wr_en};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    link_wr_addr_r <= {skip_link_wr_addr, ready_link_wr_addr};
+    link_wr_data_r <= {skip_link_wr_data, ready_link_wr_data};
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < LINK_WRITES; k++) begin
+      if (link_wr_en_r[k]) begin
+        ready_next_r[link_wr_addr_r[k]] <= link_wr_data_r[k];
+      end
+    end
+  end
+
   always_comb begin
-    successor_valid_nxt = link_valid_nxt[release_entry_nxt];
-    successor_nxt       = link_r[release_entry_nxt];
-    if (pred_live && (i_alloc_pred == release_entry_nxt)) begin
-      successor_nxt = i_alloc_entry;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      successor_valid_r <= 1'b0;
-    end else begin
-      successor_valid_r <= successor_valid_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    successor_r <= successor_nxt;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ready_head_r    <= '0;
-      ready_tail_r    <= '0;
-      ready_count_r   <= '0;
-      ready_any_r     <= 1'b0;
-      ready_many_r    <= 1'b0;
-      skip_head_r     <= '0;
-      skip_tail_r     <= '0;
-      skip_count_r    <= '0;
-      skip_any_r      <= 1'b0;
-      skip_many_r     <= 1'b0;
-      prefer_skip_r   <= 1'b0;
-      take_skip_r     <= 1'b0;
-      release_entry_r <= '0;
-    end else begin
-      ready_head_r    <= ready_head_nxt;
-      ready_tail_r    <= ready_tail_nxt;
-      ready_count_r   <= ready_count_nxt;
-      ready_any_r     <= ready_any_nxt;
-      ready_many_r    <= ready_many_nxt;
-      skip_head_r     <= skip_head_nxt;
-      skip_tail_r     <= skip_tail_nxt;
-      skip_count_r    <= skip_count_nxt;
-      skip_any_r      <= skip_any_nxt;
-      skip_many_r     <= skip_many_nxt;
-      prefer_skip_r   <= prefer_skip_nxt;
-      take_skip_r     <= take_skip_nxt;
-      release_entry_r <= release_entry_nxt;
-    end
-  end
-
-  // Both lists are threaded through the same links, as an entry is on one list at most
-  always_ff @(posedge i_clk) begin
-    if (ready_link_tail) begin
-      ready_next_r[ready_tail_r] <= ready_push_entry[0];
-    end
-    if (ready_push_count == 2'd2) begin
-      ready_next_r[ready_push_entry[0]] <= ready_push_entry[1];
-    end
-    if (skip_link_tail) begin
-      ready_next_r[skip_tail_r] <= skip_push_entry[0];
-    end
-    if (skip_push_count == 2'd2) begin
-      ready_next_r[skip_push_entry[0]] <= skip_push_entry[1];
+    ready_third_next = ready_next_r[ready_third];
+    skip_third_next  = ready_next_r[skip_third];
+    for (int k = 0; k < LINK_WRITES; k++) begin
+      if (link_wr_en_r[k] && (link_wr_addr_r[k] == ready_third)) begin
+        ready_third_next = link_wr_data_r[k];
+      end
+      if (link_wr_en_r[k] && (link_wr_addr_r[k] == skip_third)) begin
+        skip_third_next = link_wr_data_r[k];
+      end
     end
   end
 
@@ -763,12 +804,12 @@ module stm_order_rob
   // The two lists hold exactly the releasable entries
   ready_list_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(ready_count_r) + int'(skip_count_r) == $countones(
+      int'(ready_count) + int'(skip_count) == $countones(
       valid_r & head_r & complete_r
   ));
 
   skip_list_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(skip_count_r) <= $countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(skip_count) <= $countones(
       timed_out_r
   ));
 
@@ -776,18 +817,30 @@ module stm_order_rob
   skip_list_timed_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) skip_pop |-> timed_out_r[release_entry]);
 
-  // The registered selection follows the list heads and counts
+  // The registered choice follows the list flags
   release_select :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (release_entry_r == (take_skip_r ? skip_head_r : ready_head_r))
-      && (take_skip_r == (skip_any_r && (!ready_any_r || prefer_skip_r)))
-      && (ready_any_r == (ready_count_r != '0)) && (skip_any_r == (skip_count_r != '0))
-      && (ready_many_r == (ready_count_r > 1)) && (skip_many_r == (skip_count_r > 1)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_skip_r |-> skip_any);
 
-  release_successor :
+  // The registered successors follow the links of the list fronts
+  ready_successors :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (successor_valid_r == link_valid_r[release_entry_r])
-      && (!successor_valid_r || (successor_r == link_r[release_entry_r])));
+      (!ready_any || ((ready_head_succ_valid == link_valid_r[ready_head])
+                      && (!ready_head_succ_valid || (ready_head_succ == link_r[ready_head]))))
+      && (!ready_many || ((ready_second_succ_valid == link_valid_r[ready_second])
+                          && (!ready_second_succ_valid || (ready_second_succ == link_r[ready_second])))));
+
+  skip_successors :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!skip_any || ((skip_head_succ_valid == link_valid_r[skip_head])
+                     && (!skip_head_succ_valid || (skip_head_succ == link_r[skip_head]))))
+      && (!skip_many || ((skip_second_succ_valid == link_valid_r[skip_second])
+                         && (!skip_second_succ_valid || (skip_second_succ == link_r[skip_second])))));
+
+  // The list fronts follow the list links
+  list_fronts_linked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (link_wr_en_r == '0) |-> (!ready_many || (ready_next_r[ready_head] == ready_second))
+                              && (!skip_many || (ready_next_r[skip_head] == skip_second)));
 
   free_count_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_count_r) == $countones(
@@ -796,6 +849,12 @@ module stm_order_rob
 
   free_count_bounds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_count_r) <= ROB_ENTRIES);
+
+  // The registered probe gives the link that the entry bits give
+  pred_live_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pred_live == (i_alloc_valid && valid_r[i_alloc_pred] && (flow_r[i_alloc_pred] == i_alloc_flow)
+                    && !(release_fire && (release_entry == i_alloc_pred))));
 
   alloc_free_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
