@@ -194,8 +194,8 @@ lost_random        ``order_timeout``: random traffic with lost, late   Timeout, 
 dead_flow          ``order_timeout`` at full size: a dead engine's     Timeout, design review row 2
                    flow takes three requests in four, ticket ready
                    stays high and the flow loses one entry per request
-hold_table         ``order_timeout``, 16 flows at reduced size and 64   Timeout (hold of timed-out tickets),
-                   at full size lose ticket 0 within one lifetime.     Ticket requests
+hold_table         ``order_timeout``, 16 flows at reduced size and     Timeout (hold of timed-out
+                   64 at full size lose ticket 0 within one lifetime.  tickets), Ticket requests
                    The timeouts wait for ranges, each flow runs to
                    the wrap and asks for ticket 0 again, its late
                    completion three quarters of a lifetime after its
@@ -206,6 +206,10 @@ boundary_stall     A flow switched to unordered with ordered tickets   Release m
                    request and one of another flow wait with ready
                    low, the stuck completions are released in
                    order, and the waiting requests then issue
+rob_ecc            One and then two bits flipped in every word of the  Ordered completions (ECC)
+                   ROB descriptor RAM while seven descriptors wait:
+                   seven corrections, then seven drops, with their
+                   events, entries and counts (both sizes)
 mode_twice         Counterexample 1: further writes refused while the  Release mode and the boundary
                    first boundary is in force, in both directions, and
                    four held completions of the first mode admitted as
@@ -518,11 +522,19 @@ timeout_logs     ``TIMEOUT`` = 2,048 and ``ENGINE_LIFETIME`` =    Timeout, Regis
                  its own, and 16 flows lose one ticket each,
                  200 cycles apart. ``CNT_TIMEOUTS``, both logs
                  in order and emptied by reads, 8 timeout and 4
-                 late entries lost, the last timeouts waiting for
-                 a range,
+                 late entries lost, the last timeouts waiting
+                 for a range and logged in any order,
                  ``IRQ_STATUS.TIMEOUT`` with and without its
                  enable, ``o_irq``, and 16 background flows
                  delivered in order and exactly once
+ticket_wait      The request for ``B + 2048`` of a flow with an   Ticket requests, Release mode and
+                 old ordered ticket stuck and one request behind  the boundary
+                 it wait, ready stays low, and both are answered
+                 in order once the stuck ticket is released
+rob_ecc          One bit flipped in every word of the ROB         Ordered completions (ECC),
+                 descriptor RAM while eight descriptors wait: all Interrupts
+                 delivered intact, ``CNT_ECC_SINGLE`` = 8 and
+                 ``IRQ_STATUS.ECC_SINGLE`` set
 ================ ================================================ ===================================
 
 In ``sched_share`` the dequeue log is checked over every window in which the
