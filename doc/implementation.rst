@@ -147,9 +147,9 @@ ROB descriptors          1,024 x 72     RAM      R0 read of the released entry, 
 ``timed_out_r``
 ``flow_r``               1,024 x 12     Flops    Associative tag match over all entries
 ``ticket_r``             1,024 x 12     Flops    Associative tag match over all entries
-``link_r``               1,024 x 10     Flops    Release step: the successors of the pushed entries
-                                                 and of the third list entry, read in the cycle of
-                                                 the pop or push
+``link_r``               1,024 x 10     Flops    Release step: the successor read in one cycle
+                                                 becomes the next release, whose successor is read
+                                                 in the next cycle
 ``ready_next_r``         1,024 x 10     Flops    Release step: the pop reads the link of the third
                                                  entry, which becomes the next third entry
 ``age_r``                1,024 x 5      Flops    Every entry steps its own age and is compared for
@@ -161,11 +161,10 @@ buffer, output queues    each
 ======================== ============== ======== ====================================================
 
 Every array that no one-cycle loop reads is already a RAM behind
-``stm_ram_1r1w``. ``link_r`` is read in the release step at five register
-indexes per cycle, each known a cycle ahead, so it could become five RAM copies
-read a cycle early with write forwarding. That was not done, because the
-single-port macros refuse writes on bank conflicts and each copy would need a
-write queue and a second level of forwarding.
+``stm_ram_1r1w``, so no array was moved. ``link_r`` and ``ready_next_r`` form
+the chains that the release step follows one entry per cycle, the link read in
+one cycle giving the index of the next read, which a RAM read cannot do in
+one cycle.
 
 Synthesis results move by tens of picoseconds between runs of nearly the same
 RTL, and far more while any path misses by nanoseconds, because synthesis then
@@ -188,9 +187,9 @@ Total      -90.1        77        393,488   62,902
 
 The release step meets the clock. The 77 failing endpoints all start at the
 input ``i_datapath_ready``, which this run gives the port budget of 889 ps and
-which the top level drives from three registered init flags. The arrays of the
-ROB were not moved, so the flip-flop count stays near 63,000 (see the table of
-arrays).
+which the top level drives from three registered init flags. The flip-flop
+count stays near 63,000, because every array of the ROB is read by a one-cycle
+loop or the tag match (see the table of arrays).
 
 The summary lists every path from an input port to an output port
 (``port_paths.rpt``). For ``stm_order`` four remain, and each is the gate of a
