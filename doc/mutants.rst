@@ -106,7 +106,11 @@ Results
 
 ``make mutants`` was run on a clean checkout of the tree with all six units
 listed. It took 299 s, of which the five proofs took 238 s, and ended with
-``25 killed, 5 proved, 0 survived, 0 waived, 0 not run``.
+``25 killed, 5 proved, 0 survived, 0 waived, 0 not run``. After the changes to
+the ordered release unit, the order rows and M033 were run again with
+``dv/mutants/run.sh`` (M001, M004, M012, M013, M020, M021, M022, M026 and M033):
+6 killed and 3 proved. The proof of M004 now also reads ``stm_order_list``.
+The rows of the other units were not run again.
 
 ========= =====
 Outcome   Rows
@@ -148,18 +152,18 @@ are those of the draw.
    M022,order,rtl/order/stm_order_rob.sv:353,"``&& !(accept && (c2_entry_r == successor));``","``&& (accept && (c2_entry_r == successor));``",``order_timeout:cpl_timeout:1``
    M023,sched,rtl/sched/stm_sched.sv:665,"``.i_wr_addr(cfg_queue[QINDEX_W-1:0]),``","``.i_wr_addr(cfg_queue[QINDEX_W-1:1]),``",``sched:random:1``
    M024,bufmgr,rtl/bufmgr/stm_bufmgr.sv:932,"``.i_wr_en(sweep_write || (advance && enq_we)),``","``.i_wr_en(sweep_write || (advance || enq_we)),``",``bufmgr:random:1``
-   M025,order,rtl/order/stm_order_rob.sv:367,"``assign pred_live = i_alloc_valid && valid_r[i_alloc_pred]``","``assign pred_live = i_alloc_valid || valid_r[i_alloc_pred]``",``order:random:1``
    M026,order,rtl/order/stm_order.sv:271,"``assign rob_room = (free_count >= rob_claims + (ENTRY_W + 1)'(TICKET_RESERVE));``","``assign rob_room = (free_count > rob_claims + (ENTRY_W + 1)'(TICKET_RESERVE));``",``order:rob_full:1``
    M028,sched,rtl/sched/stm_sched.sv:356,"``.i_wr_addr(cfg_queue[QINDEX_W-1:0]),``","``.i_wr_addr(cfg_queue[QINDEX_W-1:1]),``",``sched:random:1``
    M029,sched,rtl/sched/stm_sched.sv:321,"``.i_rd_addr(i_notice_queue[QINDEX_W-1:0]),``","``.i_rd_addr(i_notice_queue[QINDEX_W-1:1]),``",``sched:random:1``
    M030,bufmgr,rtl/bufmgr/stm_bufmgr.sv:947,"``.i_wr_en(sweep_write || (advance && enq_we)),``","``.i_wr_en(sweep_write || (advance || enq_we)),``",``bufmgr:random:1``
    M031,regs,rtl/regs/stm_regs.sv:391,"``assign late_log_push = i_late_valid && (!late_log_full || late_log_pop);``","``assign late_log_push = i_late_valid || (!late_log_full || late_log_pop);``",``top:registers:1``
    M032,wheel,rtl/wheel/stm_wheel.sv:528,"``if (!c_open) begin``","``if (c_open) begin``",``wheel:random:1``
+   M033,regs,rtl/regs/stm_regs.sv:193,"``assign aw_take = i_axil_awvalid && o_axil_awready;``","``assign aw_take = i_axil_awvalid || o_axil_awready;``",``regs:ack_timeout:1``
 
 Rows that left the table
 ------------------------
 
-Two rows left the table because their lines are gone. A replacement of the
+Three rows left the table because their lines are gone. A replacement of the
 same class was drawn for each with ``draw.sh SEED 1 CLASS``.
 
 ==== ====================================== ========================================= ===========
@@ -170,4 +174,6 @@ M027 ``stm_sched.sv``, ``notice_activate``  The listed flag of the notified queu
 M010 ``stm_order_hold.sv``, next ticket     The hold table now compares its ranges a  M032,
      of a range                             cycle ahead                               control,
                                                                                       seed 3
+M025 ``stm_order_rob.sv``, ``pred_live``    The allocation now takes its link check   M033, other,
+                                            from the registered I1 probe              seed 4
 ==== ====================================== ========================================= ===========

@@ -9,13 +9,13 @@
 # outside it and mapping its arrays to flip-flops would not fit in the run time.
 
 [gold]
-read_slang --ignore-assertions --no-implicit-memories --top stm_order_rob -G ROB_ENTRIES=16 --blackboxed-module stm_ram_1r1w --unroll-limit 100000 gold/rtl/common/stm_pkg.sv gold/rtl/common/stm_secded_pkg.sv gold/rtl/common/stm_secded_enc.sv gold/rtl/common/stm_secded_dec.sv gold/rtl/common/stm_ram_1r1w.sv gold/rtl/common/stm_fifo.sv gold/rtl/order/stm_order_pkg.sv gold/rtl/order/stm_order_wbuf.sv gold/rtl/order/stm_order_rob.sv
+read_slang --ignore-assertions --no-implicit-memories --top stm_order_rob -G ROB_ENTRIES=16 --blackboxed-module stm_ram_1r1w --unroll-limit 100000 gold/rtl/common/stm_pkg.sv gold/rtl/common/stm_secded_pkg.sv gold/rtl/common/stm_secded_enc.sv gold/rtl/common/stm_secded_dec.sv gold/rtl/common/stm_ram_1r1w.sv gold/rtl/common/stm_fifo.sv gold/rtl/order/stm_order_pkg.sv gold/rtl/order/stm_order_wbuf.sv gold/rtl/order/stm_order_list.sv gold/rtl/order/stm_order_rob.sv
 prep -top stm_order_rob
 memory_map
 opt -fast
 
 [gate]
-read_slang --ignore-assertions --no-implicit-memories --top stm_order_rob -G ROB_ENTRIES=16 --blackboxed-module stm_ram_1r1w --unroll-limit 100000 gate/rtl/common/stm_pkg.sv gate/rtl/common/stm_secded_pkg.sv gate/rtl/common/stm_secded_enc.sv gate/rtl/common/stm_secded_dec.sv gate/rtl/common/stm_ram_1r1w.sv gate/rtl/common/stm_fifo.sv gate/rtl/order/stm_order_pkg.sv gate/rtl/order/stm_order_wbuf.sv gate/rtl/order/stm_order_rob.sv
+read_slang --ignore-assertions --no-implicit-memories --top stm_order_rob -G ROB_ENTRIES=16 --blackboxed-module stm_ram_1r1w --unroll-limit 100000 gate/rtl/common/stm_pkg.sv gate/rtl/common/stm_secded_pkg.sv gate/rtl/common/stm_secded_enc.sv gate/rtl/common/stm_secded_dec.sv gate/rtl/common/stm_ram_1r1w.sv gate/rtl/common/stm_fifo.sv gate/rtl/order/stm_order_pkg.sv gate/rtl/order/stm_order_wbuf.sv gate/rtl/order/stm_order_list.sv gate/rtl/order/stm_order_rob.sv
 prep -top stm_order_rob
 memory_map
 opt -fast
