@@ -132,7 +132,7 @@ severity, the fix and the test or run that covers it. Test names refer to
      - Major
      - Timed-out ticket numbers are remembered per flow for the engine
        lifetime, and a request that would reissue one waits. The table has
-       16 ranges, and a timeout waits for a free range rather than drop one.
+       64 ranges, and a timeout waits for a free range rather than drop one.
      - ``order_timeout hold_expiry``, ``order_timeout hold_late``,
        ``order_timeout late_twice``, ``order_timeout hold_table``,
        ``order_timeout full_hold_table``, ``top timeout_logs``

@@ -155,7 +155,7 @@ ROB descriptors          1,024 x 72     RAM      R0 read of the released entry, 
 ``age_r``                1,024 x 5      Flops    Every entry steps its own age and is compared for
                                                  expiry in every cycle
 ``c2_match_r``           1,024          Flops    Tag match result, masked in C2
-Hold table               16 x 54        Flops    Associative lookup of the completion and request
+Hold table               64 x 54        Flops    Associative lookup of the completion and request
 Write queues, wait       under 500      Flops    FIFOs of four to eight entries
 buffer, output queues    each
 ======================== ============== ======== ====================================================
@@ -180,12 +180,12 @@ not repeated after the changes to the ordered release unit.
 ========== ============ ========= ========= ==========
 Unit       Slack (ps)   Failing   Cells     Registers
 ========== ============ ========= ========= ==========
-u_rob      +73.2        0         298,402   58,868
-u_hold     +21.8        0         7,401     977
-Total      -90.1        77        393,488   62,902
+u_rob      +83.0        0         299,635   58,848
+u_hold     +40.9        0         31,133    3,875
+Total      -83.1        36        424,883   65,779
 ========== ============ ========= ========= ==========
 
-The release step meets the clock. The 77 failing endpoints all start at the
+The release step meets the clock. The 36 failing endpoints all start at the
 input ``i_datapath_ready``, which this run gives the port budget of 889 ps and
 which the top level drives from three registered init flags. The flip-flop
 count stays near 63,000, because every array of the ROB is read by a one-cycle
@@ -198,11 +198,11 @@ ready by reset or initialization, which must act in the same cycle:
 ==================== =============== ============ ===========================================
 Input                Output          Slack (ps)   Reason
 ==================== =============== ============ ===========================================
-``i_datapath_ready`` ``o_tkt_ready`` +277.1       No request is taken before every unit has
+``i_datapath_ready`` ``o_tkt_ready`` +269.5       No request is taken before every unit has
                                                   swept its RAMs
-``i_datapath_ready`` ``o_cpl_ready`` +351.3       As for ``o_tkt_ready``
-``i_rst_n``          ``o_tkt_ready`` +675.0       No port takes a transfer in reset
-``i_rst_n``          ``o_cpl_ready`` +708.8       As for ``o_tkt_ready``
+``i_datapath_ready`` ``o_cpl_ready`` +322.2       As for ``o_tkt_ready``
+``i_rst_n``          ``o_tkt_ready`` +703.9       No port takes a transfer in reset
+``i_rst_n``          ``o_cpl_ready`` +752.5       As for ``o_tkt_ready``
 ==================== =============== ============ ===========================================
 
 ``o_tkt_ready`` no longer depends on ``i_tkt_flow``, because a request that

@@ -53,9 +53,9 @@ oldest entry with bit 31 set and removes it, or 0 when the log is empty, so you
 drain a log by reading until bit 31 is clear. A report that finds its log
 full is dropped and counted in the log's ``_LOST`` register.
 
-Timed-out ticket numbers are held back from reissue in a table of 16 ranges.
+Timed-out ticket numbers are held back from reissue in a table of 64 ranges.
 No range is dropped early. When the table is nearly full, further timeouts
-wait until a range ends, so with more than about 14 flows timing out within
+wait until a range ends, so with more than about 62 flows timing out within
 one ``ENGINE_LIFETIME`` you will see timeouts later than ``TIMEOUT``.
 
 Counters

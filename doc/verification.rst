@@ -66,8 +66,9 @@ report from ``TIMEOUT`` to 17/16 of ``TIMEOUT`` plus 8 cycles after the issue
 passes.
 
 ``ref_order_timeout`` wraps ``ref_order`` with the timeout, the two logs and
-the hold table of timed-out ranges. The table is modelled with 16 ranges and
-the join rule. A timeout recorded while the model holds 16 ranges shows that
+the hold table of timed-out ranges. The table is modelled with the unit's
+ranges (64, and 16 in the reduced instance of the unit benches) and the join
+rule. A timeout recorded while the model holds all ranges shows that
 the oldest one has ended in the unit, and the test fails if that range is
 still surely held. A range counts as held until ``ENGINE_LIFETIME`` after its last join and as
 ended 17 ticks after it, each with 8 cycles of slack, and a reissue of a held
@@ -522,8 +523,8 @@ timeout_logs     ``TIMEOUT`` = 2,048 and ``ENGINE_LIFETIME`` =    Timeout, Regis
                  its own, and 16 flows lose one ticket each,
                  200 cycles apart. ``CNT_TIMEOUTS``, both logs
                  in order and emptied by reads, 8 timeout and 4
-                 late entries lost, the last timeouts waiting
-                 for a range and logged in any order,
+                 late entries lost, the last 16 timeouts logged
+                 in any order,
                  ``IRQ_STATUS.TIMEOUT`` with and without its
                  enable, ``o_irq``, and 16 background flows
                  delivered in order and exactly once

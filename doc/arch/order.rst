@@ -94,7 +94,7 @@ Entry flip-flops    ``ROB_ENTRIES`` x 55         valid, complete, head, skip, ti
                                                  link valid, link (10), flow (12),
                                                  ticket (12), ready-list link (10), age (5)
 Wait buffer         2 x 12                       Flows of the parked requests
-Hold table          16 x 54                      valid, flow (12), first (12), last (12),
+Hold table          ``HOLD_RANGES`` x 54         valid, flow (12), first (12), last (12),
                                                  next ticket (12), age (5)
 =================== ============================ =========================================
 
@@ -396,7 +396,8 @@ a duplicate. The release of a timed-out entry counts ``timeouts`` instead of
 Hold of timed-out tickets
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``stm_order_hold`` keeps 16 ranges in flip-flops. A range holds a flow, the
+``stm_order_hold`` keeps ``HOLD_RANGES`` ranges in flip-flops (64, and 16 in
+the reduced instance of the unit benches). A range holds a flow, the
 first and last ticket of a run of timed-out tickets, a copy of the flow's next
 ticket and a 5-bit age in ticks of ``ENGINE_LIFETIME / 16`` cycles. Each
 reported timeout is recorded as follows:
@@ -407,9 +408,11 @@ reported timeout is recorded as follows:
 * With ``ENGINE_LIFETIME`` = 0 it is not recorded.
 
 A timeout is recorded in two steps. In the cycle after its report the range is
-chosen, by comparing the ticket with every range as the record of the previous
-cycle leaves it. In the next cycle the chosen range is written. A range chosen
-for a join that ends in between is started afresh. A mode write in I1 counts
+chosen, and in the next cycle the chosen range is written. The choice compares
+the ticket with every range that is not being written, and on its own with the
+record in its second step, which it joins in that record's range. The range
+being written is not free. A range chosen for a join that ends in between is
+started afresh. A mode write in I1 counts
 both records in flight as ranges of their flows.
 
 A free range is always there, because the ROB marks a timeout only while the
@@ -437,8 +440,9 @@ after the edge. That state depends on whether a timeout is recorded into the
 range, and the record choice comes too late to select before the edge. The
 compare is therefore made for the range kept, extended and started, the three
 results are registered with the choice, and the choice selects among them
-after the edge. The request in I1 then needs one 12-bit flow compare per
-range, a registered select and an OR. A new range starts with the copy one
+after the edge. The flow of the request is compared with every range in I0,
+against the flow each range will have after the edge, so the request in I1
+needs a registered select, an AND and an OR. A new range starts with the copy one
 past its ticket. The copy can then lag the real next ticket, but both lie
 outside the range, and the next ticket of the flow issued from I1 makes it
 exact. The ticket number cannot come round again before the range is
@@ -471,15 +475,22 @@ probe                                                               pushes and t
                                                                     list flags
 List flags selected by the push count           +73.2     +21.8     ``take_skip_r`` to the ready list
                                                                     count
+64 ranges instead of 16                         -16.0     -140.6    The range choice, behind the
+                                                                    forwarding of the record in its
+                                                                    second step
+Record in its second step compared on its own   +103.1    +30.0     ``i1_flow_r`` through the hold to the
+                                                                    wait buffer count (-20.7 ps, outside
+                                                                    both)
+Request flow compared with the ranges in I0     +83.0     +40.9     ``take_skip_r`` to the skip list count
 =============================================== ========= ========= =======================================
 
 The figures move by tens of picoseconds between runs of nearly the same RTL.
-In the last run 77 endpoints outside the ROB and the hold table miss by up to
-90.1 ps, all from the input ``i_datapath_ready`` to the issue RAM. That input
+In the last run 36 endpoints outside the ROB and the hold table miss by up to
+83.1 ps, all from the input ``i_datapath_ready`` to the issue RAM. That input
 is timed with the port budget of 889 ps here, but at the top level it is an
 AND of three registered init flags. In the layout estimate every path of the
-unit meets the clock, the worst with 15.3 ps to spare (``i1_flow_r`` to the
-next-ticket copies of the hold table).
+unit meets the clock, the worst with 73.5 ps to spare (``take_skip_r`` to the
+skip list count).
 
 The issue path and the request hold are checked with ``make synth`` on the
 whole chip. The free entry was first found in I1 by a priority search over the
@@ -558,6 +569,8 @@ Assertion                                Checks
 ``count_in_range``,                      and the front entries are distinct.
 ``front_distinct``
 ``record_applied``                       A record in its second step takes one range.
+``request_compare``                      The flow compare made in I0 matches the range
+                                         in I1.
 ``free_count_matches``,                  The free count equals the invalid entries and
 ``free_count_bounds``                    stays within ``ROB_ENTRIES``.
 ``alloc_free_entry``                     Allocation takes an invalid entry.

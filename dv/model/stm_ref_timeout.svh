@@ -4,7 +4,8 @@
   localparam int TIMEOUT_SLICES = 16;
   localparam int LOG_DEPTH = 16;
   localparam int LOG_VALID_BIT = 31;
-  localparam int HOLD_RANGES = 16;
+  localparam int HOLD_RANGES = 64;
+  localparam int SMALL_HOLD_RANGES = 16;
   localparam int RANGE_STEP_MAX = 16;
   localparam int RANGE_SPAN_MAX = 1024;
 

@@ -22,7 +22,8 @@
 
   stm_order #(
       .FLOWS(SMALL_FLOWS),
-      .ROB_ENTRIES(SMALL_ROB)
+      .ROB_ENTRIES(SMALL_ROB),
+      .HOLD_RANGES(SMALL_HOLD_RANGES)
   ) u_small (
       .i_clk(clk_small),
       .i_rst_n(rst_n),

@@ -1634,7 +1634,7 @@ module tb;
 
     // Fill the hold table with ranges too far apart to join, then need one range more. The
     // timeout waits for a range to end instead of dropping one.
-    for (int round = 0; round < HOLD_RANGES / flows; round++) begin
+    for (int round = 0; round < tmodel.hold_ranges / flows; round++) begin
       for (int flow = 0; flow < flows; flow++) lose_first(flow, RANGE_STEP_MAX + 2);
       wait_requests(int'(3 * lifetime_cycles));
       wait_drained(40, int'(3 * lifetime_cycles));
@@ -2075,6 +2075,7 @@ module tb;
     rob_entries = full ? FULL_ROB : SMALL_ROB;
     model = new(flows, rob_entries);
     tmodel = new(model);
+    tmodel.hold_ranges = full ? HOLD_RANGES : SMALL_HOLD_RANGES;
     $display("order timeout test %s seed %0d, %0d flows, %0d entries", test_name, seed, flows,
              rob_entries);
 

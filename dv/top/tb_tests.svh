@@ -1680,7 +1680,7 @@
     reg_expect(REG_LATE_LOG_LOST, timeout_model.late_log.lost, "LATE_LOG_LOST");
     check_log(REG_LATE_LOG, timeout_model.late_log, "LATE_LOG after overflow");
 
-    // Sixteen more ranges, 200 cycles apart, so the last timeouts wait for a range to end
+    // Sixteen more ranges, 200 cycles apart
     note("hold table");
     foreach (table_flows[index]) begin
       item_t single[$];

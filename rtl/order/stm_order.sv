@@ -5,7 +5,8 @@ module stm_order
   import stm_order_pkg::*;
 #(
     parameter int FLOWS = 4096,
-    parameter int ROB_ENTRIES = 1024
+    parameter int ROB_ENTRIES = 1024,
+    parameter int HOLD_RANGES = 64
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
@@ -60,7 +61,6 @@ module stm_order
   localparam int MQ_DEPTH = 6;
   localparam int MQ_COUNT_W = $clog2(MQ_DEPTH + 1);
   localparam int AGE_W = 5;
-  localparam int HOLD_RANGES = 16;
   localparam int WAIT_DEPTH = 2;
   localparam int WAIT_W = $clog2(WAIT_DEPTH + 1);
 
@@ -761,7 +761,7 @@ module stm_order
       .i_issue_valid(i1_issue),
       .i_issue_flow(i1_index),
       .i_issue_ticket(issue_ticket),
-      .i_request_flow(i1_index),
+      .i_request_flow(issue_addr),
       .o_hold(hold),
       .i_config_flow(cfg_flow_r),
       .o_config_held(config_held)

@@ -28,7 +28,7 @@ module stm_order_hold
     input  logic                  i_issue_valid,
     input  logic [FLOW_IDX_W-1:0] i_issue_flow,
     input  logic [  TICKET_W-1:0] i_issue_ticket,
-    // Request in I1
+    // Request in I0, held or not in I1
     input  logic [FLOW_IDX_W-1:0] i_request_flow,
     output logic                  o_hold,
     // Mode write in I1
@@ -42,21 +42,23 @@ module stm_order_hold
 
   logic [    RANGES-1:0] valid_r;
   logic [    RANGES-1:0] valid_nxt;
-  logic [FLOW_IDX_W-1:0] flow_r        [RANGES];
-  logic [  TICKET_W-1:0] first_r       [RANGES];
-  logic [  TICKET_W-1:0] last_r        [RANGES];
-  logic [  TICKET_W-1:0] next_r        [RANGES];
-  logic [     AGE_W-1:0] age_r         [RANGES];
-  logic [FLOW_IDX_W-1:0] flow_nxt      [RANGES];
-  logic [  TICKET_W-1:0] first_nxt     [RANGES];
-  logic [  TICKET_W-1:0] last_nxt      [RANGES];
-  logic [  TICKET_W-1:0] next_nxt      [RANGES];
-  logic [     AGE_W-1:0] age_nxt       [RANGES];
+  logic [FLOW_IDX_W-1:0] flow_r         [RANGES];
+  logic [  TICKET_W-1:0] first_r        [RANGES];
+  logic [  TICKET_W-1:0] last_r         [RANGES];
+  logic [  TICKET_W-1:0] next_r         [RANGES];
+  logic [     AGE_W-1:0] age_r          [RANGES];
+  logic [FLOW_IDX_W-1:0] flow_nxt       [RANGES];
+  logic [  TICKET_W-1:0] first_nxt      [RANGES];
+  logic [  TICKET_W-1:0] last_nxt       [RANGES];
+  logic [  TICKET_W-1:0] next_nxt       [RANGES];
+  logic [     AGE_W-1:0] age_nxt        [RANGES];
+  logic [    RANGES-1:0] request_same_r;
+  logic [FLOW_IDX_W-1:0] request_flow_r;
   logic [    RANGES-1:0] covers_next;
   logic [    RANGES-1:0] issue_same;
-  logic [  TICKET_W-1:0] next_kept     [RANGES];
-  logic [  TICKET_W-1:0] next_extend   [RANGES];
-  logic [  TICKET_W-1:0] next_fresh    [RANGES];
+  logic [  TICKET_W-1:0] next_kept      [RANGES];
+  logic [  TICKET_W-1:0] next_extend    [RANGES];
+  logic [  TICKET_W-1:0] next_fresh     [RANGES];
   logic [    RANGES-1:0] kept_next;
   logic [    RANGES-1:0] extend_next;
   logic                  fresh_next;
@@ -75,9 +77,8 @@ module stm_order_hold
   logic                  merge_any;
   logic                  free_any;
   logic [    RANGES-1:0] taken;
-  logic [FLOW_IDX_W-1:0] taken_flow    [RANGES];
-  logic [  TICKET_W-1:0] taken_first   [RANGES];
-  logic [  TICKET_W-1:0] taken_last    [RANGES];
+  logic [  TICKET_W-1:0] rec_first;
+  logic                  merge_rec;
   logic                  rec_valid_r;
   logic [    RANGES-1:0] rec_here_r;
   logic                  rec_merge_r;
@@ -102,15 +103,16 @@ module stm_order_hold
     end
   end
 
-  // Hold a request whose ticket is remembered
-  always_comb begin
-    o_hold = 1'b0;
+  // Hold a request whose ticket is remembered. Its flow is compared with every range in
+  // I0, against the flow each range has after the edge, so I1 only ORs the results.
+  always_ff @(posedge i_clk) begin
     for (int k = 0; k < RANGES; k++) begin
-      if ((flow_r[k] == i_request_flow) && covers_next[k]) begin
-        o_hold = 1'b1;
-      end
+      request_same_r[k] <= (flow_nxt[k] == i_request_flow);
     end
+    request_flow_r <= i_request_flow;
   end
+
+  assign o_hold = ((request_same_r & covers_next) != '0);
 
   // Refuse a mode write while its flow has ranges, counting the one recorded now
   always_comb begin
@@ -134,34 +136,42 @@ module stm_order_hold
   assign o_lookup_hit = (lookup_hit != '0);
 
   // Choose the range of a new timeout in a first step and record it in the next, so the
-  // compares with every range and the update of the chosen one take a cycle each. The
-  // choice sees every range as the record in the second step leaves it.
+  // compares with every range and the update of the chosen one take a cycle each. A
+  // record still in its second step is compared on its own, and its range is not free.
   always_comb begin
+    rec_first = rec_ticket_r;
     for (int k = 0; k < RANGES; k++) begin
-      taken[k]       = valid_r[k] || rec_here_r[k];
-      taken_flow[k]  = rec_here_r[k] ? rec_flow_r : flow_r[k];
-      taken_first[k] = record_fresh[k] ? rec_ticket_r : first_r[k];
-      taken_last[k]  = rec_here_r[k] ? rec_ticket_r : last_r[k];
+      if (rec_here_r[k] && !record_fresh[k]) begin
+        rec_first = first_r[k];
+      end
     end
+    merge_rec = rec_valid_r && (rec_flow_r == i_record_flow)
+             && ((i_record_ticket - rec_ticket_r) != '0)
+             && (int'(TICKET_W'(i_record_ticket - rec_ticket_r)) <= MERGE_GAP)
+             && (int'(TICKET_W'(i_record_ticket - rec_first)) < SPAN_MAX);
   end
 
   // Extend a range of the same flow, else take the lowest free range
   always_comb begin
     merge_hit = '0;
     for (int k = 0; k < RANGES; k++) begin
-      merge_hit[k] = taken[k] && (taken_flow[k] == i_record_flow)
-                  && ((i_record_ticket - taken_last[k]) != '0)
-                  && (int'(TICKET_W'(i_record_ticket - taken_last[k])) <= MERGE_GAP)
-                  && (int'(TICKET_W'(i_record_ticket - taken_first[k])) < SPAN_MAX);
+      merge_hit[k] = valid_r[k] && !rec_here_r[k] && (flow_r[k] == i_record_flow)
+                  && ((i_record_ticket - last_r[k]) != '0)
+                  && (int'(TICKET_W'(i_record_ticket - last_r[k])) <= MERGE_GAP)
+                  && (int'(TICKET_W'(i_record_ticket - first_r[k])) < SPAN_MAX);
     end
-    merge_any = (merge_hit != '0);
+    merge_any = merge_rec || (merge_hit != '0);
+    taken     = valid_r | rec_here_r;
     free_any  = (taken != '1);
     choice    = '0;
     for (int k = RANGES - 1; k >= 0; k--) begin
-      if (merge_any ? merge_hit[k] : !taken[k]) begin
+      if ((merge_hit != '0) ? merge_hit[k] : !taken[k]) begin
         choice    = '0;
         choice[k] = 1'b1;
       end
+    end
+    if (merge_rec) begin
+      choice = rec_here_r;
     end
   end
 
@@ -331,6 +341,11 @@ module stm_order_hold
   )));
 
   for (genvar k = 0; k < RANGES; k++) begin : g_range
+    // The flow compare made in I0 matches the range in I1
+    request_compare :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        request_same_r[k] == (flow_r[k] == request_flow_r));
+
     // The compare made a cycle ahead matches the present range
     covers_current :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
