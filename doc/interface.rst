@@ -127,9 +127,9 @@ still remembers as timed out (see Timeout), or a ticket 2,048 or more past a
 boundary that is still in force (see Release mode and the boundary). The
 request is transferred as usual and waits inside the block. The request
 transferred in the next cycle, if any, waits behind it. ``o_tkt_ready`` is
-low from the cycle after the first transfer until the cycle before the last
-waiting request is issued, and no request is transferred meanwhile. The
-response of a waiting request comes 2 cycles after its issue, so later than
+low from the second cycle after the transfer of the first waiting request
+until the cycle before the response of the last one, so no request is
+transferred meanwhile. The response of a waiting request comes later than
 ``TICKET_LATENCY``, and the responses stay in request order. A waiting
 request is issued once its reason has gone, and the ticket it gets is the
 same number it would have got at once.
