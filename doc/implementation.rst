@@ -180,14 +180,14 @@ not repeated after the changes to the ordered release unit.
 ========== ============ ========= ========= ==========
 Unit       Slack (ps)   Failing   Cells     Registers
 ========== ============ ========= ========= ==========
-u_rob      +83.0        0         299,635   58,848
-u_hold     +40.9        0         31,133    3,875
-Total      -83.1        36        424,883   65,779
+u_rob      +93.9        0         302,689   58,858
+u_hold     +18.0        0         31,094    3,875
+Total      +6.9         0         427,932   65,792
 ========== ============ ========= ========= ==========
 
-The release step meets the clock. The 36 failing endpoints all start at the
-input ``i_datapath_ready``, which this run gives the port budget of 889 ps and
-which the top level drives from three registered init flags. The flip-flop
+The release step and the whole unit meet the clock. The worst path starts at
+the input ``i_datapath_ready``, which this run gives the port budget of 889 ps
+and which the top level drives from three registered init flags. The flip-flop
 count stays near 63,000, because every array of the ROB is read by a one-cycle
 loop or the tag match (see the table of arrays).
 
@@ -198,11 +198,11 @@ ready by reset or initialization, which must act in the same cycle:
 ==================== =============== ============ ===========================================
 Input                Output          Slack (ps)   Reason
 ==================== =============== ============ ===========================================
-``i_datapath_ready`` ``o_tkt_ready`` +269.5       No request is taken before every unit has
+``i_datapath_ready`` ``o_tkt_ready`` +270.4       No request is taken before every unit has
                                                   swept its RAMs
-``i_datapath_ready`` ``o_cpl_ready`` +322.2       As for ``o_tkt_ready``
-``i_rst_n``          ``o_tkt_ready`` +703.9       No port takes a transfer in reset
-``i_rst_n``          ``o_cpl_ready`` +752.5       As for ``o_tkt_ready``
+``i_datapath_ready`` ``o_cpl_ready`` +347.9       As for ``o_tkt_ready``
+``i_rst_n``          ``o_tkt_ready`` +677.7       No port takes a transfer in reset
+``i_rst_n``          ``o_cpl_ready`` +693.2       As for ``o_tkt_ready``
 ==================== =============== ============ ===========================================
 
 ``o_tkt_ready`` no longer depends on ``i_tkt_flow``, because a request that

@@ -482,15 +482,17 @@ Record in its second step compared on its own   +103.1    +30.0     ``i1_flow_r`
                                                                     wait buffer count (-20.7 ps, outside
                                                                     both)
 Request flow compared with the ranges in I0     +83.0     +40.9     ``take_skip_r`` to the skip list count
+Issue in I1 selecting the next-ticket copies    +93.9     +18.0     Range choice of the hold table
+at the end
 =============================================== ========= ========= =======================================
 
 The figures move by tens of picoseconds between runs of nearly the same RTL.
-In the last run 36 endpoints outside the ROB and the hold table miss by up to
-83.1 ps, all from the input ``i_datapath_ready`` to the issue RAM. That input
-is timed with the port budget of 889 ps here, but at the top level it is an
-AND of three registered init flags. In the layout estimate every path of the
-unit meets the clock, the worst with 73.5 ps to spare (``take_skip_r`` to the
-skip list count).
+In the last run every path of the unit meets the clock, the worst with 6.9 ps
+to spare (``i_datapath_ready``, timed with the port budget of 889 ps, to the
+issue RAM). In the layout estimate the worst path has 58.7 ps to spare
+(``i1_flow_r`` to the wait buffer count). The earlier runs of the table missed
+on the same input by up to 90.1 ps, and at the top level that input is an AND
+of three registered init flags.
 
 The issue path and the request hold are checked with ``make synth`` on the
 whole chip. The free entry was first found in I1 by a priority search over the

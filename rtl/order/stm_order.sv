@@ -261,6 +261,7 @@ module stm_order
   stm_cfg_rsp_t                      cfg_rsp_nxt;
 
   // Counters
+  stm_outcome_t                      outcome_r;
   stm_order_cnt_t                    cnt_r;
   logic                              reject_r;
 
@@ -921,6 +922,18 @@ module stm_order
 
   assign o_cfg_rsp = cfg_rsp_r;
 
+  // Count the completion outcomes a cycle after C2, to keep the adders off the classification
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      outcome_r <= '0;
+    end else begin
+      outcome_r.accepted      <= rob_accepted;
+      outcome_r.duplicate     <= rob_duplicate;
+      outcome_r.late          <= rob_late;
+      outcome_r.out_of_window <= rob_out_of_window;
+    end
+  end
+
   // Count events
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -928,10 +941,10 @@ module stm_order
       reject_r <= 1'b0;
     end else begin
       cnt_r.tickets <= cnt_r.tickets + 32'(i2_valid_r);
-      cnt_r.completions <= cnt_r.completions + 32'(rob_accepted);
-      cnt_r.duplicates <= cnt_r.duplicates + 32'(rob_duplicate);
-      cnt_r.late <= cnt_r.late + 32'(rob_late);
-      cnt_r.out_of_window <= cnt_r.out_of_window + 32'(rob_out_of_window);
+      cnt_r.completions <= cnt_r.completions + 32'(outcome_r.accepted);
+      cnt_r.duplicates <= cnt_r.duplicates + 32'(outcome_r.duplicate);
+      cnt_r.late <= cnt_r.late + 32'(outcome_r.late);
+      cnt_r.out_of_window <= cnt_r.out_of_window + 32'(outcome_r.out_of_window);
       cnt_r.skips         <= cnt_r.skips + 32'(release_fire && release_skip && !release_timeout)
                            + 32'(unordered_skip);
       cnt_r.timeouts <= cnt_r.timeouts + 32'(release_fire && release_timeout);

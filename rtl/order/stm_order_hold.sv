@@ -56,9 +56,10 @@ module stm_order_hold
   logic [FLOW_IDX_W-1:0] request_flow_r;
   logic [    RANGES-1:0] covers_next;
   logic [    RANGES-1:0] issue_same;
-  logic [  TICKET_W-1:0] next_kept      [RANGES];
-  logic [  TICKET_W-1:0] next_extend    [RANGES];
-  logic [  TICKET_W-1:0] next_fresh     [RANGES];
+  logic [  TICKET_W-1:0] next_if_none   [RANGES];
+  logic [  TICKET_W-1:0] next_if_issue  [RANGES];
+  logic [    RANGES-1:0] kept_if_none;
+  logic [    RANGES-1:0] extend_if_none;
   logic [    RANGES-1:0] kept_next;
   logic [    RANGES-1:0] extend_next;
   logic                  fresh_next;
@@ -95,13 +96,6 @@ module stm_order_hold
                                     input logic [TICKET_W-1:0] last);
     return (ticket - first) <= (last - first);
   endfunction
-
-  // Match the issued ticket with every remembered flow
-  always_comb begin
-    for (int k = 0; k < RANGES; k++) begin
-      issue_same[k] = i_issue_valid && (flow_r[k] == i_issue_flow);
-    end
-  end
 
   // Hold a request whose ticket is remembered. Its flow is compared with every range in
   // I0, against the flow each range has after the edge, so I1 only ORs the results.
@@ -243,22 +237,33 @@ module stm_order_hold
           first_nxt[k] = rec_ticket_r;
         end
       end
-      next_nxt[k] = record_fresh[k] ? next_fresh[k] : (record_here[k] ? next_extend[k] : next_kept[k]);
+      next_nxt[k] = i_issue_valid ? next_if_issue[k] : next_if_none[k];
     end
   end
 
   // Follow the flow's next ticket for a range that is kept, extended or started. A copy
-  // that falls inside an extended range was never exact and moves past it.
+  // that falls inside an extended range was never exact and moves past it. Both cases of
+  // the ticket issued in I1 are worked out in full, and the issue selects only at the end,
+  // because it is decided late in I1.
   always_comb begin
+    issue_next  = i_issue_ticket + 1'b1;
+    record_next = rec_ticket_r + 1'b1;
+    issue_joins = (rec_flow_r == i_issue_flow);
     for (int k = 0; k < RANGES; k++) begin
-      moves_past[k]  = (next_r[k] - last_r[k] - 1'b1) <= (rec_ticket_r - last_r[k] - 1'b1);
-      next_kept[k]   = issue_same[k] ? i_issue_ticket + 1'b1 : next_r[k];
-      next_extend[k] = next_kept[k];
-      if (!issue_same[k] && moves_past[k]) begin
-        next_extend[k] = rec_ticket_r + 1'b1;
+      moves_past[k]   = (next_r[k] - last_r[k] - 1'b1) <= (rec_ticket_r - last_r[k] - 1'b1);
+      issue_same[k]   = (flow_r[k] == i_issue_flow);
+
+      // No ticket issued
+      next_if_none[k] = next_r[k];
+      if (record_fresh[k] || (record_here[k] && moves_past[k])) begin
+        next_if_none[k] = record_next;
       end
-      next_fresh[k] = (i_issue_valid && (rec_flow_r == i_issue_flow)) ? i_issue_ticket + 1'b1
-                                                                        : rec_ticket_r + 1'b1;
+
+      // A ticket issued, of this range's flow or not
+      next_if_issue[k] = next_if_none[k];
+      if (record_fresh[k] ? issue_joins : issue_same[k]) begin
+        next_if_issue[k] = issue_next;
+      end
     end
   end
 
@@ -266,21 +271,19 @@ module stm_order_hold
   // next ticket is compared on its own and the result is selected, so no adder waits for
   // a select.
   always_comb begin
-    issue_next  = i_issue_ticket + 1'b1;
-    record_next = rec_ticket_r + 1'b1;
     for (int k = 0; k < RANGES; k++) begin
-      kept_next[k] = issue_same[k] ? in_range(issue_next, first_r[k], last_r[k]) :
-          in_range(next_r[k], first_r[k], last_r[k]);
-      if (issue_same[k]) begin
+      kept_if_none[k] = in_range(next_r[k], first_r[k], last_r[k]);
+      extend_if_none[k] = moves_past[k] ? in_range(record_next, first_r[k], rec_ticket_r) :
+          in_range(next_r[k], first_r[k], rec_ticket_r);
+      kept_next[k] = kept_if_none[k];
+      extend_next[k] = extend_if_none[k];
+      if (i_issue_valid && issue_same[k]) begin
+        kept_next[k]   = in_range(issue_next, first_r[k], last_r[k]);
         extend_next[k] = in_range(issue_next, first_r[k], rec_ticket_r);
-      end else if (moves_past[k]) begin
-        extend_next[k] = in_range(record_next, first_r[k], rec_ticket_r);
-      end else begin
-        extend_next[k] = in_range(next_r[k], first_r[k], rec_ticket_r);
       end
     end
-    issue_joins = i_issue_valid && (rec_flow_r == i_issue_flow);
-    fresh_next  = issue_joins ? (issue_next == rec_ticket_r) : (record_next == rec_ticket_r);
+    fresh_next = (i_issue_valid && issue_joins) ? (issue_next == rec_ticket_r)
+                                                : (record_next == rec_ticket_r);
   end
 
   always_ff @(posedge i_clk) begin

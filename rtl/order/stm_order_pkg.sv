@@ -20,6 +20,14 @@ package stm_order_pkg;
     logic [TICKET_W-1:0] boundary;
   } stm_flow_mode_t;
 
+  // Outcome of a completion in C2
+  typedef struct packed {
+    logic accepted;
+    logic duplicate;
+    logic late;
+    logic out_of_window;
+  } stm_outcome_t;
+
   localparam logic [TICKET_W-1:0] HALF_TICKETS = TICKET_W'(1 << (TICKET_W - 1));
 
   function automatic stm_flow_mode_t mode_view(input logic switched, input stm_mode_e mode,

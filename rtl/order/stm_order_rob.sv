@@ -173,6 +173,7 @@ module stm_order_rob
   logic [        TREE_SIZE-1:0]              free_mask;
   logic                                      tree_found              [  ENTRY_W+1] [TREE_SIZE];
   logic [          ENTRY_W-1:0]              tree_index              [  ENTRY_W+1] [TREE_SIZE];
+  logic [          ENTRY_W-1:0]              offered_before_r;
   logic [          ENTRY_W-1:0]              free_entry_r;
   logic                                      probe_hit_r;
   logic                                      probe_released_r;
@@ -221,14 +222,14 @@ module stm_order_rob
   logic [          ENTRY_W-1:0]              read2_entry_r;
   logic [           DESC_W-1:0]              read2_desc_r;
 
-  // Offer a free entry chosen at the previous edge. The choice leaves out the entry
-  // allocated in that cycle and the entry offered in it, which I2 may still take.
+  // Offer a free entry chosen at the previous edge. The choice leaves out the entry offered
+  // in that cycle, which I1 may take, and the one offered the cycle before, which I2 then
+  // allocates. That one is left out whether or not it was taken, so the allocation does not
+  // fan out to the mask.
   always_comb begin
     free_mask = '0;
     free_mask[ROB_ENTRIES-1:0] = ~valid_r;
-    if (i_alloc_valid) begin
-      free_mask[i_alloc_entry] = 1'b0;
-    end
+    free_mask[offered_before_r] = 1'b0;
     free_mask[free_entry_r] = 1'b0;
   end
 
@@ -254,9 +255,11 @@ module stm_order_rob
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      free_entry_r <= '0;
+      free_entry_r     <= '0;
+      offered_before_r <= '0;
     end else begin
-      free_entry_r <= tree_index[ENTRY_W][0];
+      free_entry_r     <= tree_index[ENTRY_W][0];
+      offered_before_r <= free_entry_r;
     end
   end
 
@@ -855,6 +858,11 @@ module stm_order_rob
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pred_live == (i_alloc_valid && valid_r[i_alloc_pred] && (flow_r[i_alloc_pred] == i_alloc_flow)
                     && !(release_fire && (release_entry == i_alloc_pred))));
+
+  // I2 allocates the entry offered two cycles before
+  alloc_offered_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc_valid |-> (i_alloc_entry == offered_before_r));
 
   alloc_free_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
