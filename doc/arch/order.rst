@@ -116,9 +116,11 @@ Ticket issue
 A request reads the flow's issue record. The ticket is the record's next
 ticket, and its mode follows the boundary rule of the interface specification.
 An ordered ticket takes the free entry that the ROB offers in I1. The ROB
-chooses it at the edge before, as the lowest entry that is invalid, is not
-being allocated in I2 and is not the entry offered in that cycle, so the choice
-starts from registers and the offered entry is never taken twice. The search
+chooses it at the edge before, as the lowest entry that is invalid and was not
+offered in that cycle or the cycle before, so the choice starts from registers
+and the offered entry is never taken twice. The entry offered two cycles back
+is the one that I2 allocates, and it is left out whether or not it was taken,
+so the allocation does not reach the 1,024 candidates. The search
 is a binary tree over the 1,024 candidates. Because the choice is a cycle old,
 an entry freed in the last cycle is not offered yet, and the offered entry is
 not always the lowest free one. The reserve of four entries in the ready
