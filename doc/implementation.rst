@@ -91,37 +91,43 @@ macros.
 ========== ============ ========= ========= ========== ========
 Unit       Slack (ps)   Failing   Cells     Registers  Macros
 ========== ============ ========= ========= ========== ========
-u_order    -358.1       2,749     360,479   62,860     18
-u_bufmgr   62.0         0         54,320    8,290      214
-u_sched    -122.6       96        222,893   47,361     148
-u_pacer    182.6        0         11,774    1,963      0
-u_regs     293.8        0         4,807     1,303      0
-Total      -358.1       2,845     655,629   121,777    380
+u_order    -202.9       1,260     424,250   65,793     18
+u_bufmgr   156.8        0         54,928    8,290      214
+u_sched    -73.1        216       231,734   47,358     148
+u_pacer    111.2        0         11,849    1,963      0
+u_regs     8.1          0         5,408     1,303      0
+Total      -202.9       1,476     728,751   124,707    380
 ========== ============ ========= ========= ========== ========
 
-The design misses the clock in two units. Each path below has had two rounds
-of RTL changes, and the figures are the best reached so far.
+The design misses the clock in two units. The worst paths are these:
 
 ============ ================================ ===========================================
-Unit         Worst path                       Where it lies in the RTL
+Unit         Worst paths                      Where they lie in the RTL
 ============ ================================ ===========================================
-u_order      ``u_rob.pick_entry_r`` to        The timeout pick and the release choice
-             ``u_rob.successor_r``            select the next release, whose successor
-             (-358.1 ps)                      is then looked up among 1,024 links in the
-                                              same cycle (``stm_order_rob``)
-u_sched      ``u_port_lists.look_list_r`` to  The port list's one-cycle pick loop sets the
-             ``u_port_lists.link_wr_addr_r``  address of its delayed link write
-             (-122.6 ps)                      (``stm_sched_list``)
+u_order      ``i_rst_n`` to the issue RAM     The reset and the init gate of the ticket
+             (-202.9 ps, 195 endpoints)       port reach the issue RAM's read enable
+u_order      ``i1_flow_r`` to the issue       The I1 decision (write queue lookup, mode,
+             write queue, the wait buffer     probe of the last entry, hold) feeds the
+             and the hold table's             record write and the parked request
+             next-ticket copies (-199.1 ps,
+             1,056 endpoints)
+u_order      ``u_rob.take_skip_r`` to the     The release step, through the timeout
+             skip list count (-102.9 ps, 9    marks to the list count
+             endpoints)
+u_sched      ``u_port_lists.pick_d1_r`` to    The port list's one-cycle pick loop
+             itself (-73.1 ps)                (``stm_sched_list``)
 ============ ================================ ===========================================
 
-Synthesis also estimates the layout, with the buffers that placement will add
-on nets of high fan-out and the clock tree. By that estimate every path from
-register to register meets the clock, the worst with 83.1 ps to spare
-(``u_rob.c2_entry_r`` to ``u_rob.successor_r``). One path fails: from
-``i_tkt_flow`` to ``o_tkt_ready`` (-37.0 ps), because the ticket ready depends
-on the request's flow through the hold of timed-out ticket numbers. The
+The same RTL of ``u_order`` meets the clock in every path when it is
+synthesized alone (``make synth-order``, below). In this run synthesis spends
+its effort on the whole design, and the figures of the ordered release unit
+moved by up to 160 ps between runs of the whole design with nearly the same
+RTL. By the estimate of the layout every path from register to register meets
+the clock, the worst with 23.3 ps to spare (``u_hold.rec_here_r``). The
 estimate is not a sign-off figure, and the slacks in the table are the ones to
-close.
+close. The summary lists five paths from an input port to an output port, all
+from ``i_rst_n`` to a ready (the ticket, completion and AXI4-Lite readies),
+which must be low in every reset cycle.
 
 The reorder buffer's tag arrays ``flow_r`` and ``ticket_r`` (1,024 entries
 each) are registers that are compared in full every cycle and read at run-time
