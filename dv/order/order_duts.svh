@@ -18,10 +18,12 @@
   logic small_late_valid, full_late_valid;
   logic [FLOW_W-1:0] small_late_flow, full_late_flow;
   logic [TICKET_W-1:0] small_late_ticket, full_late_ticket;
+  stm_ecc_evt_t small_ecc, full_ecc;
 
   stm_order #(
       .FLOWS(SMALL_FLOWS),
-      .ROB_ENTRIES(SMALL_ROB)
+      .ROB_ENTRIES(SMALL_ROB),
+      .HOLD_RANGES(SMALL_HOLD_RANGES)
   ) u_small (
       .i_clk(clk_small),
       .i_rst_n(rst_n),
@@ -52,7 +54,8 @@
       .o_timeout_ticket(small_timeout_ticket),
       .o_late_valid(small_late_valid),
       .o_late_flow(small_late_flow),
-      .o_late_ticket(small_late_ticket)
+      .o_late_ticket(small_late_ticket),
+      .o_ecc_rob(small_ecc)
   );
 
   stm_order #(
@@ -88,5 +91,6 @@
       .o_timeout_ticket(full_timeout_ticket),
       .o_late_valid(full_late_valid),
       .o_late_flow(full_late_flow),
-      .o_late_ticket(full_late_ticket)
+      .o_late_ticket(full_late_ticket),
+      .o_ecc_rob(full_ecc)
   );

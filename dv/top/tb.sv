@@ -380,6 +380,8 @@ module tb;
   `TOP_TEST(registers)
   `TOP_TEST(pool)
   `TOP_TEST(timeout_logs)
+  `TOP_TEST(ticket_wait)
+  `TOP_TEST(rob_ecc)
   `TOP_TEST(layout_nochange)
   `TOP_TEST(layout_busy)
   `TOP_TEST(layout_switch)
