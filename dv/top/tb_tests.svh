@@ -584,9 +584,13 @@
     wait_cycles(40);
 
     note("one bit flipped in every word of the ROB descriptor RAM");
+`ifndef STM_RAM_MACROS
     for (int address = 0; address < ROB_ENTRIES; address++) begin
       dut.u_order.u_rob.u_desc_ram.flip_bit(address, $urandom_range(71, 0));
     end
+`else
+    fail("the RAM macro mapping has no bit flip");
+`endif
     order_model.cnt.ecc_single += stored;
     complete_at(head, cycle + 1);
     wait_completions_done();
