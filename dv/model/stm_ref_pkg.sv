@@ -779,5 +779,6 @@ package stm_ref_pkg;
   `include "stm_ref_wheel.svh"
   `include "stm_ref_timeout.svh"
   `include "stm_ref_top.svh"
+  `include "stm_ref_hier.svh"
 
 endpackage

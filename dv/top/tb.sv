@@ -225,6 +225,8 @@ module tb;
 
   // Configuration mirrored from the register writes
   logic [PORT_W-1:0] group_port[];
+  logic [PORT_W-1:0] group_port_next[GROUPS];
+  bit layout_moving = 1'b0;
   logic [PORT_W-1:0] calendar[CALENDAR_SLOTS];
   int port_limit[PORTS];
   int port_limit_relaxed[PORTS];
@@ -293,6 +295,7 @@ module tb;
   `include "tb_bfm.svh"
   `include "tb_axil.svh"
   `include "tb_tests.svh"
+  `include "tb_hier.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection and watchdog

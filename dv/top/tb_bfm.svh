@@ -397,7 +397,8 @@
     end else if (expected !== desc) begin
       fail($sformatf("queue %0d sent pointer %0d, expected pointer %0d first", queue, pointer, expected.ptr));
     end
-    if (port != int'(group_port[buf_model.group_of[queue]]))
+    if (port != int'(group_port[buf_model.group_of[queue]]) &&
+        !(layout_moving && port == int'(group_port_next[buf_model.group_of[queue]])))
       fail($sformatf("queue %0d of group %0d sent on port %0d, expected port %0d", queue, buf_model.group_of[queue],
                      port, group_port[buf_model.group_of[queue]]));
     if (cycle >= calendar_relax_until && !port_named(port)) fail($sformatf("port %0d sent although no calendar slot names it", port));

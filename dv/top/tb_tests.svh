@@ -1636,6 +1636,10 @@
       "registers": test_registers();
       "pool": test_pool();
       "timeout_logs": test_timeout_logs();
-      default: fail($sformatf("unknown test %s", name));
+      default: begin
+        bit found;
+        run_hier_test(name, found);
+        if (!found) fail($sformatf("unknown test %s", name));
+      end
     endcase
   endtask

@@ -1,0 +1,493 @@
+  // ---------------------------------------------------------------------------
+  // Hierarchy expectations: shaped rates, arbitration shares and the layout switch
+
+  localparam real CLOCK_HZ = 450.0e6;
+  localparam int SHAPE_ALLOWANCE_CYCLES = 8192;
+  localparam int SHAPE_BURST_MIN = 9216;
+  localparam longint SHAPE_WINDOW = 1000000;
+  localparam real SHAPE_TOLERANCE = 0.01;
+  localparam real RATE_UNLIMITED = 1.0e12;
+  localparam int SHARE_PICKS_IN_FLIGHT = 16;
+
+  // Gigabits per second to the table's fixed-point rate, rounded to nearest
+  function automatic logic [RATE_W-1:0] rate_of_gbps(input real gbps);
+    real bytes_per_cycle = gbps * 1.0e9 / 8.0 / CLOCK_HZ;
+    return RATE_W'(longint'(bytes_per_cycle * real'(longint'(1) << RATE_FRAC) + 0.5));
+  endfunction
+
+  function automatic real rate_bytes(input logic [RATE_W-1:0] rate);
+    return real'(rate) / real'(longint'(1) << RATE_FRAC);
+  endfunction
+
+  function automatic real rate_gbps(input logic [RATE_W-1:0] rate);
+    return rate_bytes(rate) * 8.0 * CLOCK_HZ / 1.0e9;
+  endfunction
+
+  // Shape table word: [32:0] rate, [63:40] burst
+  function automatic logic [63:0] pack_shape(input logic [RATE_W-1:0] rate,
+                                             input logic [BURST_W-1:0] burst);
+    logic [63:0] word = '0;
+    word[RATE_W-1:0] = rate;
+    word[40+:BURST_W] = burst;
+    return word;
+  endfunction
+
+  // A bucket that is on must have a legal rate and at least one maximum frame of burst
+  function automatic bit shape_write_refused(input logic [RATE_W-1:0] rate,
+                                             input logic [BURST_W-1:0] burst);
+    if (rate == '0) return 1'b0;
+    return rate < RATE_MIN || int'(burst) < SHAPE_BURST_MIN;
+  endfunction
+
+  // Debt a node may run into: one maximum frame or 8,192 cycles of its peak rate
+  function automatic real shape_allowance(input logic [RATE_W-1:0] peak);
+    real earned = rate_bytes(peak) * real'(SHAPE_ALLOWANCE_CYCLES);
+    return (earned > real'(LEN_MAX)) ? earned : real'(LEN_MAX);
+  endfunction
+
+  // Most bytes a shaped node can send in any interval of the given length:
+  // tokens start at most at the burst and end at least at minus the allowance
+  function automatic real shape_interval_max(input logic [RATE_W-1:0] peak,
+                                             input logic [BURST_W-1:0] burst,
+                                             input longint cycles);
+    return real'(burst) + shape_allowance(peak) + rate_bytes(peak) * real'(cycles);
+  endfunction
+
+  // Tolerance of a peak rate over a window: 1% or one maximum frame
+  function automatic real shape_tolerance(input real bytes_per_cycle, input longint cycles);
+    real share = SHAPE_TOLERANCE * bytes_per_cycle * real'(cycles);
+    return (share > real'(LEN_MAX)) ? share : real'(LEN_MAX);
+  endfunction
+
+  // Tolerance of a rate that comes from DWRR sharing: one quantum plus one
+  // maximum frame per pick in flight, and never tighter than the peak rule
+  function automatic real share_tolerance(input real bytes_per_cycle, input longint cycles,
+                                          input int quantum);
+    real dwrr = real'(quantum) + real'(SHARE_PICKS_IN_FLIGHT * LEN_MAX);
+    real peak_rule = shape_tolerance(bytes_per_cycle, cycles);
+    return (dwrr > peak_rule) ? dwrr : peak_rule;
+  endfunction
+
+  // Cycles from the start of a backlog until a node is first parked, when it
+  // could otherwise send at the given rate; -1 if it is never parked
+  function automatic longint shape_first_park(input logic [RATE_W-1:0] peak,
+                                              input logic [BURST_W-1:0] burst,
+                                              input real carried);
+    real excess = carried - rate_bytes(peak);
+    if (peak == '0 || excess <= 0.0) return -1;
+    return longint'((real'(burst) + shape_allowance(peak)) / excess) + 1;
+  endfunction
+
+  // Longest wait after a rewrite of a parked node: its debt is clamped to the
+  // new allowance, and it is pickable again once its tokens are back at
+  // one maximum frame less that allowance
+  function automatic longint shape_rewrite_wait(input logic [RATE_W-1:0] peak);
+    real deficit = real'(LEN_MAX);
+    return longint'(deficit / rate_bytes(peak)) + 1;
+  endfunction
+
+  // Weighted max-min sharing of a capacity among children with caps, in place:
+  // every child gets its demand or the common level times its weight
+  function automatic void water_fill(input real capacity, input real demand[], input real weight[],
+                                     input bit member[], inout real alloc[]);
+    bit open[];
+    real left = capacity;
+    bit changed;
+    open = new[demand.size()];
+    foreach (demand[child]) begin
+      open[child] = member[child] && weight[child] > 0.0 && demand[child] > 0.0;
+    end
+    do begin
+      real weight_sum = 0.0;
+      real level;
+      changed = 1'b0;
+      foreach (open[child]) if (open[child]) weight_sum += weight[child];
+      if (weight_sum == 0.0 || left <= 0.0) break;
+      level = left / weight_sum;
+      foreach (open[child]) begin
+        if (open[child] && demand[child] <= level * weight[child]) begin
+          alloc[child] += demand[child];
+          left -= demand[child];
+          open[child] = 1'b0;
+          changed = 1'b1;
+        end
+      end
+      if (!changed) begin
+        foreach (open[child]) if (open[child]) alloc[child] += level * weight[child];
+        left = 0.0;
+      end
+    end while (changed);
+  endfunction
+
+  // Children of one parent: share the parent's capacity by its arbitration mode.
+  // SP serves classes in order, DWRR shares one class by quanta, and shaped mode
+  // serves committed rates first and shares the rest by quanta.
+  function automatic void arbitrate(input stm_arb_e mode, input real capacity, input real demand[],
+                                    input int quantum[], input int priority_level[],
+                                    input real committed[], output real alloc[]);
+    int count = demand.size();
+    real weight[];
+    bit member[];
+    real left = capacity;
+    alloc = new[count];
+    weight = new[count];
+    member = new[count];
+    foreach (demand[child]) begin
+      alloc[child] = 0.0;
+      weight[child] = real'(quantum[child]);
+    end
+    case (mode)
+      ARB_SP: begin
+        for (int class_id = 0; class_id < CLASSES; class_id++) begin
+          real served_before = 0.0;
+          real served_after = 0.0;
+          foreach (demand[child]) begin
+            member[child] = priority_level[child] == class_id;
+            served_before += alloc[child];
+          end
+          water_fill(left, demand, weight, member, alloc);
+          foreach (alloc[child]) served_after += alloc[child];
+          left -= served_after - served_before;
+        end
+      end
+      ARB_SHAPED: begin
+        real green[];
+        real red[];
+        real used = 0.0;
+        green = new[count];
+        red = new[count];
+        foreach (demand[child]) begin
+          green[child] = (committed[child] < demand[child]) ? committed[child] : demand[child];
+          member[child] = 1'b1;
+        end
+        water_fill(left, green, weight, member, alloc);
+        foreach (alloc[child]) begin
+          used += alloc[child];
+          red[child] = demand[child] - alloc[child];
+        end
+        water_fill(left - used, red, weight, member, alloc);
+      end
+      default: begin
+        foreach (demand[child]) member[child] = 1'b1;
+        water_fill(left, demand, weight, member, alloc);
+      end
+    endcase
+  endfunction
+
+  // Expected long-run byte rates of every node, from the settings, the offered
+  // load of each queue and the calendar. The pacer gives each cycle to one
+  // port, sharing cycles by calendar slots among the ports that want them, so
+  // ports share one descriptor per cycle. A port's bytes per descriptor are
+  // the mean frame length of its traffic, weighted by descriptors.
+  class ref_hier;
+    int queues;
+    int groups;
+    int ports;
+
+    // Settings in bytes per cycle; RATE_UNLIMITED for a bucket that is off
+    real queue_peak[];
+    real queue_committed[];
+    int queue_quantum[];
+    int queue_priority[];
+    int queue_group[];
+    real queue_offered[];
+    real queue_length[];
+    real group_peak[];
+    real group_committed[];
+    int group_quantum[];
+    int group_priority[];
+    stm_arb_e group_mode[];
+    int group_port[];
+    real port_peak[];
+    real port_committed[];
+    stm_arb_e port_mode[];
+    int port_slots[];
+    real port_descriptor_cap[];
+
+    // Results in bytes per cycle
+    real queue_rate[];
+    real group_rate[];
+    real port_rate[];
+    real queue_demand[];
+    real group_demand[];
+    real port_demand[];
+
+    function new(input int queues = QUEUES_MAX, input int groups = GROUPS_MAX,
+                 input int ports = PORTS_MAX);
+      this.queues = queues;
+      this.groups = groups;
+      this.ports = ports;
+      queue_peak = new[queues];
+      queue_committed = new[queues];
+      queue_quantum = new[queues];
+      queue_priority = new[queues];
+      queue_group = new[queues];
+      queue_offered = new[queues];
+      queue_length = new[queues];
+      group_peak = new[groups];
+      group_committed = new[groups];
+      group_quantum = new[groups];
+      group_priority = new[groups];
+      group_mode = new[groups];
+      group_port = new[groups];
+      port_peak = new[ports];
+      port_committed = new[ports];
+      port_mode = new[ports];
+      port_slots = new[ports];
+      port_descriptor_cap = new[ports];
+      foreach (queue_peak[queue]) begin
+        queue_peak[queue] = RATE_UNLIMITED;
+        queue_committed[queue] = 0.0;
+        queue_quantum[queue] = QUANTUM_MIN;
+        queue_priority[queue] = 0;
+        queue_group[queue] = queue / (queues / groups);
+        queue_offered[queue] = 0.0;
+        queue_length[queue] = real'(LEN_MAX);
+      end
+      foreach (group_peak[group]) begin
+        group_peak[group] = RATE_UNLIMITED;
+        group_committed[group] = 0.0;
+        group_quantum[group] = QUANTUM_MIN;
+        group_priority[group] = 0;
+        group_mode[group] = ARB_DWRR;
+        group_port[group] = group % ports;
+      end
+      foreach (port_peak[port]) begin
+        port_peak[port] = RATE_UNLIMITED;
+        port_committed[port] = 0.0;
+        port_mode[port] = ARB_DWRR;
+        port_slots[port] = 0;
+        port_descriptor_cap[port] = 1.0;
+      end
+      for (int slot = 0; slot < CALENDAR_SLOTS && slot < ports; slot++) port_slots[slot]++;
+    endfunction
+
+    // A table rate as a model rate: a bucket that is off does not limit
+    function automatic real limit_of(input logic [RATE_W-1:0] rate);
+      return (rate == '0) ? RATE_UNLIMITED : rate_bytes(rate);
+    endfunction
+
+    function automatic real committed_of(input logic [RATE_W-1:0] rate);
+      return (rate == '0) ? 0.0 : rate_bytes(rate);
+    endfunction
+
+    function automatic void set_calendar(input logic [PORT_W-1:0] calendar[CALENDAR_SLOTS]);
+      foreach (port_slots[port]) port_slots[port] = 0;
+      for (int slot = 0; slot < CALENDAR_SLOTS; slot++) begin
+        if (int'(calendar[slot]) < ports) port_slots[calendar[slot]]++;
+      end
+    endfunction
+
+    // Offered load of a queue that never runs dry
+    function automatic void backlog(input int queue, input real length);
+      queue_offered[queue] = RATE_UNLIMITED;
+      queue_length[queue] = length;
+    endfunction
+
+    function automatic real min_of(input real first, input real second);
+      return (first < second) ? first : second;
+    endfunction
+
+    function automatic void compute();
+      real port_bytes_per_descriptor[];
+      real descriptors_wanted[];
+      real descriptor_share[];
+      real slot_weight[];
+      bit every_port[];
+      real group_descriptors[];
+      real port_descriptors[];
+      queue_rate = new[queues];
+      group_rate = new[groups];
+      port_rate = new[ports];
+      queue_demand = new[queues];
+      group_demand = new[groups];
+      port_demand = new[ports];
+      group_descriptors = new[groups];
+      port_descriptors = new[ports];
+      port_bytes_per_descriptor = new[ports];
+      descriptors_wanted = new[ports];
+      descriptor_share = new[ports];
+      slot_weight = new[ports];
+      every_port = new[ports];
+
+      // Demand bottom up, each node capped by its own peak
+      foreach (group_demand[group]) begin
+        group_demand[group] = 0.0;
+        group_descriptors[group] = 0.0;
+      end
+      foreach (port_demand[port]) begin
+        port_demand[port] = 0.0;
+        port_descriptors[port] = 0.0;
+      end
+      foreach (queue_demand[queue]) begin
+        queue_demand[queue] = min_of(queue_offered[queue], queue_peak[queue]);
+        group_demand[queue_group[queue]] += queue_demand[queue];
+        if (queue_demand[queue] > 0.0)
+          group_descriptors[queue_group[queue]] += queue_demand[queue] / queue_length[queue];
+      end
+      foreach (group_demand[group]) begin
+        real capped = min_of(group_demand[group], group_peak[group]);
+        if (group_demand[group] > 0.0) group_descriptors[group] *= capped / group_demand[group];
+        group_demand[group] = capped;
+        port_demand[group_port[group]] += capped;
+        port_descriptors[group_port[group]] += group_descriptors[group];
+      end
+
+      // Ports share one descriptor per cycle by calendar slots
+      foreach (port_demand[port]) begin
+        real capped = min_of(port_demand[port], port_peak[port]);
+        port_bytes_per_descriptor[port] =
+            (port_descriptors[port] > 0.0) ? port_demand[port] / port_descriptors[port] : real'(LEN_MAX);
+        port_demand[port] = capped;
+        descriptors_wanted[port] =
+            min_of(capped / port_bytes_per_descriptor[port], port_descriptor_cap[port]);
+        descriptor_share[port] = 0.0;
+        slot_weight[port] = real'(port_slots[port]);
+        every_port[port] = 1'b1;
+      end
+      water_fill(1.0, descriptors_wanted, slot_weight, every_port, descriptor_share);
+      foreach (port_rate[port]) port_rate[port] = descriptor_share[port] * port_bytes_per_descriptor[port];
+
+      // Each port's rate shared among its groups, each group's among its queues
+      for (int port = 0; port < ports; port++) begin
+        int members[$];
+        real demand[];
+        int quantum[];
+        int priority_level[];
+        real committed[];
+        real alloc[];
+        foreach (group_port[group]) if (group_port[group] == port) members.push_back(group);
+        demand = new[members.size()];
+        quantum = new[members.size()];
+        priority_level = new[members.size()];
+        committed = new[members.size()];
+        foreach (members[index]) begin
+          demand[index] = group_demand[members[index]];
+          quantum[index] = group_quantum[members[index]];
+          priority_level[index] = group_priority[members[index]];
+          committed[index] = group_committed[members[index]];
+        end
+        arbitrate(port_mode[port], port_rate[port], demand, quantum, priority_level, committed, alloc);
+        foreach (members[index]) group_rate[members[index]] = alloc[index];
+      end
+      for (int group = 0; group < groups; group++) begin
+        int members[$];
+        real demand[];
+        int quantum[];
+        int priority_level[];
+        real committed[];
+        real alloc[];
+        foreach (queue_group[queue]) if (queue_group[queue] == group) members.push_back(queue);
+        if (members.size() == 0) continue;
+        demand = new[members.size()];
+        quantum = new[members.size()];
+        priority_level = new[members.size()];
+        committed = new[members.size()];
+        foreach (members[index]) begin
+          demand[index] = queue_demand[members[index]];
+          quantum[index] = queue_quantum[members[index]];
+          priority_level[index] = queue_priority[members[index]];
+          committed[index] = queue_committed[members[index]];
+        end
+        arbitrate(group_mode[group], group_rate[group], demand, quantum, priority_level, committed,
+                  alloc);
+        foreach (members[index]) queue_rate[members[index]] = alloc[index];
+      end
+    endfunction
+
+    // A node's own peak decides its rate when its parent and port carry it
+    function automatic bit queue_at_peak(input int queue);
+      return queue_peak[queue] < RATE_UNLIMITED &&
+          queue_rate[queue] >= queue_peak[queue] * (1.0 - 1.0e-9);
+    endfunction
+
+    function automatic bit group_at_peak(input int group);
+      return group_peak[group] < RATE_UNLIMITED &&
+          group_rate[group] >= group_peak[group] * (1.0 - 1.0e-9);
+    endfunction
+
+    function automatic bit port_at_peak(input int port);
+      return port_peak[port] < RATE_UNLIMITED &&
+          port_rate[port] >= port_peak[port] * (1.0 - 1.0e-9);
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Layout switch
+
+  typedef struct {
+    logic [PORT_W-1:0] calendar[CALENDAR_SLOTS];
+    int limit[PORTS_MAX];
+    logic [PORT_W-1:0] group_port[GROUPS_MAX];
+  } ref_layout_t;
+
+  // Ports a switch affects: those a changed slot names before or after, those
+  // whose limit changes, and the old and new port of every group that moves
+  function automatic void layout_affected(input ref_layout_t old_layout, input ref_layout_t new_layout,
+                                          input int groups, output bit affected[PORTS_MAX]);
+    foreach (affected[port]) affected[port] = 1'b0;
+    for (int slot = 0; slot < CALENDAR_SLOTS; slot++) begin
+      if (old_layout.calendar[slot] != new_layout.calendar[slot]) begin
+        if (int'(old_layout.calendar[slot]) < PORTS_MAX) affected[old_layout.calendar[slot]] = 1'b1;
+        if (int'(new_layout.calendar[slot]) < PORTS_MAX) affected[new_layout.calendar[slot]] = 1'b1;
+      end
+    end
+    for (int port = 0; port < PORTS_MAX; port++) begin
+      if (old_layout.limit[port] != new_layout.limit[port]) affected[port] = 1'b1;
+    end
+    for (int group = 0; group < groups; group++) begin
+      if (old_layout.group_port[group] != new_layout.group_port[group]) begin
+        affected[old_layout.group_port[group]] = 1'b1;
+        affected[new_layout.group_port[group]] = 1'b1;
+      end
+    end
+  endfunction
+
+  function automatic bit layout_changes(input ref_layout_t old_layout, input ref_layout_t new_layout,
+                                        input int groups);
+    bit affected[PORTS_MAX];
+    layout_affected(old_layout, new_layout, groups, affected);
+    foreach (affected[port]) if (affected[port]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Writes refused while a switch is busy. A write that changes nothing in the
+  // active layout is refused only for the shadow tables and a start.
+  function automatic bit layout_write_refused(input logic [7:0] table_id, input bit busy,
+                                              input bit changes_value, input logic [63:0] data);
+    if (!busy) return 1'b0;
+    case (table_id)
+      TBL_LAYOUT_CAL, TBL_LAYOUT_PORT, TBL_LAYOUT_GRP, TBL_CALENDAR: return 1'b1;
+      TBL_LAYOUT: return data[0];
+      TBL_PORT, TBL_GROUP_SCHED: return changes_value;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Calendar of a uniform layout: the given number of ports, each every so many slots
+  function automatic void uniform_calendar(input int ports_used,
+                                           output logic [PORT_W-1:0] calendar[CALENDAR_SLOTS]);
+    for (int slot = 0; slot < CALENDAR_SLOTS; slot++) calendar[slot] = PORT_W'(slot % ports_used);
+  endfunction
+
+  // GROUP_SCHED with every field: [1:0] mode, [11:8] port, [18:16] priority, [51:32] quantum
+  function automatic logic [63:0] pack_group_sched_fields(input stm_arb_e mode,
+                                                          input logic [PORT_W-1:0] port,
+                                                          input logic [PRIO_W-1:0] priority_level,
+                                                          input logic [QUANTUM_W-1:0] quantum);
+    logic [63:0] word = '0;
+    word[1:0] = mode;
+    word[11:8] = port;
+    word[18:16] = priority_level;
+    word[32+:QUANTUM_W] = quantum;
+    return word;
+  endfunction
+
+  // LAYOUT entry 0: [0] busy, [63:32] switches completed
+  function automatic bit layout_busy(input logic [63:0] word);
+    return word[0];
+  endfunction
+
+  function automatic int layout_count(input logic [63:0] word);
+    return int'(word[63:32]);
+  endfunction
