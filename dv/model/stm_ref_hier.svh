@@ -9,10 +9,10 @@
   localparam real RATE_UNLIMITED = 1.0e12;
   localparam int SHARE_PICKS_IN_FLIGHT = 16;
 
-  // Gigabits per second to the table's fixed-point rate, rounded to nearest
+  // Gigabits per second to the fixed-point rate of the tables, rounded by the cast
   function automatic logic [RATE_W-1:0] rate_of_gbps(input real gbps);
     real bytes_per_cycle = gbps * 1.0e9 / 8.0 / CLOCK_HZ;
-    return RATE_W'(longint'(bytes_per_cycle * real'(longint'(1) << RATE_FRAC) + 0.5));
+    return RATE_W'(longint'(bytes_per_cycle * real'(longint'(1) << RATE_FRAC)));
   endfunction
 
   function automatic real rate_bytes(input logic [RATE_W-1:0] rate);

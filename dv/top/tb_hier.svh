@@ -370,6 +370,7 @@
     int burst = 18432;
     longint settle;
     real frames_per_cycle;
+    watchdog_cycles = 2000000;
     start_block();
     hier_model = new(QUEUES, GROUPS, PORTS);
     hold_ports();
@@ -420,6 +421,7 @@
     longint first_park;
     longint start;
     real busy;
+    watchdog_cycles = 2000000;
     start_block();
     hier_model = new(QUEUES, GROUPS, PORTS);
     hold_ports();
@@ -475,6 +477,7 @@
     int checked_queues[$];
     int checked_groups[$];
     logic [RATE_W-1:0] rate;
+    watchdog_cycles = 2000000;
     start_block();
     hier_model = new(QUEUES, GROUPS, PORTS);
     hold_ports();
@@ -602,6 +605,7 @@
     logic [RATE_W-1:0] above_committed = rate_of_gbps(20.0);
     logic [RATE_W-1:0] above_peak = rate_of_gbps(50.0);
     logic [RATE_W-1:0] second_committed = rate_of_gbps(20.0);
+    watchdog_cycles = 3000000;
     start_block();
     hier_model = new(QUEUES, GROUPS, PORTS);
     hold_ports();
@@ -677,6 +681,7 @@
     logic [RATE_W-1:0] lowered_after = rate_of_gbps(2.0);
     longint rewrite_at;
     longint deep_wait;
+    watchdog_cycles = 3000000;
     start_block();
     hold_ports();
     set_shape(LEVEL_QUEUE, deep, 1'b1, deep_before, 100000);
@@ -749,6 +754,7 @@
     int park_order[$];
     int return_order[$];
     int densest = 0;
+    watchdog_cycles = 2000000;
     start_block();
     hold_ports();
     for (int queue = 0; queue < CROWD; queue++) begin
@@ -1134,6 +1140,7 @@
     ref_layout_t mix;
     bit busy;
     int count;
+    watchdog_cycles = 1000000;
     start_block();
     feed_start();
     for (int index = 0; index < 64; index++) begin
