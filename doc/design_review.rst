@@ -46,7 +46,8 @@ severity, the fix and the test or run that covers it. Test names refer to
      - A node is pickable while its peak tokens, less 9,216 bytes per pick of
        unknown length, stay above minus its debt allowance, the larger of one
        maximum frame and 8,192 cycles of its peak rate.
-     - Not written yet. The shaper is not in this release.
+     - ``top shape_400g``, listed as a known failure until the shaper is
+       in the top level
    * - 4
      - A queue returns from the wheel with almost no tokens and blocks its
        list head for the round trip. Passing over such a head needs two pops
@@ -55,8 +56,9 @@ severity, the fix and the test or run that covers it. Test names refer to
      - Every list change is decided at the pick of the head. A node left
        unpickable is taken off at once and parked or relisted when its
        charges land. One pop and two pushes per list memory per cycle.
-     - ``sched list_push`` and ``sched full_list_push`` at the queue level.
-       The wheel and the pending state are not in this release
+     - ``sched list_push`` and ``sched full_list_push`` at the queue level,
+       and ``top wheel_crowd`` and ``top shape_rates`` with the wheel, listed
+       as known failures until the shaper and the wheel are in the top level
    * - 5
      - In 1x400G with one credit left, offers in three consecutive cycles all
        see the credit, and three descriptors overrun the egress.
@@ -71,7 +73,8 @@ severity, the fix and the test or run that covers it. Test names refer to
      - Major
      - Charges of one node within the pipeline depth are summed in a
        pending-bytes register and folded in together.
-     - Not written yet. The shaper is not in this release.
+     - ``top shape_every_cycle`` and ``top shape_400g``, listed as known
+       failures until the shaper is in the top level
    * - 7
      - A queue with committed 1 Gb/s and peak 10 Gb/s runs at 10 Gb/s. Both
        buckets are charged, and the committed bucket stays negative for
@@ -79,7 +82,8 @@ severity, the fix and the test or run that covers it. Test names refer to
      - Major
      - The committed bucket is charged only for frames picked while the
        node is green.
-     - Not written yet. The shaper is not in this release.
+     - ``top shape_committed``, listed as a known failure until shaped mode
+       is in the top level
    * - 8
      - A queue of 20,000 descriptors is flushed under full traffic. With the
        flush in the dequeue slot nothing leaves any port for 44 us.
@@ -104,7 +108,8 @@ severity, the fix and the test or run that covers it. Test names refer to
      - A change of mode, priority or parent walks the parent's class lists
        and re-pushes every listed child. In this release such a change is
        refused while the node has backlog.
-     - ``sched tables`` (the refusals). The walk is not in this release
+     - ``sched tables`` (the refusals), and ``top sp_to_dwrr``, listed as a
+       known failure until the walk is in the top level
    * - 11
      - During a 4x100G to 1x400G switch the last credit return of a leaving
        port is lost. The port still has credit, no sync request is sent and
@@ -112,8 +117,9 @@ severity, the fix and the test or run that covers it. Test names refer to
      - Major
      - A sync request is sent for any port with descriptors outstanding and
        no return for the resync interval, whatever its credit.
-     - ``top credit_resync`` (lost returns healed by sync requests). The
-       layout switch is not in this release
+     - ``top credit_resync`` (lost returns healed by sync requests), and
+       ``top layout_switch``, listed as a known failure until the layout
+       switch is in the top level
    * - 12
      - Five flows have releasable chains at once. Round robin gives each a
        turn every 5 cycles, beyond the 4 of target (c).

@@ -58,6 +58,14 @@ Class or function  What it predicts
 ``reg_*``          Register kind, reset value, writable bits, W1C update and
                    ``o_irq``
 ``pack_*``         Field packing of each table
+``ref_hier``       Long-run byte rate of every queue, group and port from the
+                   shapers, modes, quanta, priorities, calendar and offered load
+``arbitrate``      Share of a parent's rate among its children in SP, DWRR or
+                   shaped mode
+``shape_*``        Fixed-point rate of a bit rate, refused shaper writes, the debt
+                   allowance, the most bytes of any interval, the tolerance of
+                   target (b), the first park and the wait after a rewrite
+``layout_*``       Ports that a layout switch affects, writes refused while busy
 ================== ==============================================================
 
 The order bench matches every timeout report against the model when it
@@ -530,6 +538,161 @@ apart, so both give the order in which the block logs them. The hold table is
 modelled with 144 cycles of slack around each join for the same reason. The
 two ranges that are dropped early are each more than one lifetime tick older
 than every other range, so ``HOLD_DROPPED`` is exact.
+
+Hierarchy tests
+~~~~~~~~~~~~~~~
+
+The hierarchy tests set shapers, arbitration modes, quanta, priorities and the
+layout through the table window only, keep the measured queues backlogged, and
+compare what each node sends on the dequeue stream with ``ref_hier``. They run
+at full size (4,096 queues, 256 groups and 16 ports), and every shaped rate is
+measured over a window of exactly 1,000,000 cycles.
+
+The bench counts the bytes of every queue, of every group through its
+queue-to-group map, and of every port, from ``o_deq_*``. A feeder keeps each
+measured queue at a fixed number of descriptors between the ticket request
+and the dequeue. It issues them on 16 ordered flows whose engines complete in
+order after 4 cycles, so a queue never runs dry and the pool never fills. A
+window starts after a settling time that is at least the time at which the
+slowest node of the test is first parked. The model gives that time from the
+node's burst, its debt allowance and the rate it could otherwise send.
+
+``ref_hier`` computes every node's long-run rate from its settings and the
+offered load. The ports share one descriptor per cycle by calendar slots among
+the ports that want them, each port's rate is shared among its groups by the
+port's mode, and each group's rate among its queues by the group's mode. Each
+share is a weighted max-min fill, by priority class in SP, by quanta within a
+class, and in shaped mode committed rates first. The tests check the following
+bounds:
+
+* A node whose own peak decides its rate must send within 1% or 9,216 bytes
+  of its peak rate times the window.
+* A node whose rate comes from sharing must send within one quantum plus
+  9,216 bytes for each of 16 picks in flight of its share, or 1%, whichever
+  is larger.
+* A committed rate is a floor, with the same 1% or 9,216 bytes.
+
+Every shaped node is also watched over every interval of every test. The bytes
+it sends in an interval must not exceed its burst, plus its debt allowance,
+plus its rate times the interval and 512 cycles for the spread between pick and
+send. This is the rule that no bucket exceeds its burst as seen at the ports,
+and it fails a pick beyond the allowance (design review row 18). The
+``MEASURE`` lines give each rate in Gb/s, the expected rate and the error in
+bytes.
+
+================= ================================================ ===================================
+Test              What it checks                                   Specification rule
+================= ================================================ ===================================
+rate_layouts      Every one of the 4,096 queues holds two          Target (a), The port calendar
+                  descriptors of random length, then random
+                  traffic runs over all queues and groups in
+                  16x25G, 4x100G and 1x400G, set through
+                  ``CALENDAR`` and ``GROUP_SCHED``. Each layout
+                  keeps at least 0.98 enqueues and 0.98 dequeues
+                  per cycle over 4,000 cycles, and every port in
+                  use sends
+shape_400g        1x400G with port 0 shaped at 400 Gb/s and an     Target (b), Shaping, design review
+                  18,432-byte burst, 32 queues in 8 groups         rows 3 and 6
+                  carrying 128-byte frames. The port's rate over
+                  1,000,000 cycles lies within 1% of 400 Gb/s, and
+                  each queue's share of it within the sharing
+                  bound. Frames per cycle are printed
+shape_every_cycle One queue at 216 Gb/s under a group at 300 Gb/s  Target (b), design review row 6
+                  and port 0 at 400 Gb/s, with 64-byte frames. The
+                  three nodes are charged in every cycle until the
+                  queue is first parked (at least 0.99 frames per
+                  cycle), and the queue's rate then lies within 1%
+                  over 1,000,000 cycles
+shape_rates       In 16x25G: 200 queues at 1 to 1.5 Gb/s with      Target (b), Shaping, Scheduling
+                  bursts of 9,216 to 20,000 bytes under group 0,
+                  eight 1 Gb/s queues with 9,216-byte frames,
+                  group 18 at 20 Gb/s over four unshaped queues,
+                  port 3 at 40 Gb/s over two groups, a 100 Gb/s
+                  queue, and a 25 Gb/s queue under a 10 Gb/s
+                  group. Every shaped node lies within 1% or 9,216
+                  bytes over 1,000,000 cycles, as do group 0's sum
+                  and the shares under group 18
+shape_committed   Group 22 in shaped mode at 50 Gb/s. Queue 352    Shaping, design review row 7
+                  (committed 20 Gb/s, peak 50 Gb/s) alone runs at
+                  its peak over 1,000,000 cycles. Then queue 353
+                  (committed 20 Gb/s) and an unshaped queue join.
+                  The group stays at 50 Gb/s and both committed
+                  rates are met over the next 1,000,000 cycles,
+                  counted from 5,000 cycles after the others join
+shape_rewrite     Corner case (b). Queues at 100 Gb/s (random      Shaping (rewrite of a parked node),
+                  lengths, in deep debt), 1 Gb/s and 10 Gb/s       design review row 17
+                  (9,216-byte frames, parked between frames) are
+                  measured over 1,000,000 cycles and then
+                  rewritten to 1, 10 and 2 Gb/s, the last two
+                  shortly after a send so that they are parked.
+                  The deep-debt queue sends again within 33,178
+                  cycles (one maximum frame at 1 Gb/s) plus 2,000,
+                  and every new rate holds over the next 1,000,000
+                  cycles
+wheel_crowd       Corner case (c). 200 queues at 1 Gb/s under one  Eligibility and the wheel, design
+                  group each send two 9,216-byte frames in round   review row 4
+                  order, the second shorter by what 0.9 cycles
+                  earn for each queue ahead of it. More than 64
+                  queues fall due within 64 cycles. Every queue
+                  returns from 64 cycles before to 456 cycles
+                  after its due time, in park order where the
+                  later park is not due earlier, and keeps 1 Gb/s
+                  within 9,216 bytes over 1,000,000 cycles
+sp_to_dwrr        Group 26 in SP with queues of priority 0, 3 and  Changes under backlog, Scheduling,
+                  7 (quanta 1:2:3), under port 10 in SP beside     design review row 10
+                  group 42 of priority 5. The lower priorities
+                  send nothing for 20,000 cycles. The group
+                  switched to DWRR under backlog then shares by
+                  quanta, with the starved queue's share printed,
+                  and the port switched to DWRR shares between its
+                  groups by quanta, each within one quantum plus
+                  16 maximum frames
+layout_switch     Corner case (e) with traffic on 64 queues and    Layout switch, Dequeue stream and
+                  egress stalls: 16x25G to 4x100G, then to 1x400G  credits, design review row 11
+                  with port 2 held at the egress and every credit
+                  return lost around the start, then to a mix of
+                  2x100G and 8x25G, then to 200G and 8x25G with
+                  port 1 held. Writes refused while busy, no send
+                  on an affected port after the stop until every
+                  affected port has drained, unaffected ports
+                  sending while the switch is held, a sync request
+                  when returns were lost, the switch count, the
+                  tables after each switch, and a switch that
+                  changes nothing ending at once
+================= ================================================ ===================================
+
+The tests reach the following cover points. The last column says how a test
+shows that it reached each one, and a test fails where that check fails.
+
+================================== ========================== ========================================
+Cover point                        Test                       Check
+================================== ========================== ========================================
+A shaped port parked on the wheel  shape_400g                 The port's rate, since without a park it
+while it carries 128-byte frames                              would send 128 bytes per cycle
+at 400 Gb/s
+One queue, its group and its port  shape_every_cycle          At least 0.99 frames per cycle before
+charged in every cycle                                        the first park
+A node far in debt and a node at   shape_rates, shape_rewrite By construction (a 100 Gb/s queue with
+one maximum frame of debt                                     random lengths, 1 Gb/s queues with
+                                                              9,216-byte frames), with the burst watch
+                                                              on both
+More nodes due in one slot than    wheel_crowd                More than 64 due times within 64 cycles
+the slot time drains
+A parked node's rate raised and    shape_rewrite              By timing: the rewrite comes 500 or
+lowered                                                       2,000 cycles after a send of a queue
+                                                              that waits 3,318 or 33,178 cycles
+                                                              between frames
+A node in deep debt rewritten to a shape_rewrite              The first send after the rewrite within
+low rate                                                      the clamped wait
+A child above its committed rate   shape_committed            The committed floors from 5,000 cycles
+when its parent congests                                      after the congestion starts
+A mode change under backlog at a   sp_to_dwrr                 Both writes accepted with every queue
+group and at a port                                           backlogged
+A layout switch that waits for a   layout_switch              Busy read while held, and a sync request
+lost credit return                                            during the switch
+Unaffected ports running through a layout_switch              Sends on ports 8 to 15 while port 1
+switch                                                        holds the switch
+================================== ========================== ========================================
 
 Planned tests
 ~~~~~~~~~~~~~

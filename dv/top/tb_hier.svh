@@ -1022,6 +1022,7 @@
     int count_before;
     int count_after;
     longint started;
+    longint syncs_before;
     bit affected[PORTS_MAX];
     bit moving = 1'b0;
     int stall_permille = stall_toggle_permille;
@@ -1060,6 +1061,7 @@
 
     table_write(TBL_LAYOUT, 0, 64'h1, 1'b0, "LAYOUT start");
     started = cycle;
+    syncs_before = syncs_seen;
     switch_stop_at = cycle;
     switch_watch = 1'b1;
 
@@ -1101,6 +1103,9 @@
       end
     end while (busy);
     measure($sformatf("switch_%s_cycles", name), real'(cycle - started));
+    measure($sformatf("switch_%s_sync_requests", name), real'(syncs_seen - syncs_before));
+    if (lose_returns && syncs_seen == syncs_before)
+      fail($sformatf("the switch to %s ended with no sync request although every return was lost", name));
     if (count_after != count_before + 1)
       fail($sformatf("LAYOUT counts %0d switches after the switch to %s, expected %0d", count_after, name,
                      count_before + 1));
