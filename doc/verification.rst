@@ -619,16 +619,15 @@ shape_committed   Group 22 in shaped mode at 50 Gb/s. Queue 352    Shaping, desi
                   The group stays at 50 Gb/s and both committed
                   rates are met over the next 1,000,000 cycles,
                   counted from 5,000 cycles after the others join
-shape_rewrite     Corner case (b). Queues at 100 Gb/s (random      Shaping (rewrite of a parked node),
-                  lengths, in deep debt), 1 Gb/s and 10 Gb/s       design review row 17
-                  (9,216-byte frames, parked between frames) are
-                  measured over 1,000,000 cycles and then
-                  rewritten to 1, 10 and 2 Gb/s, the last two
-                  shortly after a send so that they are parked.
-                  The deep-debt queue sends again within 33,178
-                  cycles (one maximum frame at 1 Gb/s) plus 2,000,
-                  and every new rate holds over the next 1,000,000
-                  cycles
+shape_rewrite     Corner case (b). Queues at 100 Gb/s (in deep     Shaping (rewrite of a parked node),
+                  debt), 1 Gb/s and 10 Gb/s, all with 9,216-byte   design review row 17
+                  frames, are measured over 1,000,000 cycles and
+                  then rewritten to 1, 10 and 2 Gb/s, each shortly
+                  after a send so that it is parked with no pick
+                  in flight. The deep-debt queue sends again
+                  within 33,178 cycles (one maximum frame at 1
+                  Gb/s) plus 2,000, and every new rate holds over
+                  the next 1,000,000 cycles
 wheel_crowd       Corner case (c). 200 queues at 1 Gb/s under one  Eligibility and the wheel, design
                   group each send two 9,216-byte frames in round   review row 4
                   order, the second shorter by what 0.9 cycles
@@ -672,10 +671,9 @@ while it carries 128-byte frames                              would send 128 byt
 at 400 Gb/s
 One queue, its group and its port  shape_every_cycle          At least 0.99 frames per cycle before
 charged in every cycle                                        the first park
-A node far in debt and a node at   shape_rates, shape_rewrite By construction (a 100 Gb/s queue with
-one maximum frame of debt                                     random lengths, 1 Gb/s queues with
-                                                              9,216-byte frames), with the burst watch
-                                                              on both
+A node far in debt and a node at   shape_rates, shape_rewrite By construction (100 Gb/s queues, 1 Gb/s
+one maximum frame of debt                                     queues with 9,216-byte frames), with the
+                                                              burst watch on both
 More nodes due in one slot than    wheel_crowd                More than 64 due times within 64 cycles
 the slot time drains
 A parked node's rate raised and    shape_rewrite              By timing: the rewrite comes 500 or

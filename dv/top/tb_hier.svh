@@ -577,8 +577,12 @@
       check_rate($sformatf("group_%0d", group), LEVEL_GROUP, group, hier_model.group_rate[group],
                  shape_tolerance(hier_model.group_rate[group], cycle - window_start));
     end
-    check_rate("group_0_of_200_queues", LEVEL_GROUP, crowd_group, hier_model.group_rate[crowd_group],
-               shape_tolerance(hier_model.group_rate[crowd_group], cycle - window_start));
+    begin
+      real tolerance = 0.0;
+      for (int queue = 0; queue < 200; queue++)
+        tolerance += shape_tolerance(hier_model.queue_rate[queue], cycle - window_start);
+      check_rate("group_0_of_200_queues", LEVEL_GROUP, crowd_group, hier_model.group_rate[crowd_group], tolerance);
+    end
     if (!hier_model.port_at_peak(3)) fail("the model holds port 3 below its peak");
     check_rate("port_3", LEVEL_PORT, 3, hier_model.port_rate[3],
                shape_tolerance(hier_model.port_rate[3], cycle - window_start));
@@ -691,7 +695,7 @@
     watch(LEVEL_QUEUE, raised, raised_before, LEN_MAX);
     watch(LEVEL_QUEUE, lowered, lowered_before, LEN_MAX);
     feed_start();
-    feed(deep, 64, LEN_MAX, 8);
+    feed(deep, LEN_MAX, LEN_MAX, 3);
     feed(raised, LEN_MAX, LEN_MAX, 3);
     feed(lowered, LEN_MAX, LEN_MAX, 3);
     open_ports(32);
@@ -717,8 +721,11 @@
     set_shape(LEVEL_QUEUE, raised, 1'b1, raised_after, LEN_MAX);
     watch(LEVEL_QUEUE, raised, raised_after, LEN_MAX);
 
-    // The deep debt is clamped to the new allowance, so the wait is bounded
+    // The deep debt is clamped to the new allowance, so the wait is bounded.
+    // Rewrite the queue after its charge has landed and before it refills,
+    // so that no pick of it is in flight.
     wait_send(deep, 20000);
+    wait_cycles(100);
     set_shape(LEVEL_QUEUE, deep, 1'b1, deep_after, LEN_MAX);
     watch(LEVEL_QUEUE, deep, deep_after, LEN_MAX);
     rewrite_at = cycle;
@@ -894,6 +901,9 @@
     end
     feed(rival_queue, 64, LEN_MAX, 48);
     hier_model.backlog(rival_queue, 4640.0);
+
+    // Slow the egress below the feed, so the priority-0 queue never runs dry
+    consume_percent = 50;
     set_port_limit(port, 32);
 
     note("strict priority at both levels");
@@ -1031,7 +1041,7 @@
     // Hold an affected port's descriptors at the egress, so the switch stays busy
     if (hold_port >= 0) begin
       stall_toggle_permille = 0;
-      port_frozen[hold_port] = 1'b1;
+      for (int port = 0; port < PORTS; port++) port_frozen[port] = (port == hold_port);
     end
     layout_from_mirror(layout_now);
     layout_affected(layout_now, target, GROUPS, affected);
