@@ -295,7 +295,6 @@ module tb;
   `include "tb_bfm.svh"
   `include "tb_axil.svh"
   `include "tb_tests.svh"
-  `include "tb_hier.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection and watchdog
@@ -324,6 +323,8 @@ module tb;
     else $display("TEST FAILED: %0d errors, first: %s", errors, first_error);
     $finish;
   endtask
+
+  `include "tb_hier.svh"
 
   // ---------------------------------------------------------------------------
   // Protocol checks on the block outputs
