@@ -32,6 +32,7 @@
   int feed_len_max[int];
   int feed_level[QUEUES];
   int feed_flows[$];
+  int feed_deficit = 0;
   int feed_turn = 0;
   int feed_flow_turn = 0;
 
@@ -50,7 +51,7 @@
   localparam int LEVEL_GROUP = 1;
   localparam int LEVEL_PORT = 2;
 
-  watch_t watches[$];
+  watch_t watches[int];
 
   function automatic string level_name(input int level);
     case (level)
@@ -60,23 +61,26 @@
     endcase
   endfunction
 
+  function automatic int watch_key(input int level, input int index);
+    return level * QUEUES_MAX + index;
+  endfunction
+
   function automatic void watch_send(input int level, input int index, input longint bytes_before,
                                      input int len);
-    foreach (watches[slot]) begin
-      if (watches[slot].level == level && watches[slot].index == index) begin
-        real rate = rate_bytes(watches[slot].peak);
-        real start_offset = real'(bytes_before) - rate * real'(cycle);
-        real excess;
-        real bound = shape_interval_max(watches[slot].peak, watches[slot].burst, WATCH_SLACK_CYCLES);
-        if (!watches[slot].started || start_offset < watches[slot].low) watches[slot].low = start_offset;
-        watches[slot].started = 1'b1;
-        excess = real'(bytes_before + len) - rate * real'(cycle) - watches[slot].low;
-        if (excess > watches[slot].worst) watches[slot].worst = excess;
-        if (excess > bound)
-          fail($sformatf("%s %0d sent %0.0f bytes beyond its rate in one interval, burst %0d, allowance %0.0f",
-                         level_name(level), index, excess, watches[slot].burst,
-                         shape_allowance(watches[slot].peak)));
-      end
+    int slot = watch_key(level, index);
+    if (watches.exists(slot)) begin
+      real rate = rate_bytes(watches[slot].peak);
+      real start_offset = real'(bytes_before) - rate * real'(cycle);
+      real excess;
+      real bound = shape_interval_max(watches[slot].peak, watches[slot].burst, WATCH_SLACK_CYCLES);
+      if (!watches[slot].started || start_offset < watches[slot].low) watches[slot].low = start_offset;
+      watches[slot].started = 1'b1;
+      excess = real'(bytes_before + len) - rate * real'(cycle) - watches[slot].low;
+      if (excess > watches[slot].worst) watches[slot].worst = excess;
+      if (excess > bound)
+        fail($sformatf("%s %0d sent %0.0f bytes beyond its rate in one interval, burst %0d, allowance %0.0f",
+                       level_name(level), index, excess, watches[slot].burst,
+                       shape_allowance(watches[slot].peak)));
     end
   endfunction
 
@@ -84,12 +88,7 @@
   function automatic void watch(input int level, input int index, input logic [RATE_W-1:0] peak,
                                 input int burst);
     watch_t item;
-    foreach (watches[slot]) begin
-      if (watches[slot].level == level && watches[slot].index == index) begin
-        watches.delete(slot);
-        break;
-      end
-    end
+    watches.delete(watch_key(level, index));
     if (peak == '0) return;
     item.level = level;
     item.index = index;
@@ -98,7 +97,7 @@
     item.low = 0.0;
     item.started = 1'b0;
     item.worst = 0.0;
-    watches.push_back(item);
+    watches[watch_key(level, index)] = item;
   endfunction
 
   always @(posedge clk) begin
@@ -108,6 +107,7 @@
         queue_frames[queue] = 0;
         feed_level[queue] = 0;
       end
+      feed_deficit = 0;
       foreach (group_bytes[group]) group_bytes[group] = 0;
       foreach (port_bytes[port]) begin
         port_bytes[port] = 0;
@@ -130,13 +130,16 @@
       group_bytes[group] += len;
       port_bytes[port] += len;
       port_frames[port]++;
-      if (feed_level[queue] > 0) feed_level[queue]--;
+      if (feed_level[queue] > 0) begin
+        feed_level[queue]--;
+        if (feed_target.exists(queue) && feed_level[queue] < feed_target[queue]) feed_deficit++;
+      end
       if (send_log_queue.exists(queue)) send_times[queue].push_back(cycle);
     end
   end
 
   always @(posedge clk) begin
-    if (rst_n && feed_on && parser_script.size() < FEED_SCRIPT_DEPTH && feed_queues.size() != 0) begin
+    if (rst_n && feed_on && feed_deficit > 0 && parser_script.size() < FEED_SCRIPT_DEPTH) begin
       for (int step = 0; step < feed_queues.size(); step++) begin
         automatic int index = (feed_turn + step) % feed_queues.size();
         automatic int queue = feed_queues[index];
@@ -146,6 +149,7 @@
           desc_script_queue.push_back(queue);
           desc_script_len.push_back($urandom_range(feed_len_max[queue], feed_len_min[queue]));
           feed_level[queue]++;
+          feed_deficit--;
           feed_turn = (index + 1) % feed_queues.size();
           break;
         end
@@ -159,7 +163,15 @@
     feed_target[queue] = target;
     feed_len_min[queue] = len_min;
     feed_len_max[queue] = len_max;
+    feed_recount();
   endtask
+
+  function automatic void feed_recount();
+    feed_deficit = 0;
+    foreach (feed_target[queue]) begin
+      if (feed_level[queue] < feed_target[queue]) feed_deficit += feed_target[queue] - feed_level[queue];
+    end
+  endfunction
 
   task automatic feed_start();
     traffic_defaults();
@@ -176,6 +188,7 @@
     feed_target.delete();
     feed_len_min.delete();
     feed_len_max.delete();
+    feed_deficit = 0;
   endtask
 
   // ---------------------------------------------------------------------------
