@@ -57,8 +57,8 @@ severity, the fix and the test or run that covers it. Test names refer to
        unpickable is taken off at once and parked or relisted when its
        charges land. One pop and two pushes per list memory per cycle.
      - ``sched list_push`` and ``sched full_list_push`` at the queue level,
-       and ``top wheel_crowd`` and ``top shape_rates`` with the wheel, listed
-       as known failures until the shaper and the wheel are in the top level
+       and ``top shape_rates`` with the wheel, listed as a known failure
+       until the shaper and the wheel are in the top level
    * - 5
      - In 1x400G with one credit left, offers in three consecutive cycles all
        see the credit, and three descriptors overrun the egress.
@@ -73,7 +73,7 @@ severity, the fix and the test or run that covers it. Test names refer to
      - Major
      - Charges of one node within the pipeline depth are summed in a
        pending-bytes register and folded in together.
-     - ``top shape_every_cycle`` and ``top shape_400g``, listed as known
+     - ``top shape_400g`` and ``top shape_every_cycle``, listed as known
        failures until the shaper is in the top level
    * - 7
      - A queue with committed 1 Gb/s and peak 10 Gb/s runs at 10 Gb/s. Both
@@ -82,8 +82,8 @@ severity, the fix and the test or run that covers it. Test names refer to
      - Major
      - The committed bucket is charged only for frames picked while the
        node is green.
-     - ``top shape_committed``, listed as a known failure until shaped mode
-       is in the top level
+     - ``top shape_phases``, listed as a known failure until shaped mode is
+       in the top level
    * - 8
      - A queue of 20,000 descriptors is flushed under full traffic. With the
        flush in the dequeue slot nothing leaves any port for 44 us.

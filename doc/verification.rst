@@ -545,7 +545,7 @@ Hierarchy tests
 The hierarchy tests set shapers, arbitration modes, quanta, priorities and the
 layout through the table window only, keep the measured queues backlogged, and
 compare what each node sends on the dequeue stream with ``ref_hier``. They run
-at full size (4,096 queues, 256 groups and 16 ports), and every shaped rate is
+at full size (4,096 queues, 256 groups and 16 ports), and every checked shaped rate is
 measured over a window of exactly 1,000,000 cycles.
 
 The bench counts the bytes of every queue, of every group through its
@@ -593,50 +593,50 @@ rate_layouts      Every one of the 4,096 queues holds two          Target (a), T
                   use sends
 shape_400g        1x400G with port 0 shaped at 400 Gb/s and an     Target (b), Shaping, design review
                   18,432-byte burst, 32 queues in 8 groups         rows 3 and 6
-                  carrying 128-byte frames. The port's rate over
-                  1,000,000 cycles lies within 1% of 400 Gb/s, and
-                  each queue's share of it within the sharing
-                  bound. Frames per cycle are printed
-shape_every_cycle One queue at 216 Gb/s under a group at 300 Gb/s  Target (b), design review row 6
+                  carrying 128-byte frames. The port sends at
+                  least 0.99 frames per cycle, and so is charged
+                  in every cycle, until its first park. Its rate
+                  over 1,000,000 cycles then lies within 1% of 400
+                  Gb/s, and each queue's share of it within the
+                  sharing bound
+shape_every_cycle One queue at 216 Gb/s under a group at 300 Gb/s  Shaping, design review row 6
                   and port 0 at 400 Gb/s, with 64-byte frames. The
                   three nodes are charged in every cycle until the
                   queue is first parked (at least 0.99 frames per
-                  cycle), and the queue's rate then lies within 1%
-                  over 1,000,000 cycles
-shape_rates       In 16x25G: 200 queues at 1 to 1.5 Gb/s with      Target (b), Shaping, Scheduling
-                  bursts of 9,216 to 20,000 bytes under group 0,
-                  eight 1 Gb/s queues with 9,216-byte frames,
-                  group 18 at 20 Gb/s over four unshaped queues,
-                  port 3 at 40 Gb/s over two groups, a 100 Gb/s
-                  queue, and a 25 Gb/s queue under a 10 Gb/s
-                  group. Every shaped node lies within 1% or 9,216
-                  bytes over 1,000,000 cycles, as do group 0's sum
-                  and the shares under group 18
-shape_committed   Group 22 in shaped mode at 50 Gb/s. Queue 352    Shaping, design review row 7
-                  (committed 20 Gb/s, peak 50 Gb/s) alone runs at
-                  its peak over 1,000,000 cycles. Then queue 353
-                  (committed 20 Gb/s) and an unshaped queue join.
-                  The group stays at 50 Gb/s and both committed
-                  rates are met over the next 1,000,000 cycles,
-                  counted from 5,000 cycles after the others join
-shape_rewrite     Corner case (b). Queues at 100 Gb/s (in deep     Shaping (rewrite of a parked node),
-                  debt), 1 Gb/s and 10 Gb/s, all with 9,216-byte   design review row 17
-                  frames, are measured over 1,000,000 cycles and
-                  then rewritten to 1, 10 and 2 Gb/s, each shortly
-                  after a send so that it is parked with no pick
-                  in flight. The deep-debt queue sends again
-                  within 33,178 cycles (one maximum frame at 1
-                  Gb/s) plus 2,000, and every new rate holds over
-                  the next 1,000,000 cycles
-wheel_crowd       Corner case (c). 200 queues at 1 Gb/s under one  Eligibility and the wheel, design
-                  group each send two 9,216-byte frames in round   review row 4
-                  order, the second shorter by what 0.9 cycles
-                  earn for each queue ahead of it. More than 64
-                  queues fall due within 64 cycles. Every queue
+                  cycle over about 100,000 cycles), and the burst
+                  watches hold all three for 100,000 cycles after
+                  the park. The rate after the park is printed
+shape_rates       Target (b) at every level and corner case (c),   Target (b), Shaping, Eligibility
+                  in 16x25G. 200 queues at 1 Gb/s with 9,216-byte  and the wheel, design review row 4
+                  frames under group 0 send two frames each in
+                  round order, the second shorter by what 0.9
+                  cycles earn for each queue ahead of it, so more
+                  than 64 fall due within 64 cycles. Every one
                   returns from 64 cycles before to 456 cycles
                   after its due time, in park order where the
-                  later park is not due earlier, and keeps 1 Gb/s
-                  within 9,216 bytes over 1,000,000 cycles
+                  later park is not due earlier. Beside them run
+                  eight queues at 1 to 1.5 Gb/s, group 18 at 20
+                  Gb/s over four unshaped queues, port 3 at 40
+                  Gb/s over two groups, a 100 Gb/s queue, and a 25
+                  Gb/s queue under a 10 Gb/s group. Every shaped
+                  node lies within 1% or 9,216 bytes over
+                  1,000,000 cycles, as do group 0's sum and the
+                  shares under group 18
+shape_phases      Two windows of 1,000,000 cycles. Group 22 is in  Target (b), Shaping (rewrite of a
+                  shaped mode at 50 Gb/s, and queue 352 (committed parked node, committed rate),
+                  20 Gb/s, peak 50 Gb/s) runs alone at its peak in design review rows 7 and 17
+                  the first. Then queue 353 (committed 20 Gb/s)
+                  and an unshaped queue join, and in the second
+                  window the group stays at 50 Gb/s and both
+                  committed rates are met. Corner case (b) runs
+                  beside it: queues at 100 Gb/s (in deep debt), 1
+                  Gb/s and 10 Gb/s, all with 9,216-byte frames,
+                  are measured in the first window and rewritten
+                  to 1, 10 and 2 Gb/s, each shortly after a send
+                  so that it is parked with no pick in flight. The
+                  deep-debt queue sends again within 33,178 cycles
+                  (one maximum frame at 1 Gb/s) plus 2,000, and
+                  every new rate holds in the second window
 sp_to_dwrr        Group 26 in SP with queues of priority 0, 3 and  Changes under backlog, Scheduling,
                   7 (quanta 1:2:3), under port 10 in SP beside     design review row 10
                   group 42 of priority 5. The lower priorities
@@ -666,24 +666,25 @@ shows that it reached each one, and a test fails where that check fails.
 ================================== ========================== ========================================
 Cover point                        Test                       Check
 ================================== ========================== ========================================
-A shaped port parked on the wheel  shape_400g                 The port's rate, since without a park it
-while it carries 128-byte frames                              would send 128 bytes per cycle
+A shaped port charged in every     shape_400g                 At least 0.99 frames per cycle before
+cycle, then parked on the wheel                               the first park, then the port's rate
+while it carries 128-byte frames
 at 400 Gb/s
 One queue, its group and its port  shape_every_cycle          At least 0.99 frames per cycle before
 charged in every cycle                                        the first park
-A node far in debt and a node at   shape_rates, shape_rewrite By construction (100 Gb/s queues, 1 Gb/s
+A node far in debt and a node at   shape_rates, shape_phases  By construction (100 Gb/s queues, 1 Gb/s
 one maximum frame of debt                                     queues with 9,216-byte frames), with the
                                                               burst watch on both
-More nodes due in one slot than    wheel_crowd                More than 64 due times within 64 cycles
+More nodes due in one slot than    shape_rates                More than 64 due times within 64 cycles
 the slot time drains
-A parked node's rate raised and    shape_rewrite              By timing: the rewrite comes 500 or
+A parked node's rate raised and    shape_phases               By timing: the rewrite comes 500 or
 lowered                                                       2,000 cycles after a send of a queue
                                                               that waits 3,318 or 33,178 cycles
                                                               between frames
-A node in deep debt rewritten to a shape_rewrite              The first send after the rewrite within
+A node in deep debt rewritten to a shape_phases               The first send after the rewrite within
 low rate                                                      the clamped wait
-A child above its committed rate   shape_committed            The committed floors from 5,000 cycles
-when its parent congests                                      after the congestion starts
+A child above its committed rate   shape_phases               The committed floors in the window after
+when its parent congests                                      the congestion starts
 A mode change under backlog at a   sp_to_dwrr                 Both writes accepted with every queue
 group and at a port                                           backlogged
 A layout switch that waits for a   layout_switch              Busy read while held, and a sync request

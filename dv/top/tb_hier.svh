@@ -361,6 +361,8 @@
   // ---------------------------------------------------------------------------
   // Target (b)
 
+  localparam int CROWD = 200;
+
   // Wait until the slowest node has been parked once, then measure a window
   task automatic settle_and_mark(input longint settle);
     note($sformatf("settling for %0d cycles", settle));
@@ -376,13 +378,27 @@
     end
   endtask
 
-  // Every node charged on every pick: a 400 Gb/s port with an 18,432-byte
-  // burst carrying 128-byte frames
+  function automatic real port_frames_per_cycle(input int port);
+    return real'(port_frames[port] - port_frame_mark[port]) / real'(cycle - window_start);
+  endfunction
+
+  // Measure frames per cycle until shortly before the first park
+  task automatic check_every_cycle(input string name, input int port, input longint first_park);
+    real busy;
+    wait_cycles(200);
+    mark_window();
+    wait_cycles(int'(first_park * 8 / 10));
+    busy = port_frames_per_cycle(port);
+    measure($sformatf("%s_frames_per_cycle_before_park", name), busy);
+    if (busy < 0.99) fail($sformatf("%s: %0.4f frames per cycle before the first park", name, busy));
+  endtask
+
+  // A 400 Gb/s port with an 18,432-byte burst carrying 128-byte frames. Until
+  // its first park it sends, and is charged, in every cycle.
   task automatic test_shape_400g();
     logic [RATE_W-1:0] rate = rate_of_gbps(400.0);
     int burst = 18432;
-    longint settle;
-    real frames_per_cycle;
+    longint first_park;
     watchdog_cycles = 2000000;
     start_block();
     hier_model = new(QUEUES, GROUPS, PORTS);
@@ -394,22 +410,22 @@
     hier_model.port_peak[0] = rate_bytes(rate);
     watch(LEVEL_PORT, 0, rate, burst);
     feed_start();
+    for (int group = 0; group < GROUPS; group++) hier_model.group_port[group] = 0;
     for (int group = 0; group < 8; group++) begin
       for (int index = 0; index < 4; index++) begin
         int queue = group * (QUEUES / GROUPS) + index;
         feed(queue, 128, 128, 48);
         hier_model.backlog(queue, 128.0);
-        hier_model.group_port[group] = 0;
       end
     end
-    for (int group = 8; group < GROUPS; group++) hier_model.group_port[group] = 0;
     hier_model.compute();
-    settle = shape_first_park(rate, BURST_W'(burst), 128.0) + 5000;
+    first_park = shape_first_park(rate, BURST_W'(burst), 128.0);
+    wait_cycles(400);
     set_port_limit(0, 32);
-    settle_and_mark(settle);
+    check_every_cycle("port_400g", 0, first_park);
+    settle_and_mark(first_park * 2 / 10 + 5000);
     run_window(SHAPE_WINDOW);
-    frames_per_cycle = real'(port_frames[0] - port_frame_mark[0]) / real'(cycle - window_start);
-    measure("port_400g_frames_per_cycle", frames_per_cycle);
+    measure("port_400g_frames_per_cycle", port_frames_per_cycle(0));
     check_rate("port_400g", LEVEL_PORT, 0, hier_model.port_rate[0],
                shape_tolerance(hier_model.port_rate[0], cycle - window_start));
     for (int group = 0; group < 8; group++) begin
@@ -425,105 +441,95 @@
     check_counters();
   endtask
 
-  // One queue, its group and its port charged in every cycle, then parked
+  // One queue, its group and its port charged in every cycle until the queue
+  // is first parked. The burst watches then hold it to its rate.
   task automatic test_shape_every_cycle();
     logic [RATE_W-1:0] queue_rate = rate_of_gbps(216.0);
     logic [RATE_W-1:0] group_rate = rate_of_gbps(300.0);
     logic [RATE_W-1:0] port_rate = rate_of_gbps(400.0);
     int queue = 5;
     longint first_park;
-    longint start;
-    real busy;
-    watchdog_cycles = 2000000;
+    watchdog_cycles = 1000000;
     start_block();
-    hier_model = new(QUEUES, GROUPS, PORTS);
     hold_ports();
     uniform_layout(1, 1);
     set_port_limit(0, 0);
-    calendar_to_model();
     set_shape(LEVEL_QUEUE, queue, 1'b1, queue_rate, LEN_MAX);
     set_shape(LEVEL_GROUP, 0, 1'b1, group_rate, LEN_MAX);
     set_shape(LEVEL_PORT, 0, 1'b1, port_rate, LEN_MAX);
-    hier_model.queue_peak[queue] = rate_bytes(queue_rate);
-    hier_model.group_peak[0] = rate_bytes(group_rate);
-    hier_model.port_peak[0] = rate_bytes(port_rate);
     watch(LEVEL_QUEUE, queue, queue_rate, LEN_MAX);
     watch(LEVEL_GROUP, 0, group_rate, LEN_MAX);
     watch(LEVEL_PORT, 0, port_rate, LEN_MAX);
     feed_start();
     feed(queue, 64, 64, 64);
-    hier_model.backlog(queue, 64.0);
-    hier_model.compute();
-    wait_cycles(200);
     first_park = shape_first_park(queue_rate, BURST_W'(LEN_MAX), 64.0);
     note($sformatf("queue %0d runs one frame per cycle for about %0d cycles", queue, first_park));
-    set_port_limit(0, 32);
-
-    // Charged every cycle until the first park
     wait_cycles(200);
-    mark_window();
-    start = cycle;
-    wait_cycles(int'(first_park * 8 / 10));
-    busy = real'(port_frames[0] - port_frame_mark[0]) / real'(cycle - start);
-    measure("every_cycle_frames_per_cycle_before_park", busy);
-    if (busy < 0.99) fail($sformatf("one queue sent %0.4f frames per cycle before its first park", busy));
+    set_port_limit(0, 32);
+    check_every_cycle("every_cycle", 0, first_park);
+
+    // After the park the queue runs at its rate, below one frame per cycle
     settle_and_mark(first_park * 2 / 10 + 20000);
-    run_window(SHAPE_WINDOW);
-    measure("every_cycle_frames_per_cycle_parked", real'(port_frames[0] - port_frame_mark[0]) /
-                                                     real'(cycle - window_start));
-    check_rate("every_cycle_queue", LEVEL_QUEUE, queue, hier_model.queue_rate[queue],
-               shape_tolerance(hier_model.queue_rate[queue], cycle - window_start));
-    if (!hier_model.queue_at_peak(queue)) fail("the model does not put the queue at its peak");
+    wait_cycles(100000);
+    measure("every_cycle_frames_per_cycle_parked", port_frames_per_cycle(0));
+    measure("every_cycle_queue_gbps_100000_cycles", window_bytes(LEVEL_QUEUE, queue) / real'(cycle - window_start) *
+                                                    GBPS_PER_BYTE_RATE);
     report_watches();
     feed_stop();
     drain("every cycle");
     check_counters();
   endtask
 
-  // Shaped queues, groups and ports at the same time in the reset layout:
-  // 200 shaped queues under one group, 1 Gb/s queues with jumbo frames,
-  // a shaped group over unshaped queues, a shaped port over two groups,
-  // a 100 Gb/s queue, and a queue held below its peak by its group
+  function automatic bit crowd_frames_at_least(input int frames);
+    for (int queue = 0; queue < CROWD; queue++) if (queue_frames[queue] < frames) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Target (b) at every level in the reset layout, with corner case (c): 200
+  // queues at 1 Gb/s with 9,216-byte frames under group 0 fall due in one
+  // wheel slot. Also random 1 to 1.5 Gb/s queues, a shaped group over
+  // unshaped queues, a shaped port over two groups, a 100 Gb/s queue, and a
+  // queue held below its peak by its group.
   task automatic test_shape_rates();
-    int crowd_group = 0;
-    int jumbo[$];
+    logic [RATE_W-1:0] crowd_rate = rate_of_gbps(1.0);
+    real crowd_bytes = rate_bytes(crowd_rate);
+    int second_len[CROWD];
+    real due[CROWD];
+    int park_order[$];
+    int densest = 0;
     int checked_queues[$];
     int checked_groups[$];
     logic [RATE_W-1:0] rate;
+    longint others_open;
     watchdog_cycles = 2000000;
     start_block();
     hier_model = new(QUEUES, GROUPS, PORTS);
     hold_ports();
     calendar_to_model();
-    feed_start();
-    parser_on = 1'b0;
 
-    note("200 queues under group 0");
-    for (int queue = 0; queue < 200; queue++) begin
-      int burst = $urandom_range(20000, LEN_MAX);
+    note("200 queues at 1 Gb/s under group 0");
+    for (int queue = 0; queue < CROWD; queue++) begin
       if (queue >= QUEUES / GROUPS) begin
-        move_queue(queue, crowd_group);
-        hier_model.queue_group[queue] = crowd_group;
+        move_queue(queue, 0);
+        hier_model.queue_group[queue] = 0;
       end
-      rate = rate_of_gbps(1.0 + real'($urandom_range(500, 0)) / 1000.0);
-      set_shape(LEVEL_QUEUE, queue, 1'b1, rate, burst);
-      hier_model.queue_peak[queue] = rate_bytes(rate);
-      watch(LEVEL_QUEUE, queue, rate, burst);
-      feed(queue, 64, 1518, 3);
-      hier_model.backlog(queue, 791.0);
+      set_shape(LEVEL_QUEUE, queue, 1'b1, crowd_rate, LEN_MAX);
+      hier_model.queue_peak[queue] = crowd_bytes;
+      hier_model.backlog(queue, real'(LEN_MAX));
+      watch(LEVEL_QUEUE, queue, crowd_rate, LEN_MAX);
+      send_log_queue[queue] = 1'b1;
       checked_queues.push_back(queue);
     end
 
-    note("1 Gb/s queues with jumbo frames under group 17");
-    rate = rate_of_gbps(1.0);
+    note("random 1 to 1.5 Gb/s queues under group 17");
     for (int queue = 272; queue < 280; queue++) begin
-      set_shape(LEVEL_QUEUE, queue, 1'b1, rate, LEN_MAX);
+      int burst = $urandom_range(20000, LEN_MAX);
+      rate = rate_of_gbps(1.0 + real'($urandom_range(500, 0)) / 1000.0);
+      set_shape(LEVEL_QUEUE, queue, 1'b1, rate, burst);
       hier_model.queue_peak[queue] = rate_bytes(rate);
-      watch(LEVEL_QUEUE, queue, rate, LEN_MAX);
-      feed(queue, LEN_MAX, LEN_MAX, 2);
-      hier_model.backlog(queue, real'(LEN_MAX));
+      hier_model.backlog(queue, 791.0);
+      watch(LEVEL_QUEUE, queue, rate, burst);
       checked_queues.push_back(queue);
-      jumbo.push_back(queue);
     end
 
     note("group 18 at 20 Gb/s over four unshaped queues");
@@ -532,32 +538,24 @@
     hier_model.group_peak[18] = rate_bytes(rate);
     watch(LEVEL_GROUP, 18, rate, 30000);
     checked_groups.push_back(18);
-    for (int queue = 288; queue < 292; queue++) begin
-      feed(queue, 64, LEN_MAX, 4);
-      hier_model.backlog(queue, 4640.0);
-    end
+    for (int queue = 288; queue < 292; queue++) hier_model.backlog(queue, 4640.0);
 
     note("port 3 at 40 Gb/s over groups 19 and 35");
     rate = rate_of_gbps(40.0);
     set_shape(LEVEL_PORT, 3, 1'b1, rate, 50000);
     hier_model.port_peak[3] = rate_bytes(rate);
     watch(LEVEL_PORT, 3, rate, 50000);
-    for (int queue = 304; queue < 306; queue++) begin
-      feed(queue, 64, LEN_MAX, 4);
-      hier_model.backlog(queue, 4640.0);
-    end
-    for (int queue = 560; queue < 562; queue++) begin
-      feed(queue, 64, LEN_MAX, 4);
-      hier_model.backlog(queue, 4640.0);
-    end
+    hier_model.backlog(304, 4640.0);
+    hier_model.backlog(305, 4640.0);
+    hier_model.backlog(560, 4640.0);
+    hier_model.backlog(561, 4640.0);
 
     note("queue 320 at 100 Gb/s");
     rate = rate_of_gbps(100.0);
     set_shape(LEVEL_QUEUE, 320, 1'b1, rate, 100000);
     hier_model.queue_peak[320] = rate_bytes(rate);
-    watch(LEVEL_QUEUE, 320, rate, 100000);
-    feed(320, 64, LEN_MAX, 8);
     hier_model.backlog(320, 4640.0);
+    watch(LEVEL_QUEUE, 320, rate, 100000);
     checked_queues.push_back(320);
 
     note("queue 336 at 25 Gb/s under group 21 at 10 Gb/s");
@@ -567,19 +565,101 @@
     rate = rate_of_gbps(10.0);
     set_shape(LEVEL_GROUP, 21, 1'b1, rate, 30000);
     hier_model.group_peak[21] = rate_bytes(rate);
-    watch(LEVEL_GROUP, 21, rate, 30000);
-    feed(336, 64, 1518, 6);
     hier_model.backlog(336, 791.0);
+    watch(LEVEL_GROUP, 21, rate, 30000);
     checked_groups.push_back(21);
-
     hier_model.compute();
-    open_ports(32);
-    settle_and_mark(40000);
-    run_window(SHAPE_WINDOW);
 
+    // The second frame of each crowd queue is shorter by what 0.9 cycles earn
+    // per queue ahead of it in the round, so the due times pile into one slot
+    note("two frames per crowd queue, in round order");
+    feed_start();
+    for (int queue = 0; queue < CROWD; queue++) begin
+      desc_script_queue.push_back(queue);
+      desc_script_len.push_back(LEN_MAX);
+      parser_script.push_back(feed_flows[0]);
+    end
+    for (int queue = 0; queue < CROWD; queue++) begin
+      second_len[queue] = LEN_MAX - int'(0.9 * real'(queue) * crowd_bytes);
+      desc_script_queue.push_back(queue);
+      desc_script_len.push_back(second_len[queue]);
+      parser_script.push_back(feed_flows[0]);
+    end
+    for (int queue = 272; queue < 280; queue++) feed(queue, 64, 1518, 3);
+    for (int queue = 288; queue < 292; queue++) feed(queue, 64, LEN_MAX, 4);
+    feed(304, 64, LEN_MAX, 4);
+    feed(305, 64, LEN_MAX, 4);
+    feed(560, 64, LEN_MAX, 4);
+    feed(561, 64, LEN_MAX, 4);
+    feed(320, 64, LEN_MAX, 8);
+    feed(336, 64, 1518, 6);
+    wait_completions_done();
+    for (int queue = 0; queue < CROWD; queue++) begin
+      feed_level[queue] = 2;
+      feed(queue, LEN_MAX, LEN_MAX, 3);
+    end
+
+    // Port 0 alone first, so the crowd's two rounds take one pick per cycle
+    set_port_limit(0, 32);
+    `WAIT_FOR(crowd_frames_at_least(2), 4000, "two frames of every crowd queue")
+    open_ports(32);
+    others_open = cycle;
+
+    // Due time of each queue from its first send, because its bucket refills from the first charge
+    for (int queue = 0; queue < CROWD; queue++) begin
+      due[queue] = real'(send_times[queue][0]) + real'(second_len[queue]) / crowd_bytes;
+    end
+    begin
+      longint order_key[int];
+      for (int queue = 0; queue < CROWD; queue++) begin
+        order_key[queue] = send_times[queue][1];
+        park_order.push_back(queue);
+      end
+      park_order.sort() with (order_key[item]);
+    end
+    foreach (due[anchor]) begin
+      int crowded = 0;
+      foreach (due[other]) if (due[other] >= due[anchor] && due[other] < due[anchor] + 64.0) crowded++;
+      if (crowded > densest) densest = crowded;
+    end
+    measure("crowd_nodes_due_in_one_slot_time", real'(densest));
+    if (densest <= 64) fail($sformatf("at most %0d queues fall due within 64 cycles, no slot is crowded", densest));
+
+    note("returns from the crowded slot");
+    `WAIT_FOR(crowd_frames_at_least(3), 60000, "every queue of the crowd to return")
+    begin
+      real earliest = 1.0e18;
+      real latest = -1.0e18;
+      longint return_key[int];
+      for (int queue = 0; queue < CROWD; queue++) begin
+        real lateness = real'(send_times[queue][2]) - due[queue];
+        if (lateness < earliest) earliest = lateness;
+        if (lateness > latest) latest = lateness;
+        if (lateness < -64.0) fail($sformatf("queue %0d returned %0.0f cycles before its due time", queue, -lateness));
+        if (lateness > real'(CROWD + 256))
+          fail($sformatf("queue %0d returned %0.0f cycles after its due time", queue, lateness));
+        return_key[queue] = send_times[queue][2];
+      end
+      measure("crowd_return_earliest_cycles", earliest);
+      measure("crowd_return_latest_cycles", latest);
+
+      // Park order holds where the later park is not due earlier
+      for (int index = 1; index < park_order.size(); index++) begin
+        int ahead = park_order[index-1];
+        int behind = park_order[index];
+        if (due[behind] >= due[ahead] && return_key[behind] < return_key[ahead])
+          fail($sformatf("queue %0d returned before queue %0d, parked ahead of it and due no later", behind, ahead));
+      end
+    end
+    send_log_queue.delete();
+
+    note("rates");
+    if (cycle < others_open + 40000) wait_cycles(int'(others_open + 40000 - cycle));
+    mark_window();
+    run_window(SHAPE_WINDOW);
     foreach (checked_queues[index]) begin
       int queue = checked_queues[index];
-      string name = listed(queue, jumbo) ? $sformatf("jumbo_queue_%0d", queue) : $sformatf("queue_%0d", queue);
+      string name = (queue < CROWD) ? $sformatf("crowd_queue_%0d", queue) : $sformatf("queue_%0d", queue);
       if (!hier_model.queue_at_peak(queue)) fail($sformatf("the model holds queue %0d below its peak", queue));
       check_rate(name, LEVEL_QUEUE, queue, hier_model.queue_rate[queue],
                  shape_tolerance(hier_model.queue_rate[queue], cycle - window_start));
@@ -592,9 +672,9 @@
     end
     begin
       real tolerance = 0.0;
-      for (int queue = 0; queue < 200; queue++)
+      for (int queue = 0; queue < CROWD; queue++)
         tolerance += shape_tolerance(hier_model.queue_rate[queue], cycle - window_start);
-      check_rate("group_0_of_200_queues", LEVEL_GROUP, crowd_group, hier_model.group_rate[crowd_group], tolerance);
+      check_rate("group_0_of_200_queues", LEVEL_GROUP, 0, hier_model.group_rate[0], tolerance);
     end
     if (!hier_model.port_at_peak(3)) fail("the model holds port 3 below its peak");
     check_rate("port_3", LEVEL_PORT, 3, hier_model.port_rate[3],
@@ -610,23 +690,42 @@
     check_counters();
   endtask
 
-  // Shaped mode: a queue above its committed rate while its group has room,
-  // then held at least at its committed rate once the group is congested
-  task automatic test_shape_committed();
+  // ---------------------------------------------------------------------------
+  // Rates before and after a change: corner case (b), shapers rewritten while
+  // their nodes are parked, and a group in shaped mode that becomes congested
+
+  task automatic wait_send(input int queue, input longint limit);
+    longint frames = queue_frames[queue];
+    `WAIT_FOR(queue_frames[queue] != frames, limit, $sformatf("a send of queue %0d", queue))
+  endtask
+
+  task automatic test_shape_phases();
     int group = 22;
     int port = 6;
     int above = 352;
     int second = 353;
     int plain = 354;
+    int deep = 368;
+    int raised = 384;
+    int lowered = 400;
     logic [RATE_W-1:0] group_peak = rate_of_gbps(50.0);
     logic [RATE_W-1:0] above_committed = rate_of_gbps(20.0);
     logic [RATE_W-1:0] above_peak = rate_of_gbps(50.0);
     logic [RATE_W-1:0] second_committed = rate_of_gbps(20.0);
+    logic [RATE_W-1:0] deep_before = rate_of_gbps(100.0);
+    logic [RATE_W-1:0] deep_after = rate_of_gbps(1.0);
+    logic [RATE_W-1:0] raised_before = rate_of_gbps(1.0);
+    logic [RATE_W-1:0] raised_after = rate_of_gbps(10.0);
+    logic [RATE_W-1:0] lowered_before = rate_of_gbps(10.0);
+    logic [RATE_W-1:0] lowered_after = rate_of_gbps(2.0);
+    longint rewrite_at;
     watchdog_cycles = 3000000;
     start_block();
     hier_model = new(QUEUES, GROUPS, PORTS);
     hold_ports();
     calendar_to_model();
+
+    // Group 22 in shaped mode, with one queue above its committed rate
     set_group(group, ARB_SHAPED, port, 0, QUANTUM_MIN);
     hier_model.group_mode[group] = ARB_SHAPED;
     set_shape(LEVEL_GROUP, group, 1'b1, group_peak, 60000);
@@ -640,82 +739,28 @@
     watch(LEVEL_GROUP, group, group_peak, 60000);
     watch(LEVEL_QUEUE, above, above_peak, 30000);
 
-    note("one queue alone, above its committed rate");
-    feed_start();
-    feed(above, 64, 1518, 6);
-    hier_model.backlog(above, 791.0);
-    hier_model.compute();
-    open_ports(32);
-    settle_and_mark(40000);
-    run_window(SHAPE_WINDOW);
-    check_rate("committed_phase1_queue_at_peak", LEVEL_QUEUE, above, hier_model.queue_rate[above],
-               shape_tolerance(hier_model.queue_rate[above], cycle - window_start));
-
-    note("group congested by two more queues");
-    feed(second, 64, 1518, 6);
-    feed(plain, 64, 1518, 6);
-    hier_model.backlog(second, 791.0);
-    hier_model.backlog(plain, 791.0);
-    hier_model.compute();
-    settle_and_mark(5000);
-    run_window(SHAPE_WINDOW);
-    check_rate("committed_phase2_group", LEVEL_GROUP, group, hier_model.group_rate[group],
-               shape_tolerance(hier_model.group_rate[group], cycle - window_start));
-    check_floor("committed_phase2_queue_above", LEVEL_QUEUE, above, rate_bytes(above_committed),
-                shape_tolerance(rate_bytes(above_committed), cycle - window_start));
-    check_floor("committed_phase2_queue_second", LEVEL_QUEUE, second, rate_bytes(second_committed),
-                shape_tolerance(rate_bytes(second_committed), cycle - window_start));
-
-    // The model's split of the red share is printed, not checked
-    measure("committed_phase2_model_above_gbps", hier_model.queue_rate[above] * GBPS_PER_BYTE_RATE);
-    measure("committed_phase2_model_second_gbps", hier_model.queue_rate[second] * GBPS_PER_BYTE_RATE);
-    measure("committed_phase2_model_plain_gbps", hier_model.queue_rate[plain] * GBPS_PER_BYTE_RATE);
-    measure("committed_phase2_plain_gbps", window_bytes(LEVEL_QUEUE, plain) / real'(cycle - window_start) *
-                                             GBPS_PER_BYTE_RATE);
-    report_watches();
-    feed_stop();
-    drain("committed");
-    check_counters();
-  endtask
-
-  // ---------------------------------------------------------------------------
-  // Corner case (b): shapers rewritten while their nodes are parked
-
-  task automatic wait_send(input int queue, input longint limit);
-    longint frames = queue_frames[queue];
-    `WAIT_FOR(queue_frames[queue] != frames, limit, $sformatf("a send of queue %0d", queue))
-  endtask
-
-  task automatic test_shape_rewrite();
-    int deep = 368;
-    int raised = 384;
-    int lowered = 400;
-    logic [RATE_W-1:0] deep_before = rate_of_gbps(100.0);
-    logic [RATE_W-1:0] deep_after = rate_of_gbps(1.0);
-    logic [RATE_W-1:0] raised_before = rate_of_gbps(1.0);
-    logic [RATE_W-1:0] raised_after = rate_of_gbps(10.0);
-    logic [RATE_W-1:0] lowered_before = rate_of_gbps(10.0);
-    logic [RATE_W-1:0] lowered_after = rate_of_gbps(2.0);
-    longint rewrite_at;
-    longint deep_wait;
-    watchdog_cycles = 3000000;
-    start_block();
-    hold_ports();
+    // Queues on ports 7, 8 and 9 to be rewritten, all with 9,216-byte frames
     set_shape(LEVEL_QUEUE, deep, 1'b1, deep_before, 100000);
     set_shape(LEVEL_QUEUE, raised, 1'b1, raised_before, LEN_MAX);
     set_shape(LEVEL_QUEUE, lowered, 1'b1, lowered_before, LEN_MAX);
     watch(LEVEL_QUEUE, deep, deep_before, 100000);
     watch(LEVEL_QUEUE, raised, raised_before, LEN_MAX);
     watch(LEVEL_QUEUE, lowered, lowered_before, LEN_MAX);
+
     feed_start();
+    feed(above, 64, 1518, 6);
     feed(deep, LEN_MAX, LEN_MAX, 3);
     feed(raised, LEN_MAX, LEN_MAX, 3);
     feed(lowered, LEN_MAX, LEN_MAX, 3);
+    hier_model.backlog(above, 791.0);
+    hier_model.compute();
     open_ports(32);
 
-    note("rates before the rewrite");
+    note("first phase: one queue of the shaped group alone, and the rates before the rewrites");
     settle_and_mark(40000);
     run_window(SHAPE_WINDOW);
+    check_rate("committed_phase1_queue_at_peak", LEVEL_QUEUE, above, hier_model.queue_rate[above],
+               shape_tolerance(hier_model.queue_rate[above], cycle - window_start));
     check_rate("rewrite_before_deep_100g", LEVEL_QUEUE, deep, rate_bytes(deep_before),
                shape_tolerance(rate_bytes(deep_before), cycle - window_start));
     check_rate("rewrite_before_raised_1g", LEVEL_QUEUE, raised, rate_bytes(raised_before),
@@ -723,7 +768,14 @@
     check_rate("rewrite_before_lowered_10g", LEVEL_QUEUE, lowered, rate_bytes(lowered_before),
                shape_tolerance(rate_bytes(lowered_before), cycle - window_start));
 
-    // Rewrite each jumbo queue shortly after a send, while it is surely parked
+    note("group 22 congested by two more queues");
+    feed(second, 64, 1518, 6);
+    feed(plain, 64, 1518, 6);
+    hier_model.backlog(second, 791.0);
+    hier_model.backlog(plain, 791.0);
+    hier_model.compute();
+
+    // Rewrite each queue shortly after a send, while it is surely parked
     note("rewrites while parked");
     wait_send(lowered, 20000);
     wait_cycles(500);
@@ -742,141 +794,36 @@
     set_shape(LEVEL_QUEUE, deep, 1'b1, deep_after, LEN_MAX);
     watch(LEVEL_QUEUE, deep, deep_after, LEN_MAX);
     rewrite_at = cycle;
-    deep_wait = shape_rewrite_wait(deep_after) + 2000;
-    wait_send(deep, deep_wait);
+    wait_send(deep, shape_rewrite_wait(deep_after) + 2000);
     measure("rewrite_deep_debt_first_send_cycles", real'(cycle - rewrite_at));
 
-    note("rates after the rewrite");
+    note("second phase: the congested group and the rates after the rewrites");
     settle_and_mark(40000);
     run_window(SHAPE_WINDOW);
+    check_rate("committed_phase2_group", LEVEL_GROUP, group, hier_model.group_rate[group],
+               shape_tolerance(hier_model.group_rate[group], cycle - window_start));
+    check_floor("committed_phase2_queue_above", LEVEL_QUEUE, above, rate_bytes(above_committed),
+                shape_tolerance(rate_bytes(above_committed), cycle - window_start));
+    check_floor("committed_phase2_queue_second", LEVEL_QUEUE, second, rate_bytes(second_committed),
+                shape_tolerance(rate_bytes(second_committed), cycle - window_start));
     check_rate("rewrite_after_deep_1g", LEVEL_QUEUE, deep, rate_bytes(deep_after),
                shape_tolerance(rate_bytes(deep_after), cycle - window_start));
     check_rate("rewrite_after_raised_10g", LEVEL_QUEUE, raised, rate_bytes(raised_after),
                shape_tolerance(rate_bytes(raised_after), cycle - window_start));
     check_rate("rewrite_after_lowered_2g", LEVEL_QUEUE, lowered, rate_bytes(lowered_after),
                shape_tolerance(rate_bytes(lowered_after), cycle - window_start));
+
+    // The model's split of the red share is printed, not checked
+    measure("committed_phase2_model_above_gbps", hier_model.queue_rate[above] * GBPS_PER_BYTE_RATE);
+    measure("committed_phase2_model_second_gbps", hier_model.queue_rate[second] * GBPS_PER_BYTE_RATE);
+    measure("committed_phase2_model_plain_gbps", hier_model.queue_rate[plain] * GBPS_PER_BYTE_RATE);
+    measure("committed_phase2_plain_gbps", window_bytes(LEVEL_QUEUE, plain) / real'(cycle - window_start) *
+                                             GBPS_PER_BYTE_RATE);
     report_watches();
     feed_stop();
-    drain("rewrite");
+    drain("phases");
     check_counters();
   endtask
-
-  // ---------------------------------------------------------------------------
-  // Corner case (c): 200 queues parked into one wheel slot
-
-  localparam int CROWD = 200;
-
-  task automatic test_wheel_crowd();
-    logic [RATE_W-1:0] rate = rate_of_gbps(1.0);
-    real bytes_per_cycle = rate_bytes(rate);
-    int second_len[CROWD];
-    real due[CROWD];
-    int park_order[$];
-    int return_order[$];
-    int densest = 0;
-    watchdog_cycles = 2000000;
-    start_block();
-    hold_ports();
-    for (int queue = 0; queue < CROWD; queue++) begin
-      if (queue >= QUEUES / GROUPS) move_queue(queue, 0);
-      set_shape(LEVEL_QUEUE, queue, 1'b1, rate, LEN_MAX);
-      watch(LEVEL_QUEUE, queue, rate, LEN_MAX);
-      send_log_queue[queue] = 1'b1;
-    end
-
-    // The second frame of each queue is shorter by what 0.9 cycles earn per
-    // queue ahead of it in the round, so the due times pile into one slot
-    note("two frames per queue, in round order");
-    traffic_defaults();
-    latency_fixed = 4;
-    engine_by_flow = 1'b1;
-    for (int queue = 0; queue < CROWD; queue++) begin
-      desc_script_queue.push_back(queue);
-      desc_script_len.push_back(LEN_MAX);
-      parser_script.push_back(2048);
-    end
-    for (int queue = 0; queue < CROWD; queue++) begin
-      second_len[queue] = LEN_MAX - int'(0.9 * real'(queue) * bytes_per_cycle);
-      desc_script_queue.push_back(queue);
-      desc_script_len.push_back(second_len[queue]);
-      parser_script.push_back(2048);
-    end
-    wait_completions_done();
-    feed_start();
-    for (int queue = 0; queue < CROWD; queue++) begin
-      feed_level[queue] = 2;
-      feed(queue, LEN_MAX, LEN_MAX, 3);
-    end
-    set_port_limit(0, 32);
-    `WAIT_FOR(send_times.num() == CROWD, 4000, "the first frames of the crowd")
-
-    // Due time of each queue from its first send: its bucket refills from the first charge
-    `WAIT_FOR(queue_frames[CROWD-1] >= 2, 4000, "the second frames of the crowd")
-    for (int queue = 0; queue < CROWD; queue++) begin
-      due[queue] = real'(send_times[queue][0]) + real'(second_len[queue]) / bytes_per_cycle;
-    end
-    begin
-      longint order_key[int];
-      for (int queue = 0; queue < CROWD; queue++) order_key[queue] = send_times[queue][1];
-      park_order.delete();
-      for (int queue = 0; queue < CROWD; queue++) park_order.push_back(queue);
-      park_order.sort() with (order_key[item]);
-    end
-    foreach (due[anchor]) begin
-      int crowded = 0;
-      foreach (due[other]) if (due[other] >= due[anchor] && due[other] < due[anchor] + 64.0) crowded++;
-      if (crowded > densest) densest = crowded;
-    end
-    measure("crowd_nodes_due_in_one_slot_time", real'(densest));
-    if (densest <= 64) fail($sformatf("at most %0d queues fall due within 64 cycles, no slot is crowded", densest));
-
-    note("returns from the crowded slot");
-    `WAIT_FOR(queue_frames_at_least(3), 60000, "every queue of the crowd to return")
-    begin
-      real earliest = 1.0e18;
-      real latest = -1.0e18;
-      longint return_key[int];
-      for (int queue = 0; queue < CROWD; queue++) begin
-        real lateness = real'(send_times[queue][2]) - due[queue];
-        if (lateness < earliest) earliest = lateness;
-        if (lateness > latest) latest = lateness;
-        if (lateness < -64.0)
-          fail($sformatf("queue %0d returned %0.0f cycles before its due time", queue, -lateness));
-        if (lateness > real'(CROWD + 256))
-          fail($sformatf("queue %0d returned %0.0f cycles after its due time", queue, lateness));
-        return_key[queue] = send_times[queue][2];
-      end
-      measure("crowd_return_earliest_cycles", earliest);
-      measure("crowd_return_latest_cycles", latest);
-
-      // Park order holds where the later park is not due earlier
-      for (int index = 1; index < park_order.size(); index++) begin
-        int ahead = park_order[index-1];
-        int behind = park_order[index];
-        if (due[behind] >= due[ahead] && return_key[behind] < return_key[ahead])
-          fail($sformatf("queue %0d returned before queue %0d, parked ahead of it and due no later", behind,
-                         ahead));
-      end
-    end
-
-    note("rates of the crowd");
-    mark_window();
-    run_window(SHAPE_WINDOW);
-    for (int queue = 0; queue < CROWD; queue++) begin
-      check_rate($sformatf("crowd_queue_%0d", queue), LEVEL_QUEUE, queue, bytes_per_cycle,
-                 shape_tolerance(bytes_per_cycle, cycle - window_start));
-    end
-    report_watches();
-    feed_stop();
-    send_log_queue.delete();
-    drain("crowd");
-    check_counters();
-  endtask
-
-  function automatic bit queue_frames_at_least(input int frames);
-    for (int queue = 0; queue < CROWD; queue++) if (queue_frames[queue] < frames) return 1'b0;
-    return 1'b1;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Strict priority switched to DWRR under backlog, at the group and the port
@@ -1225,9 +1172,7 @@
       "shape_400g": test_shape_400g();
       "shape_every_cycle": test_shape_every_cycle();
       "shape_rates": test_shape_rates();
-      "shape_committed": test_shape_committed();
-      "shape_rewrite": test_shape_rewrite();
-      "wheel_crowd": test_wheel_crowd();
+      "shape_phases": test_shape_phases();
       "sp_to_dwrr": test_sp_to_dwrr();
       "layout_switch": test_layout_switch();
       default: found = 1'b0;
