@@ -2,7 +2,7 @@
   // Hierarchy expectations: shaped rates, arbitration shares and the layout switch
 
   localparam real CLOCK_HZ = 450.0e6;
-  localparam int SHAPE_ALLOWANCE_CYCLES = 8192;
+  localparam int DEBT_ALLOWANCE_CYCLES = 8192;
   localparam int SHAPE_BURST_MIN = 9216;
   localparam longint SHAPE_WINDOW = 1000000;
   localparam real SHAPE_TOLERANCE = 0.01;
@@ -40,8 +40,8 @@
   endfunction
 
   // Debt a node may run into: one maximum frame or 8,192 cycles of its peak rate
-  function automatic real shape_allowance(input logic [RATE_W-1:0] peak);
-    real earned = rate_bytes(peak) * real'(SHAPE_ALLOWANCE_CYCLES);
+  function automatic real debt_allowance_bytes(input logic [RATE_W-1:0] peak);
+    real earned = rate_bytes(peak) * real'(DEBT_ALLOWANCE_CYCLES);
     return (earned > real'(LEN_MAX)) ? earned : real'(LEN_MAX);
   endfunction
 
@@ -50,7 +50,7 @@
   function automatic real shape_interval_max(input logic [RATE_W-1:0] peak,
                                              input logic [BURST_W-1:0] burst,
                                              input longint cycles);
-    return real'(burst) + shape_allowance(peak) + rate_bytes(peak) * real'(cycles);
+    return real'(burst) + debt_allowance_bytes(peak) + rate_bytes(peak) * real'(cycles);
   endfunction
 
   // Tolerance of a peak rate over a window: 1% or one maximum frame
@@ -75,7 +75,7 @@
                                               input real carried);
     real excess = carried - rate_bytes(peak);
     if (peak == '0 || excess <= 0.0) return -1;
-    return longint'((real'(burst) + shape_allowance(peak)) / excess) + 1;
+    return longint'((real'(burst) + debt_allowance_bytes(peak)) / excess) + 1;
   endfunction
 
   // Longest wait after a rewrite of a parked node: its debt is clamped to the

@@ -80,7 +80,7 @@
       if (excess > bound)
         fail($sformatf("%s %0d sent %0.0f bytes beyond its rate in one interval, burst %0d, allowance %0.0f",
                        level_name(level), index, excess, watches[slot].burst,
-                       shape_allowance(watches[slot].peak)));
+                       debt_allowance_bytes(watches[slot].peak)));
     end
   endfunction
 
