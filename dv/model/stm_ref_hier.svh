@@ -19,10 +19,6 @@
     return real'(rate) / real'(longint'(1) << RATE_FRAC);
   endfunction
 
-  function automatic real rate_gbps(input logic [RATE_W-1:0] rate);
-    return rate_bytes(rate) * 8.0 * CLOCK_HZ / 1.0e9;
-  endfunction
-
   // Shape table word: [32:0] rate, [63:40] burst
   function automatic logic [63:0] pack_shape(input logic [RATE_W-1:0] rate,
                                              input logic [BURST_W-1:0] burst);
@@ -262,15 +258,6 @@
       for (int slot = 0; slot < CALENDAR_SLOTS && slot < ports; slot++) port_slots[slot]++;
     endfunction
 
-    // A table rate as a model rate: a bucket that is off does not limit
-    function automatic real limit_of(input logic [RATE_W-1:0] rate);
-      return (rate == '0) ? RATE_UNLIMITED : rate_bytes(rate);
-    endfunction
-
-    function automatic real committed_of(input logic [RATE_W-1:0] rate);
-      return (rate == '0) ? 0.0 : rate_bytes(rate);
-    endfunction
-
     function automatic void set_calendar(input logic [PORT_W-1:0] calendar[CALENDAR_SLOTS]);
       foreach (port_slots[port]) port_slots[port] = 0;
       for (int slot = 0; slot < CALENDAR_SLOTS; slot++) begin
@@ -443,16 +430,9 @@
     end
   endfunction
 
-  function automatic bit layout_changes(input ref_layout_t old_layout, input ref_layout_t new_layout,
-                                        input int groups);
-    bit affected[PORTS_MAX];
-    layout_affected(old_layout, new_layout, groups, affected);
-    foreach (affected[port]) if (affected[port]) return 1'b1;
-    return 1'b0;
-  endfunction
-
-  // Writes refused while a switch is busy. A write that changes nothing in the
-  // active layout is refused only for the shadow tables and a start.
+  // Writes refused while a switch is busy. The shadow tables, the calendar and
+  // a start are refused whatever they hold, PORT and GROUP_SCHED only when they
+  // change the limit or the port.
   function automatic bit layout_write_refused(input logic [7:0] table_id, input bit busy,
                                               input bit changes_value, input logic [63:0] data);
     if (!busy) return 1'b0;

@@ -1040,17 +1040,16 @@
       logic [63:0] word;
       read_layout(busy, count_after);
       if (!busy) fail("LAYOUT not busy while an affected port holds descriptors");
-      table_write(TBL_LAYOUT_CAL, 0, 64'(target.calendar[0]), 1'b1, "LAYOUT_CAL while busy");
-      table_write(TBL_LAYOUT_PORT, 0, 64'(target.limit[0]), 1'b1, "LAYOUT_PORT while busy");
-      table_write(TBL_LAYOUT_GRP, 0, 64'(target.group_port[0]), 1'b1, "LAYOUT_GRP while busy");
-      table_write(TBL_CALENDAR, 0, 64'(target.calendar[0]), 1'b1, "CALENDAR while busy");
-      table_write(TBL_PORT, 0, 64'(layout_now.limit[0] + 1), 1'b1, "PORT new limit while busy");
-      table_write(TBL_GROUP_SCHED, 0,
-                  pack_group_sched_fields(ARB_DWRR, group_port[0] + 4'd1, 3'd0, QUANTUM_W'(QUANTUM_MIN)), 1'b1,
-                  "GROUP_SCHED new port while busy");
-      table_write(TBL_LAYOUT, 0, 64'h1, 1'b1, "LAYOUT start while busy");
-      table_write(TBL_QUEUE_SCHED, 7, pack_queue_sched(3'd0, QUANTUM_W'(QUANTUM_MIN)), 1'b0,
-                  "QUEUE_SCHED while busy");
+      busy_write(TBL_LAYOUT_CAL, 0, 64'(target.calendar[0]), 1'b0, "LAYOUT_CAL");
+      busy_write(TBL_LAYOUT_PORT, 0, 64'(target.limit[0]), 1'b0, "LAYOUT_PORT");
+      busy_write(TBL_LAYOUT_GRP, 0, 64'(target.group_port[0]), 1'b0, "LAYOUT_GRP");
+      busy_write(TBL_CALENDAR, 0, 64'(target.calendar[0]), 1'b0, "CALENDAR");
+      busy_write(TBL_PORT, 0, 64'(layout_now.limit[0] + 1), 1'b1, "PORT with a new limit");
+      busy_write(TBL_GROUP_SCHED, 0,
+                 pack_group_sched_fields(ARB_DWRR, group_port[0] + 4'd1, 3'd0, QUANTUM_W'(QUANTUM_MIN)), 1'b1,
+                 "GROUP_SCHED with a new port");
+      busy_write(TBL_LAYOUT, 0, 64'h1, 1'b0, "LAYOUT start");
+      busy_write(TBL_QUEUE_SCHED, 7, pack_queue_sched(3'd0, QUANTUM_W'(QUANTUM_MIN)), 1'b0, "QUEUE_SCHED");
       wait_cycles(2000);
       for (int port = 0; port < PORTS; port++) begin
         measure($sformatf("switch_%s_port%0d_sends_while_held", name, port), real'(switch_port_sends[port]));
@@ -1097,6 +1096,13 @@
     table_expect(TBL_GROUP_SCHED, 5, 64'(target.group_port[5]) << 8, 64'hF00, "GROUP_SCHED port after the switch");
   endtask
 
+  // A table write while a switch is busy, with the outcome from the model
+  task automatic busy_write(input stm_table_e table_id, input int index, input logic [63:0] data,
+                            input bit changes_value, input string what);
+    table_write(table_id, index, data, layout_write_refused(table_id, 1'b1, changes_value, data),
+                {what, " while a switch is busy"});
+  endtask
+
   function automatic bit port_has_feed(input int port);
     foreach (feed_queues[index]) begin
       if (int'(group_port[buf_model.group_of[feed_queues[index]]]) == port) return 1'b1;
@@ -1105,7 +1111,7 @@
   endfunction
 
   function automatic void layout_uniform(input int ports_used, input int limit, output ref_layout_t layout);
-    for (int slot = 0; slot < CALENDAR_SLOTS; slot++) layout.calendar[slot] = PORT_W'(slot % ports_used);
+    uniform_calendar(ports_used, layout.calendar);
     for (int port = 0; port < PORTS_MAX; port++) layout.limit[port] = (port < ports_used) ? limit : 32;
     for (int group = 0; group < GROUPS_MAX; group++) layout.group_port[group] = PORT_W'(group % ports_used);
   endfunction
