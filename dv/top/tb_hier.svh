@@ -420,7 +420,7 @@
     end
     hier_model.compute();
     first_park = shape_first_park(rate, BURST_W'(burst), 128.0);
-    wait_cycles(400);
+    wait_completions_done();
     set_port_limit(0, 32);
     check_every_cycle("port_400g", 0, first_park);
     settle_and_mark(first_park * 2 / 10 + 5000);
@@ -464,7 +464,7 @@
     feed(queue, 64, 64, 64);
     first_park = shape_first_park(queue_rate, BURST_W'(LEN_MAX), 64.0);
     note($sformatf("queue %0d runs one frame per cycle for about %0d cycles", queue, first_park));
-    wait_cycles(200);
+    wait_completions_done();
     set_port_limit(0, 32);
     check_every_cycle("every_cycle", 0, first_park);
 
