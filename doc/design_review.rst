@@ -118,7 +118,7 @@ severity, the fix and the test or run that covers it. Test names refer to
      - A sync request is sent for any port with descriptors outstanding and
        no return for the resync interval, whatever its credit.
      - ``top credit_resync`` (lost returns healed by sync requests), and
-       ``top layout_switch``, listed as a known failure until the layout
+       ``top layout_drain``, listed as a known failure until the layout
        switch is in the top level
    * - 12
      - Five flows have releasable chains at once. Round robin gives each a

@@ -65,7 +65,7 @@ Class or function  What it predicts
 ``shape_*``        Fixed-point rate of a bit rate, refused shaper writes, the debt
                    allowance, the most bytes of any interval, the tolerance of
                    target (b), the first park and the wait after a rewrite
-``layout_*``       Ports that a layout switch affects, writes refused while busy
+``switch_*``       Ports that a layout switch affects, writes refused while busy
 ================== ==============================================================
 
 The order bench matches every timeout report against the model when it
@@ -646,7 +646,7 @@ sp_to_dwrr        Group 26 in SP with queues of priority 0, 3 and  Changes under
                   and the port switched to DWRR shares between its
                   groups by quanta, each within one quantum plus
                   16 maximum frames
-layout_switch     Corner case (e) with traffic on 64 queues and    Layout switch, Dequeue stream and
+layout_drain      Corner case (e) with traffic on 64 queues and    Layout switch, Dequeue stream and
                   egress stalls: 16x25G to 4x100G, then to 1x400G  credits, design review row 11
                   with port 2 held at the egress and every credit
                   return lost around the start, then to a mix of
@@ -687,9 +687,9 @@ A child above its committed rate   shape_phases               The committed floo
 when its parent congests                                      the congestion starts
 A mode change under backlog at a   sp_to_dwrr                 Both writes accepted with every queue
 group and at a port                                           backlogged
-A layout switch that waits for a   layout_switch              Busy read while held, and a sync request
+A layout switch that waits for a   layout_drain               Busy read while held, and a sync request
 lost credit return                                            during the switch
-Unaffected ports running through a layout_switch              Sends on ports 8 to 15 while port 1
+Unaffected ports running through a layout_drain               Sends on ports 8 to 15 while port 1
 switch                                                        holds the switch
 ================================== ========================== ========================================
 

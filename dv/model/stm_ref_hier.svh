@@ -410,7 +410,7 @@
 
   // Ports a switch affects: those a changed slot names before or after, those
   // whose limit changes, and the old and new port of every group that moves
-  function automatic void layout_affected(input ref_layout_t old_layout, input ref_layout_t new_layout,
+  function automatic void switch_affected_ports(input ref_layout_t old_layout, input ref_layout_t new_layout,
                                           input int groups, output bit affected[PORTS_MAX]);
     foreach (affected[port]) affected[port] = 1'b0;
     for (int slot = 0; slot < CALENDAR_SLOTS; slot++) begin
@@ -433,7 +433,7 @@
   // Writes refused while a switch is busy. The shadow tables, the calendar and
   // a start are refused whatever they hold, PORT and GROUP_SCHED only when they
   // change the limit or the port.
-  function automatic bit layout_write_refused(input logic [7:0] table_id, input bit busy,
+  function automatic bit switch_write_refused(input logic [7:0] table_id, input bit busy,
                                               input bit changes_value, input logic [63:0] data);
     if (!busy) return 1'b0;
     case (table_id)
@@ -464,10 +464,10 @@
   endfunction
 
   // LAYOUT entry 0: [0] busy, [63:32] switches completed
-  function automatic bit layout_busy(input logic [63:0] word);
+  function automatic bit switch_busy_of(input logic [63:0] word);
     return word[0];
   endfunction
 
-  function automatic int layout_count(input logic [63:0] word);
+  function automatic int switch_count_of(input logic [63:0] word);
     return int'(word[63:32]);
   endfunction

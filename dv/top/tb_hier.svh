@@ -954,8 +954,8 @@
   task automatic read_layout(output bit busy, output int count);
     logic [63:0] word;
     table_read(TBL_LAYOUT, 0, word);
-    busy = layout_busy(word);
-    count = layout_count(word);
+    busy = switch_busy_of(word);
+    count = switch_count_of(word);
   endtask
 
   function automatic bit affected_drained(input bit affected[PORTS_MAX]);
@@ -986,7 +986,7 @@
 
   // Run one switch to the target layout with traffic running; returns when
   // LAYOUT.busy reads 0, after the hold task, which runs while busy
-  task automatic layout_switch(input string name, input ref_layout_t target, input int hold_port,
+  task automatic run_switch(input string name, input ref_layout_t target, input int hold_port,
                                input bit lose_returns);
     bit busy;
     int count_before;
@@ -1004,7 +1004,7 @@
       for (int port = 0; port < PORTS; port++) port_frozen[port] = (port == hold_port);
     end
     layout_from_mirror(layout_now);
-    layout_affected(layout_now, target, GROUPS, affected);
+    switch_affected_ports(layout_now, target, GROUPS, affected);
     write_shadow(target);
     read_layout(busy, count_before);
     if (busy) fail("LAYOUT busy before the start");
@@ -1099,7 +1099,7 @@
   // A table write while a switch is busy, with the outcome from the model
   task automatic busy_write(input stm_table_e table_id, input int index, input logic [63:0] data,
                             input bit changes_value, input string what);
-    table_write(table_id, index, data, layout_write_refused(table_id, 1'b1, changes_value, data),
+    table_write(table_id, index, data, switch_write_refused(table_id, 1'b1, changes_value, data),
                 {what, " while a switch is busy"});
   endtask
 
@@ -1116,7 +1116,7 @@
     for (int group = 0; group < GROUPS_MAX; group++) layout.group_port[group] = PORT_W'(group % ports_used);
   endfunction
 
-  task automatic test_layout_switch();
+  task automatic test_layout_drain();
     ref_layout_t target;
     ref_layout_t mix;
     bit busy;
@@ -1135,11 +1135,11 @@
 
     // 16x25G to 4x100G, then a lost return on a leaving port into 1x400G
     layout_uniform(4, 32, target);
-    layout_switch("4x100G", target, -1, 1'b0);
+    run_switch("4x100G", target, -1, 1'b0);
     wait_cycles(20000);
     layout_uniform(1, 64, target);
     for (int port = 1; port < PORTS; port++) target.limit[port] = 32;
-    layout_switch("1x400G", target, 2, 1'b1);
+    run_switch("1x400G", target, 2, 1'b1);
     wait_cycles(20000);
 
     // A mix of 2x100G and 8x25G, then ports 0 and 1 merged while 8 to 15 run
@@ -1149,12 +1149,12 @@
       int place = group % 10;
       mix.group_port[group] = PORT_W'((place < 2) ? place : place + 6);
     end
-    layout_switch("2x100G_8x25G", mix, -1, 1'b0);
+    run_switch("2x100G_8x25G", mix, -1, 1'b0);
     wait_cycles(20000);
     target = mix;
     for (int slot = 0; slot < 8; slot++) target.calendar[slot] = 4'd0;
     for (int group = 0; group < GROUPS_MAX; group++) if (target.group_port[group] == 4'd1) target.group_port[group] = 4'd0;
-    layout_switch("200G_8x25G", target, 1, 1'b0);
+    run_switch("200G_8x25G", target, 1, 1'b0);
     wait_cycles(5000);
 
     // A switch that changes nothing ends at once
@@ -1164,7 +1164,7 @@
     if (busy) fail("a switch that changes nothing is still busy at the first read");
     measure("switches_completed", real'(count));
     feed_stop();
-    drain("layout switch");
+    drain("layout drain");
     check_counters();
   endtask
 
@@ -1180,7 +1180,7 @@
       "shape_rates": test_shape_rates();
       "shape_phases": test_shape_phases();
       "sp_to_dwrr": test_sp_to_dwrr();
-      "layout_switch": test_layout_switch();
+      "layout_drain": test_layout_drain();
       default: found = 1'b0;
     endcase
   endtask
