@@ -984,10 +984,11 @@
     end
   end
 
-  // Run one switch to the target layout with traffic running; returns when
-  // LAYOUT.busy reads 0, after the hold task, which runs while busy
+  // Run one switch to the target layout with traffic running, holding one
+  // affected port at the egress for a while if asked, and return once
+  // LAYOUT.busy reads 0
   task automatic run_switch(input string name, input ref_layout_t target, input int hold_port,
-                               input bit lose_returns);
+                            input bit lose_returns);
     bit busy;
     int count_before;
     int count_after;
@@ -1037,7 +1038,6 @@
 
     // Writes refused while busy
     if (hold_port >= 0) begin
-      logic [63:0] word;
       read_layout(busy, count_after);
       if (!busy) fail("LAYOUT not busy while an affected port holds descriptors");
       busy_write(TBL_LAYOUT_CAL, 0, 64'(target.calendar[0]), 1'b0, "LAYOUT_CAL");
