@@ -41,21 +41,21 @@
     return (earned > real'(LEN_MAX)) ? earned : real'(LEN_MAX);
   endfunction
 
-  // Most bytes a shaped node can send in any interval of the given length:
-  // tokens start at most at the burst and end at least at minus the allowance
+  // Most bytes a shaped node can send in an interval, because its tokens start
+  // at most at the burst and end at least at minus the allowance
   function automatic real shape_interval_max(input logic [RATE_W-1:0] peak,
                                              input logic [BURST_W-1:0] burst,
                                              input longint cycles);
     return real'(burst) + debt_allowance_bytes(peak) + rate_bytes(peak) * real'(cycles);
   endfunction
 
-  // Tolerance of a peak rate over a window: 1% or one maximum frame
+  // Tolerance of a peak rate over a window, 1% or one maximum frame
   function automatic real shape_tolerance(input real bytes_per_cycle, input longint cycles);
     real share = SHAPE_TOLERANCE * bytes_per_cycle * real'(cycles);
     return (share > real'(LEN_MAX)) ? share : real'(LEN_MAX);
   endfunction
 
-  // Tolerance of a rate that comes from DWRR sharing: one quantum plus one
+  // Tolerance of a rate that comes from DWRR sharing, one quantum plus one
   // maximum frame per pick in flight, and never tighter than the peak rule
   function automatic real share_tolerance(input real bytes_per_cycle, input longint cycles,
                                           input int quantum);
@@ -65,7 +65,7 @@
   endfunction
 
   // Cycles from the start of a backlog until a node is first parked, when it
-  // could otherwise send at the given rate; -1 if it is never parked
+  // could otherwise send at the given rate. A node that is never parked gets -1.
   function automatic longint shape_first_park(input logic [RATE_W-1:0] peak,
                                               input logic [BURST_W-1:0] burst,
                                               input real carried);
@@ -74,16 +74,16 @@
     return longint'((real'(burst) + debt_allowance_bytes(peak)) / excess) + 1;
   endfunction
 
-  // Longest wait after a rewrite of a parked node: its debt is clamped to the
-  // new allowance, and it is pickable again once its tokens are back at
-  // one maximum frame less that allowance
+  // Longest wait after a rewrite of a parked node with no pick in flight. Its
+  // debt is clamped to the new allowance, and it is pickable again once its
+  // tokens are back at one maximum frame less that allowance.
   function automatic longint shape_rewrite_wait(input logic [RATE_W-1:0] peak);
     real deficit = real'(LEN_MAX);
     return longint'(deficit / rate_bytes(peak)) + 1;
   endfunction
 
-  // Weighted max-min sharing of a capacity among children with caps, in place:
-  // every child gets its demand or the common level times its weight
+  // Weighted max-min sharing of a capacity among children with caps, added in
+  // place, so every child gets its demand or the common level times its weight
   function automatic void water_fill(input real capacity, input real demand[], input real weight[],
                                      input bit member[], inout real alloc[]);
     bit open[];
@@ -115,8 +115,8 @@
     end while (changed);
   endfunction
 
-  // Children of one parent: share the parent's capacity by its arbitration mode.
-  // SP serves classes in order, DWRR shares one class by quanta, and shaped mode
+  // Share a parent's capacity among its children by its arbitration mode. SP
+  // serves classes in order, DWRR shares one class by quanta, and shaped mode
   // serves committed rates first and shares the rest by quanta.
   function automatic void arbitrate(input stm_arb_e mode, input real capacity, input real demand[],
                                     input int quantum[], input int priority_level[],
@@ -180,7 +180,7 @@
     int groups;
     int ports;
 
-    // Settings in bytes per cycle; RATE_UNLIMITED for a bucket that is off
+    // Settings in bytes per cycle, with RATE_UNLIMITED for a bucket that is off
     real queue_peak[];
     real queue_committed[];
     int queue_quantum[];
@@ -408,8 +408,8 @@
     logic [PORT_W-1:0] group_port[GROUPS_MAX];
   } ref_layout_t;
 
-  // Ports a switch affects: those a changed slot names before or after, those
-  // whose limit changes, and the old and new port of every group that moves
+  // Ports a switch affects, which are those a changed slot names before or
+  // after, those whose limit changes, and both ports of every group that moves
   function automatic void switch_affected_ports(input ref_layout_t old_layout, input ref_layout_t new_layout,
                                           input int groups, output bit affected[PORTS_MAX]);
     foreach (affected[port]) affected[port] = 1'b0;

@@ -24,7 +24,7 @@
   bit send_log_queue[int];
   longint send_times[int][$];
 
-  // Feeder: keeps listed queues backlogged through the parser script
+  // Feeder that keeps the listed queues backlogged through the parser script
   bit feed_on = 1'b0;
   int feed_queues[$];
   int feed_target[int];
@@ -36,7 +36,7 @@
   int feed_turn = 0;
   int feed_flow_turn = 0;
 
-  // Burst watches: no interval may carry more than burst, allowance and rate
+  // Burst watches, so that no interval carries more than burst, allowance and rate
   typedef struct {
     int level;
     int index;
