@@ -255,9 +255,11 @@
                            input logic [RATE_W-1:0] rate, input int burst);
     stm_table_e table_id = (level == LEVEL_QUEUE) ? TBL_QUEUE_SHAPE :
         (level == LEVEL_GROUP) ? TBL_GROUP_SHAPE : TBL_PORT_SHAPE;
+    string bucket = "committed";
+    if (peak) bucket = "peak";
     table_write(table_id, 2 * node + int'(peak), pack_shape(rate, BURST_W'(burst)),
                 shape_write_refused(rate, BURST_W'(burst)),
-                $sformatf("%s %0d %s bucket", level_name(level), node, peak ? "peak" : "committed"));
+                $sformatf("%s %0d %s bucket", level_name(level), node, bucket));
   endtask
 
   // Writes that may need a walk are refused while another walk runs, so retry
