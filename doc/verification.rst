@@ -258,34 +258,55 @@ into every ``stm_ram_1r1w`` follows the bench's write-refusal rate and flips one
 bit in every word of the RAM with the requested width and depth, so the bench
 needs no path into the unit.
 
-============ =================================================== ===================================
-Test         What it checks                                      Specification rule
-============ =================================================== ===================================
-smoke        Forty descriptors in four queues, in and out        Admission and queues
-random       Random traffic with error drops (bad length,        Admission and queues
-             disabled queues), FIFO order and exactly-once,
-             notices with the group, pool balance
-stall        As random, with 20 % of RAM writes refused          Shared pieces (RAM ready)
-admission    Queue, group, shared and pool thresholds with no    Admission and queues, Table window
-             dequeue, per-reason and per-queue drops,
-             ``QUEUE_STAT``, ``GROUP_ADM``, the ``QUEUE_DROP``
-             write and a refused group change
-rate         One queue dequeued every cycle                      Admission and queues
-same_queue   Enqueue and dequeue of one queue in the same        Admission and queues
-             cycles, including an empty lane racing its last
-             element
-ecc_desc     One flipped bit in every descriptor word, corrected Interrupts (``ECC_SINGLE``)
-             with no loss, exactly one count per descriptor
-ecc_link     One flipped bit in every link word, corrected with  Interrupts (``ECC_SINGLE``)
-             no loss and counted
-reset        Reset in traffic, then a new start                  Reset and initialization
-regroup      A ``QUEUE`` write with a new group and new limits   Table window (refused writes),
-             on a queue holding descriptors is refused whole,    design review row 15
-             and ``GROUP_ADM`` of both groups is unchanged. Once
-             the queue is empty the same move is accepted, and
-             later admissions, group drops and dequeues count in
-             the new group
-============ =================================================== ===================================
+The bench stands in for the scheduler on the notice and regroup ports. It
+takes every regroup event, in some tests only after a random delay, and checks
+that the event names the group of the ``QUEUE`` write. Every notice must name
+the queue's group as the regroup events seen so far give it. In some tests
+the bench drops ``i_notice_ready`` for runs of up to 40 cycles and fails when
+more than ``NOTICE_SKID`` notices follow a fall.
+
+================ =================================================== ===================================
+Test             What it checks                                      Specification rule
+================ =================================================== ===================================
+smoke            Forty descriptors in four queues, in and out        Admission and queues
+random           Random traffic with error drops (bad length,        Admission and queues
+                 disabled queues), FIFO order and exactly-once,
+                 notices with the group, pool balance
+stall            As random, with 20 % of RAM writes refused          Shared pieces (RAM ready)
+admission        Queue, group, shared and pool thresholds with no    Admission and queues, Table window
+                 dequeue, per-reason and per-queue drops,
+                 ``QUEUE_STAT``, ``GROUP_ADM``, the ``QUEUE_DROP``
+                 write and a group change of a queue that holds
+                 descriptors
+rate             One queue dequeued every cycle                      Admission and queues
+same_queue       Enqueue and dequeue of one queue in the same        Admission and queues
+                 cycles, including an empty lane racing its last
+                 element
+ecc_desc         One flipped bit in every descriptor word, corrected Interrupts (``ECC_SINGLE``)
+                 with no loss, exactly one count per descriptor
+ecc_link         One flipped bit in every link word, corrected with  Interrupts (``ECC_SINGLE``)
+                 no loss and counted
+reset            Reset in traffic, then a new start                  Reset and initialization
+regroup          A ``QUEUE`` write with a new group and new limits   Admission and queues, design review
+                 on a queue holding descriptors lands whole and      row 15
+                 moves the length to the new group's ``GROUP_ADM``
+                 occupancy. Later admissions, queue and group drops
+                 count in the new group, and after a move back with
+                 the queue full the dequeues count in the old group
+regroup_traffic  Queue 7 with 100 descriptors moves from group 3 to  Admission and queues
+                 an empty group (9, or 5 at the reduced size) while
+                 other queues are enqueued and dequeued and the
+                 regroup event is taken late. Both groups'
+                 occupancy, admission against a maximum at each
+                 group's occupancy, counters and pool balance
+regroup_churn    Queue 9 moves between two groups 40 times (20 at    Admission and queues
+                 full size) while it is enqueued and dequeued every
+                 cycle, with FIFO order, notice groups, both
+                 groups' occupancy and pool balance
+notice           As random, with ``i_notice_ready`` low in random    Notice flow control of the buffer
+                 runs: no more than ``NOTICE_SKID`` notices after a  manager's design notes
+                 fall, and no descriptor lost
+================ =================================================== ===================================
 
 Scheduler
 ~~~~~~~~~
@@ -518,7 +539,33 @@ timeout_logs     ``TIMEOUT`` = 2,048 and ``ENGINE_LIFETIME`` =    Timeout, Regis
                  ``IRQ_STATUS.TIMEOUT`` with and without its
                  enable, ``o_irq``, and 16 background flows
                  delivered in order and exactly once
+layout_nochange  Shadow tables after reset and after ``CALENDAR`` Layout switch
+                 and ``PORT`` writes, then a switch that changes
+                 nothing under 16x25G traffic ends within
+                 ``GROUPS`` + 32 cycles and counts once
+layout_busy      A switch of port 2's limit and slot 2 under      Layout switch
+                 4x100G traffic, held by a frozen port 2. While
+                 busy every refused write is checked, ports 1 and
+                 3 keep sending, and with the interval at 0 only
+                 the switch asks for syncs. Port 2 is then
+                 released with every return lost
+layout_switch    4x100G to 1x400G while the queues drain, every   Layout switch (corner case e,
+                 return and 30 % of sync answers lost, refused    row 11)
+                 ``GROUP_SCHED`` and ``LAYOUT_GRP`` writes while
+                 busy, tables and group ports read back after it
+layout_reset     ``i_rst_n`` while a switch waits for a held      Layout switch, Reset and
+                 port, then the reset tables, traffic and a new   initialization
+                 switch
 ================ ================================================ ===================================
+
+The layout tests take the cycle of the install from the pacer's
+``o_switch_install``. In that cycle the bench checks that no affected port has
+a descriptor outstanding in its own egress model, and switches its calendar,
+limits and group map to the new layout, so every later send is checked
+against the new one. From ``GROUPS`` + 80 cycles after the start until the
+install, an affected port must send nothing. The egress model's
+sync interval checks are off while a switch runs, because a switch asks for
+syncs ahead of the interval.
 
 In ``sched_share`` the dequeue log is checked over every window in which the
 three queues stay backlogged. A queue's bytes in a window must lie within one

@@ -1636,6 +1636,10 @@
       "registers": test_registers();
       "pool": test_pool();
       "timeout_logs": test_timeout_logs();
+      "layout_nochange": test_layout_nochange();
+      "layout_busy": test_layout_busy();
+      "layout_switch": test_layout_switch();
+      "layout_reset": test_layout_reset();
       default: begin
         bit found;
         run_hier_test(name, found);
