@@ -117,9 +117,10 @@ severity, the fix and the test or run that covers it. Test names refer to
      - Major
      - A sync request is sent for any port with descriptors outstanding and
        no return for the resync interval, whatever its credit.
-     - ``top credit_resync`` (lost returns healed by sync requests), and
-       ``top layout_drain``, listed as a known failure until the layout
-       switch is in the top level
+     - ``top credit_resync`` (lost returns healed by sync requests),
+       ``top layout_busy``, and ``top layout_switch`` and
+       ``top layout_drain``, listed as known failures until the scheduler
+       side of the switch is in the top level
    * - 12
      - Five flows have releasable chains at once. Round robin gives each a
        turn every 5 cycles, beyond the 4 of target (c).
