@@ -27,6 +27,40 @@ test on the full-size instance of the unit (for example ``full_random``).
 Tests listed in ``dv/known_failures.list`` are reported but do not fail the
 run.
 
+Coverage
+--------
+
+``make coverage`` builds every bench in Verilator with ``--coverage-line``,
+runs every test of ``dv/tests.list`` in it and merges the counts by source
+position over all benches and instances. A line counts as covered when any
+block that contains it ran. The branches are both arms of every ``if`` and
+``?:`` and every ``case`` item. Only files under ``rtl/`` are counted, and
+Verilator places its points in procedural blocks only, so continuous
+assignments and instances (all of ``stm_top``) carry none. The
+target prints a table per file, keeps it in ``build/coverage/report.txt`` and
+lists every point that no test reached in ``build/coverage/uncovered.txt``. It
+fails when a test fails or when line or branch coverage is below 90 %. The
+target does not run in CI.
+
+You list an exclusion in ``dv/coverage/exclusions.txt`` as a file, a line or
+line range (``*`` for the whole file) and the reason. An exclusion that no
+longer matches a point fails the target. The macro simulation models and the
+testbench hooks of ``stm_ram_1r1w`` are excluded, because neither is part of
+the synthesized design.
+
+========== ============== =============== ============================
+Measure    Target         Result          Run
+========== ============== =============== ============================
+Lines      90 %           99.4 % (2,692   ``make coverage``, 124 tests
+                          of 2,707)
+Branches   90 %           98.6 % (958 of  ``make coverage``, 124 tests
+                          972)
+========== ============== =============== ============================
+
+The 15 points that no test reaches are listed in
+``build/coverage/uncovered.txt``. They lie in the buffer manager, ordered
+release, the pacer, the register unit and the wheel.
+
 Reference model
 ---------------
 
@@ -101,7 +135,12 @@ Unit testbenches
 ----------------
 
 Each unit bench contains a reduced instance and a full-size instance of the
-unit. Only the instance that the test selects gets a clock.
+unit. Only the instance that the test selects gets a clock. The selection,
+the seed and the verdict come from ``dv/common/tb_common.svh``, which every
+sized bench includes. A bench reads ``+TEST``, ``+SEED`` and ``+WATCHDOG``
+(a cycle limit) through it, and ``+FULL`` or the ``full_`` prefix selects the
+full-size instance. The register benches share the AXI4-Lite master in
+``dv/common/tb_axil_master.svh``.
 
 ================= ======================================================== ==========================
 Bench             Reduced size                                             Full size
@@ -476,6 +515,37 @@ You run one test by hand as for the unit benches, for example:
 .. code-block:: sh
 
    build/top/Vtb +TEST=mode_switch +SEED=2
+
+The bench is split over these files in ``dv/top``:
+
+================= ==============================================================
+File              Contents
+================= ==============================================================
+``tb.sv``         The block, the shared state and traffic knobs, the model
+                  reset, test selection, the watchdog and the test list
+``tb_bfm.svh``    Parser, engines, egress and the scoreboards
+``tb_axil.svh``   AXI4-Lite master, register and table window tasks, the
+                  configuration tasks that mirror each write in the model
+``tb_tests.svh``  Start-up, traffic and counter helpers and the tests
+``tb_layout.svh`` The layout switch tests of the pacer
+``tb_hier.svh``   The hierarchy tests with their feeder, byte counters, burst
+                  watches and switch monitor, included after the test list so
+                  that their processes come last
+================= ==============================================================
+
+A test is a task ``test_<name>`` in ``tb_tests.svh`` with a line
+```TOP_TEST(<name>)`` in the test list at the end of ``tb.sv``. The macro
+gives every test an ``initial`` process of its own, which runs only when
+``+TEST=<name>`` names it, and a name that no process claims fails the run.
+
+To add a test, you write the task, add its ```TOP_TEST`` line at the end of
+the list and list the test in ``dv/tests.list``. Keep new processes after all
+others, because the simulator draws the seed of each process in declaration
+order, and a process inserted earlier changes the random stimulus of every
+test. Verilator inlines every task call into the process that makes it, so a
+test must stay of moderate size. A long sequence that many tests repeat
+belongs in a process of its own that tests call through a request and a wait,
+as ``check_counters`` and the bus tasks do.
 
 ================ ================================================ ===================================
 Test             What it checks                                   Specification rule

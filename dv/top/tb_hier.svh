@@ -1169,20 +1169,3 @@
     drain("layout drain");
     check_counters();
   endtask
-
-  // ---------------------------------------------------------------------------
-  // Test selection
-
-  task automatic run_hier_test(input string name, output bit found);
-    found = 1'b1;
-    case (name)
-      "rate_layouts": test_rate_layouts();
-      "shape_400g": test_shape_400g();
-      "shape_every_cycle": test_shape_every_cycle();
-      "shape_rates": test_shape_rates();
-      "shape_phases": test_shape_phases();
-      "sp_to_dwrr": test_sp_to_dwrr();
-      "layout_drain": test_layout_drain();
-      default: found = 1'b0;
-    endcase
-  endtask
