@@ -740,11 +740,11 @@ shape_rates       Target (b) at every level and corner case (c),   Target (b), S
                   1,000,000 cycles, as do group 0's sum and the
                   shares under group 18
 shape_phases      Two windows of 1,000,000 cycles. Group 22 is in  Target (b), Shaping (rewrite of a
-                  shaped mode at 50 Gb/s, and queue 352 (committed parked node, committed rate),
+                  shaped mode at 60 Gb/s, and queue 352 (committed parked node, committed rate),
                   20 Gb/s, peak 50 Gb/s) runs alone at its peak in design review rows 7 and 17
                   the first. Then queue 353 (committed 20 Gb/s)
                   and an unshaped queue join, and in the second
-                  window the group stays at 50 Gb/s and both
+                  window the group stays at 60 Gb/s and both
                   committed rates are met. Corner case (b) runs
                   beside it: queues at 100 Gb/s (in deep debt), 1
                   Gb/s and 10 Gb/s, all with 9,216-byte frames,

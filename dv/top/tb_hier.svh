@@ -710,7 +710,7 @@
     int deep = 368;
     int raised = 384;
     int lowered = 400;
-    logic [RATE_W-1:0] group_peak = rate_of_gbps(50.0);
+    logic [RATE_W-1:0] group_peak = rate_of_gbps(60.0);
     logic [RATE_W-1:0] above_committed = rate_of_gbps(20.0);
     logic [RATE_W-1:0] above_peak = rate_of_gbps(50.0);
     logic [RATE_W-1:0] second_committed = rate_of_gbps(20.0);
