@@ -996,6 +996,7 @@
     int count_after;
     longint started;
     longint syncs_before;
+    int installs_before;
     bit affected[PORTS_MAX];
     bit moving = 1'b0;
     int stall_permille = stall_toggle_permille;
@@ -1032,7 +1033,14 @@
     switch_affected = affected;
     switch_drained = 1'b0;
 
-    table_write(TBL_LAYOUT, 0, 64'h1, 1'b0, "LAYOUT start");
+    // Start through the pacer tests' install monitor, which mirrors the new
+    // layout at the install and checks the affected ports against it
+    installs_before = layout_installs;
+    layout_begin();
+    foreach (layout_calendar[slot]) layout_calendar[slot] = target.calendar[slot];
+    foreach (layout_limit[port]) layout_limit[port] = target.limit[port];
+    foreach (layout_group_port[group]) layout_group_port[group] = target.group_port[group];
+    layout_start();
     started = cycle;
     syncs_before = syncs_seen;
     switch_stop_at = cycle;
@@ -1080,6 +1088,8 @@
     if (count_after != count_before + 1)
       fail($sformatf("LAYOUT counts %0d switches after the switch to %s, expected %0d", count_after, name,
                      count_before + 1));
+    if (layout_installs != installs_before + 1)
+      fail($sformatf("the switch to %s ended after %0d installs", name, layout_installs - installs_before));
     switch_watch = 1'b0;
 
     // Mirror the new layout and restore the checks
@@ -1161,7 +1171,8 @@
 
     // A switch that changes nothing ends at once
     note("switch that changes nothing");
-    table_write(TBL_LAYOUT, 0, 64'h1, 1'b0, "LAYOUT start without changes");
+    layout_begin();
+    layout_start();
     read_layout(busy, count);
     if (busy) fail("a switch that changes nothing is still busy at the first read");
     measure("switches_completed", real'(count));
