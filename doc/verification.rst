@@ -697,6 +697,12 @@ and it fails a pick beyond the allowance (design review row 18). The
 ``MEASURE`` lines give each rate in Gb/s, the expected rate and the error in
 bytes.
 
+``layout_drain`` starts its switches through the install monitor of the layout
+switch tests, which mirrors the new layout in the cycle of the install. On top
+of that monitor it checks that no affected port sends, once its picks are out,
+until every affected port has drained, and it lets a group's descriptors leave
+on its old or its new port until ``LAYOUT.busy`` reads 0.
+
 ================= ================================================ ===================================
 Test              What it checks                                   Specification rule
 ================= ================================================ ===================================
