@@ -50,10 +50,14 @@ buffer are lost in a reset, which is harmless because every unit sweeps its
 RAMs after reset. The bit-flip and refusal hooks exist only in the simulation
 model, so error-injection tests run on the model. The write port has a ready, ``o_wr_ready``, which depends only on
 the wrapper's own state. A write is taken in a cycle with ``i_wr_en`` and
-``o_wr_ready`` both high. Every user treats a low ready as backpressure. A unit whose inputs have no
-ready (the scheduler's notices and results, for example) keeps refused writes
-in a small write queue that reads search, and asserts that the queue never
-overflows. The
+``o_wr_ready`` both high. Every user treats a low ready as backpressure. A unit that cannot hold a
+write where it is made puts the RAM behind ``stm_ram_queued``, an eight-entry
+write queue that reads search. The queue reports its level and raises
+``o_hold`` from a set level, so that its user can stall its sources, and it
+refuses a write with its own ready while no entry is free. The user either
+holds a refused write or shows why its queue never fills. With
+``WRITE_BUFFERED`` set, every write passes through the queue, so the RAM is
+written from registers only. The
 simulation model can refuse writes at random and flip stored bits, both driven
 from the testbench.
 
@@ -237,19 +241,20 @@ Signal              Direction Meaning
 
 A node is parked at most once at a time, and only a parked node is unlinked.
 At most one park and one unlink are presented per cycle, and one node is
-returned per cycle. A node is returned no earlier than the start of the fine
-slot that holds its due time, ``due - (due mod 64)``. A node whose due time has
-already passed when it is parked is returned as soon as the drain reaches it.
-Nodes are returned in the order of their fine slots, and in the order they
-were parked within one slot. A slot that still holds nodes when the next slot
+returned per cycle. A node is never returned before its due time. A park whose
+due time is ahead is filed in the first fine slot that starts at or after the
+due time. A node whose due time has already passed when it is parked joins the
+slot being drained, and such nodes leave in park order. Other nodes are
+returned in the order of their fine slots, and in the order they were parked
+within one slot. A slot that still holds nodes when the next slot
 comes due keeps draining first, so nothing is lost and nothing overtakes. The
 latest return time in an uncongested wheel, and how coarse slots move into
 the fine wheel, are given in the unit's design notes, ``doc/arch/wheel.rst``.
 
-An unlink and the return of the same node can meet in one cycle. Exactly one
-of them takes effect. Either the node is returned and the unlink reports not
-found, or it is unlinked and never returned. A park or unlink that has been
-presented is held until it is taken, and an unlink that waits while its node
-is returned reports not found. A node parked at or after the start of its fine
-slot, or already due, is returned within the same bound counted from its park.
+An unlink and the return of the same node can meet. Exactly one of them takes
+effect. Either the node is returned and the unlink reports not found, or it is
+unlinked and never returned. A node already shown on the return port is always
+returned, and an unlink that meets it there reports not found. A park or
+unlink that has been presented is held until it is taken. A node parked when already due is returned
+within the same bound counted from its park.
 ``i_now`` may hold any value when reset ends.
