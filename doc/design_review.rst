@@ -46,8 +46,10 @@ severity, the fix and the test or run that covers it. Test names refer to
      - A node is pickable while its peak tokens, less 9,216 bytes per pick of
        unknown length, stay above minus its debt allowance, the larger of one
        maximum frame and 8,192 cycles of its peak rate.
-     - ``top shape_400g``, listed as a known failure until the shaper is
-       in the top level
+     - ``shaper rate_400g`` at the unit level: a 400 Gb/s node with a
+       9,216-byte burst and 128-byte frames, charged only while pickable,
+       sends its rate within 0.01%. At the top level ``top shape_400g``,
+       listed as a known failure until the shaper is in the top level
    * - 4
      - A queue returns from the wheel with almost no tokens and blocks its
        list head for the round trip. Passing over such a head needs two pops
@@ -73,8 +75,11 @@ severity, the fix and the test or run that covers it. Test names refer to
      - Major
      - Charges of one node within the pipeline depth are summed in a
        pending-bytes register and folded in together.
-     - ``top shape_400g`` and ``top shape_every_cycle``, listed as known
-       failures until the shaper is in the top level
+     - ``shaper every_cycle`` and ``shaper full_every_cycle`` (one node
+       charged every cycle, every landing checked against the model), and
+       the shaper's synthesis alone (Synthesis in the shaper's design notes).
+       At the top level ``top shape_400g`` and ``top shape_every_cycle``,
+       listed as known failures until the shaper is in the top level
    * - 7
      - A queue with committed 1 Gb/s and peak 10 Gb/s runs at 10 Gb/s. Both
        buckets are charged, and the committed bucket stays negative for
@@ -82,8 +87,9 @@ severity, the fix and the test or run that covers it. Test names refer to
      - Major
      - The committed bucket is charged only for frames picked while the
        node is green.
-     - ``top shape_phases``, listed as a known failure until shaped mode is
-       in the top level
+     - ``shaper green`` at the unit level (red picks leave the committed
+       bucket alone). At the top level ``top shape_phases``, listed as a
+       known failure until shaped mode is in the top level
    * - 8
      - A queue of 20,000 descriptors is flushed under full traffic. With the
        flush in the dequeue slot nothing leaves any port for 44 us.
@@ -176,9 +182,9 @@ severity, the fix and the test or run that covers it. Test names refer to
        time lands beyond the coarse wheel's horizon and wraps.
      - Major
      - A shaper write also clamps the debt to the new rate's allowance.
-     - Not written yet. The shaper is not in this release. The rule is in
-       the interface specification, and the test is planned in the
-       verification plan (``shaper_rate_drop``).
+     - ``top shape_phases`` rewrites a 100 Gb/s queue in deep debt to
+       1 Gb/s and expects its next send within one maximum frame at the new
+       rate. Listed as a known failure until the shaper is in the top level
    * - 18
      - A 1 Gb/s node at 9,200 bytes of debt is still pickable and takes a
        9,216-byte frame, ending one maximum frame beyond target (b).
@@ -186,6 +192,7 @@ severity, the fix and the test or run that covers it. Test names refer to
      - A pick is allowed only if the tokens less 9,216 bytes for every pick
        of unknown length, the candidate included, stay at or above minus the
        allowance.
-     - Not written yet. The shaper is not in this release. The rule is in
-       the interface specification, and the test is planned in the
-       verification plan (``shaper_debt_edge``).
+     - The burst watch of ``top shape_rates`` and ``top shape_phases``, which
+       fails any interval with more than burst, allowance and rate, on 1 Gb/s
+       queues with 9,216-byte frames. Listed as known failures until the
+       shaper is in the top level

@@ -2,21 +2,18 @@
   // Hierarchy expectations: shaped rates, arbitration shares and the layout switch
 
   localparam real CLOCK_HZ = 450.0e6;
-  localparam int DEBT_ALLOWANCE_CYCLES = 8192;
-  localparam int SHAPE_BURST_MIN = 9216;
   localparam longint SHAPE_WINDOW = 1000000;
   localparam real SHAPE_TOLERANCE = 0.01;
   localparam real RATE_UNLIMITED = 1.0e12;
   localparam int SHARE_PICKS_IN_FLIGHT = 16;
 
-  // Gigabits per second to the fixed-point rate of the tables, rounded by the cast
+  // Table rates and bytes, on top of the token-bucket functions
   function automatic logic [RATE_W-1:0] rate_of_gbps(input real gbps);
-    real bytes_per_cycle = gbps * 1.0e9 / 8.0 / CLOCK_HZ;
-    return RATE_W'(longint'(bytes_per_cycle * real'(longint'(1) << RATE_FRAC)));
+    return RATE_W'(shape_rate_of(gbps, CLOCK_HZ / 1.0e6));
   endfunction
 
   function automatic real rate_bytes(input logic [RATE_W-1:0] rate);
-    return real'(rate) / real'(longint'(1) << RATE_FRAC);
+    return real'(rate) / real'(SHAPE_ONE);
   endfunction
 
   // Shape table word: [32:0] rate, [63:40] burst
@@ -28,17 +25,13 @@
     return word;
   endfunction
 
-  // A bucket that is on must have a legal rate and at least one maximum frame of burst
   function automatic bit shape_write_refused(input logic [RATE_W-1:0] rate,
                                              input logic [BURST_W-1:0] burst);
-    if (rate == '0) return 1'b0;
-    return rate < RATE_MIN || int'(burst) < SHAPE_BURST_MIN;
+    return !shape_write_ok(longint'(rate), longint'(burst));
   endfunction
 
-  // Debt a node may run into: one maximum frame or 8,192 cycles of its peak rate
   function automatic real debt_allowance_bytes(input logic [RATE_W-1:0] peak);
-    real earned = rate_bytes(peak) * real'(DEBT_ALLOWANCE_CYCLES);
-    return (earned > real'(LEN_MAX)) ? earned : real'(LEN_MAX);
+    return real'(shape_allowance(longint'(peak))) / real'(SHAPE_ONE);
   endfunction
 
   // Most bytes a shaped node can send in an interval, because its tokens start
