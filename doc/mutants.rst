@@ -137,6 +137,13 @@ into one bank of the macro RAMs in every cycle and catches it. The run ended
 with ``3 killed, 1 proved, 0 survived, 0 waived, 0 not run``. The full table
 was not run again for these rows.
 
+The register rows (M011, M015, M031, M044 and M045) were run alone with
+``dv/mutants/run.sh`` after M044 and M045 were drawn with
+``MUTANT_UNITS=regs draw.sh 11 2``: 4 killed and M015 proved. M045 lets the
+write address ready through in reset, and its test was set to
+``regs:first_cycle:1`` before the rows were run. The full table was not run
+again for that change, and the counts below do not include M044 and M045.
+
 ========= =====
 Outcome   Rows
 ========= =====
@@ -192,6 +199,8 @@ are those of the draw.
    M041,shaper,rtl/shaper/stm_shaper_table.sv:251,"``if (state_r == STATE_REPLY) begin``","``if (!(state_r == STATE_REPLY)) begin``",``shaper:random:1``
    M042,shaper,rtl/shaper/stm_shaper_pipe.sv:358,"``(s7_r.committed < TOKEN_FLOOR) ? TOKEN_FLOOR : s7_r.committed;``","``(s7_r.committed <= TOKEN_FLOOR) ? TOKEN_FLOOR : s7_r.committed;``",proof M042
    M043,shaper,rtl/shaper/stm_shaper.sv:119,"``assign write_copy = read_valid && !read_copy;``","``assign write_copy = read_valid && read_copy;``",``shaper_macros:full_bank:1``
+   M044,regs,rtl/regs/stm_regs_table.sv:94,"``if (!known_table || !index_in_range || (write_r && read_only_table)) begin``","``if (!known_table || index_in_range || (write_r && read_only_table)) begin``",``regs:ack_timeout:1``
+   M045,regs,rtl/regs/stm_regs.sv:191,"``assign o_axil_awready = i_rst_n && aw_ready_r;``","``assign o_axil_awready = i_rst_n || aw_ready_r;``",``regs:first_cycle:1``
 
 Rows that left the table
 ------------------------
