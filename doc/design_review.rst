@@ -112,10 +112,9 @@ severity, the fix and the test or run that covers it. Test names refer to
        stays in class list 7 while class 0 has backlog and starves.
      - Major
      - A change of mode, priority or parent walks the parent's class lists
-       and re-pushes every listed child. In this release such a change is
-       refused while the node has backlog.
-     - ``sched tables`` (the refusals), and ``top sp_to_dwrr``, listed as a
-       known failure until the walk is in the top level
+       and re-pushes every listed child.
+     - ``sched tables``, and ``top sp_to_dwrr`` (the starved queue's share
+       and the starved group's share after the switch)
    * - 11
      - During a 4x100G to 1x400G switch the last credit return of a leaving
        port is lost. The port still has credit, no sync request is sent and
@@ -124,9 +123,7 @@ severity, the fix and the test or run that covers it. Test names refer to
      - A sync request is sent for any port with descriptors outstanding and
        no return for the resync interval, whatever its credit.
      - ``top credit_resync`` (lost returns healed by sync requests),
-       ``top layout_busy``, and ``top layout_switch`` and
-       ``top layout_drain``, listed as known failures until the scheduler
-       side of the switch is in the top level
+       ``top layout_busy``, ``top layout_switch`` and ``top layout_drain``
    * - 12
      - Five flows have releasable chains at once. Round robin gives each a
        turn every 5 cycles, beyond the 4 of target (c).

@@ -443,19 +443,6 @@
     for (int slot = 0; slot < CALENDAR_SLOTS; slot++) calendar[slot] = PORT_W'(slot % ports_used);
   endfunction
 
-  // GROUP_SCHED with every field: [1:0] mode, [11:8] port, [18:16] priority, [51:32] quantum
-  function automatic logic [63:0] pack_group_sched_fields(input stm_arb_e mode,
-                                                          input logic [PORT_W-1:0] port,
-                                                          input logic [PRIO_W-1:0] priority_level,
-                                                          input logic [QUANTUM_W-1:0] quantum);
-    logic [63:0] word = '0;
-    word[1:0] = mode;
-    word[11:8] = port;
-    word[18:16] = priority_level;
-    word[32+:QUANTUM_W] = quantum;
-    return word;
-  endfunction
-
   // LAYOUT entry 0: [0] busy, [63:32] switches completed
   function automatic bit switch_busy_of(input logic [63:0] word);
     return word[0];

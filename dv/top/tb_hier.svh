@@ -279,7 +279,7 @@
   task automatic set_group(input int group, input stm_arb_e mode, input int port, input int priority_level,
                            input int quantum);
     write_walk(TBL_GROUP_SCHED, group,
-               pack_group_sched_fields(mode, PORT_W'(port), PRIO_W'(priority_level), QUANTUM_W'(quantum)),
+               pack_group_sched(mode, PORT_W'(port), PRIO_W'(priority_level), QUANTUM_W'(quantum)),
                "GROUP_SCHED");
     group_port[group] = PORT_W'(port);
   endtask
@@ -290,7 +290,7 @@
   endtask
 
   task automatic set_port_mode(input int port, input stm_arb_e mode);
-    write_walk(TBL_PORT_SCHED, port, 64'(mode), "PORT_SCHED");
+    write_walk(TBL_PORT_SCHED, port, pack_port_sched(mode), "PORT_SCHED");
   endtask
 
   task automatic move_queue(input int queue, input int group);
@@ -1056,7 +1056,7 @@
       busy_write(TBL_CALENDAR, 0, 64'(target.calendar[0]), 1'b0, "CALENDAR");
       busy_write(TBL_PORT, 0, 64'(layout_now.limit[0] + 1), 1'b1, "PORT with a new limit");
       busy_write(TBL_GROUP_SCHED, 0,
-                 pack_group_sched_fields(ARB_DWRR, group_port[0] + 4'd1, 3'd0, QUANTUM_W'(QUANTUM_MIN)), 1'b1,
+                 pack_group_sched(ARB_DWRR, group_port[0] + 4'd1), 1'b1,
                  "GROUP_SCHED with a new port");
       busy_write(TBL_LAYOUT, 0, 64'h1, 1'b0, "LAYOUT start");
       busy_write(TBL_QUEUE_SCHED, 7, pack_queue_sched(3'd0, QUANTUM_W'(QUANTUM_MIN)), 1'b0, "QUEUE_SCHED");
