@@ -809,8 +809,9 @@ measured queue at a fixed number of descriptors between the ticket request
 and the dequeue. It issues them on 16 ordered flows whose engines complete in
 order after 4 cycles, so a queue never runs dry and the pool never fills. A
 window starts after a settling time that is at least the time at which the
-slowest node of the test is first parked. The model gives that time from the
-node's burst, its debt allowance and the rate it could otherwise send.
+slowest node of the test is first held back by its shaper. The model gives that
+time from the node's burst, its debt allowance and the rate it could otherwise
+send.
 
 ``ref_hier`` computes every node's long-run rate from its settings and the
 offered load. The ports share one descriptor per cycle by calendar slots among

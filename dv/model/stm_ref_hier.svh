@@ -57,8 +57,8 @@
     return (dwrr > peak_rule) ? dwrr : peak_rule;
   endfunction
 
-  // Cycles from the start of a backlog until a node is first parked, when it
-  // could otherwise send at the given rate. A node that is never parked gets -1.
+  // Cycles from the start of a backlog until a node is first held back, when it
+  // could otherwise send at the given rate. A node that is never held back gets -1.
   function automatic longint shape_first_park(input logic [RATE_W-1:0] peak,
                                               input logic [BURST_W-1:0] burst,
                                               input real carried);

@@ -365,7 +365,7 @@
 
   localparam int CROWD = 200;
 
-  // Wait until the slowest node has been parked once, then measure a window
+  // Wait until the slowest node has been held back once, then measure a window
   task automatic settle_and_mark(input longint settle);
     note($sformatf("settling for %0d cycles", settle));
     wait_cycles(int'(settle));
