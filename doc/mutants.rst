@@ -64,8 +64,7 @@ because the matching of memory words between the two designs gave false
 differences. Submodules that the mutation does not touch can be read as
 black boxes on both sides.
 
-==== ==================== =========================== ==============================
-ID   Module               Size                        Why it is equivalent
+==== ==================== =========================== =======================ID   Module               Size                        Why it is equivalent
 ==== ==================== =========================== ==============================
 M001 ``stm_order_hold``   full (16 ranges)            The extra loop pass writes
                                                       ``merge_hit[RANGES]``, which
@@ -95,6 +94,30 @@ M042 ``stm_shaper_pipe``  16 nodes, multipliers black At the floor both compares
                           boxes                       choose the floor, which is
                                                       the value itself
 ==== ==================== =========================== ==============================
+=======
+==== ================== =========================== =============================
+ID   Module             Size                        Why it is equivalent
+==== ================== =========================== =============================
+M001 ``stm_order_hold`` 16 ranges (default)         The extra loop pass writes
+                                                    ``merge_hit[RANGES]``, which
+                                                    is beyond the vector, and
+                                                    such a write is ignored
+M012 ``stm_order_hold`` 16 ranges (default)         The extra pass writes only
+                                                    the ``_nxt`` entries of a
+                                                    range that does not exist
+M004 ``stm_order_rob``  16 entries, RAM black box   The extra pass writes group
+                                                    entries beyond
+                                                    ``group_any_r`` and
+                                                    ``group_slot_r``
+M005 ``stm_sched``      64 queues, 8 groups,        The extra reset pass writes
+                        4 ports, RAM and list unit  a group beyond the table
+                        black boxes
+M015 ``stm_regs_table`` full                        The ack timer is 7 bits wide
+                                                    and starts from 0 at every
+                                                    request. Counting down, it
+                                                    reaches 64 after 64 cycles
+                                                    too, because 128 - 64 = 64
+==== ================== =========================== =============================
 
 The proofs of M004 and M005 run at reduced sizes, because at full size the
 reorder buffer was still being read and the scheduler still being partitioned
@@ -124,6 +147,13 @@ Results
 was replaced by M037, while other jobs shared the machine. It took 621 s, of
 which the five proofs took 526 s, and ended with
 ``25 killed, 5 proved, 0 survived, 0 waived, 0 not run``.
+``make mutants`` was run on a clean checkout of the tree with all six units
+listed. It took 299 s, of which the five proofs took 238 s, and ended with
+``25 killed, 5 proved, 0 survived, 0 waived, 0 not run``. After the changes to
+the ordered release unit, the order rows and M052 were run again with
+``dv/mutants/run.sh`` (M001, M004, M012, M013, M020, M021, M022, M026 and M052):
+6 killed and 3 proved. The proof of M004 now also reads ``stm_order_list``.
+The rows of the other units were not run again.
 
 The pacer rows (M008 and M033 to M036) were run alone with
 ``dv/mutants/run.sh`` and ``dv/mutants/equiv/prove.sh`` after the layout switch
@@ -181,7 +211,6 @@ are those of the draw.
    M022,order,rtl/order/stm_order_rob.sv:353,"``&& !(accept && (c2_entry_r == successor));``","``&& (accept && (c2_entry_r == successor));``",``order_timeout:cpl_timeout:1``
    M023,sched,rtl/sched/stm_sched.sv:665,"``.i_wr_addr(cfg_queue[QINDEX_W-1:0]),``","``.i_wr_addr(cfg_queue[QINDEX_W-1:1]),``",``sched:random:1``
    M024,bufmgr,rtl/bufmgr/stm_bufmgr.sv:932,"``.i_wr_en(sweep_write || (advance && enq_we)),``","``.i_wr_en(sweep_write || (advance || enq_we)),``",``bufmgr:random:1``
-   M025,order,rtl/order/stm_order_rob.sv:367,"``assign pred_live = i_alloc_valid && valid_r[i_alloc_pred]``","``assign pred_live = i_alloc_valid || valid_r[i_alloc_pred]``",``order:random:1``
    M026,order,rtl/order/stm_order.sv:271,"``assign rob_room = (free_count >= rob_claims + (ENTRY_W + 1)'(TICKET_RESERVE));``","``assign rob_room = (free_count > rob_claims + (ENTRY_W + 1)'(TICKET_RESERVE));``",``order:rob_full:1``
    M028,sched,rtl/sched/stm_sched.sv:356,"``.i_wr_addr(cfg_queue[QINDEX_W-1:0]),``","``.i_wr_addr(cfg_queue[QINDEX_W-1:1]),``",``sched:random:1``
    M029,sched,rtl/sched/stm_sched.sv:321,"``.i_rd_addr(i_notice_queue[QINDEX_W-1:0]),``","``.i_rd_addr(i_notice_queue[QINDEX_W-1:1]),``",``sched:random:1``
@@ -201,11 +230,13 @@ are those of the draw.
    M043,shaper,rtl/shaper/stm_shaper.sv:119,"``assign write_copy = read_valid && !read_copy;``","``assign write_copy = read_valid && read_copy;``",``shaper_macros:full_bank:1``
    M044,regs,rtl/regs/stm_regs_table.sv:94,"``if (!known_table || !index_in_range || (write_r && read_only_table)) begin``","``if (!known_table || index_in_range || (write_r && read_only_table)) begin``",``regs:ack_timeout:1``
    M045,regs,rtl/regs/stm_regs.sv:191,"``assign o_axil_awready = i_rst_n && aw_ready_r;``","``assign o_axil_awready = i_rst_n || aw_ready_r;``",``regs:first_cycle:1``
+   M052,regs,rtl/regs/stm_regs.sv:193,"``assign aw_take = i_axil_awvalid && o_axil_awready;``","``assign aw_take = i_axil_awvalid || o_axil_awready;``",``regs:ack_timeout:1``
 
 Rows that left the table
 ------------------------
 
 Five rows left the table because their lines are gone. A replacement of the
+Three rows left the table because their lines are gone. A replacement of the
 same class was drawn for each with ``draw.sh SEED 1 CLASS``.
 
 ==== ====================================== ========================================= ===========
@@ -224,4 +255,6 @@ M002 ``stm_wheel.sv``, load of the drain    Slot upkeep no longer has a state ma
                                             the list word is read                     seed 4
 M016 ``stm_wheel.sv``, pop ready of the     The drain pops into a two-node return     M039, other,
      drain                                  buffer and no longer waits for the ready  seed 5
+M025 ``stm_order_rob.sv``, ``pred_live``    The allocation now takes its link check   M052, other,
+                                            from the registered I1 probe              seed 4
 ==== ====================================== ========================================= ===========

@@ -19,7 +19,11 @@ Module             Contents
 ``stm_order_wbuf`` Small write queue in front of a RAM write port, with a
                    lookup of the newest queued write to an address
 ``stm_order_tick`` Age tick of ``interval / 16`` cycles, at least one cycle
-``stm_order_hold`` Table of timed-out ticket ranges and the request hold
+``stm_order_list`` Registered front of the ready list or the skip list: the
+                   first three entries, the successors of the first two,
+                   the count and its flags, and the list link writes
+``stm_order_hold`` Table of timed-out ticket ranges, the request hold and
+                   the room check for timeouts
 ================== ==========================================================
 
 ``stm_order_pkg`` holds the per-flow record types and the two window
@@ -42,7 +46,8 @@ Stage     Path                  Work
 ========= ===================== ==============================================
 I0        Ticket issue          Accept the request (or a FLOW table slot),
                                 read the issue RAM
-I1        Ticket issue          Forward from the write queue, take the next
+I1        Ticket issue          Forward from the write queue, park a request
+                                that must wait, take the next
                                 ticket, decide the ticket's mode, take the
                                 offered free entry, queue the record write
 I2        Ticket issue          Allocate the entry and link it behind the
@@ -88,7 +93,8 @@ Descriptor RAM      ``ROB_ENTRIES`` x 72         Descriptor with SECDED (64 + 8)
 Entry flip-flops    ``ROB_ENTRIES`` x 55         valid, complete, head, skip, timed out,
                                                  link valid, link (10), flow (12),
                                                  ticket (12), ready-list link (10), age (5)
-Hold table          16 x 54                      valid, flow (12), first (12), last (12),
+Wait buffer         2 x 12                       Flows of the parked requests
+Hold table          ``HOLD_RANGES`` x 54         valid, flow (12), first (12), last (12),
                                                  next ticket (12), age (5)
 =================== ============================ =========================================
 
@@ -110,9 +116,11 @@ Ticket issue
 A request reads the flow's issue record. The ticket is the record's next
 ticket, and its mode follows the boundary rule of the interface specification.
 An ordered ticket takes the free entry that the ROB offers in I1. The ROB
-chooses it at the edge before, as the lowest entry that is invalid, is not
-being allocated in I2 and is not the entry offered in that cycle, so the choice
-starts from registers and the offered entry is never taken twice. The search
+chooses it at the edge before, as the lowest entry that is invalid and was not
+offered in that cycle or the cycle before, so the choice starts from registers
+and the offered entry is never taken twice. The entry offered two cycles back
+is the one that I2 allocates, and it is left out whether or not it was taken,
+so the allocation does not reach the 1,024 candidates. The search
 is a binary tree over the 1,024 candidates. Because the choice is a cycle old,
 an entry freed in the last cycle is not offered yet, and the offered entry is
 not always the lowest free one. The reserve of four entries in the ready
@@ -127,22 +135,40 @@ unordered), and the new entry starts as the flow's head.
 
 ``o_tkt_ready`` is low while fewer than four entries are free after the
 claims of requests in I1 and I2, while the issue or mode write queue could
-overflow, and in the one cycle a FLOW table access takes the I0 slot. Apart
-from the hold of timed-out tickets (see Timeout) it depends only on internal
-state.
+overflow, in the one cycle a FLOW table access takes the I0 slot, and while
+the wait buffer holds a request. All of these are registers, so the ready
+depends on no input.
+
+Waiting requests
+~~~~~~~~~~~~~~~~
+
+A request in I1 must wait when the hold table covers its ticket (see Hold of
+timed-out tickets), or when its flow's boundary is in force, the ticket is
+2,048 or more past it and an old ordered ticket is still outstanding (see
+Boundary retirement). The request is then not issued. It is parked in the
+two-entry wait buffer, and so is the request taken in I0 in the same cycle,
+which is squashed on its way to I1. The buffer keeps request order. While it
+is not empty, the port takes no request, and its oldest entry is retried
+through I0 whenever no retry is in I1, so a retry takes every other I0 slot.
+A retry that must still wait stays in the buffer, and one that passes leaves
+it. A FLOW table access takes the I0 slot ahead of a retry.
+
+A ticket that waits is issued with the same number later, so the hold
+table's copy of the flow's next ticket and the issue record follow only
+issued tickets. The ticket's age starts at its retry, and its response comes
+two cycles after it leaves I1.
 
 Boundary retirement
 ~~~~~~~~~~~~~~~~~~~
 
-A ticket at ``B + 2048`` or beyond, issued while the flow's ``switched`` bit
-is set, retires the boundary unless old ordered tickets are outstanding.
-That is the case when the flow is unordered and its last entry is still valid,
-belongs to the flow and holds a ticket in the half window before ``B``. Such
-an entry is an
-ordered ticket before the boundary, or one issued in the old mode after
-``B + 2048`` while the boundary was kept, which counts as before ``B``
-because tickets are compared modulo 4,096. The retiring ticket itself
-already takes the current mode. The issue record is written back with
+A ticket at ``B + 2048``, issued while the flow's ``switched`` bit is set,
+retires the boundary unless old ordered tickets are outstanding. That is the
+case when the flow is unordered and its last entry is still valid, belongs to
+the flow and holds a ticket in the half window before ``B``. Such an entry is
+an ordered ticket before the boundary. The request then waits (see Waiting
+requests) until that entry has been released, so no ticket is ever issued in
+the old mode 2,048 or more past ``B``. The retiring ticket itself already
+takes the current mode. The issue record is written back with
 ``switched`` cleared, and in I2 the cleared record is pushed into the mode
 write queue, where the completion path finds it (C1 looks up the queue and the
 last write that reached the RAM ahead of the RAM word). A completion of the
@@ -156,8 +182,7 @@ distance 0 from its new boundary.
 
 A new ordered entry is linked behind the flow's last entry whenever that entry
 is still valid and belongs to the flow. The last entry always holds the flow's
-newest ordered ticket, so a ticket issued in the old mode past ``B + 2048``
-waits behind the stuck tickets before ``B``.
+newest ordered ticket.
 
 Completions
 ~~~~~~~~~~~
@@ -219,14 +244,25 @@ arrive in order releases one ticket per cycle, because its successor joins
 the list in the cycle its predecessor leaves. This replaces a 1,024-entry
 round-robin pick.
 
-The entry to release and its successor are both registered at the edge
-before the release. The successor is read from the links of the chosen entry,
-with a link written by the allocation in the same cycle taken over the stored
-one. The release step therefore starts from registers and needs one
-1,024-to-1 multiplexer for the successor's ``complete`` and expired bits and
-decoders for ``head`` and the list links. Reading the link in the release
-cycle itself put two multiplexers and a decoder in series and missed the
-clock (see Timing).
+Each list keeps its front in registers (``stm_order_list``): the first three
+entries, the flow successor of the first two with its valid bit, and the tail.
+The release takes the first entry of one list and its successor straight from
+these registers. A pop moves the second entry and its successor up, moves the
+third entry up and reads its successor from the links, and reads the new third
+entry from the list links. Each of these reads is indexed by a register. A
+push fills the front when the list is short, and the successor of each entry
+that can be pushed (the completion in C2, the timeout pick and the released
+entry's successor) is read from the links at its register index before the
+push choice selects among them. A link written by the allocation in the same
+cycle is taken over the stored one, entry by entry, before the fill. Nothing
+that the release step chooses in a cycle indexes a 1,024-entry array in that
+cycle.
+
+The list links are written one cycle after the push, from registers, so the
+push decision drives no write enable of the 1,024 links directly. The read of
+the third entry's link takes a pending write over the stored link. The list
+flags (one to four entries) are selected by the push count from compares of
+the present count, so no adder lies between the push and the flags.
 
 A release frees the entry, writes ``S = t + 1`` to the now-serving RAM and
 reads the descriptor RAM. A skip is counted and reads nothing. A released
@@ -274,8 +310,8 @@ Completion of a held ticket of an unordered   The hold lookup in C1 sends it to 
 flow                                          where it is late.
 Mode write while a timeout of its flow is     The hold table counts the range being
 recorded                                      recorded, and the write is refused.
-Request while the same flow is in I1          The hold compares the next-ticket copy plus
-                                              one.
+Request of the same flow behind a waiting     It is parked behind the waiting one and
+request                                       retried after it, so both keep their order.
 RAM write refused                             Issue and descriptor writes wait in small
                                               queues that gate the readies. Now-serving and
                                               mode writes are made only when the port is
@@ -362,83 +398,103 @@ a duplicate. The release of a timed-out entry counts ``timeouts`` instead of
 Hold of timed-out tickets
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``stm_order_hold`` keeps 16 ranges in flip-flops. A range holds a flow, the
+``stm_order_hold`` keeps ``HOLD_RANGES`` ranges in flip-flops (64, and 16 in
+the reduced instance of the unit benches). A range holds a flow, the
 first and last ticket of a run of timed-out tickets, a copy of the flow's next
 ticket and a 5-bit age in ticks of ``ENGINE_LIFETIME / 16`` cycles. Each
-reported timeout is recorded in the cycle after its report:
+reported timeout is recorded as follows:
 
 * It extends a range of its flow when it is 1 to 16 tickets past the range's
   last ticket and less than 1,024 past its first. The age restarts.
 * Otherwise it takes the lowest free range.
-* With no free range, it takes the range with the least lifetime left (the
-  highest age, the lowest range among equals), which is dropped early and
-  counted in ``hold_dropped``.
 * With ``ENGINE_LIFETIME`` = 0 it is not recorded.
 
-The range to drop is found without comparing ages. A 16 x 16 matrix of
-flip-flops records, for every pair of ranges, which one joined last, and the
-range that joined before all others has the highest age. Ticks age every range
-alike, so this order never changes between records. A full table has recorded
-into every range since reset, so the matrix is complete whenever it is used
-and it is not reset. A drop in the cycle in which that range would age out
-anyway is not counted.
+A timeout is recorded in two steps. In the cycle after its report the range is
+chosen, and in the next cycle the chosen range is written. The choice compares
+the ticket with every range that is not being written, and on its own with the
+record in its second step, which it joins in that record's range. The range
+being written is not free. A range chosen for a join that ends in between is
+started afresh. A mode write in I1 counts
+both records in flight as ranges of their flows.
 
-A range is dropped at its 17th tick after the last ticket joined it. A late
+A free range is always there, because the ROB marks a timeout only while the
+table allows it. The table counts the marks that are not yet reported
+(``pending``), up by the marks of each cycle (two at most, the picker's and the
+successor's) and down by each report. It allows marks while the free ranges,
+less one for each record in flight, are at least ``pending + 2``, registered at
+every edge. Every mark therefore finds a range when it is recorded, even if
+none of them merges. A mark that is not allowed leaves the head incomplete, and the
+picker finds it again once a range has ended. A dead flow whose timeouts all
+merge into one range is throttled the same way while the table is nearly
+full, because a mark does not know yet whether it will merge.
+
+A range ends at its 17th tick after the last ticket joined it. A late
 completion leaves the range as it is, because an engine may still send a
 second copy of it. The completion path looks up {flow, ticket} in every range
 in C1 and registers the result for C2. A mode write in I1 compares its flow
 with every range, and with the timeout being recorded in that cycle, to find
 whether the flow is held.
 
-The next-ticket copy follows every ticket of the flow in I1. A request in I0
-is held when a range of its flow covers the copy, or the copy plus one when
-I1 holds a ticket of the same flow. Both range compares are made a cycle
-ahead, from the state each range will have after the edge. That state depends
-on whether a timeout is recorded into the range, and the record choice comes
-too late to select before the edge. The compares are therefore made for the
-range kept, extended and started, all six results are registered with the
-choice, and the choice selects among them after the edge. The request then
-needs one 12-bit flow compare per range, a registered select and an OR. This is the
-only path from an input to ``o_tkt_ready``, and it sets the size of the
-table. With 16 ranges the flow compare and the OR over the ranges fit in the
-time left between the input and output delays of the ports. With 32 they
-would not. A new range starts with the copy
-one past its ticket. The copy can then lag the real next ticket, but both lie
-outside the range, and the next ticket of the flow in I1 makes it exact. The
-ticket number cannot come round again before the range is recorded, because
-the entry stays in the ROB until it is released and at most 1,024 ordered and
-2,048 unordered tickets can follow it there.
-
-The timeout never waits for the table. An early drop forgets the oldest
-tickets, and a late completion of one of them can then be taken for a
-reissued ticket once its flow has issued 4,096 more. You can see from
-``HOLD_DROPPED`` whether that risk was ever taken.
+The next-ticket copy follows every ticket issued from I1. A request in I1 must
+wait when a range of its flow covers the copy, which is then its own ticket.
+The range compare is made a cycle ahead, from the state each range will have
+after the edge. That state depends on whether a timeout is recorded into the
+range, and the record choice comes too late to select before the edge. The
+compare is therefore made for the range kept, extended and started, the three
+results are registered with the choice, and the choice selects among them
+after the edge. The flow of the request is compared with every range in I0,
+against the flow each range will have after the edge, so the request in I1
+needs a registered select, an AND and an OR. A new range starts with the copy one
+past its ticket. The copy can then lag the real next ticket, but both lie
+outside the range, and the next ticket of the flow issued from I1 makes it
+exact. The ticket number cannot come round again before the range is
+recorded, because the entry stays in the ROB until it is released and at most
+1,024 ordered and 2,047 unordered tickets can follow it there.
 
 Timing
 ------
 
 The ROB is the largest and slowest part of the unit, so its timing is checked
-with a synthesis of ``stm_order_rob`` alone at the slow corner, with a clock
-of 2,222 ps, 50 ps of uncertainty, 60 ps of input delay and 300 ps of output
-delay. Slack is taken from the synthesis report after mapping.
+with ``make synth-order``, which synthesizes ``stm_order`` alone at full size
+with the constraints of the whole design. Slack is taken from the synthesis
+report after mapping, per submodule (``u_rob``, ``u_hold``).
 
-=========================================== ============ ================================
-Release step                                Worst slack  Worst path
-=========================================== ============ ================================
-Successor read from the links in the        -284 ps      Release choice, link, successor's
-release cycle                                            ``complete`` and expired bits,
-                                                         list links
-Successor registered with the release       +23 ps       Timeout pick, skip list head,
-choice                                                   release choice, link, successor
-                                                         register
-=========================================== ============ ================================
+=============================================== ========= ========= =======================================
+Release step                                    u_rob     u_hold    Worst path
+                                                (ps)      (ps)
+=============================================== ========= ========= =======================================
+Successor read at the release choice, hold      -367.5    -261.6    ``i_gcfg`` timeout through the expiry
+table with the waiting timeouts                                     and the release choice to the
+                                                                    successor register
+Registered list fronts                          -726.9    -55.5     ``i_gcfg`` timeout to the skip list
+Enable and tick period registered               -30.1     -59.6     ``c2_entry_r`` through the push choice
+                                                                    and the link bypass to the second
+                                                                    successor
+Per-entry link bypass, hold record in two       -64.0     -0.3      ``i2_pred_r`` through the link check
+steps, list links written a cycle late                              of the allocation
+Link check of the allocation from the I1        -117.8    +19.0     ``take_skip_r`` through the skip
+probe                                                               pushes and the count adder to the
+                                                                    list flags
+List flags selected by the push count           +73.2     +21.8     ``take_skip_r`` to the ready list
+                                                                    count
+64 ranges instead of 16                         -16.0     -140.6    The range choice, behind the
+                                                                    forwarding of the record in its
+                                                                    second step
+Record in its second step compared on its own   +103.1    +30.0     ``i1_flow_r`` through the hold to the
+                                                                    wait buffer count (-20.7 ps, outside
+                                                                    both)
+Request flow compared with the ranges in I0     +83.0     +40.9     ``take_skip_r`` to the skip list count
+Issue in I1 selecting the next-ticket copies    +93.9     +18.0     Range choice of the hold table
+at the end
+=============================================== ========= ========= =======================================
 
-With the successor registered, the synthesis estimate of the layout gives
-62 ps to spare. The list links still take four writes per cycle, and their
-worst input now has 114 ps of slack. The path into the successor register
-runs from the timeout pick through the check of its ``complete`` bit, the
-release choice and the link multiplexer, so any logic added in front of the
-release choice will show up there first.
+The figures move by tens of picoseconds between runs of nearly the same RTL.
+In the last run every path of the unit meets the clock, the worst with 6.9 ps
+to spare (``i_datapath_ready``, timed with the port budget of 889 ps, to the
+issue RAM). In the layout estimate the worst path has 58.7 ps to spare
+(``i1_flow_r`` to the wait buffer count). The earlier runs of the table missed
+on the same input by up to 90.1 ps, and at the top level that input is an AND
+of three registered init flags.
 
 The issue path and the request hold are checked with ``make synth`` on the
 whole chip. The free entry was first found in I1 by a priority search over the
@@ -482,8 +538,13 @@ The next ticket lives in the issue RAM and now-serving in its own RAM, so a
 sweep can read the one and write the other, one flow per cycle, while the
 ROB flip-flops are cleared.
 
-The descriptor decoder flags single and double errors. The unit has no ECC
-event output yet, so they are not reported.
+The descriptor decoder flags single and double errors in R1. Both flags are
+registered with the entry number in R2 and leave on ``o_ecc_rob`` (an
+``stm_ecc_evt_t``) and in the ``ecc_single`` and ``ecc_double`` fields of
+``o_cnt``. A double-bit error clears the push into the ordered output queue,
+so the descriptor is dropped after its release has been counted. The top
+level ORs the events into the ECC interrupt bits, and the register block adds
+the counts to the buffer manager's.
 
 Assertions
 ----------
@@ -498,10 +559,22 @@ Assertion                                Checks
                                          the valid head and complete entries.
 ``skip_list_count``,                     Only timed-out entries are on the skip list.
 ``skip_list_timed_out``
-``release_select``                       The registered release choice and list flags
-                                         match the list heads and counts.
-``release_successor``                    The registered successor is the link of the
-                                         registered release entry.
+``release_select``                       The registered choice of the skip list has an
+                                         entry to release.
+``ready_successors``,                    The registered successors of the first two
+``skip_successors``                      entries of each list equal their links.
+``list_fronts_linked``                   The second entry of each list is the list link
+                                         of the first (with no link write pending).
+``pred_live_exact``                      The link check of the allocation from the
+                                         registered I1 probe equals the check on the
+                                         entry bits.
+``flags_follow_count``,                  The flags of each list follow its count, a pop
+``pop_needs_entry``,                     finds an entry, the count stays within the ROB
+``count_in_range``,                      and the front entries are distinct.
+``front_distinct``
+``record_applied``                       A record in its second step takes one range.
+``request_compare``                      The flow compare made in I0 matches the range
+                                         in I1.
 ``free_count_matches``,                  The free count equals the invalid entries and
 ``free_count_bounds``                    stays within ``ROB_ENTRIES``.
 ``alloc_free_entry``                     Allocation takes an invalid entry.
@@ -511,8 +584,10 @@ Assertion                                Checks
 ``completion_outcome_onehot``            A completion has at most one outcome.
 ``tkt_ready_after_init``,                Neither ready is high before the sweep and
 ``cpl_ready_after_init``                 ``i_datapath_ready``.
-``ticket_latency``                       A response follows every transfer three cycles
-                                         later.
+``ticket_latency``,                      A response follows every ticket issued from I1
+``response_follows_issue``               two cycles later, and only such a ticket.
+``request_reaches_i1``                   A request that is not parked reaches I1 in the
+                                         next cycle.
 ``enq_valid_held``                       ``o_enq_valid`` and ``o_enq_desc`` are stable
                                          while ``i_enq_ready`` is low.
 ``output_queues_never_overflow``,        No queue is pushed when full.
@@ -534,15 +609,20 @@ Assertion                                Checks
                                          boundary is in force or it has a range.
 ``held_ticket_is_late``                  A completion of a held ticket is late and never
                                          accepted.
-``held_request_waits``                   A held request is never taken.
-``record_one_slot``                      A record takes exactly one range.
-``drop_needs_full``                      A range is dropped early only when every range
-                                         is taken and none can be extended.
-``oldest_has_highest_age``               With a full table exactly one range joined before
-                                         all others, and it has the highest age.
+``waiting_blocks_requests``              No request is taken while one waits.
+``wait_buffer_room``                     The wait buffer never holds more than two
+                                         requests.
+``replay_parked``                        A retry in I1 is the oldest parked request.
+``old_mode_window``                      No ticket is issued 2,048 or more past a
+                                         boundary in force.
+``record_one_slot``,                     A record takes exactly one range, and there is
+``record_finds_room``                    always one.
+``marks_within_room``,                   Marks are made only while the table allows them,
+``pending_within_free``                  and the marks not yet recorded never exceed the
+                                         free ranges.
 ``range_span``                           No range spans 1,024 tickets or more.
-``covers_current``                       The range compares made a cycle ahead equal the
-                                         compares of the present range with the
-                                         next-ticket copy and the copy plus one.
+``covers_current``                       The range compare made a cycle ahead equals the
+                                         compare of the present range with the
+                                         next-ticket copy.
 ``count_settles``                        The tick counter restarts after a tick.
 ======================================== ==================================================
