@@ -531,6 +531,16 @@ Offset Name                    Type Reset      Description
 0x004C ``TBL_DATA1``           RW   0          Table word bits [63:32]
 0x0050 ``TBL_CMD``             WO   0          [0] read, [1] write; reads 0
 0x0054 ``TBL_STATUS``          RO   0          [0] ``BUSY``, [1] ``ERROR``
+0x0080 ``FLUSH``               RW   0          Write: [31] start, [11:0] queue. Read: [31] busy,
+                                               [11:0] queue of the last flush
+0x0084 ``FLUSH_COUNT``         RO   0          Descriptors freed by the last flush
+0x0088 ``QUARANTINE_LOG``      RO   0          Read removes: [31] valid, [11:0] queue
+0x008C ``AUDIT_STATUS``        RO   0          [0] pool sum mismatch, [1] accounting mismatch
+0x0090 ``STUCK_LOG``           RO   0          Read removes: [31] valid, [11:0] queue
+0x00A0 ``ECC_ADDR_DESC``       RO   0          Last error: [31] double, [30] valid, [15:0] address
+0x00A4 ``ECC_ADDR_LINK0``      RO   0          As ``ECC_ADDR_DESC``, link copy 0
+0x00A8 ``ECC_ADDR_LINK1``      RO   0          As ``ECC_ADDR_DESC``, link copy 1
+0x00AC ``ECC_ADDR_ROB``        RO   0          As ``ECC_ADDR_DESC``, reorder buffer, [9:0] entry
 0x0100 ``CNT_TICKETS``         RO   0          Tickets issued
 0x0104 ``CNT_COMPLETIONS``     RO   0          Ordered completions accepted
 0x0108 ``CNT_DUPLICATES``      RO   0          Duplicate completions
@@ -552,8 +562,17 @@ Offset Name                    Type Reset      Description
 0x0164 ``FREE_COUNT``          RO   pool       Free descriptors, bits [16:0]
 0x0168 ``CNT_ECC_SINGLE``      RO   0          Corrected single-bit errors
 0x016C ``CNT_ECC_DOUBLE``      RO   0          Detected double-bit errors
+0x0170 ``CNT_ECC_DROPPED``     RO   0          Descriptors dropped for a double-bit error
+0x0174 ``CNT_FLUSHED``         RO   0          Descriptors freed by flushes
+0x0178 ``CNT_SCRUB_FIXED``     RO   0          Scrub write-backs
 0x0180 ``CNT_SENT``            RO   0          Descriptors sent on the dequeue stream
 0x0184 ``CNT_RESYNCS``         RO   0          Sync requests
+0x01A0 ``CNT_ECC_DESC_SINGLE`` RO   0          Single-bit errors, descriptor memory
+0x01A4 ``CNT_ECC_DESC_DOUBLE`` RO   0          Double-bit errors, descriptor memory
+0x01A8 ``CNT_ECC_LINK_SINGLE`` RO   0          Single-bit errors, both link copies
+0x01AC ``CNT_ECC_LINK_DOUBLE`` RO   0          Double-bit errors, both link copies
+0x01B0 ``CNT_ECC_ROB_SINGLE``  RO   0          Single-bit errors, reorder buffer
+0x01B4 ``CNT_ECC_ROB_DOUBLE``  RO   0          Double-bit errors, reorder buffer
 ====== ======================= ==== ========== =====================================================
 
 The interval registers (``TIMEOUT``, ``RESYNC_INTERVAL``,
@@ -584,9 +603,13 @@ Bit Name            Event
 4   ``ECC_SINGLE``  A corrected single-bit error
 5   ``ECC_DOUBLE``  A detected double-bit error
 6   ``TIMEOUT``     A ticket was skipped by the timeout
+7   ``QUARANTINE``  A queue was quarantined
+8   ``AUDIT``       A conservation audit mismatch
+9   ``STUCK``       The watchdog flagged a queue
+10  ``FLUSH_DONE``  A queue flush ended
 === =============== ===============================================
 
-Bits 7 to 31 are reserved and read 0.
+Bits 11 to 31 are reserved and read 0.
 
 Table window
 ~~~~~~~~~~~~
@@ -615,7 +638,7 @@ ID   Table            Index   Type  Fields
                                     [59:48] boundary
 0x02 ``QUEUE``        queue   RW    [0] enable (reset 1), [15:8] group, [32:16] maximum (reset
                                     65,536), [56:40] reserved share (reset 0)
-0x03 ``QUEUE_STAT``   queue   RO    [16:0] length
+0x03 ``QUEUE_STAT``   queue   RO    [16:0] length, [17] quarantined, [18] flushing
 0x04 ``QUEUE_DROP``   queue   RW    [31:0] drop count, all reasons; a write sets it
 0x05 ``GROUP_ADM``    group   RW    [16:0] maximum (reset 65,536); read only: [48:32] occupancy
 0x06 ``QUEUE_SCHED``  queue   RW    [2:0] priority (reset 0), [35:16] quantum (reset 9,216)
@@ -652,15 +675,124 @@ Table writes that are refused:
   layout switch is busy, and ``LAYOUT`` with bit 0 set while a switch is busy.
 * ``QUEUE_STAT``, which is read only.
 
+Errors and recovery
+-------------------
+
+Memory errors
+~~~~~~~~~~~~~
+
+The descriptor memory, both copies of the link memory and the reorder
+buffer's descriptor memory carry SECDED codes. Every read passes the decoder.
+A single-bit error is corrected on the fly and costs no cycle, and a
+double-bit error is detected. Each memory counts its single-bit and its
+double-bit errors and keeps the address of its last error, in the registers
+below. Every error also sets ``IRQ_STATUS.ECC_SINGLE`` or
+``IRQ_STATUS.ECC_DOUBLE``.
+
+A scrubber reads the allocated entries of the descriptor memory and both link
+copies in read slots that the datapath leaves idle, and writes a corrected
+word back when it finds a single-bit error. A write-back is dropped if the
+datapath wrote the same entry after the scrub read it. A full pass over 65,536
+entries takes at least 65,536 cycles and longer under traffic. The scrubber
+counts its write-backs in ``CNT_SCRUB_FIXED``.
+
+=============================== =================================================
+Double-bit error in             Outcome
+=============================== =================================================
+A descriptor word (descriptor   The descriptor is dropped instead of being sent,
+memory or reorder buffer)       and counted in ``CNT_ECC_DROPPED``. Its entry is
+                                freed. The queue goes on.
+A next pointer (either link     The queue is quarantined. The pointer is never
+copy)                           followed.
+A word found by the scrubber    Counted and logged as above. The scrubber
+                                changes nothing, and the datapath acts when it
+                                reads the word itself.
+=============================== =================================================
+
+A quarantined queue is no longer picked. Its arrivals are dropped and counted
+as ``QUARANTINE`` drops, and its remaining descriptors stay counted in its
+length, in ``FREE_COUNT`` and in the audit as queued. The queue's number is
+pushed into ``QUARANTINE_LOG`` and ``IRQ_STATUS.QUARANTINE`` is set. Only
+``i_rst_n`` or a soft reset releases a quarantined queue and reclaims its
+entries. ``QUEUE_STAT`` shows the state.
+
+Conservation audit
+~~~~~~~~~~~~~~~~~~
+
+In every cycle the block checks two sums:
+
+* free plus queued plus in-flight descriptors equal ``DESCRIPTORS``;
+* descriptors accepted equal those dequeued, flushed, dropped for an ECC error
+  and still queued.
+
+A mismatch sets ``AUDIT_STATUS`` (bit 0 for the first sum, bit 1 for the
+second) and ``IRQ_STATUS.AUDIT``. The bits stay set until ``i_rst_n`` or a
+soft reset. The audit never raises a false alarm, under any traffic,
+flush, quarantine or configuration change.
+
+Stuck-queue watchdog
+~~~~~~~~~~~~~~~~~~~~
+
+The watchdog visits one queue per cycle. It flags a queue that has backlog, is
+neither parked nor quarantined, and has not been picked for
+``WATCHDOG_INTERVAL`` cycles. The queue's number is pushed into ``STUCK_LOG``
+and ``IRQ_STATUS.STUCK`` is set. A queue is flagged at most once until it is
+picked again. A flagged queue is at most ``WATCHDOG_INTERVAL`` plus ``QUEUES``
+plus 16 cycles without a pick. ``WATCHDOG_INTERVAL`` = 0 disables the
+watchdog.
+
+Queue flush
+~~~~~~~~~~~
+
+You flush one queue by writing its number with bit 31 set to ``FLUSH``.
+``FLUSH`` reads bit 31 set while the flush runs. The flush frees the queue's
+descriptors one per cycle without sending them, counts them in
+``CNT_FLUSHED`` and in ``FLUSH_COUNT``, and ends within the queue's length
+plus 64 cycles. Then bit 31 clears and ``IRQ_STATUS.FLUSH_DONE`` is set. Other
+queues keep their full dequeue rate during a flush.
+
+================================= ==============================================
+Case                              Outcome
+================================= ==============================================
+Arrivals at the queue during the  Dropped and counted as ``FLUSH`` drops
+flush
+A pick of the queue in flight     The descriptor is either sent or flushed,
+when the flush starts             never both and never neither
+The queue is empty                The flush ends at once with count 0
+The queue is parked by its        Its descriptors are flushed. It stays parked
+shaper                            until its due time and then goes idle
+The queue is quarantined          The write is refused with SLVERR and nothing
+                                  starts
+A flush is running                The write is refused with SLVERR
+================================= ==============================================
+
+After the flush, the queue accepts descriptors again with its settings
+unchanged.
+
+``CNT_ECC_SINGLE`` and ``CNT_ECC_DOUBLE`` keep counting every error of every
+memory. Each of the three logs holds 16 entries, and an entry that finds its
+log full is lost. ``QUEUE_STAT`` shows bits [17] quarantined and
+[18] flushing.
+
 Soft reset
 ----------
 
-Planned behaviour, not built in this release. A soft reset re-initializes the
-datapath and keeps the register block and all configuration tables. Each
-flow's next-ticket counter is kept and its now-serving ticket is set equal to
-it, so completions of tickets issued before the soft reset are rejected as
-late. Each port's sent and consumed counts are kept, so the egress's running
-count stays valid.
+Writing 1 to ``CTRL.SOFT_RESET`` re-initializes the datapath and keeps the
+register block and every configuration table. ``CTRL.SOFT_RESET`` reads 1
+and ``STATUS.INIT_DONE`` reads 0 until the datapath's sweep has ended, which
+takes at most 4,100 cycles. Then ``IRQ_STATUS.INIT_DONE`` is set.
+
+Every descriptor held in the block is discarded, the free pool is full again,
+quarantines are released and the audit bits and the shaper tokens start
+afresh (each bucket that is on starts full). Each flow's next-ticket counter
+is kept and its now-serving ticket is set equal to it, so completions of
+tickets issued before the soft reset are rejected as late. Each port's sent
+and consumed counts are kept, so the egress's running count stays valid.
+Counters keep counting.
+
+While the soft reset runs, ``o_tkt_ready`` and ``o_cpl_ready`` are low, no
+descriptor is sent and no sync request is made. The AXI4-Lite slave keeps
+working, and a table command waits until the sweep has ended.
 
 Shaping
 -------
