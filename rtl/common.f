@@ -1,4 +1,5 @@
 rtl/common/stm_pkg.sv
+rtl/errmon/stm_errmon_pkg.sv
 rtl/common/stm_secded_pkg.sv
 rtl/common/stm_secded_enc.sv
 rtl/common/stm_secded_dec.sv

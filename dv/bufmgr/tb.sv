@@ -129,7 +129,14 @@ module tb;
       .o_drop_evt(small_out.drop_evt),
       .o_ecc_desc(small_out.ecc_desc),
       .o_ecc_link0(small_out.ecc_link0),
-      .o_ecc_link1(small_out.ecc_link1)
+      .o_ecc_link1(small_out.ecc_link1),
+      .i_quarantined('0),
+      .o_quarantine_valid(),
+      .o_quarantine_queue(),
+      .o_desc_drop(),
+      .o_deq_evt_valid(),
+      .o_deq_evt_queue(),
+      .o_deq_evt_last()
   );
 
   stm_bufmgr #(
@@ -170,7 +177,14 @@ module tb;
       .o_drop_evt(full_out.drop_evt),
       .o_ecc_desc(full_out.ecc_desc),
       .o_ecc_link0(full_out.ecc_link0),
-      .o_ecc_link1(full_out.ecc_link1)
+      .o_ecc_link1(full_out.ecc_link1),
+      .i_quarantined('0),
+      .o_quarantine_valid(),
+      .o_quarantine_queue(),
+      .o_desc_drop(),
+      .o_deq_evt_valid(),
+      .o_deq_evt_queue(),
+      .o_deq_evt_last()
   );
 
   // Test state

@@ -48,6 +48,13 @@ package stm_ref_pkg;
   localparam logic [15:0] REG_LATE_LOG = 16'h0068;
   localparam logic [15:0] REG_LATE_LOG_LOST = 16'h006C;
   localparam logic [15:0] REG_HOLD_DROPPED = 16'h0070;
+  localparam logic [15:0] REG_QUARANTINE_LOG = 16'h0088;
+  localparam logic [15:0] REG_AUDIT_STATUS = 16'h008C;
+  localparam logic [15:0] REG_STUCK_LOG = 16'h0090;
+  localparam logic [15:0] REG_ECC_ADDR_DESC = 16'h00A0;
+  localparam logic [15:0] REG_ECC_ADDR_LINK0 = 16'h00A4;
+  localparam logic [15:0] REG_ECC_ADDR_LINK1 = 16'h00A8;
+  localparam logic [15:0] REG_ECC_ADDR_ROB = 16'h00AC;
   localparam logic [15:0] REG_TBL_ID = 16'h0040;
   localparam logic [15:0] REG_TBL_INDEX = 16'h0044;
   localparam logic [15:0] REG_TBL_DATA0 = 16'h0048;
@@ -75,12 +82,19 @@ package stm_ref_pkg;
   localparam logic [15:0] REG_FREE_COUNT = 16'h0164;
   localparam logic [15:0] REG_CNT_ECC_SINGLE = 16'h0168;
   localparam logic [15:0] REG_CNT_ECC_DOUBLE = 16'h016C;
+  localparam logic [15:0] REG_CNT_ECC_DROPPED = 16'h0170;
   localparam logic [15:0] REG_CNT_SENT = 16'h0180;
   localparam logic [15:0] REG_CNT_RESYNCS = 16'h0184;
-  localparam int REG_COUNT = 44;
+  localparam logic [15:0] REG_CNT_ECC_DESC_SINGLE = 16'h01A0;
+  localparam logic [15:0] REG_CNT_ECC_DESC_DOUBLE = 16'h01A4;
+  localparam logic [15:0] REG_CNT_ECC_LINK_SINGLE = 16'h01A8;
+  localparam logic [15:0] REG_CNT_ECC_LINK_DOUBLE = 16'h01AC;
+  localparam logic [15:0] REG_CNT_ECC_ROB_SINGLE = 16'h01B0;
+  localparam logic [15:0] REG_CNT_ECC_ROB_DOUBLE = 16'h01B4;
+  localparam int REG_COUNT = 58;
 
   localparam logic [31:0] ID_VALUE = 32'h53544D31;
-  localparam int IRQ_BITS = 7;
+  localparam int IRQ_BITS = 10;
 
   // Interrupt bits
   localparam int IRQ_INIT_DONE = 0;
@@ -90,6 +104,9 @@ package stm_ref_pkg;
   localparam int IRQ_ECC_SINGLE = 4;
   localparam int IRQ_ECC_DOUBLE = 5;
   localparam int IRQ_TIMEOUT = 6;
+  localparam int IRQ_QUARANTINE = 7;
+  localparam int IRQ_AUDIT = 8;
+  localparam int IRQ_STUCK = 9;
 
   // ---------------------------------------------------------------------------
   // Ticket arithmetic
@@ -717,7 +734,10 @@ package stm_ref_pkg;
       REG_CNT_TIMEOUTS, REG_CNT_ACCEPTED, REG_CNT_DEQUEUED, REG_CNT_DROP_QUEUE, REG_CNT_DROP_GROUP,
       REG_CNT_DROP_SHARED, REG_CNT_DROP_POOL, REG_CNT_DROP_ERROR, REG_CNT_DROP_FLUSH,
       REG_CNT_DROP_QUARANTINE, REG_FREE_COUNT, REG_CNT_ECC_SINGLE, REG_CNT_ECC_DOUBLE, REG_CNT_SENT,
-      REG_CNT_RESYNCS:
+      REG_CNT_RESYNCS, REG_QUARANTINE_LOG, REG_AUDIT_STATUS, REG_STUCK_LOG, REG_ECC_ADDR_DESC,
+      REG_ECC_ADDR_LINK0, REG_ECC_ADDR_LINK1, REG_ECC_ADDR_ROB, REG_CNT_ECC_DROPPED,
+      REG_CNT_ECC_DESC_SINGLE, REG_CNT_ECC_DESC_DOUBLE, REG_CNT_ECC_LINK_SINGLE,
+      REG_CNT_ECC_LINK_DOUBLE, REG_CNT_ECC_ROB_SINGLE, REG_CNT_ECC_ROB_DOUBLE:
       return REG_RO;
       default: return REG_UNMAPPED;
     endcase
@@ -726,7 +746,8 @@ package stm_ref_pkg;
   // Registers that can hold entries which a read removes
   function automatic bit reg_read_removes(input logic [15:0] address);
     logic [15:0] word = {address[15:2], 2'b00};
-    return word == REG_TIMEOUT_LOG || word == REG_LATE_LOG;
+    return word == REG_TIMEOUT_LOG || word == REG_LATE_LOG || word == REG_QUARANTINE_LOG
+        || word == REG_STUCK_LOG;
   endfunction
 
   function automatic logic [31:0] reg_reset(input logic [15:0] address, input int descriptors);

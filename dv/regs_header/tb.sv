@@ -37,6 +37,7 @@ module tb;
   logic                        init_done;
   stm_order_cnt_t              order_cnt;
   stm_buf_cnt_t                buf_cnt;
+  stm_errmon_pkg::stm_errmon_status_t errmon_status;
   stm_pacer_cnt_t              pacer_cnt;
   logic                        reject_evt;
   logic                        drop_evt;
@@ -44,6 +45,11 @@ module tb;
   logic                        pacer_resync_evt;
   logic                        ecc_single_evt;
   logic                        ecc_double_evt;
+  logic                        quarantine_evt;
+  logic                        audit_evt;
+  logic                        stuck_evt;
+  logic                        quarantine_log_pop;
+  logic                        stuck_log_pop;
   logic                        timeout_valid;
   logic           [      11:0] timeout_flow;
   logic           [      11:0] timeout_ticket;
@@ -108,8 +114,10 @@ module tb;
       .i_reject_evt(reject_evt),
       .i_drop_evt(drop_evt),
       .i_resync_evt(resync_evt),
-      .i_ecc_single_evt(ecc_single_evt),
-      .i_ecc_double_evt(ecc_double_evt),
+      .i_errmon(errmon_status),
+      .i_errmon_irq({ecc_single_evt, ecc_double_evt, quarantine_evt, audit_evt, stuck_evt}),
+      .o_quarantine_log_pop(quarantine_log_pop),
+      .o_stuck_log_pop(stuck_log_pop),
       .i_timeout_valid(timeout_valid),
       .i_timeout_flow(timeout_flow),
       .i_timeout_ticket(timeout_ticket),
@@ -189,8 +197,16 @@ module tb;
     buf_cnt.drops[DROP_FLUSH] = pattern('h15C);
     buf_cnt.drops[DROP_QUARANTINE] = pattern('h160);
     buf_cnt.free_count = 17'h0_0164;
-    buf_cnt.ecc_single = pattern('h168);
-    buf_cnt.ecc_double = pattern('h16C);
+    errmon_status = '0;
+    errmon_status.ecc_single = pattern('h168);
+    errmon_status.ecc_double = pattern('h16C);
+    errmon_status.ecc_dropped = pattern('h170);
+    errmon_status.desc_single = pattern('h1A0);
+    errmon_status.desc_double = pattern('h1A4);
+    errmon_status.link_single = pattern('h1A8);
+    errmon_status.link_double = pattern('h1AC);
+    errmon_status.rob_single = pattern('h1B0);
+    errmon_status.rob_double = pattern('h1B4);
     pacer_cnt.sent = pattern('h180);
     pacer_cnt.resyncs = pattern('h184);
   end
@@ -300,10 +316,14 @@ module tb;
       4: ecc_single_evt = 1'b1;
       5: ecc_double_evt = 1'b1;
       6: timeout_valid = 1'b1;
+      7: quarantine_evt = 1'b1;
+      8: audit_evt = 1'b1;
+      9: stuck_evt = 1'b1;
       default: ;
     endcase
     @(negedge i_clk);
     {reject_evt, drop_evt, resync_evt, ecc_single_evt, ecc_double_evt, timeout_valid} = '0;
+    {quarantine_evt, audit_evt, stuck_evt} = '0;
   endtask
 
   // Send one report to a log
@@ -381,6 +401,22 @@ module tb;
     rtl["STM_REG_LATE_LOG"] = 64'(REG_LATE_LOG);
     rtl["STM_REG_LATE_LOG_LOST"] = 64'(REG_LATE_LOG_LOST);
     rtl["STM_REG_HOLD_DROPPED"] = 64'(REG_HOLD_DROPPED);
+    rtl["STM_REG_QUARANTINE_LOG"] = 64'(REG_QUARANTINE_LOG);
+    rtl["STM_REG_AUDIT_STATUS"] = 64'(REG_AUDIT_STATUS);
+    rtl["STM_REG_STUCK_LOG"] = 64'(REG_STUCK_LOG);
+    rtl["STM_REG_ECC_ADDR_DESC"] = 64'(REG_ECC_ADDR_DESC);
+    rtl["STM_REG_ECC_ADDR_LINK0"] = 64'(REG_ECC_ADDR_LINK0);
+    rtl["STM_REG_ECC_ADDR_LINK1"] = 64'(REG_ECC_ADDR_LINK1);
+    rtl["STM_REG_ECC_ADDR_ROB"] = 64'(REG_ECC_ADDR_ROB);
+    rtl["STM_REG_CNT_ECC_DROPPED"] = 64'(REG_CNT_ECC_DROPPED);
+    rtl["STM_REG_CNT_ECC_DESC_SINGLE"] = 64'(REG_CNT_ECC_DESC_SINGLE);
+    rtl["STM_REG_CNT_ECC_DESC_DOUBLE"] = 64'(REG_CNT_ECC_DESC_DOUBLE);
+    rtl["STM_REG_CNT_ECC_LINK_SINGLE"] = 64'(REG_CNT_ECC_LINK_SINGLE);
+    rtl["STM_REG_CNT_ECC_LINK_DOUBLE"] = 64'(REG_CNT_ECC_LINK_DOUBLE);
+    rtl["STM_REG_CNT_ECC_ROB_SINGLE"] = 64'(REG_CNT_ECC_ROB_SINGLE);
+    rtl["STM_REG_CNT_ECC_ROB_DOUBLE"] = 64'(REG_CNT_ECC_ROB_DOUBLE);
+    rtl["STM_ECC_ADDR_DOUBLE"] = 64'(1) << ECC_ADDR_DOUBLE;
+    rtl["STM_ECC_ADDR_VALID"] = 64'(1) << ECC_ADDR_VALID;
     rtl["STM_REG_CNT_TICKETS"] = 64'(REG_CNT_TICKETS);
     rtl["STM_REG_CNT_COMPLETIONS"] = 64'(REG_CNT_COMPLETIONS);
     rtl["STM_REG_CNT_DUPLICATES"] = 64'(REG_CNT_DUPLICATES);
@@ -421,6 +457,12 @@ module tb;
     rtl["STM_IRQ_ECC_SINGLE_SHIFT"] = 64'(IRQ_ECC_SINGLE);
     rtl["STM_IRQ_ECC_DOUBLE_SHIFT"] = 64'(IRQ_ECC_DOUBLE);
     rtl["STM_IRQ_TIMEOUT_SHIFT"] = 64'(IRQ_TIMEOUT);
+    rtl["STM_IRQ_QUARANTINE_SHIFT"] = 64'(IRQ_QUARANTINE);
+    rtl["STM_IRQ_AUDIT_SHIFT"] = 64'(IRQ_AUDIT);
+    rtl["STM_IRQ_STUCK_SHIFT"] = 64'(IRQ_STUCK);
+    rtl["STM_IRQ_QUARANTINE"] = 64'(1) << IRQ_QUARANTINE;
+    rtl["STM_IRQ_AUDIT"] = 64'(1) << IRQ_AUDIT;
+    rtl["STM_IRQ_STUCK"] = 64'(1) << IRQ_STUCK;
     rtl["STM_IRQ_INIT_DONE"] = 64'(1) << IRQ_INIT_DONE;
     rtl["STM_IRQ_REJECT"] = 64'(1) << IRQ_REJECT;
     rtl["STM_IRQ_DROP"] = 64'(1) << IRQ_DROP;
@@ -539,7 +581,7 @@ module tb;
     expect_write("STM_REG_IRQ_STATUS", 32'(hdr("STM_IRQ_ALL")), 2'b00);
     expect_read("STM_REG_IRQ_STATUS", 32'h0);
     begin
-      string bit_names[7];
+      string bit_names[10];
       bit_names = '{
           "",
           "STM_IRQ_REJECT",
@@ -547,9 +589,12 @@ module tb;
           "STM_IRQ_RESYNC",
           "STM_IRQ_ECC_SINGLE",
           "STM_IRQ_ECC_DOUBLE",
-          "STM_IRQ_TIMEOUT"
+          "STM_IRQ_TIMEOUT",
+          "STM_IRQ_QUARANTINE",
+          "STM_IRQ_AUDIT",
+          "STM_IRQ_STUCK"
       };
-      for (int which = 1; which < 7; which++) begin
+      for (int which = 1; which < 10; which++) begin
         pulse_event(which);
         expect_read("STM_REG_IRQ_STATUS", 32'(hdr(bit_names[which])));
         if (!irq) fail($sformatf("%s did not raise the interrupt", bit_names[which]));
@@ -638,6 +683,7 @@ module tb;
     wdata = '0;
     wstrb = '0;
     {reject_evt, drop_evt, resync_evt, ecc_single_evt, ecc_double_evt} = '0;
+    {quarantine_evt, audit_evt, stuck_evt} = '0;
     {timeout_valid, late_valid} = '0;
     {timeout_flow, timeout_ticket, late_flow, late_ticket} = '0;
     init_done = 1'b0;

@@ -47,7 +47,15 @@ module stm_bufmgr
     output logic                       o_drop_evt,
     output stm_ecc_evt_t               o_ecc_desc,
     output stm_ecc_evt_t               o_ecc_link0,
-    output stm_ecc_evt_t               o_ecc_link1
+    output stm_ecc_evt_t               o_ecc_link1,
+    // Error monitor hooks
+    input  logic         [ QUEUES-1:0] i_quarantined,
+    output logic                       o_quarantine_valid,
+    output logic         [QUEUE_W-1:0] o_quarantine_queue,
+    output logic                       o_desc_drop,
+    output logic                       o_deq_evt_valid,
+    output logic         [QUEUE_W-1:0] o_deq_evt_queue,
+    output logic                       o_deq_evt_last
 );
 
   localparam int QUEUE_AW = $clog2(QUEUES);
@@ -292,6 +300,7 @@ module stm_bufmgr
   logic free_push_ready;
   logic [COUNT_W-1:0] queued;
   logic in_flight;
+  logic deq_last;
 
   stm_bufmgr_meet #(
       .QUEUES(QUEUES),
@@ -322,6 +331,7 @@ module stm_bufmgr
       .i_free_avail(free_avail),
       .i_free_entry(free_entry),
       .i_shared_max(i_gcfg.shared_max),
+      .i_quarantined(i_quarantined),
       .o_qcfg_we(qcfg_we),
       .o_qcfg_wdata(qcfg_wdata),
       .o_enq_we(enq_we),
@@ -351,10 +361,24 @@ module stm_bufmgr
       .o_drop_evt(o_drop_evt),
       .o_cfg_rsp(o_cfg_rsp),
       .o_accepted(o_cnt.accepted),
-      .o_dequeued(o_cnt.dequeued),
       .o_drops(o_cnt.drops),
-      .o_queued(queued)
+      .o_queued(queued),
+      .o_deq_last(deq_last)
   );
+
+  // Report each dequeue at M to the watchdog, with the notices
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_deq_evt_valid <= 1'b0;
+    end else begin
+      o_deq_evt_valid <= advance && read_op.found;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_deq_evt_queue <= read_op.queue_id;
+    o_deq_evt_last  <= deq_last;
+  end
 
   // ---------------------------------------------------------------------------
   // Stages R1 and R2: free list, descriptor and link memories
@@ -399,10 +423,17 @@ module stm_bufmgr
       .o_ecc_link0(o_ecc_link0),
       .o_ecc_link1(o_ecc_link1),
       .o_ecc_single(o_cnt.ecc_single),
-      .o_ecc_double(o_cnt.ecc_double)
+      .o_ecc_double(o_cnt.ecc_double),
+      .o_quarantine_valid(o_quarantine_valid),
+      .o_quarantine_queue(o_quarantine_queue),
+      .o_desc_drop(o_desc_drop),
+      .o_dequeued(o_cnt.dequeued),
+      .o_ecc_dropped(o_cnt.ecc_dropped)
   );
 
   assign o_cnt.free_count = free_count;
+  assign o_cnt.queued = queued;
+  assign o_cnt.in_flight = COUNT_W'(in_flight);
 
   // ---------------------------------------------------------------------------
   // Stall: a write that a memory refuses, a pool entry still on its way, or a

@@ -38,6 +38,8 @@ module stm_bufmgr_meet
     input  logic                                     i_free_avail,
     input  stm_entry_t                               i_free_entry,
     input  logic            [     COUNT_W-1:0]       i_shared_max,
+    // Queues under quarantine
+    input  logic            [      QUEUES-1:0]       i_quarantined,
     // Writes of the queue and group words
     output logic                                     o_qcfg_we,
     output stm_bm_qcfg_t                             o_qcfg_wdata,
@@ -71,9 +73,10 @@ module stm_bufmgr_meet
     output stm_cfg_rsp_t                             o_cfg_rsp,
     // Counters
     output logic            [            31:0]       o_accepted,
-    output logic            [            31:0]       o_dequeued,
     output logic            [DROP_REASONS-1:0][31:0] o_drops,
-    output logic            [     COUNT_W-1:0]       o_queued
+    output logic            [     COUNT_W-1:0]       o_queued,
+    // Dequeue of a queue's last descriptor, for the watchdog
+    output logic                                     o_deq_last
 );
 
   localparam int QUEUE_AW = $clog2(QUEUES);
@@ -314,7 +317,8 @@ module stm_bufmgr_meet
 
   always_comb begin
     deq_len = dfirst.count - dstate.count;
-    deq_found = i_deq.valid && !i_deq.move && i_deq.in_range && (deq_len != '0);
+    deq_found = i_deq.valid && !i_deq.move && i_deq.in_range && (deq_len != '0)
+        && !i_quarantined[queue_addr(i_deq.queue_id)];
     deq_lane = dstate.count[LANE_W-1:0];
     deq_entry = dstate.linked[deq_lane] ? head[deq_lane] : dfirst.first[deq_lane];
 
@@ -378,6 +382,8 @@ module stm_bufmgr_meet
     accept = 1'b0;
     if (!i_enq.in_range || !len_ok(i_enq.desc.len) || !qcfg.enable) begin
       drop_reason = DROP_ERROR;
+    end else if (i_quarantined[queue_addr(i_enq.queue_id)]) begin
+      drop_reason = DROP_QUARANTINE;
     end else if (i_free_count == '0) begin
       drop_reason = DROP_POOL;
     end else if (enq_len >= qcfg.max) begin
@@ -532,7 +538,6 @@ module stm_bufmgr_meet
   logic [     COUNT_W-1:0]       shared_loss_r;
   logic [     COUNT_W-1:0]       queued_r;
   logic [            31:0]       accepted_r;
-  logic [            31:0]       dequeued_r;
   logic [DROP_REASONS-1:0][31:0] drops_r;
   logic                          regroup_valid_r;
 
@@ -545,7 +550,6 @@ module stm_bufmgr_meet
       shared_loss_r <= '0;
       queued_r <= '0;
       accepted_r <= '0;
-      dequeued_r <= '0;
       drops_r <= '0;
     end else begin
       // Apply the dequeue's shared element and a reserve write's change one
@@ -560,7 +564,6 @@ module stm_bufmgr_meet
 
       if (i_advance) begin
         accepted_r <= accepted_r + 32'(accept);
-        dequeued_r <= dequeued_r + 32'(deq_found);
         for (int reason = 0; reason < DROP_REASONS; reason++) begin
           if (drop_evt && (int'(drop_reason) == reason)) begin
             drops_r[reason] <= drops_r[reason] + 1'b1;
@@ -572,7 +575,7 @@ module stm_bufmgr_meet
   end
 
   assign o_accepted = accepted_r;
-  assign o_dequeued = dequeued_r;
+  assign o_deq_last = deq_found && (deq_len == COUNT_W'(1));
   assign o_drops = drops_r;
   assign o_queued = queued_r;
 

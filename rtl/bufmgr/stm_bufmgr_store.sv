@@ -45,7 +45,13 @@ module stm_bufmgr_store
     output stm_ecc_evt_t                  o_ecc_link0,
     output stm_ecc_evt_t                  o_ecc_link1,
     output logic            [       31:0] o_ecc_single,
-    output logic            [       31:0] o_ecc_double
+    output logic            [       31:0] o_ecc_double,
+    // Quarantine of a queue whose next pointer failed, and the exit counts
+    output logic                          o_quarantine_valid,
+    output logic            [QUEUE_W-1:0] o_quarantine_queue,
+    output logic                          o_desc_drop,
+    output logic            [       31:0] o_dequeued,
+    output logic            [       31:0] o_ecc_dropped
 );
 
   localparam int ENTRY_AW = $clog2(DESCRIPTORS);
@@ -56,6 +62,8 @@ module stm_bufmgr_store
   stm_bm_read_op_t r2_r;
   stm_entry_t r2_next_r;
   stm_desc_t r2_desc_r;
+  logic r2_drop_r;
+  logic r2_broken_r;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge i_clk) begin
@@ -207,10 +215,21 @@ module stm_bufmgr_store
   assign r1_read_desc = i_advance && r1_r.valid && r1_r.found;
   assign r1_read_link = i_advance && r1_r.valid && r1_r.chase;
 
+  // A double-bit error drops the descriptor, or breaks the lane at its link
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
       r2_next_r <= link_data;
-      r2_desc_r <= r1_r.found ? desc_data : '0;
+      r2_desc_r <= (r1_r.found && !desc_double) ? desc_data : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r2_drop_r   <= 1'b0;
+      r2_broken_r <= 1'b0;
+    end else if (i_advance) begin
+      r2_drop_r   <= r1_r.valid && r1_r.found && desc_double;
+      r2_broken_r <= r1_r.valid && r1_r.chase && link_double;
     end
   end
 
@@ -218,10 +237,12 @@ module stm_bufmgr_store
   // R2: write the lane head and send the outputs
   // ---------------------------------------------------------------------------
 
-  // Lane heads need no sweep, because a lane starts from its first entry
+  // Lane heads need no sweep, because a lane starts from its first entry. A
+  // failed link is never written, and the quarantine keeps the lane from use.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_head
-    assign o_head_req[lane] = r2_r.valid && r2_r.chase && (r2_r.lane == LANE_W'(lane));
-    assign o_head_we[lane]  = i_advance && o_head_req[lane];
+    assign o_head_req[lane] = r2_r.valid && r2_r.chase && !r2_broken_r
+                            && (r2_r.lane == LANE_W'(lane));
+    assign o_head_we[lane] = i_advance && o_head_req[lane];
   end
 
   assign o_head_queue = r2_r.queue_id;
@@ -248,10 +269,10 @@ module stm_bufmgr_store
   always_ff @(posedge i_clk) begin
     o_result_queue <= r2_r.queue_id;
     o_result_len <= r2_desc_r.len;
-    o_result_empty <= !r2_r.found;
+    o_result_empty <= !r2_r.found || r2_drop_r;
     o_deq_port <= r2_r.port;
     o_deq_desc <= r2_desc_r;
-    o_deq_empty <= !r2_r.found;
+    o_deq_empty <= !r2_r.found || r2_drop_r;
   end
 
   assign o_ecc_link1 = '0;
@@ -278,6 +299,31 @@ module stm_bufmgr_store
 
   assign o_ecc_single = ecc_single_r;
   assign o_ecc_double = ecc_double_r;
+
+  // Count each read descriptor as dequeued or dropped, with its push
+  logic [31:0] dequeued_r;
+  logic [31:0] ecc_dropped_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dequeued_r <= '0;
+      ecc_dropped_r <= '0;
+      o_desc_drop <= 1'b0;
+      o_quarantine_valid <= 1'b0;
+    end else begin
+      dequeued_r <= dequeued_r + 32'(r1_read_desc && !desc_double);
+      ecc_dropped_r <= ecc_dropped_r + 32'(r1_read_desc && desc_double);
+      o_desc_drop <= r1_read_desc && desc_double;
+      o_quarantine_valid <= r1_read_link && link_double;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_quarantine_queue <= r1_r.queue_id;
+  end
+
+  assign o_dequeued = dequeued_r;
+  assign o_ecc_dropped = ecc_dropped_r;
 
   // ---------------------------------------------------------------------------
   // Assertions

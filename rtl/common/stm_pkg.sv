@@ -154,6 +154,9 @@ package stm_pkg;
     logic [COUNT_W-1:0]            free_count;
     logic [31:0]                   ecc_single;
     logic [31:0]                   ecc_double;
+    logic [31:0]                   ecc_dropped;
+    logic [COUNT_W-1:0]            queued;
+    logic [COUNT_W-1:0]            in_flight;
   } stm_buf_cnt_t;
 
   // Port pacer counters

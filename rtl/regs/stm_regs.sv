@@ -3,6 +3,7 @@
 module stm_regs
   import stm_pkg::*;
   import stm_regs_pkg::*;
+  import stm_errmon_pkg::*;
 #(
     parameter int FLOWS = 4096,
     parameter int QUEUES = 4096,
@@ -10,50 +11,56 @@ module stm_regs
     parameter int PORTS = 16,
     parameter int DESCRIPTORS = 65536
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
     // AXI4-Lite
-    input  logic                  i_axil_awvalid,
-    output logic                  o_axil_awready,
-    input  logic           [15:0] i_axil_awaddr,
-    input  logic           [ 2:0] i_axil_awprot,
-    input  logic                  i_axil_wvalid,
-    output logic                  o_axil_wready,
-    input  logic           [31:0] i_axil_wdata,
-    input  logic           [ 3:0] i_axil_wstrb,
-    output logic                  o_axil_bvalid,
-    input  logic                  i_axil_bready,
-    output logic           [ 1:0] o_axil_bresp,
-    input  logic                  i_axil_arvalid,
-    output logic                  o_axil_arready,
-    input  logic           [15:0] i_axil_araddr,
-    input  logic           [ 2:0] i_axil_arprot,
-    output logic                  o_axil_rvalid,
-    input  logic                  i_axil_rready,
-    output logic           [31:0] o_axil_rdata,
-    output logic           [ 1:0] o_axil_rresp,
-    output logic                  o_irq,
+    input  logic                      i_axil_awvalid,
+    output logic                      o_axil_awready,
+    input  logic               [15:0] i_axil_awaddr,
+    input  logic               [ 2:0] i_axil_awprot,
+    input  logic                      i_axil_wvalid,
+    output logic                      o_axil_wready,
+    input  logic               [31:0] i_axil_wdata,
+    input  logic               [ 3:0] i_axil_wstrb,
+    output logic                      o_axil_bvalid,
+    input  logic                      i_axil_bready,
+    output logic               [ 1:0] o_axil_bresp,
+    input  logic                      i_axil_arvalid,
+    output logic                      o_axil_arready,
+    input  logic               [15:0] i_axil_araddr,
+    input  logic               [ 2:0] i_axil_arprot,
+    output logic                      o_axil_rvalid,
+    input  logic                      i_axil_rready,
+    output logic               [31:0] o_axil_rdata,
+    output logic               [ 1:0] o_axil_rresp,
+    output logic                      o_irq,
     // Config bus and global settings
-    output stm_cfg_req_t          o_cfg_req,
-    input  stm_cfg_rsp_t          i_cfg_rsp,
-    output stm_gcfg_t             o_gcfg,
+    output stm_cfg_req_t              o_cfg_req,
+    input  stm_cfg_rsp_t              i_cfg_rsp,
+    output stm_gcfg_t                 o_gcfg,
     // Status, counters and events
-    input  logic                  i_init_done,
-    input  stm_order_cnt_t        i_order_cnt,
-    input  stm_buf_cnt_t          i_buf_cnt,
-    input  stm_pacer_cnt_t        i_pacer_cnt,
-    input  logic                  i_reject_evt,
-    input  logic                  i_drop_evt,
-    input  logic                  i_resync_evt,
-    input  logic                  i_ecc_single_evt,
-    input  logic                  i_ecc_double_evt,
+    input  logic                      i_init_done,
+    input  stm_order_cnt_t            i_order_cnt,
+    // The audit terms and the unit's own ECC counts go to the error monitor
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  stm_buf_cnt_t              i_buf_cnt,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  stm_pacer_cnt_t            i_pacer_cnt,
+    input  logic                      i_reject_evt,
+    input  logic                      i_drop_evt,
+    input  logic                      i_resync_evt,
+    // Error monitor
+    input  stm_errmon_status_t        i_errmon,
+    input  stm_errmon_irq_t           i_errmon_irq,
+    output logic                      o_quarantine_log_pop,
+    output logic                      o_stuck_log_pop,
     // Timeout and late reports
-    input  logic                  i_timeout_valid,
-    input  logic           [11:0] i_timeout_flow,
-    input  logic           [11:0] i_timeout_ticket,
-    input  logic                  i_late_valid,
-    input  logic           [11:0] i_late_flow,
-    input  logic           [11:0] i_late_ticket
+    input  logic                      i_timeout_valid,
+    input  logic               [11:0] i_timeout_flow,
+    input  logic               [11:0] i_timeout_ticket,
+    input  logic                      i_late_valid,
+    input  logic               [11:0] i_late_flow,
+    input  logic               [11:0] i_late_ticket
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -78,7 +85,11 @@ module stm_regs
           REG_CNT_DEQUEUED,
           REG_CNT_DROP_QUEUE, REG_CNT_DROP_GROUP, REG_CNT_DROP_SHARED, REG_CNT_DROP_POOL,
           REG_CNT_DROP_ERROR, REG_CNT_DROP_FLUSH, REG_CNT_DROP_QUARANTINE, REG_FREE_COUNT,
-          REG_CNT_ECC_SINGLE, REG_CNT_ECC_DOUBLE, REG_CNT_SENT, REG_CNT_RESYNCS:
+          REG_CNT_ECC_SINGLE, REG_CNT_ECC_DOUBLE, REG_CNT_SENT, REG_CNT_RESYNCS,
+          REG_QUARANTINE_LOG, REG_AUDIT_STATUS, REG_STUCK_LOG, REG_ECC_ADDR_DESC,
+          REG_ECC_ADDR_LINK0, REG_ECC_ADDR_LINK1, REG_ECC_ADDR_ROB, REG_CNT_ECC_DROPPED,
+          REG_CNT_ECC_DESC_SINGLE, REG_CNT_ECC_DESC_DOUBLE, REG_CNT_ECC_LINK_SINGLE,
+          REG_CNT_ECC_LINK_DOUBLE, REG_CNT_ECC_ROB_SINGLE, REG_CNT_ECC_ROB_DOUBLE:
       return ACCESS_RO;
       default: return ACCESS_NONE;
     endcase
@@ -91,6 +102,26 @@ module stm_regs
     word[LOG_VALID]          = valid;
     word[LOG_FLOW_LSB+:12]   = valid ? entry[23:12] : '0;
     word[LOG_TICKET_LSB+:12] = valid ? entry[11:0] : '0;
+    return word;
+  endfunction
+
+  // Pack a queue log entry for reading
+  function automatic logic [DATA_W-1:0] queue_log_word(input logic valid,
+                                                       input logic [QUEUE_W-1:0] queue);
+    logic [DATA_W-1:0] word;
+    word              = '0;
+    word[LOG_VALID]   = valid;
+    word[QUEUE_W-1:0] = valid ? queue : '0;
+    return word;
+  endfunction
+
+  // Pack the last error of a memory
+  function automatic logic [DATA_W-1:0] ecc_addr_word(input stm_ecc_last_t last);
+    logic [DATA_W-1:0] word;
+    word                  = '0;
+    word[ECC_ADDR_DOUBLE] = last.double_bit;
+    word[ECC_ADDR_VALID]  = last.valid;
+    word[DESC_IDX_W-1:0]  = last.addr;
     return word;
   endfunction
 
@@ -266,9 +297,12 @@ module stm_regs
   assign irq_event[IRQ_REJECT] = i_reject_evt;
   assign irq_event[IRQ_DROP] = i_drop_evt;
   assign irq_event[IRQ_RESYNC] = i_resync_evt;
-  assign irq_event[IRQ_ECC_SINGLE] = i_ecc_single_evt;
-  assign irq_event[IRQ_ECC_DOUBLE] = i_ecc_double_evt;
+  assign irq_event[IRQ_ECC_SINGLE] = i_errmon_irq.ecc_single;
+  assign irq_event[IRQ_ECC_DOUBLE] = i_errmon_irq.ecc_double;
   assign irq_event[IRQ_TIMEOUT] = i_timeout_valid;
+  assign irq_event[IRQ_QUARANTINE] = i_errmon_irq.quarantine;
+  assign irq_event[IRQ_AUDIT] = i_errmon_irq.audit;
+  assign irq_event[IRQ_STUCK] = i_errmon_irq.stuck;
 
   // Update the register file
   always_ff @(posedge i_clk) begin
@@ -376,8 +410,25 @@ module stm_regs
       REG_CNT_DROP_FLUSH: read_value = i_buf_cnt.drops[DROP_FLUSH];
       REG_CNT_DROP_QUARANTINE: read_value = i_buf_cnt.drops[DROP_QUARANTINE];
       REG_FREE_COUNT: read_value = DATA_W'(i_buf_cnt.free_count);
-      REG_CNT_ECC_SINGLE: read_value = i_buf_cnt.ecc_single;
-      REG_CNT_ECC_DOUBLE: read_value = i_buf_cnt.ecc_double;
+      REG_CNT_ECC_SINGLE: read_value = i_errmon.ecc_single;
+      REG_CNT_ECC_DOUBLE: read_value = i_errmon.ecc_double;
+      REG_CNT_ECC_DROPPED: read_value = i_errmon.ecc_dropped;
+      REG_CNT_ECC_DESC_SINGLE: read_value = i_errmon.desc_single;
+      REG_CNT_ECC_DESC_DOUBLE: read_value = i_errmon.desc_double;
+      REG_CNT_ECC_LINK_SINGLE: read_value = i_errmon.link_single;
+      REG_CNT_ECC_LINK_DOUBLE: read_value = i_errmon.link_double;
+      REG_CNT_ECC_ROB_SINGLE: read_value = i_errmon.rob_single;
+      REG_CNT_ECC_ROB_DOUBLE: read_value = i_errmon.rob_double;
+      REG_ECC_ADDR_DESC: read_value = ecc_addr_word(i_errmon.last_desc);
+      REG_ECC_ADDR_LINK0: read_value = ecc_addr_word(i_errmon.last_link0);
+      REG_ECC_ADDR_LINK1: read_value = ecc_addr_word(i_errmon.last_link1);
+      REG_ECC_ADDR_ROB: read_value = ecc_addr_word(i_errmon.last_rob);
+      REG_AUDIT_STATUS: read_value = DATA_W'(i_errmon.audit);
+      REG_QUARANTINE_LOG: begin
+        read_value = queue_log_word(i_errmon.quarantine_log_valid, i_errmon.quarantine_log_queue);
+      end
+      REG_STUCK_LOG:
+      read_value = queue_log_word(i_errmon.stuck_log_valid, i_errmon.stuck_log_queue);
       REG_CNT_SENT: read_value = i_pacer_cnt.sent;
       REG_CNT_RESYNCS: read_value = i_pacer_cnt.resyncs;
       default: read_value = '0;
@@ -389,6 +440,8 @@ module stm_regs
   assign timeout_log_push = i_timeout_valid && (!timeout_log_full || timeout_log_pop);
   assign late_log_pop = ar_held_r && !late_log_empty && (read_word == REG_LATE_LOG);
   assign late_log_push = i_late_valid && (!late_log_full || late_log_pop);
+  assign o_quarantine_log_pop = ar_held_r && (read_word == REG_QUARANTINE_LOG);
+  assign o_stuck_log_pop = ar_held_r && (read_word == REG_STUCK_LOG);
 
   stm_fifo #(
       .WIDTH(LOG_W),

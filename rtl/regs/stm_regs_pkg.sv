@@ -27,6 +27,13 @@ package stm_regs_pkg;
   localparam logic [ADDR_W-1:0] REG_LATE_LOG = 16'h0068;
   localparam logic [ADDR_W-1:0] REG_LATE_LOG_LOST = 16'h006C;
   localparam logic [ADDR_W-1:0] REG_HOLD_DROPPED = 16'h0070;
+  localparam logic [ADDR_W-1:0] REG_QUARANTINE_LOG = 16'h0088;
+  localparam logic [ADDR_W-1:0] REG_AUDIT_STATUS = 16'h008C;
+  localparam logic [ADDR_W-1:0] REG_STUCK_LOG = 16'h0090;
+  localparam logic [ADDR_W-1:0] REG_ECC_ADDR_DESC = 16'h00A0;
+  localparam logic [ADDR_W-1:0] REG_ECC_ADDR_LINK0 = 16'h00A4;
+  localparam logic [ADDR_W-1:0] REG_ECC_ADDR_LINK1 = 16'h00A8;
+  localparam logic [ADDR_W-1:0] REG_ECC_ADDR_ROB = 16'h00AC;
 
   // Counter offsets
   localparam logic [ADDR_W-1:0] REG_CNT_TICKETS = 16'h0100;
@@ -50,8 +57,15 @@ package stm_regs_pkg;
   localparam logic [ADDR_W-1:0] REG_FREE_COUNT = 16'h0164;
   localparam logic [ADDR_W-1:0] REG_CNT_ECC_SINGLE = 16'h0168;
   localparam logic [ADDR_W-1:0] REG_CNT_ECC_DOUBLE = 16'h016C;
+  localparam logic [ADDR_W-1:0] REG_CNT_ECC_DROPPED = 16'h0170;
   localparam logic [ADDR_W-1:0] REG_CNT_SENT = 16'h0180;
   localparam logic [ADDR_W-1:0] REG_CNT_RESYNCS = 16'h0184;
+  localparam logic [ADDR_W-1:0] REG_CNT_ECC_DESC_SINGLE = 16'h01A0;
+  localparam logic [ADDR_W-1:0] REG_CNT_ECC_DESC_DOUBLE = 16'h01A4;
+  localparam logic [ADDR_W-1:0] REG_CNT_ECC_LINK_SINGLE = 16'h01A8;
+  localparam logic [ADDR_W-1:0] REG_CNT_ECC_LINK_DOUBLE = 16'h01AC;
+  localparam logic [ADDR_W-1:0] REG_CNT_ECC_ROB_SINGLE = 16'h01B0;
+  localparam logic [ADDR_W-1:0] REG_CNT_ECC_ROB_DOUBLE = 16'h01B4;
 
   // Fixed values and reset values
   localparam logic [DATA_W-1:0] ID_VALUE = 32'h53544D31;
@@ -78,6 +92,8 @@ package stm_regs_pkg;
   localparam int LOG_VALID = 31;
   localparam int LOG_FLOW_LSB = 16;
   localparam int LOG_TICKET_LSB = 0;
+  localparam int ECC_ADDR_DOUBLE = 31;
+  localparam int ECC_ADDR_VALID = 30;
 
   // Interrupt bits
   localparam int IRQ_INIT_DONE = 0;
@@ -87,7 +103,10 @@ package stm_regs_pkg;
   localparam int IRQ_ECC_SINGLE = 4;
   localparam int IRQ_ECC_DOUBLE = 5;
   localparam int IRQ_TIMEOUT = 6;
-  localparam int IRQ_BITS = 7;
+  localparam int IRQ_QUARANTINE = 7;
+  localparam int IRQ_AUDIT = 8;
+  localparam int IRQ_STUCK = 9;
+  localparam int IRQ_BITS = 10;
 
   // Access types of the decoder
   typedef enum logic [2:0] {

@@ -73,6 +73,7 @@ module stm_top
   logic           order_init_done;
   logic           bufmgr_init_done;
   logic           sched_init_done;
+  logic           errmon_init_done;
   logic           datapath_ready;
   logic           reject_evt;
   logic           drop_evt;
@@ -83,12 +84,22 @@ module stm_top
   logic           late_valid;
   logic [FLOW_W-1:0] late_flow;
   logic [TICKET_W-1:0] late_ticket;
-  // Error addresses wait for the error monitor's logs
-  /* verilator lint_off UNUSEDSIGNAL */
   stm_ecc_evt_t   ecc_desc;
   stm_ecc_evt_t   ecc_link0;
   stm_ecc_evt_t   ecc_link1;
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Error monitor
+  logic [QUEUES-1:0]  quarantined;
+  logic               quarantine_valid;
+  logic [QUEUE_W-1:0] quarantine_queue;
+  logic               desc_drop;
+  logic               deq_evt_valid;
+  logic [QUEUE_W-1:0] deq_evt_queue;
+  logic               deq_evt_last;
+  logic               quarantine_log_pop;
+  logic               stuck_log_pop;
+  stm_errmon_pkg::stm_errmon_status_t errmon_status;
+  stm_errmon_pkg::stm_errmon_irq_t    errmon_irq;
 
   // Enqueue path
   logic           enq_valid;
@@ -132,7 +143,8 @@ module stm_top
   logic               switch_install;
   logic               switch_done;
 
-  assign datapath_ready = order_init_done && bufmgr_init_done && sched_init_done;
+  assign datapath_ready = order_init_done && bufmgr_init_done && sched_init_done
+                        && errmon_init_done;
   assign cfg_rsp = order_cfg_rsp | bufmgr_cfg_rsp | sched_cfg_rsp | pacer_cfg_rsp;
 
   stm_order #(
@@ -209,7 +221,43 @@ module stm_top
       .o_drop_evt(drop_evt),
       .o_ecc_desc(ecc_desc),
       .o_ecc_link0(ecc_link0),
-      .o_ecc_link1(ecc_link1)
+      .o_ecc_link1(ecc_link1),
+      .i_quarantined(quarantined),
+      .o_quarantine_valid(quarantine_valid),
+      .o_quarantine_queue(quarantine_queue),
+      .o_desc_drop(desc_drop),
+      .o_deq_evt_valid(deq_evt_valid),
+      .o_deq_evt_queue(deq_evt_queue),
+      .o_deq_evt_last(deq_evt_last)
+  );
+
+  // The reorder buffer's decoder joins once the ordered release reports it
+  stm_errmon #(
+      .QUEUES(QUEUES),
+      .DESCRIPTORS(DESCRIPTORS)
+  ) u_errmon (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init_done(errmon_init_done),
+      .i_watchdog_interval(gcfg.watchdog_interval),
+      .i_ecc_desc(ecc_desc),
+      .i_ecc_link0(ecc_link0),
+      .i_ecc_link1(ecc_link1),
+      .i_ecc_rob('0),
+      .i_desc_drop(desc_drop),
+      .i_quarantine_valid(quarantine_valid),
+      .i_quarantine_queue(quarantine_queue),
+      .o_quarantined(quarantined),
+      .i_notice_valid(notice_valid),
+      .i_notice_queue(notice_queue),
+      .i_deq_valid(deq_evt_valid),
+      .i_deq_queue(deq_evt_queue),
+      .i_deq_last(deq_evt_last),
+      .i_buf_cnt(buf_cnt),
+      .i_quarantine_log_pop(quarantine_log_pop),
+      .i_stuck_log_pop(stuck_log_pop),
+      .o_status(errmon_status),
+      .o_irq(errmon_irq)
   );
 
   stm_sched #(
@@ -339,8 +387,10 @@ module stm_top
       .i_reject_evt(reject_evt),
       .i_drop_evt(drop_evt),
       .i_resync_evt(resync_evt),
-      .i_ecc_single_evt(ecc_desc.single || ecc_link0.single || ecc_link1.single),
-      .i_ecc_double_evt(ecc_desc.double || ecc_link0.double || ecc_link1.double),
+      .i_errmon(errmon_status),
+      .i_errmon_irq(errmon_irq),
+      .o_quarantine_log_pop(quarantine_log_pop),
+      .o_stuck_log_pop(stuck_log_pop),
       .i_timeout_valid(timeout_valid),
       .i_timeout_flow(timeout_flow),
       .i_timeout_ticket(timeout_ticket),

@@ -25,6 +25,13 @@
 #define STM_REG_LATE_LOG             0x0068u
 #define STM_REG_LATE_LOG_LOST        0x006Cu
 #define STM_REG_HOLD_DROPPED         0x0070u
+#define STM_REG_QUARANTINE_LOG       0x0088u
+#define STM_REG_AUDIT_STATUS         0x008Cu
+#define STM_REG_STUCK_LOG            0x0090u
+#define STM_REG_ECC_ADDR_DESC        0x00A0u
+#define STM_REG_ECC_ADDR_LINK0       0x00A4u
+#define STM_REG_ECC_ADDR_LINK1       0x00A8u
+#define STM_REG_ECC_ADDR_ROB         0x00ACu
 
 /* Counters, 32 bits, wrapping */
 #define STM_REG_CNT_TICKETS          0x0100u
@@ -48,8 +55,15 @@
 #define STM_REG_FREE_COUNT           0x0164u
 #define STM_REG_CNT_ECC_SINGLE       0x0168u
 #define STM_REG_CNT_ECC_DOUBLE       0x016Cu
+#define STM_REG_CNT_ECC_DROPPED      0x0170u
 #define STM_REG_CNT_SENT             0x0180u
 #define STM_REG_CNT_RESYNCS          0x0184u
+#define STM_REG_CNT_ECC_DESC_SINGLE  0x01A0u
+#define STM_REG_CNT_ECC_DESC_DOUBLE  0x01A4u
+#define STM_REG_CNT_ECC_LINK_SINGLE  0x01A8u
+#define STM_REG_CNT_ECC_LINK_DOUBLE  0x01ACu
+#define STM_REG_CNT_ECC_ROB_SINGLE   0x01B0u
+#define STM_REG_CNT_ECC_ROB_DOUBLE   0x01B4u
 
 /* Fixed and reset values */
 #define STM_ID_VALUE                 0x53544D31u
@@ -75,6 +89,9 @@
 #define STM_IRQ_ECC_SINGLE_SHIFT     4u
 #define STM_IRQ_ECC_DOUBLE_SHIFT     5u
 #define STM_IRQ_TIMEOUT_SHIFT        6u
+#define STM_IRQ_QUARANTINE_SHIFT     7u
+#define STM_IRQ_AUDIT_SHIFT          8u
+#define STM_IRQ_STUCK_SHIFT          9u
 #define STM_IRQ_INIT_DONE            (1u << STM_IRQ_INIT_DONE_SHIFT)
 #define STM_IRQ_REJECT               (1u << STM_IRQ_REJECT_SHIFT)
 #define STM_IRQ_DROP                 (1u << STM_IRQ_DROP_SHIFT)
@@ -82,7 +99,10 @@
 #define STM_IRQ_ECC_SINGLE           (1u << STM_IRQ_ECC_SINGLE_SHIFT)
 #define STM_IRQ_ECC_DOUBLE           (1u << STM_IRQ_ECC_DOUBLE_SHIFT)
 #define STM_IRQ_TIMEOUT              (1u << STM_IRQ_TIMEOUT_SHIFT)
-#define STM_IRQ_ALL                  0x0000007Fu
+#define STM_IRQ_QUARANTINE           (1u << STM_IRQ_QUARANTINE_SHIFT)
+#define STM_IRQ_AUDIT                (1u << STM_IRQ_AUDIT_SHIFT)
+#define STM_IRQ_STUCK                (1u << STM_IRQ_STUCK_SHIFT)
+#define STM_IRQ_ALL                  0x000003FFu
 
 /* SHARED_MAX */
 #define STM_SHARED_MAX_MASK          0x0001FFFFu
@@ -94,6 +114,18 @@
 #define STM_LOG_FLOW_MASK            0x00000FFFu
 #define STM_LOG_TICKET_SHIFT         0u
 #define STM_LOG_TICKET_MASK          0x00000FFFu
+
+/* QUARANTINE_LOG and STUCK_LOG entries; a read removes the entry */
+#define STM_QUEUE_LOG_MASK           0x00000FFFu
+
+/* ECC_ADDR_DESC, ECC_ADDR_LINK0, ECC_ADDR_LINK1 and ECC_ADDR_ROB */
+#define STM_ECC_ADDR_DOUBLE          0x80000000u
+#define STM_ECC_ADDR_VALID           0x40000000u
+#define STM_ECC_ADDR_MASK            0x0000FFFFu
+
+/* AUDIT_STATUS */
+#define STM_AUDIT_POOL               0x00000001u
+#define STM_AUDIT_COUNT              0x00000002u
 
 /* Table window */
 #define STM_TBL_ID_MASK              0x000000FFu

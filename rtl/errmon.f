@@ -1,0 +1,2 @@
+rtl/errmon/stm_errmon_watchdog.sv
+rtl/errmon/stm_errmon.sv

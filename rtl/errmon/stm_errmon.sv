@@ -1,0 +1,337 @@
+// Error monitor and recovery
+
+module stm_errmon
+  import stm_pkg::*;
+  import stm_errmon_pkg::*;
+#(
+    parameter int QUEUES = 4096,
+    parameter int DESCRIPTORS = 65536
+) (
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    output logic                             o_init_done,
+    input  logic               [       31:0] i_watchdog_interval,
+    // Decoder events of every SECDED memory
+    input  stm_ecc_evt_t                     i_ecc_desc,
+    input  stm_ecc_evt_t                     i_ecc_link0,
+    input  stm_ecc_evt_t                     i_ecc_link1,
+    input  stm_ecc_evt_t                     i_ecc_rob,
+    input  logic                             i_desc_drop,
+    // Quarantine
+    input  logic                             i_quarantine_valid,
+    input  logic               [QUEUE_W-1:0] i_quarantine_queue,
+    output logic               [ QUEUES-1:0] o_quarantined,
+    // Queue activity for the watchdog
+    input  logic                             i_notice_valid,
+    input  logic               [QUEUE_W-1:0] i_notice_queue,
+    input  logic                             i_deq_valid,
+    input  logic               [QUEUE_W-1:0] i_deq_queue,
+    input  logic                             i_deq_last,
+    // Buffer manager counts for the audit. The drop counters are not audited.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  stm_buf_cnt_t                     i_buf_cnt,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Register block
+    input  logic                             i_quarantine_log_pop,
+    input  logic                             i_stuck_log_pop,
+    output stm_errmon_status_t               o_status,
+    output stm_errmon_irq_t                  o_irq
+);
+
+  localparam int QUEUE_AW = $clog2(QUEUES);
+  localparam int LOG_COUNT_W = $clog2(ERR_LOG_DEPTH) + 1;
+
+  typedef logic [QUEUE_AW-1:0] queue_addr_t;
+
+  function automatic queue_addr_t queue_addr(input logic [QUEUE_W-1:0] queue);
+    return queue[QUEUE_AW-1:0];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // ECC events
+  // ---------------------------------------------------------------------------
+
+  stm_ecc_evt_t         ecc_desc_r;
+  stm_ecc_evt_t         ecc_link0_r;
+  stm_ecc_evt_t         ecc_link1_r;
+  stm_ecc_evt_t         ecc_rob_r;
+  logic                 drop_r;
+  logic          [ 2:0] single_count;
+  logic          [ 2:0] double_count;
+  logic          [31:0] ecc_single_r;
+  logic          [31:0] ecc_double_r;
+  logic          [31:0] desc_single_r;
+  logic          [31:0] desc_double_r;
+  logic          [31:0] link_single_r;
+  logic          [31:0] link_double_r;
+  logic          [31:0] rob_single_r;
+  logic          [31:0] rob_double_r;
+  logic          [31:0] ecc_dropped_r;
+  stm_ecc_last_t        last_desc_r;
+  stm_ecc_last_t        last_link0_r;
+  stm_ecc_last_t        last_link1_r;
+  stm_ecc_last_t        last_rob_r;
+
+  // Register the events first, to keep the counters off the decoders' paths
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ecc_desc_r  <= '0;
+      ecc_link0_r <= '0;
+      ecc_link1_r <= '0;
+      ecc_rob_r   <= '0;
+      drop_r      <= 1'b0;
+    end else begin
+      ecc_desc_r  <= i_ecc_desc;
+      ecc_link0_r <= i_ecc_link0;
+      ecc_link1_r <= i_ecc_link1;
+      ecc_rob_r   <= i_ecc_rob;
+      drop_r      <= i_desc_drop || i_ecc_rob.double;
+    end
+  end
+
+  assign single_count = 3'(ecc_desc_r.single) + 3'(ecc_link0_r.single) + 3'(ecc_link1_r.single)
+                      + 3'(ecc_rob_r.single);
+  assign double_count = 3'(ecc_desc_r.double) + 3'(ecc_link0_r.double) + 3'(ecc_link1_r.double)
+                      + 3'(ecc_rob_r.double);
+
+  // Keep the last error of one memory
+  function automatic stm_ecc_last_t last_error(input stm_ecc_last_t last,
+                                               input stm_ecc_evt_t event_now);
+    stm_ecc_last_t result;
+    result = last;
+    if (event_now.single || event_now.double) begin
+      result.double_bit = event_now.double;
+      result.valid = 1'b1;
+      result.addr = event_now.addr;
+    end
+    return result;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ecc_single_r  <= '0;
+      ecc_double_r  <= '0;
+      desc_single_r <= '0;
+      desc_double_r <= '0;
+      link_single_r <= '0;
+      link_double_r <= '0;
+      rob_single_r  <= '0;
+      rob_double_r  <= '0;
+      ecc_dropped_r <= '0;
+      last_desc_r   <= '0;
+      last_link0_r  <= '0;
+      last_link1_r  <= '0;
+      last_rob_r    <= '0;
+    end else begin
+      ecc_single_r  <= ecc_single_r + 32'(single_count);
+      ecc_double_r  <= ecc_double_r + 32'(double_count);
+      desc_single_r <= desc_single_r + 32'(ecc_desc_r.single);
+      desc_double_r <= desc_double_r + 32'(ecc_desc_r.double);
+      link_single_r <= link_single_r + 32'(ecc_link0_r.single) + 32'(ecc_link1_r.single);
+      link_double_r <= link_double_r + 32'(ecc_link0_r.double) + 32'(ecc_link1_r.double);
+      rob_single_r  <= rob_single_r + 32'(ecc_rob_r.single);
+      rob_double_r  <= rob_double_r + 32'(ecc_rob_r.double);
+      ecc_dropped_r <= ecc_dropped_r + 32'(drop_r);
+      last_desc_r   <= last_error(last_desc_r, ecc_desc_r);
+      last_link0_r  <= last_error(last_link0_r, ecc_link0_r);
+      last_link1_r  <= last_error(last_link1_r, ecc_link1_r);
+      last_rob_r    <= last_error(last_rob_r, ecc_rob_r);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Quarantine
+  // ---------------------------------------------------------------------------
+
+  logic [     QUEUES-1:0] quarantined_r;
+  logic                   quarantine_new;
+  logic                   quarantine_push;
+  logic                   quarantine_full;
+  logic                   quarantine_empty;
+  logic [    QUEUE_W-1:0] quarantine_head;
+  logic [LOG_COUNT_W-1:0] quarantine_count;
+
+  assign quarantine_new = i_quarantine_valid && !quarantined_r[queue_addr(i_quarantine_queue)];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quarantined_r <= '0;
+    end else if (i_quarantine_valid) begin
+      quarantined_r[queue_addr(i_quarantine_queue)] <= 1'b1;
+    end
+  end
+
+  assign o_quarantined   = quarantined_r;
+
+  // Log each queue once; an entry that finds the log full is lost
+  assign quarantine_push = quarantine_new && (!quarantine_full || i_quarantine_log_pop);
+
+  stm_fifo #(
+      .WIDTH(QUEUE_W),
+      .DEPTH(ERR_LOG_DEPTH)
+  ) u_quarantine_log (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (quarantine_push),
+      .i_data (i_quarantine_queue),
+      .i_pop  (i_quarantine_log_pop && !quarantine_empty),
+      .o_data (quarantine_head),
+      .o_empty(quarantine_empty),
+      .o_full (quarantine_full),
+      .o_count(quarantine_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Conservation audit
+  // ---------------------------------------------------------------------------
+
+  logic [COUNT_W+1:0] pool_sum_r;
+  logic [       31:0] accepted_r;
+  logic [       31:0] left_sum_r;
+  logic [       31:0] held_sum_r;
+  logic               pool_bad;
+  logic               count_bad;
+  logic [        1:0] audit_r;
+  logic [        1:0] audit_new;
+
+  // Add the terms of both sums from the registered counts in one stage and
+  // compare in the next
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pool_sum_r <= (COUNT_W + 2)'(DESCRIPTORS);
+      accepted_r <= '0;
+      left_sum_r <= '0;
+      held_sum_r <= '0;
+    end else begin
+      pool_sum_r <= (COUNT_W + 2)'(i_buf_cnt.free_count) + (COUNT_W + 2)'(i_buf_cnt.queued)
+                  + (COUNT_W + 2)'(i_buf_cnt.in_flight);
+      accepted_r <= i_buf_cnt.accepted;
+      left_sum_r <= i_buf_cnt.dequeued + i_buf_cnt.ecc_dropped;
+      held_sum_r <= 32'(i_buf_cnt.queued) + 32'(i_buf_cnt.in_flight);
+    end
+  end
+
+  assign pool_bad  = pool_sum_r != (COUNT_W + 2)'(DESCRIPTORS);
+  assign count_bad = accepted_r != left_sum_r + held_sum_r;
+  assign audit_new = {count_bad, pool_bad} & ~audit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      audit_r <= '0;
+    end else begin
+      audit_r <= audit_r | {count_bad, pool_bad};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stuck-queue watchdog
+  // ---------------------------------------------------------------------------
+
+  logic                   stuck_valid;
+  logic [    QUEUE_W-1:0] stuck_queue;
+  logic                   stuck_push;
+  logic                   stuck_full;
+  logic                   stuck_empty;
+  logic [    QUEUE_W-1:0] stuck_head;
+  logic [LOG_COUNT_W-1:0] stuck_count;
+
+  stm_errmon_watchdog #(
+      .QUEUES(QUEUES)
+  ) u_watchdog (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init_done(o_init_done),
+      .i_interval(i_watchdog_interval),
+      .i_notice_valid(i_notice_valid),
+      .i_notice_queue(i_notice_queue),
+      .i_deq_valid(i_deq_valid),
+      .i_deq_queue(i_deq_queue),
+      .i_deq_last(i_deq_last),
+      .i_quarantined(quarantined_r),
+      .o_stuck_valid(stuck_valid),
+      .o_stuck_queue(stuck_queue)
+  );
+
+  assign stuck_push = stuck_valid && (!stuck_full || i_stuck_log_pop);
+
+  stm_fifo #(
+      .WIDTH(QUEUE_W),
+      .DEPTH(ERR_LOG_DEPTH)
+  ) u_stuck_log (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (stuck_push),
+      .i_data (stuck_queue),
+      .i_pop  (i_stuck_log_pop && !stuck_empty),
+      .o_data (stuck_head),
+      .o_empty(stuck_empty),
+      .o_full (stuck_full),
+      .o_count(stuck_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    o_status.last_desc = last_desc_r;
+    o_status.last_link0 = last_link0_r;
+    o_status.last_link1 = last_link1_r;
+    o_status.last_rob = last_rob_r;
+    o_status.ecc_single = ecc_single_r;
+    o_status.ecc_double = ecc_double_r;
+    o_status.desc_single = desc_single_r;
+    o_status.desc_double = desc_double_r;
+    o_status.link_single = link_single_r;
+    o_status.link_double = link_double_r;
+    o_status.rob_single = rob_single_r;
+    o_status.rob_double = rob_double_r;
+    o_status.ecc_dropped = ecc_dropped_r;
+    o_status.audit = audit_r;
+    o_status.quarantine_log_valid = !quarantine_empty;
+    o_status.quarantine_log_queue = quarantine_empty ? '0 : quarantine_head;
+    o_status.stuck_log_valid = !stuck_empty;
+    o_status.stuck_log_queue = stuck_empty ? '0 : stuck_head;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_irq <= '0;
+    end else begin
+      o_irq.ecc_single <= single_count != '0;
+      o_irq.ecc_double <= double_count != '0;
+      o_irq.quarantine <= quarantine_new;
+      o_irq.audit      <= audit_new != '0;
+      o_irq.stuck      <= stuck_valid;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  log_counts_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (int'(quarantine_count) <= ERR_LOG_DEPTH) && (int'(stuck_count) <= ERR_LOG_DEPTH));
+
+  // Once set, an audit bit and a quarantine stay until reset
+  audit_sticky :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> (($past(
+      audit_r
+  ) & ~audit_r) == '0));
+
+  quarantine_sticky :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> (($past(
+      quarantined_r
+  ) & ~quarantined_r) == '0));
+
+  initial begin
+    assert ((QUEUES & (QUEUES - 1)) == 0 && QUEUES >= 4)
+    else $fatal(1, "stm_errmon needs a power-of-two QUEUES of 4 or more");
+  end
+
+endmodule

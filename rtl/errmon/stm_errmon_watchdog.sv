@@ -1,0 +1,315 @@
+// Stuck-queue watchdog
+
+module stm_errmon_watchdog
+  import stm_pkg::*;
+#(
+    parameter int QUEUES = 4096
+) (
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    output logic               o_init_done,
+    input  logic [       31:0] i_interval,
+    // Notices and dequeues of the buffer manager
+    input  logic               i_notice_valid,
+    input  logic [QUEUE_W-1:0] i_notice_queue,
+    input  logic               i_deq_valid,
+    input  logic [QUEUE_W-1:0] i_deq_queue,
+    input  logic               i_deq_last,
+    input  logic [ QUEUES-1:0] i_quarantined,
+    // Flagged queue, one pulse each
+    output logic               o_stuck_valid,
+    output logic [QUEUE_W-1:0] o_stuck_queue
+);
+
+  localparam int QUEUE_AW = $clog2(QUEUES);
+  localparam int EVENTS = 2;
+  localparam int EVENT_RISE = 0;
+  localparam int EVENT_PICK = 1;
+  localparam int SPILL_DEPTH = 4;
+  localparam int SPILL_W = QUEUE_AW + TIME_W;
+  localparam int FLAG_W = TIME_W + 1;
+
+  typedef logic [QUEUE_AW-1:0] queue_addr_t;
+  typedef logic [TIME_W-1:0] stamp_t;
+
+  function automatic queue_addr_t queue_addr(input logic [QUEUE_W-1:0] queue);
+    return queue[QUEUE_AW-1:0];
+  endfunction
+
+  // Queue and time of the previous flag
+  typedef struct packed {
+    logic   valid;
+    stamp_t start;
+  } flag_t;
+
+  // ---------------------------------------------------------------------------
+  // Time and initialization sweep
+  // ---------------------------------------------------------------------------
+
+  stamp_t      now_r;
+  logic        flag_ready;
+  logic        init_done_r;
+  queue_addr_t init_r;
+  logic        init_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_r       <= '0;
+      init_done_r <= 1'b0;
+      init_r      <= '0;
+    end else begin
+      now_r <= now_r + 1'b1;
+      if (!init_done_r && init_ready) begin
+        init_r <= init_r + 1'b1;
+        if (int'(init_r) == QUEUES - 1) begin
+          init_done_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_init_done = init_done_r;
+
+  // ---------------------------------------------------------------------------
+  // Backlog of every queue
+  // ---------------------------------------------------------------------------
+
+  // A notice ordered after a dequeue of the same cycle leaves backlog
+  logic [QUEUES-1:0] backlog_r;
+  logic              rise;
+
+  assign rise = i_notice_valid && !backlog_r[queue_addr(i_notice_queue)];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      backlog_r <= '0;
+    end else begin
+      if (i_deq_valid && i_deq_last) begin
+        backlog_r[queue_addr(i_deq_queue)] <= 1'b0;
+      end
+      if (i_notice_valid) begin
+        backlog_r[queue_addr(i_notice_queue)] <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Time of the last backlog start and of the last pick of each queue
+  // ---------------------------------------------------------------------------
+
+  logic        [ EVENTS-1:0] event_valid;
+  queue_addr_t               event_addr  [EVENTS];
+  logic        [ EVENTS-1:0] stamp_we;
+  queue_addr_t               stamp_waddr [EVENTS];
+  stamp_t                    stamp_wdata [EVENTS];
+  logic        [ EVENTS-1:0] stamp_ready;
+  stamp_t                    stamp_rd    [EVENTS];
+  logic        [ EVENTS-1:0] spill_push;
+  logic        [ EVENTS-1:0] spill_pop;
+  logic        [ EVENTS-1:0] spill_empty;
+  logic        [ EVENTS-1:0] spill_full;
+  logic        [SPILL_W-1:0] spill_head  [EVENTS];
+  logic                      sweep_read;
+  queue_addr_t               visit_r;
+
+  assign event_valid[EVENT_RISE] = rise;
+  assign event_addr[EVENT_RISE]  = queue_addr(i_notice_queue);
+  assign event_valid[EVENT_PICK] = i_deq_valid;
+  assign event_addr[EVENT_PICK]  = queue_addr(i_deq_queue);
+
+  // Write an event at once, or keep it in a small spill FIFO while the RAM
+  // refuses. The sweep reads nothing while a spill FIFO holds an event, so
+  // the RAM drains it and no read can miss it.
+  for (genvar index = 0; index < EVENTS; index++) begin : g_stamp
+    logic [$clog2(SPILL_DEPTH):0] spill_count;
+
+    always_comb begin
+      if (!init_done_r) begin
+        stamp_we[index]    = 1'b1;
+        stamp_waddr[index] = init_r;
+        stamp_wdata[index] = '0;
+      end else if (!spill_empty[index]) begin
+        stamp_we[index]    = 1'b1;
+        stamp_waddr[index] = spill_head[index][SPILL_W-1-:QUEUE_AW];
+        stamp_wdata[index] = spill_head[index][TIME_W-1:0];
+      end else begin
+        stamp_we[index]    = event_valid[index];
+        stamp_waddr[index] = event_addr[index];
+        stamp_wdata[index] = now_r;
+      end
+      spill_pop[index] = init_done_r && !spill_empty[index] && stamp_ready[index];
+      spill_push[index] = init_done_r && event_valid[index]
+                        && !(spill_empty[index] && stamp_ready[index]);
+    end
+
+    stm_fifo #(
+        .WIDTH(SPILL_W),
+        .DEPTH(SPILL_DEPTH)
+    ) u_spill (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (spill_push[index]),
+        .i_data ({event_addr[index], now_r}),
+        .i_pop  (spill_pop[index]),
+        .o_data (spill_head[index]),
+        .o_empty(spill_empty[index]),
+        .o_full (spill_full[index]),
+        .o_count(spill_count)
+    );
+
+    stm_ram_1r1w #(
+        .DEPTH(QUEUES),
+        .WIDTH(TIME_W)
+    ) u_ram (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_rd_en(sweep_read),
+        .i_rd_addr(visit_r),
+        .o_rd_data(stamp_rd[index]),
+        .i_wr_en(stamp_we[index]),
+        .i_wr_addr(stamp_waddr[index]),
+        .i_wr_data(stamp_wdata[index]),
+        .o_wr_ready(stamp_ready[index])
+    );
+
+    spill_no_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        spill_push[index] |-> (!spill_full[index] || spill_pop[index]));
+
+    spill_count_bounded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(spill_count) <= SPILL_DEPTH);
+  end
+
+  assign init_ready = &stamp_ready && flag_ready;
+
+  // ---------------------------------------------------------------------------
+  // Sweep: read at S0, take the later start at S1, decide and flag at S2
+  // ---------------------------------------------------------------------------
+
+  logic        advance;
+  logic        flag_we;
+  queue_addr_t flag_waddr;
+  flag_t       flag_wdata;
+  flag_t       flag_rd;
+  logic        s1_valid_r;
+  queue_addr_t s1_queue_r;
+  logic        s1_recent_r;
+  logic        s1_recent;
+  stamp_t      s1_start;
+  logic        s2_valid_r;
+  queue_addr_t s2_queue_r;
+  logic        s2_recent_r;
+  logic        s2_recent;
+  stamp_t      s2_start_r;
+  flag_t       s2_flag_r;
+  logic        s2_backlog_r;
+  logic        s2_stuck;
+
+  // An event of the visited queue in a cycle between its read and its
+  // decision is not in the words read, so it cancels the decision
+  function automatic logic touched(input queue_addr_t queue, input logic [EVENTS-1:0] valid,
+                                   input queue_addr_t addr[EVENTS]);
+    logic result;
+    result = 1'b0;
+    for (int index = 0; index < EVENTS; index++) begin
+      result |= valid[index] && (addr[index] == queue);
+    end
+    return result;
+  endfunction
+
+  assign advance = !(s2_stuck && !flag_ready);
+  assign sweep_read = init_done_r && advance && (&spill_empty);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      visit_r <= '0;
+    end else if (sweep_read) begin
+      visit_r <= visit_r + 1'b1;
+    end
+  end
+
+  assign s1_recent = s1_recent_r || touched(s1_queue_r, event_valid, event_addr);
+  assign s1_start  = (stamp_rd[EVENT_RISE] > stamp_rd[EVENT_PICK]) ? stamp_rd[EVENT_RISE]
+                                                                  : stamp_rd[EVENT_PICK];
+  assign s2_recent = s2_recent_r || touched(s2_queue_r, event_valid, event_addr);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r  <= 1'b0;
+      s1_recent_r <= 1'b0;
+      s2_valid_r  <= 1'b0;
+      s2_recent_r <= 1'b0;
+    end else if (advance) begin
+      s1_valid_r  <= sweep_read;
+      s1_recent_r <= touched(visit_r, event_valid, event_addr);
+      s2_valid_r  <= s1_valid_r;
+      s2_recent_r <= s1_recent;
+    end else begin
+      s1_recent_r <= s1_recent;
+      s2_recent_r <= s2_recent;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      s1_queue_r   <= visit_r;
+      s2_queue_r   <= s1_queue_r;
+      s2_start_r   <= s1_start;
+      s2_flag_r    <= flag_rd;
+      s2_backlog_r <= backlog_r[s1_queue_r];
+    end
+  end
+
+  // Flag a backlogged queue that waited the interval, once per start
+  assign s2_stuck = s2_valid_r && s2_backlog_r && !i_quarantined[s2_queue_r] && !s2_recent
+                  && (i_interval != '0) && ((now_r - s2_start_r) >= stamp_t'(i_interval))
+                  && !(s2_flag_r.valid && (s2_flag_r.start == s2_start_r));
+
+  always_comb begin
+    if (!init_done_r) begin
+      flag_we    = 1'b1;
+      flag_waddr = init_r;
+      flag_wdata = '0;
+    end else begin
+      flag_we          = s2_stuck;
+      flag_waddr       = s2_queue_r;
+      flag_wdata.valid = 1'b1;
+      flag_wdata.start = s2_start_r;
+    end
+  end
+
+  stm_ram_1r1w #(
+      .DEPTH(QUEUES),
+      .WIDTH(FLAG_W)
+  ) u_flag (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rd_en(sweep_read),
+      .i_rd_addr(visit_r),
+      .o_rd_data(flag_rd),
+      .i_wr_en(flag_we),
+      .i_wr_addr(flag_waddr),
+      .i_wr_data(flag_wdata),
+      .o_wr_ready(flag_ready)
+  );
+
+  assign o_stuck_valid = s2_stuck && flag_ready;
+  assign o_stuck_queue = QUEUE_W'(s2_queue_r);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  // A flagged queue has waited at least the interval
+  flag_after_interval :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_stuck_valid |-> (now_r - s2_start_r) >= stamp_t'(i_interval));
+
+  no_flag_before_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stuck_valid |-> init_done_r);
+
+  no_quarantined_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_stuck_valid |-> !i_quarantined[s2_queue_r]);
+
+endmodule
