@@ -136,7 +136,22 @@ module tb;
       .o_desc_drop(),
       .o_deq_evt_valid(),
       .o_deq_evt_queue(),
-      .o_deq_evt_last()
+      .o_deq_evt_last(),
+      .i_flush_start(1'b0),
+      .i_flush_active(1'b0),
+      .i_flush_queue('0),
+      .o_flush_snap_valid(),
+      .o_flush_snap(),
+      .o_advance(),
+      .i_link1_rd_en(1'b0),
+      .i_link1_rd_addr('0),
+      .o_link1_data(),
+      .o_link1_double(),
+      .i_flush_push_valid(1'b0),
+      .i_flush_push_entry('0),
+      .o_head_we(),
+      .o_head_queue(),
+      .o_head_data()
   );
 
   stm_bufmgr #(
@@ -184,7 +199,22 @@ module tb;
       .o_desc_drop(),
       .o_deq_evt_valid(),
       .o_deq_evt_queue(),
-      .o_deq_evt_last()
+      .o_deq_evt_last(),
+      .i_flush_start(1'b0),
+      .i_flush_active(1'b0),
+      .i_flush_queue('0),
+      .o_flush_snap_valid(),
+      .o_flush_snap(),
+      .o_advance(),
+      .i_link1_rd_en(1'b0),
+      .i_link1_rd_addr('0),
+      .o_link1_data(),
+      .o_link1_double(),
+      .i_flush_push_valid(1'b0),
+      .i_flush_push_entry('0),
+      .o_head_we(),
+      .o_head_queue(),
+      .o_head_data()
   );
 
   // Test state

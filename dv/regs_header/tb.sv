@@ -50,6 +50,9 @@ module tb;
   logic                        stuck_evt;
   logic                        quarantine_log_pop;
   logic                        stuck_log_pop;
+  logic                        flush_start;
+  logic [11:0]                 flush_queue;
+  logic                        flush_done_evt;
   logic                        timeout_valid;
   logic           [      11:0] timeout_flow;
   logic           [      11:0] timeout_ticket;
@@ -115,9 +118,13 @@ module tb;
       .i_drop_evt(drop_evt),
       .i_resync_evt(resync_evt),
       .i_errmon(errmon_status),
-      .i_errmon_irq({ecc_single_evt, ecc_double_evt, quarantine_evt, audit_evt, stuck_evt}),
+      .i_errmon_irq({ecc_single_evt, ecc_double_evt, quarantine_evt, audit_evt, stuck_evt,
+                     flush_done_evt}),
       .o_quarantine_log_pop(quarantine_log_pop),
       .o_stuck_log_pop(stuck_log_pop),
+      .o_flush_start(flush_start),
+      .o_flush_queue(flush_queue),
+      .i_flush_refused(1'b0),
       .i_timeout_valid(timeout_valid),
       .i_timeout_flow(timeout_flow),
       .i_timeout_ticket(timeout_ticket),
@@ -207,6 +214,8 @@ module tb;
     errmon_status.link_double = pattern('h1AC);
     errmon_status.rob_single = pattern('h1B0);
     errmon_status.rob_double = pattern('h1B4);
+    errmon_status.flushed = pattern('h174);
+    errmon_status.flush_count = 17'h0_0084;
     pacer_cnt.sent = pattern('h180);
     pacer_cnt.resyncs = pattern('h184);
   end
@@ -319,11 +328,12 @@ module tb;
       7: quarantine_evt = 1'b1;
       8: audit_evt = 1'b1;
       9: stuck_evt = 1'b1;
+      10: flush_done_evt = 1'b1;
       default: ;
     endcase
     @(negedge i_clk);
     {reject_evt, drop_evt, resync_evt, ecc_single_evt, ecc_double_evt, timeout_valid} = '0;
-    {quarantine_evt, audit_evt, stuck_evt} = '0;
+    {quarantine_evt, audit_evt, stuck_evt, flush_done_evt} = '0;
   endtask
 
   // Send one report to a log
@@ -463,6 +473,12 @@ module tb;
     rtl["STM_IRQ_QUARANTINE"] = 64'(1) << IRQ_QUARANTINE;
     rtl["STM_IRQ_AUDIT"] = 64'(1) << IRQ_AUDIT;
     rtl["STM_IRQ_STUCK"] = 64'(1) << IRQ_STUCK;
+    rtl["STM_IRQ_FLUSH_DONE_SHIFT"] = 64'(IRQ_FLUSH_DONE);
+    rtl["STM_IRQ_FLUSH_DONE"] = 64'(1) << IRQ_FLUSH_DONE;
+    rtl["STM_REG_FLUSH"] = 64'(REG_FLUSH);
+    rtl["STM_REG_FLUSH_COUNT"] = 64'(REG_FLUSH_COUNT);
+    rtl["STM_REG_CNT_FLUSHED"] = 64'(REG_CNT_FLUSHED);
+    rtl["STM_FLUSH_START"] = 64'(1) << FLUSH_START;
     rtl["STM_IRQ_INIT_DONE"] = 64'(1) << IRQ_INIT_DONE;
     rtl["STM_IRQ_REJECT"] = 64'(1) << IRQ_REJECT;
     rtl["STM_IRQ_DROP"] = 64'(1) << IRQ_DROP;
@@ -581,7 +597,7 @@ module tb;
     expect_write("STM_REG_IRQ_STATUS", 32'(hdr("STM_IRQ_ALL")), 2'b00);
     expect_read("STM_REG_IRQ_STATUS", 32'h0);
     begin
-      string bit_names[10];
+      string bit_names[11];
       bit_names = '{
           "",
           "STM_IRQ_REJECT",
@@ -592,9 +608,10 @@ module tb;
           "STM_IRQ_TIMEOUT",
           "STM_IRQ_QUARANTINE",
           "STM_IRQ_AUDIT",
-          "STM_IRQ_STUCK"
+          "STM_IRQ_STUCK",
+          "STM_IRQ_FLUSH_DONE"
       };
-      for (int which = 1; which < 10; which++) begin
+      for (int which = 1; which < 11; which++) begin
         pulse_event(which);
         expect_read("STM_REG_IRQ_STATUS", 32'(hdr(bit_names[which])));
         if (!irq) fail($sformatf("%s did not raise the interrupt", bit_names[which]));
@@ -683,7 +700,7 @@ module tb;
     wdata = '0;
     wstrb = '0;
     {reject_evt, drop_evt, resync_evt, ecc_single_evt, ecc_double_evt} = '0;
-    {quarantine_evt, audit_evt, stuck_evt} = '0;
+    {quarantine_evt, audit_evt, stuck_evt, flush_done_evt} = '0;
     {timeout_valid, late_valid} = '0;
     {timeout_flow, timeout_ticket, late_flow, late_ticket} = '0;
     init_done = 1'b0;

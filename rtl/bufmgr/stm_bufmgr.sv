@@ -55,7 +55,24 @@ module stm_bufmgr
     output logic                       o_desc_drop,
     output logic                       o_deq_evt_valid,
     output logic         [QUEUE_W-1:0] o_deq_evt_queue,
-    output logic                       o_deq_evt_last
+    output logic                       o_deq_evt_last,
+    // Flush: start, the queue state it takes, link copy 1, the second push
+    // port and the lane head writes that the state taken may miss
+    input  logic                       i_flush_start,
+    input  logic                       i_flush_active,
+    input  logic         [QUEUE_W-1:0] i_flush_queue,
+    output logic                       o_flush_snap_valid,
+    output stm_bm_snap_t               o_flush_snap,
+    output logic                       o_advance,
+    input  logic                       i_link1_rd_en,
+    input  stm_entry_t                 i_link1_rd_addr,
+    output stm_entry_t                 o_link1_data,
+    output logic                       o_link1_double,
+    input  logic                       i_flush_push_valid,
+    input  stm_entry_t                 i_flush_push_entry,
+    output logic         [  LANES-1:0] o_head_we,
+    output logic         [QUEUE_W-1:0] o_head_queue,
+    output stm_entry_t                 o_head_data
 );
 
   localparam int QUEUE_AW = $clog2(QUEUES);
@@ -134,6 +151,8 @@ module stm_bufmgr
       .i_pick_port(i_pick_port),
       .o_pick_ready(o_pick_ready),
       .i_cfg_req(i_cfg_req),
+      .i_flush_start(i_flush_start),
+      .i_flush_queue(i_flush_queue),
       .o_enq_op(a_enq),
       .o_deq_op(a_deq)
   );
@@ -301,6 +320,8 @@ module stm_bufmgr
   logic [COUNT_W-1:0] queued;
   logic in_flight;
   logic deq_last;
+  logic flush_take;
+  stm_bm_snap_t flush_snap;
 
   stm_bufmgr_meet #(
       .QUEUES(QUEUES),
@@ -332,6 +353,8 @@ module stm_bufmgr
       .i_free_entry(free_entry),
       .i_shared_max(i_gcfg.shared_max),
       .i_quarantined(i_quarantined),
+      .i_flush_active(i_flush_active),
+      .i_flush_queue(i_flush_queue),
       .o_qcfg_we(qcfg_we),
       .o_qcfg_wdata(qcfg_wdata),
       .o_enq_we(enq_we),
@@ -363,8 +386,35 @@ module stm_bufmgr
       .o_accepted(o_cnt.accepted),
       .o_drops(o_cnt.drops),
       .o_queued(queued),
-      .o_deq_last(deq_last)
+      .o_deq_last(deq_last),
+      .o_flush_take(flush_take),
+      .o_flush_snap(flush_snap)
   );
+
+  // Pass on the state a flush took, with a lane head written in the same cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_flush_snap_valid <= 1'b0;
+    end else begin
+      o_flush_snap_valid <= advance && flush_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance && flush_take) begin
+      o_flush_snap <= flush_snap;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (head_we[lane] && (queue_addr(head_queue) == queue_addr(m_deq_r.queue_id))) begin
+          o_flush_snap.head[lane] <= head_data;
+        end
+      end
+    end
+  end
+
+  assign o_advance = advance;
+  assign o_head_we = head_we;
+  assign o_head_queue = head_queue;
+  assign o_head_data = head_data;
 
   // Report each dequeue at M to the watchdog, with the notices
   always_ff @(posedge i_clk) begin
@@ -422,6 +472,12 @@ module stm_bufmgr
       .o_ecc_desc(o_ecc_desc),
       .o_ecc_link0(o_ecc_link0),
       .o_ecc_link1(o_ecc_link1),
+      .i_link1_rd_en(i_link1_rd_en),
+      .i_link1_rd_addr(i_link1_rd_addr),
+      .o_link1_data(o_link1_data),
+      .o_link1_double(o_link1_double),
+      .i_flush_push_valid(i_flush_push_valid),
+      .i_flush_push_entry(i_flush_push_entry),
       .o_ecc_single(o_cnt.ecc_single),
       .o_ecc_double(o_cnt.ecc_double),
       .o_quarantine_valid(o_quarantine_valid),

@@ -21,8 +21,10 @@ module stm_bufmgr_input
     input  logic           [QUEUE_W-1:0] i_pick_queue,
     input  logic           [ PORT_W-1:0] i_pick_port,
     output logic                         o_pick_ready,
-    // Table requests
+    // Table requests and flush starts
     input  stm_cfg_req_t                 i_cfg_req,
+    input  logic                         i_flush_start,
+    input  logic           [QUEUE_W-1:0] i_flush_queue,
     // Stage A operations
     output stm_bm_enq_op_t               o_enq_op,
     output stm_bm_deq_op_t               o_deq_op
@@ -59,6 +61,9 @@ module stm_bufmgr_input
   logic                                     fence_active;
   logic                                     enq_fenced;
   logic                                     pick_fenced;
+  logic                                     flush_pending_r;
+  logic         [              QUEUE_W-1:0] flush_queue_r;
+  logic                                     flush_take;
 
   assign o_enq_ready  = i_init_done && !enq_full;
   assign o_pick_ready = i_init_done && (int'(pick_count) < PICK_FIFO_DEPTH - PICK_SKID);
@@ -171,7 +176,25 @@ module stm_bufmgr_input
     end
   end
 
-  // Select the dequeue slot: a QUEUE write takes it for its old group, else a pick
+  // Hold a flush start until the dequeue slot takes it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_pending_r <= 1'b0;
+    end else if (i_flush_start) begin
+      flush_pending_r <= 1'b1;
+    end else if (flush_take) begin
+      flush_pending_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_flush_start) begin
+      flush_queue_r <= i_flush_queue;
+    end
+  end
+
+  // Select the dequeue slot: a QUEUE write takes it for its old group, then a
+  // flush, else a pick
   always_comb begin
     o_deq_op = '0;
     if (queue_write) begin
@@ -179,6 +202,11 @@ module stm_bufmgr_input
       o_deq_op.move = 1'b1;
       o_deq_op.queue_id = cfg_pending_r.index[QUEUE_W-1:0];
       o_deq_op.in_range = int'(cfg_pending_r.index) < QUEUES;
+    end else if (flush_pending_r) begin
+      o_deq_op.valid = i_init_done;
+      o_deq_op.flush = 1'b1;
+      o_deq_op.queue_id = flush_queue_r;
+      o_deq_op.in_range = int'(flush_queue_r) < QUEUES;
     end else begin
       o_deq_op.valid = i_init_done && !pick_empty && !pick_fenced;
       o_deq_op.queue_id = pick_head_queue;
@@ -187,9 +215,10 @@ module stm_bufmgr_input
     end
   end
 
-  assign enq_pop  = i_advance && o_enq_op.valid && !o_enq_op.cfg;
+  assign enq_pop = i_advance && o_enq_op.valid && !o_enq_op.cfg;
   assign cfg_take = i_advance && o_enq_op.valid && o_enq_op.cfg;
-  assign pick_pop = i_advance && o_deq_op.valid && !o_deq_op.move;
+  assign pick_pop = i_advance && o_deq_op.valid && !o_deq_op.move && !o_deq_op.flush;
+  assign flush_take = i_advance && o_deq_op.valid && o_deq_op.flush;
 
   // Handshakes
   enq_held_until_taken :
@@ -203,6 +232,9 @@ module stm_bufmgr_input
 
   pick_within_skid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pick_valid |-> !pick_full);
+
+  one_flush_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_start |-> !flush_pending_r);
 
   one_table_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cfg_ours |-> !cfg_pending_r.valid);

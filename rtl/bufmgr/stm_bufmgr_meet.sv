@@ -38,8 +38,10 @@ module stm_bufmgr_meet
     input  logic                                     i_free_avail,
     input  stm_entry_t                               i_free_entry,
     input  logic            [     COUNT_W-1:0]       i_shared_max,
-    // Queues under quarantine
+    // Queues under quarantine, and the queue being flushed
     input  logic            [      QUEUES-1:0]       i_quarantined,
+    input  logic                                     i_flush_active,
+    input  logic            [     QUEUE_W-1:0]       i_flush_queue,
     // Writes of the queue and group words
     output logic                                     o_qcfg_we,
     output stm_bm_qcfg_t                             o_qcfg_wdata,
@@ -76,7 +78,10 @@ module stm_bufmgr_meet
     output logic            [DROP_REASONS-1:0][31:0] o_drops,
     output logic            [     COUNT_W-1:0]       o_queued,
     // Dequeue of a queue's last descriptor, for the watchdog
-    output logic                                     o_deq_last
+    output logic                                     o_deq_last,
+    // Queue state taken by a flush
+    output logic                                     o_flush_take,
+    output stm_bm_snap_t                             o_flush_snap
 );
 
   localparam int QUEUE_AW = $clog2(QUEUES);
@@ -310,6 +315,7 @@ module stm_bufmgr_meet
 
   logic       [COUNT_W-1:0] deq_len;
   logic                     deq_found;
+  logic                     flush_take;
   logic       [ LANE_W-1:0] deq_lane;
   stm_entry_t               deq_entry;
   logic                     deq_chase;
@@ -317,8 +323,8 @@ module stm_bufmgr_meet
 
   always_comb begin
     deq_len = dfirst.count - dstate.count;
-    deq_found = i_deq.valid && !i_deq.move && i_deq.in_range && (deq_len != '0)
-        && !i_quarantined[queue_addr(i_deq.queue_id)];
+    deq_found = i_deq.valid && !i_deq.move && !i_deq.flush && i_deq.in_range
+        && (deq_len != '0) && !i_quarantined[queue_addr(i_deq.queue_id)];
     deq_lane = dstate.count[LANE_W-1:0];
     deq_entry = dstate.linked[deq_lane] ? head[deq_lane] : dfirst.first[deq_lane];
 
@@ -330,11 +336,30 @@ module stm_bufmgr_meet
     o_deq_wdata = dstate;
     o_deq_wdata.count = dstate.count + 1'b1;
     o_deq_wdata.linked[deq_lane] = deq_chase;
+
+    // A flush takes the whole queue: the dequeue count jumps to the enqueue
+    // count and every lane starts afresh
+    if (flush_take) begin
+      o_deq_we = 1'b1;
+      o_deq_wdata.count = dfirst.count;
+      o_deq_wdata.linked = '0;
+    end
+  end
+
+  // Hand the flush the lane heads as the dequeue would find them
+  always_comb begin
+    flush_take = i_deq.valid && i_deq.flush && i_deq.in_range;
+    o_flush_take = flush_take;
+    o_flush_snap.count = dstate.count;
+    o_flush_snap.len = deq_len;
+    for (int lane = 0; lane < LANES; lane++) begin
+      o_flush_snap.head[lane] = dstate.linked[lane] ? head[lane] : dfirst.first[lane];
+    end
   end
 
   always_comb begin
     o_read = '0;
-    o_read.valid = i_deq.valid && !i_deq.move;
+    o_read.valid = i_deq.valid && !i_deq.move && !i_deq.flush;
     o_read.found = deq_found;
     o_read.chase = deq_chase;
     o_read.queue_id = i_deq.queue_id;
@@ -384,6 +409,8 @@ module stm_bufmgr_meet
       drop_reason = DROP_ERROR;
     end else if (i_quarantined[queue_addr(i_enq.queue_id)]) begin
       drop_reason = DROP_QUARANTINE;
+    end else if (i_flush_active && (i_enq.queue_id == i_flush_queue)) begin
+      drop_reason = DROP_FLUSH;
     end else if (i_free_count == '0) begin
       drop_reason = DROP_POOL;
     end else if (enq_len >= qcfg.max) begin
@@ -480,6 +507,8 @@ module stm_bufmgr_meet
         TBL_QUEUE_STAT: begin
           cfg_error = i_enq.write;
           cfg_rdata[COUNT_W-1:0] = len_after;
+          cfg_rdata[COUNT_W] = i_quarantined[queue_addr(i_enq.queue_id)];
+          cfg_rdata[COUNT_W+1] = i_flush_active && (i_enq.queue_id == i_flush_queue);
         end
         TBL_QUEUE_DROP: begin
           if (i_enq.write) begin
@@ -508,15 +537,27 @@ module stm_bufmgr_meet
       o_genq_we = 1'b1;
       o_genq_wdata.count = genq.count + enq_len;
     end
-    o_gdeq_we = deq_found || regroup;
-    o_gdeq_wdata = dgdeq + (regroup ? enq_len : COUNT_W'(1));
+    o_gdeq_we = deq_found || regroup || flush_take;
+    if (regroup) begin
+      o_gdeq_wdata = dgdeq + enq_len;
+    end else if (flush_take) begin
+      o_gdeq_wdata = dgdeq + deq_len;
+    end else begin
+      o_gdeq_wdata = dgdeq + COUNT_W'(1);
+    end
   end
 
-  // Move the shared count by a change of the reserved share
+  // Move the shared count by a change of the reserved share, or take out a
+  // flushed queue's part of it
   always_comb begin
-    reserve_write = queue_write;
-    shared_gain   = reserve_write ? above(enq_len, cfg_new.reserved) : '0;
-    shared_loss   = reserve_write ? above(enq_len, qcfg.reserved) : '0;
+    reserve_write = queue_write || flush_take;
+    if (flush_take) begin
+      shared_gain = '0;
+      shared_loss = above(deq_len, dqcfg.reserved);
+    end else begin
+      shared_gain = queue_write ? above(enq_len, cfg_new.reserved) : '0;
+      shared_loss = queue_write ? above(enq_len, qcfg.reserved) : '0;
+    end
   end
 
   // Find the dequeue's shared element. With an enqueue of the same queue it
@@ -569,7 +610,7 @@ module stm_bufmgr_meet
             drops_r[reason] <= drops_r[reason] + 1'b1;
           end
         end
-        queued_r <= queued_r + COUNT_W'(accept) - COUNT_W'(deq_found);
+        queued_r <= queued_r + COUNT_W'(accept) - COUNT_W'(deq_found) - (flush_take ? deq_len : '0);
       end
     end
   end

@@ -66,6 +66,7 @@ package stm_bufmgr_pkg;
   typedef struct packed {
     logic               valid;
     logic               move;
+    logic               flush;
     logic               in_range;
     logic [QUEUE_W-1:0] queue_id;
     logic [PORT_W-1:0]  port;
@@ -82,6 +83,14 @@ package stm_bufmgr_pkg;
     logic [LANE_W-1:0]  lane;
     stm_entry_t         entry;
   } stm_bm_read_op_t;
+
+  // Queue state taken by a flush at M: the dequeue count, the length and the
+  // entry at the head of each lane
+  typedef struct packed {
+    logic [COUNT_W-1:0]     count;
+    logic [COUNT_W-1:0]     len;
+    stm_entry_t [LANES-1:0] head;
+  } stm_bm_snap_t;
 
   // Advancing cycles after a QUEUE write in which A holds back its queue
   localparam int FENCE_CYCLES = 3;

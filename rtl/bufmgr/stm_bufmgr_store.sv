@@ -46,6 +46,13 @@ module stm_bufmgr_store
     output stm_ecc_evt_t                  o_ecc_link1,
     output logic            [       31:0] o_ecc_single,
     output logic            [       31:0] o_ecc_double,
+    // Flush: reads of link copy 1 and pushes through the second port
+    input  logic                          i_link1_rd_en,
+    input  stm_entry_t                    i_link1_rd_addr,
+    output stm_entry_t                    o_link1_data,
+    output logic                          o_link1_double,
+    input  logic                          i_flush_push_valid,
+    input  stm_entry_t                    i_flush_push_entry,
     // Quarantine of a queue whose next pointer failed, and the exit counts
     output logic                          o_quarantine_valid,
     output logic            [QUEUE_W-1:0] o_quarantine_queue,
@@ -82,7 +89,7 @@ module stm_bufmgr_store
   // Free list
   // ---------------------------------------------------------------------------
 
-  // The second push port is kept for the flush
+  // The second push port takes the flush
   stm_bufmgr_free #(
       .DESCRIPTORS(DESCRIPTORS)
   ) u_free (
@@ -91,8 +98,8 @@ module stm_bufmgr_store
       .i_pop(i_free_pop),
       .o_pop_avail(o_free_avail),
       .o_pop_entry(o_free_entry),
-      .i_push_req({1'b0, r1_r.valid && r1_r.found}),
-      .i_push_entry({stm_entry_t'(0), r1_r.entry}),
+      .i_push_req({i_flush_push_valid, r1_r.valid && r1_r.found}),
+      .i_push_entry({i_flush_push_entry, r1_r.entry}),
       .i_push_commit(i_advance),
       .o_push_ready(o_push_ready),
       .o_free_count(o_free_count)
@@ -106,10 +113,7 @@ module stm_bufmgr_store
   logic [LINK_CODE_W-1:0] link_code;
   logic [DESC_CODE_W-1:0] desc_rd;
   logic [LINK_CODE_W-1:0] link0_rd;
-  // Copy 1 is read by the later flush and scrub
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [LINK_CODE_W-1:0] link1_rd;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                   link0_ready;
   logic                   link1_ready;
   logic                   desc_rd_en;
@@ -163,15 +167,15 @@ module stm_bufmgr_store
       .o_wr_ready(link0_ready)
   );
 
-  // Copy 1 is written with copy 0 and read by the later flush and scrub
+  // Copy 1 is written with copy 0 and read by the flush
   stm_ram_1r1w #(
       .DEPTH(DESCRIPTORS),
       .WIDTH(LINK_CODE_W)
   ) u_link1 (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_rd_en(1'b0),
-      .i_rd_addr('0),
+      .i_rd_en(i_link1_rd_en),
+      .i_rd_addr(ENTRY_AW'(i_link1_rd_addr)),
       .o_rd_data(link1_rd),
       .i_wr_en(i_advance && i_link_we),
       .i_wr_addr(ENTRY_AW'(i_link_addr)),
@@ -275,7 +279,44 @@ module stm_bufmgr_store
     o_deq_empty <= !r2_r.found || r2_drop_r;
   end
 
-  assign o_ecc_link1 = '0;
+  // Correct the flush's link reads, which it takes in its next advancing cycle
+  logic       link1_single;
+  logic       link1_double;
+  logic       link1_pending_r;
+  stm_entry_t link1_addr_r;
+
+  stm_secded_dec #(
+      .DATA_W(DESC_IDX_W)
+  ) u_link1_dec (
+      .i_code  (link1_rd),
+      .o_data  (o_link1_data),
+      .o_single(link1_single),
+      .o_double(link1_double)
+  );
+
+  assign o_link1_double = link1_double;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link1_pending_r <= 1'b0;
+      o_ecc_link1 <= '0;
+    end else begin
+      if (i_link1_rd_en) begin
+        link1_pending_r <= 1'b1;
+      end else if (i_advance) begin
+        link1_pending_r <= 1'b0;
+      end
+      o_ecc_link1.single <= i_advance && link1_pending_r && link1_single;
+      o_ecc_link1.double <= i_advance && link1_pending_r && link1_double;
+      o_ecc_link1.addr   <= (i_advance && link1_pending_r) ? link1_addr_r : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_link1_rd_en) begin
+      link1_addr_r <= i_link1_rd_addr;
+    end
+  end
 
   // Count ECC events a cycle after the decoder, to keep the add off its path
   logic [31:0] ecc_single_r;

@@ -2,6 +2,7 @@
 
 module stm_errmon
   import stm_pkg::*;
+  import stm_bufmgr_pkg::*;
   import stm_errmon_pkg::*;
 #(
     parameter int QUEUES = 4096,
@@ -31,9 +32,28 @@ module stm_errmon
     /* verilator lint_off UNUSEDSIGNAL */
     input  stm_buf_cnt_t                     i_buf_cnt,
     /* verilator lint_on UNUSEDSIGNAL */
+    // Flush, through the buffer manager
+    output logic                             o_flush_start,
+    output logic                             o_flush_active,
+    output logic               [QUEUE_W-1:0] o_flush_queue,
+    input  logic                             i_snap_valid,
+    input  stm_bm_snap_t                     i_snap,
+    input  logic                             i_advance,
+    input  logic               [  LANES-1:0] i_head_we,
+    input  logic               [QUEUE_W-1:0] i_head_queue,
+    input  stm_entry_t                       i_head_data,
+    output logic                             o_link1_rd_en,
+    output stm_entry_t                       o_link1_rd_addr,
+    input  stm_entry_t                       i_link1_data,
+    input  logic                             i_link1_double,
+    output logic                             o_push_valid,
+    output stm_entry_t                       o_push_entry,
     // Register block
     input  logic                             i_quarantine_log_pop,
     input  logic                             i_stuck_log_pop,
+    input  logic                             i_flush_start,
+    input  logic               [QUEUE_W-1:0] i_flush_queue,
+    output logic                             o_flush_refused,
     output stm_errmon_status_t               o_status,
     output stm_errmon_irq_t                  o_irq
 );
@@ -144,6 +164,12 @@ module stm_errmon
   // ---------------------------------------------------------------------------
 
   logic [     QUEUES-1:0] quarantined_r;
+  logic                   quarantine_valid;
+  logic [    QUEUE_W-1:0] quarantine_queue;
+  logic                   walk_quarantine_valid;
+  logic [    QUEUE_W-1:0] walk_quarantine_queue;
+  logic                   walk_pending_r;
+  logic [    QUEUE_W-1:0] walk_pending_queue_r;
   logic                   quarantine_new;
   logic                   quarantine_push;
   logic                   quarantine_full;
@@ -151,13 +177,44 @@ module stm_errmon
   logic [    QUEUE_W-1:0] quarantine_head;
   logic [LOG_COUNT_W-1:0] quarantine_count;
 
-  assign quarantine_new = i_quarantine_valid && !quarantined_r[queue_addr(i_quarantine_queue)];
+  // Take the dequeue pipeline's quarantine first and hold the flush's for a
+  // cycle when both come together
+  always_comb begin
+    if (i_quarantine_valid) begin
+      quarantine_valid = 1'b1;
+      quarantine_queue = i_quarantine_queue;
+    end else if (walk_pending_r) begin
+      quarantine_valid = 1'b1;
+      quarantine_queue = walk_pending_queue_r;
+    end else begin
+      quarantine_valid = walk_quarantine_valid;
+      quarantine_queue = walk_quarantine_queue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_pending_r <= 1'b0;
+    end else if (walk_quarantine_valid && (i_quarantine_valid || walk_pending_r)) begin
+      walk_pending_r <= 1'b1;
+    end else if (!i_quarantine_valid) begin
+      walk_pending_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (walk_quarantine_valid) begin
+      walk_pending_queue_r <= walk_quarantine_queue;
+    end
+  end
+
+  assign quarantine_new = quarantine_valid && !quarantined_r[queue_addr(quarantine_queue)];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       quarantined_r <= '0;
-    end else if (i_quarantine_valid) begin
-      quarantined_r[queue_addr(i_quarantine_queue)] <= 1'b1;
+    end else if (quarantine_valid) begin
+      quarantined_r[queue_addr(quarantine_queue)] <= 1'b1;
     end
   end
 
@@ -173,7 +230,7 @@ module stm_errmon
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (quarantine_push),
-      .i_data (i_quarantine_queue),
+      .i_data (quarantine_queue),
       .i_pop  (i_quarantine_log_pop && !quarantine_empty),
       .o_data (quarantine_head),
       .o_empty(quarantine_empty),
@@ -185,6 +242,8 @@ module stm_errmon
   // Conservation audit
   // ---------------------------------------------------------------------------
 
+  logic [COUNT_W+1:0] flush_held;
+  logic [       31:0] flushed;
   logic [COUNT_W+1:0] pool_sum_r;
   logic [       31:0] accepted_r;
   logic [       31:0] left_sum_r;
@@ -204,10 +263,10 @@ module stm_errmon
       held_sum_r <= '0;
     end else begin
       pool_sum_r <= (COUNT_W + 2)'(i_buf_cnt.free_count) + (COUNT_W + 2)'(i_buf_cnt.queued)
-                  + (COUNT_W + 2)'(i_buf_cnt.in_flight);
+                  + (COUNT_W + 2)'(i_buf_cnt.in_flight) + flush_held;
       accepted_r <= i_buf_cnt.accepted;
-      left_sum_r <= i_buf_cnt.dequeued + i_buf_cnt.ecc_dropped;
-      held_sum_r <= 32'(i_buf_cnt.queued) + 32'(i_buf_cnt.in_flight);
+      left_sum_r <= i_buf_cnt.dequeued + i_buf_cnt.ecc_dropped + flushed;
+      held_sum_r <= 32'(i_buf_cnt.queued) + 32'(i_buf_cnt.in_flight) + 32'(flush_held);
     end
   end
 
@@ -222,6 +281,56 @@ module stm_errmon
       audit_r <= audit_r | {count_bad, pool_bad};
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Queue flush
+  // ---------------------------------------------------------------------------
+
+  logic               flush_busy;
+  logic [QUEUE_W-1:0] flush_last_queue;
+  logic [COUNT_W-1:0] flush_count;
+  logic               flush_done;
+
+  // Refuse a start while a flush runs or the queue is quarantined
+  assign o_flush_refused = flush_busy || quarantined_r[queue_addr(
+      i_flush_queue
+  )] || (int'(i_flush_queue) >= QUEUES);
+
+  stm_errmon_flush #(
+      .QUEUES(QUEUES)
+  ) u_flush (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(i_flush_start),
+      .i_start_queue(i_flush_queue),
+      .o_busy(flush_busy),
+      .o_queue(flush_last_queue),
+      .o_count(flush_count),
+      .o_flushed(flushed),
+      .o_done(flush_done),
+      .o_flush_start(o_flush_start),
+      .o_flush_active(o_flush_active),
+      .i_snap_valid(i_snap_valid),
+      .i_snap(i_snap),
+      .i_advance(i_advance),
+      .i_head_we(i_head_we),
+      .i_head_queue(i_head_queue),
+      .i_head_data(i_head_data),
+      .o_link1_rd_en(o_link1_rd_en),
+      .o_link1_rd_addr(o_link1_rd_addr),
+      .i_link1_data(i_link1_data),
+      .i_link1_double(i_link1_double),
+      .o_push_valid(o_push_valid),
+      .o_push_entry(o_push_entry),
+      .i_quarantined(quarantined_r),
+      .i_quarantine_valid(i_quarantine_valid),
+      .i_quarantine_queue(i_quarantine_queue),
+      .o_quarantine_valid(walk_quarantine_valid),
+      .o_quarantine_queue(walk_quarantine_queue),
+      .o_held(flush_held)
+  );
+
+  assign o_flush_queue = flush_last_queue;
 
   // ---------------------------------------------------------------------------
   // Stuck-queue watchdog
@@ -292,6 +401,10 @@ module stm_errmon
     o_status.quarantine_log_queue = quarantine_empty ? '0 : quarantine_head;
     o_status.stuck_log_valid = !stuck_empty;
     o_status.stuck_log_queue = stuck_empty ? '0 : stuck_head;
+    o_status.flush_busy = flush_busy;
+    o_status.flush_queue = flush_last_queue;
+    o_status.flush_count = flush_count;
+    o_status.flushed = flushed;
   end
 
   always_ff @(posedge i_clk) begin
@@ -303,6 +416,7 @@ module stm_errmon
       o_irq.quarantine <= quarantine_new;
       o_irq.audit      <= audit_new != '0;
       o_irq.stuck      <= stuck_valid;
+      o_irq.flush_done <= flush_done;
     end
   end
 

@@ -34,6 +34,10 @@ package stm_errmon_pkg;
     logic [QUEUE_W-1:0] quarantine_log_queue;
     logic               stuck_log_valid;
     logic [QUEUE_W-1:0] stuck_log_queue;
+    logic               flush_busy;
+    logic [QUEUE_W-1:0] flush_queue;
+    logic [COUNT_W-1:0] flush_count;
+    logic [31:0]        flushed;
   } stm_errmon_status_t;
 
   // Interrupt events
@@ -43,6 +47,7 @@ package stm_errmon_pkg;
     logic quarantine;
     logic audit;
     logic stuck;
+    logic flush_done;
   } stm_errmon_irq_t;
 
 endpackage

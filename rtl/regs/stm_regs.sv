@@ -54,6 +54,9 @@ module stm_regs
     input  stm_errmon_irq_t           i_errmon_irq,
     output logic                      o_quarantine_log_pop,
     output logic                      o_stuck_log_pop,
+    output logic                      o_flush_start,
+    output logic               [11:0] o_flush_queue,
+    input  logic                      i_flush_refused,
     // Timeout and late reports
     input  logic                      i_timeout_valid,
     input  logic               [11:0] i_timeout_flow,
@@ -73,7 +76,7 @@ module stm_regs
     logic [ADDR_W-1:0] word;
     word = address & ~ADDR_W'(3);
     case (word)
-      REG_CTRL, REG_IRQ_ENABLE, REG_TIMEOUT, REG_RESYNC_INTERVAL, REG_WATCHDOG_INTERVAL,
+      REG_CTRL, REG_IRQ_ENABLE, REG_TIMEOUT, REG_RESYNC_INTERVAL, REG_WATCHDOG_INTERVAL, REG_FLUSH,
           REG_SHARED_MAX, REG_ENGINE_LIFETIME, REG_TBL_ID, REG_TBL_INDEX, REG_TBL_DATA0, REG_TBL_DATA1:
       return ACCESS_RW;
       REG_IRQ_STATUS: return ACCESS_W1C;
@@ -89,7 +92,8 @@ module stm_regs
           REG_QUARANTINE_LOG, REG_AUDIT_STATUS, REG_STUCK_LOG, REG_ECC_ADDR_DESC,
           REG_ECC_ADDR_LINK0, REG_ECC_ADDR_LINK1, REG_ECC_ADDR_ROB, REG_CNT_ECC_DROPPED,
           REG_CNT_ECC_DESC_SINGLE, REG_CNT_ECC_DESC_DOUBLE, REG_CNT_ECC_LINK_SINGLE,
-          REG_CNT_ECC_LINK_DOUBLE, REG_CNT_ECC_ROB_SINGLE, REG_CNT_ECC_ROB_DOUBLE:
+          REG_CNT_ECC_LINK_DOUBLE, REG_CNT_ECC_ROB_SINGLE, REG_CNT_ECC_ROB_DOUBLE, REG_FLUSH_COUNT,
+          REG_CNT_FLUSHED:
       return ACCESS_RO;
       default: return ACCESS_NONE;
     endcase
@@ -183,6 +187,7 @@ module stm_regs
   logic                           write_ok;
   logic        [             1:0] command;
   logic                           command_start;
+  logic                           flush_asked;
   logic        [    IRQ_BITS-1:0] irq_clear;
   logic        [    IRQ_BITS-1:0] irq_event;
 
@@ -226,6 +231,10 @@ module stm_regs
   assign ar_take = i_axil_arvalid && o_axil_arready;
   assign write_apply = aw_held_r && w_held_r;
 
+  // A flush starts from its bit in byte 3, for the queue in the low bytes
+  assign flush_asked = w_strb_r[3] && w_data_r[FLUSH_START];
+  assign o_flush_queue = w_data_r[11:0];
+
   // Classify the held write
   always_comb begin
     write_word   = {aw_addr_r[ADDR_W-1:2], 2'b00};
@@ -240,10 +249,14 @@ module stm_regs
             || (write_word == REG_TBL_DATA0) || (write_word == REG_TBL_DATA1)) begin
           write_error = tbl_busy;
         end
+        if (write_word == REG_FLUSH) begin
+          write_error = flush_asked && i_flush_refused;
+        end
       end
     endcase
     write_ok      = write_apply && !write_error;
     command_start = update_r && (write_word == REG_TBL_CMD) && (command != 2'b00);
+    o_flush_start = update_r && (write_word == REG_FLUSH) && flush_asked;
     irq_clear     = '0;
     if (update_r && (write_word == REG_IRQ_STATUS)) begin
       irq_clear = IRQ_BITS'(merge('0, w_data_r, w_strb_r));
@@ -303,6 +316,7 @@ module stm_regs
   assign irq_event[IRQ_QUARANTINE] = i_errmon_irq.quarantine;
   assign irq_event[IRQ_AUDIT] = i_errmon_irq.audit;
   assign irq_event[IRQ_STUCK] = i_errmon_irq.stuck;
+  assign irq_event[IRQ_FLUSH_DONE] = i_errmon_irq.flush_done;
 
   // Update the register file
   always_ff @(posedge i_clk) begin
@@ -413,6 +427,12 @@ module stm_regs
       REG_CNT_ECC_SINGLE: read_value = i_errmon.ecc_single;
       REG_CNT_ECC_DOUBLE: read_value = i_errmon.ecc_double;
       REG_CNT_ECC_DROPPED: read_value = i_errmon.ecc_dropped;
+      REG_CNT_FLUSHED: read_value = i_errmon.flushed;
+      REG_FLUSH_COUNT: read_value = DATA_W'(i_errmon.flush_count);
+      REG_FLUSH: begin
+        read_value[FLUSH_START] = i_errmon.flush_busy;
+        read_value[QUEUE_W-1:0] = i_errmon.flush_queue;
+      end
       REG_CNT_ECC_DESC_SINGLE: read_value = i_errmon.desc_single;
       REG_CNT_ECC_DESC_DOUBLE: read_value = i_errmon.desc_double;
       REG_CNT_ECC_LINK_SINGLE: read_value = i_errmon.link_single;

@@ -27,6 +27,8 @@ package stm_regs_pkg;
   localparam logic [ADDR_W-1:0] REG_LATE_LOG = 16'h0068;
   localparam logic [ADDR_W-1:0] REG_LATE_LOG_LOST = 16'h006C;
   localparam logic [ADDR_W-1:0] REG_HOLD_DROPPED = 16'h0070;
+  localparam logic [ADDR_W-1:0] REG_FLUSH = 16'h0080;
+  localparam logic [ADDR_W-1:0] REG_FLUSH_COUNT = 16'h0084;
   localparam logic [ADDR_W-1:0] REG_QUARANTINE_LOG = 16'h0088;
   localparam logic [ADDR_W-1:0] REG_AUDIT_STATUS = 16'h008C;
   localparam logic [ADDR_W-1:0] REG_STUCK_LOG = 16'h0090;
@@ -58,6 +60,7 @@ package stm_regs_pkg;
   localparam logic [ADDR_W-1:0] REG_CNT_ECC_SINGLE = 16'h0168;
   localparam logic [ADDR_W-1:0] REG_CNT_ECC_DOUBLE = 16'h016C;
   localparam logic [ADDR_W-1:0] REG_CNT_ECC_DROPPED = 16'h0170;
+  localparam logic [ADDR_W-1:0] REG_CNT_FLUSHED = 16'h0174;
   localparam logic [ADDR_W-1:0] REG_CNT_SENT = 16'h0180;
   localparam logic [ADDR_W-1:0] REG_CNT_RESYNCS = 16'h0184;
   localparam logic [ADDR_W-1:0] REG_CNT_ECC_DESC_SINGLE = 16'h01A0;
@@ -92,6 +95,7 @@ package stm_regs_pkg;
   localparam int LOG_VALID = 31;
   localparam int LOG_FLOW_LSB = 16;
   localparam int LOG_TICKET_LSB = 0;
+  localparam int FLUSH_START = 31;
   localparam int ECC_ADDR_DOUBLE = 31;
   localparam int ECC_ADDR_VALID = 30;
 
@@ -106,7 +110,8 @@ package stm_regs_pkg;
   localparam int IRQ_QUARANTINE = 7;
   localparam int IRQ_AUDIT = 8;
   localparam int IRQ_STUCK = 9;
-  localparam int IRQ_BITS = 10;
+  localparam int IRQ_FLUSH_DONE = 10;
+  localparam int IRQ_BITS = 11;
 
   // Access types of the decoder
   typedef enum logic [2:0] {

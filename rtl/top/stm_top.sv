@@ -98,6 +98,24 @@ module stm_top
   logic               deq_evt_last;
   logic               quarantine_log_pop;
   logic               stuck_log_pop;
+  logic               flush_reg_start;
+  logic [QUEUE_W-1:0] flush_reg_queue;
+  logic               flush_refused;
+  logic               flush_start;
+  logic               flush_active;
+  logic [QUEUE_W-1:0] flush_queue;
+  logic               flush_snap_valid;
+  stm_bufmgr_pkg::stm_bm_snap_t flush_snap;
+  logic               bufmgr_advance;
+  logic [stm_bufmgr_pkg::LANES-1:0] head_we;
+  logic [QUEUE_W-1:0] head_queue;
+  logic [DESC_IDX_W-1:0] head_data;
+  logic               link1_rd_en;
+  logic [DESC_IDX_W-1:0] link1_rd_addr;
+  logic [DESC_IDX_W-1:0] link1_data;
+  logic               link1_double;
+  logic               flush_push_valid;
+  logic [DESC_IDX_W-1:0] flush_push_entry;
   stm_errmon_pkg::stm_errmon_status_t errmon_status;
   stm_errmon_pkg::stm_errmon_irq_t    errmon_irq;
 
@@ -228,7 +246,22 @@ module stm_top
       .o_desc_drop(desc_drop),
       .o_deq_evt_valid(deq_evt_valid),
       .o_deq_evt_queue(deq_evt_queue),
-      .o_deq_evt_last(deq_evt_last)
+      .o_deq_evt_last(deq_evt_last),
+      .i_flush_start(flush_start),
+      .i_flush_active(flush_active),
+      .i_flush_queue(flush_queue),
+      .o_flush_snap_valid(flush_snap_valid),
+      .o_flush_snap(flush_snap),
+      .o_advance(bufmgr_advance),
+      .i_link1_rd_en(link1_rd_en),
+      .i_link1_rd_addr(link1_rd_addr),
+      .o_link1_data(link1_data),
+      .o_link1_double(link1_double),
+      .i_flush_push_valid(flush_push_valid),
+      .i_flush_push_entry(flush_push_entry),
+      .o_head_we(head_we),
+      .o_head_queue(head_queue),
+      .o_head_data(head_data)
   );
 
   // The reorder buffer's decoder joins once the ordered release reports it
@@ -255,7 +288,25 @@ module stm_top
       .i_deq_last(deq_evt_last),
       .i_buf_cnt(buf_cnt),
       .i_quarantine_log_pop(quarantine_log_pop),
+      .o_flush_start(flush_start),
+      .o_flush_active(flush_active),
+      .o_flush_queue(flush_queue),
+      .i_snap_valid(flush_snap_valid),
+      .i_snap(flush_snap),
+      .i_advance(bufmgr_advance),
+      .i_head_we(head_we),
+      .i_head_queue(head_queue),
+      .i_head_data(head_data),
+      .o_link1_rd_en(link1_rd_en),
+      .o_link1_rd_addr(link1_rd_addr),
+      .i_link1_data(link1_data),
+      .i_link1_double(link1_double),
+      .o_push_valid(flush_push_valid),
+      .o_push_entry(flush_push_entry),
       .i_stuck_log_pop(stuck_log_pop),
+      .i_flush_start(flush_reg_start),
+      .i_flush_queue(flush_reg_queue),
+      .o_flush_refused(flush_refused),
       .o_status(errmon_status),
       .o_irq(errmon_irq)
   );
@@ -391,6 +442,9 @@ module stm_top
       .i_errmon_irq(errmon_irq),
       .o_quarantine_log_pop(quarantine_log_pop),
       .o_stuck_log_pop(stuck_log_pop),
+      .o_flush_start(flush_reg_start),
+      .o_flush_queue(flush_reg_queue),
+      .i_flush_refused(flush_refused),
       .i_timeout_valid(timeout_valid),
       .i_timeout_flow(timeout_flow),
       .i_timeout_ticket(timeout_ticket),

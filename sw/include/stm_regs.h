@@ -25,6 +25,8 @@
 #define STM_REG_LATE_LOG             0x0068u
 #define STM_REG_LATE_LOG_LOST        0x006Cu
 #define STM_REG_HOLD_DROPPED         0x0070u
+#define STM_REG_FLUSH                0x0080u
+#define STM_REG_FLUSH_COUNT          0x0084u
 #define STM_REG_QUARANTINE_LOG       0x0088u
 #define STM_REG_AUDIT_STATUS         0x008Cu
 #define STM_REG_STUCK_LOG            0x0090u
@@ -56,6 +58,7 @@
 #define STM_REG_CNT_ECC_SINGLE       0x0168u
 #define STM_REG_CNT_ECC_DOUBLE       0x016Cu
 #define STM_REG_CNT_ECC_DROPPED      0x0170u
+#define STM_REG_CNT_FLUSHED          0x0174u
 #define STM_REG_CNT_SENT             0x0180u
 #define STM_REG_CNT_RESYNCS          0x0184u
 #define STM_REG_CNT_ECC_DESC_SINGLE  0x01A0u
@@ -92,6 +95,7 @@
 #define STM_IRQ_QUARANTINE_SHIFT     7u
 #define STM_IRQ_AUDIT_SHIFT          8u
 #define STM_IRQ_STUCK_SHIFT          9u
+#define STM_IRQ_FLUSH_DONE_SHIFT     10u
 #define STM_IRQ_INIT_DONE            (1u << STM_IRQ_INIT_DONE_SHIFT)
 #define STM_IRQ_REJECT               (1u << STM_IRQ_REJECT_SHIFT)
 #define STM_IRQ_DROP                 (1u << STM_IRQ_DROP_SHIFT)
@@ -102,7 +106,8 @@
 #define STM_IRQ_QUARANTINE           (1u << STM_IRQ_QUARANTINE_SHIFT)
 #define STM_IRQ_AUDIT                (1u << STM_IRQ_AUDIT_SHIFT)
 #define STM_IRQ_STUCK                (1u << STM_IRQ_STUCK_SHIFT)
-#define STM_IRQ_ALL                  0x000003FFu
+#define STM_IRQ_FLUSH_DONE           (1u << STM_IRQ_FLUSH_DONE_SHIFT)
+#define STM_IRQ_ALL                  0x000007FFu
 
 /* SHARED_MAX */
 #define STM_SHARED_MAX_MASK          0x0001FFFFu
@@ -114,6 +119,10 @@
 #define STM_LOG_FLOW_MASK            0x00000FFFu
 #define STM_LOG_TICKET_SHIFT         0u
 #define STM_LOG_TICKET_MASK          0x00000FFFu
+
+/* FLUSH: write the queue with START to flush it; reads START while busy */
+#define STM_FLUSH_START              0x80000000u
+#define STM_FLUSH_QUEUE_MASK         0x00000FFFu
 
 /* QUARANTINE_LOG and STUCK_LOG entries; a read removes the entry */
 #define STM_QUEUE_LOG_MASK           0x00000FFFu
