@@ -59,8 +59,11 @@ module stm_bufmgr
     // Flush: start, the queue state it takes, link copy 1, the second push
     // port and the lane head writes that the state taken may miss
     input  logic                       i_flush_start,
+    input  logic                       i_restore_start,
     input  logic                       i_flush_active,
     input  logic         [QUEUE_W-1:0] i_flush_queue,
+    input  logic         [COUNT_W-1:0] i_flush_kept,
+    output logic                       o_restore_taken,
     output logic                       o_flush_snap_valid,
     output stm_bm_snap_t               o_flush_snap,
     output logic                       o_advance,
@@ -70,6 +73,7 @@ module stm_bufmgr
     output logic                       o_link1_double,
     input  logic                       i_flush_push_valid,
     input  stm_entry_t                 i_flush_push_entry,
+    input  logic         [COUNT_W+1:0] i_flush_held,
     output logic         [  LANES-1:0] o_head_we,
     output logic         [QUEUE_W-1:0] o_head_queue,
     output stm_entry_t                 o_head_data
@@ -152,6 +156,7 @@ module stm_bufmgr
       .o_pick_ready(o_pick_ready),
       .i_cfg_req(i_cfg_req),
       .i_flush_start(i_flush_start),
+      .i_restore_start(i_restore_start),
       .i_flush_queue(i_flush_queue),
       .o_enq_op(a_enq),
       .o_deq_op(a_deq)
@@ -321,6 +326,7 @@ module stm_bufmgr
   logic in_flight;
   logic deq_last;
   logic flush_take;
+  logic restore_take;
   stm_bm_snap_t flush_snap;
 
   stm_bufmgr_meet #(
@@ -355,6 +361,7 @@ module stm_bufmgr
       .i_quarantined(i_quarantined),
       .i_flush_active(i_flush_active),
       .i_flush_queue(i_flush_queue),
+      .i_flush_kept(i_flush_kept),
       .o_qcfg_we(qcfg_we),
       .o_qcfg_wdata(qcfg_wdata),
       .o_enq_we(enq_we),
@@ -388,15 +395,18 @@ module stm_bufmgr
       .o_queued(queued),
       .o_deq_last(deq_last),
       .o_flush_take(flush_take),
-      .o_flush_snap(flush_snap)
+      .o_flush_snap(flush_snap),
+      .o_restore_take(restore_take)
   );
 
   // Pass on the state a flush took, with a lane head written in the same cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_flush_snap_valid <= 1'b0;
+      o_restore_taken <= 1'b0;
     end else begin
       o_flush_snap_valid <= advance && flush_take;
+      o_restore_taken <= advance && restore_take;
     end
   end
 
@@ -728,10 +738,11 @@ module stm_bufmgr
   // Assertions
   // ---------------------------------------------------------------------------
 
-  // Every entry is free, queued or on its way back to the free list
+  // Every entry is free, queued, held by a flush or on its way back to the
+  // free list
   conservation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(free_count) + int'(queued) + int'(in_flight) == DESCRIPTORS);
+      int'(free_count) + int'(queued) + int'(in_flight) + int'(i_flush_held) == DESCRIPTORS);
 
   no_write_while_stalled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stall |-> !(accept && advance));

@@ -24,6 +24,7 @@ module stm_bufmgr_input
     // Table requests and flush starts
     input  stm_cfg_req_t                 i_cfg_req,
     input  logic                         i_flush_start,
+    input  logic                         i_restore_start,
     input  logic           [QUEUE_W-1:0] i_flush_queue,
     // Stage A operations
     output stm_bm_enq_op_t               o_enq_op,
@@ -64,6 +65,8 @@ module stm_bufmgr_input
   logic                                     flush_pending_r;
   logic         [              QUEUE_W-1:0] flush_queue_r;
   logic                                     flush_take;
+  logic                                     restore_pending_r;
+  logic                                     restore_take;
 
   assign o_enq_ready  = i_init_done && !enq_full;
   assign o_pick_ready = i_init_done && (int'(pick_count) < PICK_FIFO_DEPTH - PICK_SKID);
@@ -193,6 +196,17 @@ module stm_bufmgr_input
     end
   end
 
+  // Hold the return of entries that a flush could not free
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restore_pending_r <= 1'b0;
+    end else if (i_restore_start) begin
+      restore_pending_r <= 1'b1;
+    end else if (restore_take) begin
+      restore_pending_r <= 1'b0;
+    end
+  end
+
   // Select the dequeue slot: a QUEUE write takes it for its old group, then a
   // flush, else a pick
   always_comb begin
@@ -202,9 +216,10 @@ module stm_bufmgr_input
       o_deq_op.move = 1'b1;
       o_deq_op.queue_id = cfg_pending_r.index[QUEUE_W-1:0];
       o_deq_op.in_range = int'(cfg_pending_r.index) < QUEUES;
-    end else if (flush_pending_r) begin
+    end else if (flush_pending_r || restore_pending_r) begin
       o_deq_op.valid = i_init_done;
-      o_deq_op.flush = 1'b1;
+      o_deq_op.flush = flush_pending_r;
+      o_deq_op.restore = !flush_pending_r;
       o_deq_op.queue_id = flush_queue_r;
       o_deq_op.in_range = int'(flush_queue_r) < QUEUES;
     end else begin
@@ -217,8 +232,10 @@ module stm_bufmgr_input
 
   assign enq_pop = i_advance && o_enq_op.valid && !o_enq_op.cfg;
   assign cfg_take = i_advance && o_enq_op.valid && o_enq_op.cfg;
-  assign pick_pop = i_advance && o_deq_op.valid && !o_deq_op.move && !o_deq_op.flush;
+  assign pick_pop = i_advance && o_deq_op.valid && !o_deq_op.move && !o_deq_op.flush
+                  && !o_deq_op.restore;
   assign flush_take = i_advance && o_deq_op.valid && o_deq_op.flush;
+  assign restore_take = i_advance && o_deq_op.valid && o_deq_op.restore;
 
   // Handshakes
   enq_held_until_taken :

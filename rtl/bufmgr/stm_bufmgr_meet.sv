@@ -42,6 +42,7 @@ module stm_bufmgr_meet
     input  logic            [      QUEUES-1:0]       i_quarantined,
     input  logic                                     i_flush_active,
     input  logic            [     QUEUE_W-1:0]       i_flush_queue,
+    input  logic            [     COUNT_W-1:0]       i_flush_kept,
     // Writes of the queue and group words
     output logic                                     o_qcfg_we,
     output stm_bm_qcfg_t                             o_qcfg_wdata,
@@ -81,7 +82,8 @@ module stm_bufmgr_meet
     output logic                                     o_deq_last,
     // Queue state taken by a flush
     output logic                                     o_flush_take,
-    output stm_bm_snap_t                             o_flush_snap
+    output stm_bm_snap_t                             o_flush_snap,
+    output logic                                     o_restore_take
 );
 
   localparam int QUEUE_AW = $clog2(QUEUES);
@@ -316,6 +318,7 @@ module stm_bufmgr_meet
   logic       [COUNT_W-1:0] deq_len;
   logic                     deq_found;
   logic                     flush_take;
+  logic                     restore_take;
   logic       [ LANE_W-1:0] deq_lane;
   stm_entry_t               deq_entry;
   logic                     deq_chase;
@@ -323,7 +326,7 @@ module stm_bufmgr_meet
 
   always_comb begin
     deq_len = dfirst.count - dstate.count;
-    deq_found = i_deq.valid && !i_deq.move && !i_deq.flush && i_deq.in_range
+    deq_found = i_deq.valid && !i_deq.move && !i_deq.flush && !i_deq.restore && i_deq.in_range
         && (deq_len != '0) && !i_quarantined[queue_addr(i_deq.queue_id)];
     deq_lane = dstate.count[LANE_W-1:0];
     deq_entry = dstate.linked[deq_lane] ? head[deq_lane] : dfirst.first[deq_lane];
@@ -344,12 +347,21 @@ module stm_bufmgr_meet
       o_deq_wdata.count = dfirst.count;
       o_deq_wdata.linked = '0;
     end
+
+    // Entries the flush could not free count in the queue's length again,
+    // which only a quarantined queue has
+    if (restore_take) begin
+      o_deq_we = 1'b1;
+      o_deq_wdata.count = dstate.count - i_flush_kept;
+    end
   end
 
   // Hand the flush the lane heads as the dequeue would find them
   always_comb begin
     flush_take = i_deq.valid && i_deq.flush && i_deq.in_range;
+    restore_take = i_deq.valid && i_deq.restore && i_deq.in_range;
     o_flush_take = flush_take;
+    o_restore_take = restore_take;
     o_flush_snap.count = dstate.count;
     o_flush_snap.len = deq_len;
     for (int lane = 0; lane < LANES; lane++) begin
@@ -359,7 +371,7 @@ module stm_bufmgr_meet
 
   always_comb begin
     o_read = '0;
-    o_read.valid = i_deq.valid && !i_deq.move && !i_deq.flush;
+    o_read.valid = i_deq.valid && !i_deq.move && !i_deq.flush && !i_deq.restore;
     o_read.found = deq_found;
     o_read.chase = deq_chase;
     o_read.queue_id = i_deq.queue_id;
@@ -537,11 +549,13 @@ module stm_bufmgr_meet
       o_genq_we = 1'b1;
       o_genq_wdata.count = genq.count + enq_len;
     end
-    o_gdeq_we = deq_found || regroup || flush_take;
+    o_gdeq_we = deq_found || regroup || flush_take || restore_take;
     if (regroup) begin
       o_gdeq_wdata = dgdeq + enq_len;
     end else if (flush_take) begin
       o_gdeq_wdata = dgdeq + deq_len;
+    end else if (restore_take) begin
+      o_gdeq_wdata = dgdeq - i_flush_kept;
     end else begin
       o_gdeq_wdata = dgdeq + COUNT_W'(1);
     end
@@ -550,9 +564,12 @@ module stm_bufmgr_meet
   // Move the shared count by a change of the reserved share, or take out a
   // flushed queue's part of it
   always_comb begin
-    reserve_write = queue_write || flush_take;
+    reserve_write = queue_write || flush_take || restore_take;
     if (flush_take) begin
       shared_gain = '0;
+      shared_loss = above(deq_len, dqcfg.reserved);
+    end else if (restore_take) begin
+      shared_gain = above(deq_len + i_flush_kept, dqcfg.reserved);
       shared_loss = above(deq_len, dqcfg.reserved);
     end else begin
       shared_gain = queue_write ? above(enq_len, cfg_new.reserved) : '0;
@@ -610,7 +627,8 @@ module stm_bufmgr_meet
             drops_r[reason] <= drops_r[reason] + 1'b1;
           end
         end
-        queued_r <= queued_r + COUNT_W'(accept) - COUNT_W'(deq_found) - (flush_take ? deq_len : '0);
+        queued_r <= queued_r + COUNT_W'(accept) - COUNT_W'(deq_found) - (flush_take ? deq_len : '0)
+                  + (restore_take ? i_flush_kept : '0);
       end
     end
   end

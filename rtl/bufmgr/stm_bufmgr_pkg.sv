@@ -67,6 +67,7 @@ package stm_bufmgr_pkg;
     logic               valid;
     logic               move;
     logic               flush;
+    logic               restore;
     logic               in_range;
     logic [QUEUE_W-1:0] queue_id;
     logic [PORT_W-1:0]  port;

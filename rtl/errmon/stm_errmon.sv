@@ -35,6 +35,9 @@ module stm_errmon
     // Flush, through the buffer manager
     output logic                             o_flush_start,
     output logic                             o_flush_active,
+    output logic               [COUNT_W-1:0] o_flush_kept,
+    output logic                             o_restore_start,
+    input  logic                             i_restore_taken,
     output logic               [QUEUE_W-1:0] o_flush_queue,
     input  logic                             i_snap_valid,
     input  stm_bm_snap_t                     i_snap,
@@ -48,6 +51,7 @@ module stm_errmon
     input  logic                             i_link1_double,
     output logic                             o_push_valid,
     output stm_entry_t                       o_push_entry,
+    output logic               [COUNT_W+1:0] o_flush_held,
     // Register block
     input  logic                             i_quarantine_log_pop,
     input  logic                             i_stuck_log_pop,
@@ -310,6 +314,9 @@ module stm_errmon
       .o_done(flush_done),
       .o_flush_start(o_flush_start),
       .o_flush_active(o_flush_active),
+      .o_restore_start(o_restore_start),
+      .o_kept(o_flush_kept),
+      .i_restore_taken(i_restore_taken),
       .i_snap_valid(i_snap_valid),
       .i_snap(i_snap),
       .i_advance(i_advance),
@@ -331,6 +338,7 @@ module stm_errmon
   );
 
   assign o_flush_queue = flush_last_queue;
+  assign o_flush_held  = flush_held;
 
   // ---------------------------------------------------------------------------
   // Stuck-queue watchdog

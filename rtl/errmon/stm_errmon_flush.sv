@@ -19,6 +19,9 @@ module stm_errmon_flush
     // Buffer manager
     output logic                       o_flush_start,
     output logic                       o_flush_active,
+    output logic                       o_restore_start,
+    output logic         [COUNT_W-1:0] o_kept,
+    input  logic                       i_restore_taken,
     input  logic                       i_snap_valid,
     input  stm_bm_snap_t               i_snap,
     input  logic                       i_advance,
@@ -47,7 +50,8 @@ module stm_errmon_flush
   typedef enum logic [1:0] {
     FLUSH_IDLE,
     FLUSH_WAIT,
-    FLUSH_WALK
+    FLUSH_WALK,
+    FLUSH_RESTORE
   } flush_state_e;
 
   flush_state_e               state_r;
@@ -62,6 +66,8 @@ module stm_errmon_flush
   logic         [       31:0] flushed_r;
   logic         [COUNT_W+1:0] left_r;
   logic                       done_r;
+  logic                       restore_r;
+  logic         [COUNT_W-1:0] kept_r;
 
   // Second stage: the entry to free and the link read for its lane
   logic                       w1_valid_r;
@@ -88,14 +94,19 @@ module stm_errmon_flush
   assign queue_hit = i_quarantine_valid
                    && (i_quarantine_queue[QUEUE_AW-1:0] == queue_r[QUEUE_AW-1:0]);
 
+  // Give the entries that stay behind a failed pointer back to the queue's
+  // length before the end
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= FLUSH_IDLE;
       start_r <= 1'b0;
-      done_r  <= 1'b0;
+      done_r <= 1'b0;
+      restore_r <= 1'b0;
+      kept_r <= '0;
     end else begin
       start_r <= 1'b0;
-      done_r  <= 1'b0;
+      done_r <= 1'b0;
+      restore_r <= 1'b0;
       unique case (state_r)
         FLUSH_IDLE: begin
           if (i_start) begin
@@ -108,8 +119,18 @@ module stm_errmon_flush
             state_r <= FLUSH_WALK;
           end
         end
+        FLUSH_WALK: begin
+          if (walk_over && (left_r != '0)) begin
+            state_r <= FLUSH_RESTORE;
+            restore_r <= 1'b1;
+            kept_r <= COUNT_W'(left_r);
+          end else if (walk_over) begin
+            state_r <= FLUSH_IDLE;
+            done_r  <= 1'b1;
+          end
+        end
         default: begin
-          if (walk_over) begin
+          if (i_restore_taken) begin
             state_r <= FLUSH_IDLE;
             done_r  <= 1'b1;
           end
@@ -215,13 +236,14 @@ module stm_errmon_flush
       end
       flushed_r <= flushed_r + 32'(free_commit);
       left_r <= left_r + ((i_snap_valid && (state_r == FLUSH_WAIT)) ? (COUNT_W + 2)'(i_snap.len) : '0)
-              - (COUNT_W + 2)'(free_commit);
+              - (COUNT_W + 2)'(free_commit) - (i_restore_taken ? (COUNT_W + 2)'(kept_r) : '0);
     end
   end
 
   // Take the state's length into the held entries in the cycle it leaves the
   // queue count
-  assign o_held = left_r + ((i_snap_valid && (state_r == FLUSH_WAIT)) ? (COUNT_W + 2)'(i_snap.len) : '0);
+  assign o_held = left_r + ((i_snap_valid && (state_r == FLUSH_WAIT)) ? (COUNT_W + 2)'(i_snap.len) : '0)
+                - (i_restore_taken ? (COUNT_W + 2)'(kept_r) : '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -238,11 +260,17 @@ module stm_errmon_flush
   assign o_flushed = flushed_r;
   assign o_done = done_r;
   assign o_flush_start = start_r;
+  assign o_restore_start = restore_r;
+  assign o_kept = kept_r;
   assign o_flush_active = state_r != FLUSH_IDLE;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+
+  restore_only_when_asked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_restore_taken |-> (state_r == FLUSH_RESTORE));
 
   state_only_when_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snap_valid |-> (state_r == FLUSH_WAIT));

@@ -116,6 +116,10 @@ module stm_top
   logic               link1_double;
   logic               flush_push_valid;
   logic [DESC_IDX_W-1:0] flush_push_entry;
+  logic [COUNT_W+1:0] flush_held;
+  logic               restore_start;
+  logic [COUNT_W-1:0] flush_kept;
+  logic               restore_taken;
   stm_errmon_pkg::stm_errmon_status_t errmon_status;
   stm_errmon_pkg::stm_errmon_irq_t    errmon_irq;
 
@@ -248,8 +252,11 @@ module stm_top
       .o_deq_evt_queue(deq_evt_queue),
       .o_deq_evt_last(deq_evt_last),
       .i_flush_start(flush_start),
+      .i_restore_start(restore_start),
       .i_flush_active(flush_active),
       .i_flush_queue(flush_queue),
+      .i_flush_kept(flush_kept),
+      .o_restore_taken(restore_taken),
       .o_flush_snap_valid(flush_snap_valid),
       .o_flush_snap(flush_snap),
       .o_advance(bufmgr_advance),
@@ -259,6 +266,7 @@ module stm_top
       .o_link1_double(link1_double),
       .i_flush_push_valid(flush_push_valid),
       .i_flush_push_entry(flush_push_entry),
+      .i_flush_held(flush_held),
       .o_head_we(head_we),
       .o_head_queue(head_queue),
       .o_head_data(head_data)
@@ -290,6 +298,9 @@ module stm_top
       .i_quarantine_log_pop(quarantine_log_pop),
       .o_flush_start(flush_start),
       .o_flush_active(flush_active),
+      .o_restore_start(restore_start),
+      .o_flush_kept(flush_kept),
+      .i_restore_taken(restore_taken),
       .o_flush_queue(flush_queue),
       .i_snap_valid(flush_snap_valid),
       .i_snap(flush_snap),
@@ -303,6 +314,7 @@ module stm_top
       .i_link1_double(link1_double),
       .o_push_valid(flush_push_valid),
       .o_push_entry(flush_push_entry),
+      .o_flush_held(flush_held),
       .i_stuck_log_pop(stuck_log_pop),
       .i_flush_start(flush_reg_start),
       .i_flush_queue(flush_reg_queue),
