@@ -44,7 +44,7 @@ expand_list() {
 dut_modules() {
   local files
   files=$(expand_list "$dv_dir/$1/files.f") || return 1
-  grep -h -oP '^\s*module\s+\K\w+' $(grep '^rtl/' <<<"$files") /dev/null |
+  grep -h -oP '^\s*module\s+\K\w+' $(grep -E '^(build/[^/]+/)?rtl/' <<<"$files") /dev/null |
     sort -u | paste -sd, -
 }
 
@@ -89,6 +89,19 @@ if ((${#rows[@]} == 0)); then
 fi
 
 echo "${#rows[@]} tests on ${#benches[@]} benches, simulators: $simulators"
+
+# Prepare the benches that build from a generated copy of the design; a bench
+# that cannot be prepared fails to build and its tests fail
+for bench in "${!benches[@]}"; do
+  if [[ -x $dv_dir/$bench/prepare.sh ]]; then
+    mkdir -p "$build"
+    if "$dv_dir/$bench/prepare.sh" >"$build/prepare_$bench.log" 2>&1; then
+      echo "prepared $bench"
+    else
+      echo "FAILED to prepare $bench, see build/prepare_$bench.log"
+    fi
+  fi
+done
 
 # Build one bench in Verilator
 build_bench() {

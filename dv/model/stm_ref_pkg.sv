@@ -29,7 +29,8 @@ package stm_ref_pkg;
     REG_RO,
     REG_RW,
     REG_W1C,
-    REG_WO
+    REG_WO,
+    REG_CMD
   } ref_reg_kind_e;
 
   // Register offsets
@@ -48,6 +49,8 @@ package stm_ref_pkg;
   localparam logic [15:0] REG_LATE_LOG = 16'h0068;
   localparam logic [15:0] REG_LATE_LOG_LOST = 16'h006C;
   localparam logic [15:0] REG_HOLD_DROPPED = 16'h0070;
+  localparam logic [15:0] REG_FLUSH = 16'h0080;
+  localparam logic [15:0] REG_FLUSH_COUNT = 16'h0084;
   localparam logic [15:0] REG_QUARANTINE_LOG = 16'h0088;
   localparam logic [15:0] REG_AUDIT_STATUS = 16'h008C;
   localparam logic [15:0] REG_STUCK_LOG = 16'h0090;
@@ -83,6 +86,7 @@ package stm_ref_pkg;
   localparam logic [15:0] REG_CNT_ECC_SINGLE = 16'h0168;
   localparam logic [15:0] REG_CNT_ECC_DOUBLE = 16'h016C;
   localparam logic [15:0] REG_CNT_ECC_DROPPED = 16'h0170;
+  localparam logic [15:0] REG_CNT_FLUSHED = 16'h0174;
   localparam logic [15:0] REG_CNT_SENT = 16'h0180;
   localparam logic [15:0] REG_CNT_RESYNCS = 16'h0184;
   localparam logic [15:0] REG_CNT_ECC_DESC_SINGLE = 16'h01A0;
@@ -91,10 +95,10 @@ package stm_ref_pkg;
   localparam logic [15:0] REG_CNT_ECC_LINK_DOUBLE = 16'h01AC;
   localparam logic [15:0] REG_CNT_ECC_ROB_SINGLE = 16'h01B0;
   localparam logic [15:0] REG_CNT_ECC_ROB_DOUBLE = 16'h01B4;
-  localparam int REG_COUNT = 58;
+  localparam int REG_COUNT = 61;
 
   localparam logic [31:0] ID_VALUE = 32'h53544D31;
-  localparam int IRQ_BITS = 10;
+  localparam int IRQ_BITS = 11;
 
   // Interrupt bits
   localparam int IRQ_INIT_DONE = 0;
@@ -107,6 +111,7 @@ package stm_ref_pkg;
   localparam int IRQ_QUARANTINE = 7;
   localparam int IRQ_AUDIT = 8;
   localparam int IRQ_STUCK = 9;
+  localparam int IRQ_FLUSH_DONE = 10;
 
   // ---------------------------------------------------------------------------
   // Ticket arithmetic
@@ -471,6 +476,13 @@ package stm_ref_pkg;
     stm_buf_cnt_t cnt;
     stm_desc_t fifo[][$];
 
+    // Errors and recovery: quarantined queues and their entries, the queue
+    // whose arrivals a flush drops, and what flushes freed
+    bit quarantined[];
+    int stranded;
+    int flush_queue;
+    int flushed;
+
     function new(input int queues = QUEUES_MAX, input int groups = GROUPS_MAX,
                  input int descriptors = DESCRIPTORS_MAX);
       this.queues = queues;
@@ -489,6 +501,10 @@ package stm_ref_pkg;
       group_max = new[groups];
       occupancy = new[groups];
       fifo = new[queues];
+      quarantined = new[queues];
+      stranded = 0;
+      flush_queue = -1;
+      flushed = 0;
       foreach (enable[queue]) begin
         enable[queue] = 1'b1;
         group_of[queue] = queue / (queues / groups);
@@ -519,6 +535,10 @@ package stm_ref_pkg;
       outcome.accept = 1'b0;
       outcome.reason = DROP_ERROR;
       if (queue >= queues || !len_ok(desc.len) || !enable[queue]) return outcome;
+      outcome.reason = DROP_QUARANTINE;
+      if (quarantined[queue]) return outcome;
+      outcome.reason = DROP_FLUSH;
+      if (queue == flush_queue) return outcome;
       outcome.reason = DROP_POOL;
       if (free_count() == 0) return outcome;
       outcome.reason = DROP_QUEUE;
@@ -561,6 +581,71 @@ package stm_ref_pkg;
       cnt.dequeued++;
       cnt.free_count = COUNT_W'(free_count());
       return 1'b1;
+    endfunction
+
+    // Take one queued descriptor out without a dequeue
+    function automatic void take_out(input int queue);
+      if (length[queue] > reserved[queue]) shared_occupancy--;
+      length[queue]--;
+      occupancy[group_of[queue]]--;
+      queued--;
+      cnt.free_count = COUNT_W'(free_count());
+    endfunction
+
+    // A double-bit error in a descriptor word drops it instead of sending it
+    function automatic bit ecc_drop(input int queue, input int unsigned pointer);
+      foreach (fifo[queue][index]) begin
+        if (fifo[queue][index].ptr == pointer) begin
+          fifo[queue].delete(index);
+          take_out(queue);
+          cnt.ecc_dropped++;
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // A quarantined queue keeps what it holds and drops its arrivals
+    function automatic void quarantine(input int queue);
+      if (!quarantined[queue]) stranded += length[queue];
+      quarantined[queue] = 1'b1;
+    endfunction
+
+    // A flush frees everything the queue still holds
+    function automatic int flush(input int queue);
+      int count = length[queue];
+      while (length[queue] != 0) begin
+        void'(fifo[queue].pop_front());
+        take_out(queue);
+      end
+      flushed += count;
+      return count;
+    endfunction
+
+    // A flush that meets a failed next pointer frees every element but those
+    // behind the failed one in its lane, which stay queued
+    function automatic int flush_behind(input int queue, input int failed);
+      stm_desc_t kept[$];
+      int count = 0;
+      foreach (fifo[queue][element]) begin
+        if (element > failed && (element - failed) % 4 == 0) kept.push_back(fifo[queue][element]);
+      end
+      while (length[queue] != 0) begin
+        void'(fifo[queue].pop_front());
+        take_out(queue);
+        count++;
+      end
+      foreach (kept[element]) begin
+        fifo[queue].push_back(kept[element]);
+        if (length[queue] >= reserved[queue]) shared_occupancy++;
+        length[queue]++;
+        occupancy[group_of[queue]]++;
+        queued++;
+        count--;
+      end
+      cnt.free_count = COUNT_W'(free_count());
+      flushed += count;
+      return count;
     endfunction
 
     function automatic void recount_shared();
@@ -609,7 +694,9 @@ package stm_ref_pkg;
         TBL_QUEUE:
         return pack_queue(enable[index], GROUP_W'(group_of[index]), COUNT_W'(queue_max[index]),
                           COUNT_W'(reserved[index]));
-        TBL_QUEUE_STAT: return pack_queue_stat(COUNT_W'(length[index]));
+        TBL_QUEUE_STAT:
+        return pack_queue_stat(COUNT_W'(length[index])) | (64'(quarantined[index]) << COUNT_W)
+            | (64'(index == flush_queue) << (COUNT_W + 1));
         TBL_QUEUE_DROP: return pack_queue_drop(queue_drops[index]);
         TBL_GROUP_ADM: return pack_group_adm(COUNT_W'(group_max[index]), COUNT_W'(occupancy[index]));
         default: return '0;
@@ -737,8 +824,10 @@ package stm_ref_pkg;
       REG_CNT_RESYNCS, REG_QUARANTINE_LOG, REG_AUDIT_STATUS, REG_STUCK_LOG, REG_ECC_ADDR_DESC,
       REG_ECC_ADDR_LINK0, REG_ECC_ADDR_LINK1, REG_ECC_ADDR_ROB, REG_CNT_ECC_DROPPED,
       REG_CNT_ECC_DESC_SINGLE, REG_CNT_ECC_DESC_DOUBLE, REG_CNT_ECC_LINK_SINGLE,
-      REG_CNT_ECC_LINK_DOUBLE, REG_CNT_ECC_ROB_SINGLE, REG_CNT_ECC_ROB_DOUBLE:
+      REG_CNT_ECC_LINK_DOUBLE, REG_CNT_ECC_ROB_SINGLE, REG_CNT_ECC_ROB_DOUBLE, REG_FLUSH_COUNT,
+      REG_CNT_FLUSHED:
       return REG_RO;
+      REG_FLUSH: return REG_CMD;
       default: return REG_UNMAPPED;
     endcase
   endfunction

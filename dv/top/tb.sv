@@ -244,6 +244,10 @@ module tb;
   longint rejects_sent = 0;
   int resends_sent = 0;
 
+  // Corrected and detected memory errors that the current test expects
+  int expect_ecc_single = 0;
+  int expect_ecc_double = 0;
+
   // Logs for directed measurements
   bit log_enq = 1'b0;
   longint enq_log_cycle[$];
@@ -286,6 +290,8 @@ module tb;
     pending_release = 0;
     rejects_sent = 0;
     resends_sent = 0;
+    expect_ecc_single = 0;
+    expect_ecc_double = 0;
   endtask
 
   initial reset_models();
@@ -294,6 +300,7 @@ module tb;
   `include "tb_axil.svh"
   `include "tb_tests.svh"
   `include "tb_layout.svh"
+  `include "tb_errmon.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection and watchdog

@@ -150,7 +150,8 @@
     note($sformatf("draining (%s)", where));
     parser_on = 1'b0;
     wait_completions_done();
-    `WAIT_FOR(buf_model.queued == 0, 200000, $sformatf("queues to empty (%0d queued)", buf_model.queued))
+    `WAIT_FOR(buf_model.queued == buf_model.stranded, 200000, $sformatf("queues to empty (%0d queued)",
+                                                                       buf_model.queued))
     stall_toggle_permille = 0;
     for (int port = 0; port < PORTS; port++) port_frozen[port] = 1'b0;
     lost_percent = 0;
@@ -158,9 +159,9 @@
     `WAIT_FOR(egress_settled(), 20000 + 4 * resync_interval, "credit returns to settle")
     left = model_settle();
     if (left != 0) fail($sformatf("%0d flows still hold releasable tickets in the model", left));
-    if (buf_model.queued != 0) begin
+    if (buf_model.queued != buf_model.stranded) begin
       foreach (buf_model.length[queue]) begin
-        if (buf_model.length[queue] != 0) begin
+        if (buf_model.length[queue] != 0 && !buf_model.quarantined[queue]) begin
           fail($sformatf("queue %0d still holds %0d descriptors, head pointer %0d", queue, buf_model.length[queue],
                          buf_model.fifo[queue][0].ptr));
           break;
@@ -217,8 +218,11 @@
       reg_expect(drop_address, buf_model.cnt.drops[reason], $sformatf("CNT_DROP_%s", drop.name()));
     end
     reg_expect(16'h0164, 32'(buf_model.free_count()), "FREE_COUNT");
-    reg_expect(16'h0168, 32'h0, "CNT_ECC_SINGLE");
-    reg_expect(16'h016C, 32'h0, "CNT_ECC_DOUBLE");
+    reg_expect(16'h0168, expect_ecc_single, "CNT_ECC_SINGLE");
+    reg_expect(16'h016C, expect_ecc_double, "CNT_ECC_DOUBLE");
+    reg_expect(REG_CNT_ECC_DROPPED, buf_model.cnt.ecc_dropped, "CNT_ECC_DROPPED");
+    reg_expect(REG_CNT_FLUSHED, buf_model.flushed, "CNT_FLUSHED");
+    reg_expect(REG_AUDIT_STATUS, 32'h0, "AUDIT_STATUS");
     reg_expect(16'h0180, 32'(sends_seen), "CNT_SENT");
     reg_expect(16'h0184, 32'(syncs_seen), "CNT_RESYNCS");
   endtask
@@ -1640,6 +1644,16 @@
       "layout_busy": test_layout_busy();
       "layout_switch": test_layout_switch();
       "layout_reset": test_layout_reset();
+      "ecc_single": test_ecc_single();
+      "ecc_desc_double": test_ecc_desc_double();
+      "ecc_link_double": test_ecc_link_double();
+      "flush_rate": test_flush_rate();
+      "flush_race": test_flush_race();
+      "flush_cases": test_flush_cases();
+      "flush_double": test_flush_double();
+      "audit_traffic": test_audit_traffic();
+      "audit_plant": test_audit_plant();
+      "watchdog": test_watchdog();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
