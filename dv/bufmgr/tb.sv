@@ -153,6 +153,7 @@ module tb;
       .i_flush_push_valid(1'b0),
       .i_flush_push_entry('0),
       .i_flush_held('0),
+      .o_scrub_fixed(),
       .o_head_we(),
       .o_head_queue(),
       .o_head_data()
@@ -220,6 +221,7 @@ module tb;
       .i_flush_push_valid(1'b0),
       .i_flush_push_entry('0),
       .i_flush_held('0),
+      .o_scrub_fixed(),
       .o_head_we(),
       .o_head_queue(),
       .o_head_data()

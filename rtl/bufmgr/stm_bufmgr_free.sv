@@ -6,18 +6,19 @@ module stm_bufmgr_free
 #(
     parameter int DESCRIPTORS = 65536
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
     // Pop at admission
-    input  logic                     i_pop,
-    output logic                     o_pop_avail,
-    output stm_entry_t               o_pop_entry,
+    input  logic                      i_pop,
+    output logic                      o_pop_avail,
+    output stm_entry_t                o_pop_entry,
     // Two push ports, the second reserved for the flush
-    input  logic       [        1:0] i_push_req,
-    input  stm_entry_t [        1:0] i_push_entry,
-    input  logic                     i_push_commit,
-    output logic                     o_push_ready,
-    output logic       [COUNT_W-1:0] o_free_count
+    input  logic       [         1:0] i_push_req,
+    input  stm_entry_t [         1:0] i_push_entry,
+    input  logic                      i_push_commit,
+    output logic                      o_push_ready,
+    output logic       [ COUNT_W-1:0] o_free_count,
+    output logic       [DESC_IDX_W:0] o_used
 );
 
   localparam int ENTRY_AW = $clog2(DESCRIPTORS);
@@ -153,6 +154,9 @@ module stm_bufmgr_free
   end
 
   assign o_free_count = free_count_r;
+
+  // Entries handed out from the counter at least once
+  assign o_used = (DESC_IDX_W + 1)'(fresh_r);
 
   // Free list checks
   pop_needs_entry :

@@ -58,7 +58,8 @@ module stm_bufmgr_store
     output logic            [QUEUE_W-1:0] o_quarantine_queue,
     output logic                          o_desc_drop,
     output logic            [       31:0] o_dequeued,
-    output logic            [       31:0] o_ecc_dropped
+    output logic            [       31:0] o_ecc_dropped,
+    output logic                          o_scrub_fixed
 );
 
   localparam int ENTRY_AW = $clog2(DESCRIPTORS);
@@ -85,6 +86,9 @@ module stm_bufmgr_store
 
   assign o_in_flight = r1_r.valid && r1_r.found;
 
+  // Entries handed out so far, for the scrubber
+  logic [DESC_IDX_W:0] used;
+
   // ---------------------------------------------------------------------------
   // Free list
   // ---------------------------------------------------------------------------
@@ -102,22 +106,31 @@ module stm_bufmgr_store
       .i_push_entry({i_flush_push_entry, r1_r.entry}),
       .i_push_commit(i_advance),
       .o_push_ready(o_push_ready),
-      .o_free_count(o_free_count)
+      .o_free_count(o_free_count),
+      .o_used(used)
   );
 
   // ---------------------------------------------------------------------------
   // Descriptor and link memories
   // ---------------------------------------------------------------------------
 
-  logic [DESC_CODE_W-1:0] desc_code;
-  logic [LINK_CODE_W-1:0] link_code;
-  logic [DESC_CODE_W-1:0] desc_rd;
-  logic [LINK_CODE_W-1:0] link0_rd;
-  logic [LINK_CODE_W-1:0] link1_rd;
-  logic                   link0_ready;
-  logic                   link1_ready;
-  logic                   desc_rd_en;
-  logic                   link_rd_en;
+  logic         [DESC_CODE_W-1:0] desc_code;
+  logic                           scrub_rd_en;
+  stm_entry_t                     scrub_rd_addr;
+  logic                           scrub_wr_en;
+  stm_entry_t                     scrub_wr_addr;
+  logic         [DESC_CODE_W-1:0] scrub_wr_data;
+  stm_ecc_evt_t                   scrub_event;
+  logic                           scrub_slot_free;
+  stm_ecc_evt_t                   ecc_desc_r;
+  logic         [LINK_CODE_W-1:0] link_code;
+  logic         [DESC_CODE_W-1:0] desc_rd;
+  logic         [LINK_CODE_W-1:0] link0_rd;
+  logic         [LINK_CODE_W-1:0] link1_rd;
+  logic                           link0_ready;
+  logic                           link1_ready;
+  logic                           desc_rd_en;
+  logic                           link_rd_en;
 
   stm_secded_enc #(
       .DATA_W(DESC_W)
@@ -143,12 +156,12 @@ module stm_bufmgr_store
   ) u_desc (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_rd_en(desc_rd_en),
-      .i_rd_addr(ENTRY_AW'(i_read.entry)),
+      .i_rd_en(desc_rd_en || scrub_rd_en),
+      .i_rd_addr(desc_rd_en ? ENTRY_AW'(i_read.entry) : ENTRY_AW'(scrub_rd_addr)),
       .o_rd_data(desc_rd),
-      .i_wr_en(i_advance && i_desc_we),
-      .i_wr_addr(ENTRY_AW'(o_free_entry)),
-      .i_wr_data(desc_code),
+      .i_wr_en((i_advance && i_desc_we) || scrub_wr_en),
+      .i_wr_addr(scrub_wr_en ? ENTRY_AW'(scrub_wr_addr) : ENTRY_AW'(o_free_entry)),
+      .i_wr_data(scrub_wr_en ? scrub_wr_data : desc_code),
       .o_wr_ready(o_desc_ready)
   );
 
@@ -256,14 +269,14 @@ module stm_bufmgr_store
     if (!i_rst_n) begin
       o_result_valid <= 1'b0;
       o_deq_valid <= 1'b0;
-      o_ecc_desc <= '0;
+      ecc_desc_r <= '0;
       o_ecc_link0 <= '0;
     end else begin
       o_result_valid <= i_advance && r2_r.valid;
       o_deq_valid <= i_advance && r2_r.valid;
-      o_ecc_desc.single <= r1_read_desc && desc_single;
-      o_ecc_desc.double <= r1_read_desc && desc_double;
-      o_ecc_desc.addr <= r1_read_desc ? r1_r.entry : '0;
+      ecc_desc_r.single <= r1_read_desc && desc_single;
+      ecc_desc_r.double <= r1_read_desc && desc_double;
+      ecc_desc_r.addr <= r1_read_desc ? r1_r.entry : '0;
       o_ecc_link0.single <= r1_read_link && link_single;
       o_ecc_link0.double <= r1_read_link && link_double;
       o_ecc_link0.addr <= r1_read_link ? r1_r.entry : '0;
@@ -278,6 +291,35 @@ module stm_bufmgr_store
     o_deq_desc <= r2_desc_r;
     o_deq_empty <= !r2_r.found || r2_drop_r;
   end
+
+  // Scrub in read slots that the dequeue leaves, and only while no stalled
+  // dequeue still needs the word on the read port
+  assign scrub_slot_free = !desc_rd_en && !(r1_r.valid && r1_r.found && !i_advance);
+
+  stm_bufmgr_scrub #(
+      .DESCRIPTORS(DESCRIPTORS)
+  ) u_scrub (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_slot_free(scrub_slot_free),
+      .i_used(used),
+      .o_rd_en(scrub_rd_en),
+      .o_rd_addr(scrub_rd_addr),
+      .i_data(desc_data),
+      .i_single(desc_single),
+      .i_double(desc_double),
+      .i_desc_we(i_advance && i_desc_we),
+      .i_desc_waddr(o_free_entry),
+      .o_wr_en(scrub_wr_en),
+      .o_wr_addr(scrub_wr_addr),
+      .o_wr_data(scrub_wr_data),
+      .i_wr_ready(o_desc_ready),
+      .o_event(scrub_event),
+      .o_fixed(o_scrub_fixed)
+  );
+
+  // The scrubber reports in cycles in which R1 reads no descriptor
+  assign o_ecc_desc = ecc_desc_r | scrub_event;
 
   // Correct the flush's link reads, which it takes in its next advancing cycle
   logic       link1_single;

@@ -18,6 +18,7 @@ module stm_errmon
     input  stm_ecc_evt_t                     i_ecc_link1,
     input  stm_ecc_evt_t                     i_ecc_rob,
     input  logic                             i_desc_drop,
+    input  logic                             i_scrub_fixed,
     // Quarantine
     input  logic                             i_quarantine_valid,
     input  logic               [QUEUE_W-1:0] i_quarantine_queue,
@@ -91,6 +92,7 @@ module stm_errmon
   logic          [31:0] rob_single_r;
   logic          [31:0] rob_double_r;
   logic          [31:0] ecc_dropped_r;
+  logic          [31:0] scrub_fixed_r;
   stm_ecc_last_t        last_desc_r;
   stm_ecc_last_t        last_link0_r;
   stm_ecc_last_t        last_link1_r;
@@ -142,6 +144,7 @@ module stm_errmon
       rob_single_r  <= '0;
       rob_double_r  <= '0;
       ecc_dropped_r <= '0;
+      scrub_fixed_r <= '0;
       last_desc_r   <= '0;
       last_link0_r  <= '0;
       last_link1_r  <= '0;
@@ -156,6 +159,7 @@ module stm_errmon
       rob_single_r  <= rob_single_r + 32'(ecc_rob_r.single);
       rob_double_r  <= rob_double_r + 32'(ecc_rob_r.double);
       ecc_dropped_r <= ecc_dropped_r + 32'(drop_r);
+      scrub_fixed_r <= scrub_fixed_r + 32'(i_scrub_fixed);
       last_desc_r   <= last_error(last_desc_r, ecc_desc_r);
       last_link0_r  <= last_error(last_link0_r, ecc_link0_r);
       last_link1_r  <= last_error(last_link1_r, ecc_link1_r);
@@ -413,6 +417,7 @@ module stm_errmon
     o_status.flush_queue = flush_last_queue;
     o_status.flush_count = flush_count;
     o_status.flushed = flushed;
+    o_status.scrub_fixed = scrub_fixed_r;
   end
 
   always_ff @(posedge i_clk) begin

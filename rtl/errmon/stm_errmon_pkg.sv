@@ -38,6 +38,7 @@ package stm_errmon_pkg;
     logic [QUEUE_W-1:0] flush_queue;
     logic [COUNT_W-1:0] flush_count;
     logic [31:0]        flushed;
+    logic [31:0]        scrub_fixed;
   } stm_errmon_status_t;
 
   // Interrupt events

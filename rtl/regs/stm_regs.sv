@@ -93,7 +93,7 @@ module stm_regs
           REG_ECC_ADDR_LINK0, REG_ECC_ADDR_LINK1, REG_ECC_ADDR_ROB, REG_CNT_ECC_DROPPED,
           REG_CNT_ECC_DESC_SINGLE, REG_CNT_ECC_DESC_DOUBLE, REG_CNT_ECC_LINK_SINGLE,
           REG_CNT_ECC_LINK_DOUBLE, REG_CNT_ECC_ROB_SINGLE, REG_CNT_ECC_ROB_DOUBLE, REG_FLUSH_COUNT,
-          REG_CNT_FLUSHED:
+          REG_CNT_FLUSHED, REG_CNT_SCRUB_FIXED:
       return ACCESS_RO;
       default: return ACCESS_NONE;
     endcase
@@ -428,6 +428,7 @@ module stm_regs
       REG_CNT_ECC_DOUBLE: read_value = i_errmon.ecc_double;
       REG_CNT_ECC_DROPPED: read_value = i_errmon.ecc_dropped;
       REG_CNT_FLUSHED: read_value = i_errmon.flushed;
+      REG_CNT_SCRUB_FIXED: read_value = i_errmon.scrub_fixed;
       REG_FLUSH_COUNT: read_value = DATA_W'(i_errmon.flush_count);
       REG_FLUSH: begin
         read_value[FLUSH_START] = i_errmon.flush_busy;

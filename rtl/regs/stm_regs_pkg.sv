@@ -61,6 +61,7 @@ package stm_regs_pkg;
   localparam logic [ADDR_W-1:0] REG_CNT_ECC_DOUBLE = 16'h016C;
   localparam logic [ADDR_W-1:0] REG_CNT_ECC_DROPPED = 16'h0170;
   localparam logic [ADDR_W-1:0] REG_CNT_FLUSHED = 16'h0174;
+  localparam logic [ADDR_W-1:0] REG_CNT_SCRUB_FIXED = 16'h0178;
   localparam logic [ADDR_W-1:0] REG_CNT_SENT = 16'h0180;
   localparam logic [ADDR_W-1:0] REG_CNT_RESYNCS = 16'h0184;
   localparam logic [ADDR_W-1:0] REG_CNT_ECC_DESC_SINGLE = 16'h01A0;

@@ -55,20 +55,20 @@ module stm_regs_table
     read_only_table = 1'b0;
     table_size      = '0;
     case (i_table_id)
-      TBL_FLOW:                                   table_size = 17'(FLOWS);
-      TBL_QUEUE, TBL_QUEUE_DROP, TBL_QUEUE_SCHED: table_size = 17'(QUEUES);
+      TBL_FLOW:                                       table_size = 17'(FLOWS);
+      TBL_QUEUE, TBL_QUEUE_DROP, TBL_QUEUE_SCHED:     table_size = 17'(QUEUES);
       TBL_QUEUE_STAT: begin
         table_size      = 17'(QUEUES);
         read_only_table = 1'b1;
       end
       TBL_GROUP_ADM, TBL_GROUP_SCHED, TBL_LAYOUT_GRP: table_size = 17'(GROUPS);
-      TBL_PORT, TBL_PORT_SCHED, TBL_LAYOUT_PORT:    table_size = 17'(PORTS);
-      TBL_CALENDAR, TBL_LAYOUT_CAL:                 table_size = 17'(CALENDAR_SLOTS);
-      TBL_QUEUE_SHAPE:                              table_size = 17'(2 * QUEUES);
-      TBL_GROUP_SHAPE:                              table_size = 17'(2 * GROUPS);
-      TBL_PORT_SHAPE:                               table_size = 17'(2 * PORTS);
-      TBL_LAYOUT:                                   table_size = 17'(1);
-      default:                                    known_table = 1'b0;
+      TBL_PORT, TBL_PORT_SCHED, TBL_LAYOUT_PORT:      table_size = 17'(PORTS);
+      TBL_CALENDAR, TBL_LAYOUT_CAL:                   table_size = 17'(CALENDAR_SLOTS);
+      TBL_QUEUE_SHAPE:                                table_size = 17'(2 * QUEUES);
+      TBL_GROUP_SHAPE:                                table_size = 17'(2 * GROUPS);
+      TBL_PORT_SHAPE:                                 table_size = 17'(2 * PORTS);
+      TBL_LAYOUT:                                     table_size = 17'(1);
+      default:                                        known_table = 1'b0;
     endcase
     index_in_range = ({1'b0, i_index} < table_size);
   end

@@ -120,6 +120,7 @@ module stm_top
   logic               restore_start;
   logic [COUNT_W-1:0] flush_kept;
   logic               restore_taken;
+  logic               scrub_fixed;
   stm_errmon_pkg::stm_errmon_status_t errmon_status;
   stm_errmon_pkg::stm_errmon_irq_t    errmon_irq;
 
@@ -267,6 +268,7 @@ module stm_top
       .i_flush_push_valid(flush_push_valid),
       .i_flush_push_entry(flush_push_entry),
       .i_flush_held(flush_held),
+      .o_scrub_fixed(scrub_fixed),
       .o_head_we(head_we),
       .o_head_queue(head_queue),
       .o_head_data(head_data)
@@ -286,6 +288,7 @@ module stm_top
       .i_ecc_link1(ecc_link1),
       .i_ecc_rob('0),
       .i_desc_drop(desc_drop),
+      .i_scrub_fixed(scrub_fixed),
       .i_quarantine_valid(quarantine_valid),
       .i_quarantine_queue(quarantine_queue),
       .o_quarantined(quarantined),

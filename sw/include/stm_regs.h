@@ -59,6 +59,7 @@
 #define STM_REG_CNT_ECC_DOUBLE       0x016Cu
 #define STM_REG_CNT_ECC_DROPPED      0x0170u
 #define STM_REG_CNT_FLUSHED          0x0174u
+#define STM_REG_CNT_SCRUB_FIXED      0x0178u
 #define STM_REG_CNT_SENT             0x0180u
 #define STM_REG_CNT_RESYNCS          0x0184u
 #define STM_REG_CNT_ECC_DESC_SINGLE  0x01A0u
