@@ -87,6 +87,7 @@ package stm_ref_pkg;
   localparam logic [15:0] REG_CNT_ECC_DOUBLE = 16'h016C;
   localparam logic [15:0] REG_CNT_ECC_DROPPED = 16'h0170;
   localparam logic [15:0] REG_CNT_FLUSHED = 16'h0174;
+  localparam logic [15:0] REG_CNT_SCRUB_FIXED = 16'h0178;
   localparam logic [15:0] REG_CNT_SENT = 16'h0180;
   localparam logic [15:0] REG_CNT_RESYNCS = 16'h0184;
   localparam logic [15:0] REG_CNT_ECC_DESC_SINGLE = 16'h01A0;
@@ -95,7 +96,7 @@ package stm_ref_pkg;
   localparam logic [15:0] REG_CNT_ECC_LINK_DOUBLE = 16'h01AC;
   localparam logic [15:0] REG_CNT_ECC_ROB_SINGLE = 16'h01B0;
   localparam logic [15:0] REG_CNT_ECC_ROB_DOUBLE = 16'h01B4;
-  localparam int REG_COUNT = 61;
+  localparam int REG_COUNT = 62;
 
   localparam logic [31:0] ID_VALUE = 32'h53544D31;
   localparam int IRQ_BITS = 11;
@@ -825,7 +826,7 @@ package stm_ref_pkg;
       REG_ECC_ADDR_LINK0, REG_ECC_ADDR_LINK1, REG_ECC_ADDR_ROB, REG_CNT_ECC_DROPPED,
       REG_CNT_ECC_DESC_SINGLE, REG_CNT_ECC_DESC_DOUBLE, REG_CNT_ECC_LINK_SINGLE,
       REG_CNT_ECC_LINK_DOUBLE, REG_CNT_ECC_ROB_SINGLE, REG_CNT_ECC_ROB_DOUBLE, REG_FLUSH_COUNT,
-      REG_CNT_FLUSHED:
+      REG_CNT_FLUSHED, REG_CNT_SCRUB_FIXED:
       return REG_RO;
       REG_FLUSH: return REG_CMD;
       default: return REG_UNMAPPED;

@@ -146,6 +146,31 @@
     if (status[bit_index] !== set) fail($sformatf("IRQ_STATUS.%s is %0d, expected %0d", what, status[bit_index], set));
   endtask
 
+  // Per-memory counts where the scrubber may also find a word: a corrected
+  // word that a dequeue read is still wrong in its free entry until the
+  // scrubber writes it back, and an uncorrectable one may be found by both
+  task automatic expect_ecc_found(input int desc_single, input int desc_double, input int link_single,
+                                  input int link_double);
+    logic [31:0] seen_single;
+    logic [31:0] seen_double;
+    logic [31:0] fixed;
+    longint used = (tickets_sent < DESCRIPTORS) ? tickets_sent : DESCRIPTORS;
+
+    // Let the scrubber finish two passes over every entry handed out, reading
+    // in every other cycle, so that no stale word is left to correct
+    note("waiting for two scrub passes");
+    wait_cycles(int'(4 * used) + 100);
+    reg_read(REG_CNT_SCRUB_FIXED, fixed);
+    reg_read(REG_CNT_ECC_DESC_SINGLE, seen_single);
+    reg_read(REG_CNT_ECC_DESC_DOUBLE, seen_double);
+    measure("scrub_fixed", real'(fixed));
+    if (seen_single < desc_single || seen_single > desc_single + fixed)
+      fail($sformatf("CNT_ECC_DESC_SINGLE %0d, expected %0d to %0d", seen_single, desc_single, desc_single + fixed));
+    if (seen_double < desc_double)
+      fail($sformatf("CNT_ECC_DESC_DOUBLE %0d, expected at least %0d", seen_double, desc_double));
+    expect_ecc(int'(seen_single), int'(seen_double), link_single, link_double);
+  endtask
+
   task automatic expect_ecc(input int desc_single, input int desc_double, input int link_single,
                             input int link_double);
     reg_expect(REG_CNT_ECC_DESC_SINGLE, desc_single, "CNT_ECC_DESC_SINGLE");
@@ -256,7 +281,7 @@
     if (rate < 0.98) fail($sformatf("dequeue rate %0.3f per cycle with a corrected error in every read", rate));
 
     drain("single-bit errors");
-    expect_ecc(flipped_desc, 0, flipped_link, 0);
+    expect_ecc_found(flipped_desc, 0, flipped_link, 0);
     check_counters();
     check_pool();
     reg_read(REG_ECC_ADDR_DESC, address);
@@ -303,7 +328,7 @@
     traffic_queues = queues;
     run_tickets(400);
     drain("double-bit descriptor errors");
-    expect_ecc(0, dropped, 0, 0);
+    expect_ecc_found(0, dropped, 0, 0);
     check_counters();
     check_pool();
     reg_read(REG_ECC_ADDR_DESC, address);
@@ -586,6 +611,52 @@
     check_counters();
     check_pool();
     check_queue_tables(victim);
+  endtask
+
+  // The scrubber corrects a word in place and reports one it cannot correct,
+  // which the dequeue then drops
+  task automatic test_scrub();
+    int queues[$];
+    int counts[$];
+    int fixed_entry;
+    int bad_entry;
+    int unsigned bad_pointer;
+    logic [31:0] address;
+    start_block();
+    traffic_defaults();
+    pick_flows(16);
+    latency_max = 40;
+    hold_ports();
+    queues = '{800, 801};
+    counts = '{10, 10};
+    fill_queues(queues, counts);
+    map_entries();
+    fixed_entry = entry_of(buf_model.fifo[800][3].ptr);
+    bad_pointer = buf_model.fifo[801][4].ptr;
+    bad_entry = entry_of(bad_pointer);
+    flip_desc(fixed_entry, 1);
+    flip_desc(bad_entry, 2);
+    note($sformatf("entry %0d holds a single-bit error and entry %0d a double-bit error", fixed_entry, bad_entry));
+    wait_cycles(1000);
+    reg_expect(REG_CNT_SCRUB_FIXED, 1, "CNT_SCRUB_FIXED");
+    expect_ecc(1, 1, 0, 0);
+    reg_expect(REG_CNT_ECC_DROPPED, 0, "CNT_ECC_DROPPED before any dequeue");
+    reg_read(REG_ECC_ADDR_DESC, address);
+    if (fixed_entry > bad_entry && address !== (32'h4000_0000 | 32'(fixed_entry)))
+      fail($sformatf("ECC_ADDR_DESC reads %h, expected the corrected entry %0d", address, fixed_entry));
+    if (bad_entry > fixed_entry && address !== (32'hC000_0000 | 32'(bad_entry)))
+      fail($sformatf("ECC_ADDR_DESC reads %h, expected the uncorrectable entry %0d", address, bad_entry));
+    check_irq_bit(IRQ_ECC_SINGLE, 1'b1, "ECC_SINGLE");
+    check_irq_bit(IRQ_ECC_DOUBLE, 1'b1, "ECC_DOUBLE");
+
+    // The dequeue reads the written-back word clean and drops the other
+    if (!buf_model.ecc_drop(801, bad_pointer)) fail("pointer not in the model");
+    open_ports(32);
+    drain("scrub");
+    expect_ecc(1, 2, 0, 0);
+    reg_expect(REG_CNT_SCRUB_FIXED, 1, "CNT_SCRUB_FIXED after the drain");
+    check_counters();
+    check_pool();
   endtask
 
   // The audit under full random traffic with flushes and corrected errors

@@ -1654,6 +1654,7 @@
       "audit_traffic": test_audit_traffic();
       "audit_plant": test_audit_plant();
       "watchdog": test_watchdog();
+      "scrub": test_scrub();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

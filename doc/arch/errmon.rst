@@ -1,0 +1,191 @@
+Error monitor
+=============
+
+``stm_errmon`` collects the SECDED events of every memory, holds the
+quarantine state of every queue, checks the conservation sums, runs the
+stuck-queue watchdog and drives the flush of one queue. The memories and both
+pipelines stay in ``stm_bufmgr``. The error monitor reaches them through a few
+hooks: the quarantine vector that stage M reads, a flush operation in the
+dequeue slot, the read port of link copy 1 and the second push port of the
+free list.
+
+======================== =========================================================
+Module                   Contents
+======================== =========================================================
+``stm_errmon``           ECC counters and last addresses, the quarantine vector
+                         and its log, the audit, the stuck log, the flush
+                         start check
+``stm_errmon_watchdog``  Backlog flags, time stamps and the sweep
+``stm_errmon_flush``     Flush states, the walk of the queue and the held count
+======================== =========================================================
+
+Memory errors
+-------------
+
+Each decoder reports a registered event (single, double, address) in the cycle
+after it corrects or rejects a word. The error monitor registers the events
+once more and then counts them, so no adder sits behind a decoder. The
+counters and the last address of each memory therefore trail the read by two
+cycles. ``CNT_ECC_SINGLE`` and ``CNT_ECC_DOUBLE`` add up to four events per
+cycle.
+
+A double-bit error in a descriptor word is found at R1 of the dequeue. The
+entry is still pushed onto the free list as usual, but R2 sends the pick
+result and the dequeue outputs as empty, so the pacer gives the credit back and
+nothing reaches the egress. The descriptor counts in ``CNT_ECC_DROPPED``
+instead of ``CNT_DEQUEUED``, and the scheduler sees an empty result.
+
+A double-bit error in a next pointer is found at R1 of the dequeue that chased
+it. R2 then does not write the lane head, and R1 reports the queue. The
+quarantine bit is set two cycles later. Stage M reads the bit directly from the
+flip-flop vector for both pipelines: a pick of a quarantined queue finds
+nothing, and an arrival is dropped as ``QUARANTINE``, after the ``ERROR``
+check. The next dequeue of the broken lane is at least four dequeues behind
+the one that failed, so it reaches M at least four cycles later and always
+finds the bit set. Dequeues of the other lanes in those cycles still go out,
+so up to three more descriptors of the queue can leave after the failed one.
+The queue's remaining elements keep their place in its counts.
+
+The flush's own link reads go through a second decoder in the store, whose
+events appear as link copy 1.
+
+Conservation audit
+------------------
+
+The audit adds its terms from registered counts of the buffer manager and the
+flush, and compares in the next cycle:
+
+* free + queued + in flight + held by the flush = ``DESCRIPTORS``
+* accepted = dequeued + ECC-dropped + flushed + queued + in flight + held by
+  the flush
+
+Every term changes at the same clock edge as its partner. The dequeue and the
+ECC drop are counted at R1 together with the free-list push, the queued count
+moves at M together with the in-flight entry, and the flush's held count rises
+in the cycle its state leaves the queued count (the snapshot's length is added
+combinationally until the held register has it). A bit of ``AUDIT_STATUS``
+sets on the first mismatch and stays until reset, and its first setting raises
+``IRQ_STATUS.AUDIT``.
+
+Note that the second sum only holds while the admission count is updated at
+the same edge as the queued count. A change that delays one of them must delay
+its partner in the audit too.
+
+Stuck-queue watchdog
+--------------------
+
+The watchdog keeps a backlog flag per queue in flip-flops. A notice sets it and
+a dequeue that takes a queue's last element clears it, and in one cycle the
+notice wins, because the buffer manager orders the dequeue first. Two RAMs of
+``QUEUES`` words hold the time of the last start of backlog (a notice to a
+queue without backlog) and of the last dequeue. Each has exactly one writer.
+A write that the RAM refuses waits in a four-entry spill FIFO, and the sweep
+reads nothing while a spill FIFO holds an entry, so no read can miss a write.
+
+The sweep reads both stamps and a flag RAM at one queue per cycle. A cycle
+later it takes the later stamp as the start of the wait, and in the next cycle
+it flags the queue if the queue has backlog, is not quarantined, has waited at
+least ``WATCHDOG_INTERVAL`` cycles and was not flagged for this start already.
+The flag RAM holds the start of the last flag, so a queue is flagged again only
+after a new dequeue or a new backlog start. An event of the visited queue
+between the read and the decision cancels the decision, because the words read
+do not hold it. Time stamps are ``TIME_W`` = 48 bits, so they never wrap in
+practice.
+
+A queue is flagged at the first visit after its wait reaches the interval, so
+at most ``QUEUES`` cycles plus the two-cycle pipeline and any pause for a spill
+FIFO later. The sweep starts after an initialization pass that writes every
+word of the three RAMs, in parallel with the sweep of the buffer manager.
+
+The watchdog does not know whether a queue is parked by its shaper, because the
+scheduler has no port for it in this release. A queue parked for longer than
+the interval is therefore flagged.
+
+Queue flush
+-----------
+
+A write of ``FLUSH`` with bit 31 is checked in the register block against the
+running flush, the quarantine vector and ``QUEUES``, and refused with SLVERR if
+any applies. Otherwise the flush starts:
+
+1. The flush becomes active. From the next cycle, stage M drops every arrival
+   to the queue as ``FLUSH``, after the ``QUARANTINE`` check.
+2. A flush operation enters the dequeue slot at stage A, after a pending
+   ``QUEUE`` write and before the picks, and reaches M like a pick. At M it
+   takes the queue's state as the dequeue would see it (the dequeue count, the
+   length and the head entry of each lane), writes the dequeue count equal to
+   the enqueue count with every lane unlinked, and takes the length out of the
+   queued count, the group occupancy and the shared occupancy. Picks that
+   reach M later find the queue empty.
+3. The walk frees the elements in order, one per advancing cycle of the
+   buffer manager. Element ``k`` comes from the current entry of its lane. If
+   element ``k + 4`` exists, its link is read from link copy 1 in the same
+   cycle, corrected a cycle later and becomes the lane's current entry. The
+   entry is pushed through the free list's second port in that second cycle.
+4. When the last element is freed, ``FLUSH`` reads idle, ``FLUSH_COUNT`` holds
+   the count and ``IRQ_STATUS.FLUSH_DONE`` is set.
+
+Dequeues of the queue that passed M before the flush write their lane head at
+R2 up to two advancing cycles later. The snapshot takes a head write of its own
+cycle, and the walk takes any later head write of the queue, so a lane starts
+from the right entry. The first use of such a lane is at element 2 or 3 of the
+walk, after the write.
+
+A double-bit error in a link that the walk reads quarantines the queue and
+marks the lane broken, and the elements behind it in that lane are not freed.
+A quarantine from the dequeue pipeline during the flush marks every lane
+broken, because a head taken by the snapshot may be an entry that was never
+relinked. After the walk, a restore operation goes through the dequeue slot
+and gives the elements that stayed back to the queue's length and group
+occupancy, so they stay counted as queued, as for any quarantined queue.
+
+The flush takes one dequeue slot at its start (and one more for a restore), so
+other queues keep their rate. The test ``flush_rate`` measured a flush of
+1,999 descriptors ending 10 cycles beyond its length, with the other queues at
+full rate.
+
+Hooks of the scheduler
+~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler in this release has no input to block a queue or to lower its
+backlog. It therefore keeps picking a flushed or quarantined queue until its
+backlog count from notices less picks is used up. Each such pick comes back
+empty and costs one pick of its port, and the pacer returns its credit. A pick
+of a flushed queue that finds new arrivals after the flush dequeues them, so
+nothing is lost or sent twice.
+
+Assertions
+----------
+
+=============================== ============================================================
+Assertion                       Checks
+=============================== ============================================================
+``log_counts_bounded``          Neither log holds more than 16 entries
+``audit_sticky``                An audit bit never clears before reset
+``quarantine_sticky``           A quarantine never clears before reset
+``spill_no_overflow``           An event finds room in its spill FIFO
+``flag_after_interval``         A flagged queue has waited at least the interval
+``no_flag_before_init``         No flag before the initialization pass ends
+``no_quarantined_flag``         A quarantined queue is never flagged
+``start_only_when_idle``        A flush starts only when none runs
+``state_only_when_waiting``     The buffer manager takes a flush's state once
+``restore_only_when_asked``     A restore is taken only when the flush asked for it
+``no_walk_past_length``         The walk never issues beyond the length it took
+``free_was_held``               Every entry the flush frees was held by it
+``conservation`` (buffer        Free, queued, in-flight and flush-held entries add up
+manager)                        to ``DESCRIPTORS`` in every cycle
+``one_flush_start`` (buffer     A flush start never meets a pending one
+manager input)
+=============================== ============================================================
+
+Not built in this release
+-------------------------
+
+The scrubber is not built, so ``CNT_SCRUB_FIXED`` is not decoded and reads
+give SLVERR. Errors are found only when the datapath reads a word.
+
+The soft reset is not built. ``CTRL.SOFT_RESET`` reads 0 and writing it has no
+effect, so only ``i_rst_n`` releases a quarantined queue.
+
+The reorder buffer's events enter the error monitor once ordered release
+reports them, and its input is tied to 0 in ``stm_top`` until then.
