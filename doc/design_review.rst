@@ -86,8 +86,9 @@ severity, the fix and the test or run that covers it. Test names refer to
      - Major
      - The flush walks a second link-memory copy and frees through a second
        free-list push port.
-     - Not written yet. The flush is not in this release. Both resources
-       exist in the buffer manager.
+     - ``top flush_rate`` (a queue of 2,000 descriptors flushed under full
+       traffic: its end against the length plus 64 cycles and the other
+       queues' dequeue rate), ``top flush_race``, ``top flush_cases``
    * - 9
      - A flow switched from unordered to ordered after tickets 0 to 99 waits
        forever for ticket 100, and in-flight unordered completions are lost.

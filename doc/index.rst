@@ -11,6 +11,7 @@ Stettler-TM
    arch/bufmgr
    arch/sched
    arch/pacer
+   arch/errmon
    arch/regs
    arch/wheel
    implementation

@@ -283,16 +283,18 @@ A released or unordered descriptor is checked and admitted in this order. The
 first rule that applies decides, and the descriptor is dropped and counted in
 the reason's global counter and in its queue's ``QUEUE_DROP`` counter.
 
-= ===================================================== ===========
+= ===================================================== ==============
 # Condition                                             Drop reason
-= ===================================================== ===========
+= ===================================================== ==============
 1 ``len`` outside 64 to 9,216, or the queue is disabled ``ERROR``
-2 The pool has no free descriptor                       ``POOL``
-3 The queue holds its maximum or more                   ``QUEUE``
-4 The queue's group holds its maximum or more           ``GROUP``
-5 The queue holds its reserved share or more, and the   ``SHARED``
+2 The queue is quarantined                              ``QUARANTINE``
+3 A flush of the queue runs                             ``FLUSH``
+4 The pool has no free descriptor                       ``POOL``
+5 The queue holds its maximum or more                   ``QUEUE``
+6 The queue's group holds its maximum or more           ``GROUP``
+7 The queue holds its reserved share or more, and the   ``SHARED``
   shared occupancy is at ``SHARED_MAX`` or more
-= ===================================================== ===========
+= ===================================================== ==============
 
 A descriptor with a queue id at or beyond ``QUEUES``, possible only at a
 reduced size, is an ``ERROR`` drop counted only in the global counter.
@@ -301,8 +303,9 @@ A queue's length is its accepted descriptors not yet dequeued. A group's
 occupancy is the sum of the lengths of its queues. The shared occupancy is the
 sum over all queues of the length above the queue's reserved share.
 
-An accepted descriptor is counted in ``CNT_ACCEPTED`` and is later sent on the
-dequeue stream exactly once. Each queue is first in, first out. Admission of a
+An accepted descriptor is counted in ``CNT_ACCEPTED`` and later leaves exactly
+once: it is sent on the dequeue stream, flushed, or dropped for a double-bit
+error (see Errors and recovery). Each queue is first in, first out. Admission of a
 descriptor and the dequeue of another from the same queue can happen in the
 same cycle. Admission decisions use queue and group lengths that include every
 dequeue of an earlier cycle. The order between an admission and a dequeue of
@@ -517,7 +520,7 @@ Offset Name                    Type Reset      Description
 0x0014 ``IRQ_ENABLE``          RW   0          One enable per ``IRQ_STATUS`` bit
 0x0020 ``TIMEOUT``             RW   0x00004000 Stuck-ticket timeout, 0 disables
 0x0024 ``RESYNC_INTERVAL``     RW   0x00000400 Credit resync interval
-0x0028 ``WATCHDOG_INTERVAL``   RW   0x00010000 Stuck-queue interval (stored only)
+0x0028 ``WATCHDOG_INTERVAL``   RW   0x00010000 Stuck-queue interval, 0 disables
 0x002C ``SHARED_MAX``          RW   0x00010000 Shared-pool maximum, bits [16:0]
 0x0030 ``ENGINE_LIFETIME``     RW   0x00010000 Longest wait for a late completion
 0x0060 ``TIMEOUT_LOG``         RO   0          Read removes: [31] valid, [27:16] flow, [11:0] ticket
@@ -541,6 +544,7 @@ Offset Name                    Type Reset      Description
 0x00A4 ``ECC_ADDR_LINK0``      RO   0          As ``ECC_ADDR_DESC``, link copy 0
 0x00A8 ``ECC_ADDR_LINK1``      RO   0          As ``ECC_ADDR_DESC``, link copy 1
 0x00AC ``ECC_ADDR_ROB``        RO   0          As ``ECC_ADDR_DESC``, reorder buffer, [9:0] entry
+                                               (not connected in this release, reads 0)
 0x0100 ``CNT_TICKETS``         RO   0          Tickets issued
 0x0104 ``CNT_COMPLETIONS``     RO   0          Ordered completions accepted
 0x0108 ``CNT_DUPLICATES``      RO   0          Duplicate completions
@@ -557,8 +561,8 @@ Offset Name                    Type Reset      Description
 0x0150 ``CNT_DROP_SHARED``     RO   0          Drops, reason ``SHARED``
 0x0154 ``CNT_DROP_POOL``       RO   0          Drops, reason ``POOL``
 0x0158 ``CNT_DROP_ERROR``      RO   0          Drops, reason ``ERROR``
-0x015C ``CNT_DROP_FLUSH``      RO   0          Drops, reason ``FLUSH`` (not built)
-0x0160 ``CNT_DROP_QUARANTINE`` RO   0          Drops, reason ``QUARANTINE`` (not built)
+0x015C ``CNT_DROP_FLUSH``      RO   0          Drops, reason ``FLUSH``
+0x0160 ``CNT_DROP_QUARANTINE`` RO   0          Drops, reason ``QUARANTINE``
 0x0164 ``FREE_COUNT``          RO   pool       Free descriptors, bits [16:0]
 0x0168 ``CNT_ECC_SINGLE``      RO   0          Corrected single-bit errors
 0x016C ``CNT_ECC_DOUBLE``      RO   0          Detected double-bit errors
@@ -696,6 +700,13 @@ datapath wrote the same entry after the scrub read it. A full pass over 65,536
 entries takes at least 65,536 cycles and longer under traffic. The scrubber
 counts its write-backs in ``CNT_SCRUB_FIXED``.
 
+In this release the scrubber reads the descriptor memory only, and it reads
+every entry that has been handed out once, free ones included. A word that the
+scrubber cannot correct is reported once until the entry is written again
+(for up to four such entries), and again when the dequeue reads it. A word
+that a dequeue corrected stays wrong in its entry until the scrubber finds it,
+so it can be counted twice.
+
 =============================== =================================================
 Double-bit error in             Outcome
 =============================== =================================================
@@ -715,6 +726,12 @@ length, in ``FREE_COUNT`` and in the audit as queued. The queue's number is
 pushed into ``QUARANTINE_LOG`` and ``IRQ_STATUS.QUARANTINE`` is set. Only
 ``i_rst_n`` or a soft reset releases a quarantined queue and reclaims its
 entries. ``QUEUE_STAT`` shows the state.
+
+Up to three descriptors of the queue that were already past the point where the
+error is seen can still be sent after the one whose next pointer failed. In
+this release the scheduler still picks a quarantined or flushed queue until
+its count of notices less picks is used up, and each such pick comes back
+empty and costs one pick of its port.
 
 Conservation audit
 ~~~~~~~~~~~~~~~~~~
@@ -739,7 +756,8 @@ neither parked nor quarantined, and has not been picked for
 and ``IRQ_STATUS.STUCK`` is set. A queue is flagged at most once until it is
 picked again. A flagged queue is at most ``WATCHDOG_INTERVAL`` plus ``QUEUES``
 plus 16 cycles without a pick. ``WATCHDOG_INTERVAL`` = 0 disables the
-watchdog.
+watchdog. In this release the watchdog does not see whether a queue is parked,
+so a queue parked for longer than the interval is flagged.
 
 Queue flush
 ~~~~~~~~~~~
@@ -769,6 +787,11 @@ A flush is running                The write is refused with SLVERR
 After the flush, the queue accepts descriptors again with its settings
 unchanged.
 
+A double-bit error in a next pointer that the flush reads quarantines the
+queue. The descriptors behind the failed pointer in its lane (every fourth
+descriptor from it on) stay in the queue's length, and ``FLUSH_COUNT`` counts
+the others.
+
 ``CNT_ECC_SINGLE`` and ``CNT_ECC_DOUBLE`` keep counting every error of every
 memory. Each of the three logs holds 16 entries, and an entry that finds its
 log full is lost. ``QUEUE_STAT`` shows bits [17] quarantined and
@@ -776,6 +799,9 @@ log full is lost. ``QUEUE_STAT`` shows bits [17] quarantined and
 
 Soft reset
 ----------
+
+Not built in this release: ``CTRL.SOFT_RESET`` reads 0 and writing it has no
+effect. The planned behaviour follows.
 
 Writing 1 to ``CTRL.SOFT_RESET`` re-initializes the datapath and keeps the
 register block and every configuration table. ``CTRL.SOFT_RESET`` reads 1

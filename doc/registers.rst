@@ -22,11 +22,11 @@ Offset       Name                    Type Reset        Fields
 0x0000       ``ID``                  RO   0x53544D31   Block identifier
 0x0004       ``CTRL``                RW   0            [0] ``SOFT_RESET``, not built, reads 0
 0x0008       ``STATUS``              RO   0            [0] ``INIT_DONE``, the initialization sweep has ended
-0x0010       ``IRQ_STATUS``          W1C  0            [6:0] interrupt events, see below
-0x0014       ``IRQ_ENABLE``          RW   0            [6:0] one enable per ``IRQ_STATUS`` bit
+0x0010       ``IRQ_STATUS``          W1C  0            [10:0] interrupt events, see below
+0x0014       ``IRQ_ENABLE``          RW   0            [10:0] one enable per ``IRQ_STATUS`` bit
 0x0020       ``TIMEOUT``             RW   0x00004000   Stuck-ticket timeout in cycles, 0 disables
 0x0024       ``RESYNC_INTERVAL``     RW   0x00000400   Credit resync interval in cycles, 0 disables
-0x0028       ``WATCHDOG_INTERVAL``   RW   0x00010000   Stuck-queue interval in cycles (stored only)
+0x0028       ``WATCHDOG_INTERVAL``   RW   0x00010000   Stuck-queue interval in cycles, 0 disables
 0x002C       ``SHARED_MAX``          RW   0x00010000   [16:0] shared-pool maximum in descriptors
 0x0030       ``ENGINE_LIFETIME``     RW   0x00010000   Cycles a timed-out ticket number is held back
 0x0040       ``TBL_ID``              RW   0            [7:0] table id
@@ -40,6 +40,16 @@ Offset       Name                    Type Reset        Fields
 0x0068       ``LATE_LOG``            RO   0            [31] valid, [27:16] flow, [11:0] ticket
 0x006C       ``LATE_LOG_LOST``       RO   0            Late reports that found the log full
 0x0070       ``HOLD_DROPPED``        RO   0            Ranges of timed-out tickets dropped early
+0x0080       ``FLUSH``               RW   0            Write [31] start, [11:0] queue. Read [31] busy,
+                                                       [11:0] queue of the last flush
+0x0084       ``FLUSH_COUNT``         RO   0            Descriptors freed by the last flush
+0x0088       ``QUARANTINE_LOG``      RO   0            [31] valid, [11:0] queue
+0x008C       ``AUDIT_STATUS``        RO   0            [0] pool sum, [1] accounting sum
+0x0090       ``STUCK_LOG``           RO   0            [31] valid, [11:0] queue
+0x00A0       ``ECC_ADDR_DESC``       RO   0            [31] double, [30] valid, [15:0] entry
+0x00A4       ``ECC_ADDR_LINK0``      RO   0            As ``ECC_ADDR_DESC``, link copy 0
+0x00A8       ``ECC_ADDR_LINK1``      RO   0            As ``ECC_ADDR_DESC``, link copy 1
+0x00AC       ``ECC_ADDR_ROB``        RO   0            As ``ECC_ADDR_DESC``, reorder buffer
 ============ ======================= ==== ============ ================================================
 
 Unlisted bits read 0 and are ignored on write.
@@ -53,6 +63,12 @@ entries, oldest first. A read of ``TIMEOUT_LOG`` or ``LATE_LOG`` returns the
 oldest entry with bit 31 set and removes it, or 0 when the log is empty, so you
 drain a log by reading until bit 31 is clear. A report that finds its log
 full is dropped and counted in the log's ``_LOST`` register.
+
+``QUARANTINE_LOG`` and ``STUCK_LOG`` work the same way with a queue number in
+bits [11:0], and an entry that finds its log full is lost. A write of
+``FLUSH`` with bit 31 set starts a flush and gets SLVERR while a flush runs or
+when the queue is quarantined or beyond ``QUEUES``. A write without bit 31
+does nothing.
 
 Timed-out ticket numbers are held back from reissue in a table of 16 ranges.
 When a timed-out ticket needs a range and all 16 are taken, the range with the
@@ -85,13 +101,22 @@ Offset       Name                          Counts
 0x0150       ``CNT_DROP_SHARED``           Drops for the shared pool
 0x0154       ``CNT_DROP_POOL``             Drops for an empty pool
 0x0158       ``CNT_DROP_ERROR``            Drops for a bad length or a disabled queue
-0x015C       ``CNT_DROP_FLUSH``            Flush drops (not built)
-0x0160       ``CNT_DROP_QUARANTINE``       Quarantine drops (not built)
+0x015C       ``CNT_DROP_FLUSH``            Arrivals dropped during a flush of their queue
+0x0160       ``CNT_DROP_QUARANTINE``       Arrivals dropped at a quarantined queue
 0x0164       ``FREE_COUNT``                [16:0] free descriptors, ``DESCRIPTORS`` after the sweep
 0x0168       ``CNT_ECC_SINGLE``            Corrected single-bit errors
 0x016C       ``CNT_ECC_DOUBLE``            Detected double-bit errors
+0x0170       ``CNT_ECC_DROPPED``           Descriptors dropped for a double-bit error
+0x0174       ``CNT_FLUSHED``               Descriptors freed by flushes
+0x0178       ``CNT_SCRUB_FIXED``           Scrub write-backs
 0x0180       ``CNT_SENT``                  Descriptors sent on the dequeue stream
 0x0184       ``CNT_RESYNCS``               Credit sync requests
+0x01A0       ``CNT_ECC_DESC_SINGLE``       Single-bit errors, descriptor memory
+0x01A4       ``CNT_ECC_DESC_DOUBLE``       Double-bit errors, descriptor memory
+0x01A8       ``CNT_ECC_LINK_SINGLE``       Single-bit errors, both link copies
+0x01AC       ``CNT_ECC_LINK_DOUBLE``       Double-bit errors, both link copies
+0x01B0       ``CNT_ECC_ROB_SINGLE``        Single-bit errors, reorder buffer
+0x01B4       ``CNT_ECC_ROB_DOUBLE``        Double-bit errors, reorder buffer
 ============ ============================= ==============================================
 
 Interrupts
@@ -112,6 +137,10 @@ Bit Name            Event
 4   ``ECC_SINGLE``  A corrected single-bit error
 5   ``ECC_DOUBLE``  A detected double-bit error
 6   ``TIMEOUT``     A ticket was skipped by the timeout
+7   ``QUARANTINE``  A queue was quarantined
+8   ``AUDIT``       A conservation audit mismatch
+9   ``STUCK``       The watchdog flagged a queue
+10  ``FLUSH_DONE``  A queue flush ended
 === =============== ===============================================
 
 Table window
@@ -166,6 +195,8 @@ Table           Bits      Field          Type Reset and meaning
 ``QUEUE``       [32:16]   maximum        RW   Reset 65,536
 ``QUEUE``       [56:40]   reserved share RW   Reset 0
 ``QUEUE_STAT``  [16:0]    length         RO   Descriptors queued
+``QUEUE_STAT``  [17]      quarantined    RO   The queue is quarantined
+``QUEUE_STAT``  [18]      flushing       RO   A flush of the queue runs
 ``QUEUE_DROP``  [31:0]    drop count     RW   All reasons, a write sets it
 ``GROUP_ADM``   [16:0]    maximum        RW   Reset 65,536
 ``GROUP_ADM``   [48:32]   occupancy      RO   Descriptors queued in the group

@@ -44,7 +44,10 @@ Class or function  What it predicts
                    and next ticket
 ``ref_bufmgr``     Admission in rule order, per-queue FIFO contents, queue, group
                    and shared occupancy, free count, per-reason and per-queue drops,
-                   the admission tables and their refusals
+                   the admission tables and their refusals, a descriptor dropped
+                   for a double-bit error, a quarantined queue and its entries,
+                   the arrivals a flush drops, what a flush frees and what stays
+                   behind a failed pointer
 ``expected_share`` Long-run byte share of the queues of one group under SP or DWRR
 ``calendar_offer`` The port offered from a calendar slot
 ``ref_port``       Credit outstanding count, may-send and the resync request
@@ -428,10 +431,10 @@ Top-level tests
 
 The top-level bench ``dv/top`` drives ``stm_top`` at full size through its own
 ports only. All configuration goes over AXI4-Lite, with the table window for
-the tables, so no test reaches into the design to set it up. The one
-hierarchical probe is a monitor on the documented interface from ordered
-release to the buffer manager (``u_order.o_enq_valid``), which checks release
-order and measures release rates.
+the tables, so no test reaches into the design to set it up. Apart from the
+error tests below, the one hierarchical probe is a monitor on the documented
+interface from ordered release to the buffer manager (``u_order.o_enq_valid``),
+which checks release order and measures release rates.
 
 The bench is built from these models, each an ``always`` block or a set of
 tasks in ``dv/top``:
@@ -548,7 +551,73 @@ layout_switch    4x100G to 1x400G while the queues drain, every   Layout switch 
 layout_reset     ``i_rst_n`` while a switch waits for a held      Layout switch, Reset and
                  port, then the reset tables, traffic and a new   initialization
                  switch
+ecc_single       One flipped bit in every descriptor of 1,024     Memory errors (target d)
+                 queues of 8 and in every link a dequeue reads,
+                 then at least 0.98 dequeues per cycle with a
+                 correction in nearly every one; every
+                 descriptor intact, counts and last addresses
+ecc_desc_double  Two flipped bits in 40 queued descriptors: each  Memory errors
+                 dropped, never sent, counted in
+                 ``CNT_ECC_DROPPED``, its entry freed
+ecc_link_double  Two flipped bits in the next pointer of element  Memory errors, quarantine
+                 5 of a queue of 20: 6 to 9 descriptors sent,
+                 the rest kept in the queue and the pool,
+                 ``QUARANTINE_LOG``, ``QUEUE_STAT``, arrivals
+                 dropped as ``QUARANTINE``, a refused flush
+flush_rate       A queue of 2,000 flushed while every other       Queue flush (target d, row 8)
+                 queue is served: the end within the length
+                 plus 64 cycles after the write and at least
+                 0.98 dequeues per cycle of the other queues
+flush_race       48 flushes of a queue holding one descriptor,    Queue flush (corner case d)
+                 started 0 to 94 cycles after its port opens:
+                 the descriptor either sent or counted in
+                 ``FLUSH_COUNT``, both outcomes seen
+flush_cases      An empty queue, a second flush refused while one Queue flush
+                 runs, ``FLUSH`` and ``QUEUE_STAT`` while it
+                 runs, 40 arrivals dropped as ``FLUSH``, the
+                 queue used again afterwards
+flush_double     Two flipped bits in link copy 1 at element 10 of Queue flush, quarantine
+                 a queue of 40 being flushed: 33 freed, 7 kept in
+                 the length, the queue quarantined
+scrub            With the ports held, a single-bit error written  Memory errors (scrubber)
+                 back and a double-bit error reported once by the
+                 scrubber, then the clean read and the drop by
+                 the dequeue
+audit_traffic    Six flushes under random traffic with every      Conservation audit
+                 kind of error and backpressure; ``AUDIT_STATUS``
+                 stays 0
+watchdog         Two queues behind a held port flagged once each, Stuck-queue watchdog
+                 between the interval and the interval plus
+                 ``QUEUES`` plus 16 cycles after their first
+                 descriptor; no flag with the interval at 0
+audit_plant      Bench ``top_audit``: the audit reads bit 1 and   Conservation audit
+                 raises ``IRQ_STATUS.AUDIT`` on a copy of the
+                 design that counts drops as admissions
 ================ ================================================ ===================================
+
+Every counter check also reads ``AUDIT_STATUS``, so every top-level test
+checks that the audit raises no false alarm.
+
+The error tests inject faults by flipping bits in the simulation model of
+``stm_ram_1r1w`` through hierarchical references to its ``flip_bit`` and
+``peek`` functions, which exist only in the plain model, so they run on
+``dv/top`` and not on ``dv/top_macros``. They find the entry of a descriptor
+by reading every word of the descriptor memory. The watchdog test times each
+flag from the watchdog's flag output inside the block and checks what was
+flagged through ``STUCK_LOG``. Its lower bound is taken from the descriptor's
+release into the buffer manager, a few cycles before the notice that starts
+the wait, so it is looser than the specification by those cycles.
+
+The scrubber also reads descriptor words that a dequeue corrected on the fly
+and finds them wrong again in their free entries. Tests with many flipped
+words therefore wait for two scrub passes and check the descriptor memory's
+counts between the number flipped and that number plus ``CNT_SCRUB_FIXED``.
+
+The bench ``dv/top_audit`` builds from a copy of the RTL under
+``build/top_audit`` that its ``prepare.sh`` writes before each run, with the
+line that counts admissions changed to count drops too. The test runner calls
+the ``prepare.sh`` of every bench that has one, and a bench that cannot be
+prepared fails to build.
 
 The layout tests take the cycle of the install from the pacer's
 ``o_switch_install``. In that cycle the bench checks that no affected port has
@@ -587,6 +656,8 @@ written and not listed in ``dv/tests.list``.
 ================= ================================================ =================== ======================
 Test              What it checks                                   Specification rule  Status
 ================= ================================================ =================== ======================
+flush_parked      A queue parked by its shaper is flushed and      Queue flush         planned, not written
+                  stays parked until its due time
 soft_reset        ``CTRL.SOFT_RESET`` in mid-traffic keeps every   Soft reset          planned, not written
                   flow's next ticket, so the next request
                   continues the numbering, and sets now-serving

@@ -77,9 +77,9 @@ write away from its bank for as long as the stall lasts.
 ======================== =============================== ===================== ==============
 Memory                   Entries x bits                  Read by               Written at
 ======================== =============================== ===================== ==============
-Descriptor               ``DESCRIPTORS`` x 72 (SECDED)   dequeue, M            enqueue, M
+Descriptor               ``DESCRIPTORS`` x 72 (SECDED)   dequeue, M; scrubber  enqueue, M; scrubber
 Link, copy 0             ``DESCRIPTORS`` x 22 (SECDED)   dequeue, M            enqueue, M
-Link, copy 1             ``DESCRIPTORS`` x 22 (SECDED)   not yet read          enqueue, M
+Link, copy 1             ``DESCRIPTORS`` x 22 (SECDED)   flush                 enqueue, M
 Free list, two banks     2 x ``DESCRIPTORS``/2 x 16      prefetch              dequeue, R1
 Queue configuration, x2  ``QUEUES`` x 43                 A of each pipeline    table write, M
 Lane tails               ``QUEUES`` x 64                 enqueue               enqueue, M
@@ -287,13 +287,23 @@ Assertion                       Checks
                                 write's change is added
 =============================== ========================================================
 
-Not built in this release
--------------------------
+ECC counts
+----------
 
 The ECC event counters of ``o_cnt`` are updated one cycle after the ECC
-outputs, to keep their adders off the decoder's path.
+outputs, to keep their adders off the decoder's path. They count the
+descriptor memory and link copy 0 only, and the register block shows the
+error monitor's counts instead.
 
-Link copy 1 is written but not read, and ``o_ecc_link1`` stays 0, until the
-flush and the scrub use it. A double-bit error is counted and reported on the
-ECC outputs, and nothing else is done. The flush and quarantine drop counters
-stay 0.
+Errors and flush
+----------------
+
+The error monitor (see its own page) adds four things to the unit. Stage M
+reads the quarantine vector for both pipelines. R1 drops a descriptor whose
+word has a double-bit error and reports a failed next pointer, and R2 then
+writes no lane head. The dequeue slot at A takes a flush operation, after a
+pending ``QUEUE`` write and before the picks, which at M takes the queue's
+state and empties it, and later a restore operation for the entries a flush
+could not free. The flush reads link copy 1 and pushes through the free
+list's second port. ``CNT_DEQUEUED`` and ``CNT_ECC_DROPPED`` are counted at
+R1, with the free-list push.

@@ -49,6 +49,33 @@ The queue's remaining elements keep their place in its counts.
 The flush's own link reads go through a second decoder in the store, whose
 events appear as link copy 1.
 
+Scrubber
+~~~~~~~~
+
+``stm_bufmgr_scrub`` sits in the store beside the descriptor memory. It reads
+one entry in a cycle in which the dequeue neither reads the descriptor memory
+nor holds a stalled word on its read port, and it leaves the next cycle free,
+so a pass takes at least two cycles per entry. It reads the entries below the
+free list's counter, which are every entry handed out at least once, because
+the buffer manager keeps no map of the entries in use. The shared decoder
+checks the word a cycle later, when R1 holds no descriptor, and the event goes
+out on the descriptor memory's event port.
+
+A corrected word is written back in the first cycle without an admission's
+write. The write-back is dropped if an admission writes the entry in the cycle
+of the scrub read or any cycle until the write-back. The scrubber reads
+nothing while a write-back waits.
+
+An uncorrectable word is reported and its entry noted in one of four slots,
+and later reads of a noted entry report nothing until an admission writes it.
+The dequeue still reports and drops it when it reads it. A word that a dequeue
+corrected on the fly stays wrong in its entry, which is free again, until the
+scrubber corrects it, so it is counted once by each.
+
+The link copies are not scrubbed. A link word is written only when its element
+gets a successor, so a link entry can hold a value that was never written, and
+the scrubber could not tell it from an error.
+
 Conservation audit
 ------------------
 
@@ -180,9 +207,6 @@ manager input)
 
 Not built in this release
 -------------------------
-
-The scrubber is not built, so ``CNT_SCRUB_FIXED`` is not decoded and reads
-give SLVERR. Errors are found only when the datapath reads a word.
 
 The soft reset is not built. ``CTRL.SOFT_RESET`` reads 0 and writing it has no
 effect, so only ``i_rst_n`` releases a quarantined queue.
