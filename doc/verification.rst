@@ -615,7 +615,8 @@ counts between the number flipped and that number plus ``CNT_SCRUB_FIXED``.
 
 The bench ``dv/top_audit`` builds from a copy of the RTL under
 ``build/top_audit`` that its ``prepare.sh`` writes before each run, with the
-line that counts admissions changed to count drops too. The test runner calls
+line that sends the notices changed to send one for every drop too, so the
+audit's count of admissions runs ahead of the queued descriptors. The test runner calls
 the ``prepare.sh`` of every bench that has one, and a bench that cannot be
 prepared fails to build.
 

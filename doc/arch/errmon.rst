@@ -90,13 +90,12 @@ Every term changes at the same clock edge as its partner. The dequeue and the
 ECC drop are counted at R1 together with the free-list push, the queued count
 moves at M together with the in-flight entry, and the flush's held count rises
 in the cycle its state leaves the queued count (the snapshot's length is added
-combinationally until the held register has it). A bit of ``AUDIT_STATUS``
-sets on the first mismatch and stays until reset, and its first setting raises
+combinationally until the held register has it). The audit counts admissions
+itself from the notices, which leave M at the same edge as the queued count,
+and adds the notice of the current cycle, so the sum does not depend on when
+``CNT_ACCEPTED`` is updated. A bit of ``AUDIT_STATUS`` sets on the first
+mismatch and stays until reset, and its first setting raises
 ``IRQ_STATUS.AUDIT``.
-
-Note that the second sum only holds while the admission count is updated at
-the same edge as the queued count. A change that delays one of them must delay
-its partner in the audit too.
 
 Stuck-queue watchdog
 --------------------

@@ -12,13 +12,9 @@ rm -rf "$copy"
 mkdir -p "$copy"
 cp -r rtl "$copy"/
 
-# Count every dropped descriptor as admitted, in whichever form the
-# admission count has
+# Send a notice for every dropped descriptor too, as if it had been admitted
 meet=$copy/rtl/bufmgr/stm_bufmgr_meet.sv
-sed -i -E \
-  -e "s/(accepted_r <= accepted_r \+ 32'\()accept\);/\1accept || drop_evt);/" \
-  -e "s/(count_accept_r +<= i_advance && )accept;/\1(accept || drop_evt);/" \
-  "$meet"
+sed -i -E "s/(o_notice_valid <= i_advance && )accept;/\1(accept || drop_evt);/" "$meet"
 changed=$(diff rtl/bufmgr/stm_bufmgr_meet.sv "$meet" | grep -c '^>' || true)
 if [[ $changed != 1 ]]; then
   echo "planting changed $changed lines of stm_bufmgr_meet.sv, expected 1"

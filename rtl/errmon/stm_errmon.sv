@@ -254,12 +254,23 @@ module stm_errmon
   logic [       31:0] flushed;
   logic [COUNT_W+1:0] pool_sum_r;
   logic [       31:0] accepted_r;
+  logic [       31:0] noticed_r;
   logic [       31:0] left_sum_r;
   logic [       31:0] held_sum_r;
   logic               pool_bad;
   logic               count_bad;
   logic [        1:0] audit_r;
   logic [        1:0] audit_new;
+
+  // Count admissions from the notices, which leave M with the queued count,
+  // so the sum does not follow the timing of the admission counter
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      noticed_r <= '0;
+    end else begin
+      noticed_r <= noticed_r + 32'(i_notice_valid);
+    end
+  end
 
   // Add the terms of both sums from the registered counts in one stage and
   // compare in the next
@@ -272,7 +283,7 @@ module stm_errmon
     end else begin
       pool_sum_r <= (COUNT_W + 2)'(i_buf_cnt.free_count) + (COUNT_W + 2)'(i_buf_cnt.queued)
                   + (COUNT_W + 2)'(i_buf_cnt.in_flight) + flush_held;
-      accepted_r <= i_buf_cnt.accepted;
+      accepted_r <= noticed_r + 32'(i_notice_valid);
       left_sum_r <= i_buf_cnt.dequeued + i_buf_cnt.ecc_dropped + flushed;
       held_sum_r <= 32'(i_buf_cnt.queued) + 32'(i_buf_cnt.in_flight) + 32'(flush_held);
     end
