@@ -127,6 +127,11 @@ The pacer rows (M008 and M033 to M036) were run alone with
 was added: 4 killed and M036 proved in 151 s. The full table was not run again
 for that change.
 
+The error monitor's rows (M038 to M041, drawn with
+``MUTANT_UNITS=errmon draw.sh 5 4``) were run alone with ``dv/mutants/run.sh``
+when the unit joined the top level: 4 killed in 75 s. The full table was not
+run again for that change, so the counts below do not include them.
+
 ========= =====
 Outcome   Rows
 ========= =====
@@ -178,6 +183,10 @@ are those of the draw.
    M035,pacer,rtl/pacer/stm_pacer_switch.sv:129,"``port_clear[port] = !stop_r[port] || (!i_port_reserved[port] && !i_port_outstanding[port]);``","``port_clear[port] = !stop_r[port] || (!i_port_reserved[port] || !i_port_outstanding[port]);``",``top:layout_busy:1``
    M036,pacer,rtl/pacer/stm_pacer_switch.sv:78,"``assign cfg_slot_in_range = (int'(i_cfg_req.index) < CALENDAR_SLOTS);``","``assign cfg_slot_in_range = (int'(i_cfg_req.index) <= CALENDAR_SLOTS);``",proof M036
    M037,sched,rtl/sched/stm_sched.sv:893,"``o_cfg_rsp.data  <= (stage4_cfg_r && !cfg_r.write && !cfg_error) ? cfg_rd_data : '0;``","``o_cfg_rsp.data  <= (stage4_cfg_r || !cfg_r.write && !cfg_error) ? cfg_rd_data : '0;``",``sched:random:1``
+   M038,errmon,rtl/errmon/stm_errmon_watchdog.sv:62,"``if (!init_done_r && init_ready) begin``","``if (init_done_r && init_ready) begin``",``top:random_mixed:1``
+   M039,errmon,rtl/errmon/stm_errmon_watchdog.sv:140,"``spill_pop[index] = init_done_r && !spill_empty[index] && stamp_ready[index];``","``spill_pop[index] = init_done_r && spill_empty[index] && stamp_ready[index];``",``top:watchdog:1``
+   M040,errmon,rtl/errmon/stm_errmon_flush.sv:90,"``assign walk_over = (state_r == FLUSH_WALK) && (next_r == len_r) && !w1_valid_r;``","``assign walk_over = (state_r == FLUSH_WALK) || (next_r == len_r) && !w1_valid_r;``",``top:flush_cases:1``
+   M041,errmon,rtl/errmon/stm_errmon.sv:72,"``return queue[QUEUE_AW-1:0];``","``return queue[QUEUE_AW-1:1];``",``top:ecc_link_double:1``
 
 Rows that left the table
 ------------------------
