@@ -84,6 +84,7 @@ module tb;
     stm_ecc_evt_t       ecc_desc;
     stm_ecc_evt_t       ecc_link0;
     stm_ecc_evt_t       ecc_link1;
+    logic               scrub_fixed;
   } dut_out_t;
 
   dut_out_t small_out;
@@ -132,6 +133,8 @@ module tb;
       .o_ecc_link0(small_out.ecc_link0),
       .o_ecc_link1(small_out.ecc_link1),
       .i_quarantined('0),
+      .i_quarantine_set(1'b0),
+      .i_quarantine_set_queue('0),
       .o_quarantine_valid(),
       .o_quarantine_queue(),
       .o_desc_drop(),
@@ -154,7 +157,7 @@ module tb;
       .i_flush_push_valid(1'b0),
       .i_flush_push_entry('0),
       .i_flush_held('0),
-      .o_scrub_fixed(),
+      .o_scrub_fixed(small_out.scrub_fixed),
       .o_head_we(),
       .o_head_queue(),
       .o_head_data()
@@ -200,6 +203,8 @@ module tb;
       .o_ecc_link0(full_out.ecc_link0),
       .o_ecc_link1(full_out.ecc_link1),
       .i_quarantined('0),
+      .i_quarantine_set(1'b0),
+      .i_quarantine_set_queue('0),
       .o_quarantine_valid(),
       .o_quarantine_queue(),
       .o_desc_drop(),
@@ -222,7 +227,7 @@ module tb;
       .i_flush_push_valid(1'b0),
       .i_flush_push_entry('0),
       .i_flush_held('0),
-      .o_scrub_fixed(),
+      .o_scrub_fixed(full_out.scrub_fixed),
       .o_head_we(),
       .o_head_queue(),
       .o_head_data()
@@ -262,6 +267,7 @@ module tb;
   int deqs_seen = 0;
   int drop_pulses = 0;
   int ecc_single_pulses[3];
+  int scrub_fixed_pulses = 0;
   int ecc_double_pulses = 0;
   int last_activity_cycle = 0;
   int enq_gap_percent = 0;
@@ -476,6 +482,7 @@ module tb;
       if (dut.ecc_desc.single === 1'b1) ecc_single_pulses[0]++;
       if (dut.ecc_link0.single === 1'b1) ecc_single_pulses[1]++;
       if (dut.ecc_link1.single === 1'b1) ecc_single_pulses[2]++;
+      if (dut.scrub_fixed === 1'b1) scrub_fixed_pulses++;
       if (dut.ecc_desc.double === 1'b1 || dut.ecc_link0.double === 1'b1 ||
           dut.ecc_link1.double === 1'b1) begin
         ecc_double_pulses++;
@@ -774,12 +781,21 @@ module tb;
     if (flipped_rams == 0) fail($sformatf("no RAM of %0d x %0d bits found", descriptors, width));
     drain();
     check_quiet_state();
+
+    // Let the scrubber finish two passes, reading every other cycle, so that
+    // it leaves no stale word to correct and its counts are settled
+    repeat (4 * descriptors + 100) @(posedge clk);
     single_total = ecc_single_pulses[0] + ecc_single_pulses[1] + ecc_single_pulses[2];
-    $display("single-bit events: descriptor %0d, link %0d and %0d; counter %0d",
+    $display("single-bit events: descriptor %0d, link %0d and %0d; counter %0d; scrub write-backs %0d",
              ecc_single_pulses[0], ecc_single_pulses[1], ecc_single_pulses[2],
-             dut.cnt.ecc_single);
-    if (width == DESC_WORD_W && ecc_single_pulses[0] != count) begin
-      fail($sformatf("%0d descriptor corrections, expected %0d", ecc_single_pulses[0], count));
+             dut.cnt.ecc_single, scrub_fixed_pulses);
+
+    // Each descriptor's word is corrected by the scrubber, or by its dequeue
+    // and later again by the scrubber in its free entry
+    if (width == DESC_WORD_W
+        && (ecc_single_pulses[0] < count || ecc_single_pulses[0] > count + scrub_fixed_pulses)) begin
+      fail($sformatf("%0d descriptor corrections, expected %0d to %0d", ecc_single_pulses[0], count,
+                     count + scrub_fixed_pulses));
     end
     if (width == LINK_WORD_W && ecc_single_pulses[1] + ecc_single_pulses[2] == 0) begin
       fail("no link correction reported");

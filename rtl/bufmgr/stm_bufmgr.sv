@@ -50,6 +50,8 @@ module stm_bufmgr
     output stm_ecc_evt_t               o_ecc_link1,
     // Error monitor hooks
     input  logic         [ QUEUES-1:0] i_quarantined,
+    input  logic                       i_quarantine_set,
+    input  logic         [QUEUE_W-1:0] i_quarantine_set_queue,
     output logic                       o_quarantine_valid,
     output logic         [QUEUE_W-1:0] o_quarantine_queue,
     output logic                       o_desc_drop,
@@ -260,6 +262,36 @@ module stm_bufmgr
     end
   end
 
+  // Look up the quarantine of both operations at C, so that M reads a
+  // register, and add a quarantine set while they wait
+  logic m_enq_quarantined_r;
+  logic m_deq_quarantined_r;
+
+  function automatic logic set_hits(input logic [QUEUE_W-1:0] queue);
+    return i_quarantine_set && (queue_addr(i_quarantine_set_queue) == queue_addr(queue));
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      m_enq_quarantined_r <= 1'b0;
+      m_deq_quarantined_r <= 1'b0;
+    end else if (advance) begin
+      m_enq_quarantined_r <= i_quarantined[queue_addr(
+          c_enq_r.queue_id
+      )] || set_hits(
+          c_enq_r.queue_id
+      );
+      m_deq_quarantined_r <= i_quarantined[queue_addr(
+          c_deq_r.queue_id
+      )] || set_hits(
+          c_deq_r.queue_id
+      );
+    end else begin
+      m_enq_quarantined_r <= m_enq_quarantined_r || set_hits(m_enq_r.queue_id);
+      m_deq_quarantined_r <= m_deq_quarantined_r || set_hits(m_deq_r.queue_id);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Read addresses
   // ---------------------------------------------------------------------------
@@ -359,7 +391,8 @@ module stm_bufmgr
       .i_free_avail(free_avail),
       .i_free_entry(free_entry),
       .i_shared_max(i_gcfg.shared_max),
-      .i_quarantined(i_quarantined),
+      .i_enq_quarantined(m_enq_quarantined_r),
+      .i_deq_quarantined(m_deq_quarantined_r),
       .i_flush_active(i_flush_active),
       .i_flush_queue(i_flush_queue),
       .i_flush_kept(i_flush_kept),

@@ -39,7 +39,8 @@ module stm_bufmgr_meet
     input  stm_entry_t                               i_free_entry,
     input  logic            [     COUNT_W-1:0]       i_shared_max,
     // Queues under quarantine, and the queue being flushed
-    input  logic            [      QUEUES-1:0]       i_quarantined,
+    input  logic                                     i_enq_quarantined,
+    input  logic                                     i_deq_quarantined,
     input  logic                                     i_flush_active,
     input  logic            [     QUEUE_W-1:0]       i_flush_queue,
     input  logic            [     COUNT_W-1:0]       i_flush_kept,
@@ -327,7 +328,7 @@ module stm_bufmgr_meet
   always_comb begin
     deq_len = dfirst.count - dstate.count;
     deq_found = i_deq.valid && !i_deq.move && !i_deq.flush && !i_deq.restore && i_deq.in_range
-        && (deq_len != '0) && !i_quarantined[queue_addr(i_deq.queue_id)];
+        && (deq_len != '0) && !i_deq_quarantined;
     deq_lane = dstate.count[LANE_W-1:0];
     deq_entry = dstate.linked[deq_lane] ? head[deq_lane] : dfirst.first[deq_lane];
 
@@ -419,7 +420,7 @@ module stm_bufmgr_meet
     accept = 1'b0;
     if (!i_enq.in_range || !len_ok(i_enq.desc.len) || !qcfg.enable) begin
       drop_reason = DROP_ERROR;
-    end else if (i_quarantined[queue_addr(i_enq.queue_id)]) begin
+    end else if (i_enq_quarantined) begin
       drop_reason = DROP_QUARANTINE;
     end else if (i_flush_active && (i_enq.queue_id == i_flush_queue)) begin
       drop_reason = DROP_FLUSH;
@@ -519,7 +520,7 @@ module stm_bufmgr_meet
         TBL_QUEUE_STAT: begin
           cfg_error = i_enq.write;
           cfg_rdata[COUNT_W-1:0] = len_after;
-          cfg_rdata[COUNT_W] = i_quarantined[queue_addr(i_enq.queue_id)];
+          cfg_rdata[COUNT_W] = i_enq_quarantined;
           cfg_rdata[COUNT_W+1] = i_flush_active && (i_enq.queue_id == i_flush_queue);
         end
         TBL_QUEUE_DROP: begin
@@ -630,7 +631,7 @@ module stm_bufmgr_meet
       end
 
       // Count a cycle after M, to keep the adders off the admission's path
-      count_accept_r  <= i_advance && accept;
+      count_accept_r <= i_advance && accept;
       for (int reason = 0; reason < DROP_REASONS; reason++) begin
         count_drop_r[reason] <= i_advance && drop_evt && (int'(drop_reason) == reason);
       end

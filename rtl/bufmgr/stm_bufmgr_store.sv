@@ -360,11 +360,11 @@ module stm_bufmgr_store
     end
   end
 
-  // Count ECC events a cycle after the decoder, to keep the add off its path
+  // Count the reported ECC events, to keep the add off the decoders' paths
   logic [31:0] ecc_single_r;
   logic [31:0] ecc_double_r;
-  logic [ 1:0] single_count_r;
-  logic [ 1:0] double_count_r;
+  logic [ 2:0] single_count_r;
+  logic [ 2:0] double_count_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -373,10 +373,12 @@ module stm_bufmgr_store
       ecc_single_r   <= '0;
       ecc_double_r   <= '0;
     end else begin
-      single_count_r <= 2'(r1_read_desc && desc_single) + 2'(r1_read_link && link_single);
-      double_count_r <= 2'(r1_read_desc && desc_double) + 2'(r1_read_link && link_double);
-      ecc_single_r   <= ecc_single_r + 32'(single_count_r);
-      ecc_double_r   <= ecc_double_r + 32'(double_count_r);
+      single_count_r <= 3'(ecc_desc_r.single) + 3'(scrub_event.single) + 3'(o_ecc_link0.single)
+                      + 3'(o_ecc_link1.single);
+      double_count_r <= 3'(ecc_desc_r.double) + 3'(scrub_event.double) + 3'(o_ecc_link0.double)
+                      + 3'(o_ecc_link1.double);
+      ecc_single_r <= ecc_single_r + 32'(single_count_r);
+      ecc_double_r <= ecc_double_r + 32'(double_count_r);
     end
   end
 

@@ -23,6 +23,8 @@ module stm_errmon
     input  logic                             i_quarantine_valid,
     input  logic               [QUEUE_W-1:0] i_quarantine_queue,
     output logic               [ QUEUES-1:0] o_quarantined,
+    output logic                             o_quarantine_set,
+    output logic               [QUEUE_W-1:0] o_quarantine_set_queue,
     // Queue activity for the watchdog
     input  logic                             i_notice_valid,
     input  logic               [QUEUE_W-1:0] i_notice_queue,
@@ -226,7 +228,9 @@ module stm_errmon
     end
   end
 
-  assign o_quarantined   = quarantined_r;
+  assign o_quarantined = quarantined_r;
+  assign o_quarantine_set = quarantine_valid;
+  assign o_quarantine_set_queue = quarantine_queue;
 
   // Log each queue once; an entry that finds the log full is lost
   assign quarantine_push = quarantine_new && (!quarantine_full || i_quarantine_log_pop);

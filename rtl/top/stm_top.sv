@@ -90,6 +90,8 @@ module stm_top
 
   // Error monitor
   logic [QUEUES-1:0]  quarantined;
+  logic               quarantine_set;
+  logic [QUEUE_W-1:0] quarantine_set_queue;
   logic               quarantine_valid;
   logic [QUEUE_W-1:0] quarantine_queue;
   logic               desc_drop;
@@ -246,6 +248,8 @@ module stm_top
       .o_ecc_link0(ecc_link0),
       .o_ecc_link1(ecc_link1),
       .i_quarantined(quarantined),
+      .i_quarantine_set(quarantine_set),
+      .i_quarantine_set_queue(quarantine_set_queue),
       .o_quarantine_valid(quarantine_valid),
       .o_quarantine_queue(quarantine_queue),
       .o_desc_drop(desc_drop),
@@ -292,6 +296,8 @@ module stm_top
       .i_quarantine_valid(quarantine_valid),
       .i_quarantine_queue(quarantine_queue),
       .o_quarantined(quarantined),
+      .o_quarantine_set(quarantine_set),
+      .o_quarantine_set_queue(quarantine_set_queue),
       .i_notice_valid(notice_valid),
       .i_notice_queue(notice_queue),
       .i_deq_valid(deq_evt_valid),
