@@ -37,12 +37,14 @@ instead of ``CNT_DEQUEUED``, and the scheduler sees an empty result.
 
 A double-bit error in a next pointer is found at R1 of the dequeue that chased
 it. R2 then does not write the lane head, and R1 reports the queue. The
-quarantine bit is set two cycles later. Stage M reads the bit directly from the
-flip-flop vector for both pipelines: a pick of a quarantined queue finds
+quarantine bit is set two cycles later. The buffer manager looks the bit up
+in the flip-flop vector at stage C for both pipelines and registers it, and
+while an operation waits it also takes a quarantine that is being set in that
+cycle, so stage M reads a register. A pick of a quarantined queue finds
 nothing, and an arrival is dropped as ``QUARANTINE``, after the ``ERROR``
 check. The next dequeue of the broken lane is at least four dequeues behind
-the one that failed, so it reaches M at least four cycles later and always
-finds the bit set. Dequeues of the other lanes in those cycles still go out,
+the one that failed, so it is at C no earlier than the cycle in which the bit
+is set and always finds it. Dequeues of the other lanes in those cycles still go out,
 so up to three more descriptors of the queue can leave after the failed one.
 The queue's remaining elements keep their place in its counts.
 
