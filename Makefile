@@ -31,7 +31,8 @@ help:
 
 # Units built and tested alone until the top instantiates them, and the wheel
 # at the three sizes of the scheduler levels
-UNIT_BUILDS := stm_wheel:rtl/wheel.f stm_wheel_levels:syn/wheel_levels.f
+UNIT_BUILDS := stm_wheel:rtl/wheel.f stm_wheel_levels:syn/wheel_levels.f \
+  stm_shaper:rtl/shaper.f
 
 lint: lint-verilator lint-slang lint-units
 

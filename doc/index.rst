@@ -14,6 +14,7 @@ Stettler-TM
    arch/errmon
    arch/regs
    arch/wheel
+   arch/shaper
    implementation
    design_review
    verification

@@ -91,6 +91,9 @@ M036 ``stm_pacer_switch`` full, 4-bit table index     A request reaches the swit
                                                       table, and none of its tables
                                                       has more than 16 entries, so
                                                       ``< 16`` and ``<= 16`` agree
+M042 ``stm_shaper_pipe``  16 nodes, multipliers black At the floor both compares
+                          boxes                       choose the floor, which is
+                                                      the value itself
 ==== ==================== =========================== ==============================
 
 The proofs of M004 and M005 run at reduced sizes, because at full size the
@@ -127,10 +130,25 @@ The pacer rows (M008 and M033 to M036) were run alone with
 was added: 4 killed and M036 proved in 151 s. The full table was not run again
 for that change.
 
-The error monitor's rows (M040 to M043, drawn as M038 to M041 with
+The shaper rows (M040 to M043) were drawn with ``MUTANT_UNITS=shaper`` and run
+alone with ``dv/mutants/run.sh M040 M041 M042 M043``. M043 survived its first
+test, so it names ``shaper_macros full_bank``, which puts a read and a write
+into one bank of the macro RAMs in every cycle and catches it. The run ended
+with ``3 killed, 1 proved, 0 survived, 0 waived, 0 not run``. The full table
+was not run again for these rows.
+
+The register rows (M011, M015, M031, M044 and M045) were run alone with
+``dv/mutants/run.sh`` after M044 and M045 were drawn with
+``MUTANT_UNITS=regs draw.sh 11 2``: 4 killed and M015 proved. M045 lets the
+write address ready through in reset, and its test was set to
+``regs:first_cycle:1`` before the rows were run. The full table was not run
+again for that change, and the counts below do not include M044 and M045.
+
+The error monitor's rows (M046 to M049, drawn as M038 to M041 with
 ``MUTANT_UNITS=errmon draw.sh 5 4``) were run alone with ``dv/mutants/run.sh``
-when the unit joined the top level: 4 killed in 75 s. The full table was not
-run again for that change, so the counts below do not include them.
+when the unit joined the top level, and again after the merge that renumbered
+them: 4 killed each time. The full table was not run again for that change, so
+the counts below do not include them.
 
 ========= =====
 Outcome   Rows
@@ -183,10 +201,16 @@ are those of the draw.
    M037,sched,rtl/sched/stm_sched.sv:893,"``o_cfg_rsp.data  <= (stage4_cfg_r && !cfg_r.write && !cfg_error) ? cfg_rd_data : '0;``","``o_cfg_rsp.data  <= (stage4_cfg_r || !cfg_r.write && !cfg_error) ? cfg_rd_data : '0;``",``sched:random:1``
    M038,order,rtl/order/stm_order_rob.sv:295,"``if (i_remembered) begin``","``if (!(i_remembered)) begin``",``order:random:1``
    M039,wheel,rtl/wheel/stm_wheel_cursor.sv:56,"``next_state_e [1:0]             state_r;``","``next_state_e [1:1]             state_r;``",``wheel:random:1``
-   M040,errmon,rtl/errmon/stm_errmon_watchdog.sv:62,"``if (!init_done_r && init_ready) begin``","``if (init_done_r && init_ready) begin``",``top:random_mixed:1``
-   M041,errmon,rtl/errmon/stm_errmon_watchdog.sv:140,"``spill_pop[index] = init_done_r && !spill_empty[index] && stamp_ready[index];``","``spill_pop[index] = init_done_r && spill_empty[index] && stamp_ready[index];``",``top:watchdog:1``
-   M042,errmon,rtl/errmon/stm_errmon_flush.sv:90,"``assign walk_over = (state_r == FLUSH_WALK) && (next_r == len_r) && !w1_valid_r;``","``assign walk_over = (state_r == FLUSH_WALK) || (next_r == len_r) && !w1_valid_r;``",``top:flush_cases:1``
-   M043,errmon,rtl/errmon/stm_errmon.sv:72,"``return queue[QUEUE_AW-1:0];``","``return queue[QUEUE_AW-1:1];``",``top:ecc_link_double:1``
+   M040,shaper,rtl/shaper/stm_shaper_table.sv:455,"``if (at_step(write_step, STEP_SHIFT)) begin``","``if (!(at_step(write_step, STEP_SHIFT))) begin``",``shaper:random:1``
+   M041,shaper,rtl/shaper/stm_shaper_table.sv:251,"``if (state_r == STATE_REPLY) begin``","``if (!(state_r == STATE_REPLY)) begin``",``shaper:random:1``
+   M042,shaper,rtl/shaper/stm_shaper_pipe.sv:358,"``(s7_r.committed < TOKEN_FLOOR) ? TOKEN_FLOOR : s7_r.committed;``","``(s7_r.committed <= TOKEN_FLOOR) ? TOKEN_FLOOR : s7_r.committed;``",proof M042
+   M043,shaper,rtl/shaper/stm_shaper.sv:119,"``assign write_copy = read_valid && !read_copy;``","``assign write_copy = read_valid && read_copy;``",``shaper_macros:full_bank:1``
+   M044,regs,rtl/regs/stm_regs_table.sv:94,"``if (!known_table || !index_in_range || (write_r && read_only_table)) begin``","``if (!known_table || index_in_range || (write_r && read_only_table)) begin``",``regs:ack_timeout:1``
+   M045,regs,rtl/regs/stm_regs.sv:191,"``assign o_axil_awready = i_rst_n && aw_ready_r;``","``assign o_axil_awready = i_rst_n || aw_ready_r;``",``regs:first_cycle:1``
+   M046,errmon,rtl/errmon/stm_errmon_watchdog.sv:62,"``if (!init_done_r && init_ready) begin``","``if (init_done_r && init_ready) begin``",``top:random_mixed:1``
+   M047,errmon,rtl/errmon/stm_errmon_watchdog.sv:140,"``spill_pop[index] = init_done_r && !spill_empty[index] && stamp_ready[index];``","``spill_pop[index] = init_done_r && spill_empty[index] && stamp_ready[index];``",``top:watchdog:1``
+   M048,errmon,rtl/errmon/stm_errmon_flush.sv:90,"``assign walk_over = (state_r == FLUSH_WALK) && (next_r == len_r) && !w1_valid_r;``","``assign walk_over = (state_r == FLUSH_WALK) || (next_r == len_r) && !w1_valid_r;``",``top:flush_cases:1``
+   M049,errmon,rtl/errmon/stm_errmon.sv:74,"``return queue[QUEUE_AW-1:0];``","``return queue[QUEUE_AW-1:1];``",``top:ecc_link_double:1``
 
 Rows that left the table
 ------------------------

@@ -94,6 +94,9 @@ Class or function  What it predicts
                    park order, the park order of nodes parked when already due,
                    the outcome of an unlink that meets a return
 ``wheel_*``        Fine slot of a due time, fine or coarse placement
+``shape_*``        Refill capped at the burst, a charge, the budget, the color, the
+                   due time, the allowance, the clamp and turn-on of a rewritten
+                   bucket, and the refusal of a shaping write
 ``reg_*``          Register kind, reset value, writable bits, W1C update and
                    ``o_irq``
 ``pack_*``         Field packing of each table
@@ -148,6 +151,7 @@ Bench             Reduced size                                             Full 
                   block for the logs
 ``sched``         ``QUEUES`` = 64, ``GROUPS`` = 8, ``PORTS`` = 4             Default parameters
 ``wheel``         ``NODES`` = 64                                           4,096 nodes
+``shaper``        ``NODES`` = 16 and 256                                   4,096 nodes
 ================= ======================================================== ==========================
 
 Ordered release
@@ -490,15 +494,98 @@ cascade_race  Parks aimed at each cascade list in the 600 cycles  Calendar wheel
               at least once
 ============= =================================================== ===================================
 
+Shaper
+~~~~~~
+
+The bench ``dv/shaper`` runs the three sizes (16, 256 and 4,096 nodes)
+against the shaping functions of the reference model, which it applies with
+the folding and write rules of the shaper's design notes. It checks every
+landing and evaluation, every table response, and the due time of every
+result with a budget of 0, within one cycle as those notes allow. The bench
+``dv/shaper_macros`` runs the same testbench on the banked macro RAMs, where
+the assertion ``writes_taken`` checks that no RAM write is refused.
+
+================== ===================================================
+Test               Case
+================== ==========================================================
+``smoke``          A few writes, reads and charges
+``refusals``       The refused writes and reads, and reads that show nothing
+                   changed
+``boundary``       Budget at 0 tokens, at exactly 9,216 less the allowance,
+                   one byte under it, deep debt down to the floor, refill
+                   capped at the burst
+``green``          Red picks leave the committed bucket alone
+``rewrite``        Rewrites of a node in debt to lower and higher rates, and
+                   buckets turned off and on
+``rates``          Due times at 1 Mb/s, 1 Gb/s, 100 Gb/s and 400 Gb/s
+``every_cycle``    One node charged every cycle while it is rewritten
+``random``         Random charges, writes, reads and evaluation backpressure
+``reset``          Reset under traffic and a read in the first cycle after
+``eval_hold``      A third write waits until an evaluation is taken
+``full_bank``      Charges in every cycle to nodes that share one bank of the
+                   macro RAMs
+``rate_*``         Charges only while the node is pickable, and counts the
+                   bytes of the 10^6 cycles after the node is first held back
+                   (parked, or limited by its picks in flight), which must be
+                   within 1% or one frame of the setting
+================== ==========================================================
+=======
+Register unit
+~~~~~~~~~~~~~
+
+The bench ``dv/regs`` drives ``stm_regs`` alone through the shared AXI4-Lite
+master and its own channel drivers. A monitor pairs every write address with
+its data, and every read with its reply, and checks each reply against a
+shadow of the register map kept with the model's ``reg_*`` functions. A write
+whose halves are both in by cycle R must reply in R + 2, and a read accepted
+from R + 2 on must return the written value, a read accepted earlier the old
+one. Replies must hold stable while their ready is low, and no ready may be
+high in reset. An owner model answers the table commands after a set delay or
+never, and the event inputs are driven by the bench. The header bench
+``dv/regs_header`` compares every entry of ``sw/include/stm_regs.h`` with the
+RTL packages and runs the ``PORT``, ``CALENDAR`` and layout tables against the
+pacer.
+
+============= =================================================== ===================================
+Test          What it checks                                      Specification rule
+============= =================================================== ===================================
+ack_timeout   Table commands whose owner acks after 1 to 64       Table window
+              cycles, never, or with an error
+access        Reset value of every offset, every strobe lane of   AXI4-Lite slave, Registers
+              every writable register, refused writes, then
+              streams of 40 back-to-back writes and 60 writes
+              interleaved with reads, with address and data
+              together, address first, data first and mixed, and
+              the write and read readies held low 1 to 5 cycles
+first_cycle   Six resets with a write and a read presented in     Reset and initialization
+              reset, taken in the first cycle after it, with
+              replies pending into the reset and the sweep still
+              running in two rounds
+interrupts    Every ``IRQ_STATUS`` bit raised while masked,       Interrupts
+              enabled, cleared with and without its byte lane,
+              and an event 0 to 5 cycles into a clearing write
+window        Window writes and a second command refused while    Table window
+              busy, commands that start nothing, a refused read
+              that keeps the data registers, unknown tables, the
+              last entry and one beyond it of every table, the
+              read-only table, and a command held until the sweep
+              ends, each with the requests on the config bus
+              counted
+============= =================================================== ===================================
+
 Top-level tests
 ---------------
 
 The top-level bench ``dv/top`` drives ``stm_top`` at full size through its own
 ports only. All configuration goes over AXI4-Lite, with the table window for
-the tables, so no test reaches into the design to set it up. Apart from the
-error tests below, the one hierarchical probe is a monitor on the documented
-interface from ordered release to the buffer manager (``u_order.o_enq_valid``),
-which checks release order and measures release rates.
+the tables, so no test reaches into the design to set it up. The one
+hierarchical probe is a monitor on the documented interface from ordered
+release to the buffer manager (``u_order.o_enq_valid``), which checks release
+order and measures release rates. Two register tests also reach in without
+setting anything up. ``irq_ecc`` and ``irq_errmon`` flip code bits in the
+descriptor and link memories through the RAM wrapper's simulation hook, and ``soft_access`` watches the
+datapath's ready to find the first cycle after a soft reset. The error tests
+below reach into the RAM models in the same way.
 
 The bench is built from these models, each an ``always`` block or a set of
 tasks in ``dv/top``:
@@ -642,6 +729,33 @@ layout_switch    4x100G to 1x400G while the queues drain, every   Layout switch 
 layout_reset     ``i_rst_n`` while a switch waits for a held      Layout switch, Reset and
                  port, then the reset tables, traffic and a new   initialization
                  switch
+table_traffic    The same scripted traffic at one enqueue and one Table window (cost to the datapath)
+                 dequeue per cycle, twice from reset, without and
+                 with back-to-back table commands to every owner.
+                 The lost enqueues and dequeues per command are
+                 printed as ``MEASURE`` lines and must be at most
+                 one each
+first_access     Three hard resets in mid-traffic, each with a    Reset and initialization
+                 write and a read presented in reset and taken in
+                 the first cycle after it
+soft_access      A table command waiting through a soft reset,    Soft reset
+                 and a write and a read in the first cycle after
+                 the sweep
+irq_resync       ``RESYNC`` from a lost credit return, raised,    Interrupts, Dequeue stream and
+                 masked and cleared                               credits
+irq_ecc          ``ECC_SINGLE`` and ``ECC_DOUBLE`` from bit flips Interrupts, Memory errors
+                 in the descriptor memory's check bits
+irq_errmon       ``FLUSH_DONE`` from a flush of an empty queue,   Interrupts, Queue flush, Stuck-queue
+                 ``STUCK`` from a queue behind a held port, and   watchdog, Memory errors
+                 ``QUARANTINE`` from check-bit flips in its next
+                 pointers. ``AUDIT`` is not raised, because it
+                 needs a fault in the design's own counts
+header_fields    Every field of the landed tables written and     Table window, register header
+                 read at the positions of ``stm_regs.h``, with
+                 the read-only fields compared with the model
+header_unowned   The same for ``PORT_SCHED``, the shaping         Table window, Shaping
+                 tables, ``LAYOUT_GRP`` and the group priority
+                 and quantum, with the refused shaping writes
 ecc_single       One flipped bit in every descriptor of 1,024     Memory errors (target d)
                  queues of 8 and in every link a dequeue reads,
                  then at least 0.98 dequeues per cycle with a

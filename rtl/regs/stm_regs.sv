@@ -190,6 +190,7 @@ module stm_regs
   logic                           flush_asked;
   logic        [    IRQ_BITS-1:0] irq_clear;
   logic        [    IRQ_BITS-1:0] irq_event;
+  logic        [    IRQ_BITS-1:0] irq_event_r;
 
   // Read decode
   logic                           ar_take;
@@ -318,10 +319,13 @@ module stm_regs
   assign irq_event[IRQ_STUCK] = i_errmon_irq.stuck;
   assign irq_event[IRQ_FLUSH_DONE] = i_errmon_irq.flush_done;
 
-  // Update the register file
+  // Update the register file. Events are taken one cycle late because the
+  // clear lands one cycle after the write is applied, and an event of the
+  // apply cycle must meet the clear and win.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       init_done_r         <= 1'b0;
+      irq_event_r         <= '0;
       irq_status_r        <= '0;
       irq_enable_r        <= '0;
       timeout_r           <= TIMEOUT_RESET;
@@ -335,7 +339,8 @@ module stm_regs
       tbl_data1_r         <= '0;
     end else begin
       init_done_r  <= i_init_done;
-      irq_status_r <= (irq_status_r & ~irq_clear) | irq_event;
+      irq_event_r  <= irq_event;
+      irq_status_r <= (irq_status_r & ~irq_clear) | irq_event_r;
       if (update_r) begin
         case (write_word)
           REG_IRQ_ENABLE: begin
