@@ -703,11 +703,9 @@ entries takes at least 65,536 cycles and longer under traffic. The scrubber
 counts its write-backs in ``CNT_SCRUB_FIXED``.
 
 In this release the scrubber reads the descriptor memory only, and it reads
-every entry that has been handed out once, free ones included. A word that the
-scrubber cannot correct is reported once until the entry is written again
-(for up to four such entries), and again when the dequeue reads it. A word
-that a dequeue corrected stays wrong in its entry until the scrubber finds it,
-so it can be counted twice.
+every entry that has been handed out once, free ones included. A
+single-bit error that a dequeue corrected on the fly stays in its entry until
+the scrubber finds it, so it is counted once by each.
 
 =============================== =================================================
 Double-bit error in             Outcome
@@ -717,9 +715,10 @@ memory or reorder buffer)       and counted in ``CNT_ECC_DROPPED``. Its entry is
                                 freed. The queue goes on.
 A next pointer (either link     The queue is quarantined. The pointer is never
 copy)                           followed.
-A word found by the scrubber    Counted and logged as above. The scrubber
-                                changes nothing, and the datapath acts when it
-                                reads the word itself.
+A word found by the scrubber    Logged in the memory's address register only,
+                                with no count and no interrupt. The scrubber
+                                changes nothing, and the datapath counts and
+                                acts when it reads the word itself.
 =============================== =================================================
 
 A quarantined queue is no longer picked. Its arrivals are dropped and counted

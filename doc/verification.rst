@@ -785,9 +785,10 @@ flush_double     Two flipped bits in link copy 1 at element 10 of Queue flush, q
                  a queue of 40 being flushed: 33 freed, 7 kept in
                  the length, the queue quarantined
 scrub            With the ports held, a single-bit error written  Memory errors (scrubber)
-                 back and a double-bit error reported once by the
-                 scrubber, then the clean read and the drop by
-                 the dequeue
+                 back and counted, and a double-bit error only
+                 logged by the scrubber, then the clean read, and
+                 the drop, its count and its interrupt at the
+                 dequeue
 audit_traffic    Six flushes under random traffic with every      Conservation audit
                  kind of error and backpressure; ``AUDIT_STATUS``
                  stays 0

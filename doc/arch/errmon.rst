@@ -68,11 +68,11 @@ write. The write-back is dropped if an admission writes the entry in the cycle
 of the scrub read or any cycle until the write-back. The scrubber reads
 nothing while a write-back waits.
 
-An uncorrectable word is reported and its entry noted in one of four slots,
-and later reads of a noted entry report nothing until an admission writes it.
-The dequeue still reports and drops it when it reads it. A word that a dequeue
-corrected on the fly stays wrong in its entry, which is free again, until the
-scrubber corrects it, so it is counted once by each.
+An uncorrectable word goes only to ``ECC_ADDR_DESC``, with no count and no
+interrupt, because the scrubber finds it again in every pass while it stays,
+and the dequeue counts it and drops the descriptor when it reads it. A word
+that a dequeue corrected on the fly stays wrong in its entry, which is free
+again, until the scrubber corrects it, so it is counted once by each.
 
 The link copies are not scrubbed. A link word is written only when its element
 gets a successor, so a link entry can hold a value that was never written, and

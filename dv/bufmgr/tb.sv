@@ -158,6 +158,7 @@ module tb;
       .i_flush_push_entry('0),
       .i_flush_held('0),
       .o_scrub_fixed(small_out.scrub_fixed),
+      .o_scrub_bad(),
       .o_head_we(),
       .o_head_queue(),
       .o_head_data()
@@ -228,6 +229,7 @@ module tb;
       .i_flush_push_entry('0),
       .i_flush_held('0),
       .o_scrub_fixed(full_out.scrub_fixed),
+      .o_scrub_bad(),
       .o_head_we(),
       .o_head_queue(),
       .o_head_data()

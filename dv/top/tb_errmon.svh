@@ -166,8 +166,8 @@
     measure("scrub_fixed", real'(fixed));
     if (seen_single < desc_single || seen_single > desc_single + fixed)
       fail($sformatf("CNT_ECC_DESC_SINGLE %0d, expected %0d to %0d", seen_single, desc_single, desc_single + fixed));
-    if (seen_double < desc_double)
-      fail($sformatf("CNT_ECC_DESC_DOUBLE %0d, expected at least %0d", seen_double, desc_double));
+    if (seen_double != desc_double)
+      fail($sformatf("CNT_ECC_DESC_DOUBLE %0d, expected %0d", seen_double, desc_double));
     expect_ecc(int'(seen_single), int'(seen_double), link_single, link_double);
   endtask
 
@@ -639,21 +639,22 @@
     note($sformatf("entry %0d holds a single-bit error and entry %0d a double-bit error", fixed_entry, bad_entry));
     wait_cycles(1000);
     reg_expect(REG_CNT_SCRUB_FIXED, 1, "CNT_SCRUB_FIXED");
-    expect_ecc(1, 1, 0, 0);
+    expect_ecc(1, 0, 0, 0);
     reg_expect(REG_CNT_ECC_DROPPED, 0, "CNT_ECC_DROPPED before any dequeue");
+
+    // Every pass logs the uncorrectable word again, and the corrected one only once
     reg_read(REG_ECC_ADDR_DESC, address);
-    if (fixed_entry > bad_entry && address !== (32'h4000_0000 | 32'(fixed_entry)))
-      fail($sformatf("ECC_ADDR_DESC reads %h, expected the corrected entry %0d", address, fixed_entry));
-    if (bad_entry > fixed_entry && address !== (32'hC000_0000 | 32'(bad_entry)))
+    if (address !== (32'hC000_0000 | 32'(bad_entry)))
       fail($sformatf("ECC_ADDR_DESC reads %h, expected the uncorrectable entry %0d", address, bad_entry));
     check_irq_bit(IRQ_ECC_SINGLE, 1'b1, "ECC_SINGLE");
-    check_irq_bit(IRQ_ECC_DOUBLE, 1'b1, "ECC_DOUBLE");
+    check_irq_bit(IRQ_ECC_DOUBLE, 1'b0, "ECC_DOUBLE before the dequeue");
 
     // The dequeue reads the written-back word clean and drops the other
     if (!buf_model.ecc_drop(801, bad_pointer)) fail("pointer not in the model");
     open_ports(32);
     drain("scrub");
-    expect_ecc(1, 2, 0, 0);
+    expect_ecc(1, 1, 0, 0);
+    check_irq_bit(IRQ_ECC_DOUBLE, 1'b1, "ECC_DOUBLE after the dequeue");
     reg_expect(REG_CNT_SCRUB_FIXED, 1, "CNT_SCRUB_FIXED after the drain");
     check_counters();
     check_pool();

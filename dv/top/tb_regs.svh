@@ -459,13 +459,35 @@
   // Queue a few descriptors behind held ports, corrupt them, then let them go
   task automatic send_corrupted(input int count, input int bits[$]);
     longint sent_before = sends_seen;
+    int dropped = 0;
     hold_ports();
     run_tickets(count);
     wait_completions_done();
+
+    // A double-bit error drops every queued descriptor instead of sending it,
+    // so let the last admission reach the descriptor memory first
+    if (bits.size() == 2) wait_cycles(32);
     flip_descriptor_bits(bits);
+    if (bits.size() == 2) begin
+      foreach (buf_model.fifo[queue]) begin
+        while (buf_model.fifo[queue].size() != 0) begin
+          void'(buf_model.ecc_drop(queue, buf_model.fifo[queue][0].ptr));
+          dropped++;
+        end
+      end
+    end
     open_ports(32);
-    `WAIT_FOR(sends_seen >= sent_before + count || buf_model.queued == 0, 5000, "the corrupted descriptors")
+    `WAIT_FOR(sends_seen >= sent_before + count - dropped || buf_model.queued == 0, 5000,
+              "the corrupted descriptors")
     wait_cycles(20);
+    if (dropped != 0) begin
+      logic [31:0] seen;
+      for (int poll = 0; poll < 100; poll++) begin
+        reg_read(REG_CNT_ECC_DROPPED, seen);
+        if (seen >= dropped) break;
+      end
+      if (seen != dropped) fail($sformatf("CNT_ECC_DROPPED reads %0d, expected %0d", seen, dropped));
+    end
   endtask
 
   // ECC_SINGLE and ECC_DOUBLE from bit flips in the descriptor memory

@@ -4,8 +4,7 @@ module stm_bufmgr_scrub
   import stm_pkg::*;
   import stm_bufmgr_pkg::*;
 #(
-    parameter int DESCRIPTORS = 65536,
-    parameter int BAD_SLOTS   = 4
+    parameter int DESCRIPTORS = 65536
 ) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
@@ -32,20 +31,15 @@ module stm_bufmgr_scrub
 
   localparam int ENTRY_AW = $clog2(DESCRIPTORS);
 
-  stm_entry_t                         addr_r;
-  logic                               read_r;
-  stm_entry_t                         read_addr_r;
-  logic                               written_r;
-  logic                               back_valid_r;
-  stm_entry_t                         back_addr_r;
-  stm_desc_t                          back_data_r;
-  logic                               back_stale_r;
-  logic       [        BAD_SLOTS-1:0] bad_valid_r;
-  stm_entry_t [        BAD_SLOTS-1:0] bad_addr_r;
-  logic                               known_bad;
-  logic                               bad_room;
-  logic       [$clog2(BAD_SLOTS)-1:0] bad_free;
-  logic                               back_write;
+  stm_entry_t addr_r;
+  logic       read_r;
+  stm_entry_t read_addr_r;
+  logic       written_r;
+  logic       back_valid_r;
+  stm_entry_t back_addr_r;
+  stm_desc_t  back_data_r;
+  logic       back_stale_r;
+  logic       back_write;
 
   // ---------------------------------------------------------------------------
   // Read: the entries handed out so far, one per free slot, while no
@@ -77,45 +71,14 @@ module stm_bufmgr_scrub
   // Check the word read and keep a correction for write-back
   // ---------------------------------------------------------------------------
 
-  // Report an uncorrectable entry once until the datapath writes it again
-  always_comb begin
-    known_bad = 1'b0;
-    bad_room  = 1'b0;
-    bad_free  = '0;
-    for (int slot = BAD_SLOTS - 1; slot >= 0; slot--) begin
-      if (bad_valid_r[slot] && (bad_addr_r[slot] == read_addr_r)) known_bad = 1'b1;
-      if (!bad_valid_r[slot]) begin
-        bad_room = 1'b1;
-        bad_free = ($clog2(BAD_SLOTS))'(slot);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bad_valid_r <= '0;
-    end else begin
-      for (int slot = 0; slot < BAD_SLOTS; slot++) begin
-        if (i_desc_we && (bad_addr_r[slot] == i_desc_waddr)) bad_valid_r[slot] <= 1'b0;
-      end
-      if (read_r && i_double && !known_bad && bad_room) begin
-        bad_valid_r[bad_free] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (read_r && i_double && !known_bad && bad_room) begin
-      bad_addr_r[bad_free] <= read_addr_r;
-    end
-  end
-
+  // Report a corrected word as an error event, and an uncorrectable one only
+  // for the address log, because the dequeue counts it when it acts on it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_event <= '0;
     end else begin
       o_event.single <= read_r && i_single;
-      o_event.double <= read_r && i_double && !known_bad;
+      o_event.double <= read_r && i_double;
       o_event.addr   <= read_r ? read_addr_r : '0;
     end
   end

@@ -59,7 +59,8 @@ module stm_bufmgr_store
     output logic                          o_desc_drop,
     output logic            [       31:0] o_dequeued,
     output logic            [       31:0] o_ecc_dropped,
-    output logic                          o_scrub_fixed
+    output logic                          o_scrub_fixed,
+    output stm_ecc_evt_t                  o_scrub_bad
 );
 
   localparam int ENTRY_AW = $clog2(DESCRIPTORS);
@@ -318,8 +319,18 @@ module stm_bufmgr_store
       .o_fixed(o_scrub_fixed)
   );
 
-  // The scrubber reports in cycles in which R1 reads no descriptor
-  assign o_ecc_desc = ecc_desc_r | scrub_event;
+  // The scrubber reports in cycles in which R1 reads no descriptor. An
+  // uncorrectable word it finds goes to the address log only.
+  always_comb begin
+    o_ecc_desc = ecc_desc_r;
+    o_ecc_desc.single = ecc_desc_r.single || scrub_event.single;
+    if (scrub_event.single) begin
+      o_ecc_desc.addr = scrub_event.addr;
+    end
+    o_scrub_bad = '0;
+    o_scrub_bad.double = scrub_event.double;
+    o_scrub_bad.addr = scrub_event.addr;
+  end
 
   // Correct the flush's link reads, which it takes in its next advancing cycle
   logic       link1_single;
@@ -375,8 +386,7 @@ module stm_bufmgr_store
     end else begin
       single_count_r <= 3'(ecc_desc_r.single) + 3'(scrub_event.single) + 3'(o_ecc_link0.single)
                       + 3'(o_ecc_link1.single);
-      double_count_r <= 3'(ecc_desc_r.double) + 3'(scrub_event.double) + 3'(o_ecc_link0.double)
-                      + 3'(o_ecc_link1.double);
+      double_count_r <= 3'(ecc_desc_r.double) + 3'(o_ecc_link0.double) + 3'(o_ecc_link1.double);
       ecc_single_r <= ecc_single_r + 32'(single_count_r);
       ecc_double_r <= ecc_double_r + 32'(double_count_r);
     end

@@ -19,6 +19,7 @@ module stm_errmon
     input  stm_ecc_evt_t                     i_ecc_rob,
     input  logic                             i_desc_drop,
     input  logic                             i_scrub_fixed,
+    input  stm_ecc_evt_t                     i_scrub_bad,
     // Quarantine
     input  logic                             i_quarantine_valid,
     input  logic               [QUEUE_W-1:0] i_quarantine_queue,
@@ -82,6 +83,7 @@ module stm_errmon
   stm_ecc_evt_t         ecc_link0_r;
   stm_ecc_evt_t         ecc_link1_r;
   stm_ecc_evt_t         ecc_rob_r;
+  stm_ecc_evt_t         scrub_bad_r;
   logic                 drop_r;
   logic          [ 2:0] single_count;
   logic          [ 2:0] double_count;
@@ -107,12 +109,14 @@ module stm_errmon
       ecc_link0_r <= '0;
       ecc_link1_r <= '0;
       ecc_rob_r   <= '0;
+      scrub_bad_r <= '0;
       drop_r      <= 1'b0;
     end else begin
       ecc_desc_r  <= i_ecc_desc;
       ecc_link0_r <= i_ecc_link0;
       ecc_link1_r <= i_ecc_link1;
       ecc_rob_r   <= i_ecc_rob;
+      scrub_bad_r <= i_scrub_bad;
       drop_r      <= i_desc_drop || i_ecc_rob.double;
     end
   end
@@ -162,7 +166,7 @@ module stm_errmon
       rob_double_r  <= rob_double_r + 32'(ecc_rob_r.double);
       ecc_dropped_r <= ecc_dropped_r + 32'(drop_r);
       scrub_fixed_r <= scrub_fixed_r + 32'(i_scrub_fixed);
-      last_desc_r   <= last_error(last_desc_r, ecc_desc_r);
+      last_desc_r   <= last_error(last_desc_r, ecc_desc_r | scrub_bad_r);
       last_link0_r  <= last_error(last_link0_r, ecc_link0_r);
       last_link1_r  <= last_error(last_link1_r, ecc_link1_r);
       last_rob_r    <= last_error(last_rob_r, ecc_rob_r);

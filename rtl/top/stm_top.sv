@@ -123,6 +123,7 @@ module stm_top
   logic [COUNT_W-1:0] flush_kept;
   logic               restore_taken;
   logic               scrub_fixed;
+  stm_ecc_evt_t       scrub_bad;
   stm_errmon_pkg::stm_errmon_status_t errmon_status;
   stm_errmon_pkg::stm_errmon_irq_t    errmon_irq;
 
@@ -273,6 +274,7 @@ module stm_top
       .i_flush_push_entry(flush_push_entry),
       .i_flush_held(flush_held),
       .o_scrub_fixed(scrub_fixed),
+      .o_scrub_bad(scrub_bad),
       .o_head_we(head_we),
       .o_head_queue(head_queue),
       .o_head_data(head_data)
@@ -293,6 +295,7 @@ module stm_top
       .i_ecc_rob('0),
       .i_desc_drop(desc_drop),
       .i_scrub_fixed(scrub_fixed),
+      .i_scrub_bad(scrub_bad),
       .i_quarantine_valid(quarantine_valid),
       .i_quarantine_queue(quarantine_queue),
       .o_quarantined(quarantined),
