@@ -729,7 +729,9 @@ pushed into ``QUARANTINE_LOG`` and ``IRQ_STATUS.QUARANTINE`` is set. Only
 entries. ``QUEUE_STAT`` shows the state.
 
 Up to three descriptors of the queue that were already past the point where the
-error is seen can still be sent after the one whose next pointer failed. In
+error is seen can still be sent after the one whose next pointer failed. Every
+pick of the queue that reaches that point later comes back empty, and the
+queue's length keeps every descriptor not yet sent. In
 this release the scheduler still picks a quarantined or flushed queue until
 its count of notices less picks is used up, and each such pick comes back
 empty and costs one pick of its port.
@@ -791,7 +793,10 @@ unchanged.
 A double-bit error in a next pointer that the flush reads quarantines the
 queue. The descriptors behind the failed pointer in its lane (every fourth
 descriptor from it on) stay in the queue's length, and ``FLUSH_COUNT`` counts
-the others.
+the others. A quarantine that a dequeue of the same queue finds while the flush
+runs stops the flush: every descriptor not yet freed stays in the length. In
+both cases the flush ends, ``FLUSH`` clears, and ``FLUSH_DONE`` and
+``QUARANTINE`` are both set.
 
 ``CNT_ECC_SINGLE`` and ``CNT_ECC_DOUBLE`` keep counting every error of every
 memory. Each of the three logs holds 16 entries, and an entry that finds its

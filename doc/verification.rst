@@ -761,9 +761,10 @@ ecc_single       One flipped bit in every descriptor of 1,024     Memory errors 
                  then at least 0.98 dequeues per cycle with a
                  correction in nearly every one; every
                  descriptor intact, counts and last addresses
-ecc_desc_double  Two flipped bits in 40 queued descriptors: each  Memory errors
-                 dropped, never sent, counted in
-                 ``CNT_ECC_DROPPED``, its entry freed
+ecc_desc_double  Two flipped bits in 40 descriptors queued on     Memory errors (review rows 3, 20)
+                 port 3, more than its 32 credits: each dropped,
+                 never sent, counted once in ``CNT_ECC_DROPPED``,
+                 its entry freed and its credit given back
 ecc_link_double  Two flipped bits in the next pointer of element  Memory errors, quarantine
                  5 of a queue of 20: 6 to 9 descriptors sent,
                  the rest kept in the queue and the pool,

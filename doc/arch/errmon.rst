@@ -125,9 +125,11 @@ at most ``QUEUES`` cycles plus the two-cycle pipeline and any pause for a spill
 FIFO later. The sweep starts after an initialization pass that writes every
 word of the three RAMs, in parallel with the sweep of the buffer manager.
 
-The watchdog does not know whether a queue is parked by its shaper, because the
-scheduler has no port for it in this release. A queue parked for longer than
-the interval is therefore flagged.
+A flush clears the backlog flag of its queue when it takes the queue's state,
+and the queue is not flagged while the flush runs. The watchdog does not know
+whether a queue, its group or its port is parked by its shaper or held by a
+layout switch, because the scheduler has no port for it in this release. Such
+a queue is therefore flagged once its wait reaches the interval.
 
 Queue flush
 -----------
@@ -176,9 +178,20 @@ Hooks of the scheduler
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The scheduler in this release has no input to block a queue or to lower its
-backlog. It therefore keeps picking a flushed or quarantined queue until its
-backlog count from notices less picks is used up. Each such pick comes back
-empty and costs one pick of its port, and the pacer returns its credit. A pick
+backlog. The contract planned for them follows the design review: a block at
+the start of a flush and at a quarantine, released only when every pick of the
+queue made before it has come back; one unpick per flushed descriptor, with
+the scheduler adding one back for every empty pick result and keeping the
+backlog as a signed difference; and a dropped descriptor (a double-bit error)
+reported as a third outcome, for which the pacer gives the credit back and the
+scheduler charges nothing and adds nothing back. Until then the buffer manager
+reports a dropped descriptor as an empty result, which gives the credit back
+and charges nothing.
+
+Without these hooks the scheduler keeps picking a flushed or quarantined queue
+until its backlog count from notices less picks is used up. Each such pick
+comes back empty and costs one pick of its port, and the pacer returns its
+credit. A pick
 of a flushed queue that finds new arrivals after the flush dequeues them, so
 nothing is lost or sent twice.
 

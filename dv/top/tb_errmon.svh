@@ -305,9 +305,15 @@
     pick_flows(64);
     latency_max = 60;
     hold_ports();
-    for (int index = 0; index < 64; index++) begin
-      queues.push_back($urandom_range(QUEUES - 1, 0));
-      counts.push_back(6);
+
+    // Put every queue on port 3, so that more drops than its 32 credits would
+    // stop the port if a drop kept its credit
+    while (queues.size() < 64) begin
+      int queue = $urandom_range(QUEUES - 1, 0);
+      if (int'(group_port[buf_model.group_of[queue]]) == 3 && !listed(queue, queues)) begin
+        queues.push_back(queue);
+        counts.push_back(6);
+      end
     end
     fill_queues(queues, counts);
     map_entries();
@@ -532,6 +538,11 @@
     queues = '{victim, other};
     counts = '{3000, 50};
     fill_queues(queues, counts);
+
+    // The watchdog flags the held queue that waits, but not the one being
+    // flushed, during the flush or after it
+    reg_write(REG_WATCHDOG_INTERVAL, 500);
+    stuck_seen_count.delete();
     flush_start(victim, started);
     model_flush_queue(victim);
     reg_read(REG_FLUSH, status);
@@ -549,6 +560,16 @@
     flush_settle(victim);
     if (buf_model.cnt.drops[DROP_FLUSH] != 40)
       fail($sformatf("model counts %0d flush drops, expected 40", buf_model.cnt.drops[DROP_FLUSH]));
+    wait_cycles(500 + QUEUES + 100);
+    if (stuck_seen_count.exists(victim)) fail("the watchdog flagged the queue being flushed");
+    if (!stuck_seen_count.exists(other)) fail("the watchdog did not flag the held queue beside the flush");
+    reg_write(REG_WATCHDOG_INTERVAL, 32'h0001_0000);
+    begin
+      int logged[$];
+      read_log(REG_STUCK_LOG, logged);
+      if (!listed(other, logged) || listed(victim, logged))
+        fail($sformatf("STUCK_LOG holds %p, expected queue %0d and not %0d", logged, other, victim));
+    end
 
     note("the queue takes descriptors again");
     for (int index = 0; index < 20; index++) desc_script_queue.push_back(victim);

@@ -388,6 +388,9 @@ module stm_errmon
       .i_deq_queue(i_deq_queue),
       .i_deq_last(i_deq_last),
       .i_quarantined(quarantined_r),
+      .i_flush_active(flush_busy),
+      .i_flush_queue(flush_last_queue),
+      .i_flush_taken(i_snap_valid && flush_busy),
       .o_stuck_valid(stuck_valid),
       .o_stuck_queue(stuck_queue)
   );

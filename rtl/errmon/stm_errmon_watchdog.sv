@@ -16,6 +16,11 @@ module stm_errmon_watchdog
     input  logic [QUEUE_W-1:0] i_deq_queue,
     input  logic               i_deq_last,
     input  logic [ QUEUES-1:0] i_quarantined,
+    // A flush empties its queue when it takes its state, and its queue is not
+    // flagged while it runs
+    input  logic               i_flush_active,
+    input  logic [QUEUE_W-1:0] i_flush_queue,
+    input  logic               i_flush_taken,
     // Flagged queue, one pulse each
     output logic               o_stuck_valid,
     output logic [QUEUE_W-1:0] o_stuck_queue
@@ -86,6 +91,9 @@ module stm_errmon_watchdog
     end else begin
       if (i_deq_valid && i_deq_last) begin
         backlog_r[queue_addr(i_deq_queue)] <= 1'b0;
+      end
+      if (i_flush_taken) begin
+        backlog_r[queue_addr(i_flush_queue)] <= 1'b0;
       end
       if (i_notice_valid) begin
         backlog_r[queue_addr(i_notice_queue)] <= 1'b1;
@@ -262,8 +270,10 @@ module stm_errmon_watchdog
 
   // Flag a backlogged queue that waited the interval, once per start
   assign s2_stuck = s2_valid_r && s2_backlog_r && !i_quarantined[s2_queue_r] && !s2_recent
-                  && (i_interval != '0) && ((now_r - s2_start_r) >= stamp_t'(i_interval))
-                  && !(s2_flag_r.valid && (s2_flag_r.start == s2_start_r));
+                  && !(i_flush_active && (queue_addr(
+      i_flush_queue
+  ) == s2_queue_r)) && (i_interval != '0) && ((now_r - s2_start_r) >= stamp_t'(i_interval)) &&
+      !(s2_flag_r.valid && (s2_flag_r.start == s2_start_r));
 
   always_comb begin
     if (!init_done_r) begin
