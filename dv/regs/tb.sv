@@ -45,6 +45,10 @@ module tb;
   logic                resync_evt;
   logic                ecc_single_evt;
   logic                ecc_double_evt;
+  logic                quarantine_evt;
+  logic                audit_evt;
+  logic                stuck_evt;
+  logic                flush_done_evt;
   logic                timeout_valid;
 
   int                  errors;
@@ -96,7 +100,8 @@ module tb;
       .i_drop_evt(drop_evt),
       .i_resync_evt(resync_evt),
       .i_errmon('0),
-      .i_errmon_irq({ecc_single_evt, ecc_double_evt, 4'b0000}),
+      .i_errmon_irq({ecc_single_evt, ecc_double_evt, quarantine_evt, audit_evt, stuck_evt,
+                     flush_done_evt}),
       .o_quarantine_log_pop(),
       .o_stuck_log_pop(),
       .o_flush_start(),
@@ -277,6 +282,7 @@ module tb;
     wstrb = '0;
     araddr = '0;
     {reject_evt, drop_evt, resync_evt, ecc_single_evt, ecc_double_evt, timeout_valid} = '0;
+    {quarantine_evt, audit_evt, stuck_evt, flush_done_evt} = '0;
     init_done = 1'b1;
     owner_delay = -1;
     cycle = 0;

@@ -567,10 +567,15 @@
       IRQ_ECC_SINGLE: ecc_single_evt = 1'b1;
       IRQ_ECC_DOUBLE: ecc_double_evt = 1'b1;
       IRQ_TIMEOUT: timeout_valid = 1'b1;
+      IRQ_QUARANTINE: quarantine_evt = 1'b1;
+      IRQ_AUDIT: audit_evt = 1'b1;
+      IRQ_STUCK: stuck_evt = 1'b1;
+      IRQ_FLUSH_DONE: flush_done_evt = 1'b1;
       default: fail($sformatf("no event input for interrupt bit %0d", source));
     endcase
     repeat (cycles) @(negedge i_clk);
     {reject_evt, drop_evt, resync_evt, ecc_single_evt, ecc_double_evt, timeout_valid} = '0;
+    {quarantine_evt, audit_evt, stuck_evt, flush_done_evt} = '0;
     irq_status_model = irq_update(irq_status_model, '0, 32'(1) << source);
   endtask
 
