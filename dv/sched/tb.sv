@@ -13,6 +13,8 @@ module tb;
   localparam int ANSWER_LIMIT = 16;
   localparam int SETTLE_CYCLES = 40;
   localparam int FAIR_SLOTS = 1 << 15;
+  localparam int REJOIN_CYCLES = 12;
+  localparam int NOTICE_LAG = 8;
 
   // Offer policies of the pacer model
   typedef enum int {
@@ -43,6 +45,18 @@ module tb;
   logic notice_valid = 1'b0;
   logic [QUEUE_W-1:0] notice_queue = '0;
   logic [GROUP_W-1:0] notice_group = '0;
+  logic regroup_valid = 1'b0;
+  logic switch_busy = 1'b0;
+  logic block_valid = 1'b0;
+  logic [QUEUE_W-1:0] block_queue = '0;
+  logic block_set = 1'b0;
+  logic unpick_valid = 1'b0;
+  logic [QUEUE_W-1:0] unpick_queue = '0;
+  logic switch_scan = 1'b0;
+  logic switch_install = 1'b0;
+  bit switch_stopped[PORTS_MAX];
+  logic [QUEUE_W-1:0] regroup_queue = '0;
+  logic [GROUP_W-1:0] regroup_group = '0;
   logic offer_valid = 1'b0;
   logic [PORT_W-1:0] offer_port = '0;
   logic result_valid = 1'b0;
@@ -54,10 +68,16 @@ module tb;
   // Outputs of both sizes
   typedef struct packed {
     logic                 init_done;
+    logic                 notice_ready;
+    logic                 regroup_ready;
+    logic                 walk_busy;
     logic                 offer_done;
     logic                 offer_taken;
     logic [PORT_W-1:0]    offer_port;
     logic [PORTS_MAX-1:0] port_backlog;
+    logic                 switch_scan_done;
+    logic [PORTS_MAX-1:0] switch_ports;
+    logic                 switch_done;
     logic                 pick_valid;
     logic [QUEUE_W-1:0]   pick_queue;
     logic [PORT_W-1:0]    pick_port;
@@ -68,8 +88,10 @@ module tb;
   dut_out_t full_out;
   dut_out_t dut;
   logic [SMALL_PORTS-1:0] small_backlog;
+  logic [SMALL_PORTS-1:0] small_switch_ports;
 
   assign small_out.port_backlog = PORTS_MAX'(small_backlog);
+  assign small_out.switch_ports = PORTS_MAX'(small_switch_ports);
   assign dut = full ? full_out : small_out;
 
   stm_sched #(
@@ -83,6 +105,17 @@ module tb;
       .i_notice_valid(notice_valid),
       .i_notice_queue(notice_queue),
       .i_notice_group(notice_group),
+      .o_notice_ready(small_out.notice_ready),
+      .i_regroup_valid(regroup_valid),
+      .i_regroup_queue(regroup_queue),
+      .i_regroup_group(regroup_group),
+      .o_regroup_ready(small_out.regroup_ready),
+      .o_walk_busy(small_out.walk_busy),
+      .i_block_valid(block_valid),
+      .i_block_queue(block_queue),
+      .i_block_set(block_set),
+      .i_unpick_valid(unpick_valid),
+      .i_unpick_queue(unpick_queue),
       .i_offer_valid(offer_valid),
       .i_offer_port(offer_port),
       .o_offer_done(small_out.offer_done),
@@ -96,6 +129,12 @@ module tb;
       .i_result_queue(result_queue),
       .i_result_len(result_len),
       .i_result_empty(result_empty),
+      .i_switch_busy(switch_busy),
+      .i_switch_scan(switch_scan),
+      .o_switch_scan_done(small_out.switch_scan_done),
+.o_switch_ports(small_switch_ports),
+      .i_switch_install(switch_install),
+      .o_switch_done(small_out.switch_done),
       .i_cfg_req(cfg_req),
       .o_cfg_rsp(small_out.cfg_rsp)
   );
@@ -111,6 +150,17 @@ module tb;
       .i_notice_valid(notice_valid),
       .i_notice_queue(notice_queue),
       .i_notice_group(notice_group),
+      .o_notice_ready(full_out.notice_ready),
+      .i_regroup_valid(regroup_valid),
+      .i_regroup_queue(regroup_queue),
+      .i_regroup_group(regroup_group),
+      .o_regroup_ready(full_out.regroup_ready),
+      .o_walk_busy(full_out.walk_busy),
+      .i_block_valid(block_valid),
+      .i_block_queue(block_queue),
+      .i_block_set(block_set),
+      .i_unpick_valid(unpick_valid),
+      .i_unpick_queue(unpick_queue),
       .i_offer_valid(offer_valid),
       .i_offer_port(offer_port),
       .o_offer_done(full_out.offer_done),
@@ -124,15 +174,23 @@ module tb;
       .i_result_queue(result_queue),
       .i_result_len(result_len),
       .i_result_empty(result_empty),
+      .i_switch_busy(switch_busy),
+      .i_switch_scan(switch_scan),
+      .o_switch_scan_done(full_out.switch_scan_done),
+      .o_switch_ports(full_out.switch_ports),
+      .i_switch_install(switch_install),
+      .o_switch_done(full_out.switch_done),
       .i_cfg_req(cfg_req),
       .o_cfg_rsp(full_out.cfg_rsp)
   );
 
   // Test state
+  // A notice, or a group change of a queue when regroup is set
   typedef struct {
     int queue;
     int group;
     int len;
+    bit regroup;
   } notice_t;
 
   typedef struct {
@@ -155,6 +213,19 @@ module tb;
   // Buffer manager side
   notice_t notice_fifo[$];
   int notice_gap_percent = 0;
+  int skid_left = NOTICE_SKID;
+  int skid_use_percent = 50;
+  int notices_after_ready_fell = 0;
+  int regroups_done = 0;
+  int walk_until = -1;
+  int port_change_cycle[];
+  int port_from[];
+  int last_refused[PORTS_MAX];
+  int group_lag_empty[GROUPS_MAX];
+  offer_t group_notice_log[$];
+  int recent_notices[$];
+  int regroup_cycle[];
+  int regroup_from[];
   int notice_len_now = 0;
   int lengths[][$];
   int pending_notices[];
@@ -170,7 +241,6 @@ module tb;
   int offer_fixed_port = 0;
   int offer_percent = 100;
   offer_t offers_open[$];
-  bit track_listing = 1'b0;
 
   // Config bus
   stm_cfg_req_t cfg_request;
@@ -180,11 +250,23 @@ module tb;
   int cfg_sent_cycle = 0;
   stm_cfg_rsp_t cfg_answer;
 
+  // Error monitor side: 0 release, 1 block, 2 unpick
+  typedef struct {
+    int queue;
+    int kind;
+  } hook_t;
+
+  hook_t hook_fifo[$];
+  int block_cycle[];
+
   // Scoreboard state
   int notice_cycles[][$];
   int last_event_cycle[];
   int group_event_cycle[];
   int mode_since[];
+  int port_mode_since[];
+  int group_ready_cycle[];
+  longint group_bytes[];
   bit members[][int];
   longint bytes[];
   int picks_of[];
@@ -300,6 +382,7 @@ module tb;
     if (dut.offer_taken !== dut.pick_valid) begin
       fail($sformatf("answer taken %0d with pick valid %0d", dut.offer_taken, dut.pick_valid));
     end
+    if (dut.offer_taken !== 1'b1) last_refused[offer.port] = cycle;
     if (dut.offer_taken === 1'b1) begin
       offers_taken++;
       answers_at_last_take = offers_answered;
@@ -321,12 +404,22 @@ module tb;
       fail($sformatf("pick of queue %0d for port %0d, offer was port %0d", queue, dut.pick_port,
                      port));
     end
-    if (model.group_port[group] != port) begin
+    // Picks made before a change of group or port may still come for the old port
+    if (model.group_port[group] != port &&
+        !(cycle - regroup_cycle[queue] <= ANSWER_LIMIT &&
+          model.group_port[regroup_from[queue]] == port) &&
+        !(cycle - port_change_cycle[group] <= ANSWER_LIMIT && port_from[group] == port)) begin
       fail($sformatf("pick of queue %0d of group %0d (port %0d) on an offer of port %0d", queue,
                      group, model.group_port[group], port));
     end
     if (trace) $display("TRACE cycle %0d: pick queue %0d port %0d", cycle, queue, port);
-    if (model.backlog[queue] > 0) sp_check(queue);
+    if (model.blocked[queue] && cycle - block_cycle[queue] > ANSWER_LIMIT) begin
+      fail($sformatf("pick of queue %0d, blocked since cycle %0d", queue, block_cycle[queue]));
+    end
+    if (model.backlog[queue] > 0) begin
+      sp_check(queue);
+      port_sp_check(group);
+    end
     if (!model.pick(queue)) begin
       fail($sformatf("pick of queue %0d without backlog", queue));
       return;
@@ -338,15 +431,16 @@ module tb;
       starved[queue] = 1'b1;
     end
 
-    // Offers already in flight can take an emptied group off its port list
-    if (model.group_backlog[group] == 0) begin
-      foreach (offers_open[index]) begin
-        if (offers_open[index].port == port) model.offers_since_empty[group]++;
-      end
-    end
     len = lengths[queue].pop_front();
     void'(notice_cycles[queue].pop_front());
     bytes[queue] += len;
+    group_bytes[group] += len;
+    recent_notices.delete();
+    for (int index = group_notice_log.size() - 1; index >= 0; index--) begin
+      if (group_notice_log[index].cycle < cycle - NOTICE_LAG) break;
+      if (group_notice_log[index].port == group) recent_notices.push_back(index);
+    end
+    if (model.group_backlog[group] - recent_notices.size() <= 0) group_lag_empty[group] = cycle;
     picks_of[queue]++;
     pick_sequence.push_back(queue);
     pick_cycles.push_back(cycle);
@@ -365,6 +459,44 @@ module tb;
     in_flight[queue]++;
   endfunction
 
+  // Cycle of the oldest element of a group
+  function automatic int oldest_notice(input int group);
+    int oldest = cycle;
+    bit queued[int];
+    queued = members[group];
+    foreach (queued[queue]) begin
+      if (!model.blocked[queue] && notice_cycles[queue].size() > 0 &&
+          notice_cycles[queue][0] < oldest) begin
+        oldest = notice_cycles[queue][0];
+      end
+    end
+    return oldest;
+  endfunction
+
+  // No group of a higher class may wait in an SP port once its notice has settled
+  function automatic void port_sp_check(input int group);
+    int port = model.group_port[group];
+    if (model.port_mode[port] != int'(ARB_SP) || cycle - port_mode_since[port] < SETTLE_CYCLES) return;
+
+    // A group pick that found its queue's class just emptied is answered not taken, and the
+    // group rejoins its class list a few cycles later. So does a group whose count ran out
+    // while its latest notices were still on their way.
+    if (cycle - last_refused[port] <= REJOIN_CYCLES) return;
+    for (int other = 0; other < groups; other++) begin
+      if (other != group && model.group_port[other] == port && model.group_backlog[other] > 0 &&
+          model.group_priority[other] < model.group_priority[group] &&
+          cycle - group_ready_cycle[other] >= SETTLE_CYCLES &&
+          cycle - group_lag_empty[other] > REJOIN_CYCLES &&
+          oldest_notice(other) <= cycle - SETTLE_CYCLES) begin
+        fail($sformatf("SP port %0d picked group %0d (priority %0d) while group %0d (priority %0d) holds an element noticed %0d cycles ago",
+                       port, group, model.group_priority[group], other,
+                       model.group_priority[other], cycle - oldest_notice(other)));
+        return;
+      end
+    end
+    sp_checks++;
+  endfunction
+
   // No element of a higher class may wait in an SP group once its notice has settled
   function automatic void sp_check(input int queue);
     int group = model.queue_group[queue];
@@ -372,7 +504,8 @@ module tb;
     if (model.group_mode[group] != int'(ARB_SP) || cycle - mode_since[group] < SETTLE_CYCLES) return;
     waiting = members[group];
     foreach (waiting[other]) begin
-      if (other != queue && model.priority_level[other] < model.priority_level[queue] &&
+      if (other != queue && !model.blocked[other] &&
+          model.priority_level[other] < model.priority_level[queue] &&
           cycle - notice_cycles[other][0] >= SETTLE_CYCLES) begin
         fail($sformatf("SP group %0d picked queue %0d (priority %0d) while queue %0d (priority %0d) holds an element noticed %0d cycles ago",
                        group, queue, model.priority_level[queue], other,
@@ -393,12 +526,39 @@ module tb;
     end
   endfunction
 
+  // A group change taken at this edge
+  function automatic void take_regroup();
+    int queue = int'(regroup_queue);
+    int group = int'(regroup_group);
+    int old = model.queue_group[queue];
+    if (trace) $display("TRACE cycle %0d: regroup queue %0d from group %0d to %0d", cycle, queue, old, group);
+    if (members[old].exists(queue)) begin
+      members[old].delete(queue);
+      members[group][queue] = 1'b1;
+    end
+    if (model.group_backlog[group] == 0 && model.backlog[queue] > 0) group_ready_cycle[group] = cycle;
+    regroup_cycle[queue] = cycle;
+    regroup_from[queue] = old;
+    if (old != group) note_walk(old, queue);
+    model.regroup(queue, group);
+    mode_since[group] = (walk_until > cycle) ? walk_until : cycle;
+    port_mode_since[model.group_port[group]] = mode_since[group];
+    group_event_cycle[old] = cycle;
+    group_event_cycle[group] = cycle;
+    last_event_cycle[queue] = cycle;
+    last_activity_cycle = cycle;
+    regroups_done++;
+  endfunction
+
   // Inputs that the unit takes at this edge
   function automatic void take_inputs();
     if (notice_valid) begin
       int queue = int'(notice_queue);
       int group = int'(notice_group);
       if (model.backlog[queue] == 0) members[group][queue] = 1'b1;
+      if (model.group_backlog[group] == 0) group_ready_cycle[group] = cycle;
+      group_notice_log.push_back('{port: group, cycle: cycle});
+      if (group_notice_log.size() > 64) void'(group_notice_log.pop_front());
       notice_cycles[queue].push_back(cycle);
       model.notice(queue, group);
       if (trace) $display("TRACE cycle %0d: notice queue %0d group %0d", cycle, queue, group);
@@ -414,12 +574,27 @@ module tb;
       offer.cycle = cycle;
       offers_open.push_back(offer);
       offers_made++;
-      if (track_listing) begin
-        model.offer(offer.port, (ram_stall_percent != 0) ? (1 << 30) :
-                    2 * model.listed_at(offer.port) + 16);
-      end
     end
     if (result_valid) results_sent++;
+    if (block_valid) begin
+      int queue = int'(block_queue);
+      model.block(queue, block_set);
+      block_cycle[queue] = cycle;
+      if (trace) $display("TRACE cycle %0d: block queue %0d set %0d", cycle, queue, block_set);
+    end
+    if (unpick_valid) begin
+      int queue = int'(unpick_queue);
+      int group = model.queue_group[queue];
+      if (!model.unpick(queue)) begin
+        fail($sformatf("unpick of queue %0d with backlog %0d, blocked %0d", queue,
+                       model.backlog[queue] + 1, model.blocked[queue]));
+      end else begin
+        void'(lengths[queue].pop_front());
+        void'(notice_cycles[queue].pop_front());
+        if (model.backlog[queue] == 0) members[group].delete(queue);
+      end
+      if (trace) $display("TRACE cycle %0d: unpick queue %0d", cycle, queue);
+    end
   endfunction
 
   function automatic int choose_port();
@@ -434,7 +609,7 @@ module tb;
       end
       OFFER_MODEL: begin
         for (int port = 0; port < ports; port++) begin
-          if (model.port_has_backlog(port)) candidates.push_back(port);
+          if (model.port_has_backlog(port) && !switch_stopped[port]) candidates.push_back(port);
         end
         if (candidates.size() == 0) return -1;
         return candidates[$urandom_range(candidates.size() - 1, 0)];
@@ -446,10 +621,16 @@ module tb;
   // One process drives every input, so each signal gets exactly one assignment per edge
   always @(posedge clk) begin
     logic next_notice_valid;
+    logic next_regroup_valid;
+    logic next_block_valid;
+    logic next_unpick_valid;
     logic next_offer_valid;
     logic next_result_valid;
     stm_cfg_req_t next_cfg;
     next_notice_valid = 1'b0;
+    next_regroup_valid = 1'b0;
+    next_block_valid = 1'b0;
+    next_unpick_valid = 1'b0;
     next_offer_valid = 1'b0;
     next_result_valid = 1'b0;
     next_cfg = '0;
@@ -463,10 +644,29 @@ module tb;
       take_config();
       take_inputs();
 
-      // Notice
-      if (notice_fifo.size() > 0 && $urandom_range(99, 0) >= notice_gap_percent &&
-          (ram_stall_percent == 0 || $urandom_range(3, 0) == 0)) begin
+      // Notice within the ready and its skid, or a group change held until taken
+      if (regroup_valid && dut.regroup_ready === 1'b1) begin
+        take_regroup();
+        next_regroup_valid = 1'b0;
+      end else if (regroup_valid) begin
+        next_regroup_valid = 1'b1;
+      end
+      if (dut.notice_ready === 1'b1) skid_left = NOTICE_SKID;
+      if (!next_regroup_valid && notice_fifo.size() > 0 && notice_fifo[0].regroup) begin
         automatic notice_t item = notice_fifo.pop_front();
+        next_regroup_valid = 1'b1;
+        regroup_queue <= QUEUE_W'(item.queue);
+        regroup_group <= GROUP_W'(item.group);
+      end else if (!next_regroup_valid && notice_fifo.size() > 0 &&
+                   $urandom_range(99, 0) >= notice_gap_percent &&
+                   (ram_stall_percent == 0 || $urandom_range(3, 0) == 0) &&
+                   (dut.notice_ready === 1'b1 ||
+                    (skid_left > 0 && $urandom_range(99, 0) < skid_use_percent))) begin
+        automatic notice_t item = notice_fifo.pop_front();
+        if (dut.notice_ready !== 1'b1) begin
+          skid_left--;
+          notices_after_ready_fell++;
+        end
         next_notice_valid = 1'b1;
         notice_queue <= QUEUE_W'(item.queue);
         notice_group <= GROUP_W'(item.group);
@@ -492,6 +692,19 @@ module tb;
         result_empty <= 1'b0;
       end
 
+      // Block, release or unpick, one per cycle
+      if (hook_fifo.size() > 0) begin
+        automatic hook_t item = hook_fifo.pop_front();
+        if (item.kind == 2) begin
+          next_unpick_valid = 1'b1;
+          unpick_queue <= QUEUE_W'(item.queue);
+        end else begin
+          next_block_valid = 1'b1;
+          block_queue <= QUEUE_W'(item.queue);
+          block_set <= (item.kind == 1);
+        end
+      end
+
       // Config request
       if (cfg_send) begin
         next_cfg = cfg_request;
@@ -500,6 +713,9 @@ module tb;
       end
     end
     notice_valid <= next_notice_valid;
+    regroup_valid <= next_regroup_valid;
+    block_valid <= next_block_valid;
+    unpick_valid <= next_unpick_valid;
     offer_valid <= next_offer_valid;
     result_valid <= next_result_valid;
     cfg_req <= next_cfg;
@@ -520,13 +736,25 @@ module tb;
       item.group = (group >= 0) ? group : next_group[queue];
       next_group[queue] = item.group;
       item.len = (len > 0) ? len : $urandom_range(LEN_MAX, LEN_MIN);
+      item.regroup = 1'b0;
       notice_fifo.push_back(item);
       pending_notices[queue]++;
     end
   endtask
 
+  // Queue a group change of a queue behind the notices sent so far
+  task automatic regroup(input int queue, input int group);
+    notice_t item;
+    item.queue = queue;
+    item.group = group;
+    item.len = 0;
+    item.regroup = 1'b1;
+    next_group[queue] = group;
+    notice_fifo.push_back(item);
+  endtask
+
   task automatic wait_notices();
-    while (notice_fifo.size() > 0) step();
+    while (notice_fifo.size() > 0 || regroup_valid) step();
     step(2);
   endtask
 
@@ -557,19 +785,31 @@ module tb;
     ref_verdict_e verdict;
     ref_verdict_e verdict_acked;
     int sent = cycle;
-    int target;
     bit acked;
     logic [63:0] read_data;
-    bit moved;
-    verdict = (table_id == TBL_QUEUE_SCHED) ? model.queue_sched_verdict(index, data) :
-        model.group_sched_verdict(index, data);
+    bit moved = 1'b0;
+    bit needs_walk;
+    verdict = model.verdict(table_id, index, data);
+    needs_walk = (verdict == VERDICT_ACCEPT) && model.needs_walk(table_id, index, data);
     cfg_access(1'b1, table_id, index, data, acked, error, read_data);
-    verdict_acked = (table_id == TBL_QUEUE_SCHED) ? model.queue_sched_verdict(index, data) :
-        model.group_sched_verdict(index, data);
+    verdict_acked = model.verdict(table_id, index, data);
+
+    // A write that needs a walk is refused while an earlier walk may still run
+    if (verdict == VERDICT_ACCEPT && model.moves_children(table_id, index, data) &&
+        sent <= walk_until) begin
+      verdict = VERDICT_EITHER;
+    end
 
     // Backlog that moved around the request makes the outcome timing dependent
-    if (table_id == TBL_QUEUE_SCHED) moved = index < queues && last_event_cycle[index] >= sent - 8;
-    else moved = index < groups && group_event_cycle[index] >= sent - 8;
+    if (table_id == TBL_QUEUE_SCHED) begin
+      moved = index < queues && last_event_cycle[index] >= sent - 8;
+    end else if (table_id == TBL_GROUP_SCHED) begin
+      moved = index < groups && group_event_cycle[index] >= sent - 8;
+    end else begin
+      for (int group = 0; group < groups; group++) begin
+        if (model.group_port[group] == index && group_event_cycle[group] >= sent - 8) moved = 1'b1;
+      end
+    end
     if (moved || verdict != verdict_acked) verdict = VERDICT_EITHER;
     if (!acked) begin
       fail($sformatf("no acknowledge for table %0d index %0d", table_id, index));
@@ -584,24 +824,74 @@ module tb;
       if (table_id == TBL_QUEUE_SCHED) begin
         fail($sformatf("table %0d index %0d write %h accepted, expected refused (backlog %0d, priority %0d)",
                        table_id, index, data, model.backlog[index], model.priority_level[index]));
-      end else begin
-        fail($sformatf("table %0d index %0d write %h accepted, expected refused (backlog %0d, mode %0d, port %0d, listed %0d, %0d offers since it emptied)",
+      end else if (table_id == TBL_GROUP_SCHED) begin
+        fail($sformatf("table %0d index %0d write %h accepted, expected refused (backlog %0d, mode %0d, port %0d, priority %0d)",
                        table_id, index, data, model.group_backlog[index], model.group_mode[index],
-                       model.group_port[index], model.group_listed[index],
-                       model.offers_since_empty[index]));
+                       model.group_port[index], model.group_priority[index]));
+      end else begin
+        fail($sformatf("table %0d index %0d write %h accepted, expected refused (mode %0d)",
+                       table_id, index, data, model.port_mode[index]));
       end
     end
     if (trace) begin
       $display("TRACE cycle %0d: table %0d index %0d write %h sent %0d error %0d verdict %s",
                cycle, table_id, index, data, sent, error, verdict.name());
     end
-    if (!error && index < ((table_id == TBL_QUEUE_SCHED) ? queues : groups)) begin
-      if (table_id == TBL_GROUP_SCHED && int'(data[1:0]) != model.group_mode[index]) begin
-        mode_since[index] = cycle;
+    if (!error && index < model_size(table_id) &&
+        (needs_walk || model.needs_walk(table_id, index, data))) begin
+      note_walk(table_id == TBL_PORT_SCHED ? -1 : walked_group(table_id, index), index);
+    end
+    if (!error) begin
+      int settle_start = (walk_until > cycle) ? walk_until : cycle;
+      if (table_id == TBL_GROUP_SCHED && index < groups &&
+          int'(data[1:0]) != model.group_mode[index]) begin
+        mode_since[index] = settle_start;
       end
-      model.table_apply(table_id, index, data);
+      if (table_id == TBL_QUEUE_SCHED && index < queues &&
+          int'(data[2:0]) != model.priority_level[index]) begin
+        mode_since[model.queue_group[index]] = settle_start;
+      end
+      if (table_id == TBL_PORT_SCHED && index < ports &&
+          int'(data[1:0]) != model.port_mode[index]) begin
+        port_mode_since[index] = settle_start;
+      end
+      if (table_id == TBL_GROUP_SCHED && index < groups &&
+          int'(data[11:8]) != model.group_port[index]) begin
+        int new_port = int'(data[11:8]);
+        port_change_cycle[index] = cycle;
+        port_from[index] = model.group_port[index];
+        if (new_port < ports) port_mode_since[new_port] = settle_start;
+      end
+      if (table_id == TBL_GROUP_SCHED && index < groups &&
+          int'(data[18:16]) != model.group_priority[index]) begin
+        port_mode_since[model.group_port[index]] = settle_start;
+      end
+      if (index < model_size(table_id)) model.table_apply(table_id, index, data);
     end
   endtask
+
+  // Queue-level parent of a table write
+  function automatic int walked_group(input logic [7:0] table_id, input int index);
+    return (table_id == TBL_QUEUE_SCHED) ? model.queue_group[index] : index;
+  endfunction
+
+  // Keep the time by which a walk of a group's queues and of every port's groups has ended
+  function automatic void note_walk(input int group, input int index);
+    int children = 0;
+    for (int other = 0; other < groups; other++) if (model.group_backlog[other] > 0) children++;
+    if (group >= 0) begin
+      for (int queue = 0; queue < queues; queue++) begin
+        if (model.queue_group[queue] == group && model.backlog[queue] > 0) children++;
+      end
+    end
+    walk_until = cycle + 2 * (children + 2 * CLASSES) + 64;
+  endfunction
+
+  function automatic int model_size(input logic [7:0] table_id);
+    if (table_id == TBL_QUEUE_SCHED) return queues;
+    if (table_id == TBL_GROUP_SCHED || table_id == TBL_LAYOUT_GRP) return groups;
+    return ports;
+  endfunction
 
   task automatic expect_write(input logic [7:0] table_id, input int index,
                               input logic [63:0] data, input bit refused);
@@ -633,12 +923,26 @@ module tb;
                                                           QUANTUM_W'(quantum)), 1'b0);
   endtask
 
-  task automatic set_group(input int group, input int mode, input int port);
-    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(mode), PORT_W'(port)), 1'b0);
+  task automatic set_group(input int group, input int mode, input int port,
+                           input int priority_level = -1, input int quantum = -1);
+    if (priority_level < 0) priority_level = model.group_priority[group];
+    if (quantum < 0) quantum = model.group_quantum[group];
+    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(mode), PORT_W'(port),
+                                                          PRIO_W'(priority_level),
+                                                          QUANTUM_W'(quantum)), 1'b0);
+  endtask
+
+  task automatic set_port(input int port, input int mode);
+    expect_write(TBL_PORT_SCHED, port, pack_port_sched(2'(mode)), 1'b0);
   endtask
 
   // ---------------------------------------------------------------------------
   // Test helpers
+
+  // Wait until a walk started by the last writes may have ended
+  task automatic wait_walk();
+    while (cycle <= walk_until) step();
+  endtask
 
   // Offer until every notice is picked and every result is back
   task automatic drain(input string label, input int limit = 200000);
@@ -647,7 +951,8 @@ module tb;
     offer_percent = 100;
     forever begin
       step();
-      if (notice_fifo.size() == 0 && model.picks == model.notices && offers_open.size() == 0 &&
+      if (notice_fifo.size() == 0 && model.picks + model.unpicks == model.notices &&
+          offers_open.size() == 0 &&
           result_fifo.size() == 0 && !notice_valid && !result_valid)
         break;
       if (cycle - start > limit) begin
@@ -664,10 +969,12 @@ module tb;
 
   // Port backlog must agree with the picks still possible once everything is still
   task automatic check_port_backlog();
+    int stale_offers = 0;
     step(SETTLE_CYCLES);
 
-    // Offer stale ports as the pacer would, because an emptied group leaves its port list only then
-    for (int round = 0; round < groups + 4; round++) begin
+    // A group whose backlog left with a queue that changed group is dropped when its port is
+    // next offered, so offer such ports as the pacer would
+    for (int round = 0; round < 4; round++) begin
       for (int port = 0; port < ports; port++) begin
         if (dut.port_backlog[port] && !model.port_has_backlog(port)) begin
           offer_mode = OFFER_FIXED;
@@ -676,9 +983,11 @@ module tb;
           step();
           offer_mode = OFFER_OFF;
           step(ANSWER_LIMIT);
+          stale_offers++;
         end
       end
     end
+    if (stale_offers > 0) $display("cycle %0d: %0d offers dropped stale groups", cycle, stale_offers);
     step(SETTLE_CYCLES);
     for (int port = 0; port < ports; port++) begin
       if (dut.port_backlog[port] !== model.port_has_backlog(port)) begin
@@ -689,7 +998,7 @@ module tb;
   endtask
 
   task automatic check_end();
-    if (model.picks != model.notices) begin
+    if (model.picks + model.unpicks != model.notices) begin
       fail($sformatf("%0d notices, %0d picks", model.notices, model.picks));
     end
     if (offers_answered != offers_made) begin
@@ -701,6 +1010,7 @@ module tb;
   endtask
 
   function automatic void clear_stats();
+    foreach (group_bytes[group]) group_bytes[group] = 0;
     foreach (bytes[queue]) begin
       bytes[queue] = 0;
       picks_of[queue] = 0;
@@ -753,6 +1063,31 @@ module tb;
                                     seen > expected[index] * (1.0 + tolerance))) begin
         fail($sformatf("%s: queue %0d byte share %.4f, expected %.4f within %.0f%%", label,
                        queue, seen, expected[index], tolerance * 100.0));
+      end
+    end
+  endtask
+
+  // Compare byte shares of groups kept backlogged with the model
+  task automatic check_group_shares(input string label, input int groups_list[],
+                                    input real tolerance);
+    real expected[];
+    longint total = 0;
+    model.group_shares(groups_list, expected);
+    foreach (groups_list[index]) total += group_bytes[groups_list[index]];
+    foreach (groups_list[index]) begin
+      int group = groups_list[index];
+      real seen = (total > 0) ? real'(group_bytes[group]) / real'(total) : 0.0;
+      $display("MEASURE %s group %0d quantum %0d priority %0d bytes %0d share %.4f expected %.4f",
+               label, group, model.group_quantum[group], model.group_priority[group],
+               group_bytes[group], seen, expected[index]);
+      if (expected[index] == 0.0 && group_bytes[group] != 0) begin
+        fail($sformatf("%s: group %0d got %0d bytes, expected none", label, group,
+                       group_bytes[group]));
+      end
+      if (expected[index] > 0.0 && (seen < expected[index] * (1.0 - tolerance) ||
+                                    seen > expected[index] * (1.0 + tolerance))) begin
+        fail($sformatf("%s: group %0d byte share %.4f, expected %.4f within %.0f%%", label,
+                       group, seen, expected[index], tolerance * 100.0));
       end
     end
   endtask
@@ -1003,6 +1338,297 @@ module tb;
     drain("equal priority");
   endtask
 
+  // Groups of one port under SP, DWRR or shaped arbitration
+  task automatic test_port_mode(input stm_arb_e mode, input int picks_wanted);
+    int group_list[] = '{0, 1, 2, 3};
+    int quanta[] = '{9216, 18432, 27648, 46080};
+    int priorities[] = '{3, 0, 7, 1};
+    int per_group = queues / groups;
+    int queue_list[4];
+    int previous = -1;
+    string label = (mode == ARB_SP) ? "port_sp" : (mode == ARB_DWRR) ? "port_dwrr" : "port_shaped";
+
+    // Four groups with one queue each under port 0
+    set_port(0, int'(mode));
+    foreach (group_list[index]) begin
+      set_group(group_list[index], int'(ARB_DWRR), 0, priorities[index], quanta[index]);
+      queue_list[index] = group_list[index] * per_group;
+    end
+
+    // Everything queued first, then served in group priority order under SP
+    foreach (queue_list[index]) notice(queue_list[index], 12, 0);
+    wait_notices();
+    step(SETTLE_CYCLES);
+    clear_stats();
+    offer_until(0, model.notices, 20000);
+    if (mode == ARB_SP) begin
+      foreach (pick_sequence[index]) begin
+        int level = model.group_priority[model.queue_group[pick_sequence[index]]];
+        if (level < previous) begin
+          fail($sformatf("pick %0d of queue %0d in a group at priority %0d after priority %0d",
+                         index, pick_sequence[index], level, previous));
+          break;
+        end
+        previous = level;
+      end
+    end
+    drain($sformatf("%s order", label));
+
+    // Shares with every group backlogged
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = 0;
+    offer_percent = 50;
+    keep_backlog(queue_list, 48, 0, 200);
+    clear_stats();
+    keep_backlog(queue_list, 48, 0, picks_wanted);
+    offer_mode = OFFER_OFF;
+    check_group_shares(label, group_list, 0.03);
+    drain(label);
+    check_port_backlog();
+  endtask
+
+  // Strict priority switched to DWRR under backlog gives the starved queue its share
+  task automatic test_sp_to_dwrr(input int picks_wanted);
+    int members_list[] = '{0, 1};
+    set_group(0, int'(ARB_SP), 0);
+    set_queue(0, 0, 9216);
+    set_queue(1, 7, 18432);
+
+    // Queue 1 starves while queue 0 has backlog
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = 0;
+    offer_percent = 50;
+    keep_backlog(members_list, 48, 0, 200);
+    clear_stats();
+    keep_backlog(members_list, 48, 0, picks_wanted / 4);
+    check_shares("sp_before", members_list, 0.02);
+
+    // Switch with both queues backlogged, and measure once the walk has ended
+    set_group(0, int'(ARB_DWRR), 0);
+    while (cycle <= walk_until) keep_backlog(members_list, 48, 0, 1);
+    keep_backlog(members_list, 48, 0, 200);
+    clear_stats();
+    keep_backlog(members_list, 48, 0, picks_wanted);
+    offer_mode = OFFER_OFF;
+    check_shares("sp_to_dwrr", members_list, 0.03);
+    drain("sp to dwrr");
+  endtask
+
+  // A backlogged queue moves to an empty group under traffic, then back and forth
+  task automatic test_regroup(input int moves);
+    int per_group = queues / groups;
+    int queue = 3 * per_group + 1;
+    int home = 3;
+    int away = (groups > 9) ? 9 : groups - 2;
+    int other = 3 * per_group + 2;
+    int picks_at_move;
+    notice(queue, 100, 0);
+    notice(other, 20, 0);
+    wait_notices();
+    step(SETTLE_CYCLES);
+    if (model.group_backlog[away] != 0) fail($sformatf("group %0d is not empty", away));
+
+    // Move with offers running, then keep enqueuing under the new group
+    offer_mode = OFFER_MODEL;
+    offer_percent = 60;
+    step(20);
+    picks_at_move = picks_of[queue];
+    regroup(queue, away);
+    notice(queue, 20, 0);
+    wait_notices();
+    step(200);
+    $display("MEASURE regroup queue %0d moved from group %0d to %0d with backlog, %0d picks before the move",
+             queue, home, away, picks_at_move);
+    drain("regroup");
+    check_port_backlog();
+    if (model.group_backlog[home] != 0 || model.group_backlog[away] != 0) begin
+      fail("groups keep backlog after the drain");
+    end
+
+    // Back and forth while the queue is enqueued and dequeued every cycle
+    offer_mode = OFFER_MODEL;
+    offer_percent = 100;
+    for (int move = 0; move < moves; move++) begin
+      notice(queue, 4, 0);
+      regroup(queue, (move % 2 == 0) ? home : away);
+      notice(queue, 4, 0);
+      while (notice_fifo.size() > 2) step();
+    end
+    wait_notices();
+    $display("MEASURE regroup %0d group changes taken under traffic", regroups_done);
+    drain("regroup back and forth");
+    check_port_backlog();
+  endtask
+
+  // Layout switch of every group onto port 0 while traffic drains, as from four ports to one
+  task automatic test_switch(input int rounds);
+    logic [PORTS_MAX-1:0] expected;
+    int start;
+    int per_group = queues / groups;
+    int moved_picks;
+    bit error;
+    for (int group = 0; group < groups; group++) notice(group * per_group, 8, 0);
+    wait_notices();
+    offer_mode = OFFER_MODEL;
+    offer_percent = 80;
+    for (int round = 0; round < rounds; round++) begin
+      int target = (round % 2 == 0) ? 0 : -1;
+
+      // Write the new layout into the shadow map, then start
+      for (int group = 0; group < groups; group++) begin
+        int port = (target >= 0) ? target : group % ports;
+        expect_write(TBL_LAYOUT_GRP, group, 64'(port), 1'b0);
+      end
+      table_check(TBL_LAYOUT_GRP, 1);
+      table_check(TBL_GROUP_SCHED, 1);
+      for (int group = 0; group < groups; group++) notice(group * per_group + 1, 2, 0);
+      expected = model.switch_ports();
+      switch_busy = 1'b1;
+      model.switch_busy = 1'b1;
+      foreach (switch_stopped[port]) switch_stopped[port] = expected[port];
+      step(ANSWER_LIMIT);
+
+      // Refused while busy
+      expect_write(TBL_LAYOUT_GRP, 0, 64'(1), 1'b1);
+      table_write(TBL_GROUP_SCHED, 1, pack_group_sched(2'(model.group_mode[1]),
+                                                       PORT_W'((model.group_port[1] + 1) % ports),
+                                                       PRIO_W'(model.group_priority[1]),
+                                                       QUANTUM_W'(model.group_quantum[1])), error);
+      if (!error) fail("a port change was taken during a layout switch");
+
+      // Scan, then install and wait for the move
+      switch_scan = 1'b1;
+      step();
+      switch_scan = 1'b0;
+      start = cycle;
+      while (dut.switch_scan_done !== 1'b1 && cycle - start < groups + 16) step();
+      if (dut.switch_scan_done !== 1'b1) fail("no scan answer within GROUPS + 16 cycles");
+      if (dut.switch_ports !== expected) begin
+        fail($sformatf("scan found ports %b, expected %b", dut.switch_ports, expected));
+      end
+      step(4);
+      switch_install = 1'b1;
+      step();
+      switch_install = 1'b0;
+      foreach (port_change_cycle[group]) begin
+        port_change_cycle[group] = cycle;
+        port_from[group] = model.group_port[group];
+      end
+      model.switch_install();
+      start = cycle;
+      while (dut.switch_done !== 1'b1 && cycle - start < 2 * ports * (groups + 16) + 64) step();
+      if (dut.switch_done !== 1'b1) fail("the group move of the layout switch did not end");
+      $display("MEASURE switch round %0d ports %b moved in %0d cycles", round, expected,
+               cycle - start);
+      switch_busy = 1'b0;
+      model.switch_busy = 1'b0;
+      foreach (switch_stopped[port]) switch_stopped[port] = 1'b0;
+      table_check(TBL_GROUP_SCHED, 1);
+      step(200);
+    end
+    drain("switch");
+    check_port_backlog();
+  endtask
+
+  // Queues blocked under traffic, flushed in part or whole, and released
+  task automatic test_block(input int rounds);
+    int members_list[] = '{0, 1, 2, 3};
+    int group_picks;
+    for (int round = 0; round < rounds; round++) begin
+      int blocked = 1 + round % 3;
+      int flushed;
+
+      // Block one queue while all four are served
+      offer_mode = OFFER_FIXED;
+      offer_fixed_port = 0;
+      offer_percent = 60;
+      keep_backlog(members_list, 16, 0, 100);
+      hook_fifo.push_back('{queue: blocked, kind: 1});
+      while (hook_fifo.size() > 0) step();
+      group_picks = picks_of[blocked];
+      keep_backlog(members_list, 16, 0, 200);
+
+      // Flush part of its backlog, or all of it every third round
+      flushed = (round % 3 == 2) ? model.backlog[blocked] : model.backlog[blocked] / 2;
+      for (int index = 0; index < flushed; index++) hook_fifo.push_back('{queue: blocked, kind: 2});
+      while (hook_fifo.size() > 0) step();
+      $display("cycle %0d: queue %0d blocked, %0d flushed, %0d left", cycle, blocked, flushed,
+               model.backlog[blocked]);
+
+      // Move it to another group while blocked every third round
+      if (round % 3 == 1) begin
+        regroup(blocked, groups - 1 - round % 2);
+        wait_notices();
+      end
+
+      // The others drain, and the port shows no backlog for the blocked queue alone
+      offer_mode = OFFER_MODEL;
+      offer_percent = 100;
+      while (model.port_has_backlog(0)) step();
+      offer_mode = OFFER_OFF;
+      step(ANSWER_LIMIT);
+      check_port_backlog();
+
+      // Released, it drains
+      hook_fifo.push_back('{queue: blocked, kind: 0});
+      while (hook_fifo.size() > 0) step();
+      step(SETTLE_CYCLES);
+      drain($sformatf("block round %0d", round));
+      check_port_backlog();
+    end
+    $display("MEASURE block %0d rounds, %0d descriptors flushed, %0d picked", rounds,
+             model.unpicks, model.picks);
+    for (int queue = 0; queue < 4; queue++) if (next_group[queue] != 0) regroup(queue, 0);
+    wait_notices();
+  endtask
+
+  // A walk of one group under full traffic of another group of the same port
+  task automatic test_walk_share();
+    int per_group = queues / groups;
+    int walked[$];
+    int other = per_group;
+    int members_list[];
+    int start;
+    int walk_cycles = 0;
+    int other_picks;
+    int offers_at_start;
+    int limit = 2 * (per_group + 2 * CLASSES) + 32;
+    for (int queue = 0; queue < per_group; queue++) walked.push_back(queue);
+    members_list = new[per_group + 1];
+    foreach (walked[index]) members_list[index] = walked[index];
+    members_list[per_group] = other;
+    set_group(0, int'(ARB_SP), 0);
+    set_group(1, int'(ARB_DWRR), 0);
+    foreach (members_list[index]) notice(members_list[index], 40, LEN_MAX);
+    notice(other, 200, LEN_MAX);
+    wait_notices();
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = 0;
+    offer_percent = 100;
+    step(100);
+
+    // Switch group 0 to DWRR with every queue listed, and count while the walk runs
+    clear_stats();
+    offers_at_start = offers_made;
+    fork
+      set_group(0, int'(ARB_DWRR), 0);
+      begin
+        while (dut.walk_busy !== 1'b1) step();
+        start = cycle;
+        other_picks = picks_of[other];
+        while (dut.walk_busy === 1'b1) step();
+        walk_cycles = cycle - start;
+        other_picks = picks_of[other] - other_picks;
+      end
+    join
+    $display("MEASURE walk_share walk of %0d queues took %0d cycles, the other group made %0d picks meanwhile (%.2f per cycle)",
+             per_group, walk_cycles, other_picks, real'(other_picks) / real'(walk_cycles));
+    if (walk_cycles > limit) fail($sformatf("walk took %0d cycles, bound %0d", walk_cycles, limit));
+    if (other_picks == 0) fail("the other group made no pick during the walk");
+    offer_mode = OFFER_OFF;
+    drain("walk share");
+  endtask
+
   // Quanta of 9,216 with 9,000-byte and 100-byte frames share bytes equally
   task automatic test_row16(input int rounds);
     int members_list[] = '{0, 1};
@@ -1036,7 +1662,6 @@ module tb;
     bit acked;
     bit error;
     logic [63:0] seen;
-    track_listing = 1'b1;
 
     // Reset values
     for (int index = 0; index < queues; index += queues / 8) table_check(TBL_QUEUE_SCHED, index);
@@ -1051,8 +1676,19 @@ module tb;
     table_check(TBL_QUEUE_SCHED, queue);
     expect_write(TBL_QUEUE_SCHED, queues, pack_queue_sched(3'd1, 20'(QUANTUM_MIN)), 1'b1);
     expect_write(TBL_GROUP_SCHED, groups, pack_group_sched(2'd1, 4'd0), 1'b1);
-    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'd2, PORT_W'(old_port)), 1'b1);
     expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'd3, PORT_W'(old_port)), 1'b1);
+    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'd1, PORT_W'(old_port), 3'd0,
+                                                          20'(QUANTUM_MIN - 1)), 1'b1);
+    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'd2, PORT_W'(old_port), 3'd5,
+                                                          20'd30000), 1'b0);
+    table_check(TBL_GROUP_SCHED, group);
+    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'd1, PORT_W'(old_port)), 1'b0);
+    expect_write(TBL_PORT_SCHED, old_port, pack_port_sched(2'd3), 1'b1);
+    expect_write(TBL_PORT_SCHED, ports, pack_port_sched(2'd0), 1'b1);
+    expect_write(TBL_PORT_SCHED, old_port, pack_port_sched(2'd2), 1'b0);
+    table_check(TBL_PORT_SCHED, old_port);
+    expect_write(TBL_PORT_SCHED, old_port, pack_port_sched(2'd1), 1'b0);
+    for (int port = 0; port < ports; port++) table_check(TBL_PORT_SCHED, port);
     if (ports < PORTS_MAX) begin
       expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'd1, PORT_W'(ports)), 1'b1);
     end
@@ -1064,42 +1700,34 @@ module tb;
     cfg_access(1'b1, TBL_QUEUE, 0, 64'h1, acked, error, seen);
     if (acked) fail("the scheduler answered a QUEUE table write");
 
-    // Backlogged queue: priority refused, quantum alone accepted
+    // Backlogged queue: a new priority is taken with a walk, and a second one waits for it
     notice(queue, 6, 0);
     wait_notices();
-    expect_write(TBL_QUEUE_SCHED, queue, pack_queue_sched(3'd4, 20'(QUANTUM_MIN)), 1'b1);
+    expect_write(TBL_QUEUE_SCHED, queue, pack_queue_sched(3'd4, 20'(QUANTUM_MIN)), 1'b0);
+    table_write(TBL_QUEUE_SCHED, queue, pack_queue_sched(3'd3, 20'(QUANTUM_MIN)), error);
+    wait_walk();
     expect_write(TBL_QUEUE_SCHED, queue, pack_queue_sched(3'd2, 20'd20000), 1'b0);
+    wait_walk();
     table_check(TBL_QUEUE_SCHED, queue);
 
-    // Backlogged group: mode and port refused, the same values accepted
-    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_SP), PORT_W'(old_port)), 1'b1);
-    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_DWRR), PORT_W'(new_port)), 1'b1);
-    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_DWRR), PORT_W'(old_port)), 1'b0);
+    // Backlogged group: mode, priority and port changes are taken
+    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_SP), PORT_W'(old_port)), 1'b0);
+    wait_walk();
+    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_SP), PORT_W'(old_port), 3'd3),
+                 1'b0);
+    wait_walk();
+    expect_write(TBL_PORT_SCHED, old_port, pack_port_sched(2'(ARB_SP)), 1'b0);
+    wait_walk();
+    expect_write(TBL_PORT_SCHED, old_port, pack_port_sched(2'(ARB_DWRR)), 1'b0);
+    wait_walk();
+    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_DWRR), PORT_W'(old_port), 3'd0,
+                                                          20'd40000), 1'b0);
+    wait_walk();
     table_check(TBL_GROUP_SCHED, group);
-
-    // Empty the group by single offers, then the port change finds it still listed
-    while (model.group_backlog[group] > 0) begin
-      offer_mode = OFFER_FIXED;
-      offer_fixed_port = old_port;
-      offer_percent = 100;
-      step();
-      offer_mode = OFFER_OFF;
-      step(ANSWER_LIMIT);
-    end
-    expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_DWRR), PORT_W'(new_port)), 1'b1);
-    table_check(TBL_GROUP_SCHED, group);
-
-    // One offer of the old port takes the group off its list
-    for (int index = 0; index < 3; index++) begin
-      offer_mode = OFFER_FIXED;
-      offer_fixed_port = old_port;
-      step();
-      offer_mode = OFFER_OFF;
-      step(ANSWER_LIMIT);
-    end
-    if (model.offers_since_empty[group] == 0) fail("no offer counted after the group emptied");
     expect_write(TBL_GROUP_SCHED, group, pack_group_sched(2'(ARB_DWRR), PORT_W'(new_port)), 1'b0);
+    wait_walk();
     table_check(TBL_GROUP_SCHED, group);
+    check_port_backlog();
 
     // The moved group is served on its new port only
     notice(queue, 10, 0);
@@ -1145,13 +1773,11 @@ module tb;
     end
     drain("tables");
     check_port_backlog();
-    track_listing = 1'b0;
   endtask
 
   // Random notices, offers, result latencies and table writes
   task automatic test_random(input int cycles);
     int start = cycle;
-    track_listing = 1'b1;
     result_latency_min = 2;
     result_latency_max = 24;
     offer_mode = OFFER_BACKLOG;
@@ -1182,13 +1808,25 @@ module tb;
         int group = $urandom_range(groups - 1, 0);
         bit error;
         int port = ($urandom_range(9, 0) == 0) ? $urandom_range(15, 0) : $urandom_range(ports - 1, 0);
+        int quantum = ($urandom_range(4, 0) == 0) ? $urandom_range(QUANTUM_MIN, 0) :
+            $urandom_range(4 * QUANTUM_MIN, QUANTUM_MIN);
         table_write(TBL_GROUP_SCHED, group, pack_group_sched(2'($urandom_range(3, 0) == 0 ?
                                                                 $urandom_range(3, 0) :
-                                                                $urandom_range(1, 0)),
-                                                             PORT_W'(port)), error);
+                                                                $urandom_range(2, 0)),
+                                                             PORT_W'(port),
+                                                             PRIO_W'($urandom_range(7, 0)),
+                                                             QUANTUM_W'(quantum)), error);
+      end else if (choice < 9) begin
+        bit error;
+        table_write(TBL_PORT_SCHED, $urandom_range(ports, 0),
+                    pack_port_sched(2'($urandom_range(3, 0))), error);
       end else if (choice < 10) begin
         int queue = $urandom_range(queues - 1, 0);
         table_check(TBL_QUEUE_SCHED, queue);
+      end else if (choice < 13) begin
+        int queue = ($urandom_range(3, 0) == 0) ? $urandom_range(queues - 1, 0) :
+            $urandom_range(15, 0);
+        regroup(queue, $urandom_range(groups - 1, 0));
       end
       step();
       if ((cycle - start) % 5000 == 0) begin
@@ -1200,7 +1838,7 @@ module tb;
     check_port_backlog();
     for (int queue = 0; queue < queues; queue += (full ? 97 : 1)) table_check(TBL_QUEUE_SCHED, queue);
     for (int group = 0; group < groups; group += (full ? 13 : 1)) table_check(TBL_GROUP_SCHED, group);
-    track_listing = 1'b0;
+    for (int port = 0; port < ports; port++) table_check(TBL_PORT_SCHED, port);
   endtask
 
   task automatic wait_init();
@@ -1239,6 +1877,16 @@ module tb;
     starved = new[QUEUES_MAX];
     group_event_cycle = new[GROUPS_MAX];
     mode_since = new[GROUPS_MAX];
+    port_mode_since = new[PORTS_MAX];
+    group_ready_cycle = new[GROUPS_MAX];
+    group_bytes = new[GROUPS_MAX];
+    regroup_cycle = new[QUEUES_MAX];
+    block_cycle = new[QUEUES_MAX];
+    port_change_cycle = new[GROUPS_MAX];
+    port_from = new[GROUPS_MAX];
+    foreach (port_change_cycle[group]) port_change_cycle[group] = -1000;
+    regroup_from = new[QUEUES_MAX];
+    foreach (regroup_cycle[queue]) regroup_cycle[queue] = -1000;
     members = new[GROUPS_MAX];
     foreach (last_event_cycle[queue]) last_event_cycle[queue] = -1000;
     foreach (group_event_cycle[group]) group_event_cycle[group] = -1000;
@@ -1260,6 +1908,14 @@ module tb;
       "dwrr_fixed": test_dwrr_share(30000, 1024);
       "priority": test_priority(8000);
       "row16": test_row16(150);
+      "sp_to_dwrr": test_sp_to_dwrr(12000);
+      "switch": test_switch(4);
+      "block": test_block(6);
+      "walk_share": test_walk_share();
+      "regroup": test_regroup(full ? 40 : 100);
+      "port_sp": test_port_mode(ARB_SP, 4000);
+      "port_dwrr": test_port_mode(ARB_DWRR, 12000);
+      "port_shaped": test_port_mode(ARB_SHAPED, 12000);
       "tables": test_tables();
       "random": test_random(full ? 20000 : 30000);
       default: fail($sformatf("unknown test %s", test_name));

@@ -218,8 +218,8 @@
       reg_expect(drop_address, buf_model.cnt.drops[reason], $sformatf("CNT_DROP_%s", drop.name()));
     end
     reg_expect(16'h0164, 32'(buf_model.free_count()), "FREE_COUNT");
-    reg_expect(16'h0168, expect_ecc_single, "CNT_ECC_SINGLE");
-    reg_expect(16'h016C, expect_ecc_double, "CNT_ECC_DOUBLE");
+    reg_expect(16'h0168, expect_ecc_single + order_model.cnt.ecc_single, "CNT_ECC_SINGLE");
+    reg_expect(16'h016C, expect_ecc_double + order_model.cnt.ecc_double, "CNT_ECC_DOUBLE");
     reg_expect(REG_CNT_ECC_DROPPED, buf_model.cnt.ecc_dropped, "CNT_ECC_DROPPED");
     reg_expect(REG_CNT_FLUSHED, buf_model.flushed, "CNT_FLUSHED");
     reg_expect(REG_AUDIT_STATUS, 32'h0, "AUDIT_STATUS");
@@ -520,6 +520,87 @@
     if (order_model.get(flow).mode == MODE_UNORDERED) return 64'h0FFF_0000_0FFF_0003;
     return 64'h0FFF_0FFF_0FFF_0003;
   endfunction
+
+  // The request for ticket B + 2048 of a flow whose old ordered ticket is stuck waits, and
+  // so does the request behind it. Ready stays low, and both are answered in order once the
+  // stuck ticket is released.
+  task automatic test_ticket_wait();
+    int flow = 41;
+    int other = 42;
+    item_t items[$];
+    item_t stuck;
+    start_block();
+    traffic_defaults();
+    reg_write(REG_TIMEOUT, 32'h0);
+    manual_flow[flow] = 1'b1;
+    manual_flow[other] = 1'b1;
+    parser_script.push_back(flow);
+    take_held(1, items);
+    stuck = items.pop_front();
+    set_flow_mode(flow, MODE_UNORDERED, 1'b1);
+
+    note("2,048 unordered tickets after the boundary");
+    for (int round = 0; round < 32; round++) begin
+      repeat (64) parser_script.push_back(flow);
+      take_held(64, items);
+      foreach (items[index]) complete_at(items[index], cycle + 1 + index);
+      `WAIT_FOR(direct_items.size() == 0 && !cpl_valid, 2000, "unordered completions")
+    end
+
+    note("the request for B + 2048, and one of another flow behind it");
+    parser_script.push_back(flow);
+    parser_script.push_back(other);
+    wait_cycles(300);
+    if (tkt_ready !== 1'b0) fail("ticket ready high while a request waits");
+    if (pending_rsp.size() != 2 || deferred_count != 2)
+      fail($sformatf("%0d requests waiting, %0d deferred, expected 2", pending_rsp.size(), deferred_count));
+
+    note("the stuck ticket completes");
+    complete_at(stuck, cycle + 1);
+    take_held(2, items);
+    foreach (items[index]) complete_at(items[index], cycle + 1 + index);
+    wait_completions_done();
+    if (waited_responses != 2) fail($sformatf("%0d responses came after a wait, expected 2", waited_responses));
+    if (order_model.get(flow).boundary_in_force()) fail("the boundary was not retired in the model");
+    measure("ticket_wait_responses", real'(waited_responses));
+    drain("ticket wait");
+    check_counters();
+    table_expect(TBL_FLOW, flow, order_model.flow_word(flow), flow_mask(flow), "FLOW after the wait");
+    reg_write(REG_TIMEOUT, reg_reset(REG_TIMEOUT, DESCRIPTORS));
+  endtask
+
+  // Single-bit errors in the reorder buffer's descriptor RAM are corrected on release,
+  // counted and raise the interrupt
+  task automatic test_rob_ecc();
+    int flow = 43;
+    int stored = 8;
+    item_t items[$];
+    item_t head;
+    logic [31:0] status;
+    start_block();
+    traffic_defaults();
+    manual_flow[flow] = 1'b1;
+    repeat (stored + 1) parser_script.push_back(flow);
+    take_held(stored + 1, items);
+    head = items.pop_front();
+    foreach (items[index]) complete_at(items[index], cycle + 1 + index);
+    `WAIT_FOR(direct_items.size() == 0 && !cpl_valid, 2000, "completions behind the head")
+    wait_cycles(40);
+
+    note("one bit flipped in every word of the ROB descriptor RAM");
+    for (int address = 0; address < ROB_ENTRIES; address++) begin
+      dut.u_order.u_rob.u_desc_ram.flip_bit(address, $urandom_range(71, 0));
+    end
+    order_model.cnt.ecc_single += stored;
+    complete_at(head, cycle + 1);
+    wait_completions_done();
+    drain("ROB ECC");
+    check_counters();
+    reg_read(REG_IRQ_STATUS, status);
+    if (!status[IRQ_ECC_SINGLE] || status[IRQ_ECC_DOUBLE])
+      fail($sformatf("IRQ_STATUS %h after %0d corrected errors", status, stored));
+    measure("rob_ecc_single", real'(order_model.cnt.ecc_single));
+  endtask
 
   task automatic test_mode_switch();
     int flow = 33;
@@ -840,6 +921,10 @@
     end
   endtask
 
+  // Equal group quanta: one quantum plus 9,216 bytes per pick in flight
+  localparam int GROUP_SHARE_FRAMES = 300;
+  localparam longint GROUP_SHARE_BOUND = 9216 + 24 * 9216;
+
   task automatic test_sched_share();
     int flow = 200;
     int port = 3;
@@ -898,28 +983,32 @@
     check_dwrr_window(dwrr_queues, quanta);
     note($sformatf("first DWRR turns (queue x frames): %s", run_lengths(deq_log_queue, 12)));
 
-    // Groups of one port take turns
-    note("group round robin");
+    // Groups of one port share it by DWRR over equal group quanta
+    note("group share");
     set_port_limit(port, 0);
-    load_script(flow, rr_queues, 20, 256);
+    load_script(flow, rr_queues, GROUP_SHARE_FRAMES, 1024);
     deq_log_queue.delete();
+    deq_log_len.delete();
     log_deq = 1'b1;
     set_port_limit(port, 32);
-    `WAIT_FOR(buf_model.queued == 0, 5000, "round-robin queues to empty")
+    `WAIT_FOR(buf_model.queued == 0, 200000, "group share queues to empty")
     log_deq = 1'b0;
     begin
+      longint ahead = 0;
+      longint worst = 0;
       int left[int];
-      left[48] = 20;
-      left[304] = 20;
+      left[48] = GROUP_SHARE_FRAMES;
+      left[304] = GROUP_SHARE_FRAMES;
       foreach (deq_log_queue[index]) begin
         int queue = deq_log_queue[index];
-        int other = (queue == 48) ? 304 : 48;
-        if (index > 0 && deq_log_queue[index-1] == queue && left[other] > 0) begin
-          fail($sformatf("group of queue %0d picked twice in a row while the other group had backlog", queue));
-          break;
-        end
+        if (left[48] == 0 || left[304] == 0) break;
+        ahead += (queue == 48) ? deq_log_len[index] : -deq_log_len[index];
+        if ((ahead < 0 ? -ahead : ahead) > worst) worst = (ahead < 0 ? -ahead : ahead);
         left[queue]--;
       end
+      measure("group_share_worst_lead_bytes", real'(worst));
+      if (worst > GROUP_SHARE_BOUND)
+        fail($sformatf("one group led the other by %0d bytes, more than %0d", worst, GROUP_SHARE_BOUND));
     end
     drain("scheduling");
     check_counters();
@@ -1344,7 +1433,6 @@
     check_log(REG_TIMEOUT_LOG, timeout_model.timeout_log, "TIMEOUT_LOG");
     reg_expect(REG_LATE_LOG_LOST, timeout_model.late_log.lost, "LATE_LOG_LOST");
     check_log(REG_LATE_LOG, timeout_model.late_log, "LATE_LOG");
-    check_hold_dropped();
     timeout_model.timeout = reg_reset(REG_TIMEOUT, DESCRIPTORS);
     reg_write(REG_TIMEOUT, timeout_model.timeout);
 
@@ -1380,8 +1468,9 @@
     table_write(TBL_QUEUE_SCHED, 77, pack_queue_sched(3'd3, 20'd10000), 1'b0, "QUEUE_SCHED");
     table_expect(TBL_QUEUE_SCHED, 77, pack_queue_sched(3'd3, 20'd10000), '1, "QUEUE_SCHED after write");
     table_write(TBL_QUEUE_SCHED, 77, pack_queue_sched(3'd3, 20'd9215), 1'b1, "QUEUE_SCHED small quantum");
-    table_write(TBL_GROUP_SCHED, 5, pack_group_sched(2'd2, 4'd5), 1'b1, "GROUP_SCHED mode 2");
+    table_write(TBL_GROUP_SCHED, 5, pack_group_sched(2'd2, 4'd5), 1'b0, "GROUP_SCHED mode 2");
     table_write(TBL_GROUP_SCHED, 5, pack_group_sched(2'd3, 4'd5), 1'b1, "GROUP_SCHED mode 3");
+    table_write(TBL_GROUP_SCHED, 5, pack_group_sched(2'd1, 4'd5), 1'b0, "GROUP_SCHED restore");
     table_write(TBL_PORT, 4, 64'hFFFF_FFFF_FFFF_FFFF, 1'b0, "PORT all ones");
     table_expect(TBL_PORT, 4, pack_port(16'hFFFF, 16'd0, 16'd0), '1, "PORT read-only fields");
     table_write(TBL_PORT, 4, pack_port(16'd32, 16'd0, 16'd0), 1'b0, "PORT restore");
@@ -1451,8 +1540,8 @@
     end
   endtask
 
-  task automatic wait_timeouts_applied();
-    `WAIT_FOR(lost_ticket.size() == 0, 4 * TOP_TIMEOUT, $sformatf("%0d lost tickets to time out", lost_ticket.size()))
+  task automatic wait_timeouts_applied(input longint limit = 4 * TOP_TIMEOUT);
+    `WAIT_FOR(lost_ticket.size() == 0, limit, $sformatf("%0d lost tickets to time out", lost_ticket.size()))
 
     // Let the counters catch up
     wait_cycles(40);
@@ -1468,6 +1557,27 @@
     end
   endtask
 
+  // Read a log whose entries may come in any order, because timeouts that waited for a
+  // range are taken in an order the specification leaves free
+  task automatic check_log_any_order(input logic [15:0] address, input ref_event_log log,
+                                     input string what);
+    int count = log.entries.size();
+    int left[logic [31:0]];
+    note($sformatf("reading %0d entries of %s in any order", count, what));
+    for (int index = 0; index < count; index++) left[log.read()]++;
+    for (int index = 0; index <= count; index++) begin
+      logic [31:0] data;
+      reg_read(address, data);
+      if (index == count) begin
+        if (data !== 32'h0) fail($sformatf("%s read %0d of %0d reads %h, expected 0", what, index + 1, count + 1, data));
+      end else if (!left.exists(data) || left[data] == 0) begin
+        fail($sformatf("%s read %0d of %0d reads %h, which the model does not hold", what, index + 1, count + 1, data));
+      end else begin
+        left[data]--;
+      end
+    end
+  endtask
+
   // IRQ_STATUS.TIMEOUT and o_irq, with only the TIMEOUT enable in use
   task automatic check_timeout_irq(input bit set, input bit enabled, input string where);
     logic [31:0] status;
@@ -1477,20 +1587,6 @@
     wait_cycles(2);
     if (irq != (set && enabled))
       fail($sformatf("o_irq is %0d %s, expected %0d", irq, where, set && enabled));
-  endtask
-
-  task automatic check_hold_dropped();
-    logic [31:0] data;
-    logic [1:0] resp;
-    axil_read(REG_HOLD_DROPPED, data, resp);
-    if (resp !== RESP_OKAY) fail($sformatf("HOLD_DROPPED read got response %0d", resp));
-    if (!timeout_model.exact || timeout_model.tied_drops != 0 || timeout_model.hold_dropped_maybe != 0) begin
-      fail($sformatf("HOLD_DROPPED cannot be checked exactly (%0d tied, %0d near the end, %s)",
-                     timeout_model.tied_drops, timeout_model.hold_dropped_maybe, timeout_model.inexact_reason));
-    end else if (data !== timeout_model.hold_dropped) begin
-      fail($sformatf("HOLD_DROPPED reads %0d, expected %0d", data, timeout_model.hold_dropped));
-    end
-    measure("hold_dropped", real'(data));
   endtask
 
   // Background traffic keeps running, so wait for the directed completions only
@@ -1597,7 +1693,7 @@
     reg_expect(REG_LATE_LOG_LOST, timeout_model.late_log.lost, "LATE_LOG_LOST");
     check_log(REG_LATE_LOG, timeout_model.late_log, "LATE_LOG after overflow");
 
-    // Sixteen more ranges, 200 cycles apart, so the two oldest are dropped early
+    // Sixteen more ranges, 200 cycles apart
     note("hold table");
     foreach (table_flows[index]) begin
       item_t single[$];
@@ -1606,14 +1702,11 @@
       lose_ticket(table_flows[index], single[0].ticket);
       wait_cycles(200);
     end
-    wait_timeouts_applied();
+    wait_timeouts_applied(4 * TOP_TIMEOUT + 2 * TOP_LIFETIME);
     reg_expect(REG_CNT_TIMEOUTS, timeout_model.timeouts, "CNT_TIMEOUTS after the hold table");
     check_timeout_irq(1'b1, 1'b1, "after the hold table");
-    check_log(REG_TIMEOUT_LOG, timeout_model.timeout_log, "TIMEOUT_LOG of the hold table");
+    check_log_any_order(REG_TIMEOUT_LOG, timeout_model.timeout_log, "TIMEOUT_LOG of the hold table");
     reg_expect(REG_TIMEOUT_LOG_LOST, timeout_model.timeout_log.lost, "TIMEOUT_LOG_LOST after the hold table");
-    if (timeout_model.hold_dropped != 2)
-      fail($sformatf("the model drops %0d ranges early, the test expects 2", timeout_model.hold_dropped));
-    check_hold_dropped();
     measure("timeouts", real'(timeout_model.timeouts));
 
     // Background flows in order and exactly once

@@ -24,7 +24,6 @@
 #define STM_REG_TIMEOUT_LOG_LOST     0x0064u
 #define STM_REG_LATE_LOG             0x0068u
 #define STM_REG_LATE_LOG_LOST        0x006Cu
-#define STM_REG_HOLD_DROPPED         0x0070u
 #define STM_REG_FLUSH                0x0080u
 #define STM_REG_FLUSH_COUNT          0x0084u
 #define STM_REG_QUARANTINE_LOG       0x0088u
