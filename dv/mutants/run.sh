@@ -111,7 +111,7 @@ run_row() {
 
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r rtl dv "$copy"/
+  cp -r rtl dv sw "$copy"/
 
   # Find the line where it is now
   if ! target=$(dv/mutants/locate.sh "$table" "$id" "$file" "$line"); then

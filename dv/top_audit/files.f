@@ -2,4 +2,5 @@
 +incdir+dv/model
 +incdir+dv/top
 dv/model/stm_ref_pkg.sv
+dv/regs_header/regs_header.c
 dv/top/tb.sv
