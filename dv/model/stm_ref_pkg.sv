@@ -912,5 +912,6 @@ package stm_ref_pkg;
   `include "stm_ref_shape.svh"
   `include "stm_ref_timeout.svh"
   `include "stm_ref_top.svh"
+  `include "stm_ref_hier.svh"
 
 endpackage

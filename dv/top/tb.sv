@@ -225,6 +225,8 @@ module tb;
 
   // Configuration mirrored from the register writes
   logic [PORT_W-1:0] group_port[];
+  logic [PORT_W-1:0] group_port_next[GROUPS];
+  bit layout_moving = 1'b0;
   logic [PORT_W-1:0] calendar[CALENDAR_SLOTS];
   int port_limit[PORTS];
   int port_limit_relaxed[PORTS];
@@ -412,5 +414,15 @@ module tb;
   `TOP_TEST(audit_plant)
   `TOP_TEST(watchdog)
   `TOP_TEST(scrub)
+  `TOP_TEST(rate_layouts)
+  `TOP_TEST(shape_400g)
+  `TOP_TEST(shape_every_cycle)
+  `TOP_TEST(shape_rates)
+  `TOP_TEST(shape_phases)
+  `TOP_TEST(sp_to_dwrr)
+  `TOP_TEST(layout_drain)
+
+  // Keep the hierarchy tests and their monitors last, so the other tests keep their seeds
+  `include "tb_hier.svh"
 
 endmodule
