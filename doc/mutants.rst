@@ -174,6 +174,12 @@ write address ready through in reset, and its test was set to
 ``regs:first_cycle:1`` before the rows were run. The full table was not run
 again for that change, and the counts below do not include M044 and M045.
 
+The error monitor's rows (M053 to M056, drawn as M038 to M041 with
+``MUTANT_UNITS=errmon draw.sh 5 4``) were run alone with ``dv/mutants/run.sh``
+when the unit joined the top level, and again after the merge that renumbered
+them: 4 killed each time. The full table was not run again for that change, so
+the counts below do not include them.
+
 ========= =====
 Outcome   Rows
 ========= =====
@@ -231,6 +237,10 @@ are those of the draw.
    M044,regs,rtl/regs/stm_regs_table.sv:94,"``if (!known_table || !index_in_range || (write_r && read_only_table)) begin``","``if (!known_table || index_in_range || (write_r && read_only_table)) begin``",``regs:ack_timeout:1``
    M045,regs,rtl/regs/stm_regs.sv:191,"``assign o_axil_awready = i_rst_n && aw_ready_r;``","``assign o_axil_awready = i_rst_n || aw_ready_r;``",``regs:first_cycle:1``
    M052,regs,rtl/regs/stm_regs.sv:193,"``assign aw_take = i_axil_awvalid && o_axil_awready;``","``assign aw_take = i_axil_awvalid || o_axil_awready;``",``regs:ack_timeout:1``
+   M053,errmon,rtl/errmon/stm_errmon_watchdog.sv:67,"``if (!init_done_r && init_ready) begin``","``if (init_done_r && init_ready) begin``",``top:random_mixed:1``
+   M054,errmon,rtl/errmon/stm_errmon_watchdog.sv:148,"``spill_pop[index] = init_done_r && !spill_empty[index] && stamp_ready[index];``","``spill_pop[index] = init_done_r && spill_empty[index] && stamp_ready[index];``",``top:watchdog:1``
+   M055,errmon,rtl/errmon/stm_errmon_flush.sv:90,"``assign walk_over = (state_r == FLUSH_WALK) && (next_r == len_r) && !w1_valid_r;``","``assign walk_over = (state_r == FLUSH_WALK) || (next_r == len_r) && !w1_valid_r;``",``top:flush_cases:1``
+   M056,errmon,rtl/errmon/stm_errmon.sv:75,"``return queue[QUEUE_AW-1:0];``","``return queue[QUEUE_AW-1:1];``",``top:ecc_link_double:1``
 
 Rows that left the table
 ------------------------

@@ -47,7 +47,40 @@ module stm_bufmgr
     output logic                       o_drop_evt,
     output stm_ecc_evt_t               o_ecc_desc,
     output stm_ecc_evt_t               o_ecc_link0,
-    output stm_ecc_evt_t               o_ecc_link1
+    output stm_ecc_evt_t               o_ecc_link1,
+    // Error monitor hooks
+    input  logic         [ QUEUES-1:0] i_quarantined,
+    input  logic                       i_quarantine_set,
+    input  logic         [QUEUE_W-1:0] i_quarantine_set_queue,
+    output logic                       o_quarantine_valid,
+    output logic         [QUEUE_W-1:0] o_quarantine_queue,
+    output logic                       o_desc_drop,
+    output logic                       o_deq_evt_valid,
+    output logic         [QUEUE_W-1:0] o_deq_evt_queue,
+    output logic                       o_deq_evt_last,
+    // Flush: start, the queue state it takes, link copy 1, the second push
+    // port and the lane head writes that the state taken may miss
+    input  logic                       i_flush_start,
+    input  logic                       i_restore_start,
+    input  logic                       i_flush_active,
+    input  logic         [QUEUE_W-1:0] i_flush_queue,
+    input  logic         [COUNT_W-1:0] i_flush_kept,
+    output logic                       o_restore_taken,
+    output logic                       o_flush_snap_valid,
+    output stm_bm_snap_t               o_flush_snap,
+    output logic                       o_advance,
+    input  logic                       i_link1_rd_en,
+    input  stm_entry_t                 i_link1_rd_addr,
+    output stm_entry_t                 o_link1_data,
+    output logic                       o_link1_double,
+    input  logic                       i_flush_push_valid,
+    input  stm_entry_t                 i_flush_push_entry,
+    input  logic         [COUNT_W+1:0] i_flush_held,
+    output logic                       o_scrub_fixed,
+    output stm_ecc_evt_t               o_scrub_bad,
+    output logic         [  LANES-1:0] o_head_we,
+    output logic         [QUEUE_W-1:0] o_head_queue,
+    output stm_entry_t                 o_head_data
 );
 
   localparam int QUEUE_AW = $clog2(QUEUES);
@@ -126,6 +159,9 @@ module stm_bufmgr
       .i_pick_port(i_pick_port),
       .o_pick_ready(o_pick_ready),
       .i_cfg_req(i_cfg_req),
+      .i_flush_start(i_flush_start),
+      .i_restore_start(i_restore_start),
+      .i_flush_queue(i_flush_queue),
       .o_enq_op(a_enq),
       .o_deq_op(a_deq)
   );
@@ -227,6 +263,36 @@ module stm_bufmgr
     end
   end
 
+  // Look up the quarantine of both operations at C, so that M reads a
+  // register, and add a quarantine set while they wait
+  logic m_enq_quarantined_r;
+  logic m_deq_quarantined_r;
+
+  function automatic logic set_hits(input logic [QUEUE_W-1:0] queue);
+    return i_quarantine_set && (queue_addr(i_quarantine_set_queue) == queue_addr(queue));
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      m_enq_quarantined_r <= 1'b0;
+      m_deq_quarantined_r <= 1'b0;
+    end else if (advance) begin
+      m_enq_quarantined_r <= i_quarantined[queue_addr(
+          c_enq_r.queue_id
+      )] || set_hits(
+          c_enq_r.queue_id
+      );
+      m_deq_quarantined_r <= i_quarantined[queue_addr(
+          c_deq_r.queue_id
+      )] || set_hits(
+          c_deq_r.queue_id
+      );
+    end else begin
+      m_enq_quarantined_r <= m_enq_quarantined_r || set_hits(m_enq_r.queue_id);
+      m_deq_quarantined_r <= m_deq_quarantined_r || set_hits(m_deq_r.queue_id);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Read addresses
   // ---------------------------------------------------------------------------
@@ -292,6 +358,10 @@ module stm_bufmgr
   logic free_push_ready;
   logic [COUNT_W-1:0] queued;
   logic in_flight;
+  logic deq_last;
+  logic flush_take;
+  logic restore_take;
+  stm_bm_snap_t flush_snap;
 
   stm_bufmgr_meet #(
       .QUEUES(QUEUES),
@@ -322,6 +392,11 @@ module stm_bufmgr
       .i_free_avail(free_avail),
       .i_free_entry(free_entry),
       .i_shared_max(i_gcfg.shared_max),
+      .i_enq_quarantined(m_enq_quarantined_r),
+      .i_deq_quarantined(m_deq_quarantined_r),
+      .i_flush_active(i_flush_active),
+      .i_flush_queue(i_flush_queue),
+      .i_flush_kept(i_flush_kept),
       .o_qcfg_we(qcfg_we),
       .o_qcfg_wdata(qcfg_wdata),
       .o_enq_we(enq_we),
@@ -351,10 +426,54 @@ module stm_bufmgr
       .o_drop_evt(o_drop_evt),
       .o_cfg_rsp(o_cfg_rsp),
       .o_accepted(o_cnt.accepted),
-      .o_dequeued(o_cnt.dequeued),
       .o_drops(o_cnt.drops),
-      .o_queued(queued)
+      .o_queued(queued),
+      .o_deq_last(deq_last),
+      .o_flush_take(flush_take),
+      .o_flush_snap(flush_snap),
+      .o_restore_take(restore_take)
   );
+
+  // Pass on the state a flush took, with a lane head written in the same cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_flush_snap_valid <= 1'b0;
+      o_restore_taken <= 1'b0;
+    end else begin
+      o_flush_snap_valid <= advance && flush_take;
+      o_restore_taken <= advance && restore_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance && flush_take) begin
+      o_flush_snap <= flush_snap;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (head_we[lane] && (queue_addr(head_queue) == queue_addr(m_deq_r.queue_id))) begin
+          o_flush_snap.head[lane] <= head_data;
+        end
+      end
+    end
+  end
+
+  assign o_advance = advance;
+  assign o_head_we = head_we;
+  assign o_head_queue = head_queue;
+  assign o_head_data = head_data;
+
+  // Report each dequeue at M to the watchdog, with the notices
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_deq_evt_valid <= 1'b0;
+    end else begin
+      o_deq_evt_valid <= advance && read_op.found;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_deq_evt_queue <= read_op.queue_id;
+    o_deq_evt_last  <= deq_last;
+  end
 
   // ---------------------------------------------------------------------------
   // Stages R1 and R2: free list, descriptor and link memories
@@ -398,11 +517,26 @@ module stm_bufmgr
       .o_ecc_desc(o_ecc_desc),
       .o_ecc_link0(o_ecc_link0),
       .o_ecc_link1(o_ecc_link1),
+      .i_link1_rd_en(i_link1_rd_en),
+      .i_link1_rd_addr(i_link1_rd_addr),
+      .o_link1_data(o_link1_data),
+      .o_link1_double(o_link1_double),
+      .i_flush_push_valid(i_flush_push_valid),
+      .i_flush_push_entry(i_flush_push_entry),
       .o_ecc_single(o_cnt.ecc_single),
-      .o_ecc_double(o_cnt.ecc_double)
+      .o_ecc_double(o_cnt.ecc_double),
+      .o_quarantine_valid(o_quarantine_valid),
+      .o_quarantine_queue(o_quarantine_queue),
+      .o_desc_drop(o_desc_drop),
+      .o_dequeued(o_cnt.dequeued),
+      .o_ecc_dropped(o_cnt.ecc_dropped),
+      .o_scrub_fixed(o_scrub_fixed),
+      .o_scrub_bad(o_scrub_bad)
   );
 
   assign o_cnt.free_count = free_count;
+  assign o_cnt.queued = queued;
+  assign o_cnt.in_flight = COUNT_W'(in_flight);
 
   // ---------------------------------------------------------------------------
   // Stall: a write that a memory refuses, a pool entry still on its way, or a
@@ -641,10 +775,11 @@ module stm_bufmgr
   // Assertions
   // ---------------------------------------------------------------------------
 
-  // Every entry is free, queued or on its way back to the free list
+  // Every entry is free, queued, held by a flush or on its way back to the
+  // free list
   conservation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(free_count) + int'(queued) + int'(in_flight) == DESCRIPTORS);
+      int'(free_count) + int'(queued) + int'(in_flight) + int'(i_flush_held) == DESCRIPTORS);
 
   no_write_while_stalled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stall |-> !(accept && advance));

@@ -38,6 +38,12 @@ module stm_bufmgr_meet
     input  logic                                     i_free_avail,
     input  stm_entry_t                               i_free_entry,
     input  logic            [     COUNT_W-1:0]       i_shared_max,
+    // Queues under quarantine, and the queue being flushed
+    input  logic                                     i_enq_quarantined,
+    input  logic                                     i_deq_quarantined,
+    input  logic                                     i_flush_active,
+    input  logic            [     QUEUE_W-1:0]       i_flush_queue,
+    input  logic            [     COUNT_W-1:0]       i_flush_kept,
     // Writes of the queue and group words
     output logic                                     o_qcfg_we,
     output stm_bm_qcfg_t                             o_qcfg_wdata,
@@ -71,9 +77,14 @@ module stm_bufmgr_meet
     output stm_cfg_rsp_t                             o_cfg_rsp,
     // Counters
     output logic            [            31:0]       o_accepted,
-    output logic            [            31:0]       o_dequeued,
     output logic            [DROP_REASONS-1:0][31:0] o_drops,
-    output logic            [     COUNT_W-1:0]       o_queued
+    output logic            [     COUNT_W-1:0]       o_queued,
+    // Dequeue of a queue's last descriptor, for the watchdog
+    output logic                                     o_deq_last,
+    // Queue state taken by a flush
+    output logic                                     o_flush_take,
+    output stm_bm_snap_t                             o_flush_snap,
+    output logic                                     o_restore_take
 );
 
   localparam int QUEUE_AW = $clog2(QUEUES);
@@ -307,6 +318,8 @@ module stm_bufmgr_meet
 
   logic       [COUNT_W-1:0] deq_len;
   logic                     deq_found;
+  logic                     flush_take;
+  logic                     restore_take;
   logic       [ LANE_W-1:0] deq_lane;
   stm_entry_t               deq_entry;
   logic                     deq_chase;
@@ -314,7 +327,8 @@ module stm_bufmgr_meet
 
   always_comb begin
     deq_len = dfirst.count - dstate.count;
-    deq_found = i_deq.valid && !i_deq.move && i_deq.in_range && (deq_len != '0);
+    deq_found = i_deq.valid && !i_deq.move && !i_deq.flush && !i_deq.restore && i_deq.in_range
+        && (deq_len != '0) && !i_deq_quarantined;
     deq_lane = dstate.count[LANE_W-1:0];
     deq_entry = dstate.linked[deq_lane] ? head[deq_lane] : dfirst.first[deq_lane];
 
@@ -326,11 +340,39 @@ module stm_bufmgr_meet
     o_deq_wdata = dstate;
     o_deq_wdata.count = dstate.count + 1'b1;
     o_deq_wdata.linked[deq_lane] = deq_chase;
+
+    // A flush takes the whole queue: the dequeue count jumps to the enqueue
+    // count and every lane starts afresh
+    if (flush_take) begin
+      o_deq_we = 1'b1;
+      o_deq_wdata.count = dfirst.count;
+      o_deq_wdata.linked = '0;
+    end
+
+    // Entries the flush could not free count in the queue's length again,
+    // which only a quarantined queue has
+    if (restore_take) begin
+      o_deq_we = 1'b1;
+      o_deq_wdata.count = dstate.count - i_flush_kept;
+    end
+  end
+
+  // Hand the flush the lane heads as the dequeue would find them
+  always_comb begin
+    flush_take = i_deq.valid && i_deq.flush && i_deq.in_range;
+    restore_take = i_deq.valid && i_deq.restore && i_deq.in_range;
+    o_flush_take = flush_take;
+    o_restore_take = restore_take;
+    o_flush_snap.count = dstate.count;
+    o_flush_snap.len = deq_len;
+    for (int lane = 0; lane < LANES; lane++) begin
+      o_flush_snap.head[lane] = dstate.linked[lane] ? head[lane] : dfirst.first[lane];
+    end
   end
 
   always_comb begin
     o_read = '0;
-    o_read.valid = i_deq.valid && !i_deq.move;
+    o_read.valid = i_deq.valid && !i_deq.move && !i_deq.flush && !i_deq.restore;
     o_read.found = deq_found;
     o_read.chase = deq_chase;
     o_read.queue_id = i_deq.queue_id;
@@ -378,6 +420,10 @@ module stm_bufmgr_meet
     accept = 1'b0;
     if (!i_enq.in_range || !len_ok(i_enq.desc.len) || !qcfg.enable) begin
       drop_reason = DROP_ERROR;
+    end else if (i_enq_quarantined) begin
+      drop_reason = DROP_QUARANTINE;
+    end else if (i_flush_active && (i_enq.queue_id == i_flush_queue)) begin
+      drop_reason = DROP_FLUSH;
     end else if (i_free_count == '0) begin
       drop_reason = DROP_POOL;
     end else if (enq_len >= qcfg.max) begin
@@ -474,6 +520,8 @@ module stm_bufmgr_meet
         TBL_QUEUE_STAT: begin
           cfg_error = i_enq.write;
           cfg_rdata[COUNT_W-1:0] = len_after;
+          cfg_rdata[COUNT_W] = i_enq_quarantined;
+          cfg_rdata[COUNT_W+1] = i_flush_active && (i_enq.queue_id == i_flush_queue);
         end
         TBL_QUEUE_DROP: begin
           if (i_enq.write) begin
@@ -502,15 +550,32 @@ module stm_bufmgr_meet
       o_genq_we = 1'b1;
       o_genq_wdata.count = genq.count + enq_len;
     end
-    o_gdeq_we = deq_found || regroup;
-    o_gdeq_wdata = dgdeq + (regroup ? enq_len : COUNT_W'(1));
+    o_gdeq_we = deq_found || regroup || flush_take || restore_take;
+    if (regroup) begin
+      o_gdeq_wdata = dgdeq + enq_len;
+    end else if (flush_take) begin
+      o_gdeq_wdata = dgdeq + deq_len;
+    end else if (restore_take) begin
+      o_gdeq_wdata = dgdeq - i_flush_kept;
+    end else begin
+      o_gdeq_wdata = dgdeq + COUNT_W'(1);
+    end
   end
 
-  // Move the shared count by a change of the reserved share
+  // Move the shared count by a change of the reserved share, or take out a
+  // flushed queue's part of it
   always_comb begin
-    reserve_write = queue_write;
-    shared_gain   = reserve_write ? above(enq_len, cfg_new.reserved) : '0;
-    shared_loss   = reserve_write ? above(enq_len, qcfg.reserved) : '0;
+    reserve_write = queue_write || flush_take || restore_take;
+    if (flush_take) begin
+      shared_gain = '0;
+      shared_loss = above(deq_len, dqcfg.reserved);
+    end else if (restore_take) begin
+      shared_gain = above(deq_len + i_flush_kept, dqcfg.reserved);
+      shared_loss = above(deq_len, dqcfg.reserved);
+    end else begin
+      shared_gain = queue_write ? above(enq_len, cfg_new.reserved) : '0;
+      shared_loss = queue_write ? above(enq_len, qcfg.reserved) : '0;
+    end
   end
 
   // Find the dequeue's shared element. With an enqueue of the same queue it
@@ -532,10 +597,8 @@ module stm_bufmgr_meet
   logic [     COUNT_W-1:0]       shared_loss_r;
   logic [     COUNT_W-1:0]       queued_r;
   logic [            31:0]       accepted_r;
-  logic [            31:0]       dequeued_r;
   logic [DROP_REASONS-1:0][31:0] drops_r;
   logic                          count_accept_r;
-  logic                          count_dequeue_r;
   logic [DROP_REASONS-1:0]       count_drop_r;
   logic                          regroup_valid_r;
 
@@ -548,10 +611,8 @@ module stm_bufmgr_meet
       shared_loss_r <= '0;
       queued_r <= '0;
       accepted_r <= '0;
-      dequeued_r <= '0;
       drops_r <= '0;
       count_accept_r <= 1'b0;
-      count_dequeue_r <= 1'b0;
       count_drop_r <= '0;
     end else begin
       // Apply the dequeue's shared element and a reserve write's change one
@@ -565,17 +626,16 @@ module stm_bufmgr_meet
                 + COUNT_W'(i_advance && shared_inc);
 
       if (i_advance) begin
-        queued_r <= queued_r + COUNT_W'(accept) - COUNT_W'(deq_found);
+        queued_r <= queued_r + COUNT_W'(accept) - COUNT_W'(deq_found) - (flush_take ? deq_len : '0)
+                  + (restore_take ? i_flush_kept : '0);
       end
 
       // Count a cycle after M, to keep the adders off the admission's path
-      count_accept_r  <= i_advance && accept;
-      count_dequeue_r <= i_advance && deq_found;
+      count_accept_r <= i_advance && accept;
       for (int reason = 0; reason < DROP_REASONS; reason++) begin
         count_drop_r[reason] <= i_advance && drop_evt && (int'(drop_reason) == reason);
       end
       accepted_r <= accepted_r + 32'(count_accept_r);
-      dequeued_r <= dequeued_r + 32'(count_dequeue_r);
       for (int reason = 0; reason < DROP_REASONS; reason++) begin
         drops_r[reason] <= drops_r[reason] + 32'(count_drop_r[reason]);
       end
@@ -583,7 +643,7 @@ module stm_bufmgr_meet
   end
 
   assign o_accepted = accepted_r;
-  assign o_dequeued = dequeued_r;
+  assign o_deq_last = deq_found && (deq_len == COUNT_W'(1));
   assign o_drops = drops_r;
   assign o_queued = queued_r;
 

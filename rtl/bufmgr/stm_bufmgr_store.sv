@@ -45,7 +45,22 @@ module stm_bufmgr_store
     output stm_ecc_evt_t                  o_ecc_link0,
     output stm_ecc_evt_t                  o_ecc_link1,
     output logic            [       31:0] o_ecc_single,
-    output logic            [       31:0] o_ecc_double
+    output logic            [       31:0] o_ecc_double,
+    // Flush: reads of link copy 1 and pushes through the second port
+    input  logic                          i_link1_rd_en,
+    input  stm_entry_t                    i_link1_rd_addr,
+    output stm_entry_t                    o_link1_data,
+    output logic                          o_link1_double,
+    input  logic                          i_flush_push_valid,
+    input  stm_entry_t                    i_flush_push_entry,
+    // Quarantine of a queue whose next pointer failed, and the exit counts
+    output logic                          o_quarantine_valid,
+    output logic            [QUEUE_W-1:0] o_quarantine_queue,
+    output logic                          o_desc_drop,
+    output logic            [       31:0] o_dequeued,
+    output logic            [       31:0] o_ecc_dropped,
+    output logic                          o_scrub_fixed,
+    output stm_ecc_evt_t                  o_scrub_bad
 );
 
   localparam int ENTRY_AW = $clog2(DESCRIPTORS);
@@ -56,6 +71,8 @@ module stm_bufmgr_store
   stm_bm_read_op_t r2_r;
   stm_entry_t r2_next_r;
   stm_desc_t r2_desc_r;
+  logic r2_drop_r;
+  logic r2_broken_r;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge i_clk) begin
@@ -70,11 +87,14 @@ module stm_bufmgr_store
 
   assign o_in_flight = r1_r.valid && r1_r.found;
 
+  // Entries handed out so far, for the scrubber
+  logic [DESC_IDX_W:0] used;
+
   // ---------------------------------------------------------------------------
   // Free list
   // ---------------------------------------------------------------------------
 
-  // The second push port is kept for the flush
+  // The second push port takes the flush
   stm_bufmgr_free #(
       .DESCRIPTORS(DESCRIPTORS)
   ) u_free (
@@ -83,29 +103,35 @@ module stm_bufmgr_store
       .i_pop(i_free_pop),
       .o_pop_avail(o_free_avail),
       .o_pop_entry(o_free_entry),
-      .i_push_req({1'b0, r1_r.valid && r1_r.found}),
-      .i_push_entry({stm_entry_t'(0), r1_r.entry}),
+      .i_push_req({i_flush_push_valid, r1_r.valid && r1_r.found}),
+      .i_push_entry({i_flush_push_entry, r1_r.entry}),
       .i_push_commit(i_advance),
       .o_push_ready(o_push_ready),
-      .o_free_count(o_free_count)
+      .o_free_count(o_free_count),
+      .o_used(used)
   );
 
   // ---------------------------------------------------------------------------
   // Descriptor and link memories
   // ---------------------------------------------------------------------------
 
-  logic [DESC_CODE_W-1:0] desc_code;
-  logic [LINK_CODE_W-1:0] link_code;
-  logic [DESC_CODE_W-1:0] desc_rd;
-  logic [LINK_CODE_W-1:0] link0_rd;
-  // Copy 1 is read by the later flush and scrub
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [LINK_CODE_W-1:0] link1_rd;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                   link0_ready;
-  logic                   link1_ready;
-  logic                   desc_rd_en;
-  logic                   link_rd_en;
+  logic         [DESC_CODE_W-1:0] desc_code;
+  logic                           scrub_rd_en;
+  stm_entry_t                     scrub_rd_addr;
+  logic                           scrub_wr_en;
+  stm_entry_t                     scrub_wr_addr;
+  logic         [DESC_CODE_W-1:0] scrub_wr_data;
+  stm_ecc_evt_t                   scrub_event;
+  logic                           scrub_slot_free;
+  stm_ecc_evt_t                   ecc_desc_r;
+  logic         [LINK_CODE_W-1:0] link_code;
+  logic         [DESC_CODE_W-1:0] desc_rd;
+  logic         [LINK_CODE_W-1:0] link0_rd;
+  logic         [LINK_CODE_W-1:0] link1_rd;
+  logic                           link0_ready;
+  logic                           link1_ready;
+  logic                           desc_rd_en;
+  logic                           link_rd_en;
 
   stm_secded_enc #(
       .DATA_W(DESC_W)
@@ -131,12 +157,12 @@ module stm_bufmgr_store
   ) u_desc (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_rd_en(desc_rd_en),
-      .i_rd_addr(ENTRY_AW'(i_read.entry)),
+      .i_rd_en(desc_rd_en || scrub_rd_en),
+      .i_rd_addr(desc_rd_en ? ENTRY_AW'(i_read.entry) : ENTRY_AW'(scrub_rd_addr)),
       .o_rd_data(desc_rd),
-      .i_wr_en(i_advance && i_desc_we),
-      .i_wr_addr(ENTRY_AW'(o_free_entry)),
-      .i_wr_data(desc_code),
+      .i_wr_en((i_advance && i_desc_we) || scrub_wr_en),
+      .i_wr_addr(scrub_wr_en ? ENTRY_AW'(scrub_wr_addr) : ENTRY_AW'(o_free_entry)),
+      .i_wr_data(scrub_wr_en ? scrub_wr_data : desc_code),
       .o_wr_ready(o_desc_ready)
   );
 
@@ -155,15 +181,15 @@ module stm_bufmgr_store
       .o_wr_ready(link0_ready)
   );
 
-  // Copy 1 is written with copy 0 and read by the later flush and scrub
+  // Copy 1 is written with copy 0 and read by the flush
   stm_ram_1r1w #(
       .DEPTH(DESCRIPTORS),
       .WIDTH(LINK_CODE_W)
   ) u_link1 (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_rd_en(1'b0),
-      .i_rd_addr('0),
+      .i_rd_en(i_link1_rd_en),
+      .i_rd_addr(ENTRY_AW'(i_link1_rd_addr)),
       .o_rd_data(link1_rd),
       .i_wr_en(i_advance && i_link_we),
       .i_wr_addr(ENTRY_AW'(i_link_addr)),
@@ -207,10 +233,21 @@ module stm_bufmgr_store
   assign r1_read_desc = i_advance && r1_r.valid && r1_r.found;
   assign r1_read_link = i_advance && r1_r.valid && r1_r.chase;
 
+  // A double-bit error drops the descriptor, or breaks the lane at its link
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
       r2_next_r <= link_data;
-      r2_desc_r <= r1_r.found ? desc_data : '0;
+      r2_desc_r <= (r1_r.found && !desc_double) ? desc_data : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r2_drop_r   <= 1'b0;
+      r2_broken_r <= 1'b0;
+    end else if (i_advance) begin
+      r2_drop_r   <= r1_r.valid && r1_r.found && desc_double;
+      r2_broken_r <= r1_r.valid && r1_r.chase && link_double;
     end
   end
 
@@ -218,10 +255,12 @@ module stm_bufmgr_store
   // R2: write the lane head and send the outputs
   // ---------------------------------------------------------------------------
 
-  // Lane heads need no sweep, because a lane starts from its first entry
+  // Lane heads need no sweep, because a lane starts from its first entry. A
+  // failed link is never written, and the quarantine keeps the lane from use.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_head
-    assign o_head_req[lane] = r2_r.valid && r2_r.chase && (r2_r.lane == LANE_W'(lane));
-    assign o_head_we[lane]  = i_advance && o_head_req[lane];
+    assign o_head_req[lane] = r2_r.valid && r2_r.chase && !r2_broken_r
+                            && (r2_r.lane == LANE_W'(lane));
+    assign o_head_we[lane] = i_advance && o_head_req[lane];
   end
 
   assign o_head_queue = r2_r.queue_id;
@@ -231,14 +270,14 @@ module stm_bufmgr_store
     if (!i_rst_n) begin
       o_result_valid <= 1'b0;
       o_deq_valid <= 1'b0;
-      o_ecc_desc <= '0;
+      ecc_desc_r <= '0;
       o_ecc_link0 <= '0;
     end else begin
       o_result_valid <= i_advance && r2_r.valid;
       o_deq_valid <= i_advance && r2_r.valid;
-      o_ecc_desc.single <= r1_read_desc && desc_single;
-      o_ecc_desc.double <= r1_read_desc && desc_double;
-      o_ecc_desc.addr <= r1_read_desc ? r1_r.entry : '0;
+      ecc_desc_r.single <= r1_read_desc && desc_single;
+      ecc_desc_r.double <= r1_read_desc && desc_double;
+      ecc_desc_r.addr <= r1_read_desc ? r1_r.entry : '0;
       o_ecc_link0.single <= r1_read_link && link_single;
       o_ecc_link0.double <= r1_read_link && link_double;
       o_ecc_link0.addr <= r1_read_link ? r1_r.entry : '0;
@@ -248,19 +287,95 @@ module stm_bufmgr_store
   always_ff @(posedge i_clk) begin
     o_result_queue <= r2_r.queue_id;
     o_result_len <= r2_desc_r.len;
-    o_result_empty <= !r2_r.found;
+    o_result_empty <= !r2_r.found || r2_drop_r;
     o_deq_port <= r2_r.port;
     o_deq_desc <= r2_desc_r;
-    o_deq_empty <= !r2_r.found;
+    o_deq_empty <= !r2_r.found || r2_drop_r;
   end
 
-  assign o_ecc_link1 = '0;
+  // Scrub in read slots that the dequeue leaves, and only while no stalled
+  // dequeue still needs the word on the read port
+  assign scrub_slot_free = !desc_rd_en && !(r1_r.valid && r1_r.found && !i_advance);
 
-  // Count ECC events a cycle after the decoder, to keep the add off its path
+  stm_bufmgr_scrub #(
+      .DESCRIPTORS(DESCRIPTORS)
+  ) u_scrub (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_slot_free(scrub_slot_free),
+      .i_used(used),
+      .o_rd_en(scrub_rd_en),
+      .o_rd_addr(scrub_rd_addr),
+      .i_data(desc_data),
+      .i_single(desc_single),
+      .i_double(desc_double),
+      .i_desc_we(i_advance && i_desc_we),
+      .i_desc_waddr(o_free_entry),
+      .o_wr_en(scrub_wr_en),
+      .o_wr_addr(scrub_wr_addr),
+      .o_wr_data(scrub_wr_data),
+      .i_wr_ready(o_desc_ready),
+      .o_event(scrub_event),
+      .o_fixed(o_scrub_fixed)
+  );
+
+  // The scrubber reports in cycles in which R1 reads no descriptor. An
+  // uncorrectable word it finds goes to the address log only.
+  always_comb begin
+    o_ecc_desc = ecc_desc_r;
+    o_ecc_desc.single = ecc_desc_r.single || scrub_event.single;
+    if (scrub_event.single) begin
+      o_ecc_desc.addr = scrub_event.addr;
+    end
+    o_scrub_bad = '0;
+    o_scrub_bad.double = scrub_event.double;
+    o_scrub_bad.addr = scrub_event.addr;
+  end
+
+  // Correct the flush's link reads, which it takes in its next advancing cycle
+  logic       link1_single;
+  logic       link1_double;
+  logic       link1_pending_r;
+  stm_entry_t link1_addr_r;
+
+  stm_secded_dec #(
+      .DATA_W(DESC_IDX_W)
+  ) u_link1_dec (
+      .i_code  (link1_rd),
+      .o_data  (o_link1_data),
+      .o_single(link1_single),
+      .o_double(link1_double)
+  );
+
+  assign o_link1_double = link1_double;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link1_pending_r <= 1'b0;
+      o_ecc_link1 <= '0;
+    end else begin
+      if (i_link1_rd_en) begin
+        link1_pending_r <= 1'b1;
+      end else if (i_advance) begin
+        link1_pending_r <= 1'b0;
+      end
+      o_ecc_link1.single <= i_advance && link1_pending_r && link1_single;
+      o_ecc_link1.double <= i_advance && link1_pending_r && link1_double;
+      o_ecc_link1.addr   <= (i_advance && link1_pending_r) ? link1_addr_r : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_link1_rd_en) begin
+      link1_addr_r <= i_link1_rd_addr;
+    end
+  end
+
+  // Count the reported ECC events, to keep the add off the decoders' paths
   logic [31:0] ecc_single_r;
   logic [31:0] ecc_double_r;
-  logic [ 1:0] single_count_r;
-  logic [ 1:0] double_count_r;
+  logic [ 2:0] single_count_r;
+  logic [ 2:0] double_count_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -269,15 +384,41 @@ module stm_bufmgr_store
       ecc_single_r   <= '0;
       ecc_double_r   <= '0;
     end else begin
-      single_count_r <= 2'(r1_read_desc && desc_single) + 2'(r1_read_link && link_single);
-      double_count_r <= 2'(r1_read_desc && desc_double) + 2'(r1_read_link && link_double);
-      ecc_single_r   <= ecc_single_r + 32'(single_count_r);
-      ecc_double_r   <= ecc_double_r + 32'(double_count_r);
+      single_count_r <= 3'(ecc_desc_r.single) + 3'(scrub_event.single) + 3'(o_ecc_link0.single)
+                      + 3'(o_ecc_link1.single);
+      double_count_r <= 3'(ecc_desc_r.double) + 3'(o_ecc_link0.double) + 3'(o_ecc_link1.double);
+      ecc_single_r <= ecc_single_r + 32'(single_count_r);
+      ecc_double_r <= ecc_double_r + 32'(double_count_r);
     end
   end
 
   assign o_ecc_single = ecc_single_r;
   assign o_ecc_double = ecc_double_r;
+
+  // Count each read descriptor as dequeued or dropped, with its push
+  logic [31:0] dequeued_r;
+  logic [31:0] ecc_dropped_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dequeued_r <= '0;
+      ecc_dropped_r <= '0;
+      o_desc_drop <= 1'b0;
+      o_quarantine_valid <= 1'b0;
+    end else begin
+      dequeued_r <= dequeued_r + 32'(r1_read_desc && !desc_double);
+      ecc_dropped_r <= ecc_dropped_r + 32'(r1_read_desc && desc_double);
+      o_desc_drop <= r1_read_desc && desc_double;
+      o_quarantine_valid <= r1_read_link && link_double;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_quarantine_queue <= r1_r.queue_id;
+  end
+
+  assign o_dequeued = dequeued_r;
+  assign o_ecc_dropped = ecc_dropped_r;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -73,6 +73,7 @@ module stm_top
   logic           order_init_done;
   logic           bufmgr_init_done;
   logic           sched_init_done;
+  logic           errmon_init_done;
   logic           datapath_ready;
   logic           reject_evt;
   logic           drop_evt;
@@ -83,13 +84,49 @@ module stm_top
   logic           late_valid;
   logic [FLOW_W-1:0] late_flow;
   logic [TICKET_W-1:0] late_ticket;
-  // Error addresses wait for the error monitor's logs
-  /* verilator lint_off UNUSEDSIGNAL */
   stm_ecc_evt_t   ecc_desc;
   stm_ecc_evt_t   ecc_link0;
   stm_ecc_evt_t   ecc_link1;
   stm_ecc_evt_t   ecc_rob;
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Error monitor
+  logic [QUEUES-1:0]  quarantined;
+  logic               quarantine_set;
+  logic [QUEUE_W-1:0] quarantine_set_queue;
+  logic               quarantine_valid;
+  logic [QUEUE_W-1:0] quarantine_queue;
+  logic               desc_drop;
+  logic               deq_evt_valid;
+  logic [QUEUE_W-1:0] deq_evt_queue;
+  logic               deq_evt_last;
+  logic               quarantine_log_pop;
+  logic               stuck_log_pop;
+  logic               flush_reg_start;
+  logic [QUEUE_W-1:0] flush_reg_queue;
+  logic               flush_refused;
+  logic               flush_start;
+  logic               flush_active;
+  logic [QUEUE_W-1:0] flush_queue;
+  logic               flush_snap_valid;
+  stm_bufmgr_pkg::stm_bm_snap_t flush_snap;
+  logic               bufmgr_advance;
+  logic [stm_bufmgr_pkg::LANES-1:0] head_we;
+  logic [QUEUE_W-1:0] head_queue;
+  logic [DESC_IDX_W-1:0] head_data;
+  logic               link1_rd_en;
+  logic [DESC_IDX_W-1:0] link1_rd_addr;
+  logic [DESC_IDX_W-1:0] link1_data;
+  logic               link1_double;
+  logic               flush_push_valid;
+  logic [DESC_IDX_W-1:0] flush_push_entry;
+  logic [COUNT_W+1:0] flush_held;
+  logic               restore_start;
+  logic [COUNT_W-1:0] flush_kept;
+  logic               restore_taken;
+  logic               scrub_fixed;
+  stm_ecc_evt_t       scrub_bad;
+  stm_errmon_pkg::stm_errmon_status_t errmon_status;
+  stm_errmon_pkg::stm_errmon_irq_t    errmon_irq;
 
   // Enqueue path
   logic           enq_valid;
@@ -136,7 +173,8 @@ module stm_top
   logic               switch_install;
   logic               switch_done;
 
-  assign datapath_ready = order_init_done && bufmgr_init_done && sched_init_done;
+  assign datapath_ready = order_init_done && bufmgr_init_done && sched_init_done
+                        && errmon_init_done;
   assign cfg_rsp = order_cfg_rsp | bufmgr_cfg_rsp | sched_cfg_rsp | pacer_cfg_rsp;
 
   stm_order #(
@@ -214,7 +252,91 @@ module stm_top
       .o_drop_evt(drop_evt),
       .o_ecc_desc(ecc_desc),
       .o_ecc_link0(ecc_link0),
-      .o_ecc_link1(ecc_link1)
+      .o_ecc_link1(ecc_link1),
+      .i_quarantined(quarantined),
+      .i_quarantine_set(quarantine_set),
+      .i_quarantine_set_queue(quarantine_set_queue),
+      .o_quarantine_valid(quarantine_valid),
+      .o_quarantine_queue(quarantine_queue),
+      .o_desc_drop(desc_drop),
+      .o_deq_evt_valid(deq_evt_valid),
+      .o_deq_evt_queue(deq_evt_queue),
+      .o_deq_evt_last(deq_evt_last),
+      .i_flush_start(flush_start),
+      .i_restore_start(restore_start),
+      .i_flush_active(flush_active),
+      .i_flush_queue(flush_queue),
+      .i_flush_kept(flush_kept),
+      .o_restore_taken(restore_taken),
+      .o_flush_snap_valid(flush_snap_valid),
+      .o_flush_snap(flush_snap),
+      .o_advance(bufmgr_advance),
+      .i_link1_rd_en(link1_rd_en),
+      .i_link1_rd_addr(link1_rd_addr),
+      .o_link1_data(link1_data),
+      .o_link1_double(link1_double),
+      .i_flush_push_valid(flush_push_valid),
+      .i_flush_push_entry(flush_push_entry),
+      .i_flush_held(flush_held),
+      .o_scrub_fixed(scrub_fixed),
+      .o_scrub_bad(scrub_bad),
+      .o_head_we(head_we),
+      .o_head_queue(head_queue),
+      .o_head_data(head_data)
+  );
+
+  stm_errmon #(
+      .QUEUES(QUEUES),
+      .DESCRIPTORS(DESCRIPTORS)
+  ) u_errmon (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init_done(errmon_init_done),
+      .i_watchdog_interval(gcfg.watchdog_interval),
+      .i_ecc_desc(ecc_desc),
+      .i_ecc_link0(ecc_link0),
+      .i_ecc_link1(ecc_link1),
+      .i_ecc_rob(ecc_rob),
+      .i_desc_drop(desc_drop),
+      .i_scrub_fixed(scrub_fixed),
+      .i_scrub_bad(scrub_bad),
+      .i_quarantine_valid(quarantine_valid),
+      .i_quarantine_queue(quarantine_queue),
+      .o_quarantined(quarantined),
+      .o_quarantine_set(quarantine_set),
+      .o_quarantine_set_queue(quarantine_set_queue),
+      .i_notice_valid(notice_valid),
+      .i_notice_queue(notice_queue),
+      .i_deq_valid(deq_evt_valid),
+      .i_deq_queue(deq_evt_queue),
+      .i_deq_last(deq_evt_last),
+      .i_buf_cnt(buf_cnt),
+      .i_quarantine_log_pop(quarantine_log_pop),
+      .o_flush_start(flush_start),
+      .o_flush_active(flush_active),
+      .o_restore_start(restore_start),
+      .o_flush_kept(flush_kept),
+      .i_restore_taken(restore_taken),
+      .o_flush_queue(flush_queue),
+      .i_snap_valid(flush_snap_valid),
+      .i_snap(flush_snap),
+      .i_advance(bufmgr_advance),
+      .i_head_we(head_we),
+      .i_head_queue(head_queue),
+      .i_head_data(head_data),
+      .o_link1_rd_en(link1_rd_en),
+      .o_link1_rd_addr(link1_rd_addr),
+      .i_link1_data(link1_data),
+      .i_link1_double(link1_double),
+      .o_push_valid(flush_push_valid),
+      .o_push_entry(flush_push_entry),
+      .o_flush_held(flush_held),
+      .i_stuck_log_pop(stuck_log_pop),
+      .i_flush_start(flush_reg_start),
+      .i_flush_queue(flush_reg_queue),
+      .o_flush_refused(flush_refused),
+      .o_status(errmon_status),
+      .o_irq(errmon_irq)
   );
 
   stm_sched #(
@@ -340,8 +462,13 @@ module stm_top
       .i_reject_evt(reject_evt),
       .i_drop_evt(drop_evt),
       .i_resync_evt(resync_evt),
-      .i_ecc_single_evt(ecc_desc.single || ecc_link0.single || ecc_link1.single || ecc_rob.single),
-      .i_ecc_double_evt(ecc_desc.double || ecc_link0.double || ecc_link1.double || ecc_rob.double),
+      .i_errmon(errmon_status),
+      .i_errmon_irq(errmon_irq),
+      .o_quarantine_log_pop(quarantine_log_pop),
+      .o_stuck_log_pop(stuck_log_pop),
+      .o_flush_start(flush_reg_start),
+      .o_flush_queue(flush_reg_queue),
+      .i_flush_refused(flush_refused),
       .i_timeout_valid(timeout_valid),
       .i_timeout_flow(timeout_flow),
       .i_timeout_ticket(timeout_ticket),
