@@ -192,7 +192,6 @@ are those of the draw.
    M034,pacer,rtl/pacer/stm_pacer.sv:69,"``if (request[slot]) begin``","``if (!(request[slot])) begin``",``top:random_mixed:1``
    M035,pacer,rtl/pacer/stm_pacer_switch.sv:129,"``port_clear[port] = !stop_r[port] || (!i_port_reserved[port] && !i_port_outstanding[port]);``","``port_clear[port] = !stop_r[port] || (!i_port_reserved[port] || !i_port_outstanding[port]);``",``top:layout_busy:1``
    M036,pacer,rtl/pacer/stm_pacer_switch.sv:78,"``assign cfg_slot_in_range = (int'(i_cfg_req.index) < CALENDAR_SLOTS);``","``assign cfg_slot_in_range = (int'(i_cfg_req.index) <= CALENDAR_SLOTS);``",proof M036
-   M037,sched,rtl/sched/stm_sched.sv:893,"``o_cfg_rsp.data  <= (stage4_cfg_r && !cfg_r.write && !cfg_error) ? cfg_rd_data : '0;``","``o_cfg_rsp.data  <= (stage4_cfg_r || !cfg_r.write && !cfg_error) ? cfg_rd_data : '0;``",``sched:random:1``
    M038,order,rtl/order/stm_order_rob.sv:295,"``if (i_remembered) begin``","``if (!(i_remembered)) begin``",``order:random:1``
    M039,wheel,rtl/wheel/stm_wheel_cursor.sv:56,"``next_state_e [1:0]             state_r;``","``next_state_e [1:1]             state_r;``",``wheel:random:1``
    M040,shaper,rtl/shaper/stm_shaper_table.sv:455,"``if (at_step(write_step, STEP_SHIFT)) begin``","``if (!(at_step(write_step, STEP_SHIFT))) begin``",``shaper:random:1``
@@ -205,8 +204,8 @@ are those of the draw.
 Rows that left the table
 ------------------------
 
-Five rows left the table because their lines are gone. A replacement of the
-same class was drawn for each with ``draw.sh SEED 1 CLASS``.
+Six rows left the table because their lines are gone. A replacement of the
+same class was drawn for each of the first five with ``draw.sh SEED 1 CLASS``.
 
 ==== ====================================== ========================================= ===========
 ID   Line                                   Why it is gone                            Replacement
@@ -224,4 +223,7 @@ M002 ``stm_wheel.sv``, load of the drain    Slot upkeep no longer has a state ma
                                             the list word is read                     seed 4
 M016 ``stm_wheel.sv``, pop ready of the     The drain pops into a two-node return     M039, other,
      drain                                  buffer and no longer waits for the ready  seed 5
+M037 ``stm_sched.sv``, read data of the     The response is registered as             Not yet
+     config response                        ``level_cfg_rsp`` and ORed with the       drawn
+                                            shapers' responses
 ==== ====================================== ========================================= ===========

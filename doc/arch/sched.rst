@@ -5,8 +5,10 @@ Scheduler
 chooses the port's group from the port's class lists, then the group's queue
 from the group's class lists, and sends the queue to the buffer manager. Every
 offer is answered on ``o_offer_done`` six cycles after it arrives, taken or
-not, so answers come in offer order. The shaper and the calendar wheel are not
-connected in this release, so every node counts as unshaped (see Limits).
+not, so answers come in offer order. Every level has a shaper, and the port
+level also a calendar wheel that holds back ports whose shaper has run out
+(see Shaping). Queues and groups are charged but not yet held back (see
+Limits).
 
 Levels
 ------
@@ -31,9 +33,9 @@ Mode       Class of a child
 ========== ====================================================================
 SP         The child's priority
 DWRR       0
-Shaped     0 while the child is green, 1 while it is red. Until the shaper is
-           connected every child is red, so a shaped parent serves its
-           children by DWRR in class 1.
+Shaped     0 while the child is green, 1 while it is red. The color is
+           not yet passed to the lists, so every child of a shaped parent
+           is served by DWRR in class 1.
 ========== ====================================================================
 
 Lists
@@ -403,12 +405,61 @@ loops close in the layout estimate, whose worst path over both levels has
 +64.9 ps. Runs of other states of this design gave between -109.8 ps and
 -601.9 ps for ``u_groups``, so small changes move the worst path by a lot.
 
+Shaping
+-------
+
+The scheduler counts cycles in ``now`` (48 bits, 0 after reset) and holds one
+shaper per level (``stm_sched_shape``, with the tables ``QUEUE_SHAPE``,
+``GROUP_SHAPE`` and ``PORT_SHAPE``). Every pick result charges the queue and
+the group and port that the pick was made for, which the pick-context FIFO
+keeps along with the three colors at the pick. An empty result charges 0
+bytes. The committed bucket is charged only when the node was green at the
+pick, and the color is the one of the node's last landing or evaluation.
+
+A port's shaper permission is kept like its backlog, as two counts with one
+writer each. The grant is written by the shaper's answers and the pick count
+by the pick stage.
+
+=========================== ==================================================
+Event                       Grant
+=========================== ==================================================
+Landing                     Landed picks (this one included) + budget
+Evaluation after a write    Landed picks + budget
+Return from the wheel       Landed picks + 1, because the due time covers one
+                            frame
+=========================== ==================================================
+
+A port is pickable while the grant exceeds its picks plus the looks of its
+offers still in the pipeline, and it is not on the wheel. An offer of a port
+that is not pickable is answered not taken, and ``o_port_backlog`` leaves the
+port out. A look that ends without a pick is never counted, so an abandoned
+group pick leaves nothing behind.
+
+A port is in exactly one of these states:
+
+========== ===================================================================
+State      Meaning
+========== ===================================================================
+Open       Pickable, or waiting for the landings of its picks in flight
+Parked     No picks in flight and grant not above the picks. It is parked
+           with the due time of its last landing or evaluation, whether or
+           not it has backlog.
+Unlinking  Parked, and an evaluation arrived. An unlink was sent, and the
+           port leaves the wheel at a found unlink or at its return,
+           whichever comes first. The return then grants nothing beyond the
+           evaluation.
+========== ===================================================================
+
+When a port leaves the wheel with its grant still not above its picks, it is
+parked again with the evaluation's due time. Only one unlink is outstanding at
+a time, and unlinks go before parks.
+
 Limits
 ------
 
-* The shaper and the calendar wheel are not connected. No node is ever
-  pending or parked, a shaped parent serves every child as red, and
-  ``o_port_backlog`` does not yet leave out ports parked by their shaper.
+* Queues and groups are charged and colored, but never held back by their
+  shapers. Their wheels are not built, and a shaped parent serves every child
+  as red.
 
 * A walk takes every second look slot of its level from the other parents
   (``sched walk_share``: 0.50 picks per cycle for the other group of the

@@ -1387,6 +1387,106 @@ module tb;
     check_port_backlog();
   endtask
 
+  // Write a port's peak bucket
+  task automatic set_port_peak(input int port, input longint rate, input longint burst);
+    bit acked;
+    bit error;
+    logic [63:0] read_data;
+    cfg_access(1'b1, TBL_PORT_SHAPE, 2 * port + 1, {24'(burst), 7'd0, 33'(rate)}, acked, error,
+               read_data);
+    if (!acked || error) begin
+      fail($sformatf("port %0d peak rate %0d burst %0d: acknowledge %0d error %0d", port, rate,
+                     burst, acked, error));
+    end
+  endtask
+
+  // Keep queues backlogged for the given cycles
+  task automatic keep_backlog_for(input int members_list[], input int len, input int cycles);
+    int end_cycle = cycle + cycles;
+    while (cycle < end_cycle) begin
+      if (notice_fifo.size() < 2) begin
+        foreach (members_list[index]) begin
+          int queue = members_list[index];
+          if (model.backlog[queue] + pending_notices[queue] < 8) begin
+            notice(queue, 1, len);
+            break;
+          end
+        end
+      end
+      step();
+    end
+  endtask
+
+  // A shaped port is held to its peak rate while its queues stay backlogged
+  task automatic test_port_rate(input int window);
+    int members_list[] = '{0, 1};
+    real gbps = 40.0;
+    longint rate = shape_rate_of(gbps);
+    longint burst = 2 * LEN_MAX;
+    longint start_bytes;
+    longint seen;
+    real expected;
+    real tolerance;
+    set_group(0, int'(ARB_DWRR), 0);
+    set_port_peak(0, rate, burst);
+
+    // Offer far more often than the rate allows, and measure after the burst and allowance
+    // are spent
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = 0;
+    offer_percent = 50;
+    keep_backlog_for(members_list, 0, 3 * int'(shape_allowance(rate) / rate) + 5000);
+    start_bytes = bytes[0] + bytes[1];
+    keep_backlog_for(members_list, 0, window);
+    seen = bytes[0] + bytes[1] - start_bytes;
+    expected = real'(rate) / real'(SHAPE_ONE) * real'(window);
+    tolerance = 2.0 * LEN_MAX + 0.005 * expected;
+    $display("port_rate: %0d bytes in %0d cycles at %.1f Gb/s, expected %.0f (tolerance %.0f)",
+             seen, window, gbps, expected, tolerance);
+    if (real'(seen) > expected + tolerance || real'(seen) < expected - tolerance) begin
+      fail($sformatf("port_rate: %0d bytes in %0d cycles, expected %.0f +- %.0f", seen, window,
+                     expected, tolerance));
+    end
+
+    // Turn the shaper off and drain
+    offer_mode = OFFER_OFF;
+    set_port_peak(0, 0, 0);
+    drain("port rate");
+    check_port_backlog();
+  endtask
+
+  // A port parked far ahead is taken off the wheel when its rate is rewritten
+  task automatic test_port_rewrite();
+    int members_list[] = '{0};
+    longint rate = longint'(RATE_MIN);
+    int parked_at;
+    set_group(0, int'(ARB_DWRR), 0);
+    set_port_peak(0, rate, LEN_MAX);
+
+    // Spend the burst and the allowance, so the port waits for about 33 million cycles
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = 0;
+    offer_percent = 50;
+    keep_backlog_for(members_list, LEN_MAX, 2000);
+    if (dut.port_backlog[0]) fail("port_rewrite: port 0 still offered after its allowance");
+    parked_at = cycle;
+    step(500);
+    if (dut.port_backlog[0]) fail("port_rewrite: port 0 offered while parked");
+
+    // A faster rate lets it go at once
+    set_port_peak(0, shape_rate_of(100.0), LEN_MAX);
+    keep_backlog_for(members_list, LEN_MAX, 2000);
+    if (bytes[0] < 20 * LEN_MAX) begin
+      fail($sformatf("port_rewrite: %0d bytes in the 2000 cycles after the rewrite", bytes[0]));
+    end
+    $display("port_rewrite: parked at cycle %0d, %0d bytes picked by cycle %0d", parked_at,
+             bytes[0], cycle);
+    offer_mode = OFFER_OFF;
+    set_port_peak(0, 0, 0);
+    drain("port rewrite");
+    check_port_backlog();
+  endtask
+
   // Strict priority switched to DWRR under backlog gives the starved queue its share
   task automatic test_sp_to_dwrr(input int picks_wanted);
     int members_list[] = '{0, 1};
@@ -1917,6 +2017,8 @@ module tb;
       "port_dwrr": test_port_mode(ARB_DWRR, 12000);
       "port_shaped": test_port_mode(ARB_SHAPED, 12000);
       "tables": test_tables();
+      "port_rate": test_port_rate(100000);
+      "port_rewrite": test_port_rewrite();
       "random": test_random(full ? 20000 : 30000);
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -94,8 +94,14 @@ module stm_sched
   // Picks whose results are outstanding, beyond the 16 that the result latency allows
   localparam int CONTEXT_DEPTH = 32;
 
-  // Group of a pick, to charge its result
-  typedef struct packed {logic [GROUP_W-1:0] group;} context_t;
+  // Group and port of a pick and the colors at the pick, to charge its result
+  typedef struct packed {
+    logic [GROUP_W-1:0] group;
+    logic [PORT_W-1:0]  port;
+    logic               queue_green;
+    logic               group_green;
+    logic               port_green;
+  } context_t;
 
   localparam int CONTEXT_W = $bits(context_t);
 
@@ -272,6 +278,22 @@ module stm_sched
   logic                                             return1_valid_r;
   logic         [      GINDEX_W-1:0]                return1_group_r;
 
+  // Shaping
+  logic         [        TIME_W-1:0]                now_r;
+  logic         [         LEN_W-1:0]                charge_len;
+  logic         [               2:0]                shape_init_done;
+  stm_cfg_rsp_t [               2:0]                shape_cfg_rsp;
+  stm_cfg_rsp_t                                     level_cfg_rsp;
+  logic                                             queue_green;
+  logic                                             group_green;
+  logic                                             port_green;
+  logic         [         PORTS-1:0]                port_pickable;
+  // Queues and groups are not held back by their shapers in this release
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [        QUEUES-1:0]                queue_pickable;
+  logic         [        GROUPS-1:0]                group_pickable;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Pick context
   context_t                                         context_in;
   context_t                                         context_head;
@@ -365,7 +387,7 @@ module stm_sched
     if (!i_rst_n) begin
       init_done_r <= 1'b0;
     end else begin
-      init_done_r <= group_init_done && queue_init_done && (&map_init_done);
+      init_done_r <= group_init_done && queue_init_done && (&map_init_done) && (&shape_init_done);
     end
   end
 
@@ -521,9 +543,10 @@ module stm_sched
 
 
   always_comb begin
-    offer_class      = port_class_r[offer_port_r[PINDEX_W-1:0]];
-    group_look_valid = offer_valid_r && !cfg_inject && !pick_hold;
-    group_look_list  = GLIST_W'({offer_port_r[PINDEX_W-1:0], offer_class});
+    offer_class = port_class_r[offer_port_r[PINDEX_W-1:0]];
+    group_look_valid = offer_valid_r && !cfg_inject && !pick_hold &&
+        port_pickable[offer_port_r[PINDEX_W-1:0]];
+    group_look_list = GLIST_W'({offer_port_r[PINDEX_W-1:0], offer_class});
   end
 
   always_ff @(posedge i_clk) begin
@@ -720,8 +743,12 @@ module stm_sched
     o_pick_port  <= stage4_port_r;
   end
 
-  // Remember the group of every pick until its result
+  // Remember the group, port and colors of every pick until its result
   assign context_in.group = GROUP_W'(stage4_group_r);
+  assign context_in.port = stage4_port_r;
+  assign context_in.queue_green = queue_green;
+  assign context_in.group_green = group_green;
+  assign context_in.port_green = port_green;
 
   stm_fifo #(
       .WIDTH(CONTEXT_W),
@@ -736,6 +763,88 @@ module stm_sched
       .o_empty(context_empty),
       .o_full (context_full),
       .o_count(context_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Shaping
+
+  // Count cycles for the shapers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_r <= '0;
+    end else begin
+      now_r <= now_r + 1'b1;
+    end
+  end
+
+  // Charge every result to the queue, and to the group and port of its pick
+  assign charge_len = i_result_empty ? '0 : i_result_len;
+
+  stm_sched_shape #(
+      .NODES   (QUEUES),
+      .TABLE_ID(TBL_QUEUE_SHAPE)
+  ) u_queue_shape (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .o_init_done   (shape_init_done[0]),
+      .i_now         (now_r),
+      .i_color_node  (queue_node[QINDEX_W-1:0]),
+      .o_color_green (queue_green),
+      .i_look_valid  (1'b0),
+      .i_look_node   ('0),
+      .i_take_valid  (1'b0),
+      .o_pickable    (queue_pickable),
+      .i_charge_valid(i_result_valid),
+      .i_charge_node (i_result_queue[QINDEX_W-1:0]),
+      .i_charge_len  (charge_len),
+      .i_charge_green(context_head.queue_green),
+      .i_cfg_req     (i_cfg_req),
+      .o_cfg_rsp     (shape_cfg_rsp[0])
+  );
+
+  stm_sched_shape #(
+      .NODES   (GROUPS),
+      .TABLE_ID(TBL_GROUP_SHAPE)
+  ) u_group_shape (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .o_init_done   (shape_init_done[1]),
+      .i_now         (now_r),
+      .i_color_node  (stage4_group_r),
+      .o_color_green (group_green),
+      .i_look_valid  (1'b0),
+      .i_look_node   ('0),
+      .i_take_valid  (1'b0),
+      .o_pickable    (group_pickable),
+      .i_charge_valid(i_result_valid),
+      .i_charge_node (context_head.group[GINDEX_W-1:0]),
+      .i_charge_len  (charge_len),
+      .i_charge_green(context_head.group_green),
+      .i_cfg_req     (i_cfg_req),
+      .o_cfg_rsp     (shape_cfg_rsp[1])
+  );
+
+  stm_sched_shape #(
+      .NODES   (PORTS),
+      .TABLE_ID(TBL_PORT_SHAPE),
+      .GATE    (1'b1)
+  ) u_port_shape (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .o_init_done   (shape_init_done[2]),
+      .i_now         (now_r),
+      .i_color_node  (stage4_port_r[PINDEX_W-1:0]),
+      .o_color_green (port_green),
+      .i_look_valid  (group_look_valid),
+      .i_look_node   (offer_port_r[PINDEX_W-1:0]),
+      .i_take_valid  (queue_take),
+      .o_pickable    (port_pickable),
+      .i_charge_valid(i_result_valid),
+      .i_charge_node (context_head.port[PINDEX_W-1:0]),
+      .i_charge_len  (charge_len),
+      .i_charge_green(context_head.port_green),
+      .i_cfg_req     (i_cfg_req),
+      .o_cfg_rsp     (shape_cfg_rsp[2])
   );
 
   // ---------------------------------------------------------------------------
@@ -846,13 +955,15 @@ module stm_sched
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_cfg_rsp <= '0;
+      level_cfg_rsp <= '0;
     end else begin
-      o_cfg_rsp.ack   <= stage4_cfg_r;
-      o_cfg_rsp.error <= stage4_cfg_r && cfg_error;
-      o_cfg_rsp.data  <= (stage4_cfg_r && !cfg_r.write && !cfg_error) ? cfg_rd_data : '0;
+      level_cfg_rsp.ack   <= stage4_cfg_r;
+      level_cfg_rsp.error <= stage4_cfg_r && cfg_error;
+      level_cfg_rsp.data  <= (stage4_cfg_r && !cfg_r.write && !cfg_error) ? cfg_rd_data : '0;
     end
   end
+
+  assign o_cfg_rsp = level_cfg_rsp | shape_cfg_rsp[0] | shape_cfg_rsp[1] | shape_cfg_rsp[2];
 
   // Start the walks of an accepted write
   always_ff @(posedge i_clk) begin
@@ -1297,8 +1408,10 @@ module stm_sched
       port_class_r   <= '0;
     end else begin
       for (int port = 0; port < PORTS; port++) begin
-        o_port_backlog[port] <= |group_classes(group_list_busy, PORT_W'(port));
-        port_class_r[port]   <= lowest_class(group_classes(group_list_busy, PORT_W'(port)));
+        o_port_backlog[port] <= |group_classes(
+            group_list_busy, PORT_W'(port)
+        ) && port_pickable[port];
+        port_class_r[port] <= lowest_class(group_classes(group_list_busy, PORT_W'(port)));
       end
     end
   end

@@ -43,7 +43,10 @@ module stm_sched_list
   localparam int PICK = 0;
   localparam int ACT = 1;
   localparam int WRITERS = 2;
-  localparam int QUEUE_DEPTH = 8;
+  // Write queues hold at 4 but keep room for the writes of picks, walks and relists already
+  // in the pipeline, which a run of refused writes can push well past 8
+  localparam int QUEUE_DEPTH = 16;
+  localparam int HOLD_LEVEL = 4;
 
   // Delayed state write of one writer
   typedef struct packed {
@@ -56,11 +59,11 @@ module stm_sched_list
   logic            [     WRITERS-1:0]      bank_hold            [WRITERS];
   logic            [     WRITERS-1:0]      link_hold;
   logic            [     WRITERS-1:0]      bank_ready           [WRITERS];
-  logic            [     WRITERS-1:0][3:0] bank_level           [WRITERS];
+  logic            [     WRITERS-1:0][4:0] bank_level           [WRITERS];
   logic            [     WRITERS-1:0]      link_ready;
   logic                                    queues_taken;
   logic                                    queues_room;
-  logic            [     WRITERS-1:0][3:0] link_level;
+  logic            [     WRITERS-1:0][4:0] link_level;
   logic            [     WRITERS-1:0]      link_init_done;
   logic                                    hold_r;
 
@@ -293,6 +296,8 @@ module stm_sched_list
       stm_ram_queued #(
           .DEPTH(LISTS),
           .WIDTH(LIST_STATE_W),
+          .QUEUE_DEPTH(QUEUE_DEPTH),
+          .HOLD_LEVEL(HOLD_LEVEL),
           .SWEEP(writer == PICK)
       ) u_bank (
           .i_clk(i_clk),
@@ -313,6 +318,8 @@ module stm_sched_list
     stm_ram_queued #(
         .DEPTH(NODES),
         .WIDTH(NODE_W),
+        .QUEUE_DEPTH(QUEUE_DEPTH),
+        .HOLD_LEVEL(HOLD_LEVEL),
         .SWEEP(1'b0)
     ) u_link (
         .i_clk(i_clk),
