@@ -97,6 +97,14 @@ Class or function  What it predicts
 ``reg_*``          Register kind, reset value, writable bits, W1C update and
                    ``o_irq``
 ``pack_*``         Field packing of each table
+``ref_hier``       Long-run byte rate of every queue, group and port from the
+                   shapers, modes, quanta, priorities, calendar and offered load
+``arbitrate``      Share of a parent's rate among its children in SP, DWRR or
+                   shaped mode
+``shape_*``        Fixed-point rate of a bit rate, refused shaper writes, the debt
+                   allowance, the most bytes of any interval, the tolerance of
+                   target (b), the first park and the wait after a rewrite
+``switch_*``       Ports that a layout switch affects, writes refused while busy
 ================== ==============================================================
 
 The order bench matches every timeout report against the model when it
@@ -619,18 +627,22 @@ You run one test by hand as for the unit benches, for example:
 
    build/top/Vtb +TEST=mode_switch +SEED=2
 
-The bench is split over four files in ``dv/top``:
+The bench is split over these files in ``dv/top``:
 
-================ ==============================================================
-File             Contents
-================ ==============================================================
-``tb.sv``        The block, the shared state and traffic knobs, the model
-                 reset, test selection, the watchdog and the test list
-``tb_bfm.svh``   Parser, engines, egress and the scoreboards
-``tb_axil.svh``  AXI4-Lite master, register and table window tasks, the
-                 configuration tasks that mirror each write in the model
-``tb_tests.svh`` Start-up, traffic and counter helpers and the tests
-================ ==============================================================
+================= ==============================================================
+File              Contents
+================= ==============================================================
+``tb.sv``         The block, the shared state and traffic knobs, the model
+                  reset, test selection, the watchdog and the test list
+``tb_bfm.svh``    Parser, engines, egress and the scoreboards
+``tb_axil.svh``   AXI4-Lite master, register and table window tasks, the
+                  configuration tasks that mirror each write in the model
+``tb_tests.svh``  Start-up, traffic and counter helpers and the tests
+``tb_layout.svh`` The layout switch tests of the pacer
+``tb_hier.svh``   The hierarchy tests with their feeder, byte counters, burst
+                  watches and switch monitor, included after the test list so
+                  that their processes come last
+================= ==============================================================
 
 A test is a task ``test_<name>`` in ``tb_tests.svh`` with a line
 ```TOP_TEST(<name>)`` in the test list at the end of ``tb.sv``. The macro
@@ -782,6 +794,167 @@ modelled with 144 cycles of slack around each join for the same reason. The
 two ranges that are dropped early are each more than one lifetime tick older
 than every other range, so ``HOLD_DROPPED`` is exact.
 
+Hierarchy tests
+~~~~~~~~~~~~~~~
+
+The hierarchy tests set shapers, arbitration modes, quanta, priorities and the
+layout through the table window only, keep the measured queues backlogged, and
+compare what each node sends on the dequeue stream with ``ref_hier``. They run
+at full size (4,096 queues, 256 groups and 16 ports), and every checked shaped rate is
+measured over a window of exactly 1,000,000 cycles.
+
+The bench counts the bytes of every queue, of every group through its
+queue-to-group map, and of every port, from ``o_deq_*``. A feeder keeps each
+measured queue at a fixed number of descriptors between the ticket request
+and the dequeue. It issues them on 16 ordered flows whose engines complete in
+order after 4 cycles, so a queue never runs dry and the pool never fills. A
+window starts after a settling time that is at least the time at which the
+slowest node of the test is first held back by its shaper. The model gives that
+time from the node's burst, its debt allowance and the rate it could otherwise
+send.
+
+``ref_hier`` computes every node's long-run rate from its settings and the
+offered load. The ports share one descriptor per cycle by calendar slots among
+the ports that want them, each port's rate is shared among its groups by the
+port's mode, and each group's rate among its queues by the group's mode. Each
+share is a weighted max-min fill, by priority class in SP, by quanta within a
+class, and in shaped mode committed rates first. The tests check the following
+bounds:
+
+* A node whose own peak decides its rate must send within 1% or 9,216 bytes
+  of its peak rate times the window.
+* A node whose rate comes from sharing must send within one quantum plus
+  9,216 bytes for each of 16 picks in flight of its share, or 1%, whichever
+  is larger.
+* A committed rate is a floor, with the same 1% or 9,216 bytes.
+
+Every shaped node is also watched over every interval of every test. The bytes
+it sends in an interval must not exceed its burst, plus its debt allowance,
+plus its rate times the interval and 512 cycles for the spread between pick and
+send. This is the rule that no bucket exceeds its burst as seen at the ports,
+and it fails a pick beyond the allowance (design review row 18). The
+``MEASURE`` lines give each rate in Gb/s, the expected rate and the error in
+bytes.
+
+``layout_drain`` starts its switches through the install monitor of the layout
+switch tests, which mirrors the new layout in the cycle of the install. On top
+of that monitor it checks that no affected port sends, once its picks are out,
+until every affected port has drained, and it lets a group's descriptors leave
+on its old or its new port until ``LAYOUT.busy`` reads 0.
+
+================= ================================================ ===================================
+Test              What it checks                                   Specification rule
+================= ================================================ ===================================
+rate_layouts      Every one of the 4,096 queues holds two          Target (a), The port calendar
+                  descriptors of random length, then random
+                  traffic runs over all queues and groups in
+                  16x25G, 4x100G and 1x400G, set through
+                  ``CALENDAR`` and ``GROUP_SCHED``. Each layout
+                  keeps at least 0.98 enqueues and 0.98 dequeues
+                  per cycle over 4,000 cycles, and every port in
+                  use sends
+shape_400g        1x400G with port 0 shaped at 400 Gb/s and an     Target (b), Shaping, design review
+                  18,432-byte burst, 32 queues in 8 groups         rows 3 and 6
+                  carrying 128-byte frames. The port sends at
+                  least 0.99 frames per cycle, and so is charged
+                  in every cycle, until its first park. Its rate
+                  over 1,000,000 cycles then lies within 1% of 400
+                  Gb/s, and each queue's share of it within the
+                  sharing bound
+shape_every_cycle One queue at 216 Gb/s under a group at 300 Gb/s  Shaping, design review row 6
+                  and port 0 at 400 Gb/s, with 64-byte frames. The
+                  three nodes are charged in every cycle until the
+                  queue is first parked (at least 0.99 frames per
+                  cycle over about 100,000 cycles), and the burst
+                  watches hold all three for 100,000 cycles after
+                  the park. The rate after the park is printed
+shape_rates       Target (b) at every level and corner case (c),   Target (b), Shaping, Eligibility
+                  in 16x25G. 200 queues at 1 Gb/s with 9,216-byte  and the wheel, design review row 4
+                  frames under group 0 send two frames each in
+                  round order, the second shorter by what 0.9
+                  cycles earn for each queue ahead of it, so more
+                  than 64 fall due within 64 cycles. Every one
+                  returns from 64 cycles before to 456 cycles
+                  after its due time, in park order where the
+                  later park is not due earlier. Beside them run
+                  eight queues at 1 to 1.5 Gb/s, group 18 at 20
+                  Gb/s over four unshaped queues, port 3 at 40
+                  Gb/s over two groups, a 100 Gb/s queue, and a 25
+                  Gb/s queue under a 10 Gb/s group. Every shaped
+                  node lies within 1% or 9,216 bytes over
+                  1,000,000 cycles, as do group 0's sum and the
+                  shares under group 18
+shape_phases      Two windows of 1,000,000 cycles. Group 22 is in  Target (b), Shaping (rewrite of a
+                  shaped mode at 60 Gb/s, and queue 352 (committed parked node, committed rate),
+                  20 Gb/s, peak 50 Gb/s) runs alone at its peak in design review rows 7 and 17
+                  the first. Then queue 353 (committed 20 Gb/s)
+                  and an unshaped queue join, and in the second
+                  window the group stays at 60 Gb/s and both
+                  committed rates are met. Corner case (b) runs
+                  beside it: queues at 100 Gb/s (in deep debt), 1
+                  Gb/s and 10 Gb/s, all with 9,216-byte frames,
+                  are measured in the first window and rewritten
+                  to 1, 10 and 2 Gb/s, each shortly after a send
+                  so that it is parked with no pick in flight. The
+                  deep-debt queue sends again within 33,178 cycles
+                  (one maximum frame at 1 Gb/s) plus 2,000, and
+                  every new rate holds in the second window
+sp_to_dwrr        Group 26 in SP with queues of priority 0, 3 and  Changes under backlog, Scheduling,
+                  7 (quanta 1:2:3), under port 10 in SP beside     design review row 10
+                  group 42 of priority 5. The lower priorities
+                  send nothing for 20,000 cycles. The group
+                  switched to DWRR under backlog then shares by
+                  quanta, with the starved queue's share printed,
+                  and the port switched to DWRR shares between its
+                  groups by quanta, each within one quantum plus
+                  16 maximum frames
+layout_drain      Corner case (e) with traffic on 64 queues and    Layout switch, Dequeue stream and
+                  egress stalls: 16x25G to 4x100G, then to 1x400G  credits, design review row 11
+                  with port 2 held at the egress and every credit
+                  return lost around the start, then to a mix of
+                  2x100G and 8x25G, then to 200G and 8x25G with
+                  port 1 held. Writes refused while busy, no send
+                  on an affected port after the stop until every
+                  affected port has drained, unaffected ports
+                  sending while the switch is held, a sync request
+                  when returns were lost, the switch count, the
+                  tables after each switch, and a switch that
+                  changes nothing ending at once
+================= ================================================ ===================================
+
+The tests reach the following cover points. The last column says how a test
+shows that it reached each one, and a test fails where that check fails.
+
+================================== ========================== ========================================
+Cover point                        Test                       Check
+================================== ========================== ========================================
+A shaped port charged in every     shape_400g                 At least 0.99 frames per cycle before
+cycle, then parked on the wheel                               the first park, then the port's rate
+while it carries 128-byte frames
+at 400 Gb/s
+One queue, its group and its port  shape_every_cycle          At least 0.99 frames per cycle before
+charged in every cycle                                        the first park
+A node far in debt and a node at   shape_rates, shape_phases  By construction (100 Gb/s queues, 1 Gb/s
+one maximum frame of debt                                     queues with 9,216-byte frames), with the
+                                                              burst watch on both
+More nodes due in one slot than    shape_rates                More than 64 due times within 64 cycles
+the slot time drains
+A parked node's rate raised and    shape_phases               By timing: the rewrite comes 500 or
+lowered                                                       2,000 cycles after a send of a queue
+                                                              that waits 3,318 or 33,178 cycles
+                                                              between frames
+A node in deep debt rewritten to a shape_phases               The first send after the rewrite within
+low rate                                                      the clamped wait
+A child above its committed rate   shape_phases               The committed floors in the window after
+when its parent congests                                      the congestion starts
+A mode change under backlog at a   sp_to_dwrr                 Both writes accepted with every queue
+group and at a port                                           backlogged
+A layout switch that waits for a   layout_drain               Busy read while held, and a sync request
+lost credit return                                            during the switch
+Unaffected ports running through a layout_drain               Sends on ports 8 to 15 while port 1
+switch                                                        holds the switch
+================================== ========================== ========================================
+
 On the RAM macro mapping
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -805,7 +978,8 @@ Planned tests
 ~~~~~~~~~~~~~
 
 These tests wait for parts that are not built in this release. They are not
-written and not listed in ``dv/tests.list``.
+written and not listed in ``dv/tests.list``. Where a top-level test already
+checks the rule, the status names it.
 
 ================= ================================================ =================== ======================
 Test              What it checks                                   Specification rule  Status
@@ -820,14 +994,14 @@ soft_reset        ``CTRL.SOFT_RESET`` in mid-traffic keeps every   Soft reset   
                   egress's running count after the soft reset
                   still heals the outstanding count and no port
                   exceeds its limit
-shaper_rate_drop  A node parked in deep debt gets a shaper write   Shaping             planned, not written
-                  that lowers its rate. Its debt is clamped to the
+shaper_rate_drop  A node parked in deep debt gets a shaper write   Shaping             top level:
+                  that lowers its rate. Its debt is clamped to the                     ``shape_phases``
                   new allowance and its due time, recomputed with
                   the new rate, lies within the coarse wheel's
                   horizon
-shaper_debt_edge  A 1 Gb/s node at 9,200 bytes of debt is offered  Shaping             planned, not written
-                  a 9,216-byte frame. A pick is allowed only while
-                  its tokens less 9,216 bytes for every pick of
+shaper_debt_edge  A 1 Gb/s node at 9,200 bytes of debt is offered  Shaping             top level: burst
+                  a 9,216-byte frame. A pick is allowed only while                     watch of
+                  its tokens less 9,216 bytes for every pick of                        ``shape_rates``
                   unknown length, the candidate included, stay at
                   or above minus the allowance. At 1 Gb/s the
                   allowance is 9,216 bytes, because 8,192 cycles
