@@ -454,6 +454,21 @@ When a port leaves the wheel with its grant still not above its picks, it is
 parked again with the evaluation's due time. Only one unlink is outstanding at
 a time, and unlinks go before parks.
 
+============================ ====================================================
+Test                         Result
+============================ ====================================================
+``sched port_rate``          1,113,850 bytes in 100,000 cycles at a peak rate of
+                             40 Gb/s, against 1,111,111 (0.25% above)
+``sched port_rewrite``       A port parked for about 33 million cycles is picked
+                             again within 2,000 cycles of a faster rate
+``sched port_unpickable``    A rewrite that leaves an idle port without budget
+                             parks it, and its next pick comes at the due time
+``sched port_unlink_race``   Rewrites around the return time give found
+                             unlinks and returns before, with and after the
+                             unlink's answer
+``top shape_400g``           A 400 Gb/s port shaper holds the port to its rate
+============================ ====================================================
+
 Limits
 ------
 

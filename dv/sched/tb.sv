@@ -1487,6 +1487,140 @@ module tb;
     check_port_backlog();
   endtask
 
+  // A rewrite that leaves an idle port without budget and with nothing in flight parks it, and
+  // the wheel returns it at its due time
+  task automatic test_port_unpickable();
+    int members_list[] = '{0};
+    longint fast = shape_rate_of(100.0);
+    longint slow = shape_rate_of(1.0);
+    longint tokens = -shape_allowance(slow);
+    longint wait_cycles;
+    longint start_bytes;
+    int rewrite_cycle;
+    int first_pick = -1;
+    set_group(0, int'(ARB_DWRR), 0);
+    set_port_peak(0, fast, LEN_MAX);
+
+    // Run the port deep into its allowance, then stop offering until every pick has landed
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = 0;
+    offer_percent = 50;
+    keep_backlog_for(members_list, LEN_MAX, 3000);
+    offer_mode = OFFER_OFF;
+    keep_backlog_for(members_list, LEN_MAX, 200);
+
+    // The slower rate clamps the debt to its own allowance, which leaves no budget
+    set_port_peak(0, slow, LEN_MAX);
+    rewrite_cycle = cycle;
+    wait_cycles = shape_due(0, tokens, slow);
+    step(200);
+    if (dut.port_backlog[0]) fail("port_unpickable: port 0 offered without budget");
+
+    // Offer it anyway, and expect its next pick at the due time
+    start_bytes = bytes[0];
+    offer_mode = OFFER_FIXED;
+    while (cycle < rewrite_cycle + wait_cycles * 2 && first_pick < 0) begin
+      keep_backlog_for(members_list, LEN_MAX, 1);
+      if (bytes[0] != start_bytes) first_pick = cycle;
+    end
+    $display("port_unpickable: rewrite at cycle %0d, due after %0d cycles, next pick at cycle %0d",
+             rewrite_cycle, wait_cycles, first_pick);
+    if (first_pick < 0) begin
+      fail("port_unpickable: port 0 never picked again");
+    end else if (first_pick < rewrite_cycle + wait_cycles - 200 ||
+                 first_pick > rewrite_cycle + wait_cycles + 1000) begin
+      fail($sformatf("port_unpickable: next pick %0d cycles after the rewrite, due after %0d",
+                     first_pick - rewrite_cycle, wait_cycles));
+    end
+    offer_mode = OFFER_OFF;
+    set_port_peak(0, 0, 0);
+    drain("port unpickable");
+    check_port_backlog();
+  endtask
+
+  // Unlinks of port 0 by the order of their answer and the port's return
+  int unlink_orders[4];
+  bit unlink_return_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_small.u_port_shape.g_gate.unlinking_r[0] && u_small.u_port_shape.g_gate.return_valid &&
+          u_small.u_port_shape.g_gate.return_node == 0) begin
+        unlink_return_seen <= 1'b1;
+      end
+      if (u_small.u_port_shape.g_gate.unlink_done &&
+          u_small.u_port_shape.g_gate.unlink_node_r == 0) begin
+        if (u_small.u_port_shape.g_gate.unlink_found) begin
+          unlink_orders[0]++;
+        end else if (u_small.u_port_shape.g_gate.return_valid &&
+                     u_small.u_port_shape.g_gate.return_node == 0) begin
+          unlink_orders[2]++;
+        end else if (unlink_return_seen) begin
+          unlink_orders[1]++;
+        end else begin
+          unlink_orders[3]++;
+        end
+        unlink_return_seen <= 1'b0;
+      end
+    end
+  end
+
+  // Rewrites of a parked port at times around its return, so that the return comes before
+  // the unlink's answer, with it, or after it
+  task automatic test_port_unlink_race(input int rounds);
+    int members_list[] = '{0};
+    longint rate = shape_rate_of(16.0);
+    int start_bytes;
+    set_group(0, int'(ARB_DWRR), 0);
+    set_port_peak(0, rate, LEN_MAX);
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = 0;
+    offer_percent = 50;
+    for (int round = 0; round < rounds; round++) begin
+      logic [31:0] due;
+      logic [31:0] slot_start;
+      int offset = round % 80 - 70;
+      int guard = cycle + 20000;
+
+      // Wait for a park, then write at the chosen time before or after the due time
+      while (!u_small.u_port_shape.g_gate.parked_r[0] && cycle < guard) begin
+        keep_backlog_for(members_list, LEN_MAX, 1);
+      end
+      if (cycle >= guard) begin
+        fail($sformatf("port_unlink_race: round %0d, port 0 never parked", round));
+        break;
+      end
+      // The wheel returns the port once its drain enters the first 64-cycle slot at or after
+      // the due time
+      due = u_small.u_port_shape.g_gate.due_r[0];
+      slot_start = (due + 32'd63) & ~32'd63;
+      while ($signed(u_small.now_r[31:0] - slot_start) < offset && cycle < guard) begin
+        keep_backlog_for(members_list, LEN_MAX, 1);
+      end
+      set_port_peak(0, rate + longint'(round % 2), LEN_MAX);
+    end
+
+    // The port must still run at its rate
+    step(100);
+    start_bytes = bytes[0];
+    keep_backlog_for(members_list, LEN_MAX, 20000);
+    $display("port_unlink_race: unlinks found %0d, return before answer %0d, with answer %0d, after answer %0d; %0d bytes in the last 20000 cycles",
+             unlink_orders[0], unlink_orders[1], unlink_orders[2], unlink_orders[3],
+             bytes[0] - start_bytes);
+    if (bytes[0] - start_bytes < 5 * LEN_MAX) fail("port_unlink_race: port 0 stalled");
+    // Require a found unlink and a return on either side of the answer. A return in the very
+    // cycle of the answer is counted but not required, because the sweep need not reach it.
+    for (int order = 0; order < 4; order++) begin
+      if (order != 2 && unlink_orders[order] == 0) begin
+        fail($sformatf("port_unlink_race: no unlink of order %0d", order));
+      end
+    end
+    offer_mode = OFFER_OFF;
+    set_port_peak(0, 0, 0);
+    drain("port unlink race");
+    check_port_backlog();
+  endtask
+
   // Strict priority switched to DWRR under backlog gives the starved queue its share
   task automatic test_sp_to_dwrr(input int picks_wanted);
     int members_list[] = '{0, 1};
@@ -2019,6 +2153,8 @@ module tb;
       "tables": test_tables();
       "port_rate": test_port_rate(100000);
       "port_rewrite": test_port_rewrite();
+      "port_unpickable": test_port_unpickable();
+      "port_unlink_race": test_port_unlink_race(160);
       "random": test_random(full ? 20000 : 30000);
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -86,6 +86,9 @@ module stm_sched_level
 
   // Arrivals keep coming for the notice skid after the hold rises
   localparam int ARRIVE_QUEUE_DEPTH = 16;
+
+  // Writes of the pipeline keep coming after the hold rises
+  localparam int WRITE_QUEUE_DEPTH = 16;
   localparam int ACT_PICK_W = (ARRIVALS > 1) ? $clog2(ARRIVALS) : 1;
 
   // RAMs without the arrival counts
@@ -425,9 +428,11 @@ module stm_sched_level
     );
 
     stm_ram_queued #(
-        .LEVEL_W(LEVEL_W),
-        .DEPTH  (NODES),
-        .WIDTH  (PRIO_W)
+        .LEVEL_W    (LEVEL_W),
+        .DEPTH      (NODES),
+        .WIDTH      (PRIO_W),
+        .QUEUE_DEPTH(WRITE_QUEUE_DEPTH),
+        .HOLD_LEVEL (4)
     ) u_prio (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
@@ -720,10 +725,13 @@ module stm_sched_level
       .o_new_act_state(new_act_state)
   );
 
+  // A pick writes its state in every cycle, so keep room for a run of refusals past the hold
   stm_ram_queued #(
       .LEVEL_W(LEVEL_W),
       .DEPTH(NODES),
       .WIDTH(QSTATE_W),
+      .QUEUE_DEPTH(WRITE_QUEUE_DEPTH),
+      .HOLD_LEVEL(4),
       .SWEEP_VALUE(QSTATE_W'(QUANTUM_MIN))
   ) u_qstate (
       .i_clk(i_clk),
@@ -1072,14 +1080,14 @@ module stm_sched_level
     queues_taken = (&ram_ready) && (&arrive_ready) && (&count_ready) && (&prio_ready);
     queues_room  = 1'b1;
     for (int ram = 0; ram < RAMS; ram++) begin
-      if (int'(ram_level[ram]) >= ((ram == RAM_QSTATE || ram == RAM_QCFG) ? 8 : 16)) begin
+      if (int'(ram_level[ram]) >= ((ram == RAM_QCFG) ? 8 : 16)) begin
         queues_room = 1'b0;
       end
     end
     for (int path = 0; path < ARRIVALS; path++) begin
       if (int'(arrive_level[path]) >= ARRIVE_QUEUE_DEPTH) queues_room = 1'b0;
       if (int'(count_level[path]) >= ARRIVE_QUEUE_DEPTH) queues_room = 1'b0;
-      if (int'(prio_level[path]) >= 8) queues_room = 1'b0;
+      if (int'(prio_level[path]) >= WRITE_QUEUE_DEPTH) queues_room = 1'b0;
     end
   end
 
