@@ -476,6 +476,20 @@ Limits
   shapers. Their wheels are not built, and a shaped parent serves every child
   as red.
 
+* The shapers have no hold, so a charge is lost if a shaper RAM refuses a
+  write. The unit bench refuses no writes of the shaping units' RAMs.
+
+* A port's color at a pick is the one of its last landing, so every pick in
+  flight of a green port charges the committed bucket. Committed debt can
+  therefore reach one frame per pick in flight, not one frame.
+
+* The offer check of stage 0 reads the grant, pick and look counts of the
+  offered port in the same cycle. This path has not been synthesized.
+
+* ``sched port_unlink_race`` has not produced a return in the very cycle of
+  the unlink's answer, although the logic takes it like a return before the
+  answer.
+
 * A walk takes every second look slot of its level from the other parents
   (``sched walk_share``: 0.50 picks per cycle for the other group of the
   port), and notices are paused for the whole walk.
