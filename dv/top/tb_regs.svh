@@ -594,7 +594,8 @@
     table_write(table_of("QUEUE_SCHED"), 300, field_put("STM_QUEUE_SCHED_QUANTUM", hdr("STM_QUANTUM_MIN") - 1), 1'b1,
                 "QUEUE_SCHED below the least quantum");
     table_write(table_of("GROUP_SCHED"), 40, field_put("STM_GROUP_SCHED_MODE", hdr("STM_GROUP_MODE_SP")) |
-                field_put("STM_GROUP_SCHED_PORT", 7), 1'b0, "GROUP_SCHED");
+                field_put("STM_GROUP_SCHED_PORT", 7) |
+                field_put("STM_GROUP_SCHED_QUANTUM", hdr("STM_QUANTUM_MIN")), 1'b0, "GROUP_SCHED");
     group_port[40] = PORT_W'(7);
     fields_expect("GROUP_SCHED", 40, '{"STM_GROUP_SCHED_MODE", "STM_GROUP_SCHED_PORT"}, '{hdr("STM_GROUP_MODE_SP"), 7});
 
