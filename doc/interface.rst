@@ -411,9 +411,11 @@ A queue's priority and group, a group's mode, priority and port, and a port's
 mode can be written at any time, also while the node or its children have
 backlog. When a write moves listed children to another class or parent, the
 scheduler walks the affected parent's lists and moves every listed child to
-its new class and parent. The walk takes at most one cycle per child of that
-parent plus 16 cycles. Picks of the affected parent wait for it, and other
-parents are served as usual. Only one walk runs at a time. A write that needs a
+its new class and parent. The walk takes at most two cycles per child of that
+parent plus two per class. Picks of the affected parent wait for it, and the
+other parents of the same level keep at least every second pick slot while it
+runs. Enqueue notices wait while a walk runs, so admission can stall for its
+length. Only one walk runs at a time. A write that needs a
 walk while another walk runs is refused with ``TBL_STATUS.ERROR`` and changes
 nothing, so you retry it.
 
@@ -894,9 +896,10 @@ Charging
 
 The length of every sent frame is charged to the peak buckets of its queue, of
 the group and of the port that the pick was made for. The committed bucket of
-each of the three is charged only if that node was green at the pick. A node's
-committed debt is therefore never more than one frame. A pick that finds its
-queue empty charges nothing.
+each of the three is charged only if that node was green at the pick. The
+color at a pick is the one of the node's last applied charge, so a node's
+committed debt is at most one frame for each of its picks in flight when it
+turned red. A pick that finds its queue empty charges nothing.
 
 Eligibility and the wheel
 ~~~~~~~~~~~~~~~~~~~~~~~~~
