@@ -4,7 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could
 show. The plan was then fixed. A second reading of the plan against the
-requirements added rows 13 to 18. This table keeps each failing case, its
+requirements added rows 13 to 18. The plans of the group and port levels,
+shaping, the layout switch and the error monitor were reviewed the same way
+before their RTL was merged, which added rows 19 to 39. This table keeps each
+failing case, its
 severity, the fix and the test or run that covers it. Test names refer to
 ``dv/tests.list`` (bench and test) and to the targets of the Makefile.
 
@@ -196,3 +199,158 @@ severity, the fix and the test or run that covers it. Test names refer to
        fails any interval with more than burst, allowance and rate, on 1 Gb/s
        queues with 9,216-byte frames. Listed as known failures until the
        shaper is in the top level
+   * - 19
+     - A shaped queue in deep debt has its peak rate lowered while it is listed. The
+       evaluation gives budget 0, the queue is popped as pending at its head,
+       and no charge is in flight to park it, so it is never picked again.
+     - Critical
+     - A port with budget 0 and nothing in flight is parked, also after an
+       evaluation. Queues and groups are not yet held back by their shapers,
+       so they never become pending (known issue).
+     - ``sched port_unpickable``
+   * - 20
+     - A flush frees the last descriptor of a queue while a pick of it is in flight,
+       and its unpick takes the backlog below zero, so the next descriptor is
+       never picked.
+     - Critical
+     - The error monitor sends no unpick. A flushed descriptor's pick comes back
+       empty, which spends the scheduler's backlog count, so the count never
+       goes below the queue's length. The cost is one empty pick per flushed
+       descriptor that was still counted.
+     - ``top flush_race``, ``top flush_rate``
+   * - 21
+     - A picked descriptor with a double-bit error is dropped, neither sent nor
+       reported empty, so its reserved credit is never returned. After 32
+       drops the port is dead and a layout switch never drains.
+     - Critical
+     - A dropped descriptor comes back as an empty pick result, so the pacer returns
+       its credit and the shapers charge nothing.
+     - ``top ecc_desc_double`` (40 drops on one port with 32 credits)
+   * - 22
+     - A shaper write to a parked node sends an unlink, the wheel returns the node
+       first and the unlink answers not found. The node is then parked twice
+       or pushed into a list twice.
+     - Major
+     - An unlinking state holds the node until the unlink answers found or its return
+       arrives, then the evaluation is applied. Built for ports, the only
+       level that parks.
+     - ``sched port_unlink_race``
+   * - 23
+     - A queue's group changes while a long walk runs. The buffer manager holds the
+       regroup event, the register unit's 64-cycle time-out ends the command
+       with an error although the write is in force, and the late acknowledge
+       answers the next command.
+     - Major
+     - Not fixed. The scheduler reports ``o_walk_busy``, but the buffer manager does
+       not yet refuse a group change while a walk runs or a regroup waits
+       (known issue).
+     - None yet
+   * - 24
+     - A walk takes the level's pick slot in every cycle, so another group on the
+       same port gets no pick for thousands of cycles, or the walk never
+       advances.
+     - Major
+     - The walk takes every second look slot while another parent wants it. The
+       specification states the bound of two cycles per child.
+     - ``sched full_walk_share``
+   * - 25
+     - Charges and landings have no ready. A run of refused RAM writes in a shaper,
+       or a wheel that cannot take a park, loses a charge or a park.
+     - Major
+     - Parks wait for the wheel's ready. The shaper keeps charge state in two RAMs
+       with a live flag per node, so no macro sees a read and a write in one
+       cycle and no shaper write is refused.
+     - ``shaper_macros full_bank`` (assertion ``writes_taken``)
+   * - 26
+     - A group counted as picked and pending at the first stage is abandoned later
+       because its class emptied. No result follows and the group stays
+       pending.
+     - Major
+     - A pick counts only when it is taken, so abandoned looks are never counted.
+       Groups are not yet held back by their shapers.
+     - Assertion of a take without a look, in every scheduler test
+   * - 27
+     - A flush walking link copy 1 hits a double-bit error, or a quarantine comes
+       during a flush. The outcome is not stated.
+     - Major
+     - Specified. A failed link during a flush frees the other lanes, keeps the rest
+       in the queue's length, and sets both ``FLUSH_DONE`` and ``QUARANTINE``.
+     - ``top flush_double``
+   * - 28
+     - After reset, link words of entries used once hold power-up contents, and a
+       scrubber reading them reports false double-bit errors.
+     - Major
+     - The scrubber reads the descriptor memory only, not the link copies (known
+       issue).
+     - ``top scrub``
+   * - 29
+     - A reorder buffer ECC drop is counted as an ECC drop but was never accepted, so
+       the audit's second sum fails for good. A soft reset does the same.
+     - Major
+     - The audit counts only descriptor-memory drops. Soft reset is not built.
+     - ``top audit_traffic``, ``top_audit audit_plant``
+   * - 30
+     - A green queue is picked 20 times before its first charge lands, so its
+       committed bucket falls far beyond one frame.
+     - Minor
+     - Not fixed. The specification now states the bound as one frame per pick in
+       flight.
+     - None
+   * - 31
+     - With a full pick buffer a pick's length is known about 23 cycles after the
+       pick, not 16.
+     - Minor
+     - The specification states 24 cycles and 24 picks in flight, and the pick
+       context FIFO holds 32.
+     - ``top sched_share``
+   * - 32
+     - A 1.03 Gb/s queue with jumbo frames: a window that starts at a late wheel
+       return holds one frame more than the tolerance allows.
+     - Minor
+     - Not fixed (known issue against target b at 1 to 3.3 Gb/s).
+     - None
+   * - 33
+     - The stuck-queue watchdog flags queues under a parked group, queues of ports
+       held by a layout switch and queues in a long flush.
+     - Minor
+     - A flushed queue is no longer flagged. Parked and held nodes are still flagged
+       (known issue).
+     - ``top flush_cases``
+   * - 34
+     - After a quarantine, the outcome of picks already in flight for the queue's
+       intact lanes is not stated.
+     - Minor
+     - Specified. Every later pick comes back empty and the length keeps every
+       descriptor not sent.
+     - ``top ecc_link_double``
+   * - 35
+     - The option of acknowledging a shaper write at once cannot meet the fixed
+       landing latency.
+     - Minor
+     - The write is acknowledged when its reciprocal is ready.
+     - ``shaper rewrite``
+   * - 36
+     - What a soft reset does to a running flush or layout switch is not stated, and
+       re-initializing the credits would overrun the egress.
+     - Minor
+     - Not built. The specification keeps the sent and consumed counts.
+     - None
+   * - 37
+     - The pacer notes say that with the resync interval at 0 a lost answer stalls a
+       layout switch.
+     - Minor
+     - A held port repeats its sync request every 1,024 cycles while the interval is
+       0.
+     - ``top layout_busy``
+   * - 38
+     - A double-bit error found by the scrubber is counted again when the datapath
+       reads it.
+     - Note
+     - The scrubber logs the address without counting.
+     - ``top scrub``
+   * - 39
+     - The layout switch section and the table list name the shadow tables
+       differently.
+     - Note
+     - One name each, as in the table list.
+     - Reading of the specification
