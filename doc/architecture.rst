@@ -7,22 +7,26 @@ manager (``stm_bufmgr``) admits descriptors and keeps them in per-queue linked
 lists. The scheduler (``stm_sched``) picks one queue per cycle for the port that
 the pacer (``stm_pacer``) offers, and the pacer sends the picked descriptor to
 the egress against a credit. The register unit (``stm_regs``) holds the AXI4-Lite
-slave and reaches every unit's tables over one config bus. The shaper, the
-calendar wheel and the error monitor are later units and are not part of this
-release.
+slave and reaches every unit's tables over one config bus. The scheduler holds
+one token-bucket shaper (``stm_shaper``) per level and the calendar wheel
+(``stm_wheel``) of the port level. The error monitor (``stm_errmon``) collects
+ECC events, runs the audit, the watchdog and the flush, and drives the scrubber
+in the buffer manager.
 
 ::
 
-   parser --tickets--> +-----------+  enqueue   +------------+  notice  +-----------+
-                       | stm_order | ---------> | stm_bufmgr | -------> | stm_sched |
-   engines --cpl-----> +-----------+            |            | <- pick- |           |
-                                                |            | -result> |           |
-                                                +------------+          +-----------+
-                                                      | descriptor        ^   | offer done,
-                                                      v                   |   v backlog
-                                                +-----------+   offer     |
-                       egress <--desc, sync---- | stm_pacer | ------------+
-                              --credits-------> +-----------+
+   parser --tickets--> +-----------+  enqueue   +------------+  notice  +---------------------+
+                       | stm_order | ---------> | stm_bufmgr | -------> | stm_sched           |
+   engines --cpl-----> +-----------+            |            | <- pick- |  queue, group, port |
+                                                |            | -result> |  3 x stm_shaper     |
+                                                +------------+          |  stm_wheel (ports)  |
+                                      ECC, audit |    ^ flush,          +---------------------+
+                                                 v    | scrub    descriptor  ^   | offer done,
+                                                +------------+      |        |   v backlog, switch
+                                                | stm_errmon |      v        |
+                                                +------------+  +-----------+  offer
+                       egress <--desc, sync---------------------| stm_pacer |---+
+                              --credits-----------------------> +-----------+
                        AXI4-Lite, irq <--> stm_regs --config bus--> every unit
 
 Shared pieces
