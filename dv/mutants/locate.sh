@@ -13,7 +13,8 @@ file=$3
 line=$4
 
 old=$(awk -F'\t' -v id="$id" '$1 == id { print $6; exit }' "$table")
-trim() { sed 's/^[[:space:]]*//; s/[[:space:]]*$//'; }
+# Compare lines with their spacing squeezed, because reformatting only realigns
+trim() { sed 's/^[[:space:]]*//; s/[[:space:]]*$//; s/[[:space:]]\+/ /g'; }
 
 # Follow the line from the commit that drew the row through the later edits
 base=""
@@ -40,13 +41,14 @@ if [[ -n $base ]]; then
 fi
 
 # Accept the line only if it still holds the old text
+old=$(trim <<<"$old")
 if ((target > 0)) && [[ $(sed -n "${target}p" "$file" | trim) == "$old" ]]; then
   echo "$target"
   exit 0
 fi
 
 # Else take the one line that now holds the text
-mapfile -t matches < <(awk -v old="$old" '{ t = $0; gsub(/^[ \t]+|[ \t]+$/, "", t) } t == old { print NR }' "$file")
+mapfile -t matches < <(awk -v old="$old" '{ t = $0; gsub(/^[ \t]+|[ \t]+$/, "", t); gsub(/[ \t]+/, " ", t) } t == old { print NR }' "$file")
 if ((${#matches[@]} == 1)); then
   echo "${matches[0]}"
   exit 0
