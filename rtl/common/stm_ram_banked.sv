@@ -87,6 +87,16 @@ module stm_ram_banked #(
     return found;
   endfunction
 
+  // Input stage, with the bank of its write found a cycle ahead
+  logic                           stage_valid_r;
+  logic                           stage_valid_nxt;
+  logic                           ready_r;
+  logic                           ready_nxt;
+  logic        [      ADDR_W-1:0] stage_addr_r;
+  bank_t                          stage_bank_r;
+  logic        [       WIDTH-1:0] stage_data_r;
+  logic                           stage_hit;
+
   // Write buffer
   logic        [BUFFER_DEPTH-1:0] valid_r;
   logic        [BUFFER_DEPTH-1:0] valid_nxt;
@@ -108,6 +118,7 @@ module stm_ram_banked #(
   line_t                          bank_rd_data      [       BANKS];
 
   // Write side
+  logic                           buffer_ready;
   logic                           wr_take;
   logic        [BUFFER_DEPTH-1:0] slot_load;
   logic        [BUFFER_DEPTH-1:0] wr_match;
@@ -119,8 +130,16 @@ module stm_ram_banked #(
   logic        [     ENTRY_W-1:0] free_slot;
   bank_list_t                     alloc_banks;
   logic        [BUFFER_DEPTH-1:0] free_mask;
-  logic        [BUFFER_DEPTH-1:0] kept_open;
-  logic        [BUFFER_DEPTH-1:0] kept_blocked;
+  logic        [BUFFER_DEPTH-1:0] stage_match;
+  logic        [BUFFER_DEPTH-1:0] route_match       [           2];
+  logic        [BUFFER_DEPTH-1:0] route_kept        [           2];
+  logic        [BUFFER_DEPTH-1:0] route_filled      [           2];
+  logic        [     ENTRY_W-1:0] route_wr_slot     [           2];
+  logic        [     ENTRY_W-1:0] route_slot        [           2];
+  bank_t                          route_bank        [           2];
+  logic        [             1:0] route_drain;
+  logic        [             1:0] route_conflict;
+  logic        [             1:0] route_open;
   candidates_t                    outcome           [           4];
   candidates_t                    candidates_nxt;
   logic                           first_valid_r;
@@ -131,9 +150,10 @@ module stm_ram_banked #(
   row_t                           first_row;
   bank_t                          second_bank;
   row_t                           second_row;
+  bank_t                          read_bank;
   logic                           first_blocked;
+  logic                           read_on_stage;
   logic                           drain;
-  logic        [     ENTRY_W-1:0] drain_slot;
   bank_t                          drain_bank;
 
   // Macro controls
@@ -148,10 +168,41 @@ module stm_ram_banked #(
   row_t                           macro_addr        [       BANKS];
   line_t                          macro_wr_data     [       BANKS];
 
-  assign o_wr_ready = !(&valid_r);
-  assign wr_take    = i_wr_en && o_wr_ready;
+  // Register every write before the buffer logic sees it. The writer's enable
+  // is often the last signal of a long decision, and the routing below would
+  // otherwise sit behind it.
+  assign buffer_ready = !(&valid_r);
+  assign wr_take      = stage_valid_r && buffer_ready;
 
-  // Search the buffer for the read; the same-cycle write is not yet visible
+  // Keep the ready in a register of its own, because the writer's stall and
+  // the stage's loads both hang on it
+  always_comb begin
+    stage_valid_nxt = ready_r ? i_wr_en : stage_valid_r;
+    ready_nxt = !stage_valid_nxt || !(&valid_nxt);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= 1'b0;
+      ready_r       <= 1'b1;
+    end else begin
+      stage_valid_r <= stage_valid_nxt;
+      ready_r       <= ready_nxt;
+    end
+  end
+
+  assign o_wr_ready = ready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (ready_r) begin
+      stage_addr_r <= i_wr_addr;
+      stage_bank_r <= bank_of(i_wr_addr);
+      stage_data_r <= i_wr_data;
+    end
+  end
+
+  // Search the buffer and then the newer stage for the read. The write of the
+  // same cycle is not yet visible.
   always_comb begin
     rd_hit_data = '0;
     for (int i = 0; i < BUFFER_DEPTH; i++) begin
@@ -160,7 +211,11 @@ module stm_ram_banked #(
         rd_hit_data = data_r[i];
       end
     end
-    rd_hit = |rd_match;
+    stage_hit = stage_valid_r && (stage_addr_r == i_rd_addr);
+    if (stage_hit) begin
+      rd_hit_data = stage_data_r;
+    end
+    rd_hit = (|rd_match) || stage_hit;
   end
 
   // Drain the first buffered write whose bank is not being read. That is the
@@ -172,13 +227,15 @@ module stm_ram_banked #(
     second_bank   = bank_r[second_slot_r];
     second_row    = row_of(addr_r[second_slot_r]);
 
-    first_blocked = i_rd_en && first_valid_r && (bank_of(i_rd_addr) == first_bank);
+    read_bank     = bank_of(i_rd_addr);
+    first_blocked = i_rd_en && first_valid_r && (read_bank == first_bank);
+    read_on_stage = i_rd_en && (read_bank == stage_bank_r);
     drain         = first_blocked ? second_valid_r : first_valid_r;
-    drain_slot    = first_blocked ? second_slot_r : first_slot_r;
     drain_bank    = first_blocked ? second_bank : first_bank;
   end
 
-  // Route the incoming write
+  // Route the staged write for either drain, from registers alone, so that
+  // the read bank only picks a route at the end
   always_comb begin
     free_slot = '0;
     for (int i = BUFFER_DEPTH - 1; i >= 0; i--) begin
@@ -187,34 +244,54 @@ module stm_ram_banked #(
       end
     end
 
-    // A match that drains this cycle is leaving, so the write takes a new entry
-    wr_match = '0;
-    wr_slot  = free_slot;
     for (int i = 0; i < BUFFER_DEPTH; i++) begin
-      wr_match[i] = valid_r[i] && (addr_r[i] == i_wr_addr) && !(drain && drain_slot == ENTRY_W'(i));
-      if (wr_match[i]) begin
-        wr_slot = ENTRY_W'(i);
-      end
+      stage_match[i] = valid_r[i] && (addr_r[i] == stage_addr_r);
     end
 
-    // Decide the route as if the write came, and apply the late write enable
-    // last
-    alloc_if_taken = o_wr_ready && !(|wr_match) &&
-        ((i_rd_en && bank_of(i_wr_addr) == bank_of(i_rd_addr)) ||
-         (drain && drain_bank == bank_of(i_wr_addr)));
+    for (int route = 0; route < 2; route++) begin
+      route_drain[route] = (route == 0) ? first_valid_r : second_valid_r;
+      route_slot[route]  = (route == 0) ? first_slot_r : second_slot_r;
+      route_bank[route]  = (route == 0) ? first_bank : second_bank;
+
+      // A match that drains this cycle is leaving, so the write takes a new entry
+      route_match[route] = stage_match;
+      if (route_drain[route]) begin
+        route_match[route][route_slot[route]] = 1'b0;
+      end
+      route_wr_slot[route] = free_slot;
+      for (int i = 0; i < BUFFER_DEPTH; i++) begin
+        if (route_match[route][i]) begin
+          route_wr_slot[route] = ENTRY_W'(i);
+        end
+      end
+      route_conflict[route] = route_drain[route] && (route_bank[route] == stage_bank_r);
+      route_open[route] = buffer_ready && !(|route_match[route]);
+
+      // Clear the draining entry, and set the new one for a write that waits
+      route_kept[route] = valid_r;
+      if (route_drain[route]) begin
+        route_kept[route][route_slot[route]] = 1'b0;
+      end
+      route_filled[route] = route_kept[route];
+      route_filled[route][route_wr_slot[route]] = 1'b1;
+    end
+
+    // Decide the route as if the write came, and apply its enable last
+    wr_match = first_blocked ? route_match[1] : route_match[0];
+    wr_slot = first_blocked ? route_wr_slot[1] : route_wr_slot[0];
+    alloc_if_taken = first_blocked ? (route_open[1] && (read_on_stage || route_conflict[1]))
+                                   : (route_open[0] && (read_on_stage || route_conflict[0]));
     wr_merge = wr_take && (|wr_match);
     wr_direct = wr_take && !wr_merge && !alloc_if_taken;
-    wr_alloc = i_wr_en && alloc_if_taken;
+    wr_alloc = stage_valid_r && alloc_if_taken;
   end
 
   // Update the buffer
   always_comb begin
-    valid_nxt = valid_r;
-    if (drain) begin
-      valid_nxt[drain_slot] = 1'b0;
-    end
     if (wr_alloc) begin
-      valid_nxt[wr_slot] = 1'b1;
+      valid_nxt = first_blocked ? route_filled[1] : route_filled[0];
+    end else begin
+      valid_nxt = first_blocked ? route_kept[1] : route_kept[0];
     end
   end
 
@@ -230,23 +307,13 @@ module stm_ram_banked #(
       alloc_banks[i]  = buffer_banks[i];
     end
     free_mask[free_slot] = 1'b1;
-    alloc_banks[free_slot] = bank_of(i_wr_addr);
+    alloc_banks[free_slot] = stage_bank_r;
 
-    // Drop the entry that drains, the first unless the read takes its bank
-    kept_open = valid_r;
-    if (first_valid_r) begin
-      kept_open[first_slot_r] = 1'b0;
-    end
-    kept_blocked = valid_r;
-    if (second_valid_r) begin
-      kept_blocked[second_slot_r] = 1'b0;
-    end
-
-    outcome[0] = find_candidates(kept_open, buffer_banks);
-    outcome[1] = find_candidates(kept_open | free_mask, alloc_banks);
-    outcome[2] = find_candidates(kept_blocked, buffer_banks);
-    outcome[3] = find_candidates(kept_blocked | free_mask, alloc_banks);
-    candidates_nxt = i_wr_en ? outcome[{first_blocked, alloc_if_taken}] : outcome[{first_blocked, 1'b0}];
+    outcome[0] = find_candidates(route_kept[0], buffer_banks);
+    outcome[1] = find_candidates(route_kept[0] | free_mask, alloc_banks);
+    outcome[2] = find_candidates(route_kept[1], buffer_banks);
+    outcome[3] = find_candidates(route_kept[1] | free_mask, alloc_banks);
+    candidates_nxt = outcome[{first_blocked, wr_alloc}];
   end
 
   always_ff @(posedge i_clk) begin
@@ -271,17 +338,17 @@ module stm_ram_banked #(
   // write enable nor the read address passes through the routing to the loads.
   always_comb begin
     for (int i = 0; i < BUFFER_DEPTH; i++) begin
-      slot_load[i] = (i_wr_en && !valid_r[i] && (free_slot == ENTRY_W'(i)))
-                   || (wr_take && valid_r[i] && (addr_r[i] == i_wr_addr));
+      slot_load[i] = (stage_valid_r && !valid_r[i] && (free_slot == ENTRY_W'(i)))
+                   || (wr_take && valid_r[i] && (addr_r[i] == stage_addr_r));
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < BUFFER_DEPTH; i++) begin
       if (slot_load[i]) begin
-        addr_r[i] <= i_wr_addr;
-        bank_r[i] <= bank_of(i_wr_addr);
-        data_r[i] <= i_wr_data;
+        addr_r[i] <= stage_addr_r;
+        bank_r[i] <= stage_bank_r;
+        data_r[i] <= stage_data_r;
       end
     end
   end
@@ -290,10 +357,10 @@ module stm_ram_banked #(
   // second drains only while the first one's bank is read.
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      bank_read[b] = i_rd_en && (bank_of(i_rd_addr) == bank_t'(b));
+      bank_read[b] = i_rd_en && (read_bank == bank_t'(b));
       bank_drain_first[b] = first_valid_r && (first_bank == bank_t'(b));
       bank_drain_second[b] = second_valid_r && (second_bank == bank_t'(b));
-      bank_direct[b] = wr_direct && (bank_of(i_wr_addr) == bank_t'(b));
+      bank_direct[b] = wr_direct && (stage_bank_r == bank_t'(b));
       if (bank_drain_first[b]) begin
         write_row[b]  = first_row;
         write_line[b] = line_t'(data_r[first_slot_r]);
@@ -301,8 +368,8 @@ module stm_ram_banked #(
         write_row[b]  = second_row;
         write_line[b] = line_t'(data_r[second_slot_r]);
       end else begin
-        write_row[b]  = row_of(i_wr_addr);
-        write_line[b] = line_t'(i_wr_data);
+        write_row[b]  = row_of(stage_addr_r);
+        write_line[b] = line_t'(stage_data_r);
       end
     end
   end
@@ -347,7 +414,7 @@ module stm_ram_banked #(
     if (i_rd_en) begin
       rd_hit_r      <= rd_hit;
       rd_hit_data_r <= rd_hit_data;
-      rd_bank_r     <= bank_of(i_rd_addr);
+      rd_bank_r     <= read_bank;
     end
   end
 
@@ -383,9 +450,25 @@ module stm_ram_banked #(
 
   one_write_per_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(drain && wr_direct && (drain_bank == bank_of(
-      i_wr_addr
-  ))));
+      !(drain && wr_direct && (drain_bank == stage_bank_r)));
+
+  ready_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ready_r == (!stage_valid_r || buffer_ready));
+
+  stage_held_while_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_valid_r && !buffer_ready |=> stage_valid_r && $stable(
+      stage_addr_r
+  ) && $stable(
+      stage_data_r
+  ));
+
+  stage_bank_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_valid_r |-> (stage_bank_r == bank_of(
+      stage_addr_r
+  )));
 
   candidates_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
