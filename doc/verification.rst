@@ -91,6 +91,9 @@ Class or function  What it predicts
                    park order, the park order of nodes parked when already due,
                    the outcome of an unlink that meets a return
 ``wheel_*``        Fine slot of a due time, fine or coarse placement
+``shape_*``        Refill capped at the burst, a charge, the budget, the color, the
+                   due time, the allowance, the clamp and turn-on of a rewritten
+                   bucket, and the refusal of a shaping write
 ``reg_*``          Register kind, reset value, writable bits, W1C update and
                    ``o_irq``
 ``pack_*``         Field packing of each table
@@ -145,6 +148,7 @@ Bench             Reduced size                                             Full 
                   block for the logs
 ``sched``         ``QUEUES`` = 64, ``GROUPS`` = 8, ``PORTS`` = 4             Default parameters
 ``wheel``         ``NODES`` = 64                                           4,096 nodes
+``shaper``        ``NODES`` = 16 and 256                                   4,096 nodes
 ================= ======================================================== ==========================
 
 Ordered release
@@ -486,6 +490,42 @@ cascade_race  Parks aimed at each cascade list in the 600 cycles  Calendar wheel
               issues. A cascade close must wait for such a park
               at least once
 ============= =================================================== ===================================
+
+Shaper
+~~~~~~
+
+The bench ``dv/shaper`` runs the three sizes (16, 256 and 4,096 nodes)
+against the shaping functions of the reference model, which it applies with
+the folding and write rules of the shaper's design notes. It checks every
+landing and evaluation, every table response, and the due time of every
+result with a budget of 0, within one cycle as those notes allow. The bench
+``dv/shaper_macros`` runs the same testbench on the banked macro RAMs, where
+the assertion ``writes_taken`` checks that no RAM write is refused.
+
+================== ==========================================================
+Test               Case
+================== ==========================================================
+``smoke``          A few writes, reads and charges
+``refusals``       The refused writes and reads, and reads that show nothing
+                   changed
+``boundary``       Budget at 0 tokens, at exactly 9,216 less the allowance,
+                   one byte under it, deep debt down to the floor, refill
+                   capped at the burst
+``green``          Red picks leave the committed bucket alone
+``rewrite``        Rewrites of a node in debt to lower and higher rates, and
+                   buckets turned off and on
+``rates``          Due times at 1 Mb/s, 1 Gb/s, 100 Gb/s and 400 Gb/s
+``every_cycle``    One node charged every cycle while it is rewritten
+``random``         Random charges, writes, reads and evaluation backpressure
+``reset``          Reset under traffic and a read in the first cycle after
+``eval_hold``      A third write waits until an evaluation is taken
+``full_bank``      Charges in every cycle to nodes that share one bank of the
+                   macro RAMs
+``rate_*``         Charges only while the node is pickable, and counts the
+                   bytes of the 10^6 cycles after the node is first held back
+                   (parked, or limited by its picks in flight), which must be
+                   within 1% or one frame of the setting
+================== ==========================================================
 
 Top-level tests
 ---------------
