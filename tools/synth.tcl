@@ -120,4 +120,19 @@ foreach unit $units {
   }
 }
 close $summary
+
+# Report every pair of an input port and an output port with a path between
+# them, one section per input, and the worst path to each output in full
+set inputs [all_inputs -no_clocks]
+puts "synth: paths from [llength $inputs] input ports to the output ports"
+set pairs [open $out_dir/port_pairs.rpt w]
+puts $pairs "inputs [llength $inputs]"
+close $pairs
+foreach input $inputs {
+  set pairs [open $out_dir/port_pairs.rpt a]
+  puts $pairs "Input [get_full_name $input]"
+  close $pairs
+  report_checks -from $input -to [all_outputs] -path_count 100000 -format end >> $out_dir/port_pairs.rpt
+}
+report_checks -from $inputs -to [all_outputs] -path_count 100000 > $out_dir/port_paths.rpt
 puts "synth: reports in $out_dir"
