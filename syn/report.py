@@ -13,6 +13,9 @@ RESULT = re.compile(r"^(cells|registers|worst slack|total negative slack) (-?[0-
 ENDPOINT_LINE = re.compile(r"^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)$")
 ESTIMATE = re.compile(r"^Path from (\S+) to (\S+): starts at .*, slack (-?[0-9.]+)$")
 UNIT_ROW = re.compile(r"^(\S+)\s+([0-9]+)\s+([0-9]+)\s+([0-9]+)$")
+INPUT_COUNT = re.compile(r"^inputs ([0-9]+)$")
+INPUT_SECTION = re.compile(r"^Input (\S+)$")
+NO_PATH = "no path is found"
 
 
 class ReportError(Exception):
@@ -105,6 +108,46 @@ def read_estimate(path):
     return sorted(paths)
 
 
+def read_port_pairs(path):
+    """Return (slack, input, output) of every pair of ports with a path between them."""
+    lines = read(path)
+    match = INPUT_COUNT.match(lines[0])
+    if not match:
+        raise ReportError(f"{path}: no input count in the first line: {lines[0]}")
+    expected = int(match.group(1))
+    pairs = []
+    sections = 0
+    current = None
+    section_lines = 0
+    for line in lines[1:]:
+        section = INPUT_SECTION.match(line)
+        if section:
+            if current is not None and section_lines == 0:
+                raise ReportError(f"{path}: nothing reported from {current}")
+            current = section.group(1)
+            sections += 1
+            section_lines = 0
+            continue
+        if current is None:
+            raise ReportError(f"{path}: line outside an input section: {line}")
+        section_lines += 1
+        if line.strip() == NO_PATH:
+            continue
+        endpoint = ENDPOINT_LINE.match(line)
+        if not endpoint:
+            raise ReportError(f"{path}: cannot parse: {line}")
+        pairs.append((float(endpoint.group(2)), endpoint.group(3), endpoint.group(1)))
+    if current is not None and section_lines == 0:
+        raise ReportError(f"{path}: nothing reported from {current}")
+    if sections != expected:
+        raise ReportError(f"{path}: {sections} input sections for {expected} inputs")
+    return sorted(pairs)
+
+
+def bus_name(port):
+    return re.sub(r"\[[0-9]+\]$", "", port)
+
+
 def main():
     if len(sys.argv) < 3:
         print("usage: report.py REPORT_DIR UNIT..", file=sys.stderr)
@@ -118,6 +161,8 @@ def main():
         design_paths = read_paths(report_dir / "timing.rpt")
         failing = read_failing(report_dir / "endpoints.rpt")
         estimate = read_estimate(report_dir / "estimate.rpt")
+        port_pairs = read_port_pairs(report_dir / "port_pairs.rpt")
+        read(report_dir / "port_paths.rpt")
         unit_paths = {}
         for unit in unit_names:
             if unit not in units:
@@ -133,6 +178,9 @@ def main():
         cells, registers, macros = units[unit]
         slack = unit_paths[unit][0][0]
         print(f"{unit:<10} {slack:>10.1f} {failing.get(unit, 0):>8} {cells:>9} {registers:>10} {macros:>7}")
+    other_cells = int(results["cells"]) - sum(units[unit][0] for unit in unit_names)
+    other_registers = int(results["registers"]) - sum(units[unit][1] for unit in unit_names)
+    print(f"{'other':<10} {'':>10} {'':>8} {other_cells:>9} {other_registers:>10}")
     print(f"{'total':<10} {results['worst slack']:>10.1f} {sum(failing.values()):>8} "
           f"{int(results['cells']):>9} {int(results['registers']):>10}")
 
@@ -147,6 +195,17 @@ def main():
     print("\nworst paths after the layout estimate")
     for slack, start, end in estimate[:PATHS_SHOWN]:
         print(f"  {slack:>9.1f}  {short_name(start)} -> {short_name(end)}")
+
+    # Print the paths from input to output ports, one line per pair of buses
+    buses = {}
+    for slack, start, end in port_pairs:
+        key = (bus_name(start), bus_name(end))
+        worst, count = buses.get(key, (slack, 0))
+        buses[key] = (min(worst, slack), count + 1)
+    print(f"\npaths from input to output ports: {len(port_pairs)} pairs of bits, "
+          f"{len(buses)} pairs of buses")
+    for (start, end), (slack, count) in sorted(buses.items(), key=lambda item: item[1][0]):
+        print(f"  {slack:>9.1f}  {start} -> {end} ({count} bits)")
 
     missing = sum(1 for unit in unit_names if unit_paths[unit][0][0] < 0)
     print(f"\nreport: {missing} of {len(unit_names)} units miss the clock")
