@@ -43,10 +43,14 @@ list ``rtl/asap7.f``). The bank of a word is the XOR of its address's slices of
 bank-number width, so that the class lists of many nodes do not share one bank.
 A RAM of 256 words or more has at least 16 banks, and fills its macros only in
 part where it needs to, so that a write rarely meets a read of its bank. A read
-takes its bank in the cycle it is asked for. A write whose bank is being read
-waits in a four-entry write buffer that reads search, so a read still returns
-the newest word. ``o_wr_ready`` falls while the buffer is full. Writes still waiting in the
-buffer are lost in a reset, which is harmless because every unit sweeps its
+takes its bank in the cycle it is asked for. Every write is first held for one
+cycle in a stage register, where its bank is computed, so that the late write
+enables of the units do not pass through the bank selection. From the stage a
+write goes to its macro, or waits in a four-entry write buffer while its bank
+is being read. Reads search the stage and the buffer, so a read still returns
+the newest word. ``o_wr_ready`` is a register, and it falls while the stage
+holds a write that the full buffer cannot take. Writes still waiting in the
+stage or the buffer are lost in a reset, which is harmless because every unit sweeps its
 RAMs after reset. The bit-flip and refusal hooks exist only in the simulation
 model, so error-injection tests run on the model. The write port has a ready, ``o_wr_ready``, which depends only on
 the wrapper's own state. A write is taken in a cycle with ``i_wr_en`` and

@@ -15,14 +15,28 @@ You run synthesis and timing with ``make synth``. The target synthesizes
 ``stm_top`` from ``rtl/asap7.f`` and ``rtl/stm_top.f`` with the define
 ``STM_RAM_MACROS``, which selects the macro mapping of the RAM wrapper. It
 writes the netlist and the reports into ``build/synth``, and then prints a
-table with one row per unit and the worst paths of each unit. The run takes six
+table with one row per unit, the worst paths of each unit and every path from
+an input port to an output port. The units are the top-level instances named
+in ``SYNTH_UNITS`` of ``syn/synth.mk``, and the row ``other`` counts the cells
+outside them, so a unit missing from the list shows there. The run takes six
 to eight minutes and 3 GB of memory on eight threads. To synthesize other file
 lists with the same constraints, set ``SYNTH_LISTS`` (for example
 ``make synth SYNTH_LISTS="rtl/asap7.f my.f"``).
 
-The target fails if synthesis stops, if a report is missing, or if the summary
-finds a line that it cannot read. A unit that misses the clock does not fail
-the target, because the timing at this stage is an estimate before placement.
+You can synthesize one unit alone in under a minute, for example the buffer
+manager::
+
+   make synth TOP=stm_bufmgr SYNTH_DIR=build/synth_bufmgr \
+     SYNTH_LISTS="rtl/asap7.f rtl/common.f rtl/bufmgr.f" \
+     SYNTH_UNITS="u_input u_meet u_store"
+
+The port budgets then apply at the unit's own ports, so its figures differ from
+those of the full run, and only the full run counts.
+
+The target fails if synthesis stops, if a report is missing or empty, if the
+port report lacks the section of an input port, or if the summary finds a line
+that it cannot read. A unit that misses the clock does not fail the target,
+because the timing at this stage is an estimate before placement.
 
 =================== ======================================================
 File                Contents
@@ -36,6 +50,9 @@ File                Contents
 ``endpoints.rpt``   One line for each endpoint, worst first
 ``estimate.rpt``    The worst paths after an estimate of the layout
 ``cells.rpt``       Cell usage of the flattened design
+``port_pairs.rpt``  One section for each input port, with a line for each
+                    output port that a path reaches from it
+``port_paths.rpt``  The worst path from an input port to each output port
 =================== ======================================================
 
 Constraints
