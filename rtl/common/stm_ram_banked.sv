@@ -140,6 +140,12 @@ module stm_ram_banked #(
   logic        [             1:0] route_drain;
   logic        [             1:0] route_conflict;
   logic        [             1:0] route_open;
+  logic        [             1:0] alloc_read;
+  logic        [             1:0] alloc_idle;
+  logic        [BUFFER_DEPTH-1:0] valid_read        [           2];
+  logic        [BUFFER_DEPTH-1:0] valid_idle        [           2];
+  candidates_t                    candidates_read   [           2];
+  candidates_t                    candidates_idle   [           2];
   candidates_t                    outcome           [           4];
   candidates_t                    candidates_nxt;
   logic                           first_valid_r;
@@ -286,12 +292,23 @@ module stm_ram_banked #(
     wr_alloc = stage_valid_r && alloc_if_taken;
   end
 
+  // Settle each route's next state with the read on the stage's bank and
+  // without it, so that the two read compares only select among registers
+  always_comb begin
+    for (int route = 0; route < 2; route++) begin
+      alloc_read[route] = stage_valid_r && route_open[route];
+      alloc_idle[route] = stage_valid_r && route_open[route] && route_conflict[route];
+      valid_read[route] = alloc_read[route] ? route_filled[route] : route_kept[route];
+      valid_idle[route] = alloc_idle[route] ? route_filled[route] : route_kept[route];
+    end
+  end
+
   // Update the buffer
   always_comb begin
-    if (wr_alloc) begin
-      valid_nxt = first_blocked ? route_filled[1] : route_filled[0];
+    if (first_blocked) begin
+      valid_nxt = read_on_stage ? valid_read[1] : valid_idle[1];
     end else begin
-      valid_nxt = first_blocked ? route_kept[1] : route_kept[0];
+      valid_nxt = read_on_stage ? valid_read[0] : valid_idle[0];
     end
   end
 
@@ -313,7 +330,15 @@ module stm_ram_banked #(
     outcome[1] = find_candidates(route_kept[0] | free_mask, alloc_banks);
     outcome[2] = find_candidates(route_kept[1], buffer_banks);
     outcome[3] = find_candidates(route_kept[1] | free_mask, alloc_banks);
-    candidates_nxt = outcome[{first_blocked, wr_alloc}];
+    for (int route = 0; route < 2; route++) begin
+      candidates_read[route] = alloc_read[route] ? outcome[2*route+1] : outcome[2*route];
+      candidates_idle[route] = alloc_idle[route] ? outcome[2*route+1] : outcome[2*route];
+    end
+    if (first_blocked) begin
+      candidates_nxt = read_on_stage ? candidates_read[1] : candidates_idle[1];
+    end else begin
+      candidates_nxt = read_on_stage ? candidates_read[0] : candidates_idle[0];
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -479,6 +504,10 @@ module stm_ram_banked #(
 
   one_merge_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(wr_match));
+
+  routes_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      candidates_nxt == outcome[{first_blocked, wr_alloc}]);
 
   no_write_when_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_alloc |-> !valid_r[wr_slot]);
