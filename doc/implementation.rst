@@ -23,7 +23,7 @@ to eight minutes and 3 GB of memory on eight threads. To synthesize other file
 lists with the same constraints, set ``SYNTH_LISTS`` (for example
 ``make synth SYNTH_LISTS="rtl/asap7.f my.f"``).
 
-You can synthesize one unit alone in under a minute, for example the buffer
+You can synthesize one unit alone in a minute or two, for example the buffer
 manager::
 
    make synth TOP=stm_bufmgr SYNTH_DIR=build/synth_bufmgr \
@@ -31,12 +31,17 @@ manager::
      SYNTH_UNITS="u_input u_meet u_store"
 
 The port budgets then apply at the unit's own ports, so its figures differ from
-those of the full run, and only the full run counts.
+those of the full run, and only the full run counts. The ordered release unit
+has a target of its own, ``make synth-order``. It reads ``rtl/asap7.f``,
+``rtl/common.f`` and ``rtl/order.f`` with the same define and constraints,
+writes into ``build/synth_order`` and reports ``u_rob`` and ``u_hold``. It
+takes about three minutes.
 
-The target fails if synthesis stops, if a report is missing or empty, if the
-port report lacks the section of an input port, or if the summary finds a line
-that it cannot read. A unit that misses the clock does not fail the target,
-because the timing at this stage is an estimate before placement.
+The targets fail if synthesis stops, if a report is missing or empty, if the
+list of port-to-port paths does not end with its closing count, or if the
+summary finds a line that it cannot read. A unit that misses the clock does not
+fail the target, because the timing at this stage is an estimate before
+placement.
 
 =================== ======================================================
 File                Contents
@@ -50,9 +55,8 @@ File                Contents
 ``endpoints.rpt``   One line for each endpoint, worst first
 ``estimate.rpt``    The worst paths after an estimate of the layout
 ``cells.rpt``       Cell usage of the flattened design
-``port_pairs.rpt``  One section for each input port, with a line for each
-                    output port that a path reaches from it
-``port_paths.rpt``  The worst path from an input port to each output port
+``port_paths.rpt``  One line for each pair of an input port and an output
+                    port with a path between them
 =================== ======================================================
 
 Constraints
@@ -102,32 +106,24 @@ macros.
 ========== ============ ========= ========= ========== ========
 Unit       Slack (ps)   Failing   Cells     Registers  Macros
 ========== ============ ========= ========= ========== ========
-u_order    -293.8       396       374,998   62,932     112
-u_bufmgr   -66.2        85        71,703    8,564      528
-u_sched    -110.8       496       238,504   47,589     416
-u_pacer    182.6        0         11,737    1,963      0
-u_regs     267.8        0         5,204     1,303      0
-Total      -293.8       977       703,444   122,351    1,056
-========== ============ ========= ========= ========== ========
 
 The design misses the clock in three units. The paths of ``u_order`` and
 ``u_sched`` have had two rounds of RTL changes each. The path of ``u_bufmgr``
 came with the banked RAMs of 16 banks, whose write buffers take the admission's
 write enable.
+=======
+u_order    -202.9       1,260     424,250   65,793     18
+u_bufmgr   156.8        0         54,928    8,290      214
+u_sched    -73.1        216       231,734   47,358     148
+u_pacer    111.2        0         11,849    1,963      0
+u_regs     8.1          0         5,408     1,303      0
+Total      -202.9       1,476     728,751   124,707    380
+========== ============ ========= ========= ========== ========
+
+The design misses the clock in two units. The worst paths are these:
 
 ============ ================================ ===========================================
-Unit         Worst path                       Where it lies in the RTL
-============ ================================ ===========================================
-u_order      ``u_rob.successor_r`` to         The next release's successor is looked up
-             ``u_rob.successor_r``            among 1,024 links in the same cycle
-             (-293.8 ps)                      (``stm_order_rob``)
-u_bufmgr     ``m_enq_r`` to the write buffer  The admission decides the write enable of
-             of ``u_first_d`` (-66.2 ps)      the queue memories at M, and the enable
-                                              loads the write buffer of the banked RAM
-                                              (``stm_bufmgr_meet``, ``stm_ram_banked``)
-u_sched      ``u_port_lists.look_list_r`` to  The port list's one-cycle pick loop
-             ``u_port_lists.pick_d1_r``       (``stm_sched_list``)
-             (-110.8 ps)
+Unit         Worst paths                      Where they lie in the RTL
 ============ ================================ ===========================================
 
 Synthesis also estimates the layout, with the buffers that placement will add
@@ -136,16 +132,116 @@ register to register meets the clock, the worst with 59.4 ps to spare
 (``u_rob.c2_entry_r`` to ``u_rob.successor_r``). One path fails: from
 ``i_tkt_flow`` to ``o_tkt_ready`` (-61.2 ps), because the ticket ready depends
 on the request's flow through the hold of timed-out ticket numbers. The
+=======
+u_order      ``i_rst_n`` to the issue RAM     The reset and the init gate of the ticket
+             (-202.9 ps, 195 endpoints)       port reach the issue RAM's read enable
+u_order      ``i1_flow_r`` to the issue       The I1 decision (write queue lookup, mode,
+             write queue, the wait buffer     probe of the last entry, hold) feeds the
+             and the hold table's             record write and the parked request
+             next-ticket copies (-199.1 ps,
+             1,056 endpoints)
+u_order      ``u_rob.take_skip_r`` to the     The release step, through the timeout
+             skip list count (-102.9 ps, 9    marks to the list count
+             endpoints)
+u_sched      ``u_port_lists.pick_d1_r`` to    The port list's one-cycle pick loop
+             itself (-73.1 ps)                (``stm_sched_list``)
+============ ================================ ===========================================
+
+The same RTL of ``u_order`` meets the clock in every path when it is
+synthesized alone (``make synth-order``, below). In this run synthesis spends
+its effort on the whole design, and the figures of the ordered release unit
+moved by up to 160 ps between runs of the whole design with nearly the same
+RTL. By the estimate of the layout every path from register to register meets
+the clock, the worst with 23.3 ps to spare (``u_hold.rec_here_r``). The
 estimate is not a sign-off figure, and the slacks in the table are the ones to
-close.
+close. The summary lists five paths from an input port to an output port, all
+from ``i_rst_n`` to a ready (the ticket, completion and AXI4-Lite readies),
+which must be low in every reset cycle.
 
 The reorder buffer's tag arrays ``flow_r`` and ``ticket_r`` (1,024 entries
 each) are registers that are compared in full every cycle and read at run-time
 indexes. They account for a large share of the cells of ``u_order``.
 
+Arrays of the ordered release unit
+----------------------------------
+
+Only an array that a one-cycle loop or the associative tag match reads needs
+flip-flops. The table lists every array of ``u_order`` at full size.
+
+======================== ============== ======== ====================================================
+Array                    Bits           Storage  Reader
+======================== ============== ======== ====================================================
+Issue record             4,096 x 36     RAM      I0 read, one request per cycle, no loop
+Mode copy                4,096 x 14     RAM      C0 read, no loop
+Now-serving              4,096 x 12     RAM      C0 read, no loop
+ROB descriptors          1,024 x 72     RAM      R0 read of the released entry, no loop
+``valid_r``,             6 x 1,024      Flops    Release step, ordering stage and timeout pick, one
+``complete_r``,                                  cycle each, and the free entry tree over all
+``head_r``, ``skip_r``,                          entries
+``link_valid_r``,
+``timed_out_r``
+``flow_r``               1,024 x 12     Flops    Associative tag match over all entries
+``ticket_r``             1,024 x 12     Flops    Associative tag match over all entries
+``link_r``               1,024 x 10     Flops    Release step: the successor read in one cycle
+                                                 becomes the next release, whose successor is read
+                                                 in the next cycle
+``ready_next_r``         1,024 x 10     Flops    Release step: the pop reads the link of the third
+                                                 entry, which becomes the next third entry
+``age_r``                1,024 x 5      Flops    Every entry steps its own age and is compared for
+                                                 expiry in every cycle
+``c2_match_r``           1,024          Flops    Tag match result, masked in C2
+Hold table               64 x 54        Flops    Associative lookup of the completion and request
+Write queues, wait       under 500      Flops    FIFOs of four to eight entries
+buffer, output queues    each
+======================== ============== ======== ====================================================
+
+Every array that no one-cycle loop reads is already a RAM behind
+``stm_ram_1r1w``, so no array was moved. ``link_r`` and ``ready_next_r`` form
+the chains that the release step follows one entry per cycle, the link read in
+one cycle giving the index of the next read, which a RAM read cannot do in
+one cycle.
+
 Synthesis results move by tens of picoseconds between runs of nearly the same
 RTL, and far more while any path misses by nanoseconds, because synthesis then
 stops working on the other paths.
+
+Ordered release alone
+---------------------
+
+``make synth-order`` on this release gives the following figures. The table
+above still holds the last run of ``make synth`` on the whole design, which was
+not repeated after the changes to the ordered release unit.
+
+========== ============ ========= ========= ==========
+Unit       Slack (ps)   Failing   Cells     Registers
+========== ============ ========= ========= ==========
+u_rob      +93.9        0         302,689   58,858
+u_hold     +18.0        0         31,094    3,875
+Total      +6.9         0         427,932   65,792
+========== ============ ========= ========= ==========
+
+The release step and the whole unit meet the clock. The worst path starts at
+the input ``i_datapath_ready``, which this run gives the port budget of 889 ps
+and which the top level drives from three registered init flags. The flip-flop
+count stays near 63,000, because every array of the ROB is read by a one-cycle
+loop or the tag match (see the table of arrays).
+
+The summary lists every path from an input port to an output port
+(``port_paths.rpt``). For ``stm_order`` four remain, and each is the gate of a
+ready by reset or initialization, which must act in the same cycle:
+
+==================== =============== ============ ===========================================
+Input                Output          Slack (ps)   Reason
+==================== =============== ============ ===========================================
+``i_datapath_ready`` ``o_tkt_ready`` +270.4       No request is taken before every unit has
+                                                  swept its RAMs
+``i_datapath_ready`` ``o_cpl_ready`` +347.9       As for ``o_tkt_ready``
+``i_rst_n``          ``o_tkt_ready`` +677.7       No port takes a transfer in reset
+``i_rst_n``          ``o_cpl_ready`` +693.2       As for ``o_tkt_ready``
+==================== =============== ============ ===========================================
+
+``o_tkt_ready`` no longer depends on ``i_tkt_flow``, because a request that
+must wait is parked inside the unit.
 
 Not run
 -------

@@ -12,20 +12,23 @@ module stm_order_hold
     input  logic                  i_clk,
     input  logic                  i_rst_n,
     input  logic                  i_tick,
-    // Timed-out ticket, recorded after its release
+    // Timeouts marked in the ROB, and their reports after release
+    input  logic [           1:0] i_marks,
+    input  logic                  i_report,
+    output logic                  o_mark_allow,
+    // Timed-out ticket, recorded in the cycle after its report
     input  logic                  i_record_valid,
     input  logic [FLOW_IDX_W-1:0] i_record_flow,
     input  logic [  TICKET_W-1:0] i_record_ticket,
-    output logic                  o_dropped,
     // Completion in its tag match stage
     input  logic [FLOW_IDX_W-1:0] i_lookup_flow,
     input  logic [  TICKET_W-1:0] i_lookup_ticket,
     output logic                  o_lookup_hit,
-    // Ticket taken from the issue record in I1
+    // Ticket issued from I1
     input  logic                  i_issue_valid,
     input  logic [FLOW_IDX_W-1:0] i_issue_flow,
     input  logic [  TICKET_W-1:0] i_issue_ticket,
-    // Request in I0
+    // Request in I0, held or not in I1
     input  logic [FLOW_IDX_W-1:0] i_request_flow,
     output logic                  o_hold,
     // Mode write in I1
@@ -34,6 +37,8 @@ module stm_order_hold
 );
 
   localparam logic [AGE_W-1:0] AGE_EXPIRED = AGE_W'(17);
+  localparam int PENDING_W = $clog2(RANGES + 4);
+  localparam int MARK_ROOM = 2;
 
   logic [    RANGES-1:0] valid_r;
   logic [    RANGES-1:0] valid_nxt;
@@ -47,44 +52,44 @@ module stm_order_hold
   logic [  TICKET_W-1:0] last_nxt       [RANGES];
   logic [  TICKET_W-1:0] next_nxt       [RANGES];
   logic [     AGE_W-1:0] age_nxt        [RANGES];
+  logic [    RANGES-1:0] request_same_r;
+  logic [FLOW_IDX_W-1:0] request_flow_r;
   logic [    RANGES-1:0] covers_next;
-  logic [    RANGES-1:0] covers_after;
   logic [    RANGES-1:0] issue_same;
-  logic [  TICKET_W-1:0] next_kept      [RANGES];
-  logic [  TICKET_W-1:0] next_extend    [RANGES];
-  logic [  TICKET_W-1:0] next_fresh     [RANGES];
+  logic [  TICKET_W-1:0] next_if_none   [RANGES];
+  logic [  TICKET_W-1:0] next_if_issue  [RANGES];
+  logic [    RANGES-1:0] kept_if_none;
+  logic [    RANGES-1:0] extend_if_none;
   logic [    RANGES-1:0] kept_next;
-  logic [    RANGES-1:0] kept_after;
   logic [    RANGES-1:0] extend_next;
-  logic [    RANGES-1:0] extend_after;
   logic                  fresh_next;
-  logic                  fresh_after;
   logic [    RANGES-1:0] moves_past;
   logic [  TICKET_W-1:0] issue_next;
-  logic [  TICKET_W-1:0] issue_after;
   logic [  TICKET_W-1:0] record_next;
-  logic [  TICKET_W-1:0] record_after;
   logic                  issue_joins;
   logic [    RANGES-1:0] kept_next_r;
-  logic [    RANGES-1:0] kept_after_r;
   logic [    RANGES-1:0] extend_next_r;
-  logic [    RANGES-1:0] extend_after_r;
   logic                  fresh_next_r;
-  logic                  fresh_after_r;
   logic [    RANGES-1:0] extended_r;
   logic [    RANGES-1:0] started_r;
   logic [    RANGES-1:0] lookup_hit;
   logic [    RANGES-1:0] merge_hit;
-  logic [    RANGES-1:0] record_here;
-  logic [    RANGES-1:0] record_fresh;
+  logic [    RANGES-1:0] choice;
   logic                  merge_any;
   logic                  free_any;
-  logic [    RANGES-1:0] before_r       [RANGES];
-  logic [    RANGES-1:0] oldest;
-  logic [    RANGES-1:0] aging_out;
-  logic                  victim_leaving;
-  logic                  dropped;
-  logic                  dropped_r;
+  logic [    RANGES-1:0] taken;
+  logic [  TICKET_W-1:0] rec_first;
+  logic                  merge_rec;
+  logic                  rec_valid_r;
+  logic [    RANGES-1:0] rec_here_r;
+  logic                  rec_merge_r;
+  logic [FLOW_IDX_W-1:0] rec_flow_r;
+  logic [  TICKET_W-1:0] rec_ticket_r;
+  logic [    RANGES-1:0] record_here;
+  logic [    RANGES-1:0] record_fresh;
+  logic [ PENDING_W-1:0] pending_r;
+  logic [ PENDING_W-1:0] pending_nxt;
+  logic                  mark_allow_r;
 
   function automatic logic in_range(input logic [TICKET_W-1:0] ticket,
                                     input logic [TICKET_W-1:0] first,
@@ -92,26 +97,21 @@ module stm_order_hold
     return (ticket - first) <= (last - first);
   endfunction
 
-  // Match the ticket in I1 with every remembered flow
-  always_comb begin
+  // Hold a request whose ticket is remembered. Its flow is compared with every range in
+  // I0, against the flow each range has after the edge, so I1 only ORs the results.
+  always_ff @(posedge i_clk) begin
     for (int k = 0; k < RANGES; k++) begin
-      issue_same[k] = i_issue_valid && (flow_r[k] == i_issue_flow);
+      request_same_r[k] <= (flow_nxt[k] == i_request_flow);
     end
+    request_flow_r <= i_request_flow;
   end
 
-  // Hold a request whose flow would be issued a remembered ticket
-  always_comb begin
-    o_hold = 1'b0;
-    for (int k = 0; k < RANGES; k++) begin
-      if ((flow_r[k] == i_request_flow) && (issue_same[k] ? covers_after[k] : covers_next[k])) begin
-        o_hold = 1'b1;
-      end
-    end
-  end
+  assign o_hold = ((request_same_r & covers_next) != '0);
 
   // Refuse a mode write while its flow has ranges, counting the one recorded now
   always_comb begin
-    o_config_held = i_record_valid && (i_record_flow == i_config_flow);
+    o_config_held = (i_record_valid && (i_record_flow == i_config_flow))
+                 || (rec_valid_r && (rec_flow_r == i_config_flow));
     for (int k = 0; k < RANGES; k++) begin
       if (valid_r[k] && (flow_r[k] == i_config_flow)) begin
         o_config_held = 1'b1;
@@ -129,68 +129,85 @@ module stm_order_hold
 
   assign o_lookup_hit = (lookup_hit != '0);
 
-  // Track which range of every pair joined last. A full table has recorded into every range
-  // since reset, which makes the order complete, so the matrix needs no reset.
+  // Choose the range of a new timeout in a first step and record it in the next, so the
+  // compares with every range and the update of the chosen one take a cycle each. A
+  // record still in its second step is compared on its own, and its range is not free.
   always_comb begin
-    for (int i = 0; i < RANGES; i++) begin
-      oldest[i] = 1'b1;
-      for (int j = 0; j < RANGES; j++) begin
-        if (i != j && !before_r[i][j]) begin
-          oldest[i] = 1'b0;
-        end
+    rec_first = rec_ticket_r;
+    for (int k = 0; k < RANGES; k++) begin
+      if (rec_here_r[k] && !record_fresh[k]) begin
+        rec_first = first_r[k];
       end
     end
+    merge_rec = rec_valid_r && (rec_flow_r == i_record_flow)
+             && ((i_record_ticket - rec_ticket_r) != '0)
+             && (int'(TICKET_W'(i_record_ticket - rec_ticket_r)) <= MERGE_GAP)
+             && (int'(TICKET_W'(i_record_ticket - rec_first)) < SPAN_MAX);
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < RANGES; i++) begin
-      for (int j = 0; j < RANGES; j++) begin
-        if (record_here[j]) begin
-          before_r[i][j] <= (i != j);
-        end else if (record_here[i]) begin
-          before_r[i][j] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Extend a range of the same flow, else take the lowest free range, else the oldest
+  // Extend a range of the same flow, else take the lowest free range
   always_comb begin
     merge_hit = '0;
     for (int k = 0; k < RANGES; k++) begin
-      merge_hit[k] = valid_r[k] && (flow_r[k] == i_record_flow)
+      merge_hit[k] = valid_r[k] && !rec_here_r[k] && (flow_r[k] == i_record_flow)
                   && ((i_record_ticket - last_r[k]) != '0)
                   && (int'(TICKET_W'(i_record_ticket - last_r[k])) <= MERGE_GAP)
                   && (int'(TICKET_W'(i_record_ticket - first_r[k])) < SPAN_MAX);
     end
-    merge_any   = (merge_hit != '0);
-    free_any    = (valid_r != '1);
-    record_here = '0;
+    merge_any = merge_rec || (merge_hit != '0);
+    taken     = valid_r | rec_here_r;
+    free_any  = (taken != '1);
+    choice    = '0;
     for (int k = RANGES - 1; k >= 0; k--) begin
-      if (merge_any ? merge_hit[k] : !valid_r[k]) begin
-        record_here    = '0;
-        record_here[k] = i_record_valid;
+      if ((merge_hit != '0) ? merge_hit[k] : !taken[k]) begin
+        choice    = '0;
+        choice[k] = 1'b1;
       end
     end
-    if (!merge_any && !free_any) begin
-      record_here = i_record_valid ? oldest : '0;
+    if (merge_rec) begin
+      choice = rec_here_r;
     end
-    record_fresh = merge_any ? '0 : record_here;
   end
-
-  // Count a range dropped early, not one that ages out in this cycle anyway
-  assign victim_leaving = i_tick && ((oldest & aging_out) != '0);
-  assign dropped = i_record_valid && !merge_any && !free_any && !victim_leaving;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dropped_r <= 1'b0;
+      rec_valid_r <= 1'b0;
+      rec_here_r  <= '0;
     end else begin
-      dropped_r <= dropped;
+      rec_valid_r <= i_record_valid;
+      rec_here_r  <= i_record_valid ? choice : '0;
     end
   end
 
-  assign o_dropped = dropped_r;
+  always_ff @(posedge i_clk) begin
+    rec_merge_r  <= merge_any;
+    rec_flow_r   <= i_record_flow;
+    rec_ticket_r <= i_record_ticket;
+  end
+
+  // A range that aged out since the choice is started afresh
+  assign record_here  = rec_here_r;
+  assign record_fresh = rec_here_r & ~(rec_merge_r ? valid_r : '0);
+
+  // Let the ROB mark a timeout only while every mark not yet recorded still finds a free
+  // range, two more included. A full table makes the timeout wait instead of forgetting.
+  // The free ranges are counted before this cycle's record and ageing, and the record is
+  // taken to need a range of its own, so the merge choice stays off this path.
+  assign pending_nxt  = pending_r + PENDING_W'(i_marks) - PENDING_W'(i_report);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r    <= '0;
+      mark_allow_r <= 1'b1;
+    end else begin
+      pending_r <= pending_nxt;
+      mark_allow_r <= (int'(RANGES - $countones(
+          valid_r
+      )) - int'(i_record_valid) - int'(rec_valid_r) >= int'(pending_nxt) + MARK_ROOM);
+    end
+  end
+
+  assign o_mark_allow = mark_allow_r;
 
   // Update every range
   always_comb begin
@@ -203,7 +220,6 @@ module stm_order_hold
       age_nxt[k]   = age_r[k];
 
       // Age out
-      aging_out[k] = (age_r[k] + 1'b1 >= AGE_EXPIRED);
       if (i_tick && valid_r[k]) begin
         age_nxt[k] = age_r[k] + 1'b1;
         if (age_r[k] + 1'b1 >= AGE_EXPIRED) begin
@@ -215,58 +231,59 @@ module stm_order_hold
       if (record_here[k]) begin
         valid_nxt[k] = 1'b1;
         age_nxt[k]   = '0;
-        last_nxt[k]  = i_record_ticket;
+        last_nxt[k]  = rec_ticket_r;
         if (record_fresh[k]) begin
-          flow_nxt[k]  = i_record_flow;
-          first_nxt[k] = i_record_ticket;
+          flow_nxt[k]  = rec_flow_r;
+          first_nxt[k] = rec_ticket_r;
         end
       end
-      next_nxt[k] = record_fresh[k] ? next_fresh[k] : (record_here[k] ? next_extend[k] : next_kept[k]);
+      next_nxt[k] = i_issue_valid ? next_if_issue[k] : next_if_none[k];
     end
   end
 
   // Follow the flow's next ticket for a range that is kept, extended or started. A copy
-  // that falls inside an extended range was never exact and moves past it.
+  // that falls inside an extended range was never exact and moves past it. Both cases of
+  // the ticket issued in I1 are worked out in full, and the issue selects only at the end,
+  // because it is decided late in I1.
   always_comb begin
+    issue_next  = i_issue_ticket + 1'b1;
+    record_next = rec_ticket_r + 1'b1;
+    issue_joins = (rec_flow_r == i_issue_flow);
     for (int k = 0; k < RANGES; k++) begin
-      moves_past[k]  = (next_r[k] - last_r[k] - 1'b1) <= (i_record_ticket - last_r[k] - 1'b1);
-      next_kept[k]   = issue_same[k] ? i_issue_ticket + 1'b1 : next_r[k];
-      next_extend[k] = next_kept[k];
-      if (!issue_same[k] && moves_past[k]) begin
-        next_extend[k] = i_record_ticket + 1'b1;
+      moves_past[k]   = (next_r[k] - last_r[k] - 1'b1) <= (rec_ticket_r - last_r[k] - 1'b1);
+      issue_same[k]   = (flow_r[k] == i_issue_flow);
+
+      // No ticket issued
+      next_if_none[k] = next_r[k];
+      if (record_fresh[k] || (record_here[k] && moves_past[k])) begin
+        next_if_none[k] = record_next;
       end
-      next_fresh[k] = (i_issue_valid && (i_record_flow == i_issue_flow)) ? i_issue_ticket + 1'b1
-                                                                        : i_record_ticket + 1'b1;
+
+      // A ticket issued, of this range's flow or not
+      next_if_issue[k] = next_if_none[k];
+      if (record_fresh[k] ? issue_joins : issue_same[k]) begin
+        next_if_issue[k] = issue_next;
+      end
     end
   end
 
-  // Compare the next ticket and the one after with the range kept, extended or started.
-  // Each source of the next ticket is compared on its own and the result is selected,
-  // so no adder waits for a select.
+  // Compare the next ticket with the range kept, extended or started. Each source of the
+  // next ticket is compared on its own and the result is selected, so no adder waits for
+  // a select.
   always_comb begin
-    issue_next   = i_issue_ticket + 1'b1;
-    issue_after  = i_issue_ticket + TICKET_W'(2);
-    record_next  = i_record_ticket + 1'b1;
-    record_after = i_record_ticket + TICKET_W'(2);
     for (int k = 0; k < RANGES; k++) begin
-      kept_next[k] = issue_same[k] ? in_range(issue_next, first_r[k], last_r[k]) :
-          in_range(next_r[k], first_r[k], last_r[k]);
-      kept_after[k] = issue_same[k] ? in_range(issue_after, first_r[k], last_r[k]) :
-          in_range(next_r[k] + 1'b1, first_r[k], last_r[k]);
-      if (issue_same[k]) begin
-        extend_next[k]  = in_range(issue_next, first_r[k], i_record_ticket);
-        extend_after[k] = in_range(issue_after, first_r[k], i_record_ticket);
-      end else if (moves_past[k]) begin
-        extend_next[k]  = in_range(record_next, first_r[k], i_record_ticket);
-        extend_after[k] = in_range(record_after, first_r[k], i_record_ticket);
-      end else begin
-        extend_next[k]  = in_range(next_r[k], first_r[k], i_record_ticket);
-        extend_after[k] = in_range(next_r[k] + 1'b1, first_r[k], i_record_ticket);
+      kept_if_none[k] = in_range(next_r[k], first_r[k], last_r[k]);
+      extend_if_none[k] = moves_past[k] ? in_range(record_next, first_r[k], rec_ticket_r) :
+          in_range(next_r[k], first_r[k], rec_ticket_r);
+      kept_next[k] = kept_if_none[k];
+      extend_next[k] = extend_if_none[k];
+      if (i_issue_valid && issue_same[k]) begin
+        kept_next[k]   = in_range(issue_next, first_r[k], last_r[k]);
+        extend_next[k] = in_range(issue_next, first_r[k], rec_ticket_r);
       end
     end
-    issue_joins = i_issue_valid && (i_record_flow == i_issue_flow);
-    fresh_next = issue_joins ? (issue_next == i_record_ticket) : (record_next == i_record_ticket);
-    fresh_after = issue_joins ? (issue_after == i_record_ticket) : (record_after == i_record_ticket);
+    fresh_next = (i_issue_valid && issue_joins) ? (issue_next == rec_ticket_r)
+                                                : (record_next == rec_ticket_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -278,24 +295,19 @@ module stm_order_hold
   end
 
   // Register every case and choose after the edge. The record choice is too late to
-  // select among the compares before the edge, and the request port sees only this mux.
+  // select among the compares before the edge.
   always_ff @(posedge i_clk) begin
-    kept_next_r    <= kept_next;
-    kept_after_r   <= kept_after;
-    extend_next_r  <= extend_next;
-    extend_after_r <= extend_after;
-    fresh_next_r   <= fresh_next;
-    fresh_after_r  <= fresh_after;
-    extended_r     <= record_here & ~record_fresh;
-    started_r      <= record_fresh;
+    kept_next_r   <= kept_next;
+    extend_next_r <= extend_next;
+    fresh_next_r  <= fresh_next;
+    extended_r    <= record_here & ~record_fresh;
+    started_r     <= record_fresh;
   end
 
   always_comb begin
     for (int k = 0; k < RANGES; k++) begin
       covers_next[k] = valid_r[k] && (started_r[k] ? fresh_next_r
                                    : (extended_r[k] ? extend_next_r[k] : kept_next_r[k]));
-      covers_after[k] = valid_r[k] && (started_r[k] ? fresh_after_r
-                                    : (extended_r[k] ? extend_after_r[k] : kept_after_r[k]));
     end
   end
 
@@ -309,36 +321,45 @@ module stm_order_hold
     end
   end
 
-  // A record takes exactly one range
+  // A record takes exactly one range, and a range is always there for it
   record_one_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_record_valid |-> $onehot(record_here));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_record_valid |-> $onehot(choice));
 
-  // Only a full table drops a range early
-  drop_needs_full :
+  record_finds_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_record_valid |-> merge_any || free_any);
+
+  record_applied :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      rec_here_r
+  ) && (rec_valid_r == (rec_here_r != '0)));
+
+  // Marks wait for room, and every mark is reported once
+  marks_within_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_marks != '0) |-> mark_allow_r);
+
+  pending_within_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      dropped |-> (valid_r == '1) && !merge_any);
-
+      !(i_report && (pending_r == '0)) && (int'(pending_r) <= RANGES - $countones(
+      valid_r
+  )));
 
   for (genvar k = 0; k < RANGES; k++) begin : g_range
-    // The compares made a cycle ahead match the present range
+    // The flow compare made in I0 matches the range in I1
+    request_compare :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        request_same_r[k] == (flow_r[k] == request_flow_r));
+
+    // The compare made a cycle ahead matches the present range
     covers_current :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (covers_next[k] == (valid_r[k] && in_range(
+        covers_next[k] == (valid_r[k] && in_range(
         next_r[k], first_r[k], last_r[k]
-    ))) && (covers_after[k] == (valid_r[k] && in_range(
-        next_r[k] + 1'b1, first_r[k], last_r[k]
-    ))));
+    )));
 
     // Ranges stay short enough to tell apart from the next wrap
     range_span :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         valid_r[k] |-> int'(TICKET_W'(last_r[k] - first_r[k])) < SPAN_MAX);
-
-    // The range that joined first has the least lifetime left
-    oldest_has_highest_age :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (valid_r == '1) |-> $onehot(
-        oldest
-    ) && (!oldest[k] || (age_r[k] >= age_r[(k+1)%RANGES])));
   end
 
 endmodule

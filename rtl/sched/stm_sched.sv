@@ -1,4 +1,4 @@
-// Queue-level scheduler
+// Port, group and queue scheduler
 
 module stm_sched
   import stm_pkg::*;
@@ -15,6 +15,19 @@ module stm_sched
     input  logic                       i_notice_valid,
     input  logic         [QUEUE_W-1:0] i_notice_queue,
     input  logic         [GROUP_W-1:0] i_notice_group,
+    output logic                       o_notice_ready,
+    // Group changes of queues, in order with the notices
+    input  logic                       i_regroup_valid,
+    input  logic         [QUEUE_W-1:0] i_regroup_queue,
+    input  logic         [GROUP_W-1:0] i_regroup_group,
+    output logic                       o_regroup_ready,
+    output logic                       o_walk_busy,
+    // Error monitor: block or release a queue, and lower its backlog without a pick
+    input  logic                       i_block_valid,
+    input  logic         [QUEUE_W-1:0] i_block_queue,
+    input  logic                       i_block_set,
+    input  logic                       i_unpick_valid,
+    input  logic         [QUEUE_W-1:0] i_unpick_queue,
     // Port offers
     input  logic                       i_offer_valid,
     input  logic         [ PORT_W-1:0] i_offer_port,
@@ -30,6 +43,13 @@ module stm_sched
     input  logic         [QUEUE_W-1:0] i_result_queue,
     input  logic         [  LEN_W-1:0] i_result_len,
     input  logic                       i_result_empty,
+    // Layout switch with the pacer
+    input  logic                       i_switch_busy,
+    input  logic                       i_switch_scan,
+    output logic                       o_switch_scan_done,
+    output logic         [  PORTS-1:0] o_switch_ports,
+    input  logic                       i_switch_install,
+    output logic                       o_switch_done,
     // Config bus
     input  stm_cfg_req_t               i_cfg_req,
     output stm_cfg_rsp_t               o_cfg_rsp
@@ -38,104 +58,229 @@ module stm_sched
   localparam int QINDEX_W = (QUEUES > 1) ? $clog2(QUEUES) : 1;
   localparam int GINDEX_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
   localparam int PINDEX_W = (PORTS > 1) ? $clog2(PORTS) : 1;
-  localparam int CLASS_W = $clog2(CLASSES);
   localparam int QLISTS = GROUPS * CLASSES;
-  localparam int QLIST_W = GINDEX_W + CLASS_W;
-  localparam int QCFG_W = PRIO_W + QUANTUM_W;
-  localparam int QSTATE_W = COUNT_W + DEFICIT_W;
-  localparam int GCOUNT_W = QINDEX_W + 1;
+  localparam int QLIST_W = $clog2(QLISTS);
+  localparam int GLISTS = PORTS * CLASSES;
+  localparam int GLIST_W = $clog2(GLISTS);
+  localparam int QPARENT_W = (QLIST_W > CLASS_W) ? QLIST_W - CLASS_W : 1;
+  localparam int GPARENT_W = (GLIST_W > CLASS_W) ? GLIST_W - CLASS_W : 1;
 
-  typedef logic [DEFICIT_W-1:0] deficit_t;
+  // Group arrivals: notices, picks that found no queue, and backlog of a queue that changed
+  // group
+  localparam int NOTICE = 0;
+  localparam int RETURN = 1;
+  localparam int MOVE = 2;
+  localparam int GROUP_ARRIVALS = 3;
 
-  // Activation waiting for its list push
-  typedef struct packed {
-    logic [QUEUE_W-1:0] queue_id;
-    logic [GROUP_W-1:0] group;
-    logic [CLASS_W-1:0] class_id;
-  } activation_t;
+  // Queue arrivals: notices, and descriptors that left without a pick
+  localparam int UNPICK = 1;
+  localparam int QUEUE_ARRIVALS = 2;
 
-  localparam int ACTIVATION_W = $bits(activation_t);
-  localparam int ACTIVATION_DEPTH = 16;
+  // Blocks and releases waiting for their probe
+  localparam int HOOK_SLOTS = 4;
+  localparam int HOOK_W = $clog2(HOOK_SLOTS);
 
-  // Results keep arriving for the whole buffer manager pipeline after picks pause
-  localparam int RESULT_QUEUE_DEPTH = 16;
+  // The group decision does not take returns and moves of its own cycle. A group that such
+  // an arrival would have kept listed is listed again by it.
+  localparam logic [GROUP_ARRIVALS-1:0] GROUP_LATE_PATHS = 3'b110;
 
-  // Per-queue pick-side state
-  typedef struct packed {
-    logic [COUNT_W-1:0] picks;
-    deficit_t           credit;
-  } qstate_t;
+  // Count a notice at its group only once its queue can be in a class list, so that a group
+  // pick finds the queue: four cycles from the notice to the activation push
+  localparam int NOTICE_DELAY = 4;
 
-  // Per-queue configuration
-  typedef struct packed {
-    logic [PRIO_W-1:0]    prio;
-    logic [QUANTUM_W-1:0] quantum;
-  } qcfg_t;
+  // Group arrivals that a config write must see
+  localparam int ARRIVING = 2 * GROUP_ARRIVALS;
 
-  // Initialization sweep
-  logic            [             6:0]               ram_init_done;
+  // Picks whose results are outstanding, beyond the 16 that the result latency allows
+  localparam int CONTEXT_DEPTH = 32;
 
-  // Write queue levels. Notices cannot be paused, so the levels of the two notice count
-  // RAMs go unused and queue_fits in each RAM catches an overflow.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic            [             6:0]               ram_hold;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                             port_list_hold;
-  logic                                             queue_list_hold;
-  logic                                             pick_hold_r;
+  // Group of a pick, to charge its result
+  typedef struct packed {logic [GROUP_W-1:0] group;} context_t;
+
+  localparam int CONTEXT_W = $bits(context_t);
+
+  // Init and holds
+  logic                                             init_done_r;
+  logic                                             group_init_done;
+  logic                                             queue_init_done;
+  logic                                             group_pick_hold;
+  logic                                             queue_pick_hold;
+  logic                                             group_cfg_hold;
+  logic                                             queue_cfg_hold;
   logic                                             pick_hold;
-  logic                                             init_done;
-  logic                                             port_list_done;
-  logic                                             queue_list_done;
 
-  // Group and port state in flip-flops
-  logic            [      QUEUES-1:0]               listed_r;
-  logic            [      GROUPS-1:0][GCOUNT_W-1:0] group_count_r;
-  logic            [      GROUPS-1:0]               on_port_list_r;
-  logic            [      GROUPS-1:0][ CLASSES-1:0] class_busy_r;
-  logic            [      GROUPS-1:0][         1:0] group_mode_r;
-  logic            [      GROUPS-1:0][  PORT_W-1:0] group_port_r;
-  logic            [       PORTS-1:0]               port_busy_r;
-  logic                                             group_remove_r;
-  logic            [    GINDEX_W-1:0]               group_remove_group_r;
-  logic                                             port_update_pick_r;
-  logic            [    PINDEX_W-1:0]               port_update_pick_list_r;
-  logic            [LIST_COUNT_W-1:0]               port_update_pick_count_r;
-  logic                                             port_update_act_r;
-  logic            [    PINDEX_W-1:0]               port_update_act_list_r;
+  // Settings in flip-flops
+  logic         [        GROUPS-1:0][          1:0] group_mode_r;
+  logic         [        GROUPS-1:0][   PORT_W-1:0] group_port_r;
+  logic         [         PORTS-1:0][          1:0] port_mode_r;
 
-  // Notice pipeline
+  // Level interfaces
+  logic         [GROUP_ARRIVALS-1:0]                group_arrive_valid;
+  logic         [GROUP_ARRIVALS-1:0][   NODE_W-1:0] group_arrive_node;
+  logic         [GROUP_ARRIVALS-1:0][GPARENT_W-1:0] group_arrive_parent;
+  logic         [GROUP_ARRIVALS-1:0][          1:0] group_arrive_mode;
+  logic         [GROUP_ARRIVALS-1:0][  COUNT_W-1:0] group_arrive_delta;
+  logic                                             group_arrive_hold;
+  logic                                             queue_arrive_hold;
+
+  // Walks
+  logic                                             group_walk_busy;
+  logic                                             queue_walk_busy;
+  logic                                             group_walk_start_r;
+  logic         [     GPARENT_W-1:0]                group_walk_parent_r;
+  logic                                             group_walk_pop;
+  logic         [        NODE_W-1:0]                group_walk_node;
+  logic         [     GPARENT_W-1:0]                group_walk_to;
+  logic         [               1:0]                group_walk_to_mode;
+  logic                                             queue_walk_start_r;
+  logic         [     QPARENT_W-1:0]                queue_walk_parent_r;
+  logic                                             queue_walk_pop;
+  logic         [        NODE_W-1:0]                queue_walk_node;
+  logic         [       COUNT_W-1:0]                queue_walk_backlog;
+  logic         [     QPARENT_W-1:0]                queue_walk_to;
+  logic         [               1:0]                queue_walk_to_mode;
+  logic                                             queue_walk_moved;
+  logic                                             walk_any;
+
+  // Layout switch
+  logic         [        GROUPS-1:0][   PORT_W-1:0] layout_port_r;
+  logic         [         PORTS-1:0]                switch_left_r;
+  logic                                             switch_moving_r;
+  logic         [      PINDEX_W-1:0]                switch_next;
+  logic                                             switch_walk;
+
+  // Queue-to-group map, written by notices and group changes
+  logic                                             map_rd_en;
+  logic         [      QINDEX_W-1:0]                map_rd_addr;
+  logic         [       GROUP_W-1:0]                map_notice_rd;
+  logic         [       GROUP_W-1:0]                map_regroup_rd;
+  logic         [        QUEUES-1:0]                map_live_r;
+  logic                                             map_live_sel_r;
+  logic                                             map_fwd_r;
+  logic         [       GROUP_W-1:0]                map_fwd_group_r;
+  logic         [       GROUP_W-1:0]                map_group;
+  logic         [               1:0]                map_init_done;
+  // The regroup bank never refuses for long, because regroups come one at a time
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [               1:0]                map_hold;
+  logic         [               1:0]                map_ready;
+  logic         [               1:0][          4:0] map_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Queue arrivals
+  logic         [QUEUE_ARRIVALS-1:0]                queue_arrive_valid;
+  logic         [QUEUE_ARRIVALS-1:0][   NODE_W-1:0] queue_arrive_node;
+  logic         [QUEUE_ARRIVALS-1:0][QPARENT_W-1:0] queue_arrive_parent;
+  logic         [QUEUE_ARRIVALS-1:0][          1:0] queue_arrive_mode;
+  logic         [QUEUE_ARRIVALS-1:0][  COUNT_W-1:0] queue_arrive_delta;
+
+  // Blocked queues, and queues whose backlog their group does not count
+  logic         [        QUEUES-1:0]                blocked_r;
+  logic         [        QUEUES-1:0]                excluded_r;
+  logic         [    HOOK_SLOTS-1:0]                hook_valid_r;
+  logic         [    HOOK_SLOTS-1:0][ QINDEX_W-1:0] hook_queue_r;
+  logic         [    HOOK_SLOTS-1:0]                hook_set_r;
+  logic         [    HOOK_SLOTS-1:0][  COUNT_W-1:0] hook_notices_r;
+  logic         [    HOOK_SLOTS-1:0][  COUNT_W-1:0] hook_unpicks_r;
+  logic         [          HOOK_W:0]                hook_fill;
+  logic                                             hook_push;
+  logic                                             hook_pop;
+  logic                                             hook_read;
+  logic                                             hook_read_r;
+  logic                                             hook_group_valid_r;
+  logic         [       GROUP_W-1:0]                hook_group_r;
+  logic                                             hook_probe;
+  logic                                             hook_probe_sent_r;
+  logic                                             queue_probe_done;
+  logic         [        NODE_W-1:0]                queue_probe_node;
+  logic         [       COUNT_W-1:0]                queue_probe_backlog;
+  logic         [        PRIO_W-1:0]                queue_probe_prio;
+  logic                                             release_now;
+  logic                                             relist_valid;
+  logic         [       QLIST_W-1:0]                relist_list;
+  logic                                             hook_move_valid_r;
+  logic         [       GROUP_W-1:0]                hook_move_group_r;
+  logic         [       COUNT_W-1:0]                hook_move_delta_r;
+  logic                                             notice_counted;
+  logic         [       GROUP_W-1:0]                move_group;
+  logic                                             queue_late;
+  logic                                             stage4_miss_r;
+
+  // Group change of a queue
+  logic                                             regroup_take;
+  logic                                             regroup0_valid_r;
+  logic                                             regroup1_valid_r;
+  logic         [      QINDEX_W-1:0]                regroup_queue_r;
+  logic         [       GROUP_W-1:0]                regroup_group_r;
+  logic         [       GROUP_W-1:0]                regroup_old_r;
+  logic                                             regroup_active_r;
+  logic         [       COUNT_W-1:0]                regroup_post_r;
+  logic                                             regroup_listed;
+  logic                                             move_old_r;
+  logic                                             move_new_r;
+  logic         [       COUNT_W-1:0]                move_count_r;
+  logic                                             notice_ready_r;
+  logic                                             group_look_valid;
+  logic         [       GLIST_W-1:0]                group_look_list;
+  // Removals show in the list flags, a group pick that finds no queue returns through the
+  // queue level's miss, and the queue level's arrivals are the notices themselves
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                             group_miss;
+  logic         [       COUNT_W-1:0]                group_walk_backlog;
+  logic                                             group_remove;
+  logic                                             queue_remove;
+  logic                                             queue_decide_live;
+  logic                                             group_probe_done;
+  logic         [        NODE_W-1:0]                group_probe_node;
+  logic         [       COUNT_W-1:0]                group_probe_backlog;
+  logic         [        PRIO_W-1:0]                group_probe_prio;
+  logic         [QUEUE_ARRIVALS-1:0]                queue_arriving_valid;
+  logic         [QUEUE_ARRIVALS-1:0][   NODE_W-1:0] queue_arriving_node;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                             group_take;
+  logic                                             group_decide_live;
+  logic                                             stage3_cancel_r;
+  logic         [        NODE_W-1:0]                group_node;
+  logic         [        PRIO_W-1:0]                group_cfg_prio;
+  logic         [     QUANTUM_W-1:0]                group_cfg_quantum;
+  logic         [        GLISTS-1:0]                group_list_busy;
+  logic         [        GROUPS-1:0]                group_listed;
+
+  logic                                             queue_look_valid;
+  logic         [       QLIST_W-1:0]                queue_look_list;
+  logic                                             queue_miss;
+  logic                                             queue_take;
+  logic         [        NODE_W-1:0]                queue_node;
+  logic         [        PRIO_W-1:0]                queue_cfg_prio;
+  logic         [     QUANTUM_W-1:0]                queue_cfg_quantum;
+  logic         [        QLISTS-1:0]                queue_list_busy;
+  logic         [        QUEUES-1:0]                queue_listed;
+
+  // Notices in flight
+  logic                                             notice_valid_r;
+  logic         [       QUEUE_W-1:0]                notice_queue_r;
+  logic         [       GROUP_W-1:0]                notice_group_r;
   logic                                             notice1_valid_r;
-  logic            [     QUEUE_W-1:0]               notice1_queue_r;
-  logic            [     GROUP_W-1:0]               notice1_group_r;
-  logic            [     COUNT_W-1:0]               notice_enq_rd;
-  logic            [      PRIO_W-1:0]               notice_prio_rd;
-  logic            [     COUNT_W-1:0]               notice_enq_new;
-  logic                                             notice_wr_last_r;
-  logic            [     QUEUE_W-1:0]               notice_wr_queue_r;
-  logic            [     COUNT_W-1:0]               notice_wr_count_r;
-  logic                                             notice_activate;
-  logic                                             notice1_listed_r;
-  activation_t                                      notice_activation;
+  logic         [       QUEUE_W-1:0]                notice1_queue_r;
+  logic         [       GROUP_W-1:0]                notice1_group_r;
+  logic         [  NOTICE_DELAY-1:0]                notice_delay_valid_r;
+  logic         [  NOTICE_DELAY-1:0][ GINDEX_W-1:0] notice_delay_group_r;
+  logic         [      ARRIVING-1:0]                arriving_valid;
+  logic         [      ARRIVING-1:0][ GINDEX_W-1:0] arriving_group;
+  logic         [GROUP_ARRIVALS-1:0]                group_arriving_valid;
+  logic         [GROUP_ARRIVALS-1:0][   NODE_W-1:0] group_arriving_node;
+  logic                                             return1_valid_r;
+  logic         [      GINDEX_W-1:0]                return1_group_r;
 
-  // Activation pipeline
-  activation_t                                      act_head;
-  logic                                             act_empty;
-  logic                                             act_pop;
-  logic                                             act1_valid_r;
-  activation_t                                      act1_r;
-  logic            [      PORT_W-1:0]               act1_port_r;
-  logic                                             act_group_push;
-
-  // Result pipeline
-  logic                                             result1_valid_r;
-  logic            [     QUEUE_W-1:0]               result1_queue_r;
-  deficit_t                                         result1_refund_r;
-  deficit_t                                         refund_rd_a;
-  deficit_t                                         refund_new;
-  logic                                             refund_wr_last_r;
-  logic            [     QUEUE_W-1:0]               refund_wr_queue_r;
-  deficit_t                                         refund_wr_value_r;
+  // Pick context
+  context_t                                         context_in;
+  context_t                                         context_head;
+  logic                                             context_empty;
+  logic                                             context_full;
+  // The context FIFO fill is checked by its assertions
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [               5:0]                context_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Config slot
   logic                                             cfg_request;
@@ -145,356 +290,198 @@ module stm_sched
   logic                                             cfg_busy;
 
   // Offer pipeline
+  logic                                             offer_valid_r;
+  logic         [        PORT_W-1:0]                offer_port_r;
+  logic         [       CLASS_W-1:0]                offer_class;
+  logic         [         PORTS-1:0][  CLASS_W-1:0] port_class_r;
+  logic         [        GROUPS-1:0][  CLASS_W-1:0] group_class_r;
   logic                                             stage1_offer_r;
   logic                                             stage1_cfg_r;
-  logic            [      PORT_W-1:0]               stage1_port_r;
-  stm_list_state_t                                  port_look;
-  logic                                             stage1_live;
-  logic            [      NODE_W-1:0]               stage1_group;
-  logic                                             stage1_stale;
-  logic                                             stage1_pickable;
-  logic            [     CLASS_W-1:0]               stage1_class;
-  logic            [     QLIST_W-1:0]               stage1_list;
-
+  logic         [        PORT_W-1:0]                stage1_port_r;
   logic                                             stage2_offer_r;
   logic                                             stage2_cfg_r;
-  logic                                             stage2_live_r;
-  logic            [      PORT_W-1:0]               stage2_port_r;
-  logic            [    GINDEX_W-1:0]               stage2_group_r;
-  logic            [     QLIST_W-1:0]               stage2_list_r;
-
+  logic         [        PORT_W-1:0]                stage2_port_r;
   logic                                             stage3_offer_r;
   logic                                             stage3_cfg_r;
-  logic                                             stage3_live_r;
-  logic            [      PORT_W-1:0]               stage3_port_r;
-  logic            [    GINDEX_W-1:0]               stage3_group_r;
-  logic            [     QLIST_W-1:0]               stage3_list_r;
-  stm_list_state_t                                  queue_look;
-  stm_list_state_t                                  stage3_base;
-  stm_list_state_t                                  stage3_state;
-  logic            [      NODE_W-1:0]               stage3_queue;
-  logic            [      NODE_W-1:0]               stage3_read_queue;
-  logic            [      NODE_W-1:0]               stage3_look_head;
-  logic            [      NODE_W-1:0]               stage4_next;
-  logic                                             stage3_same;
-  logic                                             stage3_follow;
-  logic                                             stage3_pickable;
-
+  logic         [        PORT_W-1:0]                stage3_port_r;
+  logic         [      GINDEX_W-1:0]                stage3_group_r;
+  logic         [        PRIO_W-1:0]                stage3_gprio_r;
+  logic         [     QUANTUM_W-1:0]                stage3_gquantum_r;
   logic                                             stage4_offer_r;
   logic                                             stage4_cfg_r;
-  logic                                             stage4_live_r;
-  logic            [      PORT_W-1:0]               stage4_port_r;
-  logic            [    GINDEX_W-1:0]               stage4_group_r;
-  logic            [     QLIST_W-1:0]               stage4_list_r;
-  stm_list_state_t                                  stage4_state_r;
-  logic            [      NODE_W-1:0]               stage4_queue_r;
-  logic                                             stage4_follow_r;
-  logic            [     COUNT_W-1:0]               follow_enq_r;
-  deficit_t                                         follow_refund_r;
-  qcfg_t                                            follow_qcfg_r;
-
-  // Pick decision
-  logic            [     COUNT_W-1:0]               pick_enq_rd;
-  qstate_t                                          pick_qstate_rd;
-  deficit_t                                         pick_refund_rd;
-  qcfg_t                                            pick_qcfg_rd;
-  qcfg_t                                            pick_qcfg;
-  logic            [     COUNT_W-1:0]               pick_enq;
-  qstate_t                                          pick_qstate;
-  deficit_t                                         pick_refund;
-  logic            [     COUNT_W-1:0]               pick_backlog;
-  deficit_t                                         pick_estimate;
-  deficit_t                                         pick_remaining;
-  logic                                             pick_take;
-  logic                                             pick_remove;
-  logic                                             pick_rotate;
-  qstate_t                                          pick_qstate_new;
-  logic                                             qstate_wr_last_r;
-  logic            [     QUEUE_W-1:0]               qstate_wr_queue_r;
-  qstate_t                                          qstate_wr_value_r;
-  logic                                             qstate_wr2_last_r;
-  logic            [     QUEUE_W-1:0]               qstate_wr2_queue_r;
-  qstate_t                                          qstate_wr2_value_r;
+  logic         [        PORT_W-1:0]                stage4_port_r;
+  logic         [      GINDEX_W-1:0]                stage4_group_r;
+  logic         [        PRIO_W-1:0]                stage4_gprio_r;
+  logic         [     QUANTUM_W-1:0]                stage4_gquantum_r;
+  logic         [       GROUP_W-1:0]                stage4_map_r;
 
   // Config decision
   logic                                             cfg_queue_table;
   logic                                             cfg_group_table;
+  logic                                             cfg_port_table;
+  logic                                             cfg_layout_table;
+  logic                                             cfg_write_layout;
   logic                                             cfg_index_ok;
   logic                                             cfg_error;
   logic                                             cfg_write_queue;
   logic                                             cfg_write_group;
-  logic            [    GINDEX_W-1:0]               cfg_group;
-  logic            [     QUEUE_W-1:0]               cfg_queue;
+  logic                                             cfg_write_port;
+  logic         [      QINDEX_W-1:0]                cfg_queue;
+  logic         [      GINDEX_W-1:0]                cfg_group;
+  logic         [      PINDEX_W-1:0]                cfg_port;
   logic                                             cfg_queue_in_flight;
   logic                                             cfg_group_in_flight;
-  qcfg_t                                            cfg_qcfg_new;
-  logic            [            63:0]               cfg_rd_data;
+  logic                                             cfg_port_in_flight;
+  logic                                             cfg_queue_walk;
+  logic                                             cfg_group_queue_walk;
+  logic                                             cfg_group_group_walk;
+  logic                                             cfg_port_walk;
+  logic         [       GROUP_W-1:0]                cfg_queue_group;
+  logic         [        PRIO_W-1:0]                cfg_prio;
+  logic         [     QUANTUM_W-1:0]                cfg_quantum;
+  logic         [              63:0]                cfg_rd_data;
 
-  // List memories
-  logic                                             port_new_pick_valid;
-  logic            [    PINDEX_W-1:0]               port_new_pick_list;
-  logic                                             port_new_act_valid;
-  logic            [    PINDEX_W-1:0]               port_new_act_list;
-  // Only the count of a new port list state is needed, for the port backlog flags
-  /* verilator lint_off UNUSEDSIGNAL */
-  stm_list_state_t                                  port_new_pick_state;
-  stm_list_state_t                                  port_new_act_state;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                             queue_new_pick_valid;
-  logic            [     QLIST_W-1:0]               queue_new_pick_list;
-  stm_list_state_t                                  queue_new_pick_state;
-  logic                                             queue_new_act_valid;
-  logic            [     QLIST_W-1:0]               queue_new_act_list;
-  stm_list_state_t                                  queue_new_act_state;
-
-  // Activation FIFO fill
-  logic                                             activations_full;
-  logic            [             4:0]               activations_count;
-
-  // Lowest busy class of a group
-  function automatic logic [CLASS_W-1:0] lowest_class(input logic [CLASSES-1:0] busy);
-    logic [CLASS_W-1:0] class_id;
-    class_id = '0;
-    for (int index = CLASSES - 1; index >= 0; index--) begin
-      if (busy[index]) class_id = CLASS_W'(index);
+  // Class lists of one parent
+  function automatic logic [CLASSES-1:0] group_classes(input logic [GLISTS-1:0] busy,
+                                                       input logic [PORT_W-1:0] port);
+    logic [CLASSES-1:0] classes;
+    for (int class_id = 0; class_id < CLASSES; class_id++) begin
+      classes[class_id] = busy[GLIST_W'({port[PINDEX_W-1:0], CLASS_W'(class_id)})];
     end
-    return class_id;
+    return classes;
   endfunction
 
-  // Decline offers while a write queue behind the picks fills. Results follow the picks, so
-  // the refund queues count here although results cannot be paused themselves.
+  function automatic logic [CLASSES-1:0] queue_classes(input logic [QLISTS-1:0] busy,
+                                                       input logic [GINDEX_W-1:0] group);
+    logic [CLASSES-1:0] classes;
+    for (int class_id = 0; class_id < CLASSES; class_id++) begin
+      classes[class_id] = busy[QLIST_W'({group, CLASS_W'(class_id)})];
+    end
+    return classes;
+  endfunction
+
+  // Wait for both levels
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pick_hold_r <= 1'b0;
+      init_done_r <= 1'b0;
     end else begin
-      pick_hold_r <= ram_hold[3] || ram_hold[4] || ram_hold[5];
+      init_done_r <= group_init_done && queue_init_done && (&map_init_done);
     end
   end
 
-  assign pick_hold = pick_hold_r || queue_list_hold || port_list_hold;
-
-  // Wait for every RAM sweep
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      init_done <= 1'b0;
-    end else begin
-      init_done <= (&ram_init_done) && port_list_done && queue_list_done;
-    end
-  end
-
-  assign o_init_done = init_done;
+  assign o_init_done = init_done_r;
+  assign pick_hold   = group_pick_hold || queue_pick_hold;
 
   // ---------------------------------------------------------------------------
-  // Notices
+  // Notices and returned group picks
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       notice1_valid_r <= 1'b0;
+      return1_valid_r <= 1'b0;
+      stage4_miss_r   <= 1'b0;
     end else begin
-      notice1_valid_r <= i_notice_valid;
+      notice1_valid_r <= notice_valid_r;
+      return1_valid_r <= stage4_miss_r || queue_late;
+      stage4_miss_r   <= queue_miss;
+    end
+  end
+
+  // Register the notice before its RAM reads
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      notice_valid_r <= 1'b0;
+    end else begin
+      notice_valid_r <= i_notice_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    notice1_queue_r <= i_notice_queue;
-    notice1_group_r <= i_notice_group;
-  end
-
-  // Count the notice, taking the previous write of the same queue
-  always_comb begin
-    notice_enq_new = notice_enq_rd;
-    if (notice_wr_last_r && notice_wr_queue_r == notice1_queue_r) begin
-      notice_enq_new = notice_wr_count_r;
-    end
-    notice_enq_new = notice_enq_new + 1'b1;
+    notice_queue_r <= i_notice_queue;
+    notice_group_r <= i_notice_group;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      notice_wr_last_r <= 1'b0;
+      notice_delay_valid_r <= '0;
     end else begin
-      notice_wr_last_r <= notice1_valid_r;
+      notice_delay_valid_r <= {notice_delay_valid_r[NOTICE_DELAY-2:0], notice_counted};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    notice_wr_queue_r <= notice1_queue_r;
-    notice_wr_count_r <= notice_enq_new;
+    notice_delay_group_r <= {notice_delay_group_r[NOTICE_DELAY-2:0], notice_group_r[GINDEX_W-1:0]};
   end
 
-  // Activate a queue that is in no list yet
-  // Look up the listed flag as the notice arrives, taking this cycle's updates of it
-  always_ff @(posedge i_clk) begin
-    notice1_listed_r <=
-        (listed_r[i_notice_queue[QINDEX_W-1:0]] &&
-         !(pick_take && pick_remove && stage4_queue_r == i_notice_queue)) ||
-        (notice_activate && notice1_queue_r == i_notice_queue);
-  end
-
-  assign notice_activate = notice1_valid_r && !notice1_listed_r;
-
+  // Arrivals that took the settings of this cycle or earlier on their way to a group's
+  // list. A later arrival takes the settings of a write of this cycle.
   always_comb begin
-    notice_activation.queue_id = notice1_queue_r;
-    notice_activation.group = notice1_group_r;
-    notice_activation.class_id =
-        (group_mode_r[notice1_group_r[GINDEX_W-1:0]] == 2'(ARB_SP)) ? notice_prio_rd : '0;
-  end
-
-  stm_sched_ram #(
-      .DEPTH(QUEUES),
-      .WIDTH(COUNT_W)
-  ) u_enq_notice (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .o_init_done(ram_init_done[0]),
-      .i_rd_en(i_notice_valid),
-      .i_rd_addr(i_notice_queue[QINDEX_W-1:0]),
-      .o_rd_data(notice_enq_rd),
-      .i_wr_en(notice1_valid_r),
-      .i_wr_addr(notice1_queue_r[QINDEX_W-1:0]),
-      .i_wr_data(notice_enq_new),
-      .o_hold(ram_hold[0])
-  );
-
-  stm_sched_ram #(
-      .DEPTH(QUEUES),
-      .WIDTH(COUNT_W)
-  ) u_enq_pick (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .o_init_done(ram_init_done[1]),
-      .i_rd_en(stage3_live_r),
-      .i_rd_addr(stage3_read_queue[QINDEX_W-1:0]),
-      .o_rd_data(pick_enq_rd),
-      .i_wr_en(notice1_valid_r),
-      .i_wr_addr(notice1_queue_r[QINDEX_W-1:0]),
-      .i_wr_data(notice_enq_new),
-      .o_hold(ram_hold[1])
-  );
-
-  stm_sched_ram #(
-      .DEPTH(QUEUES),
-      .WIDTH(PRIO_W)
-  ) u_prio (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .o_init_done(ram_init_done[2]),
-      .i_rd_en(i_notice_valid),
-      .i_rd_addr(i_notice_queue[QINDEX_W-1:0]),
-      .o_rd_data(notice_prio_rd),
-      .i_wr_en(cfg_write_queue),
-      .i_wr_addr(cfg_queue[QINDEX_W-1:0]),
-      .i_wr_data(cfg_qcfg_new.prio),
-      .o_hold(ram_hold[2])
-  );
-
-  // ---------------------------------------------------------------------------
-  // Activations
-
-  stm_fifo #(
-      .WIDTH(ACTIVATION_W),
-      .DEPTH(ACTIVATION_DEPTH)
-  ) u_activations (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (notice_activate),
-      .i_data (notice_activation),
-      .i_pop  (act_pop),
-      .o_data (act_head),
-      .o_empty(act_empty),
-      .o_full (activations_full),
-      .o_count(activations_count)
-  );
-
-  assign act_pop = !act_empty && init_done && !queue_list_hold && !port_list_hold;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      act1_valid_r <= 1'b0;
-    end else begin
-      act1_valid_r <= act_pop;
+    for (int path = 0; path < GROUP_ARRIVALS; path++) begin
+      arriving_valid[path] = group_arrive_valid[path];
+      arriving_group[path] = group_arrive_node[path][GINDEX_W-1:0];
+      arriving_valid[GROUP_ARRIVALS+path] = group_arriving_valid[path];
+      arriving_group[GROUP_ARRIVALS+path] = group_arriving_node[path][GINDEX_W-1:0];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    act1_r      <= act_head;
-    act1_port_r <= group_port_r[act_head.group[GINDEX_W-1:0]];
+    notice1_queue_r <= notice_queue_r;
+    notice1_group_r <= notice_group_r;
+    return1_group_r <= stage4_group_r;
   end
 
-  // Put the group on its port list with its first listed queue
-  assign act_group_push = act1_valid_r && !on_port_list_r[act1_r.group[GINDEX_W-1:0]];
-
-  // ---------------------------------------------------------------------------
-  // Results
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      result1_valid_r  <= 1'b0;
-      refund_wr_last_r <= 1'b0;
-    end else begin
-      result1_valid_r  <= i_result_valid;
-      refund_wr_last_r <= result1_valid_r;
-    end
-  end
-
-  // Return the unknown-length charge less the real length
-  always_ff @(posedge i_clk) begin
-    result1_queue_r <= i_result_queue;
-    result1_refund_r <= i_result_empty ? DEFICIT_W'(UNKNOWN_LEN)
-                                       : DEFICIT_W'(UNKNOWN_LEN) - DEFICIT_W'(i_result_len);
-    refund_wr_queue_r <= result1_queue_r;
-    refund_wr_value_r <= refund_new;
-  end
-
+  // Count a notice at its group, and return a group pick that found no queue
   always_comb begin
-    refund_new = refund_rd_a;
-    if (refund_wr_last_r && refund_wr_queue_r == result1_queue_r) begin
-      refund_new = refund_wr_value_r;
-    end
-    refund_new = refund_new + result1_refund_r;
+    group_arrive_valid[NOTICE] = notice_delay_valid_r[NOTICE_DELAY-1];
+    group_arrive_node[NOTICE] = NODE_W'(notice_delay_group_r[NOTICE_DELAY-1]);
+    group_arrive_parent[NOTICE] =
+        GPARENT_W'(group_port_r[notice_delay_group_r[NOTICE_DELAY-1]][PINDEX_W-1:0]);
+    group_arrive_mode[NOTICE] =
+        port_mode_r[group_port_r[notice_delay_group_r[NOTICE_DELAY-1]][PINDEX_W-1:0]];
+
+    group_arrive_valid[RETURN] = return1_valid_r;
+    group_arrive_node[RETURN] = NODE_W'(return1_group_r);
+    group_arrive_parent[RETURN] = GPARENT_W'(group_port_r[return1_group_r][PINDEX_W-1:0]);
+    group_arrive_mode[RETURN] = port_mode_r[group_port_r[return1_group_r][PINDEX_W-1:0]];
+
+    group_arrive_valid[MOVE] = move_old_r || move_new_r || hook_move_valid_r;
+    move_group = hook_move_group_r;
+    if (move_new_r) move_group = regroup_group_r;
+    if (move_old_r) move_group = regroup_old_r;
+    group_arrive_node[MOVE] = NODE_W'(move_group);
+    group_arrive_parent[MOVE] =
+        GPARENT_W'(group_port_r[group_arrive_node[MOVE][GINDEX_W-1:0]][PINDEX_W-1:0]);
+    group_arrive_mode[MOVE] =
+        port_mode_r[group_port_r[group_arrive_node[MOVE][GINDEX_W-1:0]][PINDEX_W-1:0]];
+
+    group_arrive_delta[NOTICE] = COUNT_W'(1);
+    group_arrive_delta[RETURN] = COUNT_W'(1);
+    group_arrive_delta[MOVE] = move_old_r ? -move_count_r :
+        move_new_r ? move_count_r : hook_move_delta_r;
   end
 
-  stm_sched_ram #(
-      .DEPTH(QUEUES),
-      .WIDTH(DEFICIT_W),
-      .QUEUE_DEPTH(RESULT_QUEUE_DEPTH),
-      .HOLD_LEVEL(4)
-  ) u_refund_result (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .o_init_done(ram_init_done[3]),
-      .i_rd_en(i_result_valid),
-      .i_rd_addr(i_result_queue[QINDEX_W-1:0]),
-      .o_rd_data(refund_rd_a),
-      .i_wr_en(result1_valid_r),
-      .i_wr_addr(result1_queue_r[QINDEX_W-1:0]),
-      .i_wr_data(refund_new),
-      .o_hold(ram_hold[3])
-  );
+  // Count notices at the queue, and a descriptor that left without a pick as a negative one
+  always_comb begin
+    queue_arrive_valid[NOTICE]  = notice_valid_r;
+    queue_arrive_node[NOTICE]   = NODE_W'(notice_queue_r);
+    queue_arrive_parent[NOTICE] = QPARENT_W'(notice_group_r[GINDEX_W-1:0]);
+    queue_arrive_mode[NOTICE]   = group_mode_r[notice_group_r[GINDEX_W-1:0]];
+    queue_arrive_delta[NOTICE]  = COUNT_W'(1);
 
-  stm_sched_ram #(
-      .DEPTH(QUEUES),
-      .WIDTH(DEFICIT_W),
-      .QUEUE_DEPTH(RESULT_QUEUE_DEPTH),
-      .HOLD_LEVEL(4)
-  ) u_refund_pick (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .o_init_done(ram_init_done[4]),
-      .i_rd_en(stage3_live_r),
-      .i_rd_addr(stage3_read_queue[QINDEX_W-1:0]),
-      .o_rd_data(pick_refund_rd),
-      .i_wr_en(result1_valid_r),
-      .i_wr_addr(result1_queue_r[QINDEX_W-1:0]),
-      .i_wr_data(refund_new),
-      .o_hold(ram_hold[4])
-  );
+    queue_arrive_valid[UNPICK]  = i_unpick_valid;
+    queue_arrive_node[UNPICK]   = NODE_W'(i_unpick_queue);
+    queue_arrive_parent[UNPICK] = '0;
+    queue_arrive_mode[UNPICK]   = '0;
+    queue_arrive_delta[UNPICK]  = '1;
+  end
 
   // ---------------------------------------------------------------------------
   // Config requests
 
-  assign cfg_busy   = stage1_cfg_r || stage2_cfg_r || stage3_cfg_r || stage4_cfg_r;
-  assign cfg_inject = cfg_pending_r && init_done && !cfg_busy && !ram_hold[2] && !ram_hold[6];
+
+  assign cfg_busy = stage1_cfg_r || stage2_cfg_r || stage3_cfg_r || stage4_cfg_r;
+  assign cfg_inject = cfg_pending_r && init_done_r && !cfg_busy && !group_cfg_hold &&
+      !queue_cfg_hold && !regroup0_valid_r && !regroup1_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -507,7 +494,8 @@ module stm_sched
   end
 
   assign cfg_request = i_cfg_req.valid &&
-      (i_cfg_req.table_id == TBL_QUEUE_SCHED || i_cfg_req.table_id == TBL_GROUP_SCHED);
+      (i_cfg_req.table_id == TBL_QUEUE_SCHED || i_cfg_req.table_id == TBL_GROUP_SCHED ||
+       i_cfg_req.table_id == TBL_PORT_SCHED || i_cfg_req.table_id == TBL_LAYOUT_GRP);
 
   always_ff @(posedge i_clk) begin
     if (cfg_request) begin
@@ -516,306 +504,204 @@ module stm_sched
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1: the port's head group
+  // Stage 0: the port's lowest busy class
+
+  // Register the offer first, because its port chooses the list RAM's address
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_valid_r <= 1'b0;
+    end else begin
+      offer_valid_r <= i_offer_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    offer_port_r <= i_offer_port;
+  end
+
+
+  always_comb begin
+    offer_class      = port_class_r[offer_port_r[PINDEX_W-1:0]];
+    group_look_valid = offer_valid_r && !cfg_inject && !pick_hold;
+    group_look_list  = GLIST_W'({offer_port_r[PINDEX_W-1:0], offer_class});
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage1_offer_r <= 1'b0;
-      stage1_cfg_r   <= 1'b0;
-    end else begin
-      stage1_offer_r <= i_offer_valid;
-      stage1_cfg_r   <= cfg_inject;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    stage1_port_r <= i_offer_port;
-  end
-
-  // Drop a group whose last queue emptied after its last turn
-  always_comb begin
-    stage1_live = stage1_offer_r && !stage1_cfg_r && !pick_hold && (port_look.count != '0);
-    stage1_group = list_head(port_look.head, port_look.pop_lane);
-    stage1_stale = (group_count_r[stage1_group[GINDEX_W-1:0]] == '0);
-    stage1_pickable = stage1_live && !stage1_stale &&
-                      (class_busy_r[stage1_group[GINDEX_W-1:0]] != '0);
-    stage1_class = lowest_class(class_busy_r[stage1_group[GINDEX_W-1:0]]);
-    stage1_list = {stage1_group[GINDEX_W-1:0], stage1_class};
-  end
-
-  stm_sched_list #(
-      .LISTS (PORTS),
-      .NODES (GROUPS),
-      .LIST_W(PINDEX_W)
-  ) u_port_lists (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .o_init_done(port_list_done),
-      .o_hold(port_list_hold),
-      .i_look_en(i_offer_valid),
-      .i_look_list(i_offer_port[PINDEX_W-1:0]),
-      .o_look_state(port_look),
-      .i_pick_look(stage1_live),
-      .i_pick_valid(stage1_live),
-      .i_pick_list(stage1_port_r[PINDEX_W-1:0]),
-      .i_pick_state(port_look),
-      .i_pick_pop(1'b1),
-      .i_pick_push(!stage1_stale),
-      .i_pick_node(stage1_group),
-      .i_act_look(act_pop),
-      .i_act_look_list(group_port_r[act_head.group[GINDEX_W-1:0]][PINDEX_W-1:0]),
-      .i_act_valid(act_group_push),
-      .i_act_list(act1_port_r[PINDEX_W-1:0]),
-      .i_act_node(NODE_W'(act1_r.group)),
-      .o_new_pick_valid(port_new_pick_valid),
-      .o_new_pick_list(port_new_pick_list),
-      .o_new_pick_state(port_new_pick_state),
-      .o_new_act_valid(port_new_act_valid),
-      .o_new_act_list(port_new_act_list),
-      .o_new_act_state(port_new_act_state)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Stage 2: look up the chosen class list
-
-  // Register the class choice before the queue list read, because the port list state that
-  // chooses it arrives late in stage 1. A class emptied meanwhile is caught in stage 3.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+      stage1_cfg_r <= 1'b0;
+      stage3_cancel_r <= 1'b0;
       stage2_offer_r <= 1'b0;
-      stage2_cfg_r   <= 1'b0;
-      stage2_live_r  <= 1'b0;
-    end else begin
-      stage2_offer_r <= stage1_offer_r;
-      stage2_cfg_r   <= stage1_cfg_r;
-      stage2_live_r  <= stage1_pickable;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    stage2_port_r  <= stage1_port_r;
-    stage2_group_r <= stage1_group[GINDEX_W-1:0];
-    stage2_list_r  <= stage1_list;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 3: the group's head queue
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+      stage2_cfg_r <= 1'b0;
       stage3_offer_r <= 1'b0;
-      stage3_cfg_r   <= 1'b0;
-      stage3_live_r  <= 1'b0;
+      stage3_cfg_r <= 1'b0;
+      stage4_offer_r <= 1'b0;
+      stage4_cfg_r <= 1'b0;
     end else begin
+      stage1_offer_r <= offer_valid_r;
+      stage1_cfg_r <= cfg_inject;
+      stage3_cancel_r <= group_decide_live && !group_take;
+      stage2_offer_r <= stage1_offer_r;
+      stage2_cfg_r <= stage1_cfg_r;
       stage3_offer_r <= stage2_offer_r;
-      stage3_cfg_r   <= stage2_cfg_r;
-      stage3_live_r  <= stage2_live_r;
+      stage3_cfg_r <= stage2_cfg_r;
+      stage4_offer_r <= stage3_offer_r;
+      stage4_cfg_r <= stage3_cfg_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    stage3_port_r  <= stage2_port_r;
-    stage3_group_r <= stage2_group_r;
-    stage3_list_r  <= stage2_list_r;
+    stage1_port_r <= offer_port_r;
+    stage2_port_r <= stage1_port_r;
+    stage3_port_r <= stage2_port_r;
+    stage3_group_r <= group_node[GINDEX_W-1:0];
+    stage3_gprio_r <= group_cfg_prio;
+    stage3_gquantum_r <= group_cfg_quantum;
+    stage4_port_r <= stage3_port_r;
+    stage4_group_r <= stage3_group_r;
+    stage4_gprio_r <= stage3_gprio_r;
+    stage4_gquantum_r <= stage3_gquantum_r;
+    stage4_map_r      <= (notice1_valid_r && notice1_queue_r[QINDEX_W-1:0] == cfg_queue) ?
+        notice1_group_r : map_group;
   end
 
-  // Take the pick decided in this cycle, which closes the loop in one cycle
-  always_comb begin
-    stage3_base = queue_look;
-    if (queue_new_act_valid && queue_new_act_list == stage3_list_r) begin
-      stage3_base = queue_new_act_state;
-    end
-    stage3_state = stage3_base;
-    if (queue_new_pick_valid && queue_new_pick_list == stage3_list_r) begin
-      stage3_state = queue_new_pick_state;
-    end
-    stage3_queue = list_head(stage3_state.head, stage3_state.pop_lane);
-  end
+  // ---------------------------------------------------------------------------
+  // Stages 1 and 2: the port's group
 
-  // Read the queue RAMs without waiting for the decision. Behind a pick of the same list the
-  // head is either that pick's queue again, whose state stage 4 forwards, or the next lane's
-  // head, which is read here. Otherwise an activation changes the head only of an empty list.
-  always_comb begin
-    stage3_same = stage3_live_r && stage4_live_r && (stage4_list_r == stage3_list_r);
-    stage4_next = stage4_state_r.head[stage4_state_r.pop_lane+1'b1];
-    stage3_look_head = list_head(queue_look.head, queue_look.pop_lane);
-    if (act1_valid_r && queue_new_act_list == stage3_list_r && queue_look.count == '0) begin
-      stage3_look_head = act1_r.queue_id;
-    end
-    stage3_read_queue = stage3_same ? stage4_next : stage3_look_head;
-    stage3_follow = stage3_same &&
-        (!(pick_remove || pick_rotate) || stage4_state_r.count == LIST_COUNT_W'(1));
-
-    // An activation merged into a list that its last queue just left becomes the head, which
-    // was not read, so this offer makes no pick
-    stage3_pickable = stage3_live_r && (stage3_state.count != '0) &&
-        !(stage3_same && pick_remove && stage4_state_r.count == LIST_COUNT_W'(1));
-  end
-
-  stm_sched_list #(
-      .LISTS (QLISTS),
-      .NODES (QUEUES),
-      .LIST_W(QLIST_W)
-  ) u_queue_lists (
+  stm_sched_level #(
+      .LISTS   (GLISTS),
+      .NODES   (GROUPS),
+      .ARRIVALS  (GROUP_ARRIVALS),
+      .LATE_PATHS(GROUP_LATE_PATHS)
+  ) u_groups (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .o_init_done(queue_list_done),
-      .o_hold(queue_list_hold),
-      .i_look_en(stage2_live_r),
-      .i_look_list(stage2_list_r),
-      .o_look_state(queue_look),
-      .i_pick_look(stage4_live_r),
-      .i_pick_valid(stage4_live_r && (pick_remove || pick_rotate)),
-      .i_pick_list(stage4_list_r),
-      .i_pick_state(stage4_state_r),
-      .i_pick_pop(1'b1),
-      .i_pick_push(pick_rotate),
-      .i_pick_node(stage4_queue_r),
-      .i_act_look(act_pop),
-      .i_act_look_list({act_head.group[GINDEX_W-1:0], act_head.class_id}),
-      .i_act_valid(act1_valid_r),
-      .i_act_list({act1_r.group[GINDEX_W-1:0], act1_r.class_id}),
-      .i_act_node(act1_r.queue_id),
-      .o_new_pick_valid(queue_new_pick_valid),
-      .o_new_pick_list(queue_new_pick_list),
-      .o_new_pick_state(queue_new_pick_state),
-      .o_new_act_valid(queue_new_act_valid),
-      .o_new_act_list(queue_new_act_list),
-      .o_new_act_state(queue_new_act_state)
-  );
-
-  stm_sched_ram #(
-      .DEPTH(QUEUES),
-      .WIDTH(QSTATE_W),
-      .SWEEP_VALUE(QSTATE_W'(QUANTUM_MIN))
-  ) u_qstate (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .o_init_done(ram_init_done[5]),
-      .i_rd_en(stage3_live_r),
-      .i_rd_addr(stage3_read_queue[QINDEX_W-1:0]),
-      .o_rd_data(pick_qstate_rd),
-      .i_wr_en(qstate_wr_last_r),
-      .i_wr_addr(qstate_wr_queue_r[QINDEX_W-1:0]),
-      .i_wr_data(qstate_wr_value_r),
-      .o_hold(ram_hold[5])
-  );
-
-  // The config slot reads the table entry in the pick's place
-  stm_sched_ram #(
-      .DEPTH(QUEUES),
-      .WIDTH(QCFG_W),
-      .SWEEP_VALUE(QCFG_W'(QUANTUM_MIN))
-  ) u_qcfg (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .o_init_done(ram_init_done[6]),
-      .i_rd_en(stage3_live_r || stage3_cfg_r),
-      .i_rd_addr(stage3_cfg_r ? cfg_r.index[QINDEX_W-1:0] : stage3_read_queue[QINDEX_W-1:0]),
-      .o_rd_data(pick_qcfg_rd),
-      .i_wr_en(cfg_write_queue),
-      .i_wr_addr(cfg_queue[QINDEX_W-1:0]),
-      .i_wr_data(cfg_qcfg_new),
-      .o_hold(ram_hold[6])
+      .o_init_done(group_init_done),
+      .o_pick_hold(group_pick_hold),
+      .o_cfg_hold(group_cfg_hold),
+      .o_arrive_hold(group_arrive_hold),
+      .i_arrive_valid(group_arrive_valid),
+      .i_arrive_node(group_arrive_node),
+      .i_arrive_parent(group_arrive_parent),
+      .i_arrive_mode(group_arrive_mode),
+      .i_arrive_delta(group_arrive_delta),
+      .i_look_valid(group_look_valid),
+      .i_look_list(group_look_list),
+      .o_miss(group_miss),
+      .i_look_cancel(1'b0),
+      .o_decide_live(group_decide_live),
+      .o_take(group_take),
+      .o_take_node(group_node),
+      .o_take_remove(group_remove),
+      .i_walk_start(group_walk_start_r),
+      .i_walk_parent(group_walk_parent_r),
+      .o_walk_busy(group_walk_busy),
+      .o_walk_pop(group_walk_pop),
+      .o_walk_pop_node(group_walk_node),
+      .o_walk_pop_backlog(group_walk_backlog),
+      .i_walk_pop_parent(group_walk_to),
+      .i_walk_pop_mode(group_walk_to_mode),
+      .i_refund_valid(i_result_valid),
+      .i_refund_node(NODE_W'(context_head.group)),
+      .i_refund_len(i_result_len),
+      .i_refund_empty(i_result_empty),
+      .i_cfg_look(cfg_inject),
+      .i_cfg_node(cfg_group),
+      .o_cfg_prio(group_cfg_prio),
+      .o_cfg_quantum(group_cfg_quantum),
+      .i_cfg_write(cfg_write_group),
+      .i_cfg_write_node(cfg_group),
+      .i_cfg_write_prio(cfg_prio),
+      .i_cfg_write_quantum(cfg_quantum),
+      .o_list_busy(group_list_busy),
+      .o_arriving_valid(group_arriving_valid),
+      .o_arriving_node(group_arriving_node),
+      .i_probe_valid(1'b0),
+      .i_probe_node('0),
+      .o_probe_done(group_probe_done),
+      .o_probe_node(group_probe_node),
+      .o_probe_backlog(group_probe_backlog),
+      .o_probe_prio(group_probe_prio),
+      .i_relist_valid(1'b0),
+      .i_relist_node('0),
+      .i_relist_list('0),
+      .i_head_block(1'b0),
+      .o_listed(group_listed)
   );
 
   // ---------------------------------------------------------------------------
-  // Stage 4: decide the pick
+  // Stages 3 and 4: the group's queue
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stage4_offer_r <= 1'b0;
-      stage4_cfg_r   <= 1'b0;
-      stage4_live_r  <= 1'b0;
-    end else begin
-      stage4_offer_r <= stage3_offer_r;
-      stage4_cfg_r   <= stage3_cfg_r;
-      stage4_live_r  <= stage3_pickable;
-    end
-  end
-
-  // Keep the values of this pick for a pick of the same queue in the next cycle
-  always_ff @(posedge i_clk) begin
-    stage4_follow_r <= stage3_follow;
-    follow_enq_r    <= pick_enq;
-    follow_refund_r <= pick_refund;
-    follow_qcfg_r   <= pick_qcfg;
-  end
-
-  always_ff @(posedge i_clk) begin
-    stage4_port_r  <= stage3_port_r;
-    stage4_group_r <= stage3_group_r;
-    stage4_list_r  <= stage3_list_r;
-    stage4_state_r <= stage3_state;
-    stage4_queue_r <= stage3_queue;
-  end
-
-  // Take writes that the RAM reads missed
+  // Choose the class from the group of stage 2, which is a register. A class emptied by a pick
+  // still in flight makes the queue level miss, and the group pick is returned.
   always_comb begin
-    pick_enq = stage4_follow_r ? follow_enq_r : pick_enq_rd;
-    if (notice_wr_last_r && notice_wr_queue_r == stage4_queue_r) begin
-      pick_enq = notice_wr_count_r;
-    end
-    if (notice1_valid_r && notice1_queue_r == stage4_queue_r) begin
-      pick_enq = notice_enq_new;
-    end
-
-    pick_qstate = pick_qstate_rd;
-    if (qstate_wr2_last_r && qstate_wr2_queue_r == stage4_queue_r) begin
-      pick_qstate = qstate_wr2_value_r;
-    end
-    if (qstate_wr_last_r && qstate_wr_queue_r == stage4_queue_r) begin
-      pick_qstate = qstate_wr_value_r;
-    end
-
-    pick_qcfg   = stage4_follow_r ? follow_qcfg_r : pick_qcfg_rd;
-
-    pick_refund = stage4_follow_r ? follow_refund_r : pick_refund_rd;
-    if (refund_wr_last_r && refund_wr_queue_r == stage4_queue_r) begin
-      pick_refund = refund_wr_value_r;
-    end
+    queue_look_valid = group_decide_live;
+    queue_look_list = QLIST_W'({group_node[GINDEX_W-1:0], group_class_r[group_node[GINDEX_W-1:0]]});
   end
 
-  // Stay at the head, rotate with a new quantum, or leave when emptied
-  always_comb begin
-    pick_take              = stage4_live_r;
-    pick_backlog           = pick_enq - pick_qstate.picks;
-    pick_estimate          = pick_qstate.credit + pick_refund;
-    pick_remaining         = pick_estimate - DEFICIT_W'(UNKNOWN_LEN);
-    pick_remove            = (pick_backlog == COUNT_W'(1));
-    pick_rotate            = !pick_remove && ($signed(pick_remaining) <= 0);
+  stm_sched_level #(
+      .LISTS   (QLISTS),
+      .NODES   (QUEUES),
+      .ARRIVALS(QUEUE_ARRIVALS)
+  ) u_queues (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init_done(queue_init_done),
+      .o_pick_hold(queue_pick_hold),
+      .o_cfg_hold(queue_cfg_hold),
+      .o_arrive_hold(queue_arrive_hold),
+      .i_arrive_valid(queue_arrive_valid),
+      .i_arrive_node(queue_arrive_node),
+      .i_arrive_parent(queue_arrive_parent),
+      .i_arrive_mode(queue_arrive_mode),
+      .i_arrive_delta(queue_arrive_delta),
+      .i_look_valid(queue_look_valid),
+      .i_look_list(queue_look_list),
+      .o_miss(queue_miss),
+      .i_look_cancel(stage3_cancel_r),
+      .o_decide_live(queue_decide_live),
+      .o_take(queue_take),
+      .o_take_node(queue_node),
+      .o_take_remove(queue_remove),
+      .i_walk_start(queue_walk_start_r),
+      .i_walk_parent(queue_walk_parent_r),
+      .o_walk_busy(queue_walk_busy),
+      .o_walk_pop(queue_walk_pop),
+      .o_walk_pop_node(queue_walk_node),
+      .o_walk_pop_backlog(queue_walk_backlog),
+      .i_walk_pop_parent(queue_walk_to),
+      .i_walk_pop_mode(queue_walk_to_mode),
+      .i_refund_valid(i_result_valid),
+      .i_refund_node(NODE_W'(i_result_queue)),
+      .i_refund_len(i_result_len),
+      .i_refund_empty(i_result_empty),
+      .i_cfg_look(stage2_cfg_r),
+      .i_cfg_node(cfg_queue),
+      .o_cfg_prio(queue_cfg_prio),
+      .o_cfg_quantum(queue_cfg_quantum),
+      .i_cfg_write(cfg_write_queue),
+      .i_cfg_write_node(cfg_queue),
+      .i_cfg_write_prio(cfg_prio),
+      .i_cfg_write_quantum(cfg_quantum),
+      .o_list_busy(queue_list_busy),
+      .o_arriving_valid(queue_arriving_valid),
+      .o_arriving_node(queue_arriving_node),
+      .i_probe_valid(hook_probe),
+      .i_probe_node(NODE_W'(hook_queue_r[0])),
+      .o_probe_done(queue_probe_done),
+      .o_probe_node(queue_probe_node),
+      .o_probe_backlog(queue_probe_backlog),
+      .o_probe_prio(queue_probe_prio),
+      .i_relist_valid(relist_valid),
+      .i_relist_node(queue_probe_node),
+      .i_relist_list(relist_list),
+      .i_head_block(blocked_r[queue_node[QINDEX_W-1:0]]),
+      .o_listed(queue_listed)
+  );
 
-    pick_qstate_new.picks  = pick_qstate.picks + 1'b1;
-    pick_qstate_new.credit = pick_qstate.credit - DEFICIT_W'(UNKNOWN_LEN);
-    if (pick_rotate || pick_remove) begin
-      pick_qstate_new.credit = pick_qstate_new.credit + DEFICIT_W'(pick_qcfg.quantum);
-    end
-    // Forget unused deficit of an emptied queue, keep an overshoot
-    if (pick_remove && $signed(pick_remaining) > 0) begin
-      pick_qstate_new.credit = DEFICIT_W'(pick_qcfg.quantum) - pick_refund;
-    end
-  end
+  // ---------------------------------------------------------------------------
+  // Stage 5: the pick
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      qstate_wr_last_r  <= 1'b0;
-      qstate_wr2_last_r <= 1'b0;
-    end else begin
-      qstate_wr_last_r  <= pick_take;
-      qstate_wr2_last_r <= qstate_wr_last_r;
-    end
-  end
-
-  // Write the pick state one cycle late, to keep the decision away from the RAM. Stage 4
-  // forwards the last two writes, because a read misses the write of its own cycle.
-  always_ff @(posedge i_clk) begin
-    qstate_wr_queue_r  <= stage4_queue_r;
-    qstate_wr_value_r  <= pick_qstate_new;
-    qstate_wr2_queue_r <= qstate_wr_queue_r;
-    qstate_wr2_value_r <= qstate_wr_value_r;
-  end
-
-  // Answer the offer and send the pick
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_offer_done  <= 1'b0;
@@ -823,16 +709,34 @@ module stm_sched
       o_pick_valid  <= 1'b0;
     end else begin
       o_offer_done  <= stage4_offer_r;
-      o_offer_taken <= stage4_offer_r && pick_take;
-      o_pick_valid  <= pick_take;
+      o_offer_taken <= stage4_offer_r && queue_take;
+      o_pick_valid  <= queue_take;
     end
   end
 
   always_ff @(posedge i_clk) begin
     o_offer_port <= stage4_port_r;
-    o_pick_queue <= stage4_queue_r;
+    o_pick_queue <= queue_node;
     o_pick_port  <= stage4_port_r;
   end
+
+  // Remember the group of every pick until its result
+  assign context_in.group = GROUP_W'(stage4_group_r);
+
+  stm_fifo #(
+      .WIDTH(CONTEXT_W),
+      .DEPTH(CONTEXT_DEPTH)
+  ) u_context (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (queue_take),
+      .i_data (context_in),
+      .i_pop  (i_result_valid),
+      .o_data (context_head),
+      .o_empty(context_empty),
+      .o_full (context_full),
+      .o_count(context_count)
+  );
 
   // ---------------------------------------------------------------------------
   // Config decision in stage 4
@@ -840,47 +744,103 @@ module stm_sched
   always_comb begin
     cfg_queue_table = (cfg_r.table_id == TBL_QUEUE_SCHED);
     cfg_group_table = (cfg_r.table_id == TBL_GROUP_SCHED);
-    cfg_queue = cfg_r.index[QUEUE_W-1:0];
+    cfg_port_table = (cfg_r.table_id == TBL_PORT_SCHED);
+    cfg_layout_table = (cfg_r.table_id == TBL_LAYOUT_GRP);
+    cfg_queue = cfg_r.index[QINDEX_W-1:0];
     cfg_group = cfg_r.index[GINDEX_W-1:0];
-    cfg_index_ok = cfg_queue_table ? (int'(cfg_r.index) < QUEUES) : (int'(cfg_r.index) < GROUPS);
+    cfg_port = cfg_r.index[PINDEX_W-1:0];
+    cfg_index_ok = cfg_queue_table ? (int'(cfg_r.index) < QUEUES) :
+        (cfg_group_table || cfg_layout_table) ? (int'(cfg_r.index) < GROUPS) :
+        (int'(cfg_r.index) < PORTS);
 
-    cfg_qcfg_new.prio = cfg_r.data[PRIO_W-1:0];
-    cfg_qcfg_new.quantum = cfg_r.data[16+:QUANTUM_W];
+    cfg_prio = cfg_queue_table ? cfg_r.data[PRIO_W-1:0] : cfg_r.data[16+:PRIO_W];
+    cfg_quantum = cfg_queue_table ? cfg_r.data[16+:QUANTUM_W] : cfg_r.data[32+:QUANTUM_W];
 
-    cfg_queue_in_flight = listed_r[cfg_r.index[QINDEX_W-1:0]] ||
-                          (notice1_valid_r && notice1_queue_r == cfg_queue) ||
-                          (i_notice_valid && i_notice_queue == cfg_queue);
-    cfg_group_in_flight = (group_count_r[cfg_group] != '0) ||
-                          (notice1_valid_r && notice1_group_r[GINDEX_W-1:0] == cfg_group) ||
-                          (i_notice_valid && i_notice_group[GINDEX_W-1:0] == cfg_group);
+    cfg_queue_in_flight = queue_listed[cfg_queue] ||
+        (notice1_valid_r && notice1_queue_r[QINDEX_W-1:0] == cfg_queue) ||
+        (notice_valid_r && notice_queue_r[QINDEX_W-1:0] == cfg_queue);
+    // Compare each arrival with the written node, which is shallower than marking the
+    // arriving groups in a vector
+    cfg_group_in_flight = group_listed[cfg_group];
+    cfg_port_in_flight = 1'b0;
+    for (int group = 0; group < GROUPS; group++) begin
+      if (group_port_r[group][PINDEX_W-1:0] == cfg_port && group_listed[group]) begin
+        cfg_port_in_flight = 1'b1;
+      end
+    end
+    for (int source = 0; source < ARRIVING; source++) begin
+      if (arriving_valid[source] && arriving_group[source] == cfg_group) begin
+        cfg_group_in_flight = 1'b1;
+      end
+      if (arriving_valid[source] &&
+          group_port_r[arriving_group[source]][PINDEX_W-1:0] == cfg_port) begin
+        cfg_port_in_flight = 1'b1;
+      end
+    end
+
+    // Take the group of the queue from the latest notice still on its way to the map
+    cfg_queue_group = stage4_map_r;
+    if (notice1_valid_r && notice1_queue_r[QINDEX_W-1:0] == cfg_queue) begin
+      cfg_queue_group = notice1_group_r;
+    end
+    if (notice_valid_r && notice_queue_r[QINDEX_W-1:0] == cfg_queue) begin
+      cfg_queue_group = notice_group_r;
+    end
+
+
+    // Walk the lists that hold children whose class or parent changes
+    cfg_queue_walk = cfg_queue_table && cfg_prio != queue_cfg_prio && cfg_queue_in_flight;
+    cfg_group_queue_walk = cfg_group_table && cfg_r.data[1:0] != group_mode_r[cfg_group] &&
+        cfg_group_in_flight;
+    cfg_group_group_walk = cfg_group_table && cfg_group_in_flight &&
+        (cfg_prio != stage4_gprio_r || cfg_r.data[8+:PORT_W] != group_port_r[cfg_group]);
+    cfg_port_walk = cfg_port_table && cfg_r.data[1:0] != port_mode_r[cfg_port] &&
+        cfg_port_in_flight;
 
     cfg_error = !cfg_index_ok;
     if (cfg_r.write && cfg_queue_table && cfg_index_ok) begin
-      if (cfg_qcfg_new.quantum < QUANTUM_W'(QUANTUM_MIN)) cfg_error = 1'b1;
-      if (cfg_qcfg_new.prio != pick_qcfg_rd.prio && cfg_queue_in_flight) cfg_error = 1'b1;
+      if (cfg_quantum < QUANTUM_W'(QUANTUM_MIN)) cfg_error = 1'b1;
     end
     if (cfg_r.write && cfg_group_table && cfg_index_ok) begin
-      if (cfg_r.data[1:0] > 2'(ARB_DWRR)) cfg_error = 1'b1;
+      if (cfg_r.data[1:0] > 2'(ARB_SHAPED)) cfg_error = 1'b1;
       if (int'(cfg_r.data[8+:PORT_W]) >= PORTS) cfg_error = 1'b1;
-      if (cfg_r.data[1:0] != group_mode_r[cfg_group] && cfg_group_in_flight) cfg_error = 1'b1;
+      if (cfg_quantum < QUANTUM_W'(QUANTUM_MIN)) cfg_error = 1'b1;
+    end
+    if (cfg_r.write && cfg_port_table && cfg_index_ok) begin
+      if (cfg_r.data[1:0] > 2'(ARB_SHAPED)) cfg_error = 1'b1;
+    end
+    if (cfg_r.write && cfg_layout_table && cfg_index_ok) begin
+      if (int'(cfg_r.data[PORT_W-1:0]) >= PORTS || i_switch_busy) cfg_error = 1'b1;
+    end
 
-      // Keep the port while the group is still listed there after its last queue emptied
-      if (cfg_r.data[8+:PORT_W] != group_port_r[cfg_group] &&
-          (cfg_group_in_flight || on_port_list_r[cfg_group])) begin
-        cfg_error = 1'b1;
-      end
+    // The group map stays as it is while a layout switch runs
+    if (cfg_r.write && cfg_group_table && i_switch_busy &&
+        cfg_r.data[8+:PORT_W] != group_port_r[cfg_group]) begin
+      cfg_error = 1'b1;
+    end
+    if (cfg_r.write && walk_any &&
+        (cfg_queue_walk || cfg_group_queue_walk || cfg_group_group_walk || cfg_port_walk)) begin
+      cfg_error = 1'b1;
     end
 
     cfg_write_queue = stage4_cfg_r && cfg_r.write && cfg_queue_table && !cfg_error;
     cfg_write_group = stage4_cfg_r && cfg_r.write && cfg_group_table && !cfg_error;
+    cfg_write_port = stage4_cfg_r && cfg_r.write && cfg_port_table && !cfg_error;
+    cfg_write_layout = stage4_cfg_r && cfg_r.write && cfg_layout_table && !cfg_error;
 
     cfg_rd_data = '0;
     if (cfg_queue_table) begin
-      cfg_rd_data[PRIO_W-1:0]    = pick_qcfg_rd.prio;
-      cfg_rd_data[16+:QUANTUM_W] = pick_qcfg_rd.quantum;
+      cfg_rd_data[PRIO_W-1:0]    = queue_cfg_prio;
+      cfg_rd_data[16+:QUANTUM_W] = queue_cfg_quantum;
+    end else if (cfg_group_table) begin
+      cfg_rd_data[1:0]           = group_mode_r[cfg_group];
+      cfg_rd_data[8+:PORT_W]     = group_port_r[cfg_group];
+      cfg_rd_data[16+:PRIO_W]    = stage4_gprio_r;
+      cfg_rd_data[32+:QUANTUM_W] = stage4_gquantum_r;
+    end else if (cfg_layout_table) begin
+      cfg_rd_data[PORT_W-1:0] = layout_port_r[cfg_group];
     end else begin
-      cfg_rd_data[1:0]       = group_mode_r[cfg_group];
-      cfg_rd_data[8+:PORT_W] = group_port_r[cfg_group];
+      cfg_rd_data[1:0] = port_mode_r[cfg_port];
     end
   end
 
@@ -894,128 +854,476 @@ module stm_sched
     end
   end
 
+  // Start the walks of an accepted write
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_walk_start_r <= 1'b0;
+      group_walk_start_r <= 1'b0;
+    end else begin
+      queue_walk_start_r <= (cfg_write_queue && cfg_queue_walk) ||
+          (cfg_write_group && cfg_group_queue_walk) ||
+          (regroup1_valid_r && regroup_listed && map_group != regroup_group_r);
+      group_walk_start_r <= (cfg_write_group && cfg_group_group_walk) ||
+          (cfg_write_port && cfg_port_walk) || switch_walk;
+    end
+  end
+
+  // Keep the walked group for the whole walk, because walked queues go back under it
+  always_ff @(posedge i_clk) begin
+    if (regroup1_valid_r) begin
+      queue_walk_parent_r <= QPARENT_W'(map_group[GINDEX_W-1:0]);
+    end else if (cfg_write_group && cfg_group_queue_walk) begin
+      queue_walk_parent_r <= QPARENT_W'(cfg_group);
+    end else if (cfg_write_queue && cfg_queue_walk) begin
+      queue_walk_parent_r <= QPARENT_W'(cfg_queue_group[GINDEX_W-1:0]);
+    end
+  end
+
+  // Walk the group's old port when it changes port
+  always_ff @(posedge i_clk) begin
+    if (switch_walk) begin
+      group_walk_parent_r <= GPARENT_W'(switch_next);
+    end else if (cfg_write_port) begin
+      group_walk_parent_r <= GPARENT_W'(cfg_port);
+    end else begin
+      group_walk_parent_r <= GPARENT_W'(group_port_r[cfg_group][PINDEX_W-1:0]);
+    end
+  end
+
+  // Push a walked node under its parent and mode of now, a queue that changes group under
+  // its new group
+  always_comb begin
+    group_walk_to = GPARENT_W'(group_port_r[group_walk_node[GINDEX_W-1:0]][PINDEX_W-1:0]);
+    group_walk_to_mode = port_mode_r[group_port_r[group_walk_node[GINDEX_W-1:0]][PINDEX_W-1:0]];
+
+    queue_walk_moved = queue_walk_pop && regroup_active_r &&
+        (queue_walk_node[QINDEX_W-1:0] == regroup_queue_r);
+    queue_walk_to = queue_walk_moved ? QPARENT_W'(regroup_group_r[GINDEX_W-1:0]) :
+        queue_walk_parent_r;
+    queue_walk_to_mode = group_mode_r[queue_walk_to[GINDEX_W-1:0]];
+  end
+
+  assign walk_any = group_walk_busy || queue_walk_busy || group_walk_start_r ||
+      queue_walk_start_r || regroup0_valid_r || regroup1_valid_r || regroup_active_r ||
+      switch_moving_r;
+
   // ---------------------------------------------------------------------------
-  // Queue, group and port flags
+  // Layout switch
 
+  // Compare the shadow group map with the one in force
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      listed_r <= '0;
+      o_switch_scan_done <= 1'b0;
+      o_switch_ports     <= '0;
     end else begin
-      if (pick_take && pick_remove) listed_r[stage4_queue_r[QINDEX_W-1:0]] <= 1'b0;
-      if (notice_activate) listed_r[notice1_queue_r[QINDEX_W-1:0]] <= 1'b1;
-    end
-  end
-
-  // Count a removal one cycle late, to keep the decision off the group counters. A group
-  // that looks busy one cycle too long is dropped when its port next reaches it.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      group_remove_r <= 1'b0;
-    end else begin
-      group_remove_r <= pick_take && pick_remove;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    group_remove_group_r <= stage4_group_r;
-  end
-
-  // Count listed queues per group
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      group_count_r <= '0;
-    end else begin
-      for (int group = 0; group < GROUPS; group++) begin
-        if ((notice_activate && int'(notice1_group_r[GINDEX_W-1:0]) == group) &&
-            !(group_remove_r && int'(group_remove_group_r) == group)) begin
-          group_count_r[group] <= group_count_r[group] + 1'b1;
-        end else if (!(notice_activate && int'(notice1_group_r[GINDEX_W-1:0]) == group) &&
-                     (group_remove_r && int'(group_remove_group_r) == group)) begin
-          group_count_r[group] <= group_count_r[group] - 1'b1;
+      o_switch_scan_done <= i_switch_scan;
+      if (i_switch_scan) begin
+        o_switch_ports <= '0;
+        for (int group = 0; group < GROUPS; group++) begin
+          if (layout_port_r[group] != group_port_r[group]) begin
+            o_switch_ports[group_port_r[group][PINDEX_W-1:0]]  <= 1'b1;
+            o_switch_ports[layout_port_r[group][PINDEX_W-1:0]] <= 1'b1;
+          end
         end
       end
     end
   end
 
+  // Install the shadow map, then walk every port that a group left, one after another
+  always_comb begin
+    switch_next = '0;
+    for (int port = PORTS - 1; port >= 0; port--) begin
+      if (switch_left_r[port]) switch_next = PINDEX_W'(port);
+    end
+    switch_walk = switch_moving_r && (switch_left_r != '0) && !group_walk_busy &&
+        !group_walk_start_r;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      on_port_list_r <= '0;
+      switch_left_r   <= '0;
+      switch_moving_r <= 1'b0;
+      o_switch_done   <= 1'b0;
     end else begin
-      if (stage1_live && stage1_stale) on_port_list_r[stage1_group[GINDEX_W-1:0]] <= 1'b0;
-      if (act_group_push) on_port_list_r[act1_r.group[GINDEX_W-1:0]] <= 1'b1;
+      o_switch_done <= 1'b0;
+      if (i_switch_install) begin
+        switch_moving_r <= 1'b1;
+        for (int group = 0; group < GROUPS; group++) begin
+          if (layout_port_r[group] != group_port_r[group]) begin
+            switch_left_r[group_port_r[group][PINDEX_W-1:0]] <= 1'b1;
+          end
+        end
+      end else if (switch_walk) begin
+        switch_left_r[switch_next] <= 1'b0;
+      end else if (switch_moving_r && switch_left_r == '0 && !group_walk_busy &&
+                   !group_walk_start_r) begin
+        switch_moving_r <= 1'b0;
+        o_switch_done   <= 1'b1;
+      end
     end
   end
 
-  // Register the port list updates, because the port list state comes late in stage 1
+  // ---------------------------------------------------------------------------
+  // Queue-to-group map
+
+  // Read for a group change in its second cycle, and for the config slot in stage 2
+  assign map_rd_en = regroup0_valid_r || stage2_cfg_r || hook_read;
+  assign map_rd_addr = regroup0_valid_r ? regroup_queue_r : hook_read ? hook_queue_r[0] : cfg_queue;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      port_update_pick_r <= 1'b0;
-      port_update_act_r  <= 1'b0;
+      map_live_r <= '0;
     end else begin
-      port_update_pick_r <= port_new_pick_valid;
-      port_update_act_r  <= port_new_act_valid;
+      if (notice1_valid_r) map_live_r[notice1_queue_r[QINDEX_W-1:0]] <= 1'b0;
+      if (regroup1_valid_r) map_live_r[regroup_queue_r] <= 1'b1;
+    end
+  end
+
+  // Take a write of the read's own cycle, which the RAM read misses
+  always_ff @(posedge i_clk) begin
+    if (map_rd_en) begin
+      map_live_sel_r <= map_live_r[map_rd_addr];
+      map_fwd_r <= (notice1_valid_r && notice1_queue_r[QINDEX_W-1:0] == map_rd_addr) ||
+          (notice_valid_r && notice_queue_r[QINDEX_W-1:0] == map_rd_addr);
+      map_fwd_group_r <= (notice_valid_r && notice_queue_r[QINDEX_W-1:0] == map_rd_addr) ?
+          notice_group_r : notice1_group_r;
+    end
+  end
+
+  always_comb begin
+    map_group = map_live_sel_r ? map_regroup_rd : map_notice_rd;
+    if (map_fwd_r) map_group = map_fwd_group_r;
+  end
+
+  stm_ram_queued #(
+      .DEPTH(QUEUES),
+      .WIDTH(GROUP_W),
+      .QUEUE_DEPTH(16),
+      .HOLD_LEVEL(4)
+  ) u_map_notice (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init_done(map_init_done[0]),
+      .i_rd_en(map_rd_en),
+      .i_rd_addr(map_rd_addr),
+      .o_rd_data(map_notice_rd),
+      .i_wr_en(notice1_valid_r),
+      .i_wr_addr(notice1_queue_r[QINDEX_W-1:0]),
+      .i_wr_data(notice1_group_r),
+      .o_wr_ready(map_ready[0]),
+      .o_level(map_level[0]),
+      .o_hold(map_hold[0])
+  );
+
+  stm_ram_queued #(
+      .DEPTH  (QUEUES),
+      .WIDTH  (GROUP_W),
+      .LEVEL_W(5)
+  ) u_map_regroup (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init_done(map_init_done[1]),
+      .i_rd_en(map_rd_en),
+      .i_rd_addr(map_rd_addr),
+      .o_rd_data(map_regroup_rd),
+      .i_wr_en(regroup1_valid_r),
+      .i_wr_addr(regroup_queue_r),
+      .i_wr_data(regroup_group_r),
+      .o_wr_ready(map_ready[1]),
+      .o_level(map_level[1]),
+      .o_hold(map_hold[1])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Group changes
+
+  // Take a change only while no walk runs and no config access is under way
+  assign o_regroup_ready = init_done_r && !walk_any && !cfg_busy && !cfg_pending_r &&
+      !move_old_r && !move_new_r && (hook_valid_r == '0) && !hook_move_valid_r;
+  assign regroup_take = i_regroup_valid && o_regroup_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      regroup0_valid_r <= 1'b0;
+      regroup1_valid_r <= 1'b0;
+    end else begin
+      regroup0_valid_r <= regroup_take;
+      regroup1_valid_r <= regroup0_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    port_update_pick_list_r  <= port_new_pick_list;
-    port_update_pick_count_r <= port_new_pick_state.count;
-    port_update_act_list_r   <= port_new_act_list;
+    if (regroup_take) begin
+      regroup_queue_r <= i_regroup_queue[QINDEX_W-1:0];
+      regroup_group_r <= i_regroup_group;
+    end
+    if (regroup1_valid_r) regroup_old_r <= map_group;
   end
 
-  // Track which class lists and port lists hold nodes
+  // A notice of the cycle of the change counts under the old group
+  assign regroup_listed = queue_listed[regroup_queue_r] ||
+      (notice1_valid_r && notice1_queue_r[QINDEX_W-1:0] == regroup_queue_r);
+
+  // Count the queue's notices after the change, which its new group has already counted
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      class_busy_r <= '0;
-      port_busy_r  <= '0;
+      regroup_active_r <= 1'b0;
+      regroup_post_r   <= '0;
     end else begin
-      if (queue_new_pick_valid) begin
-        class_busy_r[queue_new_pick_list[QLIST_W-1:CLASS_W]][queue_new_pick_list[CLASS_W-1:0]] <=
-            (queue_new_pick_state.count != '0);
+      if (regroup_take) begin
+        regroup_active_r <= 1'b1;
+        regroup_post_r   <= '0;
+      end else if (regroup_active_r && !regroup0_valid_r && !regroup1_valid_r &&
+                   !queue_walk_start_r &&
+                   !queue_walk_busy) begin
+        regroup_active_r <= 1'b0;
       end
-      if (queue_new_act_valid) begin
-        class_busy_r[queue_new_act_list[QLIST_W-1:CLASS_W]][queue_new_act_list[CLASS_W-1:0]] <=
-            1'b1;
+      if (regroup_active_r && !regroup0_valid_r && notice_valid_r &&
+          notice_queue_r[QINDEX_W-1:0] == regroup_queue_r) begin
+        regroup_post_r <= regroup_post_r + 1'b1;
       end
-      if (port_update_pick_r) begin
-        port_busy_r[port_update_pick_list_r] <= (port_update_pick_count_r != '0);
-      end
-      if (port_update_act_r) port_busy_r[port_update_act_list_r] <= 1'b1;
     end
   end
 
-  assign o_port_backlog = port_busy_r;
+  // Move the queue's backlog from its old group to the new one when the walk moves the queue
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      move_old_r <= 1'b0;
+      move_new_r <= 1'b0;
+    end else begin
+      if (queue_walk_moved && queue_walk_backlog != regroup_post_r &&
+          !excluded_r[regroup_queue_r]) begin
+        move_old_r <= 1'b1;
+      end else if (move_old_r) begin
+        move_old_r <= 1'b0;
+        move_new_r <= 1'b1;
+      end else begin
+        move_new_r <= 1'b0;
+      end
+    end
+  end
 
-  // Group table
+  always_ff @(posedge i_clk) begin
+    if (queue_walk_moved) move_count_r <= queue_walk_backlog - regroup_post_r;
+  end
+
+  // Tell the buffer manager while a group change would wait for a walk or a block
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_walk_busy <= 1'b0;
+    end else begin
+      o_walk_busy <= walk_any || (hook_valid_r != '0) || hook_move_valid_r;
+    end
+  end
+
+  // Pause notices while a count queue fills or a walk runs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      notice_ready_r <= 1'b0;
+    end else begin
+      notice_ready_r <= init_done_r && !group_arrive_hold && !queue_arrive_hold &&
+          !map_hold[0] && !walk_any;
+    end
+  end
+
+  assign o_notice_ready = notice_ready_r;
+
+  // ---------------------------------------------------------------------------
+  // Blocked queues
+
+  // A queue pick that found its queue empty or blocked returns its group pick
+  assign queue_late = queue_decide_live && !queue_take;
+
+  // Take a block or release in order. A blocked queue is picked no more at once, and its
+  // group stops counting its notices. Its backlog leaves the group's count when its probe
+  // reads it, less the notices that came after the block and plus the descriptors that
+  // left without a pick meanwhile, which the group's count did not follow.
+  assign hook_push = i_block_valid;
+  assign hook_pop = queue_probe_done;
+  assign hook_fill = (HOOK_W + 1)'($countones(hook_valid_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hook_valid_r <= '0;
+    end else begin
+      for (int slot = 0; slot < HOOK_SLOTS; slot++) begin
+        logic [HOOK_SLOTS:0] valid_next;
+        valid_next = {1'b0, hook_valid_r};
+        if (hook_pop) valid_next = valid_next >> 1;
+        if (hook_push) valid_next[hook_fill-(hook_pop?1 : 0)] = 1'b1;
+        hook_valid_r[slot] <= valid_next[slot];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < HOOK_SLOTS; slot++) begin
+      int from;
+      from = hook_pop ? slot + 1 : slot;
+      if (from < HOOK_SLOTS) begin
+        hook_queue_r[slot] <= hook_queue_r[from];
+        hook_set_r[slot] <= hook_set_r[from];
+        hook_notices_r[slot] <= hook_notices_r[from] +
+            COUNT_W'(notice_valid_r && notice_queue_r[QINDEX_W-1:0] == hook_queue_r[from]);
+        hook_unpicks_r[slot] <= hook_unpicks_r[from] +
+            COUNT_W'(i_unpick_valid && i_unpick_queue[QINDEX_W-1:0] == hook_queue_r[from]);
+      end
+      if (hook_push && int'(hook_fill) - int'(hook_pop) == slot) begin
+        hook_queue_r[slot] <= i_block_queue[QINDEX_W-1:0];
+        hook_set_r[slot] <= i_block_set;
+        hook_notices_r[slot] <= '0;
+        hook_unpicks_r[slot] <= COUNT_W'(i_unpick_valid && i_unpick_queue == i_block_queue);
+      end
+    end
+  end
+
+  // Read the queue's group in a free cycle of the map, then probe the queue's backlog in a
+  // look slot that no walk and no config access takes
+  assign hook_read = hook_valid_r[0] && !hook_read_r && !hook_group_valid_r && !walk_any &&
+      !regroup0_valid_r && !stage2_cfg_r && !cfg_inject;
+  assign hook_probe = hook_group_valid_r && !hook_probe_sent_r && !stage2_cfg_r &&
+      !queue_walk_busy && !queue_walk_start_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hook_read_r        <= 1'b0;
+      hook_group_valid_r <= 1'b0;
+      hook_probe_sent_r  <= 1'b0;
+    end else begin
+      hook_read_r <= hook_read;
+      if (hook_read_r) begin
+        hook_group_valid_r <= 1'b1;
+      end else if (hook_pop) begin
+        hook_group_valid_r <= 1'b0;
+      end
+      if (hook_probe) begin
+        hook_probe_sent_r <= 1'b1;
+      end else if (hook_pop) begin
+        hook_probe_sent_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hook_read_r) hook_group_r <= map_group;
+  end
+
+  // Release the queue, give its group its backlog back, and list it again
+  assign release_now = queue_probe_done && !hook_set_r[0];
+  assign relist_valid = release_now && (queue_probe_backlog != '0) &&
+      !queue_listed[queue_probe_node[QINDEX_W-1:0]] &&
+      !(queue_arriving_valid[NOTICE] && queue_arriving_node[NOTICE] == queue_probe_node);
+  assign relist_list = QLIST_W'({
+    hook_group_r[GINDEX_W-1:0], class_of(group_mode_r[hook_group_r[GINDEX_W-1:0]], queue_probe_prio)
+  });
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blocked_r  <= '0;
+      excluded_r <= '0;
+    end else begin
+      if (release_now) begin
+        blocked_r[hook_queue_r[0]]  <= 1'b0;
+        excluded_r[hook_queue_r[0]] <= 1'b0;
+      end
+      if (i_block_valid && i_block_set) begin
+        blocked_r[i_block_queue[QINDEX_W-1:0]]  <= 1'b1;
+        excluded_r[i_block_queue[QINDEX_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  // A notice of a queue that its group does not count, unless released in this cycle
+  assign notice_counted = notice_valid_r && !(excluded_r[notice_queue_r[QINDEX_W-1:0]] &&
+      !(release_now && hook_queue_r[0] == notice_queue_r[QINDEX_W-1:0]));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hook_move_valid_r <= 1'b0;
+    end else begin
+      hook_move_valid_r <= queue_probe_done &&
+          (hook_set_r[0] ? (queue_probe_backlog + hook_unpicks_r[0] != hook_notices_r[0]) :
+                           (queue_probe_backlog != '0));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    hook_move_group_r <= hook_group_r;
+    hook_move_delta_r <= hook_set_r[0] ?
+        hook_notices_r[0] - queue_probe_backlog - hook_unpicks_r[0] : queue_probe_backlog;
+  end
+
+  // Group and port settings
+
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int group = 0; group < GROUPS; group++) begin
         group_mode_r[group] <= 2'(ARB_DWRR);
         group_port_r[group] <= PORT_W'(group % PORTS);
       end
+    end else if (i_switch_install) begin
+      group_port_r <= layout_port_r;
     end else if (cfg_write_group) begin
       group_mode_r[cfg_group] <= cfg_r.data[1:0];
       group_port_r[cfg_group] <= cfg_r.data[8+:PORT_W];
     end
   end
 
+  // Shadow group map, written with the map outside a switch
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        layout_port_r[group] <= PORT_W'(group % PORTS);
+      end
+    end else if (cfg_write_layout || (cfg_write_group && !i_switch_busy)) begin
+      layout_port_r[cfg_group] <= cfg_group_table ? cfg_r.data[8+:PORT_W] : cfg_r.data[PORT_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_mode_r <= {PORTS{2'(ARB_DWRR)}};
+    end else if (cfg_write_port) begin
+      port_mode_r[cfg_port] <= cfg_r.data[1:0];
+    end
+  end
+
+  // Ports whose lists hold a group, and the class each port serves next. The choice is a
+  // cycle old when an offer uses it, to keep the list flags off the offer's list read.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_port_backlog <= '0;
+      port_class_r   <= '0;
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        o_port_backlog[port] <= |group_classes(group_list_busy, PORT_W'(port));
+        port_class_r[port]   <= lowest_class(group_classes(group_list_busy, PORT_W'(port)));
+      end
+    end
+  end
+
+  // Choose each group's class a cycle ahead too, to keep the group pick off the queue list read
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      group_class_r <= '0;
+    end else begin
+      for (int group = 0; group < GROUPS; group++) begin
+        group_class_r[group] <= lowest_class(queue_classes(queue_list_busy, GINDEX_W'(group)));
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Assertions
 
-  no_empty_pick :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_take |-> pick_backlog != '0);
-
   offer_answered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_offer_valid |-> ##5 o_offer_done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_offer_valid |-> ##6 o_offer_done);
 
   answer_has_offer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_offer_done |-> $past(
-      i_offer_valid, 5
+      i_offer_valid, 6
   ));
-
-  read_is_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stage3_pickable |-> stage3_queue == (stage3_follow ? stage4_queue_r : stage3_read_queue));
 
   cfg_slot_has_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage4_cfg_r |-> cfg_r.valid);
@@ -1023,49 +1331,62 @@ module stm_sched
   taken_means_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_offer_taken == o_pick_valid);
 
-  activations_fit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) notice_activate |-> !activations_full);
+  pick_has_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_take |-> stage4_offer_r);
+
+  context_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_take |-> !context_full);
+
+  result_has_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_result_valid |-> !context_empty);
 
   notice_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_notice_valid |-> (int'(i_notice_queue) < QUEUES) && (int'(i_notice_group) < GROUPS));
 
+  config_and_regroup_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(cfg_inject && regroup_take) && !(hook_read && regroup_take));
+
+  hooks_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_block_valid |-> int'(hook_fill) - int'(hook_pop) < HOOK_SLOTS);
+
+  unpick_of_blocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_unpick_valid |-> blocked_r[i_unpick_queue[QINDEX_W-1:0]] ||
+                         (i_block_valid && i_block_set && i_block_queue == i_unpick_queue));
+
+  probe_is_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      queue_probe_done |-> hook_valid_r[0] && queue_probe_node[QINDEX_W-1:0] == hook_queue_r[0]);
+
+  moves_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hook_move_valid_r |-> !move_old_r && !move_new_r);
+
+  walked_group_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      group_walk_pop |-> int'(group_walk_node) < GROUPS);
+
+  install_after_scan :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_switch_install |-> i_switch_busy && !switch_moving_r);
+
+  group_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      group_take |-> int'(group_node) < GROUPS);
+
   result_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_result_valid |-> int'(i_result_queue) < QUEUES);
 
-  activation_count_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(activations_count) <= ACTIVATION_DEPTH);
-
   offers_after_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_offer_valid || i_notice_valid) |-> init_done);
+      (i_offer_valid || i_notice_valid) |-> init_done_r);
 
-`ifndef SYNTHESIS
-  // Shadow of list membership, for the assertions only
-  logic [QUEUES-1:0] in_list_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_list_r <= '0;
-    end else begin
-      if (pick_take && pick_remove) in_list_r[stage4_queue_r[QINDEX_W-1:0]] <= 1'b0;
-      if (act1_valid_r) in_list_r[act1_r.queue_id[QINDEX_W-1:0]] <= 1'b1;
-    end
-  end
-
-  activated_once :
+  map_writes_never_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      act1_valid_r |-> !in_list_r[act1_r.queue_id[QINDEX_W-1:0]]);
-
-  picked_from_list :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick_take |-> in_list_r[stage4_queue_r[QINDEX_W-1:0]]);
-
-  listed_has_backlog :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      act1_valid_r |-> listed_r[act1_r.queue_id[QINDEX_W-1:0]]);
-`endif
+      (&map_ready) && (int'(map_level[0]) < 16) && (int'(map_level[1]) < 16));
 
 endmodule

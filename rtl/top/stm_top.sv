@@ -88,6 +88,7 @@ module stm_top
   stm_ecc_evt_t   ecc_desc;
   stm_ecc_evt_t   ecc_link0;
   stm_ecc_evt_t   ecc_link1;
+  stm_ecc_evt_t   ecc_rob;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Enqueue path
@@ -97,11 +98,14 @@ module stm_top
   logic           notice_valid;
   logic [QUEUE_W-1:0] notice_queue;
   logic [GROUP_W-1:0] notice_group;
-  // The scheduler takes the regroup events once its walk exists
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic           notice_ready;
   logic               regroup_valid;
   logic [QUEUE_W-1:0] regroup_queue;
   logic [GROUP_W-1:0] regroup_group;
+  logic               regroup_ready;
+  // The buffer manager does not yet refuse group changes while a walk runs
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               walk_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Pick path
@@ -168,7 +172,8 @@ module stm_top
       .o_timeout_ticket(timeout_ticket),
       .o_late_valid(late_valid),
       .o_late_flow(late_flow),
-      .o_late_ticket(late_ticket)
+      .o_late_ticket(late_ticket),
+      .o_ecc_rob(ecc_rob)
   );
 
   stm_bufmgr #(
@@ -185,11 +190,11 @@ module stm_top
       .o_notice_valid(notice_valid),
       .o_notice_queue(notice_queue),
       .o_notice_group(notice_group),
-      .i_notice_ready(1'b1),
+      .i_notice_ready(notice_ready),
       .o_regroup_valid(regroup_valid),
       .o_regroup_queue(regroup_queue),
       .o_regroup_group(regroup_group),
-      .i_regroup_ready(1'b1),
+      .i_regroup_ready(regroup_ready),
       .i_pick_valid(pick_valid),
       .i_pick_queue(pick_queue),
       .i_pick_port(pick_port),
@@ -223,6 +228,18 @@ module stm_top
       .i_notice_valid(notice_valid),
       .i_notice_queue(notice_queue),
       .i_notice_group(notice_group),
+      .o_notice_ready(notice_ready),
+      .i_regroup_valid(regroup_valid),
+      .i_regroup_queue(regroup_queue),
+      .i_regroup_group(regroup_group),
+      .o_regroup_ready(regroup_ready),
+      .o_walk_busy(walk_busy),
+      // No error monitor blocks queues yet
+      .i_block_valid(1'b0),
+      .i_block_queue('0),
+      .i_block_set(1'b0),
+      .i_unpick_valid(1'b0),
+      .i_unpick_queue('0),
       .i_offer_valid(offer_valid),
       .i_offer_port(offer_port),
       .o_offer_done(offer_done),
@@ -236,6 +253,12 @@ module stm_top
       .i_result_queue(result_queue),
       .i_result_len(result_len),
       .i_result_empty(result_empty),
+      .i_switch_busy(switch_busy),
+      .i_switch_scan(switch_scan),
+      .o_switch_scan_done(switch_scan_done),
+      .o_switch_ports(switch_ports),
+      .i_switch_install(switch_install),
+      .o_switch_done(switch_done),
       .i_cfg_req(cfg_req),
       .o_cfg_rsp(sched_cfg_rsp)
   );
@@ -278,28 +301,6 @@ module stm_top
       .i_switch_done(switch_done)
   );
 
-  // Temporary scheduler side of the layout switch
-  // Until the scheduler owns the group map of a switch, its scan finds no
-  // ports and its move ends at once, so a switch changes calendar and limits only.
-  logic layout_tie_scan_done_r;
-  logic layout_tie_done_r;
-  logic unused_layout_tie_busy;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      layout_tie_scan_done_r <= 1'b0;
-      layout_tie_done_r      <= 1'b0;
-    end else begin
-      layout_tie_scan_done_r <= switch_scan;
-      layout_tie_done_r      <= switch_install;
-    end
-  end
-
-  assign switch_scan_done = layout_tie_scan_done_r;
-  assign switch_ports = '0;
-  assign switch_done = layout_tie_done_r;
-  assign unused_layout_tie_busy = switch_busy;
-
   stm_regs #(
       .FLOWS(FLOWS),
       .QUEUES(QUEUES),
@@ -339,8 +340,8 @@ module stm_top
       .i_reject_evt(reject_evt),
       .i_drop_evt(drop_evt),
       .i_resync_evt(resync_evt),
-      .i_ecc_single_evt(ecc_desc.single || ecc_link0.single || ecc_link1.single),
-      .i_ecc_double_evt(ecc_desc.double || ecc_link0.double || ecc_link1.double),
+      .i_ecc_single_evt(ecc_desc.single || ecc_link0.single || ecc_link1.single || ecc_rob.single),
+      .i_ecc_double_evt(ecc_desc.double || ecc_link0.double || ecc_link1.double || ecc_rob.double),
       .i_timeout_valid(timeout_valid),
       .i_timeout_flow(timeout_flow),
       .i_timeout_ticket(timeout_ticket),

@@ -1,0 +1,1092 @@
+// One scheduler level
+
+module stm_sched_level
+  import stm_pkg::*;
+  import stm_sched_pkg::*;
+#(
+    parameter int LISTS    = 2048,
+    parameter int NODES    = 4096,
+    parameter int ARRIVALS = 1,
+    // Arrival paths whose arrivals the decision of the same cycle does not take
+    parameter logic [ARRIVALS-1:0] LATE_PATHS = '0,
+    parameter int LIST_W   = (LISTS > 1) ? $clog2(LISTS) : 1,
+    parameter int INDEX_W  = (NODES > 1) ? $clog2(NODES) : 1,
+    parameter int PARENT_W = (LIST_W > CLASS_W) ? LIST_W - CLASS_W : 1
+) (
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    output logic                               o_init_done,
+    output logic                               o_pick_hold,
+    output logic                               o_cfg_hold,
+    output logic                               o_arrive_hold,
+    // Arrivals of backlog, each possibly activating its node
+    input  logic [ ARRIVALS-1:0]               i_arrive_valid,
+    input  logic [ ARRIVALS-1:0][  NODE_W-1:0] i_arrive_node,
+    input  logic [ ARRIVALS-1:0][PARENT_W-1:0] i_arrive_parent,
+    input  logic [ ARRIVALS-1:0][         1:0] i_arrive_mode,
+    input  logic [ ARRIVALS-1:0][ COUNT_W-1:0] i_arrive_delta,
+    // Pick look, decided two cycles later
+    input  logic                               i_look_valid,
+    input  logic [   LIST_W-1:0]               i_look_list,
+    input  logic                               i_look_cancel,
+    output logic                               o_decide_live,
+    output logic                               o_miss,
+    output logic                               o_take,
+    output logic [   NODE_W-1:0]               o_take_node,
+    output logic                               o_take_remove,
+    // Walk of one parent's lists after a change of its mode, a child's class or a parent
+    input  logic                               i_walk_start,
+    input  logic [ PARENT_W-1:0]               i_walk_parent,
+    output logic                               o_walk_busy,
+    output logic                               o_walk_pop,
+    output logic [   NODE_W-1:0]               o_walk_pop_node,
+    output logic [  COUNT_W-1:0]               o_walk_pop_backlog,
+    input  logic [ PARENT_W-1:0]               i_walk_pop_parent,
+    input  logic [          1:0]               i_walk_pop_mode,
+    // A node's backlog read in the look slot, answered two cycles later, and a push of a
+    // node into a list outside its arrivals
+    input  logic                               i_probe_valid,
+    input  logic [   NODE_W-1:0]               i_probe_node,
+    output logic                               o_probe_done,
+    output logic [   NODE_W-1:0]               o_probe_node,
+    output logic [  COUNT_W-1:0]               o_probe_backlog,
+    output logic [   PRIO_W-1:0]               o_probe_prio,
+    input  logic                               i_relist_valid,
+    input  logic [   NODE_W-1:0]               i_relist_node,
+    input  logic [   LIST_W-1:0]               i_relist_list,
+    // The node of the decision may not be picked
+    input  logic                               i_head_block,
+    // Refunds of pick results
+    input  logic                               i_refund_valid,
+    input  logic [   NODE_W-1:0]               i_refund_node,
+    input  logic [    LEN_W-1:0]               i_refund_len,
+    input  logic                               i_refund_empty,
+    // Node settings, read in the look slot and answered a cycle later
+    input  logic                               i_cfg_look,
+    input  logic [  INDEX_W-1:0]               i_cfg_node,
+    output logic [   PRIO_W-1:0]               o_cfg_prio,
+    output logic [QUANTUM_W-1:0]               o_cfg_quantum,
+    input  logic                               i_cfg_write,
+    input  logic [  INDEX_W-1:0]               i_cfg_write_node,
+    input  logic [   PRIO_W-1:0]               i_cfg_write_prio,
+    input  logic [QUANTUM_W-1:0]               i_cfg_write_quantum,
+    // Lists that hold nodes, listed nodes, and arrivals about to list theirs
+    output logic [    LISTS-1:0]               o_list_busy,
+    output logic [ ARRIVALS-1:0]               o_arriving_valid,
+    output logic [ ARRIVALS-1:0][  NODE_W-1:0] o_arriving_node,
+    output logic [    NODES-1:0]               o_listed
+);
+
+  localparam int QCFG_W = PRIO_W + QUANTUM_W;
+  localparam int QSTATE_W = COUNT_W + DEFICIT_W;
+  localparam int ACTIVATION_DEPTH = 16;
+
+  // Results keep arriving for the whole buffer manager pipeline after picks pause
+  localparam int RESULT_QUEUE_DEPTH = 16;
+
+  // Arrivals keep coming for the notice skid after the hold rises
+  localparam int ARRIVE_QUEUE_DEPTH = 16;
+  localparam int ACT_PICK_W = (ARRIVALS > 1) ? $clog2(ARRIVALS) : 1;
+
+  // RAMs without the arrival counts
+  localparam int RAM_QSTATE = 0;
+  localparam int RAM_REFUND_RESULT = 1;
+  localparam int RAM_REFUND_PICK = 2;
+  localparam int RAM_QCFG = 3;
+  localparam int RAMS = 4;
+
+  // Write queue fill, wide enough for every queue depth used here
+  localparam int LEVEL_W = 5;
+
+  typedef logic [DEFICIT_W-1:0] deficit_t;
+
+  // Activation waiting for its list push
+  typedef struct packed {
+    logic [NODE_W-1:0] node;
+    logic [LIST_W-1:0] list;
+  } activation_t;
+
+  localparam int ACTIVATION_W = $bits(activation_t);
+
+  // Pick-side state per node
+  typedef struct packed {
+    logic [COUNT_W-1:0] picks;
+    deficit_t           credit;
+  } qstate_t;
+
+  // Settings per node
+  typedef struct packed {
+    logic [PRIO_W-1:0]    prio;
+    logic [QUANTUM_W-1:0] quantum;
+  } qcfg_t;
+
+  // Sweeps and write queue levels
+  logic            [      RAMS-1:0]               ram_init_done;
+  logic            [      RAMS-1:0]               ram_hold;
+  logic            [  ARRIVALS-1:0]               arrive_init_done;
+  logic            [  ARRIVALS-1:0]               count_init_done;
+  logic            [  ARRIVALS-1:0]               prio_init_done;
+  logic            [  ARRIVALS-1:0]               arrive_hold;
+  logic            [  ARRIVALS-1:0]               count_hold;
+  logic            [  ARRIVALS-1:0]               prio_hold;
+  logic            [  ARRIVALS-1:0]               arrive_ready;
+  logic            [  ARRIVALS-1:0]               count_ready;
+  logic            [  ARRIVALS-1:0]               prio_ready;
+  logic            [  ARRIVALS-1:0][ LEVEL_W-1:0] arrive_level;
+  logic            [  ARRIVALS-1:0][ LEVEL_W-1:0] count_level;
+  logic            [  ARRIVALS-1:0][ LEVEL_W-1:0] prio_level;
+  logic            [      RAMS-1:0]               ram_ready;
+  logic            [      RAMS-1:0][ LEVEL_W-1:0] ram_level;
+  logic                                           queues_taken;
+  logic                                           queues_room;
+  logic                                           list_init_done;
+  logic                                           list_hold;
+  logic                                           init_done_r;
+  logic                                           pick_hold_r;
+
+  // Arrival pipeline
+  logic            [  ARRIVALS-1:0]               arrive1_valid_r;
+  logic            [  ARRIVALS-1:0][  NODE_W-1:0] arrive1_node_r;
+  logic            [  ARRIVALS-1:0][PARENT_W-1:0] arrive1_parent_r;
+  logic            [  ARRIVALS-1:0][         1:0] arrive1_mode_r;
+  logic            [  ARRIVALS-1:0][ COUNT_W-1:0] arrive1_delta_r;
+  logic            [  ARRIVALS-1:0]               arrive1_listed_r;
+  logic            [   COUNT_W-1:0]               arrive_rd          [ARRIVALS];
+  logic            [    PRIO_W-1:0]               arrive_prio_rd     [ARRIVALS];
+  logic            [   COUNT_W-1:0]               arrive_new         [ARRIVALS];
+  logic            [  ARRIVALS-1:0]               arrive_wr_last_r;
+  logic            [  ARRIVALS-1:0][  NODE_W-1:0] arrive_wr_node_r;
+  logic            [   COUNT_W-1:0]               arrive_wr_count_r  [ARRIVALS];
+  logic            [  ARRIVALS-1:0]               activate;
+  activation_t                                    activation         [ARRIVALS];
+
+  // Activations
+  activation_t                                    act_fifo_head      [ARRIVALS];
+  logic            [  ARRIVALS-1:0]               act_fifo_empty;
+  logic            [  ARRIVALS-1:0]               act_fifo_full;
+  logic            [  ARRIVALS-1:0]               act_fifo_pop;
+  // The FIFO fill is checked by its own assertions
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [           4:0]               act_fifo_count     [ARRIVALS];
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                           act_turn_r;
+  logic            [ACT_PICK_W-1:0]               act_pick;
+  logic                                           act_pop;
+  logic                                           act_take;
+  logic                                           act_stage_valid_r;
+  activation_t                                    act_stage_r;
+  activation_t                                    act_head;
+  logic                                           act1_valid_r;
+  activation_t                                    act1_r;
+
+  // Refunds
+  logic                                           refund1_valid_r;
+  logic            [    NODE_W-1:0]               refund1_node_r;
+  deficit_t                                       refund1_value_r;
+  deficit_t                                       refund_rd;
+  deficit_t                                       refund_new;
+  logic                                           refund_wr_last_r;
+  logic            [    NODE_W-1:0]               refund_wr_node_r;
+  deficit_t                                       refund_wr_value_r;
+  logic                                           refund_wr2_last_r;
+  logic            [    NODE_W-1:0]               refund_wr2_node_r;
+  deficit_t                                       refund_wr2_value_r;
+
+  // Look and head stage
+  logic                                           head_live_r;
+  logic                                           head_walk_r;
+  logic                                           head_probe_r;
+  logic            [    NODE_W-1:0]               probe_node_r;
+  logic                                           head_read;
+  logic                                           head_dropped_r;
+  logic                                           head_any;
+  logic                                           head_live;
+  logic                                           look_live;
+  logic                                           look_blocked;
+  logic                                           look_en;
+  logic            [    LIST_W-1:0]               look_list;
+  logic                                           head_cfg_r;
+  logic            [    LIST_W-1:0]               head_list_r;
+  stm_list_state_t                                look_state;
+  stm_list_state_t                                head_base;
+  stm_list_state_t                                head_state;
+  logic            [    NODE_W-1:0]               head_node;
+  logic            [    NODE_W-1:0]               head_read_node;
+  logic            [    NODE_W-1:0]               head_look_node;
+  logic            [    NODE_W-1:0]               decide_next;
+  logic                                           head_same;
+  logic                                           head_follow;
+  logic                                           head_pickable;
+
+  // Decide stage
+  logic                                           decide_live_r;
+  logic                                           decide_walk_r;
+  logic                                           decide_probe_r;
+  logic                                           decide_any;
+  logic            [    LIST_W-1:0]               decide_list_r;
+  stm_list_state_t                                decide_state_r;
+  logic            [    NODE_W-1:0]               decide_node_r;
+  logic                                           decide_follow_r;
+  logic            [   COUNT_W-1:0]               follow_count_r     [ARRIVALS];
+  deficit_t                                       follow_refund_r;
+  qcfg_t                                          follow_qcfg_r;
+  logic            [   COUNT_W-1:0]               pick_count_rd      [ARRIVALS];
+  logic            [   COUNT_W-1:0]               pick_count         [ARRIVALS];
+  logic            [   COUNT_W-1:0]               pick_arrived;
+  logic            [   COUNT_W-1:0]               pick_base          [ARRIVALS];
+  logic            [   COUNT_W-1:0]               pick_missed        [ARRIVALS];
+  logic            [   COUNT_W-1:0]               arrive_wr_delta_r  [ARRIVALS];
+  qstate_t                                        pick_qstate_rd;
+  deficit_t                                       pick_refund_rd;
+  qcfg_t                                          pick_qcfg_rd;
+  qcfg_t                                          pick_qcfg;
+  qstate_t                                        pick_qstate;
+  deficit_t                                       pick_refund;
+  logic            [   COUNT_W-1:0]               pick_backlog;
+  deficit_t                                       pick_estimate;
+  deficit_t                                       pick_remaining;
+  logic                                           pick_take;
+  logic                                           pick_remove;
+  logic                                           pick_stale;
+  logic                                           pick_leave;
+  logic                                           pick_drop;
+  logic                                           pick_rotate;
+  qstate_t                                        pick_qstate_new;
+  logic                                           qstate_wr_last_r;
+  logic            [    NODE_W-1:0]               qstate_wr_node_r;
+  qstate_t                                        qstate_wr_value_r;
+  logic                                           qstate_wr2_last_r;
+  logic            [    NODE_W-1:0]               qstate_wr2_node_r;
+  qstate_t                                        qstate_wr2_value_r;
+
+  // Pushes of probed nodes
+  activation_t                                    relist_in;
+  activation_t                                    relist_head;
+  logic                                           relist_empty;
+  logic                                           relist_full;
+  logic                                           relist_taken;
+  // The relist FIFO fill is checked by its own assertions
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [           2:0]               relist_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Walk
+  logic                                           walk_busy;
+  logic            [  PARENT_W-1:0]               walk_parent;
+  logic                                           walk_look;
+  logic            [    LIST_W-1:0]               walk_look_list;
+  logic                                           walk_push_valid;
+  logic            [    NODE_W-1:0]               walk_push_node;
+  logic            [    LIST_W-1:0]               walk_push_list;
+  logic                                           walk_push_taken;
+  logic                                           walk_quiet;
+
+  // List updates
+  logic                                           new_pick_valid;
+  logic            [    LIST_W-1:0]               new_pick_list;
+  stm_list_state_t                                new_pick_state;
+  logic                                           new_act_valid;
+  logic            [    LIST_W-1:0]               new_act_list;
+  // An activation push only sets its list busy, so its new state goes unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  stm_list_state_t                                new_act_state;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [     LISTS-1:0]               list_busy_r;
+  logic                                           busy_pick_r;
+  logic            [    LIST_W-1:0]               busy_pick_list_r;
+  logic                                           busy_pick_set_r;
+  logic                                           busy_act_r;
+  logic            [    LIST_W-1:0]               busy_act_list_r;
+  logic            [     NODES-1:0]               listed_r;
+
+  // Wait for every sweep
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_done_r <= 1'b0;
+    end else begin
+      init_done_r <= (&ram_init_done) && (&arrive_init_done) && (&count_init_done) &&
+          (&prio_init_done) && list_init_done;
+    end
+  end
+
+  assign o_init_done = init_done_r;
+
+  // Pause picks while a write queue behind them fills. Results follow the picks, so the refund
+  // queues count here although results cannot be paused themselves.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_hold_r <= 1'b0;
+    end else begin
+      pick_hold_r <= ram_hold[RAM_QSTATE] || ram_hold[RAM_REFUND_RESULT] ||
+          ram_hold[RAM_REFUND_PICK];
+    end
+  end
+
+  assign o_pick_hold = pick_hold_r || list_hold;
+  assign o_cfg_hold  = ram_hold[RAM_QCFG] || (|prio_hold);
+
+  // Ask for a pause of the arrivals while their count queues fill or a walk waits for them
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_arrive_hold <= 1'b0;
+    end else begin
+      o_arrive_hold <= (|arrive_hold) || (|count_hold) || walk_busy;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Arrivals
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arrive1_valid_r  <= '0;
+      arrive_wr_last_r <= '0;
+    end else begin
+      arrive1_valid_r  <= i_arrive_valid;
+      arrive_wr_last_r <= arrive1_valid_r;
+    end
+  end
+
+  for (genvar path = 0; path < ARRIVALS; path++) begin : g_arrival
+    always_ff @(posedge i_clk) begin
+      arrive1_node_r[path]    <= i_arrive_node[path];
+      arrive1_parent_r[path]  <= i_arrive_parent[path];
+      arrive1_mode_r[path]    <= i_arrive_mode[path];
+      arrive1_delta_r[path]   <= i_arrive_delta[path];
+      arrive_wr_node_r[path]  <= arrive1_node_r[path];
+      arrive_wr_count_r[path] <= arrive_new[path];
+      arrive_wr_delta_r[path] <= arrive1_delta_r[path];
+    end
+
+    // Count the arrival, taking the previous write of the same node
+    always_comb begin
+      arrive_new[path] = arrive_rd[path];
+      if (arrive_wr_last_r[path] && arrive_wr_node_r[path] == arrive1_node_r[path]) begin
+        arrive_new[path] = arrive_wr_count_r[path];
+      end
+      arrive_new[path] = arrive_new[path] + arrive1_delta_r[path];
+    end
+
+    // Look up the listed flag as the arrival comes, taking this cycle's updates of it
+    always_ff @(posedge i_clk) begin
+      arrive1_listed_r[path] <=
+          (listed_r[i_arrive_node[path][INDEX_W-1:0]] &&
+           !(pick_drop && decide_node_r == i_arrive_node[path])) ||
+          (|(activate & arrive_match(i_arrive_node[path])));
+    end
+
+    always_comb begin
+      activation[path].node = arrive1_node_r[path];
+      activation[path].list = LIST_W'({
+        arrive1_parent_r[path], class_of(arrive1_mode_r[path], arrive_prio_rd[path])
+      });
+    end
+
+    stm_ram_queued #(
+        .LEVEL_W(LEVEL_W),
+        .DEPTH(NODES),
+        .WIDTH(COUNT_W),
+        .QUEUE_DEPTH(ARRIVE_QUEUE_DEPTH),
+        .HOLD_LEVEL(4)
+    ) u_arrive (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .o_init_done(arrive_init_done[path]),
+        .i_rd_en(i_arrive_valid[path]),
+        .i_rd_addr(i_arrive_node[path][INDEX_W-1:0]),
+        .o_rd_data(arrive_rd[path]),
+        .i_wr_en(arrive1_valid_r[path]),
+        .i_wr_addr(arrive1_node_r[path][INDEX_W-1:0]),
+        .i_wr_data(arrive_new[path]),
+        .o_wr_ready(arrive_ready[path]),
+        .o_level(arrive_level[path]),
+        .o_hold(arrive_hold[path])
+    );
+
+    stm_ram_queued #(
+        .LEVEL_W(LEVEL_W),
+        .DEPTH(NODES),
+        .WIDTH(COUNT_W),
+        .QUEUE_DEPTH(ARRIVE_QUEUE_DEPTH),
+        .HOLD_LEVEL(4)
+    ) u_count (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .o_init_done(count_init_done[path]),
+        .i_rd_en(head_read),
+        .i_rd_addr(head_read_node[INDEX_W-1:0]),
+        .o_rd_data(pick_count_rd[path]),
+        .i_wr_en(arrive1_valid_r[path]),
+        .i_wr_addr(arrive1_node_r[path][INDEX_W-1:0]),
+        .i_wr_data(arrive_new[path]),
+        .o_wr_ready(count_ready[path]),
+        .o_level(count_level[path]),
+        .o_hold(count_hold[path])
+    );
+
+    stm_ram_queued #(
+        .LEVEL_W(LEVEL_W),
+        .DEPTH  (NODES),
+        .WIDTH  (PRIO_W)
+    ) u_prio (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .o_init_done(prio_init_done[path]),
+        .i_rd_en(i_arrive_valid[path]),
+        .i_rd_addr(i_arrive_node[path][INDEX_W-1:0]),
+        .o_rd_data(arrive_prio_rd[path]),
+        .i_wr_en(i_cfg_write),
+        .i_wr_addr(i_cfg_write_node),
+        .i_wr_data(i_cfg_write_prio),
+        .o_wr_ready(prio_ready[path]),
+        .o_level(prio_level[path]),
+        .o_hold(prio_hold[path])
+    );
+
+    stm_fifo #(
+        .WIDTH(ACTIVATION_W),
+        .DEPTH(ACTIVATION_DEPTH)
+    ) u_activations (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (activate[path]),
+        .i_data (activation[path]),
+        .i_pop  (act_fifo_pop[path]),
+        .o_data (act_fifo_head[path]),
+        .o_empty(act_fifo_empty[path]),
+        .o_full (act_fifo_full[path]),
+        .o_count(act_fifo_count[path])
+    );
+  end
+
+  // Arrivals of earlier paths in this cycle that name a node
+  function automatic logic [ARRIVALS-1:0] arrive_match(input logic [NODE_W-1:0] node);
+    logic [ARRIVALS-1:0] match;
+    for (int path = 0; path < ARRIVALS; path++) begin
+      match[path] = (arrive1_node_r[path] == node);
+    end
+    return match;
+  endfunction
+
+  // Activate a node that is in no list yet, once when two paths name it in one cycle
+  always_comb begin
+    for (int path = 0; path < ARRIVALS; path++) begin
+      activate[path] = arrive1_valid_r[path] &&
+          (!arrive1_listed_r[path] ||
+           (LATE_PATHS[path] && pick_drop && decide_node_r == arrive1_node_r[path])) &&
+          (arrive1_delta_r[path] != '0) && !arrive1_delta_r[path][COUNT_W-1];
+      for (int earlier = 0; earlier < path; earlier++) begin
+        if (activate[earlier] && arrive1_node_r[earlier] == arrive1_node_r[path]) begin
+          activate[path] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Activations
+
+  // Serve the walk's pushes first, then the activation FIFOs in turn
+  always_comb begin
+    act_fifo_pop = '0;
+    walk_push_taken = 1'b0;
+    act_head = act_fifo_head[0];
+    relist_taken = 1'b0;
+    act_pop = (walk_push_valid || !relist_empty || !(&act_fifo_empty)) &&
+        (!act_stage_valid_r || act_take);
+    if (walk_push_valid) begin
+      walk_push_taken = act_pop;
+      act_head.node   = walk_push_node;
+      act_head.list   = walk_push_list;
+    end else if (!relist_empty) begin
+      relist_taken = act_pop;
+      act_head = relist_head;
+    end else begin
+      act_fifo_pop[act_pick] = act_pop;
+      act_head = act_fifo_head[act_pick];
+    end
+  end
+
+  // Alternate the search order of the FIFOs
+  always_comb begin
+    act_pick = '0;
+    for (int index = ARRIVALS - 1; index >= 0; index--) begin
+      if (!act_fifo_empty[act_turn_r?ARRIVALS-1-index : index]) begin
+        act_pick = ACT_PICK_W'(act_turn_r ? ARRIVALS - 1 - index : index);
+      end
+    end
+  end
+
+  // Stage the next activation in a register, so that its list read starts from a register
+  assign act_take = act_stage_valid_r && init_done_r && !list_hold;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      act_turn_r        <= 1'b0;
+      act_stage_valid_r <= 1'b0;
+      act1_valid_r      <= 1'b0;
+    end else begin
+      if (act_pop) act_turn_r <= !act_turn_r;
+      if (act_pop) begin
+        act_stage_valid_r <= 1'b1;
+      end else if (act_take) begin
+        act_stage_valid_r <= 1'b0;
+      end
+      act1_valid_r <= act_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (act_pop) act_stage_r <= act_head;
+    if (act_take) act1_r <= act_stage_r;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Refunds
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refund1_valid_r   <= 1'b0;
+      refund_wr_last_r  <= 1'b0;
+      refund_wr2_last_r <= 1'b0;
+    end else begin
+      refund1_valid_r   <= i_refund_valid;
+      refund_wr_last_r  <= refund1_valid_r;
+      refund_wr2_last_r <= refund_wr_last_r;
+    end
+  end
+
+  // Return the unknown-length charge less the real length
+  always_ff @(posedge i_clk) begin
+    refund1_node_r <= i_refund_node;
+    refund1_value_r <= i_refund_empty ? DEFICIT_W'(UNKNOWN_LEN) :
+        DEFICIT_W'(UNKNOWN_LEN) - DEFICIT_W'(i_refund_len);
+    refund_wr_node_r <= refund1_node_r;
+    refund_wr_value_r <= refund_new;
+    refund_wr2_node_r <= refund_wr_node_r;
+    refund_wr2_value_r <= refund_wr_value_r;
+  end
+
+  always_comb begin
+    refund_new = refund_rd;
+    if (refund_wr2_last_r && refund_wr2_node_r == refund1_node_r) begin
+      refund_new = refund_wr2_value_r;
+    end
+    if (refund_wr_last_r && refund_wr_node_r == refund1_node_r) begin
+      refund_new = refund_wr_value_r;
+    end
+    refund_new = refund_new + refund1_value_r;
+  end
+
+  stm_ram_queued #(
+      .LEVEL_W(LEVEL_W),
+      .DEPTH(NODES),
+      .WIDTH(DEFICIT_W),
+      .QUEUE_DEPTH(RESULT_QUEUE_DEPTH),
+      .HOLD_LEVEL(4)
+  ) u_refund_result (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init_done(ram_init_done[RAM_REFUND_RESULT]),
+      .i_rd_en(i_refund_valid),
+      .i_rd_addr(i_refund_node[INDEX_W-1:0]),
+      .o_rd_data(refund_rd),
+      .i_wr_en(refund_wr_last_r),
+      .i_wr_addr(refund_wr_node_r[INDEX_W-1:0]),
+      .i_wr_data(refund_wr_value_r),
+      .o_wr_ready(ram_ready[RAM_REFUND_RESULT]),
+      .o_level(ram_level[RAM_REFUND_RESULT]),
+      .o_hold(ram_hold[RAM_REFUND_RESULT])
+  );
+
+  stm_ram_queued #(
+      .LEVEL_W(LEVEL_W),
+      .DEPTH(NODES),
+      .WIDTH(DEFICIT_W),
+      .QUEUE_DEPTH(RESULT_QUEUE_DEPTH),
+      .HOLD_LEVEL(4)
+  ) u_refund_pick (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init_done(ram_init_done[RAM_REFUND_PICK]),
+      .i_rd_en(head_read),
+      .i_rd_addr(head_read_node[INDEX_W-1:0]),
+      .o_rd_data(pick_refund_rd),
+      .i_wr_en(refund_wr_last_r),
+      .i_wr_addr(refund_wr_node_r[INDEX_W-1:0]),
+      .i_wr_data(refund_wr_value_r),
+      .o_wr_ready(ram_ready[RAM_REFUND_PICK]),
+      .o_level(ram_level[RAM_REFUND_PICK]),
+      .o_hold(ram_hold[RAM_REFUND_PICK])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Head stage
+
+  // A walk takes the look slot, and looks of the walked parent wait for it
+  always_comb begin
+    look_blocked = walk_busy && (PARENT_W'(i_look_list >> CLASS_W) == walk_parent);
+    look_live    = i_look_valid && !walk_look && !i_probe_valid && !look_blocked;
+    look_en      = look_live || walk_look;
+    look_list    = walk_look ? walk_look_list : i_look_list;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_live_r    <= 1'b0;
+      head_walk_r    <= 1'b0;
+      head_probe_r   <= 1'b0;
+      head_dropped_r <= 1'b0;
+      head_cfg_r     <= 1'b0;
+    end else begin
+      head_live_r    <= look_live;
+      head_walk_r    <= walk_look;
+      head_probe_r   <= i_probe_valid;
+      head_dropped_r <= i_look_valid && !look_live;
+      head_cfg_r     <= i_cfg_look;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    head_list_r  <= look_list;
+    probe_node_r <= i_probe_node;
+  end
+
+  assign head_any  = head_live_r || head_walk_r;
+  assign head_read = head_any || head_probe_r;
+  assign head_live = head_live_r && !i_look_cancel;
+
+  // Take the pick decided in this cycle, which closes the loop in one cycle
+  always_comb begin
+    head_base = look_state;
+    if (new_act_valid && new_act_list == head_list_r) head_base = new_act_state;
+    head_state = head_base;
+    if (new_pick_valid && new_pick_list == head_list_r) head_state = new_pick_state;
+    head_node = list_head(head_state.head, head_state.pop_lane);
+  end
+
+  // Read the node RAMs without waiting for the decision. Behind a pick of the same list the
+  // head is either that pick's node again, whose state the decide stage forwards, or the next
+  // lane's head, which is read here. Otherwise an activation changes the head only of an empty
+  // list.
+  always_comb begin
+    head_same = head_any && decide_any && (decide_list_r == head_list_r);
+    decide_next = decide_state_r.head[decide_state_r.pop_lane+1'b1];
+    head_look_node = list_head(look_state.head, look_state.pop_lane);
+    if (act1_valid_r && new_act_list == head_list_r && look_state.count == '0) begin
+      head_look_node = act1_r.node;
+    end
+    head_read_node = head_probe_r ? probe_node_r : head_same ? decide_next : head_look_node;
+    head_follow = head_same &&
+        (!(pick_leave || pick_rotate) || decide_state_r.count == LIST_COUNT_W'(1));
+
+    // An activation merged into a list that its last node just left becomes the head, which
+    // was not read, so this look makes no pick
+    head_pickable = head_any && (head_state.count != '0) &&
+        !(head_same && pick_leave && decide_state_r.count == LIST_COUNT_W'(1));
+  end
+
+  assign o_miss = (head_live && !head_pickable) || (head_dropped_r && !i_look_cancel);
+
+  stm_sched_list #(
+      .LISTS (LISTS),
+      .NODES (NODES),
+      .LIST_W(LIST_W)
+  ) u_lists (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init_done(list_init_done),
+      .o_hold(list_hold),
+      .i_look_en(look_en),
+      .i_look_list(look_list),
+      .o_look_state(look_state),
+      .i_pick_look(decide_any),
+      .i_pick_valid(decide_any && (pick_leave || pick_rotate)),
+      .i_pick_list(decide_list_r),
+      .i_pick_state(decide_state_r),
+      .i_pick_pop(1'b1),
+      .i_pick_push(pick_rotate),
+      .i_pick_node(decide_node_r),
+      .i_act_look(act_take),
+      .i_act_look_list(act_stage_r.list),
+      .i_act_valid(act1_valid_r),
+      .i_act_list(act1_r.list),
+      .i_act_node(act1_r.node),
+      .o_new_pick_valid(new_pick_valid),
+      .o_new_pick_list(new_pick_list),
+      .o_new_pick_state(new_pick_state),
+      .o_new_act_valid(new_act_valid),
+      .o_new_act_list(new_act_list),
+      .o_new_act_state(new_act_state)
+  );
+
+  stm_ram_queued #(
+      .LEVEL_W(LEVEL_W),
+      .DEPTH(NODES),
+      .WIDTH(QSTATE_W),
+      .SWEEP_VALUE(QSTATE_W'(QUANTUM_MIN))
+  ) u_qstate (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init_done(ram_init_done[RAM_QSTATE]),
+      .i_rd_en(head_read),
+      .i_rd_addr(head_read_node[INDEX_W-1:0]),
+      .o_rd_data(pick_qstate_rd),
+      .i_wr_en(qstate_wr_last_r),
+      .i_wr_addr(qstate_wr_node_r[INDEX_W-1:0]),
+      .i_wr_data(qstate_wr_value_r),
+      .o_wr_ready(ram_ready[RAM_QSTATE]),
+      .o_level(ram_level[RAM_QSTATE]),
+      .o_hold(ram_hold[RAM_QSTATE])
+  );
+
+  // The config slot reads the settings in the pick's place
+  stm_ram_queued #(
+      .LEVEL_W(LEVEL_W),
+      .DEPTH(NODES),
+      .WIDTH(QCFG_W),
+      .SWEEP_VALUE(QCFG_W'(QUANTUM_MIN))
+  ) u_qcfg (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init_done(ram_init_done[RAM_QCFG]),
+      .i_rd_en(head_read || head_cfg_r),
+      .i_rd_addr(head_cfg_r ? i_cfg_node : head_read_node[INDEX_W-1:0]),
+      .o_rd_data(pick_qcfg_rd),
+      .i_wr_en(i_cfg_write),
+      .i_wr_addr(i_cfg_write_node),
+      .i_wr_data({i_cfg_write_prio, i_cfg_write_quantum}),
+      .o_wr_ready(ram_ready[RAM_QCFG]),
+      .o_level(ram_level[RAM_QCFG]),
+      .o_hold(ram_hold[RAM_QCFG])
+  );
+
+  assign o_cfg_prio    = pick_qcfg_rd.prio;
+  assign o_cfg_quantum = pick_qcfg_rd.quantum;
+
+  // ---------------------------------------------------------------------------
+  // Decide stage
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      decide_live_r  <= 1'b0;
+      decide_walk_r  <= 1'b0;
+      decide_probe_r <= 1'b0;
+    end else begin
+      decide_live_r  <= head_pickable && head_live;
+      decide_walk_r  <= head_pickable && head_walk_r;
+      decide_probe_r <= head_probe_r;
+    end
+  end
+
+  assign decide_any    = decide_live_r || decide_walk_r;
+  assign o_decide_live = decide_live_r;
+
+  // Keep the values of this pick for a pick of the same node in the next cycle
+  always_ff @(posedge i_clk) begin
+    decide_follow_r <= head_follow;
+    follow_count_r  <= pick_count;
+    follow_refund_r <= pick_refund;
+    follow_qcfg_r   <= pick_qcfg;
+  end
+
+  always_ff @(posedge i_clk) begin
+    decide_list_r  <= head_list_r;
+    decide_state_r <= head_state;
+    decide_node_r  <= head_probe_r ? probe_node_r : head_node;
+  end
+
+  // Add the arrivals that the RAM reads missed. Each is added as its delta rather than taken
+  // as its new count, so that the backlog is one sum and not a chain of adds.
+  always_comb begin
+    pick_arrived = '0;
+    for (int path = 0; path < ARRIVALS; path++) begin
+      pick_base[path]   = decide_follow_r ? follow_count_r[path] : pick_count_rd[path];
+      pick_missed[path] = '0;
+      // A late path's arrival of the cycle before is in neither the RAM word nor the
+      // forwarded count
+      if ((!decide_follow_r || LATE_PATHS[path]) && arrive_wr_last_r[path] &&
+          arrive_wr_node_r[path] == decide_node_r) begin
+        pick_missed[path] = arrive_wr_delta_r[path];
+      end
+      if (!LATE_PATHS[path] && arrive1_valid_r[path] && arrive1_node_r[path] == decide_node_r) begin
+        pick_missed[path] = pick_missed[path] + arrive1_delta_r[path];
+      end
+      pick_count[path] = pick_base[path] + pick_missed[path];
+      pick_arrived = pick_arrived + pick_base[path] + pick_missed[path];
+    end
+
+    pick_qstate = pick_qstate_rd;
+    if (qstate_wr2_last_r && qstate_wr2_node_r == decide_node_r) begin
+      pick_qstate = qstate_wr2_value_r;
+    end
+    if (qstate_wr_last_r && qstate_wr_node_r == decide_node_r) begin
+      pick_qstate = qstate_wr_value_r;
+    end
+
+    pick_qcfg   = decide_follow_r ? follow_qcfg_r : pick_qcfg_rd;
+
+    pick_refund = decide_follow_r ? follow_refund_r : pick_refund_rd;
+    if (!decide_follow_r && refund_wr2_last_r && refund_wr2_node_r == decide_node_r) begin
+      pick_refund = refund_wr2_value_r;
+    end
+    if (refund_wr_last_r && refund_wr_node_r == decide_node_r) begin
+      pick_refund = refund_wr_value_r;
+    end
+  end
+
+  // Stay at the head, rotate with a new quantum, or leave when emptied. A head without
+  // backlog leaves without a pick, and a walked node leaves for its new list.
+  always_comb begin
+    pick_backlog           = pick_arrived - pick_qstate.picks;
+    pick_stale             = decide_live_r && ((pick_backlog == '0) || i_head_block);
+    pick_take              = decide_live_r && !pick_stale;
+    pick_estimate          = pick_qstate.credit + pick_refund;
+    pick_remaining         = pick_estimate - DEFICIT_W'(UNKNOWN_LEN);
+    pick_remove            = pick_take && (pick_backlog == COUNT_W'(1));
+    pick_rotate            = pick_take && !pick_remove && ($signed(pick_remaining) <= 0);
+    pick_drop              = pick_remove || pick_stale;
+    pick_leave             = pick_drop || decide_walk_r;
+
+    pick_qstate_new.picks  = pick_qstate.picks + 1'b1;
+    pick_qstate_new.credit = pick_qstate.credit - DEFICIT_W'(UNKNOWN_LEN);
+    if (pick_rotate || pick_remove) begin
+      pick_qstate_new.credit = pick_qstate_new.credit + DEFICIT_W'(pick_qcfg.quantum);
+    end
+    // Forget unused deficit of an emptied node, keep an overshoot
+    if (pick_remove && $signed(pick_remaining) > 0) begin
+      pick_qstate_new.credit = DEFICIT_W'(pick_qcfg.quantum) - pick_refund;
+    end
+  end
+
+  assign o_take          = pick_take;
+
+  assign o_probe_done    = decide_probe_r;
+  assign o_probe_node    = decide_node_r;
+  assign o_probe_backlog = pick_backlog;
+  assign o_probe_prio    = pick_qcfg.prio;
+  assign o_take_node     = decide_node_r;
+  assign o_take_remove   = pick_remove;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      qstate_wr_last_r  <= 1'b0;
+      qstate_wr2_last_r <= 1'b0;
+    end else begin
+      qstate_wr_last_r  <= pick_take;
+      qstate_wr2_last_r <= qstate_wr_last_r;
+    end
+  end
+
+  // Write the pick state one cycle late, to keep the decision away from the RAM. The decide
+  // stage forwards the last two writes, because a read misses the write of its own cycle.
+  always_ff @(posedge i_clk) begin
+    qstate_wr_node_r   <= decide_node_r;
+    qstate_wr_value_r  <= pick_qstate_new;
+    qstate_wr2_node_r  <= qstate_wr_node_r;
+    qstate_wr2_value_r <= qstate_wr_value_r;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pushes of probed nodes
+
+  assign relist_in.node = i_relist_node;
+  assign relist_in.list = i_relist_list;
+
+  stm_fifo #(
+      .WIDTH(ACTIVATION_W),
+      .DEPTH(4)
+  ) u_relists (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_relist_valid),
+      .i_data (relist_in),
+      .i_pop  (relist_taken),
+      .o_data (relist_head),
+      .o_empty(relist_empty),
+      .o_full (relist_full),
+      .o_count(relist_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Walk
+
+
+  // Start the walk once earlier activations are in their lists, because their classes were
+  // chosen under the old settings
+  always_comb begin
+    walk_quiet = (&act_fifo_empty) && relist_empty && (arrive1_valid_r == '0) &&
+        !act_stage_valid_r && !act1_valid_r;
+  end
+
+  stm_sched_walk #(
+      .LIST_W  (LIST_W),
+      .PARENT_W(PARENT_W)
+  ) u_walk (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(i_walk_start),
+      .i_parent(i_walk_parent),
+      .o_busy(walk_busy),
+      .o_parent(walk_parent),
+      .i_quiet(walk_quiet),
+      .i_slot_taken(i_cfg_look),
+      .i_slot_wanted(i_look_valid && !look_blocked),
+      .o_look(walk_look),
+      .o_look_list(walk_look_list),
+      .i_count_valid(head_walk_r),
+      .i_count(look_state.count),
+      .i_drop(head_walk_r && !head_pickable),
+      .i_pop_valid(decide_walk_r),
+      .i_pop_node(decide_node_r),
+      .i_pop_prio(pick_qcfg.prio),
+      .i_pop_parent(i_walk_pop_parent),
+      .i_pop_mode(i_walk_pop_mode),
+      .o_push_valid(walk_push_valid),
+      .o_push_node(walk_push_node),
+      .o_push_list(walk_push_list),
+      .i_push_taken(walk_push_taken)
+  );
+
+  assign o_walk_busy        = walk_busy;
+  assign o_walk_pop         = decide_walk_r;
+  assign o_walk_pop_node    = decide_node_r;
+  assign o_walk_pop_backlog = pick_backlog;
+
+  // ---------------------------------------------------------------------------
+  // Flags
+
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      listed_r <= '0;
+    end else begin
+      if (pick_drop) listed_r[decide_node_r[INDEX_W-1:0]] <= 1'b0;
+      for (int path = 0; path < ARRIVALS; path++) begin
+        if (activate[path]) listed_r[arrive1_node_r[path][INDEX_W-1:0]] <= 1'b1;
+      end
+      if (i_relist_valid) listed_r[i_relist_node[INDEX_W-1:0]] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      list_busy_r <= '0;
+    end else begin
+      if (busy_pick_r) list_busy_r[busy_pick_list_r] <= busy_pick_set_r;
+      if (busy_act_r) list_busy_r[busy_act_list_r] <= 1'b1;
+    end
+  end
+
+  assign o_list_busy = list_busy_r;
+
+  // Register the list updates before they reach the flags, to keep the flags out of the
+  // decision's loop
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_pick_r <= 1'b0;
+      busy_act_r  <= 1'b0;
+    end else begin
+      busy_pick_r <= new_pick_valid;
+      busy_act_r  <= new_act_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    busy_pick_list_r <= new_pick_list;
+    busy_pick_set_r  <= (new_pick_state.count != '0);
+    busy_act_list_r  <= new_act_list;
+  end
+  assign o_listed    = listed_r;
+
+  assign o_arriving_valid = arrive1_valid_r;
+  assign o_arriving_node  = arrive1_node_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+
+  no_empty_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_take |-> pick_backlog != '0);
+
+  read_is_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_pickable |-> head_node == (head_follow ? decide_node_r : head_read_node));
+
+  activations_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (activate & act_fifo_full) == '0);
+
+  arrivals_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_arrive_valid[0] |-> int'(i_arrive_node[0]) < NODES);
+
+  refund_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_refund_valid |-> int'(i_refund_node) < NODES);
+
+  looks_after_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_look_valid || (|i_arrive_valid)) |-> init_done_r);
+
+  relists_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_relist_valid |-> !relist_full);
+
+  relist_of_unlisted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_relist_valid |-> !listed_r[i_relist_node[INDEX_W-1:0]]);
+
+  probe_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_probe_valid |-> !walk_look && !i_cfg_look);
+
+  look_or_config :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(head_any && head_cfg_r));
+
+`ifndef SYNTHESIS
+  // Shadow of list membership, for the assertions only
+  logic [NODES-1:0] in_list_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_list_r <= '0;
+    end else begin
+      if (pick_leave) in_list_r[decide_node_r[INDEX_W-1:0]] <= 1'b0;
+      if (act1_valid_r) in_list_r[act1_r.node[INDEX_W-1:0]] <= 1'b1;
+    end
+  end
+
+  activated_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      act1_valid_r |-> !in_list_r[act1_r.node[INDEX_W-1:0]]);
+
+  picked_from_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_take |-> in_list_r[decide_node_r[INDEX_W-1:0]]);
+
+  listed_has_backlog :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      act1_valid_r |-> listed_r[act1_r.node[INDEX_W-1:0]]);
+`endif
+
+  // Write queues
+  always_comb begin
+    queues_taken = (&ram_ready) && (&arrive_ready) && (&count_ready) && (&prio_ready);
+    queues_room  = 1'b1;
+    for (int ram = 0; ram < RAMS; ram++) begin
+      if (int'(ram_level[ram]) >= ((ram == RAM_QSTATE || ram == RAM_QCFG) ? 8 : 16)) begin
+        queues_room = 1'b0;
+      end
+    end
+    for (int path = 0; path < ARRIVALS; path++) begin
+      if (int'(arrive_level[path]) >= ARRIVE_QUEUE_DEPTH) queues_room = 1'b0;
+      if (int'(count_level[path]) >= ARRIVE_QUEUE_DEPTH) queues_room = 1'b0;
+      if (int'(prio_level[path]) >= 8) queues_room = 1'b0;
+    end
+  end
+
+  writes_never_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queues_taken);
+
+  queues_keep_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queues_room);
+
+endmodule
