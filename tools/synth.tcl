@@ -101,6 +101,7 @@ proc port_pairs {path} {
 }
 set scratch $out_dir/port_paths.tmp
 set report [open $out_dir/port_paths.rpt w]
+set pair_count 0
 report_checks -from [all_inputs -no_clocks] -to [all_outputs] -path_count 100000 -format end > $scratch
 foreach pair [port_pairs $scratch] {
   set output_port {}
@@ -119,6 +120,7 @@ foreach pair [port_pairs $scratch] {
     set channel [open $scratch]
     puts -nonewline $report [read $channel]
     close $channel
+    incr pair_count [llength $found]
     set kept {}
     foreach port $starts {
       if {[get_full_name $port] ne [lindex [lindex $found 0] 1]} {
@@ -128,8 +130,11 @@ foreach pair [port_pairs $scratch] {
     set starts $kept
   }
 }
+# Close the list with its count, so that a list cut short is found
+puts $report "pairs $pair_count"
 close $report
 file delete $scratch
+puts "synth: $pair_count pairs of input and output ports with a path between them"
 
 # Write one summary and one path report per unit
 set summary [open $out_dir/units.rpt w]
