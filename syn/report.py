@@ -13,6 +13,7 @@ RESULT = re.compile(r"^(cells|registers|worst slack|total negative slack) (-?[0-
 ENDPOINT_LINE = re.compile(r"^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)$")
 ESTIMATE = re.compile(r"^Path from (\S+) to (\S+): starts at .*, slack (-?[0-9.]+)$")
 UNIT_ROW = re.compile(r"^(\S+)\s+([0-9]+)\s+([0-9]+)\s+([0-9]+)$")
+PAIR_COUNT = re.compile(r"^pairs ([0-9]+)$")
 
 
 class ReportError(Exception):
@@ -93,17 +94,26 @@ def read_failing(path):
 
 def read_port_paths(path):
     """Return (slack, start, end) of every path from an input port to an output port."""
-    if not path.is_file():
-        raise ReportError(f"missing report {path}")
     paths = []
-    for line in path.read_text().splitlines():
+    count = None
+    for line in read(path):
         line = line.strip()
-        if not line or line.startswith("#") or line == "no path is found":
+        if line == "no path is found":
+            continue
+        if count is not None:
+            raise ReportError(f"{path}: line after the closing count: {line}")
+        closing = PAIR_COUNT.match(line)
+        if closing:
+            count = int(closing.group(1))
             continue
         match = ENDPOINT_LINE.match(line)
         if not match:
             raise ReportError(f"{path}: cannot parse: {line}")
         paths.append((float(match.group(2)), match.group(3), match.group(1)))
+    if count is None:
+        raise ReportError(f"{path}: no closing count, so the list may be cut short")
+    if count != len(paths):
+        raise ReportError(f"{path}: {len(paths)} pairs listed, {count} counted")
     return sorted(paths)
 
 
@@ -150,6 +160,9 @@ def main():
         cells, registers, macros = units[unit]
         slack = unit_paths[unit][0][0]
         print(f"{unit:<10} {slack:>10.1f} {failing.get(unit, 0):>8} {cells:>9} {registers:>10} {macros:>7}")
+    other_cells = int(results["cells"]) - sum(units[unit][0] for unit in unit_names)
+    other_registers = int(results["registers"]) - sum(units[unit][1] for unit in unit_names)
+    print(f"{'other':<10} {'':>10} {'':>8} {other_cells:>9} {other_registers:>10}")
     print(f"{'total':<10} {results['worst slack']:>10.1f} {sum(failing.values()):>8} "
           f"{int(results['cells']):>9} {int(results['registers']):>10}")
 
