@@ -30,6 +30,10 @@ module stm_bufmgr_free
   logic [ENTRY_AW-1:0] tail_r;
   logic [ENTRY_AW:0] stored_r;
   logic [COUNT_W-1:0] free_count_r;
+  logic [COUNT_W-1:0] free_count_nxt;
+  logic [COUNT_W-1:0] count_less_one;
+  logic [COUNT_W-1:0] count_plus_one;
+  logic [COUNT_W-1:0] count_plus_two;
   logic fetch_pending_r;
   logic fetch_bank_r;
 
@@ -127,6 +131,23 @@ module stm_bufmgr_free
       .o_count(prefetch_count)
   );
 
+  // Step the free count from precomputed sums. The pop comes late from the
+  // admission and the stall, so it only selects one of them.
+  always_comb begin
+    count_less_one = free_count_r - 1'b1;
+    count_plus_one = free_count_r + 1'b1;
+    count_plus_two = free_count_r + COUNT_W'(2);
+    case ({
+      push_count, i_pop
+    })
+      3'b001:  free_count_nxt = count_less_one;
+      3'b010:  free_count_nxt = count_plus_one;
+      3'b100:  free_count_nxt = count_plus_two;
+      3'b101:  free_count_nxt = count_plus_one;
+      default: free_count_nxt = free_count_r;
+    endcase
+  end
+
   // Pointers and counts
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -146,7 +167,7 @@ module stm_bufmgr_free
       end
       tail_r <= tail_r + ENTRY_AW'(push_count);
       stored_r <= stored_r + (ENTRY_AW + 1)'(push_count) - (ENTRY_AW + 1)'(fetch);
-      free_count_r <= free_count_r + COUNT_W'(push_count) - COUNT_W'(i_pop);
+      free_count_r <= free_count_nxt;
       fetch_pending_r <= fetch;
       fetch_bank_r <= head_r[0];
     end
@@ -155,6 +176,9 @@ module stm_bufmgr_free
   assign o_free_count = free_count_r;
 
   // Free list checks
+  at_most_two_pushes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_count != 2'd3);
+
   pop_needs_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_pop_avail);
 
