@@ -48,7 +48,8 @@ severity, the fix and the test or run that covers it. Test names refer to
        maximum frame and 8,192 cycles of its peak rate.
      - ``shaper rate_400g`` at the unit level: a 400 Gb/s node with a
        9,216-byte burst and 128-byte frames, charged only while pickable,
-       sends its rate within 0.01%. The scheduler is not yet in that loop
+       sends its rate within 0.01%. At the top level ``top shape_400g``,
+       listed as a known failure until the shaper is in the top level
    * - 4
      - A queue returns from the wheel with almost no tokens and blocks its
        list head for the round trip. Passing over such a head needs two pops
@@ -57,8 +58,9 @@ severity, the fix and the test or run that covers it. Test names refer to
      - Every list change is decided at the pick of the head. A node left
        unpickable is taken off at once and parked or relisted when its
        charges land. One pop and two pushes per list memory per cycle.
-     - ``sched list_push`` and ``sched full_list_push`` at the queue level.
-       The wheel and the pending state are not in this release
+     - ``sched list_push`` and ``sched full_list_push`` at the queue level,
+       and ``top shape_rates`` with the wheel, listed as a known failure
+       until the shaper and the wheel are in the top level
    * - 5
      - In 1x400G with one credit left, offers in three consecutive cycles all
        see the credit, and three descriptors overrun the egress.
@@ -75,7 +77,9 @@ severity, the fix and the test or run that covers it. Test names refer to
        pending-bytes register and folded in together.
      - ``shaper every_cycle`` and ``shaper full_every_cycle`` (one node
        charged every cycle, every landing checked against the model), and
-       the shaper's synthesis alone (Synthesis in the shaper's design notes)
+       the shaper's synthesis alone (Synthesis in the shaper's design notes).
+       At the top level ``top shape_400g`` and ``top shape_every_cycle``,
+       listed as known failures until the shaper is in the top level
    * - 7
      - A queue with committed 1 Gb/s and peak 10 Gb/s runs at 10 Gb/s. Both
        buckets are charged, and the committed bucket stays negative for
@@ -84,8 +88,8 @@ severity, the fix and the test or run that covers it. Test names refer to
      - The committed bucket is charged only for frames picked while the
        node is green.
      - ``shaper green`` at the unit level (red picks leave the committed
-       bucket alone). The shaped-mode test at the top level is not written
-       yet
+       bucket alone). At the top level ``top shape_phases``, listed as a
+       known failure until shaped mode is in the top level
    * - 8
      - A queue of 20,000 descriptors is flushed under full traffic. With the
        flush in the dequeue slot nothing leaves any port for 44 us.
@@ -111,9 +115,9 @@ severity, the fix and the test or run that covers it. Test names refer to
        stays in class list 7 while class 0 has backlog and starves.
      - Major
      - A change of mode, priority or parent walks the parent's class lists
-       and re-pushes every listed child. In this release such a change is
-       refused while the node has backlog.
-     - ``sched tables`` (the refusals). The walk is not in this release
+       and re-pushes every listed child.
+     - ``sched tables``, and ``top sp_to_dwrr`` (the starved queue's share
+       and the starved group's share after the switch)
    * - 11
      - During a 4x100G to 1x400G switch the last credit return of a leaving
        port is lost. The port still has credit, no sync request is sent and
@@ -121,8 +125,8 @@ severity, the fix and the test or run that covers it. Test names refer to
      - Major
      - A sync request is sent for any port with descriptors outstanding and
        no return for the resync interval, whatever its credit.
-     - ``top credit_resync`` (lost returns healed by sync requests). The
-       layout switch is not in this release
+     - ``top credit_resync`` (lost returns healed by sync requests),
+       ``top layout_busy``, ``top layout_switch`` and ``top layout_drain``
    * - 12
      - Five flows have releasable chains at once. Round robin gives each a
        turn every 5 cycles, beyond the 4 of target (c).
@@ -177,9 +181,9 @@ severity, the fix and the test or run that covers it. Test names refer to
        time lands beyond the coarse wheel's horizon and wraps.
      - Major
      - A shaper write also clamps the debt to the new rate's allowance.
-     - Not written yet. The shaper is not in this release. The rule is in
-       the interface specification, and the test is planned in the
-       verification plan (``shaper_rate_drop``).
+     - ``top shape_phases`` rewrites a 100 Gb/s queue in deep debt to
+       1 Gb/s and expects its next send within one maximum frame at the new
+       rate. Listed as a known failure until the shaper is in the top level
    * - 18
      - A 1 Gb/s node at 9,200 bytes of debt is still pickable and takes a
        9,216-byte frame, ending one maximum frame beyond target (b).
@@ -187,6 +191,7 @@ severity, the fix and the test or run that covers it. Test names refer to
      - A pick is allowed only if the tokens less 9,216 bytes for every pick
        of unknown length, the candidate included, stay at or above minus the
        allowance.
-     - Not written yet. The shaper is not in this release. The rule is in
-       the interface specification, and the test is planned in the
-       verification plan (``shaper_debt_edge``).
+     - The burst watch of ``top shape_rates`` and ``top shape_phases``, which
+       fails any interval with more than burst, allowance and rate, on 1 Gb/s
+       queues with 9,216-byte frames. Listed as known failures until the
+       shaper is in the top level
