@@ -97,27 +97,22 @@ logic of this block. Such paths must be avoided in the RTL.
 Results
 -------
 
-The figures below were measured with ``make synth`` on this release. Slack is
-the worst setup slack of the paths that end in the unit, with estimated wires
-and an ideal clock before any repair. The failing column counts the endpoints
-with negative slack. The registers column counts flip-flops and leaves out the
-macros.
+The figures below were measured with ``make synth`` on this release, with the
+units named in ``syn/synth.mk``. Slack is the worst setup slack of the paths
+that end in the unit, with estimated wires and an ideal clock before any
+repair. The failing column counts the endpoints with negative slack. The
+registers column counts flip-flops and leaves out the macros.
 
 ========== ============ ========= ========= ========== ========
 Unit       Slack (ps)   Failing   Cells     Registers  Macros
 ========== ============ ========= ========= ========== ========
-
-The design misses the clock in three units. The paths of ``u_order`` and
-``u_sched`` have had two rounds of RTL changes each. The path of ``u_bufmgr``
-came with the banked RAMs of 16 banks, whose write buffers take the admission's
-write enable.
-=======
-u_order    -202.9       1,260     424,250   65,793     18
-u_bufmgr   156.8        0         54,928    8,290      214
-u_sched    -73.1        216       231,734   47,358     148
-u_pacer    111.2        0         11,849    1,963      0
-u_regs     8.1          0         5,408     1,303      0
-Total      -202.9       1,476     728,751   124,707    380
+u_order    -2.3         1         439,257   66,079     112
+u_bufmgr   +72.4        0         76,560    9,684      528
+u_sched    -221.8       986       373,491   64,411     704
+u_pacer    +209.6       0         17,352    2,939      0
+u_regs     +81.3        0         5,469     1,314      0
+Other                             598       0          0
+Total      -221.8       987       912,727   144,427    1,344
 ========== ============ ========= ========= ========== ========
 
 The design misses the clock in two units. The worst paths are these:
@@ -125,42 +120,67 @@ The design misses the clock in two units. The worst paths are these:
 ============ ================================ ===========================================
 Unit         Worst paths                      Where they lie in the RTL
 ============ ================================ ===========================================
-
-Synthesis also estimates the layout, with the buffers that placement will add
-on nets of high fan-out and the clock tree. By that estimate every path from
-register to register meets the clock, the worst with 59.4 ps to spare
-(``u_rob.c2_entry_r`` to ``u_rob.successor_r``). One path fails: from
-``i_tkt_flow`` to ``o_tkt_ready`` (-61.2 ps), because the ticket ready depends
-on the request's flow through the hold of timed-out ticket numbers. The
-=======
-u_order      ``i_rst_n`` to the issue RAM     The reset and the init gate of the ticket
-             (-202.9 ps, 195 endpoints)       port reach the issue RAM's read enable
-u_order      ``i1_flow_r`` to the issue       The I1 decision (write queue lookup, mode,
-             write queue, the wait buffer     probe of the last entry, hold) feeds the
-             and the hold table's             record write and the parked request
-             next-ticket copies (-199.1 ps,
-             1,056 endpoints)
-u_order      ``u_rob.take_skip_r`` to the     The release step, through the timeout
-             skip list count (-102.9 ps, 9    marks to the list count
-             endpoints)
-u_sched      ``u_port_lists.pick_d1_r`` to    The port list's one-cycle pick loop
-             itself (-73.1 ps)                (``stm_sched_list``)
+u_sched      ``u_groups.u_lists.act_d1_r``    The group list's pick addresses the group
+             to the group level's RAMs        level's RAMs in the cycle it is made. The
+             ``u_qcfg``, ``u_refund_pick``,   endpoints are the macro address pins and
+             ``u_qstate`` and the arrival     the drain state of the RAM wrapper behind
+             counts (-221.8 ps, 967           each read port (``stm_sched_list``,
+             endpoints)                       ``stm_ram_banked``)
+u_order      ``u_hold.rec_merge_r`` to        The merge of a record into the hold table
+             ``u_hold.rec_here_r``
+             (-2.3 ps, 1 endpoint)
+u_bufmgr     ``m_enq_r`` to                   The shared count update of the admission
+             ``u_meet.shared_r`` (+72.4 ps)   (``stm_bufmgr_meet``)
 ============ ================================ ===========================================
 
-The same RTL of ``u_order`` meets the clock in every path when it is
-synthesized alone (``make synth-order``, below). In this run synthesis spends
-its effort on the whole design, and the figures of the ordered release unit
-moved by up to 160 ps between runs of the whole design with nearly the same
-RTL. By the estimate of the layout every path from register to register meets
-the clock, the worst with 23.3 ps to spare (``u_hold.rec_here_r``). The
-estimate is not a sign-off figure, and the slacks in the table are the ones to
-close. The summary lists five paths from an input port to an output port, all
-from ``i_rst_n`` to a ready (the ticket, completion and AXI4-Lite readies),
-which must be low in every reset cycle.
+Synthesis also estimates the layout, with the buffers that placement will add
+on nets of high fan-out and the clock tree. By that estimate every path meets
+the clock, the worst with 55.8 ps to spare (the read bank of
+``u_groups.u_refund_pick`` to ``u_groups.decide_node_r``). Most of the negative
+slack in the table lies in nets of high fan-out that synthesis leaves
+unbuffered. The estimate is not a sign-off figure, and the slacks in the table
+are the ones to close.
 
-The reorder buffer's tag arrays ``flow_r`` and ``ticket_r`` (1,024 entries
-each) are registers that are compared in full every cycle and read at run-time
-indexes. They account for a large share of the cells of ``u_order``.
+The summary lists five paths from an input port to an output port. Each is the
+gate of a ready by the reset, which must act in the same cycle:
+
+==================== ==================== ============
+Input                Output               Slack (ps)
+==================== ==================== ============
+``i_rst_n``          ``o_axil_arready``   +597.2
+``i_rst_n``          ``o_axil_wready``    +606.4
+``i_rst_n``          ``o_axil_awready``   +608.3
+``i_rst_n``          ``o_tkt_ready``      +661.8
+``i_rst_n``          ``o_cpl_ready``      +688.5
+==================== ==================== ============
+
+Between runs of the whole design with nearly the same RTL, the slack of one
+unit moved by up to 170 ps during this work, because synthesis spreads its
+effort over the whole design. A margin of tens of picoseconds is therefore not
+a safe one.
+
+Buffer manager and RAM wrapper
+------------------------------
+
+The buffer manager's worst path used to run from the admission's write enable
+(``m_enq_r``) through the bank selection of the banked RAM into the write
+buffer of ``u_first_d``. Three changes removed it and the paths like it:
+
+* Every write of ``stm_ram_banked`` waits one cycle in a stage register, which
+  also holds the bank of its address. A write enable now ends at that register,
+  and ``o_wr_ready`` is a register of its own. Reads search the stage as well
+  as the write buffer, so a read still returns the newest word.
+* The write buffer's next state and drain candidates are worked out from
+  registers for both outcomes of the read's bank compare (the first candidate
+  blocked or not, and the read on the stage's bank or not). The read address
+  only selects among them.
+* The free count of the buffer manager adds its pushes to precomputed sums,
+  and the late pop only selects one of them (``stm_bufmgr_free``).
+
+Note that the queue's group, read from the queue configuration RAM, addresses
+the group RAMs in the same cycle (stage B of ``stm_bufmgr``). That path meets
+the clock in the full run, but it is the worst one when the buffer manager is
+synthesized alone.
 
 Arrays of the ordered release unit
 ----------------------------------
@@ -201,16 +221,10 @@ the chains that the release step follows one entry per cycle, the link read in
 one cycle giving the index of the next read, which a RAM read cannot do in
 one cycle.
 
-Synthesis results move by tens of picoseconds between runs of nearly the same
-RTL, and far more while any path misses by nanoseconds, because synthesis then
-stops working on the other paths.
-
 Ordered release alone
 ---------------------
 
-``make synth-order`` on this release gives the following figures. The table
-above still holds the last run of ``make synth`` on the whole design, which was
-not repeated after the changes to the ordered release unit.
+``make synth-order`` on this release gives the following figures.
 
 ========== ============ ========= ========= ==========
 Unit       Slack (ps)   Failing   Cells     Registers
