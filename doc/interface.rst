@@ -312,16 +312,18 @@ A released or unordered descriptor is checked and admitted in this order. The
 first rule that applies decides, and the descriptor is dropped and counted in
 the reason's global counter and in its queue's ``QUEUE_DROP`` counter.
 
-= ===================================================== ===========
+= ===================================================== ==============
 # Condition                                             Drop reason
-= ===================================================== ===========
+= ===================================================== ==============
 1 ``len`` outside 64 to 9,216, or the queue is disabled ``ERROR``
-2 The pool has no free descriptor                       ``POOL``
-3 The queue holds its maximum or more                   ``QUEUE``
-4 The queue's group holds its maximum or more           ``GROUP``
-5 The queue holds its reserved share or more, and the   ``SHARED``
+2 The queue is quarantined                              ``QUARANTINE``
+3 A flush of the queue runs                             ``FLUSH``
+4 The pool has no free descriptor                       ``POOL``
+5 The queue holds its maximum or more                   ``QUEUE``
+6 The queue's group holds its maximum or more           ``GROUP``
+7 The queue holds its reserved share or more, and the   ``SHARED``
   shared occupancy is at ``SHARED_MAX`` or more
-= ===================================================== ===========
+= ===================================================== ==============
 
 A descriptor with a queue id at or beyond ``QUEUES``, possible only at a
 reduced size, is an ``ERROR`` drop counted only in the global counter.
@@ -330,8 +332,9 @@ A queue's length is its accepted descriptors not yet dequeued. A group's
 occupancy is the sum of the lengths of its queues. The shared occupancy is the
 sum over all queues of the length above the queue's reserved share.
 
-An accepted descriptor is counted in ``CNT_ACCEPTED`` and is later sent on the
-dequeue stream exactly once. Each queue is first in, first out. Admission of a
+An accepted descriptor is counted in ``CNT_ACCEPTED`` and later leaves exactly
+once: it is sent on the dequeue stream, flushed, or dropped for a double-bit
+error (see Errors and recovery). Each queue is first in, first out. Admission of a
 descriptor and the dequeue of another from the same queue can happen in the
 same cycle. Admission decisions use queue and group lengths that include every
 dequeue of an earlier cycle. The order between an admission and a dequeue of
@@ -408,9 +411,11 @@ A queue's priority and group, a group's mode, priority and port, and a port's
 mode can be written at any time, also while the node or its children have
 backlog. When a write moves listed children to another class or parent, the
 scheduler walks the affected parent's lists and moves every listed child to
-its new class and parent. The walk takes at most one cycle per child of that
-parent plus 16 cycles. Picks of the affected parent wait for it, and other
-parents are served as usual. Only one walk runs at a time. A write that needs a
+its new class and parent. The walk takes at most two cycles per child of that
+parent plus two per class. Picks of the affected parent wait for it, and the
+other parents of the same level keep at least every second pick slot while it
+runs. Enqueue notices wait while a walk runs, so admission can stall for its
+length. Only one walk runs at a time. A write that needs a
 walk while another walk runs is refused with ``TBL_STATUS.ERROR`` and changes
 nothing, so you retry it.
 
@@ -547,7 +552,7 @@ Offset Name                    Type Reset      Description
 0x0014 ``IRQ_ENABLE``          RW   0          One enable per ``IRQ_STATUS`` bit
 0x0020 ``TIMEOUT``             RW   0x00004000 Stuck-ticket timeout, 0 disables
 0x0024 ``RESYNC_INTERVAL``     RW   0x00000400 Credit resync interval
-0x0028 ``WATCHDOG_INTERVAL``   RW   0x00010000 Stuck-queue interval (stored only)
+0x0028 ``WATCHDOG_INTERVAL``   RW   0x00010000 Stuck-queue interval, 0 disables
 0x002C ``SHARED_MAX``          RW   0x00010000 Shared-pool maximum, bits [16:0]
 0x0030 ``ENGINE_LIFETIME``     RW   0x00010000 Longest wait for a late completion
 0x0060 ``TIMEOUT_LOG``         RO   0          Read removes: [31] valid, [27:16] flow, [11:0] ticket
@@ -560,6 +565,17 @@ Offset Name                    Type Reset      Description
 0x004C ``TBL_DATA1``           RW   0          Table word bits [63:32]
 0x0050 ``TBL_CMD``             WO   0          [0] read, [1] write; reads 0
 0x0054 ``TBL_STATUS``          RO   0          [0] ``BUSY``, [1] ``ERROR``
+0x0080 ``FLUSH``               RW   0          Write: [31] start, [11:0] queue. Read: [31] busy,
+                                               [11:0] queue of the last flush
+0x0084 ``FLUSH_COUNT``         RO   0          Descriptors freed by the last flush
+0x0088 ``QUARANTINE_LOG``      RO   0          Read removes: [31] valid, [11:0] queue
+0x008C ``AUDIT_STATUS``        RO   0          [0] pool sum mismatch, [1] accounting mismatch
+0x0090 ``STUCK_LOG``           RO   0          Read removes: [31] valid, [11:0] queue
+0x00A0 ``ECC_ADDR_DESC``       RO   0          Last error: [31] double, [30] valid, [15:0] address
+0x00A4 ``ECC_ADDR_LINK0``      RO   0          As ``ECC_ADDR_DESC``, link copy 0
+0x00A8 ``ECC_ADDR_LINK1``      RO   0          As ``ECC_ADDR_DESC``, link copy 1
+0x00AC ``ECC_ADDR_ROB``        RO   0          As ``ECC_ADDR_DESC``, reorder buffer, [9:0] entry
+                                               (not connected in this release, reads 0)
 0x0100 ``CNT_TICKETS``         RO   0          Tickets issued
 0x0104 ``CNT_COMPLETIONS``     RO   0          Ordered completions accepted
 0x0108 ``CNT_DUPLICATES``      RO   0          Duplicate completions
@@ -576,13 +592,22 @@ Offset Name                    Type Reset      Description
 0x0150 ``CNT_DROP_SHARED``     RO   0          Drops, reason ``SHARED``
 0x0154 ``CNT_DROP_POOL``       RO   0          Drops, reason ``POOL``
 0x0158 ``CNT_DROP_ERROR``      RO   0          Drops, reason ``ERROR``
-0x015C ``CNT_DROP_FLUSH``      RO   0          Drops, reason ``FLUSH`` (not built)
-0x0160 ``CNT_DROP_QUARANTINE`` RO   0          Drops, reason ``QUARANTINE`` (not built)
+0x015C ``CNT_DROP_FLUSH``      RO   0          Drops, reason ``FLUSH``
+0x0160 ``CNT_DROP_QUARANTINE`` RO   0          Drops, reason ``QUARANTINE``
 0x0164 ``FREE_COUNT``          RO   pool       Free descriptors, bits [16:0]
 0x0168 ``CNT_ECC_SINGLE``      RO   0          Corrected single-bit errors, all memories
 0x016C ``CNT_ECC_DOUBLE``      RO   0          Detected double-bit errors, all memories
+0x0170 ``CNT_ECC_DROPPED``     RO   0          Descriptors dropped for a double-bit error
+0x0174 ``CNT_FLUSHED``         RO   0          Descriptors freed by flushes
+0x0178 ``CNT_SCRUB_FIXED``     RO   0          Scrub write-backs
 0x0180 ``CNT_SENT``            RO   0          Descriptors sent on the dequeue stream
 0x0184 ``CNT_RESYNCS``         RO   0          Sync requests
+0x01A0 ``CNT_ECC_DESC_SINGLE`` RO   0          Single-bit errors, descriptor memory
+0x01A4 ``CNT_ECC_DESC_DOUBLE`` RO   0          Double-bit errors, descriptor memory
+0x01A8 ``CNT_ECC_LINK_SINGLE`` RO   0          Single-bit errors, both link copies
+0x01AC ``CNT_ECC_LINK_DOUBLE`` RO   0          Double-bit errors, both link copies
+0x01B0 ``CNT_ECC_ROB_SINGLE``  RO   0          Single-bit errors, reorder buffer
+0x01B4 ``CNT_ECC_ROB_DOUBLE``  RO   0          Double-bit errors, reorder buffer
 ====== ======================= ==== ========== =====================================================
 
 The interval registers (``TIMEOUT``, ``RESYNC_INTERVAL``,
@@ -614,9 +639,13 @@ Bit Name            Event
 4   ``ECC_SINGLE``  A corrected single-bit error
 5   ``ECC_DOUBLE``  A detected double-bit error
 6   ``TIMEOUT``     A ticket was skipped by the timeout
+7   ``QUARANTINE``  A queue was quarantined
+8   ``AUDIT``       A conservation audit mismatch
+9   ``STUCK``       The watchdog flagged a queue
+10  ``FLUSH_DONE``  A queue flush ended
 === =============== ===============================================
 
-Bits 7 to 31 are reserved and read 0.
+Bits 11 to 31 are reserved and read 0.
 
 Table window
 ~~~~~~~~~~~~
@@ -645,7 +674,7 @@ ID   Table            Index   Type  Fields
                                     [59:48] boundary
 0x02 ``QUEUE``        queue   RW    [0] enable (reset 1), [15:8] group, [32:16] maximum (reset
                                     65,536), [56:40] reserved share (reset 0)
-0x03 ``QUEUE_STAT``   queue   RO    [16:0] length
+0x03 ``QUEUE_STAT``   queue   RO    [16:0] length, [17] quarantined, [18] flushing
 0x04 ``QUEUE_DROP``   queue   RW    [31:0] drop count, all reasons; a write sets it
 0x05 ``GROUP_ADM``    group   RW    [16:0] maximum (reset 65,536); read only: [48:32] occupancy
 0x06 ``QUEUE_SCHED``  queue   RW    [2:0] priority (reset 0), [35:16] quantum (reset 9,216)
@@ -682,15 +711,150 @@ Table writes that are refused:
   layout switch is busy, and ``LAYOUT`` with bit 0 set while a switch is busy.
 * ``QUEUE_STAT``, which is read only.
 
+Errors and recovery
+-------------------
+
+Memory errors
+~~~~~~~~~~~~~
+
+The descriptor memory, both copies of the link memory and the reorder
+buffer's descriptor memory carry SECDED codes. Every read passes the decoder.
+A single-bit error is corrected on the fly and costs no cycle, and a
+double-bit error is detected. Each memory counts its single-bit and its
+double-bit errors and keeps the address of its last error, in the registers
+below. Every error also sets ``IRQ_STATUS.ECC_SINGLE`` or
+``IRQ_STATUS.ECC_DOUBLE``.
+
+A scrubber reads the allocated entries of the descriptor memory and both link
+copies in read slots that the datapath leaves idle, and writes a corrected
+word back when it finds a single-bit error. A write-back is dropped if the
+datapath wrote the same entry after the scrub read it. A full pass over 65,536
+entries takes at least 65,536 cycles and longer under traffic. The scrubber
+counts its write-backs in ``CNT_SCRUB_FIXED``.
+
+In this release the scrubber reads the descriptor memory only, and it reads
+every entry that has been handed out once, free ones included. A
+single-bit error that a dequeue corrected on the fly stays in its entry until
+the scrubber finds it, so it is counted once by each.
+
+=============================== =================================================
+Double-bit error in             Outcome
+=============================== =================================================
+A descriptor word (descriptor   The descriptor is dropped instead of being sent,
+memory or reorder buffer)       and counted in ``CNT_ECC_DROPPED``. Its entry is
+                                freed. The queue goes on.
+A next pointer (either link     The queue is quarantined. The pointer is never
+copy)                           followed.
+A word found by the scrubber    Logged in the memory's address register only,
+                                with no count and no interrupt. The scrubber
+                                changes nothing, and the datapath counts and
+                                acts when it reads the word itself.
+=============================== =================================================
+
+A quarantined queue is no longer picked. Its arrivals are dropped and counted
+as ``QUARANTINE`` drops, and its remaining descriptors stay counted in its
+length, in ``FREE_COUNT`` and in the audit as queued. The queue's number is
+pushed into ``QUARANTINE_LOG`` and ``IRQ_STATUS.QUARANTINE`` is set. Only
+``i_rst_n`` or a soft reset releases a quarantined queue and reclaims its
+entries. ``QUEUE_STAT`` shows the state.
+
+Up to three descriptors of the queue that were already past the point where the
+error is seen can still be sent after the one whose next pointer failed. Every
+pick of the queue that reaches that point later comes back empty, and the
+queue's length keeps every descriptor not yet sent. In
+this release the scheduler still picks a quarantined or flushed queue until
+its count of notices less picks is used up, and each such pick comes back
+empty and costs one pick of its port.
+
+Conservation audit
+~~~~~~~~~~~~~~~~~~
+
+In every cycle the block checks two sums:
+
+* free plus queued plus in-flight descriptors equal ``DESCRIPTORS``;
+* descriptors accepted equal those dequeued, flushed, dropped for an ECC error
+  and still queued.
+
+A mismatch sets ``AUDIT_STATUS`` (bit 0 for the first sum, bit 1 for the
+second) and ``IRQ_STATUS.AUDIT``. The bits stay set until ``i_rst_n`` or a
+soft reset. The audit never raises a false alarm, under any traffic,
+flush, quarantine or configuration change.
+
+Stuck-queue watchdog
+~~~~~~~~~~~~~~~~~~~~
+
+The watchdog visits one queue per cycle. It flags a queue that has backlog, is
+neither parked nor quarantined, and has not been picked for
+``WATCHDOG_INTERVAL`` cycles. The queue's number is pushed into ``STUCK_LOG``
+and ``IRQ_STATUS.STUCK`` is set. A queue is flagged at most once until it is
+picked again. A flagged queue is at most ``WATCHDOG_INTERVAL`` plus ``QUEUES``
+plus 16 cycles without a pick. ``WATCHDOG_INTERVAL`` = 0 disables the
+watchdog. In this release the watchdog does not see whether a queue is parked,
+so a queue parked for longer than the interval is flagged.
+
+Queue flush
+~~~~~~~~~~~
+
+You flush one queue by writing its number with bit 31 set to ``FLUSH``.
+``FLUSH`` reads bit 31 set while the flush runs. The flush frees the queue's
+descriptors one per cycle without sending them, counts them in
+``CNT_FLUSHED`` and in ``FLUSH_COUNT``, and ends within the queue's length
+plus 64 cycles. Then bit 31 clears and ``IRQ_STATUS.FLUSH_DONE`` is set. Other
+queues keep their full dequeue rate during a flush.
+
+================================= ==============================================
+Case                              Outcome
+================================= ==============================================
+Arrivals at the queue during the  Dropped and counted as ``FLUSH`` drops
+flush
+A pick of the queue in flight     The descriptor is either sent or flushed,
+when the flush starts             never both and never neither
+The queue is empty                The flush ends at once with count 0
+The queue is parked by its        Its descriptors are flushed. It stays parked
+shaper                            until its due time and then goes idle
+The queue is quarantined          The write is refused with SLVERR and nothing
+                                  starts
+A flush is running                The write is refused with SLVERR
+================================= ==============================================
+
+After the flush, the queue accepts descriptors again with its settings
+unchanged.
+
+A double-bit error in a next pointer that the flush reads quarantines the
+queue. The descriptors behind the failed pointer in its lane (every fourth
+descriptor from it on) stay in the queue's length, and ``FLUSH_COUNT`` counts
+the others. A quarantine that a dequeue of the same queue finds while the flush
+runs stops the flush: every descriptor not yet freed stays in the length. In
+both cases the flush ends, ``FLUSH`` clears, and ``FLUSH_DONE`` and
+``QUARANTINE`` are both set.
+
+``CNT_ECC_SINGLE`` and ``CNT_ECC_DOUBLE`` keep counting every error of every
+memory. Each of the three logs holds 16 entries, and an entry that finds its
+log full is lost. ``QUEUE_STAT`` shows bits [17] quarantined and
+[18] flushing.
+
 Soft reset
 ----------
 
-Planned behaviour, not built in this release. A soft reset re-initializes the
-datapath and keeps the register block and all configuration tables. Each
-flow's next-ticket counter is kept and its now-serving ticket is set equal to
-it, so completions of tickets issued before the soft reset are rejected as
-late. Each port's sent and consumed counts are kept, so the egress's running
-count stays valid.
+Not built in this release: ``CTRL.SOFT_RESET`` reads 0 and writing it has no
+effect. The planned behaviour follows.
+
+Writing 1 to ``CTRL.SOFT_RESET`` re-initializes the datapath and keeps the
+register block and every configuration table. ``CTRL.SOFT_RESET`` reads 1
+and ``STATUS.INIT_DONE`` reads 0 until the datapath's sweep has ended, which
+takes at most 4,100 cycles. Then ``IRQ_STATUS.INIT_DONE`` is set.
+
+Every descriptor held in the block is discarded, the free pool is full again,
+quarantines are released and the audit bits and the shaper tokens start
+afresh (each bucket that is on starts full). Each flow's next-ticket counter
+is kept and its now-serving ticket is set equal to it, so completions of
+tickets issued before the soft reset are rejected as late. Each port's sent
+and consumed counts are kept, so the egress's running count stays valid.
+Counters keep counting.
+
+While the soft reset runs, ``o_tkt_ready`` and ``o_cpl_ready`` are low, no
+descriptor is sent and no sync request is made. The AXI4-Lite slave keeps
+working, and a table command waits until the sweep has ended.
 
 Shaping
 -------
@@ -732,9 +896,10 @@ Charging
 
 The length of every sent frame is charged to the peak buckets of its queue, of
 the group and of the port that the pick was made for. The committed bucket of
-each of the three is charged only if that node was green at the pick. A node's
-committed debt is therefore never more than one frame. A pick that finds its
-queue empty charges nothing.
+each of the three is charged only if that node was green at the pick. The
+color at a pick is the one of the node's last applied charge, so a node's
+committed debt is at most one frame for each of its picks in flight when it
+turned red. A pick that finds its queue empty charges nothing.
 
 Eligibility and the wheel
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -174,6 +174,12 @@ write address ready through in reset, and its test was set to
 ``regs:first_cycle:1`` before the rows were run. The full table was not run
 again for that change, and the counts below do not include M044 and M045.
 
+The error monitor's rows (M053 to M056, drawn as M038 to M041 with
+``MUTANT_UNITS=errmon draw.sh 5 4``) were run alone with ``dv/mutants/run.sh``
+when the unit joined the top level, and again after the merge that renumbered
+them: 4 killed each time. The full table was not run again for that change, so
+the counts below do not include them.
+
 ========= =====
 Outcome   Rows
 ========= =====
@@ -221,7 +227,6 @@ are those of the draw.
    M034,pacer,rtl/pacer/stm_pacer.sv:69,"``if (request[slot]) begin``","``if (!(request[slot])) begin``",``top:random_mixed:1``
    M035,pacer,rtl/pacer/stm_pacer_switch.sv:129,"``port_clear[port] = !stop_r[port] || (!i_port_reserved[port] && !i_port_outstanding[port]);``","``port_clear[port] = !stop_r[port] || (!i_port_reserved[port] || !i_port_outstanding[port]);``",``top:layout_busy:1``
    M036,pacer,rtl/pacer/stm_pacer_switch.sv:78,"``assign cfg_slot_in_range = (int'(i_cfg_req.index) < CALENDAR_SLOTS);``","``assign cfg_slot_in_range = (int'(i_cfg_req.index) <= CALENDAR_SLOTS);``",proof M036
-   M037,sched,rtl/sched/stm_sched.sv:893,"``o_cfg_rsp.data  <= (stage4_cfg_r && !cfg_r.write && !cfg_error) ? cfg_rd_data : '0;``","``o_cfg_rsp.data  <= (stage4_cfg_r || !cfg_r.write && !cfg_error) ? cfg_rd_data : '0;``",``sched:random:1``
    M038,order,rtl/order/stm_order_rob.sv:295,"``if (i_remembered) begin``","``if (!(i_remembered)) begin``",``order:random:1``
    M039,wheel,rtl/wheel/stm_wheel_cursor.sv:56,"``next_state_e [1:0]             state_r;``","``next_state_e [1:1]             state_r;``",``wheel:random:1``
    M040,shaper,rtl/shaper/stm_shaper_table.sv:455,"``if (at_step(write_step, STEP_SHIFT)) begin``","``if (!(at_step(write_step, STEP_SHIFT))) begin``",``shaper:random:1``
@@ -231,13 +236,16 @@ are those of the draw.
    M044,regs,rtl/regs/stm_regs_table.sv:94,"``if (!known_table || !index_in_range || (write_r && read_only_table)) begin``","``if (!known_table || index_in_range || (write_r && read_only_table)) begin``",``regs:ack_timeout:1``
    M045,regs,rtl/regs/stm_regs.sv:191,"``assign o_axil_awready = i_rst_n && aw_ready_r;``","``assign o_axil_awready = i_rst_n || aw_ready_r;``",``regs:first_cycle:1``
    M052,regs,rtl/regs/stm_regs.sv:193,"``assign aw_take = i_axil_awvalid && o_axil_awready;``","``assign aw_take = i_axil_awvalid || o_axil_awready;``",``regs:ack_timeout:1``
+   M053,errmon,rtl/errmon/stm_errmon_watchdog.sv:67,"``if (!init_done_r && init_ready) begin``","``if (init_done_r && init_ready) begin``",``top:random_mixed:1``
+   M054,errmon,rtl/errmon/stm_errmon_watchdog.sv:148,"``spill_pop[index] = init_done_r && !spill_empty[index] && stamp_ready[index];``","``spill_pop[index] = init_done_r && spill_empty[index] && stamp_ready[index];``",``top:watchdog:1``
+   M055,errmon,rtl/errmon/stm_errmon_flush.sv:90,"``assign walk_over = (state_r == FLUSH_WALK) && (next_r == len_r) && !w1_valid_r;``","``assign walk_over = (state_r == FLUSH_WALK) || (next_r == len_r) && !w1_valid_r;``",``top:flush_cases:1``
+   M056,errmon,rtl/errmon/stm_errmon.sv:75,"``return queue[QUEUE_AW-1:0];``","``return queue[QUEUE_AW-1:1];``",``top:ecc_link_double:1``
 
 Rows that left the table
 ------------------------
 
-Five rows left the table because their lines are gone. A replacement of the
-Three rows left the table because their lines are gone. A replacement of the
-same class was drawn for each with ``draw.sh SEED 1 CLASS``.
+Rows left the table only because their lines are gone. Where a replacement
+was drawn, it is of the same class, drawn with ``draw.sh SEED 1 CLASS``.
 
 ==== ====================================== ========================================= ===========
 ID   Line                                   Why it is gone                            Replacement
@@ -257,4 +265,7 @@ M016 ``stm_wheel.sv``, pop ready of the     The drain pops into a two-node retur
      drain                                  buffer and no longer waits for the ready  seed 5
 M025 ``stm_order_rob.sv``, ``pred_live``    The allocation now takes its link check   M052, other,
                                             from the registered I1 probe              seed 4
+M037 ``stm_sched.sv``, read data of the     The response is registered as             Not yet
+     config response                        ``level_cfg_rsp`` and ORed with the       drawn
+                                            shapers' responses
 ==== ====================================== ========================================= ===========

@@ -45,6 +45,10 @@ module tb;
   logic                resync_evt;
   logic                ecc_single_evt;
   logic                ecc_double_evt;
+  logic                quarantine_evt;
+  logic                audit_evt;
+  logic                stuck_evt;
+  logic                flush_done_evt;
   logic                timeout_valid;
 
   int                  errors;
@@ -95,8 +99,14 @@ module tb;
       .i_reject_evt(reject_evt),
       .i_drop_evt(drop_evt),
       .i_resync_evt(resync_evt),
-      .i_ecc_single_evt(ecc_single_evt),
-      .i_ecc_double_evt(ecc_double_evt),
+      .i_errmon('0),
+      .i_errmon_irq({ecc_single_evt, ecc_double_evt, quarantine_evt, audit_evt, stuck_evt,
+                     flush_done_evt}),
+      .o_quarantine_log_pop(),
+      .o_stuck_log_pop(),
+      .o_flush_start(),
+      .o_flush_queue(),
+      .i_flush_refused(1'b0),
       .i_timeout_valid(timeout_valid),
       .i_timeout_flow('0),
       .i_timeout_ticket('0),
@@ -272,6 +282,7 @@ module tb;
     wstrb = '0;
     araddr = '0;
     {reject_evt, drop_evt, resync_evt, ecc_single_evt, ecc_double_evt, timeout_valid} = '0;
+    {quarantine_evt, audit_evt, stuck_evt, flush_done_evt} = '0;
     init_done = 1'b1;
     owner_delay = -1;
     cycle = 0;

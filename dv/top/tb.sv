@@ -246,6 +246,10 @@ module tb;
   longint rejects_sent = 0;
   int resends_sent = 0;
 
+  // Corrected and detected memory errors that the current test expects
+  int expect_ecc_single = 0;
+  int expect_ecc_double = 0;
+
   // Logs for directed measurements
   bit log_enq = 1'b0;
   longint enq_log_cycle[$];
@@ -288,6 +292,8 @@ module tb;
     pending_release = 0;
     rejects_sent = 0;
     resends_sent = 0;
+    expect_ecc_single = 0;
+    expect_ecc_double = 0;
   endtask
 
   initial reset_models();
@@ -297,6 +303,7 @@ module tb;
   `include "tb_tests.svh"
   `include "tb_layout.svh"
   `include "tb_regs.svh"
+  `include "tb_errmon.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection and watchdog
@@ -396,6 +403,17 @@ module tb;
   `TOP_TEST(irq_ecc)
   `TOP_TEST(header_fields)
   `TOP_TEST(header_unowned)
+  `TOP_TEST(ecc_single)
+  `TOP_TEST(ecc_desc_double)
+  `TOP_TEST(ecc_link_double)
+  `TOP_TEST(flush_rate)
+  `TOP_TEST(flush_race)
+  `TOP_TEST(flush_cases)
+  `TOP_TEST(flush_double)
+  `TOP_TEST(audit_traffic)
+  `TOP_TEST(audit_plant)
+  `TOP_TEST(watchdog)
+  `TOP_TEST(scrub)
   `TOP_TEST(rate_layouts)
   `TOP_TEST(shape_400g)
   `TOP_TEST(shape_every_cycle)
