@@ -4,7 +4,7 @@ SYNTH_DIR := $(BUILD)/synth
 SYNTH_SDC := $(ROOT)/syn/stm_top.sdc
 SYNTH_LISTS ?= rtl/asap7.f $(TOP_LIST)
 SYNTH_DEFINES := STM_RAM_MACROS
-SYNTH_UNITS := u_order u_bufmgr u_sched u_pacer u_regs
+SYNTH_UNITS := u_order u_bufmgr u_errmon u_sched u_pacer u_regs
 
 .PHONY: synth
 
