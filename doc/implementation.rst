@@ -98,48 +98,54 @@ Results
 -------
 
 The figures below were measured with ``make synth`` on this release, with the
-units named in ``syn/synth.mk``. Slack is the worst setup slack of the paths
-that end in the unit, with estimated wires and an ideal clock before any
-repair. The failing column counts the endpoints with negative slack. The
-registers column counts flip-flops and leaves out the macros.
+units named in ``syn/synth.mk``. The shapers and the wheels are part of
+``u_sched``. Slack is the worst setup slack of the paths that end in the unit,
+with estimated wires and an ideal clock before any repair. The failing column
+counts the endpoints with negative slack. The registers column counts
+flip-flops and leaves out the macros.
 
-========== ============ ========= ========= ========== ========
-Unit       Slack (ps)   Failing   Cells     Registers  Macros
-========== ============ ========= ========= ========== ========
-u_order    -2.3         1         439,257   66,079     112
-u_bufmgr   +72.4        0         76,560    9,684      528
-u_sched    -221.8       986       373,491   64,411     704
-u_pacer    +209.6       0         17,352    2,939      0
-u_regs     +81.3        0         5,469     1,314      0
-Other                             598       0          0
-Total      -221.8       987       912,727   144,427    1,344
-========== ============ ========= ========= ========== ========
+========== ============ ========= =========== ========== ========
+Unit       Slack (ps)   Failing   Cells       Registers  Macros
+========== ============ ========= =========== ========== ========
+u_order    -271.9       1,124     424,809     66,025     112
+u_bufmgr   -64.9        4         87,521      10,157     528
+u_errmon   +112.6       0         60,981      11,335     96
+u_sched    -720.3       12,468    818,605     145,648    2,012
+u_pacer    +93.5        0         17,100      2,935      0
+u_regs     +367.2       0         7,601       1,333      0
+Other                             5,597       0          0
+Total      -720.3       13,596    1,422,214   237,433    2,748
+========== ============ ========= =========== ========== ========
 
-The design misses the clock in two units. The worst paths are these:
+The failing endpoints of ``u_sched`` lie in its queue level (7,888), its group
+level (3,996) and the shapers of the queue, port and group levels (298, 176 and
+106). The design misses the clock in three units. The worst paths are these:
 
 ============ ================================ ===========================================
 Unit         Worst paths                      Where they lie in the RTL
 ============ ================================ ===========================================
-u_sched      ``u_groups.u_lists.act_d1_r``    The group list's pick addresses the group
-             to the group level's RAMs        level's RAMs in the cycle it is made. The
-             ``u_qcfg``, ``u_refund_pick``,   endpoints are the macro address pins and
-             ``u_qstate`` and the arrival     the drain state of the RAM wrapper behind
-             counts (-221.8 ps, 967           each read port (``stm_sched_list``,
-             endpoints)                       ``stm_ram_banked``)
-u_order      ``u_hold.rec_merge_r`` to        The merge of a record into the hold table
-             ``u_hold.rec_here_r``
-             (-2.3 ps, 1 endpoint)
-u_bufmgr     ``m_enq_r`` to                   The shared count update of the admission
-             ``u_meet.shared_r`` (+72.4 ps)   (``stm_bufmgr_meet``)
+u_sched      ``u_groups.decide_node_r`` to    The group level's decision addresses the
+             the write data of the queue      queue lists' RAM banks in the same cycle.
+             lists' RAM banks                 The read bank then selects the write data
+             (``u_queues.u_lists``,           of every macro of the bank's wrapper
+             -720.3 ps)                       (``stm_sched_level``, ``stm_ram_banked``)
+u_order      ``i1_flow_r`` to the hold        The I1 decision feeds the hold table's
+             table's next-ticket copies       next-ticket copies (``stm_order_hold``)
+             ``u_hold.next_r`` (-271.9 ps,
+             893 endpoints)
+u_bufmgr     ``m_enq_r`` to                   The queued count takes the accept of the
+             ``u_meet.queued_r`` (-64.9 ps,   admission, the dequeue and the flush's and
+             4 endpoints)                     restore's lengths in one sum
+                                              (``stm_bufmgr_meet``)
 ============ ================================ ===========================================
 
 Synthesis also estimates the layout, with the buffers that placement will add
-on nets of high fan-out and the clock tree. By that estimate every path meets
-the clock, the worst with 55.8 ps to spare (the read bank of
-``u_groups.u_refund_pick`` to ``u_groups.decide_node_r``). Most of the negative
-slack in the table lies in nets of high fan-out that synthesis leaves
-unbuffered. The estimate is not a sign-off figure, and the slacks in the table
-are the ones to close.
+on nets of high fan-out and the clock tree. By that estimate four paths fail,
+all in ``u_sched``: from ``u_queues.act_stage_r`` and ``u_lists.pick_d1_r`` to
+the read and write addresses of the queue lists' RAM banks, the worst by
+49.4 ps. Most of the negative slack in the table lies in nets of high fan-out
+that synthesis leaves unbuffered. The estimate is not a sign-off figure, and
+the slacks in the table are the ones to close.
 
 The summary lists five paths from an input port to an output port. Each is the
 gate of a ready by the reset, which must act in the same cycle:
@@ -147,17 +153,20 @@ gate of a ready by the reset, which must act in the same cycle:
 ==================== ==================== ============
 Input                Output               Slack (ps)
 ==================== ==================== ============
-``i_rst_n``          ``o_axil_arready``   +597.2
-``i_rst_n``          ``o_axil_wready``    +606.4
-``i_rst_n``          ``o_axil_awready``   +608.3
-``i_rst_n``          ``o_tkt_ready``      +661.8
-``i_rst_n``          ``o_cpl_ready``      +688.5
+``i_rst_n``          ``o_tkt_ready``      +475.4
+``i_rst_n``          ``o_cpl_ready``      +521.4
+``i_rst_n``          ``o_axil_awready``   +530.1
+``i_rst_n``          ``o_axil_wready``    +530.1
+``i_rst_n``          ``o_axil_arready``   +570.6
 ==================== ==================== ============
 
 Between runs of the whole design with nearly the same RTL, the slack of one
-unit moved by up to 170 ps during this work, because synthesis spreads its
-effort over the whole design. A margin of tens of picoseconds is therefore not
-a safe one.
+unit moved by up to 170 ps during this work, and far more while another path
+misses by hundreds of picoseconds, because synthesis then spreads its effort
+over the whole design. A margin of tens of picoseconds is therefore not a safe
+one. Before the scheduler's group and port levels, the shapers and the error
+monitor were added, the same RTL of the buffer manager and the RAM wrapper met
+the clock with 72.4 ps to spare.
 
 Buffer manager and RAM wrapper
 ------------------------------
@@ -177,7 +186,11 @@ buffer of ``u_first_d``. Three changes removed it and the paths like it:
 * The free count of the buffer manager adds its pushes to precomputed sums,
   and the late pop only selects one of them (``stm_bufmgr_free``).
 
-Note that the queue's group, read from the queue configuration RAM, addresses
+The queued count, to which the error monitor's flush and restore add their
+lengths, misses in the run above. It can be mended like the free count, with
+the sums for an accepted and a refused descriptor worked out beside each other,
+but that change was not made. Note also that the queue's group, read from the
+queue configuration RAM, addresses
 the group RAMs in the same cycle (stage B of ``stm_bufmgr``). That path meets
 the clock in the full run, but it is the worst one when the buffer manager is
 synthesized alone.
