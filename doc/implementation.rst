@@ -19,7 +19,7 @@ table with one row per unit, the worst paths of each unit and every path from
 an input port to an output port. The units are the top-level instances named
 in ``SYNTH_UNITS`` of ``syn/synth.mk``, and the row ``other`` counts the cells
 outside them, so a unit missing from the list shows there. The run takes six
-to eight minutes and 3 GB of memory on eight threads. To synthesize other file
+to eight minutes and 5 GB of memory on eight threads. To synthesize other file
 lists with the same constraints, set ``SYNTH_LISTS`` (for example
 ``make synth SYNTH_LISTS="rtl/asap7.f my.f"``).
 
