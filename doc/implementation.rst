@@ -15,20 +15,33 @@ You run synthesis and timing with ``make synth``. The target synthesizes
 ``stm_top`` from ``rtl/asap7.f`` and ``rtl/stm_top.f`` with the define
 ``STM_RAM_MACROS``, which selects the macro mapping of the RAM wrapper. It
 writes the netlist and the reports into ``build/synth``, and then prints a
-table with one row per unit and the worst paths of each unit. The run takes six
-to eight minutes and 3 GB of memory on eight threads. To synthesize other file
+table with one row per unit, the worst paths of each unit and every path from
+an input port to an output port. The units are the top-level instances named
+in ``SYNTH_UNITS`` of ``syn/synth.mk``, and the row ``other`` counts the cells
+outside them, so a unit missing from the list shows there. The run takes six
+to eight minutes and 5 GB of memory on eight threads. To synthesize other file
 lists with the same constraints, set ``SYNTH_LISTS`` (for example
 ``make synth SYNTH_LISTS="rtl/asap7.f my.f"``).
 
-You synthesize the ordered release unit alone at full size with
-``make synth-order``. It reads ``rtl/asap7.f``, ``rtl/common.f`` and
-``rtl/order.f`` with the same define and constraints, writes into
-``build/synth_order`` and reports ``u_rob`` and ``u_hold``. It takes about three
-minutes.
+You can synthesize one unit alone in a minute or two, for example the buffer
+manager::
 
-The targets fail if synthesis stops, if a report is missing, or if the summary
-finds a line that it cannot read. A unit that misses the clock does not fail
-the target, because the timing at this stage is an estimate before placement.
+   make synth TOP=stm_bufmgr SYNTH_DIR=build/synth_bufmgr \
+     SYNTH_LISTS="rtl/asap7.f rtl/common.f rtl/bufmgr.f" \
+     SYNTH_UNITS="u_input u_meet u_store"
+
+The port budgets then apply at the unit's own ports, so its figures differ from
+those of the full run, and only the full run counts. The ordered release unit
+has a target of its own, ``make synth-order``. It reads ``rtl/asap7.f``,
+``rtl/common.f`` and ``rtl/order.f`` with the same define and constraints,
+writes into ``build/synth_order`` and reports ``u_rob`` and ``u_hold``. It
+takes about three minutes.
+
+The targets fail if synthesis stops, if a report is missing or empty, if the
+list of port-to-port paths does not end with its closing count, or if the
+summary finds a line that it cannot read. A unit that misses the clock does not
+fail the target, because the timing at this stage is an estimate before
+placement.
 
 =================== ======================================================
 File                Contents
@@ -42,6 +55,8 @@ File                Contents
 ``endpoints.rpt``   One line for each endpoint, worst first
 ``estimate.rpt``    The worst paths after an estimate of the layout
 ``cells.rpt``       Cell usage of the flattened design
+``port_paths.rpt``  One line for each pair of an input port and an output
+                    port with a path between them
 =================== ======================================================
 
 Constraints
@@ -82,70 +97,103 @@ logic of this block. Such paths must be avoided in the RTL.
 Results
 -------
 
-The figures below were measured with ``make synth`` on this release. Slack is
-the worst setup slack of the paths that end in the unit, with estimated wires
-and an ideal clock before any repair. The failing column counts the endpoints
-with negative slack. The registers column counts flip-flops and leaves out the
-macros.
+The figures below were measured with ``make synth`` on this release, with the
+units named in ``syn/synth.mk``. The shapers and the wheels are part of
+``u_sched``. Slack is the worst setup slack of the paths that end in the unit,
+with estimated wires and an ideal clock before any repair. The failing column
+counts the endpoints with negative slack. The registers column counts
+flip-flops and leaves out the macros.
 
-========== ============ ========= ========= ========== ========
-Unit       Slack (ps)   Failing   Cells     Registers  Macros
-========== ============ ========= ========= ========== ========
+========== ============ ========= =========== ========== ========
+Unit       Slack (ps)   Failing   Cells       Registers  Macros
+========== ============ ========= =========== ========== ========
+u_order    -271.9       1,124     424,809     66,025     112
+u_bufmgr   -64.9        4         87,521      10,157     528
+u_errmon   +112.6       0         60,981      11,335     96
+u_sched    -720.3       12,468    818,605     145,648    2,012
+u_pacer    +93.5        0         17,100      2,935      0
+u_regs     +367.2       0         7,601       1,333      0
+Other                             5,597       0          0
+Total      -720.3       13,596    1,422,214   237,433    2,748
+========== ============ ========= =========== ========== ========
 
-The design misses the clock in three units. The paths of ``u_order`` and
-``u_sched`` have had two rounds of RTL changes each. The path of ``u_bufmgr``
-came with the banked RAMs of 16 banks, whose write buffers take the admission's
-write enable.
-=======
-u_order    -202.9       1,260     424,250   65,793     18
-u_bufmgr   156.8        0         54,928    8,290      214
-u_sched    -73.1        216       231,734   47,358     148
-u_pacer    111.2        0         11,849    1,963      0
-u_regs     8.1          0         5,408     1,303      0
-Total      -202.9       1,476     728,751   124,707    380
-========== ============ ========= ========= ========== ========
-
-The design misses the clock in two units. The worst paths are these:
+The failing endpoints of ``u_sched`` lie in its queue level (7,888), its group
+level (3,996) and the shapers of the queue, port and group levels (298, 176 and
+106). The design misses the clock in three units. The worst paths are these:
 
 ============ ================================ ===========================================
 Unit         Worst paths                      Where they lie in the RTL
 ============ ================================ ===========================================
-
-Synthesis also estimates the layout, with the buffers that placement will add
-on nets of high fan-out and the clock tree. By that estimate every path from
-register to register meets the clock, the worst with 59.4 ps to spare
-(``u_rob.c2_entry_r`` to ``u_rob.successor_r``). One path fails: from
-``i_tkt_flow`` to ``o_tkt_ready`` (-61.2 ps), because the ticket ready depends
-on the request's flow through the hold of timed-out ticket numbers. The
-=======
-u_order      ``i_rst_n`` to the issue RAM     The reset and the init gate of the ticket
-             (-202.9 ps, 195 endpoints)       port reach the issue RAM's read enable
-u_order      ``i1_flow_r`` to the issue       The I1 decision (write queue lookup, mode,
-             write queue, the wait buffer     probe of the last entry, hold) feeds the
-             and the hold table's             record write and the parked request
-             next-ticket copies (-199.1 ps,
-             1,056 endpoints)
-u_order      ``u_rob.take_skip_r`` to the     The release step, through the timeout
-             skip list count (-102.9 ps, 9    marks to the list count
-             endpoints)
-u_sched      ``u_port_lists.pick_d1_r`` to    The port list's one-cycle pick loop
-             itself (-73.1 ps)                (``stm_sched_list``)
+u_sched      ``u_groups.decide_node_r`` to    The group level's decision addresses the
+             the write data of the queue      queue lists' RAM banks in the same cycle.
+             lists' RAM banks                 The read bank then selects the write data
+             (``u_queues.u_lists``,           of every macro of the bank's wrapper
+             -720.3 ps)                       (``stm_sched_level``, ``stm_ram_banked``)
+u_order      ``i1_flow_r`` to the hold        The I1 decision feeds the hold table's
+             table's next-ticket copies       next-ticket copies (``stm_order_hold``)
+             ``u_hold.next_r`` (-271.9 ps,
+             893 endpoints)
+u_bufmgr     ``m_enq_r`` to                   The queued count takes the accept of the
+             ``u_meet.queued_r`` (-64.9 ps,   admission, the dequeue and the flush's and
+             4 endpoints)                     restore's lengths in one sum
+                                              (``stm_bufmgr_meet``)
 ============ ================================ ===========================================
 
-The same RTL of ``u_order`` meets the clock in every path when it is
-synthesized alone (``make synth-order``, below). In this run synthesis spends
-its effort on the whole design, and the figures of the ordered release unit
-moved by up to 160 ps between runs of the whole design with nearly the same
-RTL. By the estimate of the layout every path from register to register meets
-the clock, the worst with 23.3 ps to spare (``u_hold.rec_here_r``). The
-estimate is not a sign-off figure, and the slacks in the table are the ones to
-close. The summary lists five paths from an input port to an output port, all
-from ``i_rst_n`` to a ready (the ticket, completion and AXI4-Lite readies),
-which must be low in every reset cycle.
+Synthesis also estimates the layout, with the buffers that placement will add
+on nets of high fan-out and the clock tree. By that estimate four paths fail,
+all in ``u_sched``: from ``u_queues.act_stage_r`` and ``u_lists.pick_d1_r`` to
+the read and write addresses of the queue lists' RAM banks, the worst by
+49.4 ps. Most of the negative slack in the table lies in nets of high fan-out
+that synthesis leaves unbuffered. The estimate is not a sign-off figure, and
+the slacks in the table are the ones to close.
 
-The reorder buffer's tag arrays ``flow_r`` and ``ticket_r`` (1,024 entries
-each) are registers that are compared in full every cycle and read at run-time
-indexes. They account for a large share of the cells of ``u_order``.
+The summary lists five paths from an input port to an output port. Each is the
+gate of a ready by the reset, which must act in the same cycle:
+
+==================== ==================== ============
+Input                Output               Slack (ps)
+==================== ==================== ============
+``i_rst_n``          ``o_tkt_ready``      +475.4
+``i_rst_n``          ``o_cpl_ready``      +521.4
+``i_rst_n``          ``o_axil_awready``   +530.1
+``i_rst_n``          ``o_axil_wready``    +530.1
+``i_rst_n``          ``o_axil_arready``   +570.6
+==================== ==================== ============
+
+Between runs of the whole design with nearly the same RTL, the slack of one
+unit moved by up to 170 ps during this work, and far more while another path
+misses by hundreds of picoseconds, because synthesis then spreads its effort
+over the whole design. A margin of tens of picoseconds is therefore not a safe
+one. Before the scheduler's group and port levels, the shapers and the error
+monitor were added, the same RTL of the buffer manager and the RAM wrapper met
+the clock with 72.4 ps to spare.
+
+Buffer manager and RAM wrapper
+------------------------------
+
+The buffer manager's worst path used to run from the admission's write enable
+(``m_enq_r``) through the bank selection of the banked RAM into the write
+buffer of ``u_first_d``. Three changes removed it and the paths like it:
+
+* Every write of ``stm_ram_banked`` waits one cycle in a stage register, which
+  also holds the bank of its address. A write enable now ends at that register,
+  and ``o_wr_ready`` is a register of its own. Reads search the stage as well
+  as the write buffer, so a read still returns the newest word.
+* The write buffer's next state and drain candidates are worked out from
+  registers for both outcomes of the read's bank compare (the first candidate
+  blocked or not, and the read on the stage's bank or not). The read address
+  only selects among them.
+* The free count of the buffer manager adds its pushes to precomputed sums,
+  and the late pop only selects one of them (``stm_bufmgr_free``).
+
+The queued count, to which the error monitor's flush and restore add their
+lengths, misses in the run above. It can be mended like the free count, with
+the sums for an accepted and a refused descriptor worked out beside each other,
+but that change was not made. Note also that the queue's group, read from the
+queue configuration RAM, addresses
+the group RAMs in the same cycle (stage B of ``stm_bufmgr``). That path meets
+the clock in the full run, but it is the worst one when the buffer manager is
+synthesized alone.
 
 Arrays of the ordered release unit
 ----------------------------------
@@ -186,16 +234,10 @@ the chains that the release step follows one entry per cycle, the link read in
 one cycle giving the index of the next read, which a RAM read cannot do in
 one cycle.
 
-Synthesis results move by tens of picoseconds between runs of nearly the same
-RTL, and far more while any path misses by nanoseconds, because synthesis then
-stops working on the other paths.
-
 Ordered release alone
 ---------------------
 
-``make synth-order`` on this release gives the following figures. The table
-above still holds the last run of ``make synth`` on the whole design, which was
-not repeated after the changes to the ordered release unit.
+``make synth-order`` on this release gives the following figures.
 
 ========== ============ ========= ========= ==========
 Unit       Slack (ps)   Failing   Cells     Registers
