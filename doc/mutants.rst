@@ -64,13 +64,14 @@ because the matching of memory words between the two designs gave false
 differences. Submodules that the mutation does not touch can be read as
 black boxes on both sides.
 
-==== ==================== =========================== =======================ID   Module               Size                        Why it is equivalent
 ==== ==================== =========================== ==============================
-M001 ``stm_order_hold``   full (16 ranges)            The extra loop pass writes
+ID   Module               Size                        Why it is equivalent
+==== ==================== =========================== ==============================
+M001 ``stm_order_hold``   default (16 ranges)          The extra loop pass writes
                                                       ``merge_hit[RANGES]``, which
                                                       is beyond the vector, and
                                                       such a write is ignored
-M012 ``stm_order_hold``   full (16 ranges)            The extra pass writes only
+M012 ``stm_order_hold``   default (16 ranges)          The extra pass writes only
                                                       the ``_nxt`` entries of a
                                                       range that does not exist
 M004 ``stm_order_rob``    16 entries, RAM black box   The extra pass writes group
@@ -94,30 +95,6 @@ M042 ``stm_shaper_pipe``  16 nodes, multipliers black At the floor both compares
                           boxes                       choose the floor, which is
                                                       the value itself
 ==== ==================== =========================== ==============================
-=======
-==== ================== =========================== =============================
-ID   Module             Size                        Why it is equivalent
-==== ================== =========================== =============================
-M001 ``stm_order_hold`` 16 ranges (default)         The extra loop pass writes
-                                                    ``merge_hit[RANGES]``, which
-                                                    is beyond the vector, and
-                                                    such a write is ignored
-M012 ``stm_order_hold`` 16 ranges (default)         The extra pass writes only
-                                                    the ``_nxt`` entries of a
-                                                    range that does not exist
-M004 ``stm_order_rob``  16 entries, RAM black box   The extra pass writes group
-                                                    entries beyond
-                                                    ``group_any_r`` and
-                                                    ``group_slot_r``
-M005 ``stm_sched``      64 queues, 8 groups,        The extra reset pass writes
-                        4 ports, RAM and list unit  a group beyond the table
-                        black boxes
-M015 ``stm_regs_table`` full                        The ack timer is 7 bits wide
-                                                    and starts from 0 at every
-                                                    request. Counting down, it
-                                                    reaches 64 after 64 cycles
-                                                    too, because 128 - 64 = 64
-==== ================== =========================== =============================
 
 The proofs of M004 and M005 run at reduced sizes, because at full size the
 reorder buffer was still being read and the scheduler still being partitioned
@@ -265,7 +242,16 @@ M016 ``stm_wheel.sv``, pop ready of the     The drain pops into a two-node retur
      drain                                  buffer and no longer waits for the ready  seed 5
 M025 ``stm_order_rob.sv``, ``pred_live``    The allocation now takes its link check   M052, other,
                                             from the registered I1 probe              seed 4
-M037 ``stm_sched.sv``, read data of the     The response is registered as             Not yet
-     config response                        ``level_cfg_rsp`` and ORed with the       drawn
+M037 ``stm_sched.sv``, read data of the     The response is registered as             None
+     config response                        ``level_cfg_rsp`` and ORed with the
                                             shapers' responses
+M006 ``stm_sched_ram.sv``, sweep done       The file was replaced by                  M046 to
+                                            ``stm_ram_queued.sv``                     M051, one
+M009 ``stm_sched.sv``, notice forwarding    The queue level moved into                draw of six
+M018 ``stm_sched.sv``, activation look      ``stm_sched_level.sv`` and the list
+M023 ``stm_sched.sv``, config write address RAMs were rebuilt on
+M028 ``stm_sched.sv``, config write address ``stm_ram_queued``
+M029 ``stm_sched.sv``, notice read address
+M049 ``stm_order_rob.sv``, timeout pick     The release step moved into               None
+                                            ``stm_order_list.sv``
 ==== ====================================== ========================================= ===========
