@@ -554,7 +554,7 @@ Test               Case
                    (parked, or limited by its picks in flight), which must be
                    within 1% or one frame of the setting
 ================== ==========================================================
-=======
+
 Register unit
 ~~~~~~~~~~~~~
 
