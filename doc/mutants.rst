@@ -67,11 +67,11 @@ black boxes on both sides.
 ==== ==================== =========================== ==============================
 ID   Module               Size                        Why it is equivalent
 ==== ==================== =========================== ==============================
-M001 ``stm_order_hold``   default (16 ranges)          The extra loop pass writes
+M001 ``stm_order_hold``   default (16 ranges)         The extra loop pass writes
                                                       ``merge_hit[RANGES]``, which
                                                       is beyond the vector, and
                                                       such a write is ignored
-M012 ``stm_order_hold``   default (16 ranges)          The extra pass writes only
+M012 ``stm_order_hold``   default (16 ranges)         The extra pass writes only
                                                       the ``_nxt`` entries of a
                                                       range that does not exist
 M004 ``stm_order_rob``    16 entries, RAM black box   The extra pass writes group

@@ -530,7 +530,7 @@ result with a budget of 0, within one cycle as those notes allow. The bench
 ``dv/shaper_macros`` runs the same testbench on the banked macro RAMs, where
 the assertion ``writes_taken`` checks that no RAM write is refused.
 
-================== ===================================================
+================== ==========================================================
 Test               Case
 ================== ==========================================================
 ``smoke``          A few writes, reads and charges
