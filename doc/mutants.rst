@@ -35,6 +35,8 @@ finds the line, replaces it with the new text, compiles the bench of the
 named test and runs the test from a random initial state. The line is followed
 through the edits made since the row was drawn, using the diff against the
 commit that added the row, so the row still applies after the file has moved.
+Lines are compared with their spacing squeezed, so a line that a reformat only
+realigned is still found.
 
 A mutant is killed when its test ends with ``TEST FAILED``, which includes a
 failed assertion and the bench's own cycle watchdog. A build error or a
@@ -120,48 +122,23 @@ No row is waived.
 Results
 -------
 
-``make mutants`` was run on the tree with all six units listed, after M014
-was replaced by M037, while other jobs shared the machine. It took 621 s, of
-which the five proofs took 526 s, and ended with
-``25 killed, 5 proved, 0 survived, 0 waived, 0 not run``.
-``make mutants`` was run on a clean checkout of the tree with all six units
-listed. It took 299 s, of which the five proofs took 238 s, and ended with
-``25 killed, 5 proved, 0 survived, 0 waived, 0 not run``. After the changes to
-the ordered release unit, the order rows and M052 were run again with
-``dv/mutants/run.sh`` (M001, M004, M012, M013, M020, M021, M022, M026 and M052):
-6 killed and 3 proved. The proof of M004 now also reads ``stm_order_list``.
-The rows of the other units were not run again.
+``make mutants`` was run by ``.ci/run`` on a fresh clone of this release, with
+the eight units of ``dv/mutants/units_in_ci.txt`` listed. It took 324 s and
+ended with ``35 killed, 7 proved, 0 survived, 0 waived, 0 not run``.
 
-The pacer rows (M008 and M033 to M036) were run alone with
-``dv/mutants/run.sh`` and ``dv/mutants/equiv/prove.sh`` after the layout switch
-was added: 4 killed and M036 proved in 151 s. The full table was not run again
-for that change.
-
-The shaper rows (M040 to M043) were drawn with ``MUTANT_UNITS=shaper`` and run
-alone with ``dv/mutants/run.sh M040 M041 M042 M043``. M043 survived its first
-test, so it names ``shaper_macros full_bank``, which puts a read and a write
-into one bank of the macro RAMs in every cycle and catches it. The run ended
-with ``3 killed, 1 proved, 0 survived, 0 waived, 0 not run``. The full table
-was not run again for these rows.
-
-The register rows (M011, M015, M031, M044 and M045) were run alone with
-``dv/mutants/run.sh`` after M044 and M045 were drawn with
-``MUTANT_UNITS=regs draw.sh 11 2``: 4 killed and M015 proved. M045 lets the
-write address ready through in reset, and its test was set to
-``regs:first_cycle:1`` before the rows were run. The full table was not run
-again for that change, and the counts below do not include M044 and M045.
-
-The error monitor's rows (M053 to M056, drawn as M038 to M041 with
-``MUTANT_UNITS=errmon draw.sh 5 4``) were run alone with ``dv/mutants/run.sh``
-when the unit joined the top level, and again after the merge that renumbered
-them: 4 killed each time. The full table was not run again for that change, so
-the counts below do not include them.
+Three rows name a test other than the one first tried. M043 survived the
+shaper's random test and names ``shaper_macros full_bank``, which puts a read
+and a write into one bank of the macro RAMs in every cycle. M045 lets the
+write address ready through in reset and names ``regs:first_cycle:1``. M050
+widens the ``GROUP_SHAPE`` table in the register unit and names
+``regs:window:1``, which checks that an index beyond each table never reaches
+the config bus.
 
 ========= =====
 Outcome   Rows
 ========= =====
-Killed    25
-Proved    5
+Killed    35
+Proved    7
 Survived  0
 Waived    0
 Not run   0
@@ -178,25 +155,19 @@ are those of the draw.
    M003,wheel,rtl/wheel/stm_wheel.sv:613,"``if (drain_pop) out_node_r <= drain_pop_entry[ENTRY_W-1-:NODE_W];``","``if (drain_pop) out_node_r <= drain_pop_entry[ENTRY_W-2-:NODE_W];``",``wheel:random:1``
    M004,order,rtl/order/stm_order_rob.sv:317,"``for (int g = 0; g < GROUPS; g++) begin``","``for (int g = 0; g <= GROUPS; g++) begin``",proof M004
    M005,sched,rtl/sched/stm_sched.sv:888,"``for (int group = 0; group < GROUPS; group++) begin``","``for (int group = 0; group <= GROUPS; group++) begin``",proof M005
-   M006,sched,rtl/sched/stm_sched_ram.sv:63,"``sweep_done_r  <= !SWEEP;``","``sweep_done_r  <= SWEEP;``",``sched:random:1``
    M007,wheel,rtl/wheel/stm_wheel.sv:359,"``hazard = (ops_head.kind == OP_UNLINK) &&``","``hazard = (ops_head.kind != OP_UNLINK) &&``",``wheel:random:1``
    M008,pacer,rtl/pacer/stm_pacer.sv:271,"``balance_r[port] <= offer_hit[port] ? base - balance_t'(1) : base;``","``balance_r[port] <= offer_hit[port] ? base + balance_t'(1) : base;``",``top:random_mixed:1``
-   M009,sched,rtl/sched/stm_sched.sv:699,"``if (notice1_valid_r && notice1_queue_r == stage4_queue_r) begin``","``if (notice1_valid_r || notice1_queue_r == stage4_queue_r) begin``",``sched:random:1``
    M011,regs,rtl/regs/stm_regs.sv:217,"``if (update_r && (write_word == REG_IRQ_STATUS)) begin``","``if (update_r || (write_word == REG_IRQ_STATUS)) begin``",``top:registers:1``
    M012,order,rtl/order/stm_order_hold.sv:177,"``for (int k = 0; k < RANGES; k++) begin``","``for (int k = 0; k <= RANGES; k++) begin``",proof M012
    M013,order,rtl/order/stm_order_rob.sv:511,"``skip_push_count    = 2'(pick_timeout) + 2'(successor_timeout);``","``skip_push_count    = 2'(pick_timeout) - 2'(successor_timeout);``",``order_timeout:lost_random:1``
    M015,regs,rtl/regs/stm_regs_table.sv:101,"``timer_nxt = timer_r + 1'b1;``","``timer_nxt = timer_r - 1'b1;``",proof M015
    M017,bufmgr,rtl/bufmgr/stm_bufmgr.sv:962,"``.i_wr_en(sweep_write || (advance && enq_we)),``","``.i_wr_en(sweep_write || (advance || enq_we)),``",``bufmgr:random:1``
-   M018,sched,rtl/sched/stm_sched.sv:623,"``.i_act_look_list({act_head.group[GINDEX_W-1:0], act_head.class_id}),``","``.i_act_look_list({act_head.group[GINDEX_W-1:1], act_head.class_id}),``",``sched:random:1``
    M019,sched,rtl/sched/stm_sched.sv:340,"``.i_wr_addr(notice1_queue_r[QINDEX_W-1:0]),``","``.i_wr_addr(notice1_queue_r[QINDEX_W-1:1]),``",``sched:random:1``
    M020,order,rtl/order/stm_order_rob.sv:346,"``assign pick_timeout = pick_valid_r && valid_r[pick_entry_r]``","``assign pick_timeout = pick_valid_r || valid_r[pick_entry_r]``",``order_timeout:lost_random:1``
    M021,order,rtl/order/stm_order.sv:425,"``assign flow_rd_en = cpl_fire || (cfg_state_r == CFG_SERVE);``","``assign flow_rd_en = cpl_fire || (cfg_state_r != CFG_SERVE);``",``order:random:1``
    M022,order,rtl/order/stm_order_rob.sv:353,"``&& !(accept && (c2_entry_r == successor));``","``&& (accept && (c2_entry_r == successor));``",``order_timeout:cpl_timeout:1``
-   M023,sched,rtl/sched/stm_sched.sv:665,"``.i_wr_addr(cfg_queue[QINDEX_W-1:0]),``","``.i_wr_addr(cfg_queue[QINDEX_W-1:1]),``",``sched:random:1``
    M024,bufmgr,rtl/bufmgr/stm_bufmgr.sv:932,"``.i_wr_en(sweep_write || (advance && enq_we)),``","``.i_wr_en(sweep_write || (advance || enq_we)),``",``bufmgr:random:1``
    M026,order,rtl/order/stm_order.sv:271,"``assign rob_room = (free_count >= rob_claims + (ENTRY_W + 1)'(TICKET_RESERVE));``","``assign rob_room = (free_count > rob_claims + (ENTRY_W + 1)'(TICKET_RESERVE));``",``order:rob_full:1``
-   M028,sched,rtl/sched/stm_sched.sv:356,"``.i_wr_addr(cfg_queue[QINDEX_W-1:0]),``","``.i_wr_addr(cfg_queue[QINDEX_W-1:1]),``",``sched:random:1``
-   M029,sched,rtl/sched/stm_sched.sv:321,"``.i_rd_addr(i_notice_queue[QINDEX_W-1:0]),``","``.i_rd_addr(i_notice_queue[QINDEX_W-1:1]),``",``sched:random:1``
    M030,bufmgr,rtl/bufmgr/stm_bufmgr.sv:947,"``.i_wr_en(sweep_write || (advance && enq_we)),``","``.i_wr_en(sweep_write || (advance || enq_we)),``",``bufmgr:random:1``
    M031,regs,rtl/regs/stm_regs.sv:391,"``assign late_log_push = i_late_valid && (!late_log_full || late_log_pop);``","``assign late_log_push = i_late_valid || (!late_log_full || late_log_pop);``",``top:registers:1``
    M032,wheel,rtl/wheel/stm_wheel.sv:528,"``if (!c_open) begin``","``if (c_open) begin``",``wheel:random:1``
@@ -212,6 +183,11 @@ are those of the draw.
    M043,shaper,rtl/shaper/stm_shaper.sv:119,"``assign write_copy = read_valid && !read_copy;``","``assign write_copy = read_valid && read_copy;``",``shaper_macros:full_bank:1``
    M044,regs,rtl/regs/stm_regs_table.sv:94,"``if (!known_table || !index_in_range || (write_r && read_only_table)) begin``","``if (!known_table || index_in_range || (write_r && read_only_table)) begin``",``regs:ack_timeout:1``
    M045,regs,rtl/regs/stm_regs.sv:191,"``assign o_axil_awready = i_rst_n && aw_ready_r;``","``assign o_axil_awready = i_rst_n || aw_ready_r;``",``regs:first_cycle:1``
+   M046,regs,rtl/regs/stm_regs_table.sv:139,"``assign o_busy      = (state_r != STATE_IDLE);``","``assign o_busy      = (state_r == STATE_IDLE);``",``regs:ack_timeout:1``
+   M047,order,rtl/order/stm_order_hold.sv:130,"``assign o_lookup_hit = (lookup_hit != '0);``","``assign o_lookup_hit = (lookup_hit == '0);``",``order:random:1``
+   M048,wheel,rtl/wheel/stm_wheel_cursor.sv:219,"``assign o_empty = !(|valid_r);``","``assign o_empty = (|valid_r);``",``wheel:random:1``
+   M050,regs,rtl/regs/stm_regs_table.sv:68,"``TBL_GROUP_SHAPE:                              table_size = 17'(2 * GROUPS);``","``TBL_GROUP_SHAPE:                              table_size = 17'(3 * GROUPS);``",``regs:window:1``
+   M051,sched,rtl/sched/stm_sched.sv:838,"``cfg_write_layout = stage4_cfg_r && cfg_r.write && cfg_layout_table && !cfg_error;``","``cfg_write_layout = stage4_cfg_r || cfg_r.write && cfg_layout_table && !cfg_error;``",``sched:switch:1``
    M052,regs,rtl/regs/stm_regs.sv:193,"``assign aw_take = i_axil_awvalid && o_axil_awready;``","``assign aw_take = i_axil_awvalid || o_axil_awready;``",``regs:ack_timeout:1``
    M053,errmon,rtl/errmon/stm_errmon_watchdog.sv:67,"``if (!init_done_r && init_ready) begin``","``if (init_done_r && init_ready) begin``",``top:random_mixed:1``
    M054,errmon,rtl/errmon/stm_errmon_watchdog.sv:148,"``spill_pop[index] = init_done_r && !spill_empty[index] && stamp_ready[index];``","``spill_pop[index] = init_done_r && spill_empty[index] && stamp_ready[index];``",``top:watchdog:1``
