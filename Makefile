@@ -17,7 +17,7 @@ MURPHI_CFLAGS := -O2 -mcx16
 MODEL_TIMEOUT := 300
 
 .DEFAULT_GOAL := help
-.PHONY: help lint lint-verilator lint-slang lint-units test coverage elab model mutants
+.PHONY: help lint lint-verilator lint-slang lint-units test coverage elab model mutants formal
 
 help:
 	@echo "Targets:"
@@ -26,6 +26,7 @@ help:
 	@echo "  coverage line and branch coverage of the RTL over dv/tests.list in Verilator"
 	@echo "  elab     design-rule read of the shipped build by synthesis"
 	@echo "  model    the Murphi models of dv/murphi"
+	@echo "  formal   the SymbiYosys proofs of dv/formal at small sizes"
 	@echo "  mutants  the mutants of the units in dv/mutants/units_in_ci.txt and the proofs of equivalent ones"
 	@echo "  synth    full-size synthesis and timing at the slow corner"
 
@@ -96,4 +97,7 @@ model:
 
 mutants:
 	cd $(ROOT) && dv/mutants/run.sh --units dv/mutants/units_in_ci.txt
+
+formal:
+	cd $(ROOT) && BUILD=$(BUILD) dv/formal/run.sh
 
