@@ -146,6 +146,115 @@ outcome does not depend on release timing: a duplicate behind an incomplete
 ticket, a late ticket behind the last seen release, or an out-of-window ticket
 at least 200 tickets ahead of the next ticket.
 
+Formal proofs
+-------------
+
+You run the proofs with ``make formal``. It runs every task of every
+``.sby`` file in ``dv/formal`` with SymbiYosys, one after another, and prints
+a line per job with its result, its time and its depth. A job passes only
+when SymbiYosys reports PASS. A failed property, an error, an undecided proof
+or a job stopped by the time limit (``FORMAL_TIMEOUT``, 600 s per job) fails
+the target.
+
+The harness ``stm_order_fv`` holds ``stm_order`` with ``FLOWS`` = 4,
+``ROB_ENTRIES`` = 8 and ``HOLD_RANGES`` = 4, ``TIMEOUT`` = 16 (one tick per
+cycle) and ``ENGINE_LIFETIME`` = 32. It watches the release, allocation and
+completion signals inside the unit by hierarchical reference and turns each
+property into a signal. Because Yosys takes no SVA implications, the unit is
+read with ``read_slang --ignore-assertions``, and the small top
+``stm_order_fv_top.v``, read with ``read_verilog -formal``, assumes the legal
+inputs and asserts the property signals. The solver picks one flow and one
+ticket (``anyconst``) for the checks that follow a single ticket.
+
+The inputs follow the interface specification. A request or completion is held
+with its data until it is taken, and flow ids are below ``FLOWS``. Completions
+may be skips, duplicates or late, but only of tickets that the flow has been
+issued. The enqueue port may stall. No table request is made, so every flow
+stays ordered. The descriptor is constant except for bit 0, which marks the
+chosen ticket's descriptor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Unit and size
+     - Engine
+     - Bounded or unbounded
+     - Result
+     - Make target
+   * - Ticket order: every release is the flow's next ticket, and a ticket already issued
+     - ``stm_order``, 4 flows, 8 entries
+     - smtbmc yices
+     - bounded, depth 17
+     - pass
+     - ``formal`` (``order``)
+   * - Conservation: free plus held ROB entries equal 8. The chosen ticket is accepted, released and sent at most once, sent only after its release, and within 12 ready cycles of it
+     - same
+     - smtbmc yices
+     - bounded, depth 15
+     - pass
+     - ``formal`` (``conservation``)
+   * - Timeout progress: an expired head leaves within 8 cycles, plus 4 for each other head skipped meanwhile
+     - same, no completions, ``ENGINE_LIFETIME`` = 0
+     - smtbmc yices
+     - bounded, depth 35
+     - pass
+     - ``formal`` (``progress``)
+   * - Reach a release and the chosen descriptor at the output
+     - same
+     - smtbmc yices
+     - cover, depth 20
+     - pass
+     - ``formal`` (``cover_release``)
+   * - Reach a timeout, and the chosen ticket as an expired head
+     - same, no completions, ``ENGINE_LIFETIME`` = 0
+     - smtbmc yices
+     - cover, depth 30
+     - pass
+     - ``formal`` (``cover_timeout``)
+
+The depth counts cycles from reset, which takes one cycle, and the
+initialization sweep takes four more. The first release can come in cycle
+13 and the first timeout in cycle 26, so the order and conservation proofs
+cover the first few releases only, and the progress proof covers heads that
+expire by about cycle 27. Cycles in which the release has no room in its
+output queue, or the hold table has no room for a mark, do not count toward
+the progress bound. Deeper runs were stopped after 3 to 10 minutes without
+an answer, and attempts at unbounded proofs with abc pdr had not converged
+after 2 minutes. With completions allowed, no job got past cycle 16 within
+minutes, well short of the first timeout, so the progress job runs without
+completions.
+
+The proofs leave out mode writes and table requests, completions of tickets
+not yet issued or out of window, ECC faults in the ROB, the hold table of a
+full engine lifetime in the progress job, and the buffer manager, whose
+conservation is not proved.
+
+The same properties run as concurrent assertions in the simulator.
+``dv/order/stm_order_sva.sv`` is bound into every ``stm_order`` instance of
+the ``order`` and ``order_timeout`` benches and checks every flow and ticket,
+with mode writes, so a failing property fails the test that runs.
+
+=========================== ===========================================================
+Assertion                   Checks
+=========================== ===========================================================
+``ticket_order``            A release is the flow's next ticket, counted from reset and
+                            from the boundary of each mode write, which the checker
+                            takes from its own count of issued tickets
+``released_was_issued``     A released ticket lies within the last 2,048 plus
+                            ``ROB_ENTRIES`` tickets issued to its flow
+``rob_pool``                Free entries plus allocated and unreleased tickets equal
+                            ``ROB_ENTRIES``
+``accepted_once``           A descriptor is not accepted twice for one flow and ticket
+``release_has_descriptor``  A release that is not a skip has an accepted descriptor
+``skip_loses_nothing``      A skip release drops no accepted descriptor
+``descriptor_intact``       Each descriptor read from the ROB is the one accepted for the
+                            released ticket, in release order
+``dropped_was_released``    A double-bit ECC drop belongs to a released ticket
+``timeout_progress``        A timed-out head waited at most 8 cycles since it was head
+                            and surely expired, plus 4 for each other timeout meanwhile
+=========================== ===========================================================
+
 Unit testbenches
 ----------------
 

@@ -34,7 +34,8 @@ module stm_order_fv
     output logic                o_progress_ok,
     output logic                o_release,
     output logic                o_timeout,
-    output logic                o_pick_sent
+    output logic                o_pick_sent,
+    output logic                o_pick_waits
 );
 
   localparam int FLOW_IDX_W = $clog2(FLOWS);
@@ -43,7 +44,8 @@ module stm_order_fv
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
   localparam int TICK = (TIMEOUT >> 4) == 0 ? 1 : int'(TIMEOUT >> 4);
   localparam logic [TICKET_W-1:0] ISSUED_SPAN = TICKET_W'(64);
-  localparam int EXPIRY = 17 * TICK - TICKET_LATENCY;
+  // The age counts from the cycle after the response, which follows the issue by TICKET_LATENCY
+  localparam int EXPIRY = 17 * TICK - TICKET_LATENCY - 1;
 
   logic                     tkt_ready;
   logic                     cpl_ready;
@@ -296,5 +298,6 @@ module stm_order_fv
   assign o_release = release_fire && !release_skip;
   assign o_timeout = release_fire && u_dut.release_timeout;
   assign o_pick_sent = pick_send;
+  assign o_pick_waits = skip_wait;
 
 endmodule

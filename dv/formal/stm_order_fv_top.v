@@ -28,6 +28,7 @@ module stm_order_fv_top (
   wire release_seen;
   wire timeout_seen;
   wire pick_sent;
+  wire pick_waits;
 
   stm_order_fv u_fv (
       .i_clk(i_clk),
@@ -50,7 +51,8 @@ module stm_order_fv_top (
       .o_progress_ok(progress_ok),
       .o_release(release_seen),
       .o_timeout(timeout_seen),
-      .o_pick_sent(pick_sent)
+      .o_pick_sent(pick_sent),
+      .o_pick_waits(pick_waits)
   );
 
   // Keep the inputs legal
@@ -68,10 +70,13 @@ module stm_order_fv_top (
       exactly_once : assert (once_ok);
       leaves : assert (leaves_ok);
 `endif
-`ifdef COVER
+`ifdef COVER_RELEASE
       cover_release : cover (release_seen);
-      cover_timeout : cover (timeout_seen);
       cover_pick_sent : cover (pick_sent);
+`endif
+`ifdef COVER_TIMEOUT
+      cover_timeout : cover (timeout_seen);
+      cover_expired_head : cover (pick_waits);
 `endif
 `ifdef CHECK_PROGRESS
       timeout_progress : assert (progress_ok);
