@@ -164,7 +164,10 @@ property into a signal. Because Yosys takes no SVA implications, the unit is
 read with ``read_slang --ignore-assertions``, and the small top
 ``stm_order_fv_top.v``, read with ``read_verilog -formal``, assumes the legal
 inputs and asserts the property signals. The solver picks one flow and one
-ticket (``anyconst``) for the checks that follow a single ticket.
+ticket (``anyconst``) for the checks that follow a single ticket. The RAMs
+are the behavioral model of ``stm_ram_1r1w``, read with ``SYNTHESIS``
+defined, so no write is refused. The whole target took 126 s on a loaded
+8-core machine.
 
 The inputs follow the interface specification. A request or completion is held
 with its data until it is taken, and flow ids are below ``FLOWS``. Completions
@@ -188,10 +191,10 @@ chosen ticket's descriptor.
      - bounded, depth 17
      - pass
      - ``formal`` (``order``)
-   * - Conservation: free plus held ROB entries equal 8. The chosen ticket is accepted, released and sent at most once, sent only after its release, and within 12 ready cycles of it
+   * - Conservation: free plus held ROB entries equal 8. The chosen ticket is accepted, released and sent at most once, released as a descriptor only if accepted and as a skip only if not, and sent only after its release and within 12 ready cycles of it
      - same
      - smtbmc yices
-     - bounded, depth 15
+     - bounded, depth 17
      - pass
      - ``formal`` (``conservation``)
    * - Timeout progress: an expired head leaves within 8 cycles, plus 4 for each other head skipped meanwhile
@@ -214,10 +217,12 @@ chosen ticket's descriptor.
      - ``formal`` (``cover_timeout``)
 
 The depth counts cycles from reset, which takes one cycle, and the
-initialization sweep takes four more. The first release can come in cycle
-13 and the first timeout in cycle 26, so the order and conservation proofs
-cover the first few releases only, and the progress proof covers heads that
-expire by about cycle 27. Cycles in which the release has no room in its
+initialization sweep takes four more. The cover jobs show that the first
+release can come in cycle 13, the chosen descriptor can reach the output in
+cycle 17, a head can first be expired in cycle 23 and the first timeout can
+come in cycle 26. The order and conservation proofs therefore cover the first
+few releases only, and the progress proof covers the first 12 cycles of
+waiting of the heads that expire first. Cycles in which the release has no room in its
 output queue, or the hold table has no room for a mark, do not count toward
 the progress bound. Deeper runs were stopped after 3 to 10 minutes without
 an answer, and attempts at unbounded proofs with abc pdr had not converged
@@ -227,8 +232,12 @@ completions.
 
 The proofs leave out mode writes and table requests, completions of tickets
 not yet issued or out of window, ECC faults in the ROB, the hold table of a
-full engine lifetime in the progress job, and the buffer manager, whose
-conservation is not proved.
+full engine lifetime in the progress job, ticket order and conservation once
+timeouts begin, and the buffer manager, whose conservation is not proved.
+At these depths the order job did not catch two planted faults tried on a
+copy of the unit (a new entry linked behind itself instead of its
+predecessor, and now-serving written one ticket short), so the bounded
+proofs are a check of the first releases after reset, not of the unit.
 
 The same properties run as concurrent assertions in the simulator.
 ``dv/order/stm_order_sva.sv`` is bound into every ``stm_order`` instance of

@@ -9,7 +9,7 @@ cover_timeout
 order: mode bmc
 order: depth 17
 conservation: mode bmc
-conservation: depth 15
+conservation: depth 17
 progress: mode bmc
 progress: depth 35
 cover_release: mode cover

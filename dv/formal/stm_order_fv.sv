@@ -249,7 +249,8 @@ module stm_order_fv
   assign o_once_ok = !(pick_accept && pick_accepted_r)
                   && !(pick_release && pick_released_r)
                   && !(pick_send && (pick_sent_r || !pick_released_r))
-                  && !(pick_release && !release_skip && !pick_accepted_r);
+                  && !(pick_release && !release_skip && !pick_accepted_r)
+                  && !(pick_release && release_skip && pick_accepted_r);
 
   assign o_leaves_ok = pick_sent_r || (int'(pick_wait_r) <= ORDER_SLACK);
 
