@@ -190,31 +190,43 @@ chosen ticket's descriptor.
      - smtbmc yices
      - bounded, depth 17
      - pass
-     - ``formal`` (``order``)
+     - ``formal``, job ``stm_order_order``
    * - Conservation: free plus held ROB entries equal 8. The chosen ticket is accepted, released and sent at most once, released as a descriptor only if accepted and as a skip only if not, and sent only after its release and within 12 ready cycles of it
      - same
      - smtbmc yices
      - bounded, depth 17
      - pass
-     - ``formal`` (``conservation``)
+     - ``formal``, job ``stm_order_conservation``
    * - Timeout progress: an expired head leaves within 8 cycles, plus 4 for each other head skipped meanwhile
      - same, no completions, ``ENGINE_LIFETIME`` = 0
      - smtbmc yices
      - bounded, depth 35
      - pass
-     - ``formal`` (``progress``)
+     - ``formal``, job ``stm_order_progress``
+   * - Conservation: free, queued and in-flight entries equal 8 in every cycle. A pick of a queue with backlog returns a descriptor of that queue. The marked descriptor is dequeued at most once, and only after it was taken
+     - ``stm_bufmgr``, 4 queues, 2 groups, 8 descriptors
+     - smtbmc yices
+     - bounded, depth 21
+     - pass
+     - ``formal``, job ``stm_bufmgr_conservation``
+   * - Reach a dequeue, and the marked descriptor at the output
+     - same
+     - smtbmc yices
+     - cover, depth 24
+     - pass
+     - ``formal``, job ``stm_bufmgr_cover``
    * - Reach a release and the chosen descriptor at the output
      - same
      - smtbmc yices
      - cover, depth 20
      - pass
-     - ``formal`` (``cover_release``)
+     - ``formal``, job ``stm_order_cover_release``
    * - Reach a timeout, and the chosen ticket as an expired head
      - same, no completions, ``ENGINE_LIFETIME`` = 0
      - smtbmc yices
      - cover, depth 30
      - pass
-     - ``formal`` (``cover_timeout``)
+     - ``formal``, job ``stm_order_cover_timeout``
 
 The depth counts cycles from reset, which takes one cycle, and the
 initialization sweep takes four more. The cover jobs show that the first
@@ -230,10 +242,20 @@ after 2 minutes. With completions allowed, no job got past cycle 16 within
 minutes, well short of the first timeout, so the progress job runs without
 completions.
 
+The harness ``stm_bufmgr_fv`` holds ``stm_bufmgr`` with ``QUEUES`` = 4,
+``GROUPS`` = 2 and ``DESCRIPTORS`` = 8. Enqueues of 64-byte descriptors to
+any queue are held until taken, the notice and regroup ports never stall,
+and a pick is made only while ``o_pick_ready`` is high and only of a queue
+whose notices outnumber its picks, as the scheduler does. The error monitor
+inputs are idle and no table request is made. The solver may mark one
+enqueued descriptor in its pointer. The first dequeue can come in cycle 19,
+so the proof covers the first two dequeues only.
+
 The proofs leave out mode writes and table requests, completions of tickets
 not yet issued or out of window, ECC faults in the ROB, the hold table of a
 full engine lifetime in the progress job, ticket order and conservation once
-timeouts begin, and the buffer manager, whose conservation is not proved.
+timeouts begin, and in the buffer manager flushes, quarantine, ECC faults,
+stalled notices and the pick skid.
 At these depths the order job did not catch two planted faults tried on a
 copy of the unit (a new entry linked behind itself instead of its
 predecessor, and now-serving written one ticket short), so the bounded
@@ -242,7 +264,10 @@ proofs are a check of the first releases after reset, not of the unit.
 The same properties run as concurrent assertions in the simulator.
 ``dv/order/stm_order_sva.sv`` is bound into every ``stm_order`` instance of
 the ``order`` and ``order_timeout`` benches and checks every flow and ticket,
-with mode writes, so a failing property fails the test that runs.
+with mode writes, and ``dv/bufmgr/stm_bufmgr_sva.sv`` is bound into every
+``stm_bufmgr`` instance of the ``bufmgr`` bench, so a failing property fails
+the test that runs. The pool of the buffer manager is checked by the unit's
+own ``conservation`` assertion.
 
 =========================== ===========================================================
 Assertion                   Checks
@@ -262,6 +287,12 @@ Assertion                   Checks
 ``dropped_was_released``    A double-bit ECC drop belongs to a released ticket
 ``timeout_progress``        A timed-out head waited at most 8 cycles since it was head
                             and surely expired, plus 4 for each other timeout meanwhile
+``dequeued_once``           A queue never gives more descriptors than its notices
+                            announced
+``pick_finds_descriptor``   A pick of a queue with backlog returns a descriptor of that
+                            queue, unless it was dropped for a double-bit error or the
+                            queue's chain was broken by a link error
+``results_follow_picks``    Every result belongs to a pick
 =========================== ===========================================================
 
 Unit testbenches
