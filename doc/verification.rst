@@ -166,7 +166,7 @@ read with ``read_slang --ignore-assertions``, and the small top
 inputs and asserts the property signals. The solver picks one flow and one
 ticket (``anyconst``) for the checks that follow a single ticket. The RAMs
 are the behavioral model of ``stm_ram_1r1w``, read with ``SYNTHESIS``
-defined, so no write is refused. The whole target took 126 s on a loaded
+defined, so no write is refused. The whole target took 165 s on a loaded
 8-core machine.
 
 The inputs follow the interface specification. A request or completion is held
@@ -203,7 +203,7 @@ chosen ticket's descriptor.
      - bounded, depth 35
      - pass
      - ``formal``, job ``stm_order_progress``
-   * - Conservation: free, queued and in-flight entries equal 8 in every cycle. A pick of a queue with backlog returns a descriptor of that queue. The marked descriptor is dequeued at most once, and only after it was taken
+   * - Conservation: the unit's counts of free, queued and in-flight entries add up to 8 in every cycle. A pick of a queue with backlog returns a descriptor of that queue. The marked descriptor is dequeued at most once, and only after it was taken
      - ``stm_bufmgr``, 4 queues, 2 groups, 8 descriptors
      - smtbmc yices
      - bounded, depth 21
