@@ -154,7 +154,7 @@ You run the proofs with ``make formal``. It runs every task of every
 a line per job with its result, its time and its depth. A job passes only
 when SymbiYosys reports PASS. A failed property, an error, an undecided proof
 or a job stopped by the time limit (``FORMAL_TIMEOUT``, 600 s per job) fails
-the target.
+the target. The whole target took 165 s on a loaded 8-core machine.
 
 The harness ``stm_order_fv`` holds ``stm_order`` with ``FLOWS`` = 4,
 ``ROB_ENTRIES`` = 8 and ``HOLD_RANGES`` = 4, ``TIMEOUT`` = 16 (one tick per
@@ -166,8 +166,7 @@ read with ``read_slang --ignore-assertions``, and the small top
 inputs and asserts the property signals. The solver picks one flow and one
 ticket (``anyconst``) for the checks that follow a single ticket. The RAMs
 are the behavioral model of ``stm_ram_1r1w``, read with ``SYNTHESIS``
-defined, so no write is refused. The whole target took 165 s on a loaded
-8-core machine.
+defined, so no write is refused.
 
 The inputs follow the interface specification. A request or completion is held
 with its data until it is taken, and flow ids are below ``FLOWS``. Completions
