@@ -202,18 +202,6 @@ chosen ticket's descriptor.
      - bounded, depth 35
      - pass
      - ``formal``, job ``stm_order_progress``
-   * - Conservation: the unit's counts of free, queued and in-flight entries add up to 8 in every cycle. A pick of a queue with backlog returns a descriptor of that queue. The marked descriptor is dequeued at most once, and only after it was taken
-     - ``stm_bufmgr``, 4 queues, 2 groups, 8 descriptors
-     - smtbmc yices
-     - bounded, depth 21
-     - pass
-     - ``formal``, job ``stm_bufmgr_conservation``
-   * - Reach a dequeue, and the marked descriptor at the output
-     - same
-     - smtbmc yices
-     - cover, depth 24
-     - pass
-     - ``formal``, job ``stm_bufmgr_cover``
    * - Reach a release and the chosen descriptor at the output
      - same
      - smtbmc yices
@@ -226,6 +214,18 @@ chosen ticket's descriptor.
      - cover, depth 30
      - pass
      - ``formal``, job ``stm_order_cover_timeout``
+   * - Conservation: the unit's counts of free, queued and in-flight entries add up to 8 in every cycle. A pick of a queue with backlog returns a descriptor of that queue. The marked descriptor is dequeued at most once, and only after it was taken
+     - ``stm_bufmgr``, 4 queues, 2 groups, 8 descriptors
+     - smtbmc yices
+     - bounded, depth 21
+     - pass
+     - ``formal``, job ``stm_bufmgr_conservation``
+   * - Reach a dequeue, and the marked descriptor at the output
+     - same
+     - smtbmc yices
+     - cover, depth 24
+     - pass
+     - ``formal``, job ``stm_bufmgr_cover``
 
 The depth counts cycles from reset, which takes one cycle, and the
 initialization sweep takes four more. The cover jobs show that the first

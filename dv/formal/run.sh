@@ -1,9 +1,5 @@
 #!/usr/bin/env bash
 # Formal proof jobs
-#
-# Runs every task of every .sby file in dv/formal, one at a time, and prints
-# one line per job. Any result other than PASS fails the run: a failed
-# property, an error, an undecided proof or a job stopped by the time limit.
 
 set -u
 
@@ -37,6 +33,7 @@ setting_of() {
     on && $1 == key { print $2 }' "$file" | tail -n 1
 }
 
+# Run every task of every job file; anything but PASS fails the run
 failures=0
 jobs=0
 start_all=$SECONDS
