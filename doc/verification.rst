@@ -233,9 +233,9 @@ release can come in cycle 13, the chosen descriptor can reach the output in
 cycle 17, a head can first be expired in cycle 23 and the first timeout can
 come in cycle 26. The order and conservation proofs therefore cover the first
 few releases only, and the progress proof covers the first 12 cycles of
-waiting of the heads that expire first. Cycles in which the release has no room in its
-output queue, or the hold table has no room for a mark, do not count toward
-the progress bound. Deeper runs were stopped after 3 to 10 minutes without
+waiting of the heads that expire first. Cycles in which the release has no
+room in its output queue, or the hold table has no room for a mark, do not
+count toward the progress bound. Deeper runs were stopped after 3 to 10 minutes without
 an answer, and attempts at unbounded proofs with abc pdr had not converged
 after 2 minutes. With completions allowed, no job got past cycle 16 within
 minutes, well short of the first timeout, so the progress job runs without
@@ -255,6 +255,7 @@ not yet issued or out of window, ECC faults in the ROB, the hold table of a
 full engine lifetime in the progress job, ticket order and conservation once
 timeouts begin, and in the buffer manager flushes, quarantine, ECC faults,
 stalled notices and the pick skid.
+
 At these depths the order job did not catch two planted faults tried on a
 copy of the unit (a new entry linked behind itself instead of its
 predecessor, and now-serving written one ticket short), so the bounded
