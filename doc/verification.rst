@@ -150,11 +150,12 @@ Formal proofs
 -------------
 
 You run the proofs with ``make formal``. It runs every task of every
-``.sby`` file in ``dv/formal`` with SymbiYosys, one after another, and prints
-a line per job with its result, its time and its depth. A job passes only
+``.sby`` file in ``dv/formal`` with SymbiYosys, two at a time
+(``FORMAL_JOBS``), and prints a line per job with its result, its time and
+its depth. A job passes only
 when SymbiYosys reports PASS. A failed property, an error, an undecided proof
 or a job stopped by the time limit (``FORMAL_TIMEOUT``, 600 s per job) fails
-the target. The whole target took 165 s on a loaded 8-core machine.
+the target. The whole target took 163 s on a loaded 8-core machine.
 
 The harness ``stm_order_fv`` holds ``stm_order`` with ``FLOWS`` = 4,
 ``ROB_ENTRIES`` = 8 and ``HOLD_RANGES`` = 4, ``TIMEOUT`` = 16 (one tick per
@@ -186,14 +187,14 @@ chosen ticket's descriptor.
      - Make target
    * - Ticket order: every release is the flow's next ticket, and a ticket already issued
      - ``stm_order``, 4 flows, 8 entries
-     - smtbmc yices
-     - bounded, depth 17
+     - smtbmc bitwuzla
+     - bounded, depth 19
      - pass
      - ``formal``, job ``stm_order_order``
    * - Conservation: free plus held ROB entries equal 8. The chosen ticket is accepted, released and sent at most once, released as a descriptor only if accepted and as a skip only if not, and sent only after its release and within 12 ready cycles of it
      - same
-     - smtbmc yices
-     - bounded, depth 17
+     - smtbmc bitwuzla
+     - bounded, depth 19
      - pass
      - ``formal``, job ``stm_order_conservation``
    * - Timeout progress: an expired head leaves within 8 cycles, plus 4 for each other head skipped meanwhile
@@ -216,8 +217,8 @@ chosen ticket's descriptor.
      - ``formal``, job ``stm_order_cover_timeout``
    * - Conservation: the unit's counts of free, queued and in-flight entries add up to 8 in every cycle. A pick of a queue with backlog returns a descriptor of that queue. The marked descriptor is dequeued at most once, and only after it was taken
      - ``stm_bufmgr``, 4 queues, 2 groups, 8 descriptors
-     - smtbmc yices
-     - bounded, depth 21
+     - smtbmc bitwuzla
+     - bounded, depth 22
      - pass
      - ``formal``, job ``stm_bufmgr_conservation``
    * - Reach a dequeue, and the marked descriptor at the output
@@ -235,11 +236,11 @@ come in cycle 26. The order and conservation proofs therefore cover the first
 few releases only, and the progress proof covers the first 12 cycles of
 waiting of the heads that expire first. Cycles in which the release has no
 room in its output queue, or the hold table has no room for a mark, do not
-count toward the progress bound. Deeper runs were stopped after 3 to 10 minutes without
-an answer, and attempts at unbounded proofs with abc pdr had not converged
-after 2 minutes. With completions allowed, no job got past cycle 16 within
-minutes, well short of the first timeout, so the progress job runs without
-completions.
+count toward the progress bound. Deeper runs were stopped after 2 to 10
+minutes without an answer, and attempts at unbounded proofs with abc pdr had
+not converged after 2 minutes. With completions allowed, no job got past cycle
+19 within minutes, well short of the first timeout, so the progress job runs
+without completions.
 
 The harness ``stm_bufmgr_fv`` holds ``stm_bufmgr`` with ``QUEUES`` = 4,
 ``GROUPS`` = 2 and ``DESCRIPTORS`` = 8. Enqueues of 64-byte descriptors to
@@ -248,7 +249,7 @@ and a pick is made only while ``o_pick_ready`` is high and only of a queue
 whose notices outnumber its picks, as the scheduler does. The error monitor
 inputs are idle and no table request is made. The solver may mark one
 enqueued descriptor in its pointer. The first dequeue can come in cycle 19,
-so the proof covers the first two dequeues only.
+so the proof covers the first three dequeues only.
 
 The proofs leave out mode writes and table requests, completions of tickets
 not yet issued or out of window, ECC faults in the ROB, the hold table of a

@@ -4,12 +4,13 @@ cover
 
 [options]
 conservation: mode bmc
-conservation: depth 21
+conservation: depth 22
 cover: mode cover
 cover: depth 24
 
 [engines]
-smtbmc yices
+conservation: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang --ignore-assertions --top stm_bufmgr_fv stm_pkg.sv stm_errmon_pkg.sv stm_secded_pkg.sv stm_secded_enc.sv stm_secded_dec.sv stm_ram_1r1w.sv stm_ram_queued.sv stm_fifo.sv stm_bufmgr_pkg.sv stm_bufmgr_fwd.sv stm_bufmgr_free.sv stm_bufmgr_scrub.sv stm_bufmgr_input.sv stm_bufmgr_meet.sv stm_bufmgr_store.sv stm_bufmgr.sv stm_bufmgr_fv.sv

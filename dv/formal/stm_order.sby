@@ -7,9 +7,9 @@ cover_timeout
 
 [options]
 order: mode bmc
-order: depth 17
+order: depth 19
 conservation: mode bmc
-conservation: depth 17
+conservation: depth 19
 progress: mode bmc
 progress: depth 35
 cover_release: mode cover
@@ -18,7 +18,11 @@ cover_timeout: mode cover
 cover_timeout: depth 30
 
 [engines]
-smtbmc yices
+order: smtbmc bitwuzla
+conservation: smtbmc bitwuzla
+progress: smtbmc yices
+cover_release: smtbmc yices
+cover_timeout: smtbmc yices
 
 [script]
 order: read_slang --ignore-assertions --top stm_order_fv stm_pkg.sv stm_errmon_pkg.sv stm_secded_pkg.sv stm_secded_enc.sv stm_secded_dec.sv stm_ram_1r1w.sv stm_ram_queued.sv stm_fifo.sv stm_order_pkg.sv stm_order_wbuf.sv stm_order_tick.sv stm_order_hold.sv stm_order_list.sv stm_order_rob.sv stm_order.sv stm_order_fv.sv
