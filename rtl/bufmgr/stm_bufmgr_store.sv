@@ -36,6 +36,7 @@ module stm_bufmgr_store
     output logic            [QUEUE_W-1:0] o_result_queue,
     output logic            [  LEN_W-1:0] o_result_len,
     output logic                          o_result_empty,
+    output logic                          o_result_dropped,
     output logic                          o_deq_valid,
     output logic            [ PORT_W-1:0] o_deq_port,
     output stm_desc_t                     o_deq_desc,
@@ -288,6 +289,7 @@ module stm_bufmgr_store
     o_result_queue <= r2_r.queue_id;
     o_result_len <= r2_desc_r.len;
     o_result_empty <= !r2_r.found || r2_drop_r;
+    o_result_dropped <= r2_drop_r;
     o_deq_port <= r2_r.port;
     o_deq_desc <= r2_desc_r;
     o_deq_empty <= !r2_r.found || r2_drop_r;

@@ -56,6 +56,20 @@ module stm_errmon
     output logic                             o_push_valid,
     output stm_entry_t                       o_push_entry,
     output logic               [COUNT_W+1:0] o_flush_held,
+    // Scheduler: picks and results, blocks and unpicks
+    input  logic                             i_pick_valid,
+    input  logic               [QUEUE_W-1:0] i_pick_queue,
+    input  logic                             i_result_valid,
+    input  logic               [QUEUE_W-1:0] i_result_queue,
+    input  logic                             i_result_empty,
+    input  logic                             i_result_dropped,
+    input  logic                             i_sched_busy,
+    input  logic                             i_sched_ready,
+    output logic                             o_block_valid,
+    output logic               [QUEUE_W-1:0] o_block_queue,
+    output logic                             o_block_set,
+    output logic                             o_unpick_valid,
+    output logic               [QUEUE_W-1:0] o_unpick_queue,
     // Register block
     input  logic                             i_quarantine_log_pop,
     input  logic                             i_stuck_log_pop,
@@ -316,10 +330,28 @@ module stm_errmon
   logic               flush_busy;
   logic [QUEUE_W-1:0] flush_last_queue;
   logic [COUNT_W-1:0] flush_count;
+  logic               flush_walk_done;
+  logic               flush_freed;
+  logic               hook_pending;
+  logic               hook_pending_r;
+  logic               flush_running;
   logic               flush_done;
 
+  // A flush runs until the scheduler has its queue back
+  assign flush_running = flush_busy || hook_pending;
+  assign flush_done = hook_pending_r && !hook_pending;
+  assign flush_freed = o_push_valid && i_advance;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hook_pending_r <= 1'b0;
+    end else begin
+      hook_pending_r <= hook_pending;
+    end
+  end
+
   // Refuse a start while a flush runs or the queue is quarantined
-  assign o_flush_refused = flush_busy || quarantined_r[queue_addr(
+  assign o_flush_refused = flush_running || quarantined_r[queue_addr(
       i_flush_queue
   )] || (int'(i_flush_queue) >= QUEUES);
 
@@ -334,7 +366,7 @@ module stm_errmon
       .o_queue(flush_last_queue),
       .o_count(flush_count),
       .o_flushed(flushed),
-      .o_done(flush_done),
+      .o_done(flush_walk_done),
       .o_flush_start(o_flush_start),
       .o_flush_active(o_flush_active),
       .o_restore_start(o_restore_start),
@@ -364,6 +396,38 @@ module stm_errmon
   assign o_flush_held  = flush_held;
 
   // ---------------------------------------------------------------------------
+  // Scheduler blocks
+  // ---------------------------------------------------------------------------
+
+  stm_errmon_block #(
+      .QUEUES(QUEUES)
+  ) u_block (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush_start(o_flush_start),
+      .i_flush_queue(flush_last_queue),
+      .i_flush_busy(flush_busy),
+      .i_flush_free(flush_freed),
+      .i_quarantine_new(quarantine_new),
+      .i_quarantine_queue(quarantine_queue),
+      .i_quarantined(quarantined_r),
+      .i_pick_valid(i_pick_valid),
+      .i_pick_queue(i_pick_queue),
+      .i_result_valid(i_result_valid),
+      .i_result_queue(i_result_queue),
+      .i_result_empty(i_result_empty),
+      .i_result_dropped(i_result_dropped),
+      .i_sched_busy(i_sched_busy),
+      .i_sched_ready(i_sched_ready),
+      .o_block_valid(o_block_valid),
+      .o_block_queue(o_block_queue),
+      .o_block_set(o_block_set),
+      .o_unpick_valid(o_unpick_valid),
+      .o_unpick_queue(o_unpick_queue),
+      .o_release_pending(hook_pending)
+  );
+
+  // ---------------------------------------------------------------------------
   // Stuck-queue watchdog
   // ---------------------------------------------------------------------------
 
@@ -388,7 +452,7 @@ module stm_errmon
       .i_deq_queue(i_deq_queue),
       .i_deq_last(i_deq_last),
       .i_quarantined(quarantined_r),
-      .i_flush_active(flush_busy),
+      .i_flush_active(flush_running),
       .i_flush_queue(flush_last_queue),
       .i_flush_taken(i_snap_valid && flush_busy),
       .o_stuck_valid(stuck_valid),
@@ -435,7 +499,7 @@ module stm_errmon
     o_status.quarantine_log_queue = quarantine_empty ? '0 : quarantine_head;
     o_status.stuck_log_valid = !stuck_empty;
     o_status.stuck_log_queue = stuck_empty ? '0 : stuck_head;
-    o_status.flush_busy = flush_busy;
+    o_status.flush_busy = flush_running;
     o_status.flush_queue = flush_last_queue;
     o_status.flush_count = flush_count;
     o_status.flushed = flushed;
@@ -477,6 +541,10 @@ module stm_errmon
   ) |-> (($past(
       quarantined_r
   ) & ~quarantined_r) == '0));
+
+  // The walk ends before the scheduler gets the queue back
+  walk_before_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_walk_done |-> hook_pending);
 
   initial begin
     assert ((QUEUES & (QUEUES - 1)) == 0 && QUEUES >= 4)

@@ -140,10 +140,14 @@ module stm_top
   logic [QUEUE_W-1:0] regroup_queue;
   logic [GROUP_W-1:0] regroup_group;
   logic               regroup_ready;
-  // The buffer manager does not yet refuse group changes while a walk runs
-  /* verilator lint_off UNUSEDSIGNAL */
   logic               walk_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Blocks and unpicks of the error monitor
+  logic               block_valid;
+  logic [QUEUE_W-1:0] block_queue;
+  logic               block_set;
+  logic               unpick_valid;
+  logic [QUEUE_W-1:0] unpick_queue;
 
   // Pick path
   logic               offer_valid;
@@ -160,6 +164,7 @@ module stm_top
   logic [QUEUE_W-1:0] result_queue;
   logic [  LEN_W-1:0] result_len;
   logic               result_empty;
+  logic               result_dropped;
   logic               deq_valid;
   logic [ PORT_W-1:0] deq_port;
   stm_desc_t          deq_desc;
@@ -241,6 +246,7 @@ module stm_top
       .o_result_queue(result_queue),
       .o_result_len(result_len),
       .o_result_empty(result_empty),
+      .o_result_dropped(result_dropped),
       .o_deq_valid(deq_valid),
       .o_deq_port(deq_port),
       .o_deq_desc(deq_desc),
@@ -331,6 +337,19 @@ module stm_top
       .o_push_valid(flush_push_valid),
       .o_push_entry(flush_push_entry),
       .o_flush_held(flush_held),
+      .i_pick_valid(pick_valid),
+      .i_pick_queue(pick_queue),
+      .i_result_valid(result_valid),
+      .i_result_queue(result_queue),
+      .i_result_empty(result_empty),
+      .i_result_dropped(result_dropped),
+      .i_sched_busy(walk_busy),
+      .i_sched_ready(notice_ready),
+      .o_block_valid(block_valid),
+      .o_block_queue(block_queue),
+      .o_block_set(block_set),
+      .o_unpick_valid(unpick_valid),
+      .o_unpick_queue(unpick_queue),
       .i_stuck_log_pop(stuck_log_pop),
       .i_flush_start(flush_reg_start),
       .i_flush_queue(flush_reg_queue),
@@ -356,12 +375,11 @@ module stm_top
       .i_regroup_group(regroup_group),
       .o_regroup_ready(regroup_ready),
       .o_walk_busy(walk_busy),
-      // No error monitor blocks queues yet
-      .i_block_valid(1'b0),
-      .i_block_queue('0),
-      .i_block_set(1'b0),
-      .i_unpick_valid(1'b0),
-      .i_unpick_queue('0),
+      .i_block_valid(block_valid),
+      .i_block_queue(block_queue),
+      .i_block_set(block_set),
+      .i_unpick_valid(unpick_valid),
+      .i_unpick_queue(unpick_queue),
       .i_offer_valid(offer_valid),
       .i_offer_port(offer_port),
       .o_offer_done(offer_done),
