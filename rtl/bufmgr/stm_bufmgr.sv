@@ -79,6 +79,8 @@ module stm_bufmgr
     input  logic         [COUNT_W+1:0] i_flush_held,
     output logic                       o_scrub_fixed,
     output stm_ecc_evt_t               o_scrub_bad,
+    output stm_ecc_evt_t               o_scrub_bad_link0,
+    output stm_ecc_evt_t               o_scrub_bad_link1,
     output logic         [  LANES-1:0] o_head_we,
     output logic         [QUEUE_W-1:0] o_head_queue,
     output stm_entry_t                 o_head_data
@@ -533,7 +535,9 @@ module stm_bufmgr
       .o_dequeued(o_cnt.dequeued),
       .o_ecc_dropped(o_cnt.ecc_dropped),
       .o_scrub_fixed(o_scrub_fixed),
-      .o_scrub_bad(o_scrub_bad)
+      .o_scrub_bad(o_scrub_bad),
+      .o_scrub_bad_link0(o_scrub_bad_link0),
+      .o_scrub_bad_link1(o_scrub_bad_link1)
   );
 
   assign o_cnt.free_count = free_count;

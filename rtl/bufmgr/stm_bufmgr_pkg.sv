@@ -12,6 +12,9 @@ package stm_bufmgr_pkg;
   localparam int DESC_CODE_W = DESC_W + stm_secded_pkg::check_bits(DESC_W);
   localparam int LINK_CODE_W = DESC_IDX_W + stm_secded_pkg::check_bits(DESC_IDX_W);
 
+  // Copies of the link memory: the dequeue reads copy 0 and the flush copy 1
+  localparam int LINK_COPIES = 2;
+
   // Reset values of the admission tables
   localparam logic [COUNT_W-1:0] QUEUE_MAX_RESET = COUNT_W'(65536);
   localparam logic [COUNT_W-1:0] GROUP_MAX_RESET = COUNT_W'(65536);

@@ -61,7 +61,9 @@ module stm_bufmgr_store
     output logic            [       31:0] o_dequeued,
     output logic            [       31:0] o_ecc_dropped,
     output logic                          o_scrub_fixed,
-    output stm_ecc_evt_t                  o_scrub_bad
+    output stm_ecc_evt_t                  o_scrub_bad,
+    output stm_ecc_evt_t                  o_scrub_bad_link0,
+    output stm_ecc_evt_t                  o_scrub_bad_link1
 );
 
   localparam int ENTRY_AW = $clog2(DESCRIPTORS);
@@ -133,6 +135,20 @@ module stm_bufmgr_store
   logic                           link1_ready;
   logic                           desc_rd_en;
   logic                           link_rd_en;
+  logic                           link_we;
+  logic                           desc_scrub_fixed;
+  logic                           link_scrub_fixed;
+  logic                           link_scrub_init_done;
+  logic                           link_scrub_hold;
+  logic         [LINK_COPIES-1:0] link_slot_free;
+  logic         [LINK_COPIES-1:0] link_scrub_rd_en;
+  stm_entry_t                     link_scrub_rd_addr;
+  logic         [LINK_COPIES-1:0] link_scrub_wr_en;
+  stm_entry_t                     link_scrub_wr_addr;
+  logic         [LINK_CODE_W-1:0] link_scrub_wr_data;
+  stm_ecc_evt_t [LINK_COPIES-1:0] link_scrub_event;
+  stm_ecc_evt_t                   ecc_link0_r;
+  stm_ecc_evt_t                   ecc_link1_r;
 
   stm_secded_enc #(
       .DATA_W(DESC_W)
@@ -151,6 +167,7 @@ module stm_bufmgr_store
   // Read only in advancing cycles; the read data holds while R1 is stalled
   assign desc_rd_en = i_advance && i_read.found;
   assign link_rd_en = i_advance && i_read.chase;
+  assign link_we = i_advance && i_link_we;
 
   stm_ram_1r1w #(
       .DEPTH(DESCRIPTORS),
@@ -173,32 +190,33 @@ module stm_bufmgr_store
   ) u_link0 (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_rd_en(link_rd_en),
-      .i_rd_addr(ENTRY_AW'(i_read.entry)),
+      .i_rd_en(link_rd_en || link_scrub_rd_en[0]),
+      .i_rd_addr(link_rd_en ? ENTRY_AW'(i_read.entry) : ENTRY_AW'(link_scrub_rd_addr)),
       .o_rd_data(link0_rd),
-      .i_wr_en(i_advance && i_link_we),
-      .i_wr_addr(ENTRY_AW'(i_link_addr)),
-      .i_wr_data(link_code),
+      .i_wr_en(link_we || link_scrub_wr_en[0]),
+      .i_wr_addr(link_scrub_wr_en[0] ? ENTRY_AW'(link_scrub_wr_addr) : ENTRY_AW'(i_link_addr)),
+      .i_wr_data(link_scrub_wr_en[0] ? link_scrub_wr_data : link_code),
       .o_wr_ready(link0_ready)
   );
 
-  // Copy 1 is written with copy 0 and read by the flush
+  // Copy 1 is written with copy 0 and read by the flush and the scrubber
   stm_ram_1r1w #(
       .DEPTH(DESCRIPTORS),
       .WIDTH(LINK_CODE_W)
   ) u_link1 (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_rd_en(i_link1_rd_en),
-      .i_rd_addr(ENTRY_AW'(i_link1_rd_addr)),
+      .i_rd_en(i_link1_rd_en || link_scrub_rd_en[1]),
+      .i_rd_addr(i_link1_rd_en ? ENTRY_AW'(i_link1_rd_addr) : ENTRY_AW'(link_scrub_rd_addr)),
       .o_rd_data(link1_rd),
-      .i_wr_en(i_advance && i_link_we),
-      .i_wr_addr(ENTRY_AW'(i_link_addr)),
-      .i_wr_data(link_code),
+      .i_wr_en(link_we || link_scrub_wr_en[1]),
+      .i_wr_addr(link_scrub_wr_en[1] ? ENTRY_AW'(link_scrub_wr_addr) : ENTRY_AW'(i_link_addr)),
+      .i_wr_data(link_scrub_wr_en[1] ? link_scrub_wr_data : link_code),
       .o_wr_ready(link1_ready)
   );
 
-  assign o_link_ready = link0_ready && link1_ready;
+  // Link writes also wait for the scrubber's map of linked entries
+  assign o_link_ready = link0_ready && link1_ready && link_scrub_init_done && !link_scrub_hold;
 
   // ---------------------------------------------------------------------------
   // R1: correct the words read at M
@@ -272,16 +290,16 @@ module stm_bufmgr_store
       o_result_valid <= 1'b0;
       o_deq_valid <= 1'b0;
       ecc_desc_r <= '0;
-      o_ecc_link0 <= '0;
+      ecc_link0_r <= '0;
     end else begin
       o_result_valid <= i_advance && r2_r.valid;
       o_deq_valid <= i_advance && r2_r.valid;
       ecc_desc_r.single <= r1_read_desc && desc_single;
       ecc_desc_r.double <= r1_read_desc && desc_double;
       ecc_desc_r.addr <= r1_read_desc ? r1_r.entry : '0;
-      o_ecc_link0.single <= r1_read_link && link_single;
-      o_ecc_link0.double <= r1_read_link && link_double;
-      o_ecc_link0.addr <= r1_read_link ? r1_r.entry : '0;
+      ecc_link0_r.single <= r1_read_link && link_single;
+      ecc_link0_r.double <= r1_read_link && link_double;
+      ecc_link0_r.addr <= r1_read_link ? r1_r.entry : '0;
     end
   end
 
@@ -318,7 +336,7 @@ module stm_bufmgr_store
       .o_wr_data(scrub_wr_data),
       .i_wr_ready(o_desc_ready),
       .o_event(scrub_event),
-      .o_fixed(o_scrub_fixed)
+      .o_fixed(desc_scrub_fixed)
   );
 
   // The scrubber reports in cycles in which R1 reads no descriptor. An
@@ -354,16 +372,16 @@ module stm_bufmgr_store
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       link1_pending_r <= 1'b0;
-      o_ecc_link1 <= '0;
+      ecc_link1_r <= '0;
     end else begin
       if (i_link1_rd_en) begin
         link1_pending_r <= 1'b1;
       end else if (i_advance) begin
         link1_pending_r <= 1'b0;
       end
-      o_ecc_link1.single <= i_advance && link1_pending_r && link1_single;
-      o_ecc_link1.double <= i_advance && link1_pending_r && link1_double;
-      o_ecc_link1.addr   <= (i_advance && link1_pending_r) ? link1_addr_r : '0;
+      ecc_link1_r.single <= i_advance && link1_pending_r && link1_single;
+      ecc_link1_r.double <= i_advance && link1_pending_r && link1_double;
+      ecc_link1_r.addr   <= (i_advance && link1_pending_r) ? link1_addr_r : '0;
     end
   end
 
@@ -372,6 +390,61 @@ module stm_bufmgr_store
       link1_addr_r <= i_link1_rd_addr;
     end
   end
+
+  // Scrub both link copies in read slots that the dequeue and the flush leave,
+  // and only while no stalled reader still needs the word on the read port
+  assign link_slot_free[0] = !link_rd_en && !(r1_r.valid && r1_r.chase && !i_advance);
+  assign link_slot_free[1] = !i_link1_rd_en && !link1_pending_r;
+
+  stm_bufmgr_scrub_link #(
+      .DESCRIPTORS(DESCRIPTORS)
+  ) u_scrub_link (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init_done(link_scrub_init_done),
+      .i_link_we(link_we),
+      .i_link_addr(i_link_addr),
+      .o_hold(link_scrub_hold),
+      .i_used(used),
+      .i_slot_free(link_slot_free),
+      .o_rd_en(link_scrub_rd_en),
+      .o_rd_addr(link_scrub_rd_addr),
+      .i_data({o_link1_data, link_data}),
+      .i_single({link1_single, link_single}),
+      .i_double({link1_double, link_double}),
+      .i_busy(scrub_wr_en),
+      .o_wr_en(link_scrub_wr_en),
+      .o_wr_addr(link_scrub_wr_addr),
+      .o_wr_data(link_scrub_wr_data),
+      .i_wr_ready({link1_ready, link0_ready}),
+      .o_event(link_scrub_event),
+      .o_fixed(link_scrub_fixed)
+  );
+
+  // The scrubber reads a copy only in cycles in which its datapath reader
+  // reports nothing. An uncorrectable word it finds goes to the address log
+  // only.
+  always_comb begin
+    o_ecc_link0 = ecc_link0_r;
+    o_ecc_link0.single = ecc_link0_r.single || link_scrub_event[0].single;
+    if (link_scrub_event[0].single) begin
+      o_ecc_link0.addr = link_scrub_event[0].addr;
+    end
+    o_ecc_link1 = ecc_link1_r;
+    o_ecc_link1.single = ecc_link1_r.single || link_scrub_event[1].single;
+    if (link_scrub_event[1].single) begin
+      o_ecc_link1.addr = link_scrub_event[1].addr;
+    end
+    o_scrub_bad_link0 = '0;
+    o_scrub_bad_link0.double = link_scrub_event[0].double;
+    o_scrub_bad_link0.addr = link_scrub_event[0].addr;
+    o_scrub_bad_link1 = '0;
+    o_scrub_bad_link1.double = link_scrub_event[1].double;
+    o_scrub_bad_link1.addr = link_scrub_event[1].addr;
+  end
+
+  // The two scrubbers never write back in the same cycle
+  assign o_scrub_fixed = desc_scrub_fixed || link_scrub_fixed;
 
   // Count the reported ECC events, to keep the add off the decoders' paths
   logic [31:0] ecc_single_r;
@@ -434,6 +507,16 @@ module stm_bufmgr_store
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|(o_head_we & ~i_head_ready)) == 1'b0);
 
   // A descriptor read is always followed by its free-list push
+  // The scrubbers' write-backs are counted one at a time
+  one_fixed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(desc_scrub_fixed && link_scrub_fixed));
+
+  // No datapath decoder and link scrub report in the same cycle
+  link_reports_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !((ecc_link0_r.single || ecc_link0_r.double) && (link_scrub_event[0] != '0))
+      && !((ecc_link1_r.single || ecc_link1_r.double) && (link_scrub_event[1] != '0)));
+
   push_ready_when_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_advance && r1_r.valid && r1_r.found) |-> o_push_ready);

@@ -20,6 +20,8 @@ module stm_errmon
     input  logic                             i_desc_drop,
     input  logic                             i_scrub_fixed,
     input  stm_ecc_evt_t                     i_scrub_bad,
+    input  stm_ecc_evt_t                     i_scrub_bad_link0,
+    input  stm_ecc_evt_t                     i_scrub_bad_link1,
     // Quarantine
     input  logic                             i_quarantine_valid,
     input  logic               [QUEUE_W-1:0] i_quarantine_queue,
@@ -98,6 +100,8 @@ module stm_errmon
   stm_ecc_evt_t         ecc_link1_r;
   stm_ecc_evt_t         ecc_rob_r;
   stm_ecc_evt_t         scrub_bad_r;
+  stm_ecc_evt_t         scrub_bad_link0_r;
+  stm_ecc_evt_t         scrub_bad_link1_r;
   logic                 drop_r;
   logic          [ 2:0] single_count;
   logic          [ 2:0] double_count;
@@ -124,6 +128,8 @@ module stm_errmon
       ecc_link1_r <= '0;
       ecc_rob_r   <= '0;
       scrub_bad_r <= '0;
+      scrub_bad_link0_r <= '0;
+      scrub_bad_link1_r <= '0;
       drop_r      <= 1'b0;
     end else begin
       ecc_desc_r  <= i_ecc_desc;
@@ -131,6 +137,8 @@ module stm_errmon
       ecc_link1_r <= i_ecc_link1;
       ecc_rob_r   <= i_ecc_rob;
       scrub_bad_r <= i_scrub_bad;
+      scrub_bad_link0_r <= i_scrub_bad_link0;
+      scrub_bad_link1_r <= i_scrub_bad_link1;
       drop_r      <= i_desc_drop || i_ecc_rob.double;
     end
   end
@@ -181,8 +189,8 @@ module stm_errmon
       ecc_dropped_r <= ecc_dropped_r + 32'(drop_r);
       scrub_fixed_r <= scrub_fixed_r + 32'(i_scrub_fixed);
       last_desc_r   <= last_error(last_desc_r, ecc_desc_r | scrub_bad_r);
-      last_link0_r  <= last_error(last_link0_r, ecc_link0_r);
-      last_link1_r  <= last_error(last_link1_r, ecc_link1_r);
+      last_link0_r  <= last_error(last_link0_r, ecc_link0_r | scrub_bad_link0_r);
+      last_link1_r  <= last_error(last_link1_r, ecc_link1_r | scrub_bad_link1_r);
       last_rob_r    <= last_error(last_rob_r, ecc_rob_r);
     end
   end

@@ -125,6 +125,8 @@ module stm_top
   logic               restore_taken;
   logic               scrub_fixed;
   stm_ecc_evt_t       scrub_bad;
+  stm_ecc_evt_t       scrub_bad_link0;
+  stm_ecc_evt_t       scrub_bad_link1;
   stm_errmon_pkg::stm_errmon_status_t errmon_status;
   stm_errmon_pkg::stm_errmon_irq_t    errmon_irq;
 
@@ -286,6 +288,8 @@ module stm_top
       .i_flush_held(flush_held),
       .o_scrub_fixed(scrub_fixed),
       .o_scrub_bad(scrub_bad),
+      .o_scrub_bad_link0(scrub_bad_link0),
+      .o_scrub_bad_link1(scrub_bad_link1),
       .o_head_we(head_we),
       .o_head_queue(head_queue),
       .o_head_data(head_data)
@@ -306,6 +310,8 @@ module stm_top
       .i_desc_drop(desc_drop),
       .i_scrub_fixed(scrub_fixed),
       .i_scrub_bad(scrub_bad),
+      .i_scrub_bad_link0(scrub_bad_link0),
+      .i_scrub_bad_link1(scrub_bad_link1),
       .i_quarantine_valid(quarantine_valid),
       .i_quarantine_queue(quarantine_queue),
       .o_quarantined(quarantined),
