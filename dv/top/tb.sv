@@ -304,6 +304,7 @@ module tb;
   `include "tb_layout.svh"
   `include "tb_regs.svh"
   `include "tb_errmon.svh"
+  `include "tb_hooks.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection and watchdog
@@ -414,6 +415,10 @@ module tb;
   `TOP_TEST(audit_plant)
   `TOP_TEST(watchdog)
   `TOP_TEST(scrub)
+  `TOP_TEST(flush_block)
+  `TOP_TEST(quarantine_block)
+  `TOP_TEST(scrub_link_double)
+  `TOP_TEST(scrub_link_single)
   `TOP_TEST(rate_layouts)
   `TOP_TEST(shape_400g)
   `TOP_TEST(shape_every_cycle)

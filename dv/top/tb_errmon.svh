@@ -153,22 +153,26 @@
                                   input int link_double);
     logic [31:0] seen_single;
     logic [31:0] seen_double;
+    logic [31:0] seen_link;
     logic [31:0] fixed;
     longint used = (tickets_sent < DESCRIPTORS) ? tickets_sent : DESCRIPTORS;
 
-    // Let the scrubber finish two passes over every entry handed out, reading
-    // in every other cycle, so that no stale word is left to correct
+    // Let the scrubbers finish two passes over every entry handed out, reading
+    // in every other cycle and both link copies, so that no stale word is left
     note("waiting for two scrub passes");
-    wait_cycles(int'(4 * used) + 100);
+    wait_cycles(int'(6 * used) + 100);
     reg_read(REG_CNT_SCRUB_FIXED, fixed);
     reg_read(REG_CNT_ECC_DESC_SINGLE, seen_single);
     reg_read(REG_CNT_ECC_DESC_DOUBLE, seen_double);
+    reg_read(REG_CNT_ECC_LINK_SINGLE, seen_link);
     measure("scrub_fixed", real'(fixed));
-    if (seen_single < desc_single || seen_single > desc_single + fixed)
-      fail($sformatf("CNT_ECC_DESC_SINGLE %0d, expected %0d to %0d", seen_single, desc_single, desc_single + fixed));
+    if (seen_single < desc_single || seen_link < link_single ||
+        longint'(seen_single) + longint'(seen_link) > longint'(desc_single) + longint'(link_single) + longint'(fixed))
+      fail($sformatf("CNT_ECC_DESC_SINGLE %0d and CNT_ECC_LINK_SINGLE %0d with %0d write-backs, expected at least %0d and %0d and at most one more count per write-back",
+                     seen_single, seen_link, fixed, desc_single, link_single));
     if (seen_double != desc_double)
       fail($sformatf("CNT_ECC_DESC_DOUBLE %0d, expected %0d", seen_double, desc_double));
-    expect_ecc(int'(seen_single), int'(seen_double), link_single, link_double);
+    expect_ecc(int'(seen_single), int'(seen_double), int'(seen_link), link_double);
   endtask
 
   task automatic expect_ecc(input int desc_single, input int desc_double, input int link_single,

@@ -1,0 +1,278 @@
+  // ---------------------------------------------------------------------------
+  // Blocks of flushed and quarantined queues, and the scrub of the link copies
+
+  // Picks and empty results of one watched queue, read inside the block only
+  // to time them
+  int watch_queue = -1;
+  longint watch_from = 0;
+  int watch_picks = 0;
+  int watch_empties = 0;
+  longint quarantined_at[int];
+
+  always @(posedge clk) begin
+    if (rst_n && watch_queue >= 0 && cycle >= watch_from) begin
+      if (dut.u_sched.o_pick_valid && int'(dut.u_sched.o_pick_queue) == watch_queue) watch_picks++;
+      if (dut.u_bufmgr.o_result_valid && dut.u_bufmgr.o_result_empty && int'(dut.u_bufmgr.o_result_queue) == watch_queue)
+        watch_empties++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && watch_queue >= 0 && dut.u_errmon.o_quarantined[watch_queue] && !quarantined_at.exists(watch_queue))
+      quarantined_at[watch_queue] = cycle;
+  end
+
+  // Start counting the watched queue's picks and empty results
+  function automatic void watch_queue_picks(input int queue, input longint from);
+    watch_queue = queue;
+    watch_from = from;
+    watch_picks = 0;
+    watch_empties = 0;
+  endfunction
+
+`ifndef STM_RAM_MACROS
+  function automatic void flip_link_bit(input int copy, input int entry, input int bit_index);
+    if (copy == 0) dut.u_bufmgr.u_store.u_link0.flip_bit(entry, bit_index);
+    else dut.u_bufmgr.u_store.u_link1.flip_bit(entry, bit_index);
+  endfunction
+
+  function automatic logic [LINK_CODE_W-1:0] peek_link(input int copy, input int entry);
+    return (copy == 0) ? dut.u_bufmgr.u_store.u_link0.peek(entry) : dut.u_bufmgr.u_store.u_link1.peek(entry);
+  endfunction
+`else
+  function automatic void flip_link_bit(input int copy, input int entry, input int bit_index);
+  endfunction
+
+  function automatic logic [LINK_CODE_W-1:0] peek_link(input int copy, input int entry);
+    return '0;
+  endfunction
+`endif
+
+  // A flushed queue is picked no more from the start of its flush, the other
+  // queues keep their rate, and what arrives after the flush leaves in full
+  task automatic test_flush_block();
+    int order[$];
+    int victim;
+    longint started;
+    longint ended;
+    longint start_other;
+    logic [31:0] count;
+    real rate;
+    start_block();
+    traffic_defaults();
+    pick_flows(256);
+    latency_fixed = 30;
+    engine_by_flow = 1'b1;
+    hold_ports();
+    victim = $urandom_range(QUEUES - 1, 0);
+    for (int queue = 0; queue < QUEUES; queue++) if (queue != victim) order.push_back(queue);
+    order.shuffle();
+    for (int index = 0; index < 1000; index++) desc_script_queue.push_back(victim);
+    foreach (order[index]) repeat (2) desc_script_queue.push_back(order[index]);
+    note($sformatf("filling queue %0d with 1,000 descriptors and every other queue with 2", victim));
+    run_tickets(1000 + 2 * order.size());
+    wait_completions_done();
+    traffic_queues = order;
+    open_ports(32);
+    parser_on = 1'b1;
+    wait_cycles(300);
+
+    note("flushing the queue while it is picked at full rate");
+    reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_FLUSH_DONE));
+    start_other = sends_outside(victim);
+    watch_queue_picks(victim, 0);
+    flush_start(victim, started);
+    model_flush_queue(victim);
+
+    // Picks made before the block can still come back empty, none after it
+    wait_cycles(8);
+    watch_queue_picks(victim, cycle);
+    flush_wait(2000, ended);
+    rate = real'(sends_outside(victim) - start_other) / real'(ended - started);
+    reg_read(REG_FLUSH_COUNT, count);
+    parser_on = 1'b0;
+    measure("flush_block_picks_after_start", real'(watch_picks));
+    measure("flush_block_cycles_beyond_length", real'(ended - started) - real'(count));
+    measure("flush_block_other_dequeues_per_cycle", rate);
+    if (watch_picks != 0) fail($sformatf("queue %0d picked %0d times during its flush", victim, watch_picks));
+    if (ended - started > longint'(count) + FLUSH_SLACK)
+      fail($sformatf("flush of %0d descriptors took %0d cycles", count, ended - started));
+    if (rate < 0.98) fail($sformatf("other queues dequeued %0.3f per cycle during the flush", rate));
+    reg_write(REG_IRQ_ENABLE, 32'h0);
+    flush_settle(victim);
+
+    note("the queue takes and sends descriptors again, with no empty pick");
+    watch_queue_picks(victim, cycle);
+    traffic_queues = '{victim};
+    run_tickets(300);
+    drain("after a blocked flush");
+    measure("flush_block_empty_picks_after", real'(watch_empties));
+    if (watch_empties != 0) fail($sformatf("queue %0d had %0d empty picks after its flush", victim, watch_empties));
+    watch_queue_picks(-1, 0);
+    check_counters();
+    check_pool();
+    check_queue_tables(victim);
+  endtask
+
+  // A quarantined queue is picked no more once its quarantine is set
+  task automatic test_quarantine_block();
+    int queues[$];
+    int counts[$];
+    int victim = 140;
+    int position = 5;
+    int entry;
+    int sent;
+    start_block();
+    traffic_defaults();
+    pick_flows(64);
+    latency_max = 60;
+    hold_ports();
+    queues.push_back(victim);
+    counts.push_back(60);
+    for (int index = 0; index < 32; index++) begin
+      queues.push_back($urandom_range(QUEUES - 1, victim + 1));
+      counts.push_back(5);
+    end
+    fill_queues(queues, counts);
+    map_entries();
+    entry = entry_of(buf_model.fifo[victim][position].ptr);
+    flip_link(0, entry, 2);
+    note($sformatf("next pointer of element %0d of queue %0d (entry %0d) holds a double-bit error", position, victim,
+                   entry));
+    quarantined_at.delete();
+    watch_queue_picks(victim, 0);
+    open_ports(32);
+    `WAIT_FOR(quarantined_at.exists(victim), 3000, "the quarantine")
+
+    // Count picks from a few cycles after the quarantine is set
+    watch_queue_picks(victim, quarantined_at[victim] + 4);
+    wait_cycles(3000);
+    sent = 60 - buf_model.length[victim];
+    measure("quarantine_block_picks_after", real'(watch_picks));
+    if (watch_picks != 0) fail($sformatf("quarantined queue %0d picked %0d times", victim, watch_picks));
+    if (sent < position + 1 || sent > position + 4)
+      fail($sformatf("queue %0d sent %0d descriptors, expected %0d to %0d", victim, sent, position + 1,
+                     position + 4));
+    buf_model.quarantine(victim);
+
+    note("arrivals at the quarantined queue are dropped and never picked");
+    for (int index = 0; index < 10; index++) desc_script_queue.push_back(victim);
+    traffic_queues = queues[1:$];
+    run_tickets(300);
+    drain("quarantine block");
+    if (watch_picks != 0) fail($sformatf("quarantined queue %0d picked %0d times", victim, watch_picks));
+    watch_queue_picks(-1, 0);
+    expect_ecc(0, 0, 0, 1);
+    check_counters();
+    check_pool();
+  endtask
+
+  // Fill one queue with ports held and return the entries of its linked
+  // elements, which are those with an element four places behind them
+  task automatic linked_entries(input int queue, input int count, output int entries[$]);
+    int queues[$];
+    int counts[$];
+    queues = '{queue};
+    counts = '{count};
+    fill_queues(queues, counts);
+    map_entries();
+    entries.delete();
+    for (int position = 0; position + stm_bufmgr_pkg::LANES < count; position++)
+      entries.push_back(entry_of(buf_model.fifo[queue][position].ptr));
+  endtask
+
+  // Double-bit errors in a linked word of each copy, found by the scrubber:
+  // logged in the address registers and nothing else
+  task automatic test_scrub_link_double();
+    int entries[$];
+    int entry0;
+    int entry1;
+    int bits0[2];
+    int bits1[2];
+    int logged[$];
+    logic [31:0] address;
+    start_block();
+    traffic_defaults();
+    pick_flows(16);
+    latency_max = 40;
+    hold_ports();
+    linked_entries(900, 12, entries);
+    entry0 = entries[2];
+    entry1 = entries[3];
+    bits0[0] = $urandom_range(LINK_CODE_W - 1, 0);
+    bits0[1] = (bits0[0] + $urandom_range(LINK_CODE_W - 1, 1)) % LINK_CODE_W;
+    bits1[0] = $urandom_range(LINK_CODE_W - 1, 0);
+    bits1[1] = (bits1[0] + $urandom_range(LINK_CODE_W - 1, 1)) % LINK_CODE_W;
+    foreach (bits0[index]) flip_link_bit(0, entry0, bits0[index]);
+    foreach (bits1[index]) flip_link_bit(1, entry1, bits1[index]);
+    note($sformatf("link copy 0 of entry %0d and copy 1 of entry %0d hold double-bit errors", entry0, entry1));
+    wait_cycles(6 * int'(tickets_sent) + 400);
+
+    reg_read(REG_ECC_ADDR_LINK0, address);
+    if (address !== (32'hC000_0000 | 32'(entry0)))
+      fail($sformatf("ECC_ADDR_LINK0 reads %h, expected the uncorrectable entry %0d", address, entry0));
+    reg_read(REG_ECC_ADDR_LINK1, address);
+    if (address !== (32'hC000_0000 | 32'(entry1)))
+      fail($sformatf("ECC_ADDR_LINK1 reads %h, expected the uncorrectable entry %0d", address, entry1));
+    expect_ecc(0, 0, 0, 0);
+    reg_expect(REG_CNT_SCRUB_FIXED, 0, "CNT_SCRUB_FIXED");
+    check_irq_bit(IRQ_ECC_SINGLE, 1'b0, "ECC_SINGLE");
+    check_irq_bit(IRQ_ECC_DOUBLE, 1'b0, "ECC_DOUBLE");
+    check_irq_bit(IRQ_QUARANTINE, 1'b0, "QUARANTINE");
+    read_log(REG_QUARANTINE_LOG, logged);
+    if (logged.size() != 0) fail($sformatf("QUARANTINE_LOG holds %p after scrub finds", logged));
+
+    // Undo the errors, so the queue leaves in full
+    foreach (bits0[index]) flip_link_bit(0, entry0, bits0[index]);
+    foreach (bits1[index]) flip_link_bit(1, entry1, bits1[index]);
+    open_ports(32);
+    drain("link double-bit errors found by the scrubber");
+    expect_ecc(0, 0, 0, 0);
+    check_counters();
+    check_pool();
+  endtask
+
+  // Single-bit errors in a linked word of each copy, corrected in place by the
+  // scrubber before any dequeue reads them
+  task automatic test_scrub_link_single();
+    int entries[$];
+    int entry0;
+    int entry1;
+    logic [LINK_CODE_W-1:0] word0;
+    logic [LINK_CODE_W-1:0] word1;
+    logic [31:0] address;
+    start_block();
+    traffic_defaults();
+    pick_flows(16);
+    latency_max = 40;
+    hold_ports();
+    linked_entries(901, 12, entries);
+    entry0 = entries[1];
+    entry1 = entries[6];
+    word0 = peek_link(0, entry0);
+    word1 = peek_link(1, entry1);
+    flip_link_bit(0, entry0, $urandom_range(LINK_CODE_W - 1, 0));
+    flip_link_bit(1, entry1, $urandom_range(LINK_CODE_W - 1, 0));
+    note($sformatf("link copy 0 of entry %0d and copy 1 of entry %0d hold single-bit errors", entry0, entry1));
+    wait_cycles(6 * int'(tickets_sent) + 400);
+
+    reg_expect(REG_CNT_SCRUB_FIXED, 2, "CNT_SCRUB_FIXED");
+    expect_ecc(0, 0, 2, 0);
+    reg_read(REG_ECC_ADDR_LINK0, address);
+    if (address !== (32'h4000_0000 | 32'(entry0)))
+      fail($sformatf("ECC_ADDR_LINK0 reads %h, expected a single-bit error at entry %0d", address, entry0));
+    reg_read(REG_ECC_ADDR_LINK1, address);
+    if (address !== (32'h4000_0000 | 32'(entry1)))
+      fail($sformatf("ECC_ADDR_LINK1 reads %h, expected a single-bit error at entry %0d", address, entry1));
+    if (peek_link(0, entry0) !== word0) fail($sformatf("link copy 0 of entry %0d not written back", entry0));
+    if (peek_link(1, entry1) !== word1) fail($sformatf("link copy 1 of entry %0d not written back", entry1));
+    check_irq_bit(IRQ_ECC_SINGLE, 1'b1, "ECC_SINGLE");
+
+    // The dequeue reads the corrected words clean
+    open_ports(32);
+    drain("link single-bit errors corrected by the scrubber");
+    expect_ecc(0, 0, 2, 0);
+    reg_expect(REG_CNT_SCRUB_FIXED, 2, "CNT_SCRUB_FIXED after the drain");
+    check_counters();
+    check_pool();
+  endtask
