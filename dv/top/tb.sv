@@ -419,6 +419,7 @@ module tb;
   `TOP_TEST(quarantine_block)
   `TOP_TEST(scrub_link_double)
   `TOP_TEST(scrub_link_single)
+  `TOP_TEST(scrub_stale)
   `TOP_TEST(rate_layouts)
   `TOP_TEST(shape_400g)
   `TOP_TEST(shape_every_cycle)

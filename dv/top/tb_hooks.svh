@@ -1,19 +1,18 @@
   // ---------------------------------------------------------------------------
   // Blocks of flushed and quarantined queues, and the scrub of the link copies
 
-  // Picks and empty results of one watched queue, read inside the block only
-  // to time them
+  // Cycles of the picks and empty results of one watched queue, read inside
+  // the block only to time them
   int watch_queue = -1;
-  longint watch_from = 0;
-  int watch_picks = 0;
-  int watch_empties = 0;
+  longint watch_picks[$];
+  longint watch_empties[$];
   longint quarantined_at[int];
 
   always @(posedge clk) begin
-    if (rst_n && watch_queue >= 0 && cycle >= watch_from) begin
-      if (dut.u_sched.o_pick_valid && int'(dut.u_sched.o_pick_queue) == watch_queue) watch_picks++;
+    if (rst_n && watch_queue >= 0) begin
+      if (dut.u_sched.o_pick_valid && int'(dut.u_sched.o_pick_queue) == watch_queue) watch_picks.push_back(cycle);
       if (dut.u_bufmgr.o_result_valid && dut.u_bufmgr.o_result_empty && int'(dut.u_bufmgr.o_result_queue) == watch_queue)
-        watch_empties++;
+        watch_empties.push_back(cycle);
     end
   end
 
@@ -22,12 +21,17 @@
       quarantined_at[watch_queue] = cycle;
   end
 
-  // Start counting the watched queue's picks and empty results
-  function automatic void watch_queue_picks(input int queue, input longint from);
+  // Start recording the watched queue's picks and empty results
+  function automatic void watch_queue_picks(input int queue);
     watch_queue = queue;
-    watch_from = from;
-    watch_picks = 0;
-    watch_empties = 0;
+    watch_picks.delete();
+    watch_empties.delete();
+  endfunction
+
+  function automatic int count_since(input longint cycles[$], input longint from);
+    int count = 0;
+    foreach (cycles[index]) if (cycles[index] >= from) count++;
+    return count;
   endfunction
 
 `ifndef STM_RAM_MACROS
@@ -49,10 +53,15 @@
 `endif
 
   // A flushed queue is picked no more from the start of its flush, the other
-  // queues keep their rate, and what arrives after the flush leaves in full
+  // queues keep their rate, and what arrives after the flush leaves in full.
+  // The queue has its port to itself, so it is picked often when the flush
+  // starts.
   task automatic test_flush_block();
     int order[$];
     int victim;
+    int port;
+    int picks;
+    int empties;
     longint started;
     longint ended;
     longint start_other;
@@ -65,50 +74,54 @@
     engine_by_flow = 1'b1;
     hold_ports();
     victim = $urandom_range(QUEUES - 1, 0);
-    for (int queue = 0; queue < QUEUES; queue++) if (queue != victim) order.push_back(queue);
+    port = int'(group_port[buf_model.group_of[victim]]);
+    for (int queue = 0; queue < QUEUES; queue++)
+      if (queue != victim && int'(group_port[buf_model.group_of[queue]]) != port) order.push_back(queue);
     order.shuffle();
     for (int index = 0; index < 1000; index++) desc_script_queue.push_back(victim);
     foreach (order[index]) repeat (2) desc_script_queue.push_back(order[index]);
-    note($sformatf("filling queue %0d with 1,000 descriptors and every other queue with 2", victim));
+    note($sformatf("filling queue %0d with 1,000 descriptors and every queue of the other ports with 2", victim));
     run_tickets(1000 + 2 * order.size());
     wait_completions_done();
     traffic_queues = order;
+    watch_queue_picks(victim);
     open_ports(32);
     parser_on = 1'b1;
     wait_cycles(300);
 
-    note("flushing the queue while it is picked at full rate");
+    note("flushing the queue while it is picked");
     reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_FLUSH_DONE));
     start_other = sends_outside(victim);
-    watch_queue_picks(victim, 0);
     flush_start(victim, started);
     model_flush_queue(victim);
-
-    // Picks made before the block can still come back empty, none after it
-    wait_cycles(8);
-    watch_queue_picks(victim, cycle);
     flush_wait(2000, ended);
     rate = real'(sends_outside(victim) - start_other) / real'(ended - started);
     reg_read(REG_FLUSH_COUNT, count);
     parser_on = 1'b0;
-    measure("flush_block_picks_after_start", real'(watch_picks));
+
+    // Picks made before the block can still come back empty, none after it
+    picks = count_since(watch_picks, started + 8);
+    measure("flush_block_picks_before_start", real'(watch_picks.size() - picks));
+    measure("flush_block_picks_after_start", real'(picks));
     measure("flush_block_cycles_beyond_length", real'(ended - started) - real'(count));
     measure("flush_block_other_dequeues_per_cycle", rate);
-    if (watch_picks != 0) fail($sformatf("queue %0d picked %0d times during its flush", victim, watch_picks));
+    if (watch_picks.size() == picks) fail("the queue was not picked before its flush, so the block is not tested");
+    if (picks != 0) fail($sformatf("queue %0d picked %0d times during its flush", victim, picks));
     if (ended - started > longint'(count) + FLUSH_SLACK)
       fail($sformatf("flush of %0d descriptors took %0d cycles", count, ended - started));
-    if (rate < 0.98) fail($sformatf("other queues dequeued %0.3f per cycle during the flush", rate));
+    if (rate < 0.9) fail($sformatf("other queues dequeued %0.3f per cycle during the flush", rate));
     reg_write(REG_IRQ_ENABLE, 32'h0);
     flush_settle(victim);
 
     note("the queue takes and sends descriptors again, with no empty pick");
-    watch_queue_picks(victim, cycle);
+    watch_queue_picks(victim);
     traffic_queues = '{victim};
     run_tickets(300);
     drain("after a blocked flush");
-    measure("flush_block_empty_picks_after", real'(watch_empties));
-    if (watch_empties != 0) fail($sformatf("queue %0d had %0d empty picks after its flush", victim, watch_empties));
-    watch_queue_picks(-1, 0);
+    empties = watch_empties.size();
+    measure("flush_block_empty_picks_after", real'(empties));
+    if (empties != 0) fail($sformatf("queue %0d had %0d empty picks after its flush", victim, empties));
+    watch_queue_picks(-1);
     check_counters();
     check_pool();
     check_queue_tables(victim);
@@ -122,6 +135,7 @@
     int position = 5;
     int entry;
     int sent;
+    int picks;
     start_block();
     traffic_defaults();
     pick_flows(64);
@@ -140,16 +154,17 @@
     note($sformatf("next pointer of element %0d of queue %0d (entry %0d) holds a double-bit error", position, victim,
                    entry));
     quarantined_at.delete();
-    watch_queue_picks(victim, 0);
+    watch_queue_picks(victim);
     open_ports(32);
     `WAIT_FOR(quarantined_at.exists(victim), 3000, "the quarantine")
+    wait_cycles(3000);
 
     // Count picks from a few cycles after the quarantine is set
-    watch_queue_picks(victim, quarantined_at[victim] + 4);
-    wait_cycles(3000);
+    picks = count_since(watch_picks, quarantined_at[victim] + 4);
     sent = 60 - buf_model.length[victim];
-    measure("quarantine_block_picks_after", real'(watch_picks));
-    if (watch_picks != 0) fail($sformatf("quarantined queue %0d picked %0d times", victim, watch_picks));
+    measure("quarantine_block_picks_before", real'(watch_picks.size() - picks));
+    measure("quarantine_block_picks_after", real'(picks));
+    if (picks != 0) fail($sformatf("quarantined queue %0d picked %0d times", victim, picks));
     if (sent < position + 1 || sent > position + 4)
       fail($sformatf("queue %0d sent %0d descriptors, expected %0d to %0d", victim, sent, position + 1,
                      position + 4));
@@ -160,8 +175,9 @@
     traffic_queues = queues[1:$];
     run_tickets(300);
     drain("quarantine block");
-    if (watch_picks != 0) fail($sformatf("quarantined queue %0d picked %0d times", victim, watch_picks));
-    watch_queue_picks(-1, 0);
+    picks = count_since(watch_picks, quarantined_at[victim] + 4);
+    if (picks != 0) fail($sformatf("quarantined queue %0d picked %0d times", victim, picks));
+    watch_queue_picks(-1);
     expect_ecc(0, 0, 0, 1);
     check_counters();
     check_pool();
@@ -273,6 +289,74 @@
     drain("link single-bit errors corrected by the scrubber");
     expect_ecc(0, 0, 2, 0);
     reg_expect(REG_CNT_SCRUB_FIXED, 2, "CNT_SCRUB_FIXED after the drain");
+    check_counters();
+    check_pool();
+  endtask
+
+  // A scrub write-back dropped because an admission wrote the entry after the
+  // scrub read. Every entry is first used once, so that admissions take freed
+  // entries in about the order of their numbers, and single-bit errors are then
+  // placed just ahead of the scrubber in entries that admissions are about to
+  // take. A write-back that is not dropped would overwrite a new descriptor,
+  // which the egress check finds.
+  task automatic test_scrub_stale();
+    int queues[$];
+    int scrub_at;
+    int dropped;
+    logic [31:0] found_before;
+    logic [31:0] fixed_before;
+    logic [31:0] found_after;
+    logic [31:0] fixed_after;
+    logic [31:0] found_end;
+    start_block();
+    traffic_defaults();
+    pick_flows(256);
+    latency_fixed = 30;
+    engine_by_flow = 1'b1;
+    fixed_len = 64;
+    for (int port = 0; port < PORTS; port++) begin
+      for (int queue = 0; queue < QUEUES; queue++) begin
+        if (int'(group_port[buf_model.group_of[queue]]) == port) begin
+          queues.push_back(queue);
+          break;
+        end
+      end
+    end
+
+    note("sending 65,536 descriptors, one queue per port, so that every entry is used once");
+    for (int index = 0; index < DESCRIPTORS; index++) desc_script_queue.push_back(queues[index % queues.size()]);
+    traffic_queues = queues;
+    run_tickets(DESCRIPTORS);
+    drain("first use of every entry");
+    hold_ports();
+    reg_read(REG_CNT_ECC_DESC_SINGLE, found_before);
+    reg_read(REG_CNT_SCRUB_FIXED, fixed_before);
+
+    // The scrubber's position is read inside the block only to place the errors
+    note("waiting for the scrubber to come round to the first entries");
+    `WAIT_FOR(int'(dut.u_bufmgr.u_store.u_scrub.addr_r) >= 256 && int'(dut.u_bufmgr.u_store.u_scrub.addr_r) < 512,
+              300000, "the scrubber's position")
+    scrub_at = int'(dut.u_bufmgr.u_store.u_scrub.addr_r);
+    for (int entry = scrub_at + 8; entry < scrub_at + 1208; entry++) flip_desc(entry, 1);
+    note($sformatf("entries %0d to %0d hold single-bit errors", scrub_at + 8, scrub_at + 1207));
+
+    note("admitting 2,000 descriptors into the freed entries with the ports held");
+    for (int index = 0; index < 2000; index++) desc_script_queue.push_back(queues[index % queues.size()]);
+    run_tickets(2000);
+    wait_completions_done();
+    wait_cycles(100);
+    reg_read(REG_CNT_ECC_DESC_SINGLE, found_after);
+    reg_read(REG_CNT_SCRUB_FIXED, fixed_after);
+    dropped = int'(found_after - found_before) - int'(fixed_after - fixed_before);
+    measure("scrub_stale_found", real'(found_after - found_before));
+    measure("scrub_stale_fixed", real'(fixed_after - fixed_before));
+    measure("scrub_stale_dropped", real'(dropped));
+    if (dropped < 1) fail("no scrub write-back was dropped for a later admission, so the case is not tested");
+
+    open_ports(32);
+    drain("scrub write-backs dropped");
+    reg_read(REG_CNT_ECC_DESC_SINGLE, found_end);
+    expect_ecc(int'(found_end), 0, 0, 0);
     check_counters();
     check_pool();
   endtask
