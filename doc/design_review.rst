@@ -213,18 +213,21 @@ severity, the fix and the test or run that covers it. Test names refer to
        and its unpick takes the backlog below zero, so the next descriptor is
        never picked.
      - Critical
-     - The error monitor sends no unpick. A flushed descriptor's pick comes back
-       empty, which spends the scheduler's backlog count, so the count never
-       goes below the queue's length. The cost is one empty pick per flushed
-       descriptor that was still counted.
-     - ``top flush_race``, ``top flush_rate``
+     - The flush blocks its queue in the scheduler. The error monitor counts the
+       queue's empty results until every pick made before the block has its
+       result, sends one unpick for each freed descriptor that no empty result
+       took, and releases the queue when the walk and the unpicks are done.
+     - ``top flush_race``, ``top flush_rate``, ``top flush_block`` (no pick
+       after the start and no empty pick after the flush)
    * - 21
      - A picked descriptor with a double-bit error is dropped, neither sent nor
        reported empty, so its reserved credit is never returned. After 32
        drops the port is dead and a layout switch never drains.
      - Critical
      - A dropped descriptor comes back as an empty pick result, so the pacer returns
-       its credit and the shapers charge nothing.
+       its credit, the shapers charge nothing and the backlog stays lowered. A
+       dropped flag tells the error monitor, which does not count it as a
+       flushed one.
      - ``top ecc_desc_double`` (40 drops on one port with 32 credits)
    * - 22
      - A shaper write to a parked node sends an unlink, the wheel returns the node
@@ -280,9 +283,9 @@ severity, the fix and the test or run that covers it. Test names refer to
      - After reset, link words of entries used once hold power-up contents, and a
        scrubber reading them reports false double-bit errors.
      - Major
-     - The scrubber reads the descriptor memory only, not the link copies (known
-       issue).
-     - ``top scrub``
+     - The link scrubber keeps a map of entries whose link has been written, set at
+       the first link write and cleared only by reset, and reads only those.
+     - ``top scrub``, ``top scrub_link_double``, ``top scrub_link_single``
    * - 29
      - A reorder buffer ECC drop is counted as an ECC drop but was never accepted, so
        the audit's second sum fails for good. A soft reset does the same.
@@ -321,8 +324,9 @@ severity, the fix and the test or run that covers it. Test names refer to
        intact lanes is not stated.
      - Minor
      - Specified. Every later pick comes back empty and the length keeps every
-       descriptor not sent.
-     - ``top ecc_link_double``
+       descriptor not sent. The quarantine also blocks the queue in the
+       scheduler, so only picks made before it come back empty.
+     - ``top ecc_link_double``, ``top quarantine_block``
    * - 35
      - The option of acknowledging a shaper write at once cannot meet the fixed
        landing latency.
@@ -346,8 +350,9 @@ severity, the fix and the test or run that covers it. Test names refer to
      - A double-bit error found by the scrubber is counted again when the datapath
        reads it.
      - Note
-     - The scrubber logs the address without counting.
-     - ``top scrub``
+     - The scrubber logs the address without counting, in the descriptor memory
+       and in both link copies.
+     - ``top scrub``, ``top scrub_link_double``
    * - 39
      - The layout switch section and the table list name the shadow tables
        differently.

@@ -732,10 +732,13 @@ datapath wrote the same entry after the scrub read it. A full pass over 65,536
 entries takes at least 65,536 cycles and longer under traffic. The scrubber
 counts its write-backs in ``CNT_SCRUB_FIXED``.
 
-In this release the scrubber reads the descriptor memory only, and it reads
-every entry that has been handed out once, free ones included. A
-single-bit error that a dequeue corrected on the fly stays in its entry until
-the scrubber finds it, so it is counted once by each.
+The scrubber reads every entry of the descriptor memory that has been handed
+out once since reset, free ones included. In the link copies it reads only the
+entries whose link word has been written once since reset, because a link word
+is written only when its element gets a successor, and a word never written
+holds whatever the memory came up with. It reads both copies of such an entry,
+free or not. A single-bit error that a dequeue corrected on the fly stays in
+its entry until the scrubber finds it, so it is counted once by each.
 
 =============================== =================================================
 Double-bit error in             Outcome
@@ -761,10 +764,10 @@ entries. ``QUEUE_STAT`` shows the state.
 Up to three descriptors of the queue that were already past the point where the
 error is seen can still be sent after the one whose next pointer failed. Every
 pick of the queue that reaches that point later comes back empty, and the
-queue's length keeps every descriptor not yet sent. In
-this release the scheduler still picks a quarantined or flushed queue until
-its count of notices less picks is used up, and each such pick comes back
-empty and costs one pick of its port.
+queue's length keeps every descriptor not yet sent. The scheduler picks a
+quarantined queue no more from the cycle after the quarantine is set, so only
+the picks already made by then come back empty, each costing one pick of its
+port.
 
 Conservation audit
 ~~~~~~~~~~~~~~~~~~
@@ -802,14 +805,24 @@ descriptors one per cycle without sending them, counts them in
 plus 64 cycles. Then bit 31 clears and ``IRQ_STATUS.FLUSH_DONE`` is set. Other
 queues keep their full dequeue rate during a flush.
 
+The scheduler picks the queue no more from the cycle after the start. A pick
+made before the start that reaches the queue after the flush has taken it
+comes back empty and costs one pick of its port. The flush ends only when the scheduler has the queue back, with its
+count of descriptors to pick equal to the queue's length. While the scheduler
+walks a parent's lists after a mode or parent change, the queue is picked
+until the walk ends, and the flush can end that much later than its length
+plus 64 cycles.
+
 ================================= ==============================================
 Case                              Outcome
 ================================= ==============================================
-Arrivals at the queue during the  Dropped and counted as ``FLUSH`` drops
-flush
+Arrivals at the queue during the  Dropped and counted as ``FLUSH`` drops until
+flush                             the last descriptor is freed. Arrivals after
+                                  that are queued and picked once the flush
+                                  ends
 A pick of the queue in flight     The descriptor is either sent or flushed,
 when the flush starts             never both and never neither
-The queue is empty                The flush ends at once with count 0
+The queue is empty                The flush ends within 64 cycles with count 0
 The queue is parked by its        Its descriptors are flushed. It stays parked
 shaper                            until its due time and then goes idle
 The queue is quarantined          The write is refused with SLVERR and nothing

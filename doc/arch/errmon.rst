@@ -7,7 +7,7 @@ stuck-queue watchdog and drives the flush of one queue. The memories and both
 pipelines stay in ``stm_bufmgr``. The error monitor reaches them through a few
 hooks: the quarantine vector that stage M reads, a flush operation in the
 dequeue slot, the read port of link copy 1 and the second push port of the
-free list.
+free list. It blocks flushed and quarantined queues in the scheduler.
 
 ======================== =========================================================
 Module                   Contents
@@ -17,6 +17,7 @@ Module                   Contents
                          start check
 ``stm_errmon_watchdog``  Backlog flags, time stamps and the sweep
 ``stm_errmon_flush``     Flush states, the walk of the queue and the held count
+``stm_errmon_block``     Blocks, unpicks and releases of queues in the scheduler
 ======================== =========================================================
 
 Memory errors
@@ -33,7 +34,11 @@ A double-bit error in a descriptor word is found at R1 of the dequeue. The
 entry is still pushed onto the free list as usual, but R2 sends the pick
 result and the dequeue outputs as empty, so the pacer gives the credit back and
 nothing reaches the egress. The descriptor counts in ``CNT_ECC_DROPPED``
-instead of ``CNT_DEQUEUED``, and the scheduler sees an empty result.
+instead of ``CNT_DEQUEUED``. The scheduler sees an empty result, which charges
+nothing and leaves its backlog as the pick lowered it, and that is right
+because the descriptor did leave the queue. The result also carries a dropped
+flag (``o_result_dropped``) that only the error monitor reads, so it can tell
+such a result from one that a flush emptied.
 
 A double-bit error in a next pointer is found at R1 of the dequeue that chased
 it. R2 then does not write the lane head, and R1 reports the queue. The
@@ -74,9 +79,32 @@ and the dequeue counts it and drops the descriptor when it reads it. A word
 that a dequeue corrected on the fly stays wrong in its entry, which is free
 again, until the scrubber corrects it, so it is counted once by each.
 
-The link copies are not scrubbed. A link word is written only when its element
-gets a successor, so a link entry can hold a value that was never written, and
-the scrubber could not tell it from an error.
+``stm_bufmgr_scrub_link`` scrubs both link copies. A link word is written only
+when its element gets a successor, so an entry handed out can hold a link word
+that was never written, and its power-up contents would read as errors. The
+link scrubber therefore keeps a map with one bit per entry (4,096 words of
+16 bits in ``stm_ram_queued``, cleared by its sweep after reset) that is set
+when the entry's link is first written and never cleared. A link write reads
+the map word in its own cycle and writes it with the bit a cycle later, and
+the map forwards that write to a read of the same word in the next cycle. The
+map's hold level and its sweep are part of the store's link ready, so a link
+write waits rather than find the map full. The sweep of 4,096 words takes about
+as long as the buffer manager's own, and a link write that comes earlier
+waits for it.
+
+The scrubber walks the entries below the free list's counter. For each group
+of 16 it reads the map word in a cycle without a link write, and for each
+entry whose bit is set it reads copy 0 and then copy 1, each in a cycle in
+which that copy's datapath reader (the dequeue for copy 0, the flush for copy
+1) neither reads nor holds a word on the read port. Entries whose bit is clear
+take one cycle each. A bit set after the map word was read is seen on the next
+pass. The copy's own decoder checks the word a cycle later. A single-bit error
+is reported through the copy's event port (``CNT_ECC_LINK_SINGLE``, last
+address and interrupt) and written back to that copy in the first cycle
+without a link write or a write-back of the descriptor scrubber. The
+write-back is dropped if the datapath writes the entry's link in the cycle of
+the read or any cycle until the write-back. A double-bit error goes only to
+``ECC_ADDR_LINK0`` or ``ECC_ADDR_LINK1``, as for the descriptor memory.
 
 Conservation audit
 ------------------
@@ -177,23 +205,46 @@ full rate.
 Hooks of the scheduler
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The scheduler in this release has no input to block a queue or to lower its
-backlog. The contract planned for them follows the design review: a block at
-the start of a flush and at a quarantine, released only when every pick of the
-queue made before it has come back; one unpick per flushed descriptor, with
-the scheduler adding one back for every empty pick result and keeping the
-backlog as a signed difference; and a dropped descriptor (a double-bit error)
-reported as a third outcome, for which the pacer gives the credit back and the
-scheduler charges nothing and adds nothing back. Until then the buffer manager
-reports a dropped descriptor as an empty result, which gives the credit back
-and charges nothing.
+``stm_errmon_block`` drives the scheduler's block, release and unpick inputs.
+The scheduler lowers a queue's backlog at each pick and does not raise it for
+an empty result, so the error monitor must send one unpick for every flushed
+descriptor that no pick took. It finds that number by counting the queue's
+empty results.
 
-Without these hooks the scheduler keeps picking a flushed or quarantined queue
-until its backlog count from notices less picks is used up. Each such pick
-comes back empty and costs one pick of its port, and the pacer returns its
-credit. A pick
-of a flushed queue that finds new arrivals after the flush dequeues them, so
-nothing is lost or sent twice.
+1. At the flush start the queue is blocked. The scheduler makes no pick of it
+   from the cycle after the block.
+2. Three cycles after the block, when no pick of the queue can still leave the
+   scheduler, the number of picks still without a result (all queues) is
+   taken. Results come back in pick order, so once that many
+   results have come, every pick of the queue made before the block has its
+   result.
+3. Every empty result of the queue from the start to that point took a
+   descriptor that the flush freed, unless it carries the dropped flag. With
+   ``F`` descriptors freed and ``E`` such empty results, ``F - E`` unpicks are
+   sent, at most one per cycle and only while the scheduler takes notices,
+   because unpicks share its count queues' hold. While results are still due,
+   each of them is counted as a possible empty one, so the unpicks follow the
+   walk closely.
+4. After the walk and the last unpick, the queue is released. ``FLUSH`` reads
+   busy and ``FLUSH_DONE`` waits until the release is sent, so a new flush never
+   meets a release still waiting.
+
+A new quarantine blocks its queue for good. A quarantine of the queue being
+flushed sends no block of its own, and the flush then ends without a release
+and without further unpicks. Quarantines wait for the block port in a FIFO of
+16, which the assertion ``quarantine_wait_room`` checks.
+
+The scheduler takes blocks and releases into a queue of four and has no ready
+for them. A block or release is therefore sent only while the scheduler's
+``o_walk_busy`` is low, and not in the two cycles after another one, before
+that level can show it. So the scheduler holds at most one, and a block never
+waits behind a release of the same queue. A walk delays a block for as long
+as it runs, and the queue is picked until then. Such picks come back empty and
+are counted like any other.
+
+The test ``flush_block`` measured no pick of the flushed queue from eight
+cycles after the start, a flush of 1,000 descriptors ending 16 cycles beyond
+its length, and no empty pick of the queue after the flush.
 
 Assertions
 ----------
@@ -213,6 +264,13 @@ Assertion                       Checks
 ``restore_only_when_asked``     A restore is taken only when the flush asked for it
 ``no_walk_past_length``         The walk never issues beyond the length it took
 ``free_was_held``               Every entry the flush frees was held by it
+``walk_before_release``         A flush's walk ends before the queue's release
+``no_pick_after_settle``        No pick of a flushed queue once the count of
+                                picks without a result is taken
+``empties_within_freed``        A flush's empty results never exceed what it freed
+``quarantine_wait_room``        A new quarantine finds room among the waiting blocks
+``map_never_refuses`` (buffer   The link scrubber's map takes every set
+manager)
 ``conservation`` (buffer        Free, queued, in-flight and flush-held entries add up
 manager)                        to ``DESCRIPTORS`` in every cycle
 ``one_flush_start`` (buffer     A flush start never meets a pending one
