@@ -285,7 +285,7 @@ severity, the fix and the test or run that covers it. Test names refer to
      - Major
      - The link scrubber keeps a map of entries whose link has been written, set at
        the first link write and cleared only by reset, and reads only those.
-     - ``top scrub``, ``top scrub_link_double``, ``top scrub_link_single``
+     - ``top scrub``, ``top scrub_link_bad``, ``top scrub_link_fixed``
    * - 29
      - A reorder buffer ECC drop is counted as an ECC drop but was never accepted, so
        the audit's second sum fails for good. A soft reset does the same.
@@ -352,7 +352,7 @@ severity, the fix and the test or run that covers it. Test names refer to
      - Note
      - The scrubber logs the address without counting, in the descriptor memory
        and in both link copies.
-     - ``top scrub``, ``top scrub_link_double``
+     - ``top scrub``, ``top scrub_link_bad``
    * - 39
      - The layout switch section and the table list name the shadow tables
        differently.

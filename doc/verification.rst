@@ -828,6 +828,28 @@ scrub            With the ports held, a single-bit error written  Memory errors 
                  logged by the scrubber, then the clean read, and
                  the drop, its count and its interrupt at the
                  dequeue
+flush_block      A queue of 1,000 alone on its port flushed while Queue flush (row 20)
+                 the other ports are served: no pick of it from 8
+                 cycles after the start, the end within the
+                 length plus 64 cycles, then 300 arrivals all
+                 sent with no empty pick
+quarantine_block Two flipped bits in the next pointer of element  Memory errors, quarantine
+                 5 of a queue of 60: no pick of the queue from 4
+                 cycles after its quarantine is set, also for
+                 later arrivals
+scrub_link_bad   Two flipped bits in link copy 0 of one linked    Memory errors (scrubber, row 28)
+                 entry and copy 1 of another, ports held: only
+                 ``ECC_ADDR_LINK0`` and ``ECC_ADDR_LINK1`` log
+                 them, with no count, interrupt or quarantine
+scrub_link_fixed One flipped bit in link copy 0 of one linked     Memory errors (scrubber)
+                 entry and copy 1 of another, ports held: both
+                 written back, ``CNT_SCRUB_FIXED`` = 2 and
+                 ``CNT_ECC_LINK_SINGLE`` = 2, clean reads later
+scrub_stale      Every entry used once, then single-bit errors    Memory errors (scrubber)
+                 just ahead of the scrubber in entries that 2,000
+                 admissions take with the ports held: at least
+                 one write-back dropped, every descriptor sent
+                 intact
 audit_traffic    Six flushes under random traffic with every      Conservation audit
                  kind of error and backpressure; ``AUDIT_STATUS``
                  stays 0

@@ -199,7 +199,7 @@
 
   // Double-bit errors in a linked word of each copy, found by the scrubber:
   // logged in the address registers and nothing else
-  task automatic test_scrub_link_double();
+  task automatic test_scrub_link_bad();
     int entries[$];
     int entry0;
     int entry1;
@@ -250,7 +250,7 @@
 
   // Single-bit errors in a linked word of each copy, corrected in place by the
   // scrubber before any dequeue reads them
-  task automatic test_scrub_link_single();
+  task automatic test_scrub_link_fixed();
     int entries[$];
     int entry0;
     int entry1;
