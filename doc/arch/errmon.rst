@@ -180,8 +180,9 @@ any applies. Otherwise the flush starts:
    element ``k + 4`` exists, its link is read from link copy 1 in the same
    cycle, corrected a cycle later and becomes the lane's current entry. The
    entry is pushed through the free list's second port in that second cycle.
-4. When the last element is freed, ``FLUSH`` reads idle, ``FLUSH_COUNT`` holds
-   the count and ``IRQ_STATUS.FLUSH_DONE`` is set.
+4. When the last element is freed and the scheduler has the queue back (see
+   Hooks of the scheduler), ``FLUSH`` reads idle, ``FLUSH_COUNT`` holds the
+   count and ``IRQ_STATUS.FLUSH_DONE`` is set.
 
 Dequeues of the queue that passed M before the flush write their lane head at
 R2 up to two advancing cycles later. The snapshot takes a head write of its own
@@ -199,7 +200,7 @@ occupancy, so they stay counted as queued, as for any quarantined queue.
 
 The flush takes one dequeue slot at its start (and one more for a restore), so
 other queues keep their rate. The test ``flush_rate`` measured a flush of
-1,999 descriptors ending 10 cycles beyond its length, with the other queues at
+1,999 descriptors ending 16 cycles beyond its length, with the other queues at
 full rate.
 
 Hooks of the scheduler
