@@ -295,14 +295,15 @@
 
   // A scrub write-back dropped because an admission wrote the entry after the
   // scrub read. Every entry is first used once, so that admissions take freed
-  // entries in about the order of their numbers, and single-bit errors are then
-  // placed just ahead of the scrubber in entries that admissions are about to
-  // take. A write-back that is not dropped would overwrite a new descriptor,
-  // which the egress check finds.
+  // entries in about the order of their numbers. In each round, single-bit
+  // errors are placed just ahead of the scrubber in entries that admissions
+  // are about to take, until a write-back is dropped. A write-back that is not
+  // dropped would overwrite a new descriptor, which the egress check finds.
   task automatic test_scrub_stale();
     int queues[$];
     int scrub_at;
-    int dropped;
+    int pop_at;
+    int dropped = 0;
     logic [31:0] found_before;
     logic [31:0] fixed_before;
     logic [31:0] found_after;
@@ -329,29 +330,34 @@
     run_tickets(DESCRIPTORS);
     drain("first use of every entry");
     hold_ports();
-    reg_read(REG_CNT_ECC_DESC_SINGLE, found_before);
-    reg_read(REG_CNT_SCRUB_FIXED, fixed_before);
 
-    // The scrubber's position is read inside the block only to place the errors
-    note("waiting for the scrubber to come round to the first entries");
-    `WAIT_FOR(int'(dut.u_bufmgr.u_store.u_scrub.addr_r) >= 256 && int'(dut.u_bufmgr.u_store.u_scrub.addr_r) < 512,
-              300000, "the scrubber's position")
-    scrub_at = int'(dut.u_bufmgr.u_store.u_scrub.addr_r);
-    for (int entry = scrub_at + 8; entry < scrub_at + 1208; entry++) flip_desc(entry, 1);
-    note($sformatf("entries %0d to %0d hold single-bit errors", scrub_at + 8, scrub_at + 1207));
+    for (int round = 0; round < 4 && dropped == 0; round++) begin
+      reg_read(REG_CNT_ECC_DESC_SINGLE, found_before);
+      reg_read(REG_CNT_SCRUB_FIXED, fixed_before);
 
-    note("admitting 2,000 descriptors into the freed entries with the ports held");
-    for (int index = 0; index < 2000; index++) desc_script_queue.push_back(queues[index % queues.size()]);
-    run_tickets(2000);
-    wait_completions_done();
-    wait_cycles(100);
-    reg_read(REG_CNT_ECC_DESC_SINGLE, found_after);
-    reg_read(REG_CNT_SCRUB_FIXED, fixed_after);
-    dropped = int'(found_after - found_before) - int'(fixed_after - fixed_before);
-    measure("scrub_stale_found", real'(found_after - found_before));
-    measure("scrub_stale_fixed", real'(fixed_after - fixed_before));
-    measure("scrub_stale_dropped", real'(dropped));
-    if (dropped < 1) fail("no scrub write-back was dropped for a later admission, so the case is not tested");
+      // The positions of the scrubber and of the free list are read inside the
+      // block only to place the errors
+      pop_at = int'(dut.u_bufmgr.u_store.u_free.o_pop_entry);
+      note($sformatf("round %0d: waiting for the scrubber to pass entry %0d, the next to be taken", round, pop_at));
+      `WAIT_FOR(int'(dut.u_bufmgr.u_store.u_scrub.addr_r) >= pop_at + 16 &&
+                int'(dut.u_bufmgr.u_store.u_scrub.addr_r) < pop_at + 512, 300000, "the scrubber's position")
+      scrub_at = int'(dut.u_bufmgr.u_store.u_scrub.addr_r);
+      for (int entry = scrub_at + 8; entry < scrub_at + 1208 && entry < DESCRIPTORS; entry++) flip_desc(entry, 1);
+      note($sformatf("entries %0d to %0d hold single-bit errors", scrub_at + 8, scrub_at + 1207));
+
+      note("admitting 2,000 descriptors into the freed entries with the ports held");
+      for (int index = 0; index < 2000; index++) desc_script_queue.push_back(queues[index % queues.size()]);
+      run_tickets(2000);
+      wait_completions_done();
+      wait_cycles(100);
+      reg_read(REG_CNT_ECC_DESC_SINGLE, found_after);
+      reg_read(REG_CNT_SCRUB_FIXED, fixed_after);
+      dropped = int'(found_after - found_before) - int'(fixed_after - fixed_before);
+      measure("scrub_stale_found", real'(found_after - found_before));
+      measure("scrub_stale_fixed", real'(fixed_after - fixed_before));
+      measure("scrub_stale_dropped", real'(dropped));
+    end
+    if (dropped < 1) fail("no scrub write-back was dropped for a later admission in four rounds");
 
     open_ports(32);
     drain("scrub write-backs dropped");
