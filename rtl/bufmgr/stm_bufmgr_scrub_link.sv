@@ -15,21 +15,21 @@ module stm_bufmgr_scrub_link
     output logic                           o_hold,
     input  logic         [   DESC_IDX_W:0] i_used,
     // Read slots of both copies
-    input  logic         [ LINK_COPIES-1:0] i_slot_free,
-    output logic         [ LINK_COPIES-1:0] o_rd_en,
+    input  logic         [LINK_COPIES-1:0] i_slot_free,
+    output logic         [LINK_COPIES-1:0] o_rd_en,
     output stm_entry_t                     o_rd_addr,
     // Corrected words of the reads, a cycle later
-    input  stm_entry_t   [ LINK_COPIES-1:0] i_data,
-    input  logic         [ LINK_COPIES-1:0] i_single,
-    input  logic         [ LINK_COPIES-1:0] i_double,
+    input  stm_entry_t   [LINK_COPIES-1:0] i_data,
+    input  logic         [LINK_COPIES-1:0] i_single,
+    input  logic         [LINK_COPIES-1:0] i_double,
     // Write-back to one copy
     input  logic                           i_busy,
-    output logic         [ LINK_COPIES-1:0] o_wr_en,
+    output logic         [LINK_COPIES-1:0] o_wr_en,
     output stm_entry_t                     o_wr_addr,
     output logic         [LINK_CODE_W-1:0] o_wr_data,
-    input  logic         [ LINK_COPIES-1:0] i_wr_ready,
+    input  logic         [LINK_COPIES-1:0] i_wr_ready,
     // Errors found and write-backs done
-    output stm_ecc_evt_t [ LINK_COPIES-1:0] o_event,
+    output stm_ecc_evt_t [LINK_COPIES-1:0] o_event,
     output logic                           o_fixed
 );
 
@@ -51,34 +51,34 @@ module stm_bufmgr_scrub_link
   // Linked map: set the bit of every entry whose link is written
   // ---------------------------------------------------------------------------
 
-  logic                  set_r;
-  stm_entry_t            set_entry_r;
-  logic                  map_rd_en;
-  map_addr_t             map_rd_addr;
-  logic     [MAP_BITS-1:0] map_rd_data;
-  logic                  map_wr_ready;
-  logic                  map_hold;
-  logic                  map_read;
-  logic                  map_read_r;
+  logic                         set_r;
+  stm_entry_t                   set_entry_r;
+  logic                         map_rd_en;
+  map_addr_t                    map_rd_addr;
+  logic       [   MAP_BITS-1:0] map_rd_data;
+  logic                         map_wr_ready;
+  logic                         map_hold;
+  logic                         map_read;
+  logic                         map_read_r;
 
   // Scrub position and write-back
-  stm_entry_t            addr_r;
-  logic     [MAP_BITS-1:0] linked_r;
-  logic                  linked_valid_r;
-  logic                  copy_r;
-  logic     [LINK_COPIES-1:0] read_r;
-  stm_entry_t            read_addr_r;
-  logic     [LINK_COPIES-1:0] written_r;
-  logic                  entry_linked;
-  logic                  entry_done;
-  logic                  read_now;
-  logic                  back_valid_r;
-  logic                  back_copy_r;
-  stm_entry_t            back_addr_r;
-  stm_entry_t            back_data_r;
-  logic                  back_stale_r;
-  logic                  back_write;
-  logic                  has_used;
+  stm_entry_t                   addr_r;
+  logic       [   MAP_BITS-1:0] linked_r;
+  logic                         linked_valid_r;
+  logic                         copy_r;
+  logic       [LINK_COPIES-1:0] read_r;
+  stm_entry_t                   read_addr_r;
+  logic       [LINK_COPIES-1:0] written_r;
+  logic                         entry_linked;
+  logic                         entry_done;
+  logic                         read_now;
+  logic                         back_valid_r;
+  logic                         back_copy_r;
+  stm_entry_t                   back_addr_r;
+  stm_entry_t                   back_data_r;
+  logic                         back_stale_r;
+  logic                         back_write;
+  logic                         has_used;
 
   // Read the word of a set in its own cycle, and write it with the bit a
   // cycle later. The map forwards the write of the cycle to a read of the same
@@ -197,8 +197,8 @@ module stm_bufmgr_scrub_link
   // Check the word read: report it, and keep a correction for write-back
   // ---------------------------------------------------------------------------
 
-  logic       check_copy;
-  logic       check_single;
+  logic check_copy;
+  logic check_single;
 
   assign check_copy   = read_r[1];
   assign check_single = (read_r != '0) && i_single[check_copy];

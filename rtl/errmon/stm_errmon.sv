@@ -123,23 +123,23 @@ module stm_errmon
   // Register the events first, to keep the counters off the decoders' paths
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ecc_desc_r  <= '0;
-      ecc_link0_r <= '0;
-      ecc_link1_r <= '0;
-      ecc_rob_r   <= '0;
-      scrub_bad_r <= '0;
+      ecc_desc_r        <= '0;
+      ecc_link0_r       <= '0;
+      ecc_link1_r       <= '0;
+      ecc_rob_r         <= '0;
+      scrub_bad_r       <= '0;
       scrub_bad_link0_r <= '0;
       scrub_bad_link1_r <= '0;
-      drop_r      <= 1'b0;
+      drop_r            <= 1'b0;
     end else begin
-      ecc_desc_r  <= i_ecc_desc;
-      ecc_link0_r <= i_ecc_link0;
-      ecc_link1_r <= i_ecc_link1;
-      ecc_rob_r   <= i_ecc_rob;
-      scrub_bad_r <= i_scrub_bad;
+      ecc_desc_r        <= i_ecc_desc;
+      ecc_link0_r       <= i_ecc_link0;
+      ecc_link1_r       <= i_ecc_link1;
+      ecc_rob_r         <= i_ecc_rob;
+      scrub_bad_r       <= i_scrub_bad;
       scrub_bad_link0_r <= i_scrub_bad_link0;
       scrub_bad_link1_r <= i_scrub_bad_link1;
-      drop_r      <= i_desc_drop || i_ecc_rob.double;
+      drop_r            <= i_desc_drop || i_ecc_rob.double;
     end
   end
 

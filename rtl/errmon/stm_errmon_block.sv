@@ -6,33 +6,33 @@ module stm_errmon_block
 #(
     parameter int QUEUES = 4096
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
+    input  logic               i_clk,
+    input  logic               i_rst_n,
     // Flush
-    input  logic                       i_flush_start,
-    input  logic         [QUEUE_W-1:0] i_flush_queue,
-    input  logic                       i_flush_busy,
-    input  logic                       i_flush_free,
+    input  logic               i_flush_start,
+    input  logic [QUEUE_W-1:0] i_flush_queue,
+    input  logic               i_flush_busy,
+    input  logic               i_flush_free,
     // Quarantines
-    input  logic                       i_quarantine_new,
-    input  logic         [QUEUE_W-1:0] i_quarantine_queue,
-    input  logic         [ QUEUES-1:0] i_quarantined,
+    input  logic               i_quarantine_new,
+    input  logic [QUEUE_W-1:0] i_quarantine_queue,
+    input  logic [ QUEUES-1:0] i_quarantined,
     // Picks and their results
-    input  logic                       i_pick_valid,
-    input  logic         [QUEUE_W-1:0] i_pick_queue,
-    input  logic                       i_result_valid,
-    input  logic         [QUEUE_W-1:0] i_result_queue,
-    input  logic                       i_result_empty,
-    input  logic                       i_result_dropped,
+    input  logic               i_pick_valid,
+    input  logic [QUEUE_W-1:0] i_pick_queue,
+    input  logic               i_result_valid,
+    input  logic [QUEUE_W-1:0] i_result_queue,
+    input  logic               i_result_empty,
+    input  logic               i_result_dropped,
     // Scheduler
-    input  logic                       i_sched_busy,
-    input  logic                       i_sched_ready,
-    output logic                       o_block_valid,
-    output logic         [QUEUE_W-1:0] o_block_queue,
-    output logic                       o_block_set,
-    output logic                       o_unpick_valid,
-    output logic         [QUEUE_W-1:0] o_unpick_queue,
-    output logic                       o_release_pending
+    input  logic               i_sched_busy,
+    input  logic               i_sched_ready,
+    output logic               o_block_valid,
+    output logic [QUEUE_W-1:0] o_block_queue,
+    output logic               o_block_set,
+    output logic               o_unpick_valid,
+    output logic [QUEUE_W-1:0] o_unpick_queue,
+    output logic               o_release_pending
 );
 
   localparam int QUEUE_AW = $clog2(QUEUES);
@@ -60,33 +60,33 @@ module stm_errmon_block
     HOOK_RELEASE
   } hook_state_e;
 
-  hook_state_e                       state_r;
-  logic         [       QUEUE_W-1:0] queue_r;
-  logic         [      SETTLE_W-1:0] settle_r;
-  logic         [ OUTSTANDING_W-1:0] outstanding_r;
-  logic         [ OUTSTANDING_W-1:0] outstanding_next;
-  logic         [ OUTSTANDING_W-1:0] drain_left_r;
-  logic         [         COUNT_W:0] freed_r;
-  logic         [         COUNT_W:0] empties_r;
-  logic         [         COUNT_W:0] unpicked_r;
-  logic         [         GAP_W-1:0] gap_r;
-  logic                              hook_free;
-  logic                              counting;
-  logic                              empty_result;
-  logic                              queue_lost;
-  logic                              unpick_due;
-  logic         [         COUNT_W:0] unpick_bound;
-  logic                              flush_block;
-  logic                              flush_release;
-  logic                              quarantine_block;
+  hook_state_e                     state_r;
+  logic        [      QUEUE_W-1:0] queue_r;
+  logic        [     SETTLE_W-1:0] settle_r;
+  logic        [OUTSTANDING_W-1:0] outstanding_r;
+  logic        [OUTSTANDING_W-1:0] outstanding_next;
+  logic        [OUTSTANDING_W-1:0] drain_left_r;
+  logic        [        COUNT_W:0] freed_r;
+  logic        [        COUNT_W:0] empties_r;
+  logic        [        COUNT_W:0] unpicked_r;
+  logic        [        GAP_W-1:0] gap_r;
+  logic                            hook_free;
+  logic                            counting;
+  logic                            empty_result;
+  logic                            queue_lost;
+  logic                            unpick_due;
+  logic        [        COUNT_W:0] unpick_bound;
+  logic                            flush_block;
+  logic                            flush_release;
+  logic                            quarantine_block;
 
   // Quarantines waiting for their block
-  logic                              wait_push;
-  logic                              wait_pop;
-  logic                              wait_empty;
-  logic                              wait_full;
-  logic         [       QUEUE_W-1:0] wait_queue;
-  logic         [  WAIT_COUNT_W-1:0] wait_count;
+  logic                            wait_push;
+  logic                            wait_pop;
+  logic                            wait_empty;
+  logic                            wait_full;
+  logic        [      QUEUE_W-1:0] wait_queue;
+  logic        [ WAIT_COUNT_W-1:0] wait_count;
 
   // ---------------------------------------------------------------------------
   // Picks and results in flight
