@@ -850,6 +850,10 @@ scrub_stale      Every entry used once, then single-bit errors    Memory errors 
                  admissions take with the ports held: at least
                  one write-back dropped, every descriptor sent
                  intact
+scrub_link_stale As ``scrub_stale`` for link copy 0, with entries   Memory errors (scrubber)
+                 linked in their first use and linked again by
+                 the admissions: at least one write-back dropped,
+                 every lane intact
 audit_traffic    Six flushes under random traffic with every      Conservation audit
                  kind of error and backpressure; ``AUDIT_STATUS``
                  stays 0

@@ -420,6 +420,7 @@ module tb;
   `TOP_TEST(scrub_link_bad)
   `TOP_TEST(scrub_link_fixed)
   `TOP_TEST(scrub_stale)
+  `TOP_TEST(scrub_link_stale)
   `TOP_TEST(rate_layouts)
   `TOP_TEST(shape_400g)
   `TOP_TEST(shape_every_cycle)

@@ -293,12 +293,45 @@
     check_pool();
   endtask
 
+  // Send 65,536 descriptors through one queue per port with the traffic of the
+  // stale scrub tests, so that every entry is used once and admissions then
+  // take freed entries in about the order of their numbers
+  task automatic use_every_entry(output int queues[$]);
+    start_block();
+    traffic_defaults();
+    pick_flows(256);
+    latency_fixed = 30;
+    engine_by_flow = 1'b1;
+    fixed_len = 64;
+    queues.delete();
+    for (int port = 0; port < PORTS; port++) begin
+      for (int queue = 0; queue < QUEUES; queue++) begin
+        if (int'(group_port[buf_model.group_of[queue]]) == port) begin
+          queues.push_back(queue);
+          break;
+        end
+      end
+    end
+    // Fill and drain 4,096 at a time, so that the queues build up and link
+    // almost every entry
+    note("sending 65,536 descriptors, one queue per port, so that every entry is used and linked once");
+    traffic_queues = queues;
+    for (int chunk = 0; chunk < DESCRIPTORS / 4096; chunk++) begin
+      hold_ports();
+      for (int index = 0; index < 4096; index++) desc_script_queue.push_back(queues[index % queues.size()]);
+      run_tickets(4096);
+      wait_completions_done();
+      open_ports(32);
+      drain("first use of every entry");
+    end
+    hold_ports();
+  endtask
+
   // A scrub write-back dropped because an admission wrote the entry after the
-  // scrub read. Every entry is first used once, so that admissions take freed
-  // entries in about the order of their numbers. In each round, single-bit
-  // errors are placed just ahead of the scrubber in entries that admissions
-  // are about to take, until a write-back is dropped. A write-back that is not
-  // dropped would overwrite a new descriptor, which the egress check finds.
+  // scrub read. In each round, single-bit errors are placed just ahead of the
+  // scrubber in entries that admissions are about to take, until a write-back
+  // is dropped. A write-back that is not dropped would overwrite a new
+  // descriptor, which the egress check finds.
   task automatic test_scrub_stale();
     int queues[$];
     int scrub_at;
@@ -309,28 +342,7 @@
     logic [31:0] found_after;
     logic [31:0] fixed_after;
     logic [31:0] found_end;
-    start_block();
-    traffic_defaults();
-    pick_flows(256);
-    latency_fixed = 30;
-    engine_by_flow = 1'b1;
-    fixed_len = 64;
-    for (int port = 0; port < PORTS; port++) begin
-      for (int queue = 0; queue < QUEUES; queue++) begin
-        if (int'(group_port[buf_model.group_of[queue]]) == port) begin
-          queues.push_back(queue);
-          break;
-        end
-      end
-    end
-
-    note("sending 65,536 descriptors, one queue per port, so that every entry is used once");
-    for (int index = 0; index < DESCRIPTORS; index++) desc_script_queue.push_back(queues[index % queues.size()]);
-    traffic_queues = queues;
-    run_tickets(DESCRIPTORS);
-    drain("first use of every entry");
-    hold_ports();
-
+    use_every_entry(queues);
     for (int round = 0; round < 4 && dropped == 0; round++) begin
       reg_read(REG_CNT_ECC_DESC_SINGLE, found_before);
       reg_read(REG_CNT_SCRUB_FIXED, fixed_before);
@@ -363,6 +375,60 @@
     drain("scrub write-backs dropped");
     reg_read(REG_CNT_ECC_DESC_SINGLE, found_end);
     expect_ecc(int'(found_end), 0, 0, 0);
+    check_counters();
+    check_pool();
+  endtask
+
+  // The same for link copy 0: the errors sit in links written in the first
+  // use, and an admission writes an entry's link again when the next element
+  // of its lane arrives. A write-back that is not dropped would break the
+  // lane, which the egress check finds.
+  task automatic test_scrub_link_stale();
+    int queues[$];
+    int scrub_at;
+    int pop_at;
+    int dropped = 0;
+    logic [31:0] found_before;
+    logic [31:0] fixed_before;
+    logic [31:0] found_after;
+    logic [31:0] fixed_after;
+    logic [31:0] found_end;
+
+    // A pass of the link scrubber over every linked entry takes about 260,000 cycles
+    watchdog_cycles = 1500000;
+    use_every_entry(queues);
+    for (int round = 0; round < 4 && dropped == 0; round++) begin
+      reg_read(REG_CNT_ECC_LINK_SINGLE, found_before);
+      reg_read(REG_CNT_SCRUB_FIXED, fixed_before);
+      pop_at = int'(dut.u_bufmgr.u_store.u_free.o_pop_entry);
+      note($sformatf("round %0d: waiting for the link scrubber to pass entry %0d, the next to be taken", round,
+                     pop_at));
+      `WAIT_FOR(int'(dut.u_bufmgr.u_store.u_scrub_link.addr_r) >= pop_at + 16 &&
+                int'(dut.u_bufmgr.u_store.u_scrub_link.addr_r) < pop_at + 512, 600000,
+                "the link scrubber's position")
+      scrub_at = int'(dut.u_bufmgr.u_store.u_scrub_link.addr_r);
+      for (int entry = scrub_at + 8; entry < scrub_at + 1208 && entry < DESCRIPTORS; entry++)
+        flip_link_bit(0, entry, $urandom_range(LINK_CODE_W - 1, 0));
+      note($sformatf("link copy 0 of entries %0d to %0d holds single-bit errors", scrub_at + 8, scrub_at + 1207));
+
+      note("admitting 2,000 descriptors into the freed entries with the ports held");
+      for (int index = 0; index < 2000; index++) desc_script_queue.push_back(queues[index % queues.size()]);
+      run_tickets(2000);
+      wait_completions_done();
+      wait_cycles(100);
+      reg_read(REG_CNT_ECC_LINK_SINGLE, found_after);
+      reg_read(REG_CNT_SCRUB_FIXED, fixed_after);
+      dropped = int'(found_after - found_before) - int'(fixed_after - fixed_before);
+      measure("scrub_link_stale_found", real'(found_after - found_before));
+      measure("scrub_link_stale_fixed", real'(fixed_after - fixed_before));
+      measure("scrub_link_stale_dropped", real'(dropped));
+    end
+    if (dropped < 1) fail("no link write-back was dropped for a later link write in four rounds");
+
+    open_ports(32);
+    drain("link write-backs dropped");
+    reg_read(REG_CNT_ECC_LINK_SINGLE, found_end);
+    expect_ecc(0, 0, int'(found_end), 0);
     check_counters();
     check_pool();
   endtask
