@@ -288,10 +288,60 @@ module stm_sched
   logic                                             group_green;
   logic                                             port_green;
   logic         [         PORTS-1:0]                port_pickable;
-  // Queues and groups are not held back by their shapers in this release
+  logic         [        QUEUES-1:0]                queue_green_all;
+  logic         [        GROUPS-1:0]                group_green_all;
+  logic                                             hold_init_done;
+  logic                                             queue_land_valid;
+  logic         [      QINDEX_W-1:0]                queue_land_node;
+  logic         [      BUDGET_W-1:0]                queue_land_budget;
+  logic         [        TIME_W-1:0]                queue_land_due;
+  logic                                             queue_eval_valid;
+  logic         [      QINDEX_W-1:0]                queue_eval_node;
+  logic         [      BUDGET_W-1:0]                queue_eval_budget;
+  logic         [        TIME_W-1:0]                queue_eval_due;
+  logic                                             queue_eval_ready;
+  logic                                             queue_grant_valid;
+  logic         [      QINDEX_W-1:0]                queue_grant_node;
+  logic         [       COUNT_W-1:0]                queue_grant_value;
+  logic         [        QUEUES-1:0]                queue_held;
+  logic                                             queue_hold_valid;
+  logic         [        NODE_W-1:0]                queue_hold_node;
+  logic                                             queue_hold_want;
+  logic         [       QLIST_W-1:0]                queue_hold_list;
+  logic         [QUEUE_ARRIVALS-1:0]                queue_arrive_held;
+  logic                                             queue_release_valid;
+  logic         [      QINDEX_W-1:0]                queue_release_node;
+  logic         [       QLIST_W-1:0]                queue_release_saved;
+  logic         [       QLIST_W-1:0]                queue_release_list;
+  logic         [      GINDEX_W-1:0]                queue_release_group;
+  // Queues and groups are charged and colored, and the group and port shapers answer here
+  // only with colors and the port's grants
   /* verilator lint_off UNUSEDSIGNAL */
   logic         [        QUEUES-1:0]                queue_pickable;
   logic         [        GROUPS-1:0]                group_pickable;
+  logic                                             group_land_valid;
+  logic         [      GINDEX_W-1:0]                group_land_node;
+  logic         [      BUDGET_W-1:0]                group_land_budget;
+  logic         [        TIME_W-1:0]                group_land_due;
+  logic                                             group_eval_valid;
+  logic         [      GINDEX_W-1:0]                group_eval_node;
+  logic         [      BUDGET_W-1:0]                group_eval_budget;
+  logic         [        TIME_W-1:0]                group_eval_due;
+  logic                                             port_land_valid;
+  logic         [      PINDEX_W-1:0]                port_land_node;
+  logic         [      BUDGET_W-1:0]                port_land_budget;
+  logic         [        TIME_W-1:0]                port_land_due;
+  logic                                             port_eval_valid;
+  logic         [      PINDEX_W-1:0]                port_eval_node;
+  logic         [      BUDGET_W-1:0]                port_eval_budget;
+  logic         [        TIME_W-1:0]                port_eval_due;
+  logic         [         PORTS-1:0]                port_green_all;
+  logic         [        QUEUES-1:0]                queue_parked;
+  logic                                             group_hold_valid;
+  logic         [        NODE_W-1:0]                group_hold_node;
+  logic                                             group_hold_want;
+  logic         [       GLIST_W-1:0]                group_hold_list;
+  logic         [GROUP_ARRIVALS-1:0]                group_arrive_held;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Pick context
@@ -387,7 +437,8 @@ module stm_sched
     if (!i_rst_n) begin
       init_done_r <= 1'b0;
     end else begin
-      init_done_r <= group_init_done && queue_init_done && (&map_init_done) && (&shape_init_done);
+      init_done_r <= group_init_done && queue_init_done && (&map_init_done) &&
+          (&shape_init_done) && hold_init_done;
     end
   end
 
@@ -649,7 +700,20 @@ module stm_sched
       .i_relist_node('0),
       .i_relist_list('0),
       .i_head_block(1'b0),
-      .o_listed(group_listed)
+      .o_listed(group_listed),
+      .i_green(group_green_all),
+      .i_held('0),
+      .i_grant_valid(1'b0),
+      .i_grant_node('0),
+      .i_grant_value('0),
+      .o_hold_valid(group_hold_valid),
+      .o_hold_node(group_hold_node),
+      .o_hold_want(group_hold_want),
+      .o_hold_list(group_hold_list),
+      .o_arrive_held(group_arrive_held),
+      .i_release_valid(1'b0),
+      .i_release_node('0),
+      .i_release_list('0)
   );
 
   // ---------------------------------------------------------------------------
@@ -665,7 +729,8 @@ module stm_sched
   stm_sched_level #(
       .LISTS   (QLISTS),
       .NODES   (QUEUES),
-      .ARRIVALS(QUEUE_ARRIVALS)
+      .ARRIVALS(QUEUE_ARRIVALS),
+      .GATE    (1'b1)
   ) u_queues (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -719,8 +784,69 @@ module stm_sched
       .i_relist_node(queue_probe_node),
       .i_relist_list(relist_list),
       .i_head_block(blocked_r[queue_node[QINDEX_W-1:0]]),
-      .o_listed(queue_listed)
+      .o_listed(queue_listed),
+      .i_green(queue_green_all),
+      .i_held(queue_held),
+      .i_grant_valid(queue_grant_valid),
+      .i_grant_node(queue_grant_node),
+      .i_grant_value(queue_grant_value),
+      .o_hold_valid(queue_hold_valid),
+      .o_hold_node(queue_hold_node),
+      .o_hold_want(queue_hold_want),
+      .o_hold_list(queue_hold_list),
+      .o_arrive_held(queue_arrive_held),
+      .i_release_valid(queue_release_valid),
+      .i_release_node(NODE_W'(queue_release_node)),
+      .i_release_list(queue_release_list)
   );
+
+  // Hold queues whose shaper grant is used up, and park them on the queue wheel
+  stm_sched_hold #(
+      .NODES   (QUEUES),
+      .LIST_W  (QLIST_W),
+      .ARRIVALS(QUEUE_ARRIVALS)
+  ) u_queue_hold (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .o_init_done    (hold_init_done),
+      .i_now          (now_r[31:0]),
+      .i_take_valid   (queue_take),
+      .i_take_node    (queue_node[QINDEX_W-1:0]),
+      .i_land_valid   (queue_land_valid),
+      .i_land_node    (queue_land_node),
+      .i_land_budget  (queue_land_budget),
+      .i_land_due     (queue_land_due),
+      .i_eval_valid   (queue_eval_valid),
+      .i_eval_node    (queue_eval_node),
+      .i_eval_budget  (queue_eval_budget),
+      .i_eval_due     (queue_eval_due),
+      .o_eval_ready   (queue_eval_ready),
+      .i_hold_valid   (queue_hold_valid),
+      .i_hold_node    (queue_hold_node[QINDEX_W-1:0]),
+      .i_hold_want    (queue_hold_want),
+      .i_hold_list    (queue_hold_list),
+      .i_want_valid   (queue_arrive_held),
+      .i_want_node    (queue_arriving_node),
+      .o_grant_valid  (queue_grant_valid),
+      .o_grant_node   (queue_grant_node),
+      .o_grant_value  (queue_grant_value),
+      .o_held         (queue_held),
+      .o_parked       (queue_parked),
+      .o_release_valid(queue_release_valid),
+      .o_release_node (queue_release_node),
+      .o_release_list (queue_release_saved)
+  );
+
+  // Release a queue into the list it left, in the class of its color under a shaped group
+  always_comb begin
+    queue_release_group = queue_release_saved[QLIST_W-1:CLASS_W];
+    queue_release_list  = queue_release_saved;
+    if (group_mode_r[queue_release_group] == 2'(ARB_SHAPED)) begin
+      queue_release_list = QLIST_W'({
+        queue_release_group, class_of(2'(ARB_SHAPED), '0, queue_green_all[queue_release_node])
+      });
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Stage 5: the pick
@@ -799,6 +925,16 @@ module stm_sched
       .i_charge_len  (charge_len),
       .i_charge_green(context_head.queue_green),
       .i_cfg_req     (i_cfg_req),
+      .o_land_valid  (queue_land_valid),
+      .o_land_node   (queue_land_node),
+      .o_land_budget (queue_land_budget),
+      .o_land_due    (queue_land_due),
+      .o_eval_valid  (queue_eval_valid),
+      .o_eval_node   (queue_eval_node),
+      .o_eval_budget (queue_eval_budget),
+      .o_eval_due    (queue_eval_due),
+      .i_eval_ready  (queue_eval_ready),
+      .o_green       (queue_green_all),
       .o_cfg_rsp     (shape_cfg_rsp[0])
   );
 
@@ -821,6 +957,16 @@ module stm_sched
       .i_charge_len  (charge_len),
       .i_charge_green(context_head.group_green),
       .i_cfg_req     (i_cfg_req),
+      .o_land_valid  (group_land_valid),
+      .o_land_node   (group_land_node),
+      .o_land_budget (group_land_budget),
+      .o_land_due    (group_land_due),
+      .o_eval_valid  (group_eval_valid),
+      .o_eval_node   (group_eval_node),
+      .o_eval_budget (group_eval_budget),
+      .o_eval_due    (group_eval_due),
+      .i_eval_ready  (1'b1),
+      .o_green       (group_green_all),
       .o_cfg_rsp     (shape_cfg_rsp[1])
   );
 
@@ -844,6 +990,16 @@ module stm_sched
       .i_charge_len  (charge_len),
       .i_charge_green(context_head.port_green),
       .i_cfg_req     (i_cfg_req),
+      .o_land_valid  (port_land_valid),
+      .o_land_node   (port_land_node),
+      .o_land_budget (port_land_budget),
+      .o_land_due    (port_land_due),
+      .o_eval_valid  (port_eval_valid),
+      .o_eval_node   (port_eval_node),
+      .o_eval_budget (port_eval_budget),
+      .o_eval_due    (port_eval_due),
+      .i_eval_ready  (1'b1),
+      .o_green       (port_green_all),
       .o_cfg_rsp     (shape_cfg_rsp[2])
   );
 
@@ -1325,7 +1481,12 @@ module stm_sched
       !queue_listed[queue_probe_node[QINDEX_W-1:0]] &&
       !(queue_arriving_valid[NOTICE] && queue_arriving_node[NOTICE] == queue_probe_node);
   assign relist_list = QLIST_W'({
-    hook_group_r[GINDEX_W-1:0], class_of(group_mode_r[hook_group_r[GINDEX_W-1:0]], queue_probe_prio)
+    hook_group_r[GINDEX_W-1:0],
+    class_of(
+        group_mode_r[hook_group_r[GINDEX_W-1:0]],
+        queue_probe_prio,
+        queue_green_all[queue_probe_node[QINDEX_W-1:0]]
+    )
   });
 
   always_ff @(posedge i_clk) begin

@@ -9,6 +9,8 @@ module stm_sched_level
     parameter int ARRIVALS = 1,
     // Arrival paths whose arrivals the decision of the same cycle does not take
     parameter logic [ARRIVALS-1:0] LATE_PATHS = '0,
+    // Hold back nodes whose shaper grant is used up
+    parameter bit GATE = 1'b0,
     parameter int LIST_W   = (LISTS > 1) ? $clog2(LISTS) : 1,
     parameter int INDEX_W  = (NODES > 1) ? $clog2(NODES) : 1,
     parameter int PARENT_W = (LIST_W > CLASS_W) ? LIST_W - CLASS_W : 1
@@ -74,7 +76,21 @@ module stm_sched_level
     output logic [    LISTS-1:0]               o_list_busy,
     output logic [ ARRIVALS-1:0]               o_arriving_valid,
     output logic [ ARRIVALS-1:0][  NODE_W-1:0] o_arriving_node,
-    output logic [    NODES-1:0]               o_listed
+    output logic [    NODES-1:0]               o_listed,
+    // Colors for shaped parents, and the shaper grants of the pick decision
+    input  logic [    NODES-1:0]               i_green,
+    input  logic [    NODES-1:0]               i_held,
+    input  logic                               i_grant_valid,
+    input  logic [  INDEX_W-1:0]               i_grant_node,
+    input  logic [  COUNT_W-1:0]               i_grant_value,
+    output logic                               o_hold_valid,
+    output logic [   NODE_W-1:0]               o_hold_node,
+    output logic                               o_hold_want,
+    output logic [   LIST_W-1:0]               o_hold_list,
+    output logic [ ARRIVALS-1:0]               o_arrive_held,
+    input  logic                               i_release_valid,
+    input  logic [   NODE_W-1:0]               i_release_node,
+    input  logic [   LIST_W-1:0]               i_release_list
 );
 
   localparam int QCFG_W = PRIO_W + QUANTUM_W;
@@ -90,6 +106,9 @@ module stm_sched_level
   // Writes of the pipeline keep coming after the hold rises
   localparam int WRITE_QUEUE_DEPTH = 16;
   localparam int ACT_PICK_W = (ARRIVALS > 1) ? $clog2(ARRIVALS) : 1;
+
+  // Releases come at most one per cycle from the hold unit
+  localparam int RELEASE_DEPTH = 16;
 
   // RAMs without the arrival counts
   localparam int RAM_QSTATE = 0;
@@ -273,6 +292,26 @@ module stm_sched_level
   logic            [           2:0]               relist_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Shaper grants and releases of held nodes
+  logic            [   COUNT_W-1:0]               grant_rd;
+  logic            [   COUNT_W-1:0]               pick_grant;
+  logic            [   COUNT_W-1:0]               pick_allow;
+  logic            [   COUNT_W-1:0]               follow_grant_r;
+  logic                                           pick_nogrant;
+  logic                                           grant_init_done;
+  logic                                           pick_spent;
+  logic                                           pick_turn;
+  logic            [  ARRIVALS-1:0]               arrive_held;
+  activation_t                                    release_in;
+  activation_t                                    release_head;
+  logic                                           release_empty;
+  logic                                           release_full;
+  logic                                           release_taken;
+  // The release FIFO fill is checked by its own assertions
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [           4:0]               release_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Walk
   logic                                           walk_busy;
   logic            [  PARENT_W-1:0]               walk_parent;
@@ -308,7 +347,7 @@ module stm_sched_level
       init_done_r <= 1'b0;
     end else begin
       init_done_r <= (&ram_init_done) && (&arrive_init_done) && (&count_init_done) &&
-          (&prio_init_done) && list_init_done;
+          (&prio_init_done) && list_init_done && grant_init_done;
     end
   end
 
@@ -375,13 +414,17 @@ module stm_sched_level
       arrive1_listed_r[path] <=
           (listed_r[i_arrive_node[path][INDEX_W-1:0]] &&
            !(pick_drop && decide_node_r == i_arrive_node[path])) ||
-          (|(activate & arrive_match(i_arrive_node[path])));
+          (|(activate & arrive_match(i_arrive_node[path]))) ||
+          (i_release_valid && i_release_node == i_arrive_node[path]);
     end
 
     always_comb begin
       activation[path].node = arrive1_node_r[path];
       activation[path].list = LIST_W'({
-        arrive1_parent_r[path], class_of(arrive1_mode_r[path], arrive_prio_rd[path])
+        arrive1_parent_r[path],
+        class_of(
+            arrive1_mode_r[path], arrive_prio_rd[path], i_green[arrive1_node_r[path][INDEX_W-1:0]]
+        )
       });
     end
 
@@ -473,13 +516,18 @@ module stm_sched_level
     return match;
   endfunction
 
-  // Activate a node that is in no list yet, once when two paths name it in one cycle
+  // Activate a node that is in no list yet, once when two paths name it in one cycle. A node
+  // that its shaper holds back is not activated, and the hold unit learns of its backlog.
   always_comb begin
     for (int path = 0; path < ARRIVALS; path++) begin
       activate[path] = arrive1_valid_r[path] &&
           (!arrive1_listed_r[path] ||
            (LATE_PATHS[path] && pick_drop && decide_node_r == arrive1_node_r[path])) &&
           (arrive1_delta_r[path] != '0) && !arrive1_delta_r[path][COUNT_W-1];
+      arrive_held[path] = GATE && activate[path] &&
+          (i_held[arrive1_node_r[path][INDEX_W-1:0]] ||
+           (o_hold_valid && decide_node_r == arrive1_node_r[path]));
+      if (arrive_held[path]) activate[path] = 1'b0;
       for (int earlier = 0; earlier < path; earlier++) begin
         if (activate[earlier] && arrive1_node_r[earlier] == arrive1_node_r[path]) begin
           activate[path] = 1'b0;
@@ -497,7 +545,8 @@ module stm_sched_level
     walk_push_taken = 1'b0;
     act_head = act_fifo_head[0];
     relist_taken = 1'b0;
-    act_pop = (walk_push_valid || !relist_empty || !(&act_fifo_empty)) &&
+    release_taken = 1'b0;
+    act_pop = (walk_push_valid || !relist_empty || !release_empty || !(&act_fifo_empty)) &&
         (!act_stage_valid_r || act_take);
     if (walk_push_valid) begin
       walk_push_taken = act_pop;
@@ -506,6 +555,9 @@ module stm_sched_level
     end else if (!relist_empty) begin
       relist_taken = act_pop;
       act_head = relist_head;
+    end else if (!release_empty) begin
+      release_taken = act_pop;
+      act_head = release_head;
     end else begin
       act_fifo_pop[act_pick] = act_pop;
       act_head = act_fifo_head[act_pick];
@@ -796,6 +848,7 @@ module stm_sched_level
     follow_count_r  <= pick_count;
     follow_refund_r <= pick_refund;
     follow_qcfg_r   <= pick_qcfg;
+    follow_grant_r  <= pick_grant;
   end
 
   always_ff @(posedge i_clk) begin
@@ -843,22 +896,27 @@ module stm_sched_level
     end
   end
 
-  // Stay at the head, rotate with a new quantum, or leave when emptied. A head without
-  // backlog leaves without a pick, and a walked node leaves for its new list.
+  // Stay at the head, rotate with a new quantum, or leave when emptied or out of grant. A
+  // head without backlog or grant leaves without a pick, and a walked node leaves for its new
+  // list.
   always_comb begin
     pick_backlog           = pick_arrived - pick_qstate.picks;
-    pick_stale             = decide_live_r && ((pick_backlog == '0) || i_head_block);
+    pick_allow             = pick_grant - pick_qstate.picks;
+    pick_nogrant           = GATE && decide_live_r && ($signed(pick_allow) < 1);
+    pick_stale             = decide_live_r && ((pick_backlog == '0) || i_head_block || pick_nogrant);
     pick_take              = decide_live_r && !pick_stale;
+    pick_spent             = GATE && pick_take && (pick_allow == COUNT_W'(1));
     pick_estimate          = pick_qstate.credit + pick_refund;
     pick_remaining         = pick_estimate - DEFICIT_W'(UNKNOWN_LEN);
     pick_remove            = pick_take && (pick_backlog == COUNT_W'(1));
-    pick_rotate            = pick_take && !pick_remove && ($signed(pick_remaining) <= 0);
-    pick_drop              = pick_remove || pick_stale;
+    pick_turn              = pick_take && !pick_remove && ($signed(pick_remaining) <= 0);
+    pick_rotate            = pick_turn && !pick_spent;
+    pick_drop              = pick_remove || pick_stale || pick_spent;
     pick_leave             = pick_drop || decide_walk_r;
 
     pick_qstate_new.picks  = pick_qstate.picks + 1'b1;
     pick_qstate_new.credit = pick_qstate.credit - DEFICIT_W'(UNKNOWN_LEN);
-    if (pick_rotate || pick_remove) begin
+    if (pick_turn || pick_remove) begin
       pick_qstate_new.credit = pick_qstate_new.credit + DEFICIT_W'(pick_qcfg.quantum);
     end
     // Forget unused deficit of an emptied node, keep an overshoot
@@ -868,6 +926,12 @@ module stm_sched_level
   end
 
   assign o_take          = pick_take;
+
+  // Report a node that leaves for want of grant, with whether backlog stays behind
+  assign o_hold_valid    = pick_spent || (pick_nogrant && !i_head_block);
+  assign o_hold_node     = decide_node_r;
+  assign o_hold_want     = pick_take ? (pick_backlog != COUNT_W'(1)) : (pick_backlog != '0);
+  assign o_hold_list     = decide_list_r;
 
   assign o_probe_done    = decide_probe_r;
   assign o_probe_node    = decide_node_r;
@@ -917,6 +981,104 @@ module stm_sched_level
   );
 
   // ---------------------------------------------------------------------------
+  // Shaper grants
+
+  // Push released nodes like relists
+  assign release_in.node = i_release_node;
+  assign release_in.list = i_release_list;
+
+  stm_fifo #(
+      .WIDTH(ACTIVATION_W),
+      .DEPTH(RELEASE_DEPTH)
+  ) u_releases (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_release_valid),
+      .i_data (release_in),
+      .i_pop  (release_taken),
+      .o_data (release_head),
+      .o_empty(release_empty),
+      .o_full (release_full),
+      .o_count(release_count)
+  );
+
+  if (GATE) begin : g_grant
+    logic               grant_wr_last_r;
+    logic [INDEX_W-1:0] grant_wr_node_r;
+    logic [COUNT_W-1:0] grant_wr_value_r;
+
+    // Take the grant writes that the RAM read missed: the one of the read's cycle and the one
+    // of the decision's own cycle
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        grant_wr_last_r <= 1'b0;
+      end else begin
+        grant_wr_last_r <= i_grant_valid;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      grant_wr_node_r  <= i_grant_node;
+      grant_wr_value_r <= i_grant_value;
+    end
+
+    always_comb begin
+      pick_grant = decide_follow_r ? follow_grant_r : grant_rd;
+      if (!decide_follow_r && grant_wr_last_r &&
+          grant_wr_node_r == decide_node_r[INDEX_W-1:0]) begin
+        pick_grant = grant_wr_value_r;
+      end
+      if (i_grant_valid && i_grant_node == decide_node_r[INDEX_W-1:0]) begin
+        pick_grant = i_grant_value;
+      end
+    end
+
+    // Grants are written only by the hold unit, at most one per cycle
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic       grant_ready;
+    logic [4:0] grant_level;
+    logic       grant_hold;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    stm_ram_queued #(
+        .LEVEL_W(LEVEL_W),
+        .DEPTH(NODES),
+        .WIDTH(COUNT_W),
+        .QUEUE_DEPTH(WRITE_QUEUE_DEPTH),
+        .HOLD_LEVEL(4),
+        .SWEEP_VALUE(COUNT_W'(BUDGET_MAX))
+    ) u_grant (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .o_init_done(grant_init_done),
+        .i_rd_en(head_read),
+        .i_rd_addr(head_read_node[INDEX_W-1:0]),
+        .o_rd_data(grant_rd),
+        .i_wr_en(i_grant_valid),
+        .i_wr_addr(i_grant_node),
+        .i_wr_data(i_grant_value),
+        .o_wr_ready(grant_ready),
+        .o_level(grant_level),
+        .o_hold(grant_hold)
+    );
+
+    grant_writes_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        grant_ready && int'(grant_level) < WRITE_QUEUE_DEPTH);
+  end else begin : g_no_grant
+    assign pick_grant       = COUNT_W'(BUDGET_MAX);
+    assign grant_init_done  = 1'b1;
+    assign grant_rd         = '0;
+
+    // Grants and held flags are not used at a level that holds nothing back
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_grant;
+    assign unused_grant = i_grant_valid ^ (^i_grant_node) ^ (^i_grant_value) ^ (^i_held) ^
+        (^follow_grant_r) ^ (^grant_rd);
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
+  // ---------------------------------------------------------------------------
   // Walk
 
 
@@ -950,6 +1112,7 @@ module stm_sched_level
       .i_pop_prio(pick_qcfg.prio),
       .i_pop_parent(i_walk_pop_parent),
       .i_pop_mode(i_walk_pop_mode),
+      .i_pop_green(i_green[decide_node_r[INDEX_W-1:0]]),
       .o_push_valid(walk_push_valid),
       .o_push_node(walk_push_node),
       .o_push_list(walk_push_list),
@@ -974,6 +1137,7 @@ module stm_sched_level
         if (activate[path]) listed_r[arrive1_node_r[path][INDEX_W-1:0]] <= 1'b1;
       end
       if (i_relist_valid) listed_r[i_relist_node[INDEX_W-1:0]] <= 1'b1;
+      if (i_release_valid) listed_r[i_release_node[INDEX_W-1:0]] <= 1'b1;
     end
   end
 
@@ -1008,6 +1172,7 @@ module stm_sched_level
   assign o_listed    = listed_r;
 
   assign o_arriving_valid = arrive1_valid_r;
+  assign o_arrive_held    = arrive_held;
   assign o_arriving_node  = arrive1_node_r;
 
   // ---------------------------------------------------------------------------
@@ -1037,6 +1202,17 @@ module stm_sched_level
 
   relists_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_relist_valid |-> !relist_full);
+
+  releases_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release_valid |-> !release_full);
+
+  release_of_unlisted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_release_valid |-> !listed_r[i_release_node[INDEX_W-1:0]]);
+
+  no_pick_without_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_take |-> !GATE || $signed(pick_allow) >= 1);
 
   relist_of_unlisted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -46,14 +46,15 @@ package stm_sched_pkg;
     return class_id;
   endfunction
 
-  // Class that a child joins under its parent's mode. Until the shaper colors a child, every
-  // child of a shaped parent is red, because its committed bucket is off.
+  // Class that a child joins under its parent's mode. A shaped parent serves green children
+  // in class 0 and red ones in class 1.
   function automatic logic [CLASS_W-1:0] class_of(input logic [1:0] mode,
-                                                  input logic [PRIO_W-1:0] prio);
+                                                  input logic [PRIO_W-1:0] prio,
+                                                  input logic green);
     logic [CLASS_W-1:0] class_id;
     case (mode)
       2'(ARB_SP): class_id = CLASS_W'(prio);
-      2'(ARB_SHAPED): class_id = CLASS_W'(1);
+      2'(ARB_SHAPED): class_id = green ? CLASS_W'(0) : CLASS_W'(1);
       default: class_id = '0;
     endcase
     return class_id;

@@ -28,6 +28,17 @@ module stm_sched_shape
     input  logic         [INDEX_W-1:0] i_charge_node,
     input  logic         [  LEN_W-1:0] i_charge_len,
     input  logic                       i_charge_green,
+    // Shaper answers for a hold unit outside, and the colors of every node
+    output logic                       o_land_valid,
+    output logic         [INDEX_W-1:0] o_land_node,
+    output logic         [BUDGET_W-1:0] o_land_budget,
+    output logic         [ TIME_W-1:0] o_land_due,
+    output logic                       o_eval_valid,
+    output logic         [INDEX_W-1:0] o_eval_node,
+    output logic         [BUDGET_W-1:0] o_eval_budget,
+    output logic         [ TIME_W-1:0] o_eval_due,
+    input  logic                       i_eval_ready,
+    output logic         [  NODES-1:0] o_green,
     // Config bus
     input  stm_cfg_req_t               i_cfg_req,
     output stm_cfg_rsp_t               o_cfg_rsp
@@ -78,7 +89,7 @@ module stm_sched_shape
       .o_eval_budget (eval_budget),
       .o_eval_green  (eval_green),
       .o_eval_due    (eval_due),
-      .i_eval_ready  (1'b1),
+      .i_eval_ready  (GATE || i_eval_ready),
       .i_cfg_req     (i_cfg_req),
       .o_cfg_rsp     (o_cfg_rsp)
   );
@@ -95,6 +106,15 @@ module stm_sched_shape
   end
 
   assign o_color_green = green_r[i_color_node];
+  assign o_green       = green_r;
+  assign o_land_valid  = land_valid;
+  assign o_land_node   = land_node;
+  assign o_land_budget = land_budget;
+  assign o_land_due    = land_due;
+  assign o_eval_valid  = eval_valid && !GATE;
+  assign o_eval_node   = eval_node;
+  assign o_eval_budget = eval_budget;
+  assign o_eval_due    = eval_due;
 
   if (GATE) begin : g_gate
     typedef logic [GRANT_W-1:0] grant_t;

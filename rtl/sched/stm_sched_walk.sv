@@ -29,6 +29,7 @@ module stm_sched_walk
     input  logic [      PRIO_W-1:0] i_pop_prio,
     input  logic [    PARENT_W-1:0] i_pop_parent,
     input  logic [             1:0] i_pop_mode,
+    input  logic                    i_pop_green,
     // Pushes into the new lists
     output logic                    o_push_valid,
     output logic [      NODE_W-1:0] o_push_node,
@@ -169,7 +170,7 @@ module stm_sched_walk
   // Push every popped node into its class under its parent of now
   always_comb begin
     push_in.node = i_pop_node;
-    push_in.list = LIST_W'({i_pop_parent, class_of(i_pop_mode, i_pop_prio)});
+    push_in.list = LIST_W'({i_pop_parent, class_of(i_pop_mode, i_pop_prio, i_pop_green)});
   end
 
   stm_fifo #(

@@ -1,0 +1,627 @@
+// Shaper holds of one list level
+
+module stm_sched_hold
+  import stm_pkg::*;
+  import stm_sched_pkg::*;
+#(
+    parameter int NODES    = 4096,
+    parameter int LIST_W   = 11,
+    parameter int ARRIVALS = 1,
+    // Picks whose landings are outstanding: results, the shaper and the registers between
+    parameter int FLIGHT   = 64,
+    parameter int INDEX_W  = (NODES > 1) ? $clog2(NODES) : 1
+) (
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    output logic                               o_init_done,
+    input  logic [         31:0]               i_now,
+    // Picks of the level, in the order of their charges
+    input  logic                               i_take_valid,
+    input  logic [  INDEX_W-1:0]               i_take_node,
+    // Shaper answers
+    input  logic                               i_land_valid,
+    input  logic [  INDEX_W-1:0]               i_land_node,
+    input  logic [ BUDGET_W-1:0]               i_land_budget,
+    input  logic [   TIME_W-1:0]               i_land_due,
+    input  logic                               i_eval_valid,
+    input  logic [  INDEX_W-1:0]               i_eval_node,
+    input  logic [ BUDGET_W-1:0]               i_eval_budget,
+    input  logic [   TIME_W-1:0]               i_eval_due,
+    output logic                               o_eval_ready,
+    // Nodes that the pick decision left out for want of grant
+    input  logic                               i_hold_valid,
+    input  logic [  INDEX_W-1:0]               i_hold_node,
+    input  logic                               i_hold_want,
+    input  logic [   LIST_W-1:0]               i_hold_list,
+    // Backlog that reached a held node
+    input  logic [ ARRIVALS-1:0]               i_want_valid,
+    input  logic [ ARRIVALS-1:0][NODE_W-1:0]   i_want_node,
+    // Grants, held flags and releases for the level
+    output logic                               o_grant_valid,
+    output logic [  INDEX_W-1:0]               o_grant_node,
+    output logic [  COUNT_W-1:0]               o_grant_value,
+    output logic [    NODES-1:0]               o_held,
+    output logic [    NODES-1:0]               o_parked,
+    output logic                               o_release_valid,
+    output logic [  INDEX_W-1:0]               o_release_node,
+    output logic [   LIST_W-1:0]               o_release_list
+);
+
+  // Wheel time, modulo its own width
+  localparam int WHEEL_TIME_W = 32;
+  localparam int FLIGHT_W = $clog2(FLIGHT);
+  localparam int PARK_DEPTH = 16;
+  localparam int RECHECK_DEPTH = 16;
+
+  // Events of the answer pipeline
+  typedef enum logic [2:0] {
+    EVENT_LAND,
+    EVENT_RESOLVE,
+    EVENT_RETURN,
+    EVENT_RECHECK,
+    EVENT_EVAL
+  } event_t;
+
+  // Budget and due time of the node's last landing or evaluation
+  typedef struct packed {
+    logic [BUDGET_W-1:0]     budget;
+    logic [WHEEL_TIME_W-1:0] due;
+  } last_t;
+
+  localparam int LAST_W = $bits(last_t);
+
+  // Park request for the wheel
+  typedef struct packed {
+    logic [INDEX_W-1:0]      node;
+    logic [WHEEL_TIME_W-1:0] due;
+  } park_t;
+
+  localparam int PARK_W = $bits(park_t);
+
+  // Picks in flight, pushed at the pick and popped at the landing
+  logic   [   FLIGHT-1:0]               flight_valid_r;
+  logic   [   FLIGHT-1:0][INDEX_W-1:0]  flight_node_r;
+  logic   [ FLIGHT_W-1:0]               flight_wr_r;
+  logic   [ FLIGHT_W-1:0]               flight_rd_r;
+
+  // Node flags
+  logic   [    NODES-1:0]               held_r;
+  logic   [    NODES-1:0]               want_r;
+  logic   [    NODES-1:0]               parked_r;
+
+  // Stage 0
+  logic                                 event_valid;
+  event_t                               event_kind;
+  logic   [  INDEX_W-1:0]               event_node;
+  logic   [ BUDGET_W-1:0]               event_budget;
+  logic   [WHEEL_TIME_W-1:0]            event_due;
+  logic                                 return_valid;
+  logic   [  INDEX_W-1:0]               return_node;
+  logic                                 return_ready;
+  logic                                 return_take;
+  logic                                 return_of_unlink;
+  logic                                 resolve_now;
+  logic                                 recheck_take;
+  logic                                 eval_take;
+
+  // Stage 1
+  logic                                 s1_valid_r;
+  event_t                               s1_kind_r;
+  logic   [  INDEX_W-1:0]               s1_node_r;
+  logic   [ BUDGET_W-1:0]               s1_budget_r;
+  logic   [WHEEL_TIME_W-1:0]            s1_due_r;
+  logic   [  COUNT_W-1:0]               landed_rd;
+  logic   [  COUNT_W-1:0]               s1_landed;
+  logic   [  COUNT_W-1:0]               landed_new;
+  last_t                                last_rd;
+  last_t                                s1_last;
+  logic   [   LIST_W-1:0]               list_rd;
+  logic   [   LIST_W-1:0]               s1_list;
+  logic   [ FLIGHT_W:0]                 s1_others;
+  logic                                 s1_quiet;
+  logic                                 s1_want;
+  logic   [ BUDGET_W:0]                 s1_allow;
+  logic                                 s1_release;
+  logic                                 s1_unhold;
+  logic                                 s1_park;
+  logic   [WHEEL_TIME_W-1:0]            s1_park_due;
+  logic                                 s1_unlink;
+  logic                                 s1_grant;
+  logic   [  COUNT_W-1:0]               s1_grant_value;
+  logic                                 land_wr_r;
+  logic   [  INDEX_W-1:0]               land_wr_node_r;
+  logic   [  COUNT_W-1:0]               land_wr_value_r;
+  logic                                 last_wr;
+  last_t                                last_wr_value;
+  logic                                 last_wr_r;
+  logic   [  INDEX_W-1:0]               last_wr_node_r;
+  last_t                                last_wr_value_r;
+  logic                                 hold_wr_r;
+  logic   [  INDEX_W-1:0]               hold_wr_node_r;
+  logic   [   LIST_W-1:0]               hold_wr_list_r;
+
+  // Unlink of a parked node after an evaluation, one at a time
+  logic                                 unlink_busy_r;
+  logic                                 unlink_sent_r;
+  logic                                 unlink_answered_r;
+  logic                                 unlink_found_r;
+  logic                                 unlink_returned_r;
+  logic   [  INDEX_W-1:0]               unlink_node_r;
+  logic   [ BUDGET_W-1:0]               unlink_budget_r;
+  logic   [WHEEL_TIME_W-1:0]            unlink_due_r;
+  logic                                 unlink_valid;
+  logic                                 unlink_ready;
+  logic                                 unlink_done;
+  logic                                 unlink_found;
+
+  // Parks and rechecks
+  park_t                                park_in;
+  park_t                                park_head;
+  logic                                 park_empty;
+  logic                                 park_full;
+  logic                                 park_valid;
+  logic                                 park_ready;
+  logic                                 recheck_push;
+  logic   [  INDEX_W-1:0]               recheck_head;
+  logic                                 recheck_empty;
+  logic                                 recheck_full;
+  // The FIFO fills are checked by their own assertions
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   [            4:0]             park_count;
+  logic   [            4:0]             recheck_count;
+  logic   [      TIME_W-1:0]            unused_due;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Memories
+  logic   [            4:0]             init_done;
+  logic                                 wheel_init_done;
+  // Writes come at most one per cycle, and the assertions check the queues
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   [            2:0]             ram_ready;
+  logic   [            2:0][4:0]        ram_level;
+  logic   [            2:0]             ram_hold;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_due = i_land_due ^ i_eval_due;
+
+  // ---------------------------------------------------------------------------
+  // Picks in flight
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flight_valid_r <= '0;
+      flight_wr_r    <= '0;
+      flight_rd_r    <= '0;
+    end else begin
+      if (i_take_valid) begin
+        flight_valid_r[flight_wr_r] <= 1'b1;
+        flight_wr_r <= flight_wr_r + 1'b1;
+      end
+      if (i_land_valid) begin
+        flight_valid_r[flight_rd_r] <= 1'b0;
+        flight_rd_r <= flight_rd_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_take_valid) flight_node_r[flight_wr_r] <= i_take_node;
+  end
+
+  // Count the picks of the stage-1 node still in flight, this cycle's pick included
+  always_comb begin
+    s1_others = '0;
+    for (int slot = 0; slot < FLIGHT; slot++) begin
+      if (flight_valid_r[slot] && flight_node_r[slot] == s1_node_r) s1_others = s1_others + 1'b1;
+    end
+    if (i_take_valid && i_take_node == s1_node_r) s1_others = s1_others + 1'b1;
+    s1_quiet = (s1_others == '0);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 0: one event per cycle, landings first
+
+  assign resolve_now = unlink_busy_r && unlink_answered_r &&
+      (unlink_found_r || unlink_returned_r);
+  assign return_ready = !i_land_valid && !resolve_now;
+  assign return_take = return_valid && return_ready;
+  assign return_of_unlink = unlink_busy_r && return_node == unlink_node_r;
+  assign recheck_take = !i_land_valid && !resolve_now &&
+      !(return_valid && !return_of_unlink) && !recheck_empty;
+  assign o_eval_ready = !i_land_valid && !resolve_now && !return_valid && recheck_empty &&
+      !unlink_busy_r && park_empty && !park_full;
+  assign eval_take = i_eval_valid && o_eval_ready;
+
+  always_comb begin
+    event_valid  = 1'b1;
+    event_kind   = EVENT_LAND;
+    event_node   = i_land_node;
+    event_budget = i_land_budget;
+    event_due    = i_land_due[WHEEL_TIME_W-1:0];
+    if (i_land_valid) begin
+      event_kind = EVENT_LAND;
+    end else if (resolve_now) begin
+      event_kind   = EVENT_RESOLVE;
+      event_node   = unlink_node_r;
+      event_budget = unlink_budget_r;
+      event_due    = unlink_due_r;
+    end else if (return_take && !return_of_unlink) begin
+      event_kind = EVENT_RETURN;
+      event_node = return_node;
+    end else if (recheck_take) begin
+      event_kind = EVENT_RECHECK;
+      event_node = recheck_head;
+    end else if (eval_take) begin
+      event_kind   = EVENT_EVAL;
+      event_node   = i_eval_node;
+      event_budget = i_eval_budget;
+      event_due    = i_eval_due[WHEEL_TIME_W-1:0];
+    end else begin
+      event_valid = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= event_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_kind_r   <= event_kind;
+    s1_node_r   <= event_node;
+    s1_budget_r <= event_budget;
+    s1_due_r    <= event_due;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: grant, release or park
+
+  // Take the writes that the RAM reads of stage 0 missed
+  always_comb begin
+    s1_landed = landed_rd;
+    if (land_wr_r && land_wr_node_r == s1_node_r) s1_landed = land_wr_value_r;
+    s1_last = last_rd;
+    if (last_wr_r && last_wr_node_r == s1_node_r) s1_last = last_wr_value_r;
+    s1_list = list_rd;
+    if (hold_wr_r && hold_wr_node_r == s1_node_r) s1_list = hold_wr_list_r;
+    s1_want = want_r[s1_node_r];
+    for (int path = 0; path < ARRIVALS; path++) begin
+      if (i_want_valid[path] && i_want_node[path][INDEX_W-1:0] == s1_node_r) s1_want = 1'b1;
+    end
+    landed_new = s1_landed + COUNT_W'(s1_kind_r == EVENT_LAND);
+  end
+
+  // A landing grants its node's landed picks plus the budget, and the node may go on while
+  // the budget covers its picks still in flight. A wheel return grants one pick beyond the
+  // landed ones, because its due time covers one frame.
+  always_comb begin
+    s1_grant       = 1'b0;
+    s1_grant_value = landed_new + COUNT_W'(s1_budget_r);
+    s1_allow       = {1'b0, s1_budget_r} - (BUDGET_W + 1)'(s1_others);
+    s1_release     = 1'b0;
+    s1_unhold      = 1'b0;
+    s1_park        = 1'b0;
+    s1_park_due    = s1_due_r;
+    s1_unlink      = 1'b0;
+    last_wr        = 1'b0;
+    last_wr_value  = '{budget: s1_budget_r, due: s1_due_r};
+    if (s1_valid_r) begin
+      case (s1_kind_r)
+        EVENT_LAND: begin
+          s1_grant = 1'b1;
+          last_wr  = 1'b1;
+          if (held_r[s1_node_r]) begin
+            if (!s1_allow[BUDGET_W] && s1_allow != '0) begin
+              s1_unhold = 1'b1;
+            end else if (s1_quiet) begin
+              s1_park = 1'b1;
+            end
+          end
+        end
+        EVENT_RESOLVE: begin
+          s1_grant = 1'b1;
+          if (s1_budget_r != '0) begin
+            s1_unhold = 1'b1;
+          end else begin
+            s1_park = 1'b1;
+          end
+        end
+        EVENT_RETURN: begin
+          s1_grant       = 1'b1;
+          s1_grant_value = landed_new + 1'b1;
+          s1_unhold      = 1'b1;
+        end
+        EVENT_RECHECK: begin
+          if (held_r[s1_node_r] && !parked_r[s1_node_r] && s1_quiet) begin
+            if (s1_last.budget != '0) begin
+              s1_unhold = 1'b1;
+            end else begin
+              s1_park     = 1'b1;
+              s1_park_due = s1_last.due;
+            end
+          end
+        end
+        default: begin
+          last_wr = 1'b1;
+          if (parked_r[s1_node_r]) begin
+            s1_unlink = 1'b1;
+          end else begin
+            s1_grant = 1'b1;
+            if (held_r[s1_node_r] && s1_quiet) begin
+              if (s1_budget_r != '0) begin
+                s1_unhold = 1'b1;
+              end else begin
+                s1_park = 1'b1;
+              end
+            end
+          end
+        end
+      endcase
+    end
+    s1_release = s1_unhold && s1_want;
+  end
+
+  assign o_grant_valid   = s1_grant;
+  assign o_grant_node    = s1_node_r;
+  assign o_grant_value   = s1_grant_value;
+  assign o_release_valid = s1_release;
+  assign o_release_node  = s1_node_r;
+  assign o_release_list  = s1_list;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      land_wr_r <= 1'b0;
+      last_wr_r <= 1'b0;
+      hold_wr_r <= 1'b0;
+    end else begin
+      land_wr_r <= s1_valid_r && s1_kind_r == EVENT_LAND;
+      last_wr_r <= last_wr;
+      hold_wr_r <= i_hold_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    land_wr_node_r  <= s1_node_r;
+    land_wr_value_r <= landed_new;
+    last_wr_node_r  <= s1_node_r;
+    last_wr_value_r <= last_wr_value;
+    hold_wr_node_r  <= i_hold_node;
+    hold_wr_list_r  <= i_hold_list;
+  end
+
+  // Keep the node flags. A held node is in no list until it is released.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r   <= '0;
+      want_r   <= '0;
+      parked_r <= '0;
+    end else begin
+      for (int path = 0; path < ARRIVALS; path++) begin
+        if (i_want_valid[path]) want_r[i_want_node[path][INDEX_W-1:0]] <= 1'b1;
+      end
+      if (s1_unhold) begin
+        held_r[s1_node_r]   <= 1'b0;
+        want_r[s1_node_r]   <= 1'b0;
+        parked_r[s1_node_r] <= 1'b0;
+      end
+      if (s1_park) parked_r[s1_node_r] <= 1'b1;
+      if (i_hold_valid) begin
+        held_r[i_hold_node] <= 1'b1;
+        want_r[i_hold_node] <= i_hold_want;
+      end
+    end
+  end
+
+  assign o_held   = held_r;
+  assign o_parked = parked_r;
+
+  // Look again at a node that left for want of grant with nothing in flight, which no
+  // landing will revisit
+  assign recheck_push = i_hold_valid && !(i_take_valid && i_take_node == i_hold_node);
+
+  stm_fifo #(
+      .WIDTH(INDEX_W),
+      .DEPTH(RECHECK_DEPTH)
+  ) u_rechecks (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (recheck_push),
+      .i_data (i_hold_node),
+      .i_pop  (recheck_take),
+      .o_data (recheck_head),
+      .o_empty(recheck_empty),
+      .o_full (recheck_full),
+      .o_count(recheck_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Unlinks
+
+  // Send the unlink once every park before it has reached the wheel
+  assign unlink_valid = unlink_busy_r && !unlink_sent_r && park_empty;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unlink_busy_r     <= 1'b0;
+      unlink_sent_r     <= 1'b0;
+      unlink_answered_r <= 1'b0;
+      unlink_found_r    <= 1'b0;
+      unlink_returned_r <= 1'b0;
+    end else begin
+      if (s1_unlink) begin
+        unlink_busy_r     <= 1'b1;
+        unlink_sent_r     <= 1'b0;
+        unlink_answered_r <= 1'b0;
+        unlink_found_r    <= 1'b0;
+        unlink_returned_r <= 1'b0;
+      end else if (s1_valid_r && s1_kind_r == EVENT_RESOLVE) begin
+        unlink_busy_r <= 1'b0;
+      end else begin
+        if (unlink_valid && unlink_ready) unlink_sent_r <= 1'b1;
+        if (unlink_done) begin
+          unlink_answered_r <= 1'b1;
+          unlink_found_r    <= unlink_found;
+        end
+        if (return_take && return_of_unlink) unlink_returned_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_unlink) begin
+      unlink_node_r   <= s1_node_r;
+      unlink_budget_r <= s1_budget_r;
+      unlink_due_r    <= s1_due_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Wheel
+
+  assign park_in.node = s1_node_r;
+  assign park_in.due  = s1_park_due;
+  assign park_valid   = !park_empty && !unlink_valid;
+
+  stm_fifo #(
+      .WIDTH(PARK_W),
+      .DEPTH(PARK_DEPTH)
+  ) u_parks (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (s1_park),
+      .i_data (park_in),
+      .i_pop  (park_valid && park_ready),
+      .o_data (park_head),
+      .o_empty(park_empty),
+      .o_full (park_full),
+      .o_count(park_count)
+  );
+
+  stm_wheel #(
+      .NODES (NODES),
+      .TIME_W(WHEEL_TIME_W)
+  ) u_wheel (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_now         (i_now),
+      .i_park_valid  (park_valid),
+      .i_park_node   (park_head.node),
+      .i_park_due    (park_head.due),
+      .o_park_ready  (park_ready),
+      .i_unlink_valid(unlink_valid),
+      .i_unlink_node (unlink_node_r),
+      .o_unlink_ready(unlink_ready),
+      .o_unlink_done (unlink_done),
+      .o_unlink_found(unlink_found),
+      .o_return_valid(return_valid),
+      .o_return_node (return_node),
+      .i_return_ready(return_ready),
+      .o_init_done   (wheel_init_done)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Memories
+
+  stm_ram_queued #(
+      .DEPTH      (NODES),
+      .WIDTH      (COUNT_W),
+      .QUEUE_DEPTH(16),
+      .LEVEL_W    (5)
+  ) u_landed (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init_done(init_done[0]),
+      .i_rd_en(event_valid),
+      .i_rd_addr(event_node),
+      .o_rd_data(landed_rd),
+      .i_wr_en(s1_valid_r && s1_kind_r == EVENT_LAND),
+      .i_wr_addr(s1_node_r),
+      .i_wr_data(landed_new),
+      .o_wr_ready(ram_ready[0]),
+      .o_level(ram_level[0]),
+      .o_hold(ram_hold[0])
+  );
+
+  stm_ram_queued #(
+      .DEPTH      (NODES),
+      .WIDTH      (LAST_W),
+      .QUEUE_DEPTH(16),
+      .LEVEL_W    (5),
+      .SWEEP_VALUE(LAST_W'({BUDGET_W'(BUDGET_MAX), WHEEL_TIME_W'(0)}))
+  ) u_last (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init_done(init_done[1]),
+      .i_rd_en(event_valid),
+      .i_rd_addr(event_node),
+      .o_rd_data(last_rd),
+      .i_wr_en(last_wr),
+      .i_wr_addr(s1_node_r),
+      .i_wr_data(last_wr_value),
+      .o_wr_ready(ram_ready[1]),
+      .o_level(ram_level[1]),
+      .o_hold(ram_hold[1])
+  );
+
+  stm_ram_queued #(
+      .DEPTH      (NODES),
+      .WIDTH      (LIST_W),
+      .QUEUE_DEPTH(16),
+      .LEVEL_W    (5)
+  ) u_list (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init_done(init_done[2]),
+      .i_rd_en(event_valid),
+      .i_rd_addr(event_node),
+      .o_rd_data(list_rd),
+      .i_wr_en(i_hold_valid),
+      .i_wr_addr(i_hold_node),
+      .i_wr_data(i_hold_list),
+      .o_wr_ready(ram_ready[2]),
+      .o_level(ram_level[2]),
+      .o_hold(ram_hold[2])
+  );
+
+  assign init_done[3] = wheel_init_done;
+  assign init_done[4] = 1'b1;
+  assign o_init_done  = &init_done;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+
+  flight_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_take_valid |-> !flight_valid_r[flight_wr_r] || i_land_valid && flight_rd_r == flight_wr_r);
+
+  landing_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_land_valid |-> flight_valid_r[flight_rd_r] && flight_node_r[flight_rd_r] == i_land_node);
+
+  park_of_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_park |-> held_r[s1_node_r] && (s1_kind_r == EVENT_RESOLVE || !parked_r[s1_node_r]));
+
+  landing_not_parked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_land_valid |-> !parked_r[i_land_node]);
+
+  return_of_parked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      return_valid |-> parked_r[return_node]);
+
+  hold_of_unheld :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold_valid |-> !held_r[i_hold_node]);
+
+  parks_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_park |-> !park_full);
+
+  rechecks_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) recheck_push |-> !recheck_full);
+
+  ram_writes_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &ram_ready);
+
+endmodule
