@@ -1621,6 +1621,158 @@ module tb;
     check_port_backlog();
   endtask
 
+  // Write one bucket of a queue or group shaper
+  task automatic set_node_bucket(input logic [7:0] table_id, input int node, input bit peak,
+                                 input longint rate, input longint burst);
+    bit acked;
+    bit error;
+    logic [63:0] read_data;
+    cfg_access(1'b1, table_id, 2 * node + int'(peak), {24'(burst), 7'd0, 33'(rate)}, acked,
+               error, read_data);
+    if (!acked || error) begin
+      fail($sformatf("table %0d node %0d bucket %0d rate %0d burst %0d: acknowledge %0d error %0d",
+                     table_id, node, peak, rate, burst, acked, error));
+    end
+  endtask
+
+  // Bytes of a list of queues
+  function automatic longint bytes_of(input int members_list[]);
+    longint sum = 0;
+    foreach (members_list[index]) sum += bytes[members_list[index]];
+    return sum;
+  endfunction
+
+  // A shaped queue, or the queues of a shaped group, are held to the peak rate while they stay
+  // backlogged, and an unshaped queue of the same group takes the rest
+  task automatic test_node_rate(input logic [7:0] table_id, input int window);
+    int shaped_list[] = (table_id == TBL_QUEUE_SHAPE) ? '{0} : '{0, 1};
+    int members_list[] = (table_id == TBL_QUEUE_SHAPE) ? '{0, 1} : '{0, 1};
+    string label = (table_id == TBL_QUEUE_SHAPE) ? "queue_rate" : "group_rate";
+    real gbps = 40.0;
+    longint rate = shape_rate_of(gbps);
+    longint burst = 2 * LEN_MAX;
+    longint start_bytes;
+    longint seen;
+    real expected;
+    real tolerance;
+    set_group(0, int'(ARB_DWRR), 0);
+    set_node_bucket(table_id, 0, 1'b1, rate, burst);
+
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = 0;
+    offer_percent = 50;
+    keep_backlog_for(members_list, 0, 3 * int'(shape_allowance(rate) / rate) + 5000);
+    start_bytes = bytes_of(shaped_list);
+    keep_backlog_for(members_list, 0, window);
+    seen = bytes_of(shaped_list) - start_bytes;
+    expected = real'(rate) / real'(SHAPE_ONE) * real'(window);
+    tolerance = 2.0 * LEN_MAX + 0.005 * expected;
+    $display("%s: %0d bytes in %0d cycles at %.1f Gb/s, expected %.0f (tolerance %.0f)", label,
+             seen, window, gbps, expected, tolerance);
+    if (real'(seen) > expected + tolerance || real'(seen) < expected - tolerance) begin
+      fail($sformatf("%s: %0d bytes in %0d cycles, expected %.0f +- %.0f", label, seen, window,
+                     expected, tolerance));
+    end
+
+    offer_mode = OFFER_OFF;
+    set_node_bucket(table_id, 0, 1'b1, 0, 0);
+    drain(label);
+    check_port_backlog();
+  endtask
+
+  // A node parked far ahead goes at once when its rate is raised, and a node whose rewrite
+  // to a lower rate leaves it without budget picks next at the due time of the new rate
+  task automatic test_node_rewrite(input logic [7:0] table_id);
+    int members_list[] = (table_id == TBL_QUEUE_SHAPE) ? '{0} : '{0, 1};
+    string label = (table_id == TBL_QUEUE_SHAPE) ? "queue_rewrite" : "group_rewrite";
+    longint fast = shape_rate_of(100.0);
+    longint slow = shape_rate_of(1.0);
+    longint wait_cycles;
+    longint start_bytes;
+    int rewrite_cycle;
+    int first_pick = -1;
+    set_group(0, int'(ARB_DWRR), 0);
+
+    // Higher rate: spend the burst and allowance at 1 Mb/s, then raise the rate while parked
+    set_node_bucket(table_id, 0, 1'b1, longint'(RATE_MIN), LEN_MAX);
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = 0;
+    offer_percent = 50;
+    keep_backlog_for(members_list, LEN_MAX, 2000);
+    start_bytes = bytes_of(members_list);
+    keep_backlog_for(members_list, LEN_MAX, 500);
+    if (bytes_of(members_list) != start_bytes) begin
+      fail($sformatf("%s: %0d bytes picked while parked at 1 Mb/s", label,
+                     bytes_of(members_list) - start_bytes));
+    end
+    set_node_bucket(table_id, 0, 1'b1, fast, LEN_MAX);
+    start_bytes = bytes_of(members_list);
+    keep_backlog_for(members_list, LEN_MAX, 2000);
+    $display("%s: %0d bytes in the 2000 cycles after the rate was raised", label,
+             bytes_of(members_list) - start_bytes);
+    if (bytes_of(members_list) - start_bytes < 20 * LEN_MAX) begin
+      fail($sformatf("%s: %0d bytes in the 2000 cycles after the rate was raised", label,
+                     bytes_of(members_list) - start_bytes));
+    end
+
+    // Lower rate: run deep into the allowance at 100 Gb/s, let every pick land, then rewrite
+    keep_backlog_for(members_list, LEN_MAX, 3000);
+    offer_mode = OFFER_OFF;
+    keep_backlog_for(members_list, LEN_MAX, 200);
+    set_node_bucket(table_id, 0, 1'b1, slow, LEN_MAX);
+    rewrite_cycle = cycle;
+    wait_cycles = shape_due(0, -shape_allowance(slow), slow);
+    start_bytes = bytes_of(members_list);
+    offer_mode = OFFER_FIXED;
+    while (cycle < rewrite_cycle + wait_cycles * 2 && first_pick < 0) begin
+      keep_backlog_for(members_list, LEN_MAX, 1);
+      if (bytes_of(members_list) != start_bytes) first_pick = cycle;
+    end
+    $display("%s: lowered at cycle %0d, due after %0d cycles, next pick at cycle %0d", label,
+             rewrite_cycle, wait_cycles, first_pick);
+    if (first_pick < 0) begin
+      fail($sformatf("%s: never picked again after the rate was lowered", label));
+    end else if (first_pick < rewrite_cycle + wait_cycles - 200 ||
+                 first_pick > rewrite_cycle + wait_cycles + 1000) begin
+      fail($sformatf("%s: next pick %0d cycles after the rate was lowered, due after %0d", label,
+                     first_pick - rewrite_cycle, wait_cycles));
+    end
+    offer_mode = OFFER_OFF;
+    set_node_bucket(table_id, 0, 1'b1, 0, 0);
+    drain(label);
+    check_port_backlog();
+  endtask
+
+  // A shaped group serves a green queue before a red one: while the committed bucket of
+  // queue 0 is not used up, queue 1 (committed bucket off, so red) gets no pick
+  task automatic test_shaped_green();
+    int members_list[] = '{0, 1};
+    longint committed = shape_rate_of(1.0);
+    longint burst = 40 * LEN_MAX;
+    longint red_bytes_while_green = -1;
+    set_group(0, int'(ARB_SHAPED), 0);
+    set_node_bucket(TBL_QUEUE_SHAPE, 0, 1'b0, committed, burst);
+    step(100);
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = 0;
+    offer_percent = 50;
+    while (bytes[0] < burst - 4 * LEN_MAX) begin
+      keep_backlog_for(members_list, LEN_MAX, 1);
+      if (bytes[1] != 0 && red_bytes_while_green < 0) red_bytes_while_green = bytes[1];
+    end
+    $display("shaped_green: %0d bytes of green queue 0, red queue 1 first picked with %0d bytes",
+             bytes[0], red_bytes_while_green);
+    if (red_bytes_while_green >= 0) begin
+      fail($sformatf("shaped_green: red queue 1 picked while queue 0 had %0d committed bytes left",
+                     burst - bytes[0]));
+    end
+    offer_mode = OFFER_OFF;
+    set_node_bucket(TBL_QUEUE_SHAPE, 0, 1'b0, 0, 0);
+    set_group(0, int'(ARB_DWRR), 0);
+    drain("shaped green");
+    check_port_backlog();
+  endtask
+
   // Strict priority switched to DWRR under backlog gives the starved queue its share
   task automatic test_sp_to_dwrr(input int picks_wanted);
     int members_list[] = '{0, 1};
@@ -2155,6 +2307,11 @@ module tb;
       "port_rewrite": test_port_rewrite();
       "port_unpickable": test_port_unpickable();
       "port_unlink_race": test_port_unlink_race(160);
+      "queue_rate": test_node_rate(TBL_QUEUE_SHAPE, 100000);
+      "group_rate": test_node_rate(TBL_GROUP_SHAPE, 100000);
+      "queue_rewrite": test_node_rewrite(TBL_QUEUE_SHAPE);
+      "group_rewrite": test_node_rewrite(TBL_GROUP_SHAPE);
+      "shaped_green": test_shaped_green();
       "random": test_random(full ? 20000 : 30000);
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -290,7 +290,7 @@ module stm_sched
   logic         [         PORTS-1:0]                port_pickable;
   logic         [        QUEUES-1:0]                queue_green_all;
   logic         [        GROUPS-1:0]                group_green_all;
-  logic                                             hold_init_done;
+  logic         [               1:0]                hold_init_done;
   logic                                             queue_land_valid;
   logic         [      QINDEX_W-1:0]                queue_land_node;
   logic         [      BUDGET_W-1:0]                queue_land_budget;
@@ -314,11 +314,6 @@ module stm_sched
   logic         [       QLIST_W-1:0]                queue_release_saved;
   logic         [       QLIST_W-1:0]                queue_release_list;
   logic         [      GINDEX_W-1:0]                queue_release_group;
-  // Queues and groups are charged and colored, and the group and port shapers answer here
-  // only with colors and the port's grants
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic         [        QUEUES-1:0]                queue_pickable;
-  logic         [        GROUPS-1:0]                group_pickable;
   logic                                             group_land_valid;
   logic         [      GINDEX_W-1:0]                group_land_node;
   logic         [      BUDGET_W-1:0]                group_land_budget;
@@ -327,6 +322,30 @@ module stm_sched
   logic         [      GINDEX_W-1:0]                group_eval_node;
   logic         [      BUDGET_W-1:0]                group_eval_budget;
   logic         [        TIME_W-1:0]                group_eval_due;
+  logic                                             group_eval_ready;
+  logic                                             group_grant_valid;
+  logic         [      GINDEX_W-1:0]                group_grant_node;
+  logic         [       COUNT_W-1:0]                group_grant_value;
+  logic         [        GROUPS-1:0]                group_held;
+  logic                                             group_hold_valid;
+  logic                                             group_hold_want;
+  logic         [       GLIST_W-1:0]                group_hold_list;
+  logic         [GROUP_ARRIVALS-1:0]                group_arrive_held;
+  logic                                             group_release_valid;
+  logic         [      GINDEX_W-1:0]                group_release_node;
+  logic         [       GLIST_W-1:0]                group_release_list;
+  logic         [      PINDEX_W-1:0]                group_release_port;
+  // A group node is narrower than the level's node field, and a released group goes under its
+  // port of now, not the one it left
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [        NODE_W-1:0]                group_hold_node;
+  logic         [       GLIST_W-1:0]                group_release_saved;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Queues and groups are charged and colored, and the group and port shapers answer here
+  // only with colors and the port's grants
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [        QUEUES-1:0]                queue_pickable;
+  logic         [        GROUPS-1:0]                group_pickable;
   logic                                             port_land_valid;
   logic         [      PINDEX_W-1:0]                port_land_node;
   logic         [      BUDGET_W-1:0]                port_land_budget;
@@ -337,11 +356,7 @@ module stm_sched
   logic         [        TIME_W-1:0]                port_eval_due;
   logic         [         PORTS-1:0]                port_green_all;
   logic         [        QUEUES-1:0]                queue_parked;
-  logic                                             group_hold_valid;
-  logic         [        NODE_W-1:0]                group_hold_node;
-  logic                                             group_hold_want;
-  logic         [       GLIST_W-1:0]                group_hold_list;
-  logic         [GROUP_ARRIVALS-1:0]                group_arrive_held;
+  logic         [        GROUPS-1:0]                group_parked;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Pick context
@@ -438,7 +453,7 @@ module stm_sched
       init_done_r <= 1'b0;
     end else begin
       init_done_r <= group_init_done && queue_init_done && (&map_init_done) &&
-          (&shape_init_done) && hold_init_done;
+          (&shape_init_done) && (&hold_init_done);
     end
   end
 
@@ -646,7 +661,9 @@ module stm_sched
       .LISTS   (GLISTS),
       .NODES   (GROUPS),
       .ARRIVALS  (GROUP_ARRIVALS),
-      .LATE_PATHS(GROUP_LATE_PATHS)
+      .LATE_PATHS(GROUP_LATE_PATHS),
+      .GATE      (1'b1),
+      .RETURN_PATH(RETURN)
   ) u_groups (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -702,19 +719,69 @@ module stm_sched
       .i_head_block(1'b0),
       .o_listed(group_listed),
       .i_green(group_green_all),
-      .i_held('0),
-      .i_grant_valid(1'b0),
-      .i_grant_node('0),
-      .i_grant_value('0),
+      .i_held(group_held),
+      .i_grant_valid(group_grant_valid),
+      .i_grant_node(group_grant_node),
+      .i_grant_value(group_grant_value),
       .o_hold_valid(group_hold_valid),
       .o_hold_node(group_hold_node),
       .o_hold_want(group_hold_want),
       .o_hold_list(group_hold_list),
       .o_arrive_held(group_arrive_held),
-      .i_release_valid(1'b0),
-      .i_release_node('0),
-      .i_release_list('0)
+      .i_release_valid(group_release_valid),
+      .i_release_node(NODE_W'(group_release_node)),
+      .i_release_list(group_release_list)
   );
+
+  // Hold groups whose shaper grant is used up, and park them on the group wheel. A group's
+  // picks are counted when its queue is picked, because a group pick that finds no queue is
+  // given back.
+  stm_sched_hold #(
+      .NODES   (GROUPS),
+      .LIST_W  (GLIST_W),
+      .ARRIVALS(GROUP_ARRIVALS)
+  ) u_group_hold (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .o_init_done    (hold_init_done[1]),
+      .i_now          (now_r[31:0]),
+      .i_take_valid   (queue_take),
+      .i_take_node    (stage4_group_r),
+      .i_land_valid   (group_land_valid),
+      .i_land_node    (group_land_node),
+      .i_land_budget  (group_land_budget),
+      .i_land_due     (group_land_due),
+      .i_eval_valid   (group_eval_valid),
+      .i_eval_node    (group_eval_node),
+      .i_eval_budget  (group_eval_budget),
+      .i_eval_due     (group_eval_due),
+      .o_eval_ready   (group_eval_ready),
+      .i_hold_valid   (group_hold_valid),
+      .i_hold_node    (group_hold_node[GINDEX_W-1:0]),
+      .i_hold_want    (group_hold_want),
+      .i_hold_list    (group_hold_list),
+      .i_want_valid   (group_arrive_held),
+      .i_want_node    (group_arriving_node),
+      .o_grant_valid  (group_grant_valid),
+      .o_grant_node   (group_grant_node),
+      .o_grant_value  (group_grant_value),
+      .o_held         (group_held),
+      .o_parked       (group_parked),
+      .o_release_valid(group_release_valid),
+      .o_release_node (group_release_node),
+      .o_release_list (group_release_saved)
+  );
+
+  // Release a group under its port of now, in the class of its color under a shaped port
+  always_comb begin
+    group_release_port = group_port_r[group_release_node][PINDEX_W-1:0];
+    group_release_list = GLIST_W'({group_release_port, group_release_saved[CLASS_W-1:0]});
+    if (port_mode_r[group_release_port] == 2'(ARB_SHAPED)) begin
+      group_release_list = GLIST_W'({
+        group_release_port, class_of(2'(ARB_SHAPED), '0, group_green_all[group_release_node])
+      });
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Stages 3 and 4: the group's queue
@@ -808,7 +875,7 @@ module stm_sched
   ) u_queue_hold (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .o_init_done    (hold_init_done),
+      .o_init_done    (hold_init_done[0]),
       .i_now          (now_r[31:0]),
       .i_take_valid   (queue_take),
       .i_take_node    (queue_node[QINDEX_W-1:0]),
@@ -965,7 +1032,7 @@ module stm_sched
       .o_eval_node   (group_eval_node),
       .o_eval_budget (group_eval_budget),
       .o_eval_due    (group_eval_due),
-      .i_eval_ready  (1'b1),
+      .i_eval_ready  (group_eval_ready),
       .o_green       (group_green_all),
       .o_cfg_rsp     (shape_cfg_rsp[1])
   );

@@ -11,6 +11,8 @@ module stm_sched_level
     parameter logic [ARRIVALS-1:0] LATE_PATHS = '0,
     // Hold back nodes whose shaper grant is used up
     parameter bit GATE = 1'b0,
+    // Arrival path that gives back picks which made no pick at the level below, -1 for none
+    parameter int RETURN_PATH = -1,
     parameter int LIST_W   = (LISTS > 1) ? $clog2(LISTS) : 1,
     parameter int INDEX_W  = (NODES > 1) ? $clog2(NODES) : 1,
     parameter int PARENT_W = (LIST_W > CLASS_W) ? LIST_W - CLASS_W : 1
@@ -298,6 +300,7 @@ module stm_sched_level
   logic            [   COUNT_W-1:0]               pick_allow;
   logic            [   COUNT_W-1:0]               follow_grant_r;
   logic                                           pick_nogrant;
+  logic            [   COUNT_W-1:0]               pick_returned;
   logic                                           grant_init_done;
   logic                                           pick_spent;
   logic                                           pick_turn;
@@ -861,6 +864,7 @@ module stm_sched_level
   // as its new count, so that the backlog is one sum and not a chain of adds.
   always_comb begin
     pick_arrived = '0;
+    pick_returned = '0;
     for (int path = 0; path < ARRIVALS; path++) begin
       pick_base[path]   = decide_follow_r ? follow_count_r[path] : pick_count_rd[path];
       pick_missed[path] = '0;
@@ -874,6 +878,7 @@ module stm_sched_level
         pick_missed[path] = pick_missed[path] + arrive1_delta_r[path];
       end
       pick_count[path] = pick_base[path] + pick_missed[path];
+      if (path == RETURN_PATH) pick_returned = pick_count[path];
       pick_arrived = pick_arrived + pick_base[path] + pick_missed[path];
     end
 
@@ -901,7 +906,7 @@ module stm_sched_level
   // list.
   always_comb begin
     pick_backlog           = pick_arrived - pick_qstate.picks;
-    pick_allow             = pick_grant - pick_qstate.picks;
+    pick_allow             = pick_grant + pick_returned - pick_qstate.picks;
     pick_nogrant           = GATE && decide_live_r && ($signed(pick_allow) < 1);
     pick_stale             = decide_live_r && ((pick_backlog == '0) || i_head_block || pick_nogrant);
     pick_take              = decide_live_r && !pick_stale;
