@@ -5,10 +5,8 @@ Scheduler
 chooses the port's group from the port's class lists, then the group's queue
 from the group's class lists, and sends the queue to the buffer manager. Every
 offer is answered on ``o_offer_done`` six cycles after it arrives, taken or
-not, so answers come in offer order. Every level has a shaper, and the port
-level also a calendar wheel that holds back ports whose shaper has run out
-(see Shaping). Queues and groups are charged but not yet held back (see
-Limits).
+not, so answers come in offer order. Every level has a shaper and a calendar
+wheel that holds back the nodes whose shaper has run out (see Shaping).
 
 Levels
 ------
@@ -33,9 +31,9 @@ Mode       Class of a child
 ========== ====================================================================
 SP         The child's priority
 DWRR       0
-Shaped     0 while the child is green, 1 while it is red. The color is
-           not yet passed to the lists, so every child of a shaped parent
-           is served by DWRR in class 1.
+Shaped     0 while the child is green, 1 while it is red, after the color of
+           the child's last landing or evaluation when it is pushed. A
+           rotation pushes the child back into the list it came from.
 ========== ====================================================================
 
 Lists
@@ -416,7 +414,7 @@ keeps along with the three colors at the pick. An empty result charges 0
 bytes. The committed bucket is charged only when the node was green at the
 pick, and the color is the one of the node's last landing or evaluation.
 
-A port's shaper permission is kept like its backlog, as two counts with one
+A node's shaper permission is kept like its backlog, as two counts with one
 writer each. The grant is written by the shaper's answers and the pick count
 by the pick stage.
 
@@ -429,13 +427,73 @@ Return from the wheel       Landed picks + 1, because the due time covers one
                             frame
 =========================== ==================================================
 
+The grant - picks difference is therefore the budget less the picks whose
+charge has not landed yet, and a node is pickable while it is 1 or more.
+Picks are counted until their charge lands, which is ``SHAPER_LATENCY`` (9)
+cycles after the result, so the test errs on the safe side by the picks of
+those cycles.
+
+Queues and groups
+~~~~~~~~~~~~~~~~~
+
+A queue or group level keeps the grant in a RAM of its own (``u_grant``),
+read with the node's counts in stage 2 or 4. The decision takes the grant
+writes that the read missed, as it does for the arrivals. A pick that leaves
+the difference at 0 takes the node off its list, like a pick that takes the
+last descriptor, and a head that finds the difference below 1 leaves without
+a pick. Both are reported to the level's hold unit (``stm_sched_hold``),
+which marks the node held. An arrival at a held node does not activate it,
+and the hold unit notes that the node has backlog.
+
+The hold unit takes one event per cycle, in this order: a landing, the end of
+an unlink, a wheel return, a recheck, and an evaluation. The evaluation and
+the wheel return wait while an event ahead of them is taken. Each event reads
+the node's landed count, the budget and due time of its last landing or
+evaluation, and the list it left, and writes the grant one cycle later. Picks
+in flight are kept in a 64-entry FIFO in pick order, which the landings pop,
+so the unit counts the picks of a node still in flight by comparing the FIFO
+entries.
+
+A group pick counts as a pick of its group only when its queue is picked. A
+group pick whose queue level finds no queue is given back through the
+group's return count, which the group decision adds to the grant.
+
+============ ===================================================================
+State        Meaning
+============ ===================================================================
+Idle         No backlog, and not held
+Listed       In a class list of its parent
+Held         Out of the lists for want of grant, with picks in flight. A landing
+             that leaves the difference at 1 or more releases it, and a landing
+             with nothing more in flight that leaves it at 0 parks it.
+Parked       On the level's wheel with the due time of its last landing or
+             evaluation, with or without backlog
+Unlinking    Parked, and an evaluation arrived. The node leaves the wheel at a
+             found unlink or at its return, whichever comes first, and is then
+             released with the evaluation's grant or parked again with its due
+             time.
+============ ===================================================================
+
+A released node with backlog is pushed into the list it left, through a FIFO
+of its own that the activation port serves after relists. A queue under a
+shaped group and a group under a shaped port are pushed into class 0 or 1 by
+their color, and a group goes under its port of now. A released node without
+backlog becomes idle with its grant, and its next notice activates it.
+
+A head that leaves for want of grant with nothing in flight, which happens
+after an evaluation lowered its grant, gets no landing. The hold unit then
+rechecks it from a 16-entry FIFO and parks it with the due time of its last
+landing or evaluation, or releases it.
+
+Ports
+~~~~~
+
 A port is pickable while the grant exceeds its picks plus the looks of its
 offers still in the pipeline, and it is not on the wheel. An offer of a port
 that is not pickable is answered not taken, and ``o_port_backlog`` leaves the
 port out. A look that ends without a pick is never counted, so an abandoned
-group pick leaves nothing behind.
-
-A port is in exactly one of these states:
+group pick leaves nothing behind. Port states, grants and due times are
+flip-flops in ``stm_sched_shape``.
 
 ========== ===================================================================
 State      Meaning
@@ -454,18 +512,31 @@ When a port leaves the wheel with its grant still not above its picks, it is
 parked again with the evaluation's due time. Only one unlink is outstanding at
 a time, and unlinks go before parks.
 
+Results
+~~~~~~~
+
 ============================ ====================================================
 Test                         Result
 ============================ ====================================================
 ``sched port_rate``          1,113,850 bytes in 100,000 cycles at a peak rate of
                              40 Gb/s, against 1,111,111 (0.25% above)
+``sched queue_rate``         1,114,802 bytes of a 40 Gb/s queue in 100,000
+                             cycles, against 1,111,111 (0.33% above)
+``sched group_rate``         RESULT_GROUP_RATE
 ``sched port_rewrite``       A port parked for about 33 million cycles is picked
                              again within 2,000 cycles of a faster rate
+``sched queue_rewrite``,     The same for a queue and a group (267,264 bytes in
+``sched group_rewrite``      the 2,000 cycles after 100 Gb/s is written), and a
+                             rewrite to 1 Gb/s that leaves the node without
+                             budget gives its next pick at the due time
+                             (33,202 cycles after the write, due after 33,178)
 ``sched port_unpickable``    A rewrite that leaves an idle port without budget
                              parks it, and its next pick comes at the due time
 ``sched port_unlink_race``   Rewrites around the return time give found
                              unlinks and returns before, with and after the
                              unlink's answer
+``sched shaped_green``       A red queue of a shaped group gets no pick while
+                             the green one has committed tokens left
 ``top shape_400g``           A 400 Gb/s port shaper holds the port to its rate
 ============================ ====================================================
 

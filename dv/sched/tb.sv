@@ -1723,6 +1723,10 @@ module tb;
     rewrite_cycle = cycle;
     wait_cycles = shape_due(0, -shape_allowance(slow), slow);
     start_bytes = bytes_of(members_list);
+
+    // The evaluation reaches the scheduler a few cycles after the acknowledge, so offer only
+    // once it has surely arrived
+    keep_backlog_for(members_list, LEN_MAX, 100);
     offer_mode = OFFER_FIXED;
     while (cycle < rewrite_cycle + wait_cycles * 2 && first_pick < 0) begin
       keep_backlog_for(members_list, LEN_MAX, 1);

@@ -332,6 +332,7 @@ module stm_sched
   logic         [       GLIST_W-1:0]                group_hold_list;
   logic         [GROUP_ARRIVALS-1:0]                group_arrive_held;
   logic                                             group_release_valid;
+  logic                                             stage4_take_r;
   logic         [      GINDEX_W-1:0]                group_release_node;
   logic         [       GLIST_W-1:0]                group_release_list;
   logic         [      PINDEX_W-1:0]                group_release_port;
@@ -747,6 +748,8 @@ module stm_sched
       .i_now          (now_r[31:0]),
       .i_take_valid   (queue_take),
       .i_take_node    (stage4_group_r),
+      .i_pending_valid({stage4_take_r, group_take}),
+      .i_pending_node ({stage3_group_r, group_node[GINDEX_W-1:0]}),
       .i_land_valid   (group_land_valid),
       .i_land_node    (group_land_node),
       .i_land_budget  (group_land_budget),
@@ -771,6 +774,15 @@ module stm_sched
       .o_release_node (group_release_node),
       .o_release_list (group_release_saved)
   );
+
+  // Follow a group pick until its queue pick
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage4_take_r <= 1'b0;
+    end else begin
+      stage4_take_r <= group_take;
+    end
+  end
 
   // Release a group under its port of now, in the class of its color under a shaped port
   always_comb begin
@@ -879,6 +891,8 @@ module stm_sched
       .i_now          (now_r[31:0]),
       .i_take_valid   (queue_take),
       .i_take_node    (queue_node[QINDEX_W-1:0]),
+      .i_pending_valid('0),
+      .i_pending_node ('0),
       .i_land_valid   (queue_land_valid),
       .i_land_node    (queue_land_node),
       .i_land_budget  (queue_land_budget),

@@ -15,9 +15,11 @@ module stm_sched_hold
     input  logic                               i_rst_n,
     output logic                               o_init_done,
     input  logic [         31:0]               i_now,
-    // Picks of the level, in the order of their charges
+    // Picks of the level, in the order of their charges, and picks not yet taken below
     input  logic                               i_take_valid,
     input  logic [  INDEX_W-1:0]               i_take_node,
+    input  logic [          1:0]               i_pending_valid,
+    input  logic [          1:0][INDEX_W-1:0]  i_pending_node,
     // Shaper answers
     input  logic                               i_land_valid,
     input  logic [  INDEX_W-1:0]               i_land_node,
@@ -216,6 +218,9 @@ module stm_sched_hold
     end
     if (i_take_valid && i_take_node == s1_node_r) s1_others = s1_others + 1'b1;
     s1_quiet = (s1_others == '0);
+    for (int stage = 0; stage < 2; stage++) begin
+      if (i_pending_valid[stage] && i_pending_node[stage] == s1_node_r) s1_quiet = 1'b0;
+    end
   end
 
   // ---------------------------------------------------------------------------
