@@ -291,6 +291,7 @@ module stm_sched
   logic         [        QUEUES-1:0]                queue_green_all;
   logic         [        GROUPS-1:0]                group_green_all;
   logic         [               1:0]                hold_init_done;
+  logic         [               1:0]                hold_pick_hold;
   logic                                             queue_land_valid;
   logic         [      QINDEX_W-1:0]                queue_land_node;
   logic         [      BUDGET_W-1:0]                queue_land_budget;
@@ -333,6 +334,18 @@ module stm_sched
   logic         [GROUP_ARRIVALS-1:0]                group_arrive_held;
   logic                                             group_release_valid;
   logic                                             stage4_take_r;
+  logic         [        GROUPS-1:0]                queue_parent_pending;
+  logic         [        GROUPS-1:0]                group_eligible;
+  logic         [        GROUPS-1:0]                group_dormant_r;
+  logic         [        GROUPS-1:0][  CLASS_W-1:0] group_dormant_class_r;
+  logic                                             group_dormant_set;
+  logic                                             group_wake_valid;
+  logic         [      GINDEX_W-1:0]                group_wake_node;
+  logic         [       GLIST_W-1:0]                group_wake_list;
+  logic         [      PINDEX_W-1:0]                group_wake_port;
+  logic                                             group_push_valid;
+  logic         [      GINDEX_W-1:0]                group_push_node;
+  logic         [       GLIST_W-1:0]                group_push_list;
   logic         [      GINDEX_W-1:0]                group_release_node;
   logic         [       GLIST_W-1:0]                group_release_list;
   logic         [      PINDEX_W-1:0]                group_release_port;
@@ -357,6 +370,7 @@ module stm_sched
   logic         [        TIME_W-1:0]                port_eval_due;
   logic         [         PORTS-1:0]                port_green_all;
   logic         [        QUEUES-1:0]                queue_parked;
+  logic         [         PORTS-1:0]                group_parent_pending;
   logic         [        GROUPS-1:0]                group_parked;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -459,7 +473,7 @@ module stm_sched
   end
 
   assign o_init_done = init_done_r;
-  assign pick_hold   = group_pick_hold || queue_pick_hold;
+  assign pick_hold   = group_pick_hold || queue_pick_hold || (|hold_pick_hold);
 
   // ---------------------------------------------------------------------------
   // Notices and returned group picks
@@ -717,10 +731,11 @@ module stm_sched
       .i_relist_valid(1'b0),
       .i_relist_node('0),
       .i_relist_list('0),
-      .i_head_block(1'b0),
+      .i_head_block(!group_eligible[group_node[GINDEX_W-1:0]]),
+      .i_block_holds(1'b1),
       .o_listed(group_listed),
       .i_green(group_green_all),
-      .i_held(group_held),
+      .i_held(group_held | group_dormant_r),
       .i_grant_valid(group_grant_valid),
       .i_grant_node(group_grant_node),
       .i_grant_value(group_grant_value),
@@ -729,9 +744,10 @@ module stm_sched
       .o_hold_want(group_hold_want),
       .o_hold_list(group_hold_list),
       .o_arrive_held(group_arrive_held),
-      .i_release_valid(group_release_valid),
-      .i_release_node(NODE_W'(group_release_node)),
-      .i_release_list(group_release_list)
+      .i_release_valid(group_push_valid),
+      .i_release_node(NODE_W'(group_push_node)),
+      .i_release_list(group_push_list),
+      .o_parent_pending(group_parent_pending)
   );
 
   // Hold groups whose shaper grant is used up, and park them on the group wheel. A group's
@@ -745,6 +761,7 @@ module stm_sched
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .o_init_done    (hold_init_done[1]),
+      .o_pick_hold    (hold_pick_hold[1]),
       .i_now          (now_r[31:0]),
       .i_take_valid   (queue_take),
       .i_take_node    (stage4_group_r),
@@ -784,6 +801,57 @@ module stm_sched
     end
   end
 
+  // Take a group whose queues are all held or parked off its port's lists, and list it again
+  // once a queue of it is listed or on its way into a list. Its arrivals meanwhile are kept
+  // from activating it.
+  always_comb begin
+    for (int group = 0; group < GROUPS; group++) begin
+      group_eligible[group] = (|queue_classes(queue_list_busy, GINDEX_W'(group))) ||
+          queue_parent_pending[group];
+    end
+  end
+
+  assign group_dormant_set = group_decide_live && !group_take &&
+      !group_eligible[group_node[GINDEX_W-1:0]];
+
+  always_comb begin
+    group_wake_valid = 1'b0;
+    group_wake_node  = '0;
+    for (int group = GROUPS - 1; group >= 0; group--) begin
+      if (group_dormant_r[group] && group_eligible[group] && !group_held[group]) begin
+        group_wake_valid = 1'b1;
+        group_wake_node  = GINDEX_W'(group);
+      end
+    end
+    group_wake_port = group_port_r[group_wake_node][PINDEX_W-1:0];
+    group_wake_list = GLIST_W'({group_wake_port, group_dormant_class_r[group_wake_node]});
+    if (port_mode_r[group_wake_port] == 2'(ARB_SHAPED)) begin
+      group_wake_list = GLIST_W'({
+        group_wake_port, class_of(2'(ARB_SHAPED), '0, group_green_all[group_wake_node])
+      });
+    end
+
+    // Releases of the hold unit go first, because they cannot wait
+    group_push_valid = group_release_valid || group_wake_valid;
+    group_push_node  = group_release_valid ? group_release_node : group_wake_node;
+    group_push_list  = group_release_valid ? group_release_list : group_wake_list;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      group_dormant_r <= '0;
+    end else begin
+      if (group_push_valid) group_dormant_r[group_push_node] <= 1'b0;
+      if (group_dormant_set) group_dormant_r[group_node[GINDEX_W-1:0]] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (group_dormant_set) begin
+      group_dormant_class_r[group_node[GINDEX_W-1:0]] <= group_hold_list[CLASS_W-1:0];
+    end
+  end
+
   // Release a group under its port of now, in the class of its color under a shaped port
   always_comb begin
     group_release_port = group_port_r[group_release_node][PINDEX_W-1:0];
@@ -809,7 +877,8 @@ module stm_sched
       .LISTS   (QLISTS),
       .NODES   (QUEUES),
       .ARRIVALS(QUEUE_ARRIVALS),
-      .GATE    (1'b1)
+      .GATE    (1'b1),
+      .PENDING (1'b1)
   ) u_queues (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -863,6 +932,7 @@ module stm_sched
       .i_relist_node(queue_probe_node),
       .i_relist_list(relist_list),
       .i_head_block(blocked_r[queue_node[QINDEX_W-1:0]]),
+      .i_block_holds(1'b0),
       .o_listed(queue_listed),
       .i_green(queue_green_all),
       .i_held(queue_held),
@@ -876,7 +946,8 @@ module stm_sched
       .o_arrive_held(queue_arrive_held),
       .i_release_valid(queue_release_valid),
       .i_release_node(NODE_W'(queue_release_node)),
-      .i_release_list(queue_release_list)
+      .i_release_list(queue_release_list),
+      .o_parent_pending(queue_parent_pending)
   );
 
   // Hold queues whose shaper grant is used up, and park them on the queue wheel
@@ -888,6 +959,7 @@ module stm_sched
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .o_init_done    (hold_init_done[0]),
+      .o_pick_hold    (hold_pick_hold[0]),
       .i_now          (now_r[31:0]),
       .i_take_valid   (queue_take),
       .i_take_node    (queue_node[QINDEX_W-1:0]),
@@ -1739,6 +1811,17 @@ module stm_sched
   offers_after_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_offer_valid || i_notice_valid) |-> init_done_r);
+
+  held_not_listed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((queue_held & queue_listed) == '0) && ((group_held & group_listed) == '0));
+
+  parked_not_listed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((queue_parked & queue_listed) == '0) && ((group_parked & group_listed) == '0));
+
+  dormant_not_listed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (group_dormant_r & group_listed) == '0);
 
   map_writes_never_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -14,6 +14,7 @@ module stm_sched_hold
     input  logic                               i_clk,
     input  logic                               i_rst_n,
     output logic                               o_init_done,
+    output logic                               o_pick_hold,
     input  logic [         31:0]               i_now,
     // Picks of the level, in the order of their charges, and picks not yet taken below
     input  logic                               i_take_valid,
@@ -54,6 +55,10 @@ module stm_sched_hold
   localparam int FLIGHT_W = $clog2(FLIGHT);
   localparam int PARK_DEPTH = 16;
   localparam int RECHECK_DEPTH = 16;
+
+  // Picks pause when a FIFO holds this many, or a return waits this long behind landings
+  localparam int HOLD_FILL = 8;
+  localparam int RETURN_WAIT = 16;
 
   // Events of the answer pipeline
   typedef enum logic [2:0] {
@@ -103,6 +108,7 @@ module stm_sched_hold
   logic                                 return_take;
   logic                                 return_of_unlink;
   logic                                 resolve_now;
+  logic                                 resolve_take;
   logic                                 recheck_take;
   logic                                 eval_take;
 
@@ -171,6 +177,7 @@ module stm_sched_hold
   /* verilator lint_off UNUSEDSIGNAL */
   logic   [            4:0]             park_count;
   logic   [            4:0]             recheck_count;
+  logic   [            4:0]             return_wait_r;
   logic   [      TIME_W-1:0]            unused_due;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -226,11 +233,16 @@ module stm_sched_hold
   // ---------------------------------------------------------------------------
   // Stage 0: one event per cycle, landings first
 
-  assign resolve_now = unlink_busy_r && unlink_answered_r &&
-      (unlink_found_r || unlink_returned_r);
+  // End an unlink at a found answer, or at the return once no answer is outstanding
+  assign resolve_now = unlink_busy_r &&
+      ((unlink_answered_r && unlink_found_r) ||
+       (unlink_returned_r && (unlink_answered_r || !unlink_sent_r)));
+  assign resolve_take = resolve_now && !i_land_valid;
   assign return_ready = !i_land_valid && !resolve_now;
   assign return_take = return_valid && return_ready;
-  assign return_of_unlink = unlink_busy_r && return_node == unlink_node_r;
+  // A return in the cycle that starts the unlink belongs to it too
+  assign return_of_unlink = (unlink_busy_r && return_node == unlink_node_r) ||
+      (s1_unlink && return_node == s1_node_r);
   assign recheck_take = !i_land_valid && !resolve_now &&
       !(return_valid && !return_of_unlink) && !recheck_empty;
   assign o_eval_ready = !i_land_valid && !resolve_now && !return_valid && recheck_empty &&
@@ -442,11 +454,28 @@ module stm_sched_hold
       .o_count(recheck_count)
   );
 
+  // Pause picks, and so their landings, while rechecks or parks pile up or a return waits
+  // behind landings
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      return_wait_r <= '0;
+      o_pick_hold   <= 1'b0;
+    end else begin
+      if (return_valid && !return_ready) begin
+        if (return_wait_r != 5'(RETURN_WAIT)) return_wait_r <= return_wait_r + 1'b1;
+      end else begin
+        return_wait_r <= '0;
+      end
+      o_pick_hold <= (int'(recheck_count) >= HOLD_FILL) || (int'(park_count) >= HOLD_FILL) ||
+          (return_wait_r == 5'(RETURN_WAIT));
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Unlinks
 
   // Send the unlink once every park before it has reached the wheel
-  assign unlink_valid = unlink_busy_r && !unlink_sent_r && park_empty;
+  assign unlink_valid = unlink_busy_r && !unlink_sent_r && !unlink_returned_r && park_empty;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -461,8 +490,8 @@ module stm_sched_hold
         unlink_sent_r     <= 1'b0;
         unlink_answered_r <= 1'b0;
         unlink_found_r    <= 1'b0;
-        unlink_returned_r <= 1'b0;
-      end else if (s1_valid_r && s1_kind_r == EVENT_RESOLVE) begin
+        unlink_returned_r <= return_take && return_of_unlink;
+      end else if (resolve_take) begin
         unlink_busy_r <= 1'b0;
       end else begin
         if (unlink_valid && unlink_ready) unlink_sent_r <= 1'b1;

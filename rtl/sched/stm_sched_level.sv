@@ -13,6 +13,8 @@ module stm_sched_level
     parameter bit GATE = 1'b0,
     // Arrival path that gives back picks which made no pick at the level below, -1 for none
     parameter int RETURN_PATH = -1,
+    // Count the pushes on their way into each parent's lists
+    parameter bit PENDING = 1'b0,
     parameter int LIST_W   = (LISTS > 1) ? $clog2(LISTS) : 1,
     parameter int INDEX_W  = (NODES > 1) ? $clog2(NODES) : 1,
     parameter int PARENT_W = (LIST_W > CLASS_W) ? LIST_W - CLASS_W : 1
@@ -58,8 +60,9 @@ module stm_sched_level
     input  logic                               i_relist_valid,
     input  logic [   NODE_W-1:0]               i_relist_node,
     input  logic [   LIST_W-1:0]               i_relist_list,
-    // The node of the decision may not be picked
+    // The node of the decision may not be picked, and if so it is held outside
     input  logic                               i_head_block,
+    input  logic                               i_block_holds,
     // Refunds of pick results
     input  logic                               i_refund_valid,
     input  logic [   NODE_W-1:0]               i_refund_node,
@@ -92,7 +95,9 @@ module stm_sched_level
     output logic [ ARRIVALS-1:0]               o_arrive_held,
     input  logic                               i_release_valid,
     input  logic [   NODE_W-1:0]               i_release_node,
-    input  logic [   LIST_W-1:0]               i_release_list
+    input  logic [   LIST_W-1:0]               i_release_list,
+    // Parents with a push on its way into their lists
+    output logic [LISTS/CLASSES-1:0]           o_parent_pending
 );
 
   localparam int QCFG_W = PRIO_W + QUANTUM_W;
@@ -529,7 +534,8 @@ module stm_sched_level
           (arrive1_delta_r[path] != '0) && !arrive1_delta_r[path][COUNT_W-1];
       arrive_held[path] = GATE && activate[path] &&
           (i_held[arrive1_node_r[path][INDEX_W-1:0]] ||
-           (o_hold_valid && decide_node_r == arrive1_node_r[path]));
+           ((o_hold_valid || (pick_stale && i_head_block && i_block_holds)) &&
+            decide_node_r == arrive1_node_r[path]));
       if (arrive_held[path]) activate[path] = 1'b0;
       for (int earlier = 0; earlier < path; earlier++) begin
         if (activate[earlier] && arrive1_node_r[earlier] == arrive1_node_r[path]) begin
@@ -1081,6 +1087,76 @@ module stm_sched_level
     assign unused_grant = i_grant_valid ^ (^i_grant_node) ^ (^i_grant_value) ^ (^i_held) ^
         (^follow_grant_r) ^ (^grant_rd);
     /* verilator lint_on UNUSEDSIGNAL */
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pushes on their way
+
+  // Count every push from its FIFO entry until its list's busy flag is set, so that a parent
+  // with a child about to join its lists is never taken for empty
+  if (PENDING) begin : g_pending
+    localparam int PARENTS = LISTS / CLASSES;
+    localparam int PENDING_W = 8;
+
+    logic [PARENTS-1:0][PENDING_W-1:0] pending_r;
+    logic                              act2_valid_r;
+    logic [ LIST_W-1:0]                act2_list_r;
+
+    // Follow each push to the cycle in which its list's busy flag is written
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        act2_valid_r <= 1'b0;
+      end else begin
+        act2_valid_r <= act1_valid_r;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      act2_list_r <= act1_r.list;
+    end
+
+    function automatic logic [PARENT_W-1:0] parent_of(input logic [LIST_W-1:0] list);
+      return PARENT_W'(list >> CLASS_W);
+    endfunction
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        pending_r <= '0;
+      end else begin
+        for (int parent = 0; parent < PARENTS; parent++) begin
+          logic [PENDING_W-1:0] count;
+          count = pending_r[parent];
+          for (int path = 0; path < ARRIVALS; path++) begin
+            if (activate[path] && arrive1_parent_r[path] == PARENT_W'(parent)) begin
+              count = count + 1'b1;
+            end
+          end
+          if (i_release_valid && parent_of(i_release_list) == PARENT_W'(parent)) begin
+            count = count + 1'b1;
+          end
+          if (i_relist_valid && parent_of(i_relist_list) == PARENT_W'(parent)) begin
+            count = count + 1'b1;
+          end
+          if (decide_walk_r && i_walk_pop_parent == PARENT_W'(parent)) count = count + 1'b1;
+          if (act2_valid_r && parent_of(act2_list_r) == PARENT_W'(parent)) begin
+            count = count - 1'b1;
+          end
+          pending_r[parent] <= count;
+        end
+      end
+    end
+
+    always_comb begin
+      for (int parent = 0; parent < PARENTS; parent++) begin
+        o_parent_pending[parent] = (pending_r[parent] != '0);
+      end
+    end
+
+    pending_never_below_zero :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        act2_valid_r |-> pending_r[parent_of(act2_list_r)] != '0);
+  end else begin : g_no_pending
+    assign o_parent_pending = '0;
   end
 
   // ---------------------------------------------------------------------------
