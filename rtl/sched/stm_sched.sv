@@ -673,11 +673,11 @@ module stm_sched
   // Stages 1 and 2: the port's group
 
   stm_sched_level #(
-      .LISTS   (GLISTS),
-      .NODES   (GROUPS),
-      .ARRIVALS  (GROUP_ARRIVALS),
-      .LATE_PATHS(GROUP_LATE_PATHS),
-      .GATE      (1'b1),
+      .LISTS      (GLISTS),
+      .NODES      (GROUPS),
+      .ARRIVALS   (GROUP_ARRIVALS),
+      .LATE_PATHS (GROUP_LATE_PATHS),
+      .GATE       (1'b1),
       .RETURN_PATH(RETURN)
   ) u_groups (
       .i_clk(i_clk),

@@ -11,43 +11,43 @@ module stm_sched_hold
     parameter int FLIGHT   = 64,
     parameter int INDEX_W  = (NODES > 1) ? $clog2(NODES) : 1
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    output logic                               o_init_done,
-    output logic                               o_pick_hold,
-    input  logic [         31:0]               i_now,
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    output logic                             o_init_done,
+    output logic                             o_pick_hold,
+    input  logic [        31:0]              i_now,
     // Picks of the level, in the order of their charges, and picks not yet taken below
-    input  logic                               i_take_valid,
-    input  logic [  INDEX_W-1:0]               i_take_node,
-    input  logic [          1:0]               i_pending_valid,
-    input  logic [          1:0][INDEX_W-1:0]  i_pending_node,
+    input  logic                             i_take_valid,
+    input  logic [ INDEX_W-1:0]              i_take_node,
+    input  logic [         1:0]              i_pending_valid,
+    input  logic [         1:0][INDEX_W-1:0] i_pending_node,
     // Shaper answers
-    input  logic                               i_land_valid,
-    input  logic [  INDEX_W-1:0]               i_land_node,
-    input  logic [ BUDGET_W-1:0]               i_land_budget,
-    input  logic [   TIME_W-1:0]               i_land_due,
-    input  logic                               i_eval_valid,
-    input  logic [  INDEX_W-1:0]               i_eval_node,
-    input  logic [ BUDGET_W-1:0]               i_eval_budget,
-    input  logic [   TIME_W-1:0]               i_eval_due,
-    output logic                               o_eval_ready,
+    input  logic                             i_land_valid,
+    input  logic [ INDEX_W-1:0]              i_land_node,
+    input  logic [BUDGET_W-1:0]              i_land_budget,
+    input  logic [  TIME_W-1:0]              i_land_due,
+    input  logic                             i_eval_valid,
+    input  logic [ INDEX_W-1:0]              i_eval_node,
+    input  logic [BUDGET_W-1:0]              i_eval_budget,
+    input  logic [  TIME_W-1:0]              i_eval_due,
+    output logic                             o_eval_ready,
     // Nodes that the pick decision left out for want of grant
-    input  logic                               i_hold_valid,
-    input  logic [  INDEX_W-1:0]               i_hold_node,
-    input  logic                               i_hold_want,
-    input  logic [   LIST_W-1:0]               i_hold_list,
+    input  logic                             i_hold_valid,
+    input  logic [ INDEX_W-1:0]              i_hold_node,
+    input  logic                             i_hold_want,
+    input  logic [  LIST_W-1:0]              i_hold_list,
     // Backlog that reached a held node
-    input  logic [ ARRIVALS-1:0]               i_want_valid,
-    input  logic [ ARRIVALS-1:0][NODE_W-1:0]   i_want_node,
+    input  logic [ARRIVALS-1:0]              i_want_valid,
+    input  logic [ARRIVALS-1:0][ NODE_W-1:0] i_want_node,
     // Grants, held flags and releases for the level
-    output logic                               o_grant_valid,
-    output logic [  INDEX_W-1:0]               o_grant_node,
-    output logic [  COUNT_W-1:0]               o_grant_value,
-    output logic [    NODES-1:0]               o_held,
-    output logic [    NODES-1:0]               o_parked,
-    output logic                               o_release_valid,
-    output logic [  INDEX_W-1:0]               o_release_node,
-    output logic [   LIST_W-1:0]               o_release_list
+    output logic                             o_grant_valid,
+    output logic [ INDEX_W-1:0]              o_grant_node,
+    output logic [ COUNT_W-1:0]              o_grant_value,
+    output logic [   NODES-1:0]              o_held,
+    output logic [   NODES-1:0]              o_parked,
+    output logic                             o_release_valid,
+    output logic [ INDEX_W-1:0]              o_release_node,
+    output logic [  LIST_W-1:0]              o_release_list
 );
 
   // Wheel time, modulo its own width
@@ -86,109 +86,109 @@ module stm_sched_hold
   localparam int PARK_W = $bits(park_t);
 
   // Picks in flight, pushed at the pick and popped at the landing
-  logic   [   FLIGHT-1:0]               flight_valid_r;
-  logic   [   FLIGHT-1:0][INDEX_W-1:0]  flight_node_r;
-  logic   [ FLIGHT_W-1:0]               flight_wr_r;
-  logic   [ FLIGHT_W-1:0]               flight_rd_r;
+  logic   [      FLIGHT-1:0]              flight_valid_r;
+  logic   [      FLIGHT-1:0][INDEX_W-1:0] flight_node_r;
+  logic   [    FLIGHT_W-1:0]              flight_wr_r;
+  logic   [    FLIGHT_W-1:0]              flight_rd_r;
 
   // Node flags
-  logic   [    NODES-1:0]               held_r;
-  logic   [    NODES-1:0]               want_r;
-  logic   [    NODES-1:0]               parked_r;
+  logic   [       NODES-1:0]              held_r;
+  logic   [       NODES-1:0]              want_r;
+  logic   [       NODES-1:0]              parked_r;
 
   // Stage 0
-  logic                                 event_valid;
-  event_t                               event_kind;
-  logic   [  INDEX_W-1:0]               event_node;
-  logic   [ BUDGET_W-1:0]               event_budget;
-  logic   [WHEEL_TIME_W-1:0]            event_due;
-  logic                                 return_valid;
-  logic   [  INDEX_W-1:0]               return_node;
-  logic                                 return_ready;
-  logic                                 return_take;
-  logic                                 return_of_unlink;
-  logic                                 resolve_now;
-  logic                                 resolve_take;
-  logic                                 recheck_take;
-  logic                                 eval_take;
+  logic                                   event_valid;
+  event_t                                 event_kind;
+  logic   [     INDEX_W-1:0]              event_node;
+  logic   [    BUDGET_W-1:0]              event_budget;
+  logic   [WHEEL_TIME_W-1:0]              event_due;
+  logic                                   return_valid;
+  logic   [     INDEX_W-1:0]              return_node;
+  logic                                   return_ready;
+  logic                                   return_take;
+  logic                                   return_of_unlink;
+  logic                                   resolve_now;
+  logic                                   resolve_take;
+  logic                                   recheck_take;
+  logic                                   eval_take;
 
   // Stage 1
-  logic                                 s1_valid_r;
-  event_t                               s1_kind_r;
-  logic   [  INDEX_W-1:0]               s1_node_r;
-  logic   [ BUDGET_W-1:0]               s1_budget_r;
-  logic   [WHEEL_TIME_W-1:0]            s1_due_r;
-  logic   [  COUNT_W-1:0]               landed_rd;
-  logic   [  COUNT_W-1:0]               s1_landed;
-  logic   [  COUNT_W-1:0]               landed_new;
-  last_t                                last_rd;
-  last_t                                s1_last;
-  logic   [   LIST_W-1:0]               list_rd;
-  logic   [   LIST_W-1:0]               s1_list;
-  logic   [ FLIGHT_W:0]                 s1_others;
-  logic                                 s1_quiet;
-  logic                                 s1_want;
-  logic   [ BUDGET_W:0]                 s1_allow;
-  logic                                 s1_release;
-  logic                                 s1_unhold;
-  logic                                 s1_park;
-  logic   [WHEEL_TIME_W-1:0]            s1_park_due;
-  logic                                 s1_unlink;
-  logic                                 s1_grant;
-  logic   [  COUNT_W-1:0]               s1_grant_value;
-  logic                                 land_wr_r;
-  logic   [  INDEX_W-1:0]               land_wr_node_r;
-  logic   [  COUNT_W-1:0]               land_wr_value_r;
-  logic                                 last_wr;
-  last_t                                last_wr_value;
-  logic                                 last_wr_r;
-  logic   [  INDEX_W-1:0]               last_wr_node_r;
-  last_t                                last_wr_value_r;
-  logic                                 hold_wr_r;
-  logic   [  INDEX_W-1:0]               hold_wr_node_r;
-  logic   [   LIST_W-1:0]               hold_wr_list_r;
+  logic                                   s1_valid_r;
+  event_t                                 s1_kind_r;
+  logic   [     INDEX_W-1:0]              s1_node_r;
+  logic   [    BUDGET_W-1:0]              s1_budget_r;
+  logic   [WHEEL_TIME_W-1:0]              s1_due_r;
+  logic   [     COUNT_W-1:0]              landed_rd;
+  logic   [     COUNT_W-1:0]              s1_landed;
+  logic   [     COUNT_W-1:0]              landed_new;
+  last_t                                  last_rd;
+  last_t                                  s1_last;
+  logic   [      LIST_W-1:0]              list_rd;
+  logic   [      LIST_W-1:0]              s1_list;
+  logic   [      FLIGHT_W:0]              s1_others;
+  logic                                   s1_quiet;
+  logic                                   s1_want;
+  logic   [      BUDGET_W:0]              s1_allow;
+  logic                                   s1_release;
+  logic                                   s1_unhold;
+  logic                                   s1_park;
+  logic   [WHEEL_TIME_W-1:0]              s1_park_due;
+  logic                                   s1_unlink;
+  logic                                   s1_grant;
+  logic   [     COUNT_W-1:0]              s1_grant_value;
+  logic                                   land_wr_r;
+  logic   [     INDEX_W-1:0]              land_wr_node_r;
+  logic   [     COUNT_W-1:0]              land_wr_value_r;
+  logic                                   last_wr;
+  last_t                                  last_wr_value;
+  logic                                   last_wr_r;
+  logic   [     INDEX_W-1:0]              last_wr_node_r;
+  last_t                                  last_wr_value_r;
+  logic                                   hold_wr_r;
+  logic   [     INDEX_W-1:0]              hold_wr_node_r;
+  logic   [      LIST_W-1:0]              hold_wr_list_r;
 
   // Unlink of a parked node after an evaluation, one at a time
-  logic                                 unlink_busy_r;
-  logic                                 unlink_sent_r;
-  logic                                 unlink_answered_r;
-  logic                                 unlink_found_r;
-  logic                                 unlink_returned_r;
-  logic   [  INDEX_W-1:0]               unlink_node_r;
-  logic   [ BUDGET_W-1:0]               unlink_budget_r;
-  logic   [WHEEL_TIME_W-1:0]            unlink_due_r;
-  logic                                 unlink_valid;
-  logic                                 unlink_ready;
-  logic                                 unlink_done;
-  logic                                 unlink_found;
+  logic                                   unlink_busy_r;
+  logic                                   unlink_sent_r;
+  logic                                   unlink_answered_r;
+  logic                                   unlink_found_r;
+  logic                                   unlink_returned_r;
+  logic   [     INDEX_W-1:0]              unlink_node_r;
+  logic   [    BUDGET_W-1:0]              unlink_budget_r;
+  logic   [WHEEL_TIME_W-1:0]              unlink_due_r;
+  logic                                   unlink_valid;
+  logic                                   unlink_ready;
+  logic                                   unlink_done;
+  logic                                   unlink_found;
 
   // Parks and rechecks
-  park_t                                park_in;
-  park_t                                park_head;
-  logic                                 park_empty;
-  logic                                 park_full;
-  logic                                 park_valid;
-  logic                                 park_ready;
-  logic                                 recheck_push;
-  logic   [  INDEX_W-1:0]               recheck_head;
-  logic                                 recheck_empty;
-  logic                                 recheck_full;
+  park_t                                  park_in;
+  park_t                                  park_head;
+  logic                                   park_empty;
+  logic                                   park_full;
+  logic                                   park_valid;
+  logic                                   park_ready;
+  logic                                   recheck_push;
+  logic   [     INDEX_W-1:0]              recheck_head;
+  logic                                   recheck_empty;
+  logic                                   recheck_full;
   // The FIFO fills are checked by their own assertions
   /* verilator lint_off UNUSEDSIGNAL */
-  logic   [            4:0]             park_count;
-  logic   [            4:0]             recheck_count;
-  logic   [            4:0]             return_wait_r;
-  logic   [      TIME_W-1:0]            unused_due;
+  logic   [             4:0]              park_count;
+  logic   [             4:0]              recheck_count;
+  logic   [             4:0]              return_wait_r;
+  logic   [      TIME_W-1:0]              unused_due;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Memories
-  logic   [            4:0]             init_done;
-  logic                                 wheel_init_done;
+  logic   [             4:0]              init_done;
+  logic                                   wheel_init_done;
   // Writes come at most one per cycle, and the assertions check the queues
   /* verilator lint_off UNUSEDSIGNAL */
-  logic   [            2:0]             ram_ready;
-  logic   [            2:0][4:0]        ram_level;
-  logic   [            2:0]             ram_hold;
+  logic   [             2:0]              ram_ready;
+  logic   [             2:0][        4:0] ram_level;
+  logic   [             2:0]              ram_hold;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign unused_due = i_land_due ^ i_eval_due;
@@ -432,7 +432,7 @@ module stm_sched_hold
     end
   end
 
-  assign o_held   = held_r;
+  assign o_held = held_r;
   assign o_parked = parked_r;
 
   // Look again at a node that left for want of grant with nothing in flight, which no
@@ -643,8 +643,7 @@ module stm_sched_hold
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_land_valid |-> !parked_r[i_land_node]);
 
   return_of_parked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      return_valid |-> parked_r[return_node]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) return_valid |-> parked_r[return_node]);
 
   hold_of_unheld :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold_valid |-> !held_r[i_hold_node]);

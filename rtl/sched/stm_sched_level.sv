@@ -17,7 +17,8 @@ module stm_sched_level
     parameter bit PENDING = 1'b0,
     parameter int LIST_W   = (LISTS > 1) ? $clog2(LISTS) : 1,
     parameter int INDEX_W  = (NODES > 1) ? $clog2(NODES) : 1,
-    parameter int PARENT_W = (LIST_W > CLASS_W) ? LIST_W - CLASS_W : 1
+    parameter int PARENT_W = (LIST_W > CLASS_W) ? LIST_W - CLASS_W : 1,
+    parameter int PARENTS  = LISTS / CLASSES
 ) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
@@ -97,7 +98,7 @@ module stm_sched_level
     input  logic [   NODE_W-1:0]               i_release_node,
     input  logic [   LIST_W-1:0]               i_release_list,
     // Parents with a push on its way into their lists
-    output logic [LISTS/CLASSES-1:0]           o_parent_pending
+    output logic [  PARENTS-1:0]               o_parent_pending
 );
 
   localparam int QCFG_W = PRIO_W + QUANTUM_W;
@@ -431,7 +432,7 @@ module stm_sched_level
       activation[path].list = LIST_W'({
         arrive1_parent_r[path],
         class_of(
-            arrive1_mode_r[path], arrive_prio_rd[path], i_green[arrive1_node_r[path][INDEX_W-1:0]]
+          arrive1_mode_r[path], arrive_prio_rd[path], i_green[arrive1_node_r[path][INDEX_W-1:0]]
         )
       });
     end
@@ -869,7 +870,7 @@ module stm_sched_level
   // Add the arrivals that the RAM reads missed. Each is added as its delta rather than taken
   // as its new count, so that the backlog is one sum and not a chain of adds.
   always_comb begin
-    pick_arrived = '0;
+    pick_arrived  = '0;
     pick_returned = '0;
     for (int path = 0; path < ARRIVALS; path++) begin
       pick_base[path]   = decide_follow_r ? follow_count_r[path] : pick_count_rd[path];
@@ -911,21 +912,21 @@ module stm_sched_level
   // head without backlog or grant leaves without a pick, and a walked node leaves for its new
   // list.
   always_comb begin
-    pick_backlog           = pick_arrived - pick_qstate.picks;
-    pick_allow             = pick_grant + pick_returned - pick_qstate.picks;
-    pick_nogrant           = GATE && decide_live_r && ($signed(pick_allow) < 1);
-    pick_stale             = decide_live_r && ((pick_backlog == '0) || i_head_block || pick_nogrant);
-    pick_take              = decide_live_r && !pick_stale;
-    pick_spent             = GATE && pick_take && (pick_allow == COUNT_W'(1));
-    pick_estimate          = pick_qstate.credit + pick_refund;
-    pick_remaining         = pick_estimate - DEFICIT_W'(UNKNOWN_LEN);
-    pick_remove            = pick_take && (pick_backlog == COUNT_W'(1));
-    pick_turn              = pick_take && !pick_remove && ($signed(pick_remaining) <= 0);
-    pick_rotate            = pick_turn && !pick_spent;
-    pick_drop              = pick_remove || pick_stale || pick_spent;
-    pick_leave             = pick_drop || decide_walk_r;
+    pick_backlog = pick_arrived - pick_qstate.picks;
+    pick_allow = pick_grant + pick_returned - pick_qstate.picks;
+    pick_nogrant = GATE && decide_live_r && ($signed(pick_allow) < 1);
+    pick_stale = decide_live_r && ((pick_backlog == '0) || i_head_block || pick_nogrant);
+    pick_take = decide_live_r && !pick_stale;
+    pick_spent = GATE && pick_take && (pick_allow == COUNT_W'(1));
+    pick_estimate = pick_qstate.credit + pick_refund;
+    pick_remaining = pick_estimate - DEFICIT_W'(UNKNOWN_LEN);
+    pick_remove = pick_take && (pick_backlog == COUNT_W'(1));
+    pick_turn = pick_take && !pick_remove && ($signed(pick_remaining) <= 0);
+    pick_rotate = pick_turn && !pick_spent;
+    pick_drop = pick_remove || pick_stale || pick_spent;
+    pick_leave = pick_drop || decide_walk_r;
 
-    pick_qstate_new.picks  = pick_qstate.picks + 1'b1;
+    pick_qstate_new.picks = pick_qstate.picks + 1'b1;
     pick_qstate_new.credit = pick_qstate.credit - DEFICIT_W'(UNKNOWN_LEN);
     if (pick_turn || pick_remove) begin
       pick_qstate_new.credit = pick_qstate_new.credit + DEFICIT_W'(pick_qcfg.quantum);
@@ -1077,9 +1078,9 @@ module stm_sched_level
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         grant_ready && int'(grant_level) < WRITE_QUEUE_DEPTH);
   end else begin : g_no_grant
-    assign pick_grant       = COUNT_W'(BUDGET_MAX);
-    assign grant_init_done  = 1'b1;
-    assign grant_rd         = '0;
+    assign pick_grant      = COUNT_W'(BUDGET_MAX);
+    assign grant_init_done = 1'b1;
+    assign grant_rd        = '0;
 
     // Grants and held flags are not used at a level that holds nothing back
     /* verilator lint_off UNUSEDSIGNAL */
@@ -1095,7 +1096,6 @@ module stm_sched_level
   // Count every push from its FIFO entry until its list's busy flag is set, so that a parent
   // with a child about to join its lists is never taken for empty
   if (PENDING) begin : g_pending
-    localparam int PARENTS = LISTS / CLASSES;
     localparam int PENDING_W = 8;
 
     logic [PARENTS-1:0][PENDING_W-1:0] pending_r;
@@ -1153,8 +1153,9 @@ module stm_sched_level
     end
 
     pending_never_below_zero :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        act2_valid_r |-> pending_r[parent_of(act2_list_r)] != '0);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) act2_valid_r |-> pending_r[parent_of(
+        act2_list_r
+    )] != '0);
   end else begin : g_no_pending
     assign o_parent_pending = '0;
   end
@@ -1292,8 +1293,9 @@ module stm_sched_level
       i_release_valid |-> !listed_r[i_release_node[INDEX_W-1:0]]);
 
   no_pick_without_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick_take |-> !GATE || $signed(pick_allow) >= 1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_take |-> !GATE || $signed(
+      pick_allow
+  ) >= 1);
 
   relist_of_unlisted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

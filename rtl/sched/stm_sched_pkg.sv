@@ -49,8 +49,7 @@ package stm_sched_pkg;
   // Class that a child joins under its parent's mode. A shaped parent serves green children
   // in class 0 and red ones in class 1.
   function automatic logic [CLASS_W-1:0] class_of(input logic [1:0] mode,
-                                                  input logic [PRIO_W-1:0] prio,
-                                                  input logic green);
+                                                  input logic [PRIO_W-1:0] prio, input logic green);
     logic [CLASS_W-1:0] class_id;
     case (mode)
       2'(ARB_SP): class_id = CLASS_W'(prio);

@@ -11,37 +11,37 @@ module stm_sched_shape
     parameter int         LOOK_STAGES = 4,
     parameter int         INDEX_W     = (NODES > 1) ? $clog2(NODES) : 1
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    output logic                       o_init_done,
-    input  logic         [ TIME_W-1:0] i_now,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    output logic                        o_init_done,
+    input  logic         [  TIME_W-1:0] i_now,
     // Color of a node at its pick
-    input  logic         [INDEX_W-1:0] i_color_node,
-    output logic                       o_color_green,
+    input  logic         [ INDEX_W-1:0] i_color_node,
+    output logic                        o_color_green,
     // Look of a pick at a node, and the take that ends it LOOK_STAGES cycles later
-    input  logic                       i_look_valid,
-    input  logic         [INDEX_W-1:0] i_look_node,
-    input  logic                       i_take_valid,
-    output logic         [  NODES-1:0] o_pickable,
+    input  logic                        i_look_valid,
+    input  logic         [ INDEX_W-1:0] i_look_node,
+    input  logic                        i_take_valid,
+    output logic         [   NODES-1:0] o_pickable,
     // Result of a pick of the node
-    input  logic                       i_charge_valid,
-    input  logic         [INDEX_W-1:0] i_charge_node,
-    input  logic         [  LEN_W-1:0] i_charge_len,
-    input  logic                       i_charge_green,
+    input  logic                        i_charge_valid,
+    input  logic         [ INDEX_W-1:0] i_charge_node,
+    input  logic         [   LEN_W-1:0] i_charge_len,
+    input  logic                        i_charge_green,
     // Shaper answers for a hold unit outside, and the colors of every node
-    output logic                       o_land_valid,
-    output logic         [INDEX_W-1:0] o_land_node,
+    output logic                        o_land_valid,
+    output logic         [ INDEX_W-1:0] o_land_node,
     output logic         [BUDGET_W-1:0] o_land_budget,
-    output logic         [ TIME_W-1:0] o_land_due,
-    output logic                       o_eval_valid,
-    output logic         [INDEX_W-1:0] o_eval_node,
+    output logic         [  TIME_W-1:0] o_land_due,
+    output logic                        o_eval_valid,
+    output logic         [ INDEX_W-1:0] o_eval_node,
     output logic         [BUDGET_W-1:0] o_eval_budget,
-    output logic         [ TIME_W-1:0] o_eval_due,
-    input  logic                       i_eval_ready,
-    output logic         [  NODES-1:0] o_green,
+    output logic         [  TIME_W-1:0] o_eval_due,
+    input  logic                        i_eval_ready,
+    output logic         [   NODES-1:0] o_green,
     // Config bus
-    input  stm_cfg_req_t               i_cfg_req,
-    output stm_cfg_rsp_t               o_cfg_rsp
+    input  stm_cfg_req_t                i_cfg_req,
+    output stm_cfg_rsp_t                o_cfg_rsp
 );
 
   // Wheel time, modulo its own width
