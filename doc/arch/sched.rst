@@ -293,6 +293,10 @@ Pick count, credit       N x 41                   1      8           level
 Refund                   N x 24                   2      16          level
 Priority, quantum        N x 23                   1      8           level
 Queue-to-group map       QUEUES x 8               2      16 and 8    scheduler
+Grant                    N x 17                   1      16          level
+Landed picks             N x 17                   1      16          hold unit
+Last budget and due time N x 38                   1      16          hold unit
+List left                N x LIST_W               1      16          hold unit
 ======================== ======================== ====== =========== ==========
 
 After reset each RAM that needs it writes its clear value into every entry, one
@@ -373,6 +377,18 @@ push_has_room            No push into a full list
 links_disjoint           The two link writes of a cycle differ
 writes_never_refused     No RAM write queue refuses a write
 queues_keep_room         No RAM write queue fills
+no_pick_without_grant    No pick of a node whose grant does not exceed its
+                         picks
+held_not_listed          No held queue or group is in a list
+parked_not_listed        No parked queue or group is in a list
+dormant_not_listed       No group taken off for want of queues is in a list
+park_of_held             The hold unit parks only held nodes that are not
+                         parked
+landing_in_order         Landings come in pick order
+landing_not_parked       No landing of a parked node
+return_of_parked         The wheel returns only parked nodes
+releases_fit             No release finds its FIFO full
+pending_never_below_zero No parent's count of pushes on their way goes below 0
 ======================== =====================================================
 
 Timing
@@ -543,23 +559,50 @@ Test                         Result
 Limits
 ------
 
-* Queues and groups are charged and colored, but never held back by their
-  shapers. Their wheels are not built, and a shaped parent serves every child
-  as red.
+* A pick counts against its node's grant until its charge lands, 9 cycles
+  after its result. A fast node with short frames is therefore held back
+  earlier than a count up to the result would hold it (``top
+  shape_every_cycle``: a 216 Gb/s queue of 64-byte frames makes 0.9881
+  frames per cycle over the first 80% of the time to its first park).
+
+* A rotation pushes a node back into the class it came from, so a child of a
+  shaped parent that turns red keeps class 0 until it leaves its list.
+
+* A node released from a hold goes back into the class it left (or the class
+  of its color under a shaped parent), so a priority change while it is held
+  takes effect at its next activation. A queue that changes group while it is
+  held goes back under its old group.
+
+* A group whose queues are all held or parked leaves its port's lists when a
+  pick next reaches it, which costs that offer, and an arrival of a held queue
+  can list its group again for one such offer.
+
+* The hold unit takes one event per cycle with landings first. A wheel return,
+  recheck or evaluation waits behind a run of landings, and picks pause once a
+  return has waited 16 cycles or 8 rechecks or parks are queued.
+
+* An evaluation reaches the scheduler a few cycles after the shaper
+  acknowledges the write, so a pick in those cycles still uses the old grant.
 
 * The shapers have no hold, so a charge is lost if a shaper RAM refuses a
   write. The unit bench refuses no writes of the shaping units' RAMs.
 
-* A port's color at a pick is the one of its last landing, so every pick in
-  flight of a green port charges the committed bucket. Committed debt can
+* A node's color at a pick is the one of its last landing, so every pick in
+  flight of a green node charges the committed bucket. Committed debt can
   therefore reach one frame per pick in flight, not one frame.
 
 * The offer check of stage 0 reads the grant, pick and look counts of the
-  offered port in the same cycle. This path has not been synthesized.
+  offered port in the same cycle. The grant writes of the hold units reach the
+  decisions of stages 3 and 5 in the cycle they are made, and the hold unit
+  compares a node with its 64 picks in flight in one cycle. These paths have
+  not been synthesized.
 
 * ``sched port_unlink_race`` has not produced a return in the very cycle of
   the unlink's answer, although the logic takes it like a return before the
-  answer.
+  answer. The queue and group levels have no such test.
+
+* The wheel corner case of a slot that holds more nodes than one slot time can
+  drain is run at the queue level only in ``top shape_rates``.
 
 * A walk takes every second look slot of its level from the other parents
   (``sched walk_share``: 0.50 picks per cycle for the other group of the

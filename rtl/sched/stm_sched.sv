@@ -1628,10 +1628,12 @@ module stm_sched
     if (hook_read_r) hook_group_r <= map_group;
   end
 
-  // Release the queue, give its group its backlog back, and list it again
+  // Release the queue, give its group its backlog back, and list it again unless its shaper
+  // holds it, which lists it when the hold ends
   assign release_now = queue_probe_done && !hook_set_r[0];
   assign relist_valid = release_now && (queue_probe_backlog != '0) &&
       !queue_listed[queue_probe_node[QINDEX_W-1:0]] &&
+      !queue_held[queue_probe_node[QINDEX_W-1:0]] &&
       !(queue_arriving_valid[NOTICE] && queue_arriving_node[NOTICE] == queue_probe_node);
   assign relist_list = QLIST_W'({
     hook_group_r[GINDEX_W-1:0],
