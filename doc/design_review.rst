@@ -204,10 +204,12 @@ severity, the fix and the test or run that covers it. Test names refer to
        evaluation gives budget 0, the queue is popped as pending at its head,
        and no charge is in flight to park it, so it is never picked again.
      - Critical
-     - A port with budget 0 and nothing in flight is parked, also after an
-       evaluation. Queues and groups are not yet held back by their shapers,
-       so they never become pending (known issue).
-     - ``sched port_unpickable``
+     - A node with budget 0 and nothing in flight is parked at every level, also
+       after an evaluation. A listed queue or group that an evaluation leaves
+       without grant leaves its list at its next look, and the hold unit
+       rechecks it and parks it.
+     - ``sched port_unpickable``, ``sched queue_rewrite``,
+       ``sched group_rewrite``
    * - 20
      - A flush frees the last descriptor of a queue while a pick of it is in flight,
        and its unpick takes the backlog below zero, so the next descriptor is
@@ -232,9 +234,9 @@ severity, the fix and the test or run that covers it. Test names refer to
        or pushed into a list twice.
      - Major
      - An unlinking state holds the node until the unlink answers found or its return
-       arrives, then the evaluation is applied. Built for ports, the only
-       level that parks.
-     - ``sched port_unlink_race``
+       arrives, then the evaluation is applied. Built at every level.
+     - ``sched port_unlink_race``, and the rewrites of parked queues in
+       ``top shape_phases``
    * - 23
      - A queue's group changes while a long walk runs. The buffer manager holds the
        regroup event, the register unit's 64-cycle time-out ends the command
@@ -267,8 +269,11 @@ severity, the fix and the test or run that covers it. Test names refer to
        pending.
      - Major
      - A pick counts only when it is taken, so abandoned looks are never counted.
-       Groups are not yet held back by their shapers.
-     - Assertion of a take without a look, in every scheduler test
+       A group pick counts against the group's grant only when its queue is
+       picked. One given back adds to the group's return count, which the
+       decision adds to the grant.
+     - Assertion of a take without a look, in every scheduler test, and
+       ``sched group_rate``, ``sched group_rewrite``
    * - 27
      - A flush walking link copy 1 hits a double-bit error, or a quarantine comes
        during a flush. The outcome is not stated.

@@ -538,7 +538,8 @@ Test                         Result
                              40 Gb/s, against 1,111,111 (0.25% above)
 ``sched queue_rate``         1,114,802 bytes of a 40 Gb/s queue in 100,000
                              cycles, against 1,111,111 (0.33% above)
-``sched group_rate``         RESULT_GROUP_RATE
+``sched group_rate``         1,113,850 bytes of a 40 Gb/s group over two
+                             queues in 100,000 cycles (0.25% above)
 ``sched port_rewrite``       A port parked for about 33 million cycles is picked
                              again within 2,000 cycles of a faster rate
 ``sched queue_rewrite``,     The same for a queue and a group (267,264 bytes in

@@ -1642,8 +1642,8 @@ module tb;
     return sum;
   endfunction
 
-  // A shaped queue, or the queues of a shaped group, are held to the peak rate while they stay
-  // backlogged, and an unshaped queue of the same group takes the rest
+  // A shaped queue, or the two queues of a shaped group, are held to the peak rate while they
+  // stay backlogged. An unshaped queue of the shaped queue's group takes the rest.
   task automatic test_node_rate(input logic [7:0] table_id, input int window);
     int shaped_list[] = (table_id == TBL_QUEUE_SHAPE) ? '{0} : '{0, 1};
     int members_list[] = (table_id == TBL_QUEUE_SHAPE) ? '{0, 1} : '{0, 1};
