@@ -554,6 +554,8 @@ Test                         Result
                              unlink's answer
 ``sched shaped_green``       A red queue of a shaped group gets no pick while
                              the green one has committed tokens left
+``sched full_queue_crowd``   160 queues at 1 Gb/s due in the same cycle are
+                             picked again 58 to 369 cycles after it
 ``top shape_400g``           A 400 Gb/s port shaper holds the port to its rate
 ============================ ====================================================
 
@@ -601,9 +603,6 @@ Limits
 * ``sched port_unlink_race`` has not produced a return in the very cycle of
   the unlink's answer, although the logic takes it like a return before the
   answer. The queue and group levels have no such test.
-
-* The wheel corner case of a slot that holds more nodes than one slot time can
-  drain is run at the queue level only in ``top shape_rates``.
 
 * A walk takes every second look slot of its level from the other parents
   (``sched walk_share``: 0.50 picks per cycle for the other group of the

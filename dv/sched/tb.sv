@@ -1777,6 +1777,91 @@ module tb;
     check_port_backlog();
   endtask
 
+  // Whether a queue of the crowd has no pick time yet
+  function automatic bit crowd_waiting(input int pick_times[]);
+    foreach (pick_times[queue]) if (pick_times[queue] < 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // More queues fall due in one wheel slot than its 64 cycles can drain: 160 queues at
+  // 1 Gb/s, whose second frames are shortened so that every one is due at the same time. Each
+  // must return at or after its due time, and the last within the drain of the crowd.
+  task automatic test_queue_crowd();
+    localparam int CROWD = 160;
+    longint rate = shape_rate_of(1.0);
+    real bytes_per_cycle = real'(rate) / real'(SHAPE_ONE);
+    int first_pick[] = new[CROWD];
+    int third_pick[] = new[CROWD];
+    int crowd_list[] = new[CROWD];
+    int first_min;
+    real due;
+    real earliest = 1.0e18;
+    real latest = -1.0e18;
+    int guard;
+    if (!full) begin
+      fail("queue_crowd needs the full size");
+      return;
+    end
+    foreach (crowd_list[queue]) begin
+      crowd_list[queue] = queue;
+      set_node_bucket(TBL_QUEUE_SHAPE, queue, 1'b1, rate, LEN_MAX);
+    end
+
+    // First frames, and the time of each first pick
+    offer_mode = OFFER_BACKLOG;
+    offer_percent = 100;
+    foreach (crowd_list[queue]) notice(queue, 1, LEN_MAX);
+    guard = cycle + 20000;
+    foreach (first_pick[queue]) first_pick[queue] = -1;
+    while (cycle < guard && crowd_waiting(first_pick)) begin
+      step();
+      foreach (first_pick[queue]) if (first_pick[queue] < 0 && picks_of[queue] == 1) first_pick[queue] = cycle;
+    end
+    first_min = first_pick[0];
+    foreach (first_pick[queue]) if (first_pick[queue] < first_min) first_min = first_pick[queue];
+    if (first_min < 0) begin
+      fail("queue_crowd: a queue of the crowd was never picked");
+      return;
+    end
+
+    // Second frames shorter by what the rate earns after the earliest first pick, so that
+    // every queue is due a frame time after it, and third frames to show the returns
+    foreach (crowd_list[queue]) begin
+      notice(queue, 1, LEN_MAX - int'(real'(first_pick[queue] - first_min) * bytes_per_cycle));
+    end
+    foreach (crowd_list[queue]) notice(queue, 1, LEN_MAX);
+    due = real'(first_min) + real'(result_latency_min) + real'(LEN_MAX) / bytes_per_cycle;
+    foreach (third_pick[queue]) third_pick[queue] = -1;
+    guard = int'(due) + 20000;
+    while (cycle < guard && crowd_waiting(third_pick)) begin
+      step();
+      foreach (third_pick[queue]) if (third_pick[queue] < 0 && picks_of[queue] == 3) third_pick[queue] = cycle;
+    end
+    foreach (third_pick[queue]) begin
+      real lateness = real'(third_pick[queue]) - due;
+      if (third_pick[queue] < 0) begin
+        fail($sformatf("queue_crowd: queue %0d never returned", queue));
+        continue;
+      end
+      if (lateness < earliest) earliest = lateness;
+      if (lateness > latest) latest = lateness;
+      if (lateness < 0.0) begin
+        fail($sformatf("queue_crowd: queue %0d picked %0.0f cycles before its due time", queue,
+                       -lateness));
+      end
+      if (lateness > real'(CROWD + 256)) begin
+        fail($sformatf("queue_crowd: queue %0d picked %0.0f cycles after its due time", queue,
+                       lateness));
+      end
+    end
+    $display("queue_crowd: %0d queues due at cycle %0.0f, third picks from %0.0f to %0.0f cycles after it",
+             CROWD, due, earliest, latest);
+    offer_mode = OFFER_OFF;
+    foreach (crowd_list[queue]) set_node_bucket(TBL_QUEUE_SHAPE, queue, 1'b1, 0, 0);
+    drain("queue crowd");
+    check_port_backlog();
+  endtask
+
   // Strict priority switched to DWRR under backlog gives the starved queue its share
   task automatic test_sp_to_dwrr(input int picks_wanted);
     int members_list[] = '{0, 1};
@@ -2316,6 +2401,7 @@ module tb;
       "queue_rewrite": test_node_rewrite(TBL_QUEUE_SHAPE);
       "group_rewrite": test_node_rewrite(TBL_GROUP_SHAPE);
       "shaped_green": test_shaped_green();
+      "queue_crowd": test_queue_crowd();
       "random": test_random(full ? 20000 : 30000);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
