@@ -501,6 +501,20 @@ after an evaluation lowered its grant, gets no landing. The hold unit then
 rechecks it from a 16-entry FIFO and parks it with the due time of its last
 landing or evaluation, or releases it.
 
+A group whose queues are all held or parked is no eligible backlog for its
+port. The queue level counts, per group, the pushes on their way into the
+group's lists, from their FIFO entry until the list's busy flag is set. A
+group decision that finds no busy list and no push on its way for the group
+takes the group off its port's list without a pick, which costs that offer,
+and the group's arrivals then do not list it. Once a queue of the group is
+listed or on its way, the group is pushed under its port of now, at most one
+per cycle and after the hold unit's releases. A port whose groups are all
+held or set aside in this way drops out of ``o_port_backlog``.
+
+The hold unit pauses new picks while 8 or more rechecks or parks are queued,
+or once a wheel return has waited 16 cycles behind landings, so that the
+landings stop and the waiting events are taken.
+
 Ports
 ~~~~~
 
