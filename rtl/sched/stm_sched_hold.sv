@@ -246,7 +246,7 @@ module stm_sched_hold
   assign recheck_take = !i_land_valid && !resolve_now &&
       !(return_valid && !return_of_unlink) && !recheck_empty;
   assign o_eval_ready = !i_land_valid && !resolve_now && !return_valid && recheck_empty &&
-      !unlink_busy_r && park_empty && !park_full;
+      !unlink_busy_r && !s1_unlink && park_empty && !park_full;
   assign eval_take = i_eval_valid && o_eval_ready;
 
   always_comb begin
