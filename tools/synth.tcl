@@ -68,7 +68,12 @@ set_design_rules -same_polarity
 # modules, so that each unit's cells can be counted
 set_keep_hierarchy -all -across
 
-set_thread_count 8
+# Take the thread count from SYNTH_THREADS where it is set
+set threads 8
+if {[info exists env(SYNTH_THREADS)]} {
+  set threads $env(SYNTH_THREADS)
+}
+set_thread_count $threads
 link_design $top
 read_sdc $sdc
 
