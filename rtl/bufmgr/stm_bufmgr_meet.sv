@@ -601,6 +601,32 @@ module stm_bufmgr_meet
   logic                          count_accept_r;
   logic [DROP_REASONS-1:0]       count_drop_r;
   logic                          regroup_valid_r;
+  logic [     COUNT_W-1:0]       shared_kept;
+  logic [     COUNT_W-1:0]       shared_if_inc;
+  logic [     COUNT_W-1:0]       queued_moved;
+  logic [     COUNT_W-1:0]       queued_if_accept;
+  logic [     COUNT_W-1:0]       queued_if_refuse;
+
+  // Add the registered changes of the shared count ahead of the admission's
+  // element, which only selects
+  assign shared_kept   = shared_r - COUNT_W'(deq_above_r) + shared_gain_r - shared_loss_r;
+  assign shared_if_inc = shared_kept + COUNT_W'(1);
+
+  // Work out the queued count for both outcomes of the admission, which is
+  // decided late, and let the accept only select one of them
+  always_comb begin
+    queued_moved = queued_r - (flush_take ? deq_len : '0) + (restore_take ? i_flush_kept : '0);
+    if (flush_take || restore_take) begin
+      queued_if_refuse = queued_moved;
+      queued_if_accept = queued_moved + COUNT_W'(1);
+    end else if (deq_found) begin
+      queued_if_refuse = queued_r - COUNT_W'(1);
+      queued_if_accept = queued_r;
+    end else begin
+      queued_if_refuse = queued_r;
+      queued_if_accept = queued_r + COUNT_W'(1);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -622,12 +648,10 @@ module stm_bufmgr_meet
       reserve_pending_r <= i_advance && reserve_write;
       shared_gain_r <= (i_advance && reserve_write) ? shared_gain : '0;
       shared_loss_r <= (i_advance && reserve_write) ? shared_loss : '0;
-      shared_r <= shared_r - COUNT_W'(deq_above_r) + shared_gain_r - shared_loss_r
-                + COUNT_W'(i_advance && shared_inc);
+      shared_r <= (i_advance && shared_inc) ? shared_if_inc : shared_kept;
 
       if (i_advance) begin
-        queued_r <= queued_r + COUNT_W'(accept) - COUNT_W'(deq_found) - (flush_take ? deq_len : '0)
-                  + (restore_take ? i_flush_kept : '0);
+        queued_r <= accept ? queued_if_accept : queued_if_refuse;
       end
 
       // Count a cycle after M, to keep the adders off the admission's path
