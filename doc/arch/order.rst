@@ -94,8 +94,9 @@ Entry flip-flops    ``ROB_ENTRIES`` x 55         valid, complete, head, skip, ti
                                                  link valid, link (10), flow (12),
                                                  ticket (12), ready-list link (10), age (5)
 Wait buffer         2 x 12                       Flows of the parked requests
-Hold table          ``HOLD_RANGES`` x 54         valid, flow (12), first (12), last (12),
-                                                 next ticket (12), age (5)
+Hold table          ``HOLD_RANGES`` x 66         valid, flow (12), first (12), last (12),
+                                                 next ticket with and without an issue
+                                                 (2 x 12), age (5)
 =================== ============================ =========================================
 
 All RAMs are ``stm_ram_1r1w`` instances. The skip bit is kept in a flip-flop
@@ -447,7 +448,15 @@ against the flow each range will have after the edge, so the request in I1
 needs a registered select, an AND and an OR. A new range starts with the copy one
 past its ticket. The copy can then lag the real next ticket, but both lie
 outside the range, and the next ticket of the flow issued from I1 makes it
-exact. The ticket number cannot come round again before the range is
+exact.
+
+The issue from I1 is decided late, after the write queue lookup and the
+boundary checks. The table therefore registers the next-ticket copy and the
+three range compares both as if a ticket were issued and as if none were, and
+a registered issue flag selects between them after the edge. The issue ends
+at that one flag instead of at every copy. For the same reason the issue
+write queue loads the record into its push slot in every cycle, and the push
+only moves its count. The ticket number cannot come round again before the range is
 recorded, because the entry stays in the ROB until it is released and at most
 1,024 ordered and 2,047 unordered tickets can follow it there.
 
@@ -486,6 +495,8 @@ Record in its second step compared on its own   +103.1    +30.0     ``i1_flow_r`
 Request flow compared with the ranges in I0     +83.0     +40.9     ``take_skip_r`` to the skip list count
 Issue in I1 selecting the next-ticket copies    +93.9     +18.0     Range choice of the hold table
 at the end
+Issue registered, both next-ticket copies kept  +111.6    +180.1    ``take_skip_r`` to the skip list
+                                                                    count
 =============================================== ========= ========= =======================================
 
 The figures move by tens of picoseconds between runs of nearly the same RTL.

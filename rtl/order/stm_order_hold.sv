@@ -42,34 +42,43 @@ module stm_order_hold
 
   logic [    RANGES-1:0] valid_r;
   logic [    RANGES-1:0] valid_nxt;
-  logic [FLOW_IDX_W-1:0] flow_r         [RANGES];
-  logic [  TICKET_W-1:0] first_r        [RANGES];
-  logic [  TICKET_W-1:0] last_r         [RANGES];
-  logic [  TICKET_W-1:0] next_r         [RANGES];
-  logic [     AGE_W-1:0] age_r          [RANGES];
-  logic [FLOW_IDX_W-1:0] flow_nxt       [RANGES];
-  logic [  TICKET_W-1:0] first_nxt      [RANGES];
-  logic [  TICKET_W-1:0] last_nxt       [RANGES];
-  logic [  TICKET_W-1:0] next_nxt       [RANGES];
-  logic [     AGE_W-1:0] age_nxt        [RANGES];
+  logic [FLOW_IDX_W-1:0] flow_r          [RANGES];
+  logic [  TICKET_W-1:0] first_r         [RANGES];
+  logic [  TICKET_W-1:0] last_r          [RANGES];
+  logic [  TICKET_W-1:0] next_none_r     [RANGES];
+  logic [  TICKET_W-1:0] next_issue_r    [RANGES];
+  logic [  TICKET_W-1:0] next_ticket     [RANGES];
+  logic [     AGE_W-1:0] age_r           [RANGES];
+  logic [FLOW_IDX_W-1:0] flow_nxt        [RANGES];
+  logic [  TICKET_W-1:0] first_nxt       [RANGES];
+  logic [  TICKET_W-1:0] last_nxt        [RANGES];
+  logic [     AGE_W-1:0] age_nxt         [RANGES];
   logic [    RANGES-1:0] request_same_r;
   logic [FLOW_IDX_W-1:0] request_flow_r;
   logic [    RANGES-1:0] covers_next;
   logic [    RANGES-1:0] issue_same;
-  logic [  TICKET_W-1:0] next_if_none   [RANGES];
-  logic [  TICKET_W-1:0] next_if_issue  [RANGES];
+  logic [  TICKET_W-1:0] next_if_none    [RANGES];
+  logic [  TICKET_W-1:0] next_if_issue   [RANGES];
   logic [    RANGES-1:0] kept_if_none;
   logic [    RANGES-1:0] extend_if_none;
-  logic [    RANGES-1:0] kept_next;
-  logic [    RANGES-1:0] extend_next;
-  logic                  fresh_next;
+  logic [    RANGES-1:0] kept_if_issue;
+  logic [    RANGES-1:0] extend_if_issue;
+  logic                  fresh_if_none;
+  logic                  fresh_if_issue;
   logic [    RANGES-1:0] moves_past;
   logic [  TICKET_W-1:0] issue_next;
   logic [  TICKET_W-1:0] record_next;
   logic                  issue_joins;
-  logic [    RANGES-1:0] kept_next_r;
-  logic [    RANGES-1:0] extend_next_r;
-  logic                  fresh_next_r;
+  logic                  issue_r;
+  logic [    RANGES-1:0] kept_none_r;
+  logic [    RANGES-1:0] kept_issue_r;
+  logic [    RANGES-1:0] extend_none_r;
+  logic [    RANGES-1:0] extend_issue_r;
+  logic                  fresh_none_r;
+  logic                  fresh_issue_r;
+  logic [    RANGES-1:0] kept_next;
+  logic [    RANGES-1:0] extend_next;
+  logic                  fresh_next;
   logic [    RANGES-1:0] extended_r;
   logic [    RANGES-1:0] started_r;
   logic [    RANGES-1:0] lookup_hit;
@@ -216,7 +225,6 @@ module stm_order_hold
       flow_nxt[k]  = flow_r[k];
       first_nxt[k] = first_r[k];
       last_nxt[k]  = last_r[k];
-      next_nxt[k]  = next_r[k];
       age_nxt[k]   = age_r[k];
 
       // Age out
@@ -237,24 +245,23 @@ module stm_order_hold
           first_nxt[k] = rec_ticket_r;
         end
       end
-      next_nxt[k] = i_issue_valid ? next_if_issue[k] : next_if_none[k];
     end
   end
 
   // Follow the flow's next ticket for a range that is kept, extended or started. A copy
   // that falls inside an extended range was never exact and moves past it. Both cases of
-  // the ticket issued in I1 are worked out in full, and the issue selects only at the end,
-  // because it is decided late in I1.
+  // the ticket issued in I1 are worked out in full and registered, and the issue, which is
+  // decided late in I1, selects between them only after the edge.
   always_comb begin
     issue_next  = i_issue_ticket + 1'b1;
     record_next = rec_ticket_r + 1'b1;
     issue_joins = (rec_flow_r == i_issue_flow);
     for (int k = 0; k < RANGES; k++) begin
-      moves_past[k]   = (next_r[k] - last_r[k] - 1'b1) <= (rec_ticket_r - last_r[k] - 1'b1);
+      moves_past[k]   = (next_ticket[k] - last_r[k] - 1'b1) <= (rec_ticket_r - last_r[k] - 1'b1);
       issue_same[k]   = (flow_r[k] == i_issue_flow);
 
       // No ticket issued
-      next_if_none[k] = next_r[k];
+      next_if_none[k] = next_ticket[k];
       if (record_fresh[k] || (record_here[k] && moves_past[k])) begin
         next_if_none[k] = record_next;
       end
@@ -268,22 +275,21 @@ module stm_order_hold
   end
 
   // Compare the next ticket with the range kept, extended or started. Each source of the
-  // next ticket is compared on its own and the result is selected, so no adder waits for
-  // a select.
+  // next ticket is compared on its own, so no adder waits for a select.
   always_comb begin
     for (int k = 0; k < RANGES; k++) begin
-      kept_if_none[k] = in_range(next_r[k], first_r[k], last_r[k]);
+      kept_if_none[k] = in_range(next_ticket[k], first_r[k], last_r[k]);
       extend_if_none[k] = moves_past[k] ? in_range(record_next, first_r[k], rec_ticket_r) :
-          in_range(next_r[k], first_r[k], rec_ticket_r);
-      kept_next[k] = kept_if_none[k];
-      extend_next[k] = extend_if_none[k];
-      if (i_issue_valid && issue_same[k]) begin
-        kept_next[k]   = in_range(issue_next, first_r[k], last_r[k]);
-        extend_next[k] = in_range(issue_next, first_r[k], rec_ticket_r);
+          in_range(next_ticket[k], first_r[k], rec_ticket_r);
+      kept_if_issue[k] = kept_if_none[k];
+      extend_if_issue[k] = extend_if_none[k];
+      if (issue_same[k]) begin
+        kept_if_issue[k]   = in_range(issue_next, first_r[k], last_r[k]);
+        extend_if_issue[k] = in_range(issue_next, first_r[k], rec_ticket_r);
       end
     end
-    fresh_next = (i_issue_valid && issue_joins) ? (issue_next == rec_ticket_r)
-                                                : (record_next == rec_ticket_r);
+    fresh_if_none  = (record_next == rec_ticket_r);
+    fresh_if_issue = issue_joins ? (issue_next == rec_ticket_r) : fresh_if_none;
   end
 
   always_ff @(posedge i_clk) begin
@@ -294,30 +300,47 @@ module stm_order_hold
     end
   end
 
-  // Register every case and choose after the edge. The record choice is too late to
-  // select among the compares before the edge.
+  // Register every case and choose after the edge. The record choice and the issue are
+  // too late to select among the compares before the edge.
   always_ff @(posedge i_clk) begin
-    kept_next_r   <= kept_next;
-    extend_next_r <= extend_next;
-    fresh_next_r  <= fresh_next;
-    extended_r    <= record_here & ~record_fresh;
-    started_r     <= record_fresh;
+    if (!i_rst_n) begin
+      issue_r <= 1'b0;
+    end else begin
+      issue_r <= i_issue_valid;
+    end
   end
 
+  always_ff @(posedge i_clk) begin
+    kept_none_r    <= kept_if_none;
+    kept_issue_r   <= kept_if_issue;
+    extend_none_r  <= extend_if_none;
+    extend_issue_r <= extend_if_issue;
+    fresh_none_r   <= fresh_if_none;
+    fresh_issue_r  <= fresh_if_issue;
+    extended_r     <= record_here & ~record_fresh;
+    started_r      <= record_fresh;
+  end
+
+  // Select the issued case
   always_comb begin
+    kept_next   = issue_r ? kept_issue_r : kept_none_r;
+    extend_next = issue_r ? extend_issue_r : extend_none_r;
+    fresh_next  = issue_r ? fresh_issue_r : fresh_none_r;
     for (int k = 0; k < RANGES; k++) begin
-      covers_next[k] = valid_r[k] && (started_r[k] ? fresh_next_r
-                                   : (extended_r[k] ? extend_next_r[k] : kept_next_r[k]));
+      next_ticket[k] = issue_r ? next_issue_r[k] : next_none_r[k];
+      covers_next[k] = valid_r[k] && (started_r[k] ? fresh_next
+                                   : (extended_r[k] ? extend_next[k] : kept_next[k]));
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < RANGES; k++) begin
-      flow_r[k]  <= flow_nxt[k];
+      flow_r[k] <= flow_nxt[k];
       first_r[k] <= first_nxt[k];
-      last_r[k]  <= last_nxt[k];
-      next_r[k]  <= next_nxt[k];
-      age_r[k]   <= age_nxt[k];
+      last_r[k] <= last_nxt[k];
+      next_none_r[k] <= next_if_none[k];
+      next_issue_r[k] <= next_if_issue[k];
+      age_r[k] <= age_nxt[k];
     end
   end
 
@@ -353,7 +376,7 @@ module stm_order_hold
     covers_current :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         covers_next[k] == (valid_r[k] && in_range(
-        next_r[k], first_r[k], last_r[k]
+        next_ticket[k], first_r[k], last_r[k]
     )));
 
     // Ranges stay short enough to tell apart from the next wrap

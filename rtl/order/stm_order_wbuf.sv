@@ -52,10 +52,12 @@ module stm_order_wbuf #(
     end
   end
 
-  // Shift toward slot 0 as the oldest write leaves
+  // Shift toward slot 0 as the oldest write leaves. The push slot is written
+  // whether or not the push comes, because the push is decided late and the
+  // slot holds no write otherwise.
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < DEPTH; j++) begin
-      if (i_push && (int'(slot) == j)) begin
+      if (int'(slot) == j) begin
         addr_r[j] <= i_push_addr;
         data_r[j] <= i_push_data;
       end else if (pop && (j < DEPTH - 1)) begin
