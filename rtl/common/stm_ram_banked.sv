@@ -124,6 +124,7 @@ module stm_ram_banked #(
   logic        [BUFFER_DEPTH-1:0] wr_match;
   logic                           wr_merge;
   logic                           wr_direct;
+  logic        [             1:0] direct_if;
   logic                           wr_alloc;
   logic                           alloc_if_taken;
   logic        [     ENTRY_W-1:0] wr_slot;
@@ -139,6 +140,7 @@ module stm_ram_banked #(
   bank_t                          route_bank        [           2];
   logic        [             1:0] route_drain;
   logic        [             1:0] route_conflict;
+  logic                           stage_on_second;
   logic        [             1:0] route_open;
   logic        [             1:0] alloc_read;
   logic        [             1:0] alloc_idle;
@@ -282,6 +284,12 @@ module stm_ram_banked #(
       route_filled[route][route_wr_slot[route]] = 1'b1;
     end
 
+    // Keep a direct write off the second candidate's bank even while the first
+    // one drains. Each bank's write data then comes from registers alone, and
+    // the read bank, which arrives late, only enables the macros.
+    stage_on_second = second_valid_r && (second_bank == stage_bank_r);
+    route_conflict[0] = route_conflict[0] || stage_on_second;
+
     // Decide the route as if the write came, and apply its enable last
     wr_match = first_blocked ? route_match[1] : route_match[0];
     wr_slot = first_blocked ? route_wr_slot[1] : route_wr_slot[0];
@@ -289,6 +297,12 @@ module stm_ram_banked #(
                                    : (route_open[0] && (read_on_stage || route_conflict[0]));
     wr_merge = wr_take && (|wr_match);
     wr_direct = wr_take && !wr_merge && !alloc_if_taken;
+
+    // Find the direct write of each route without the read compare. A read on
+    // the stage's bank enables that bank anyway and keeps it from writing.
+    for (int route = 0; route < 2; route++) begin
+      direct_if[route] = wr_take && !(|route_match[route]) && !route_conflict[route];
+    end
     wr_alloc = stage_valid_r && alloc_if_taken;
   end
 
@@ -378,18 +392,18 @@ module stm_ram_banked #(
     end
   end
 
-  // Pick each bank's write. The two candidates lie in different banks, and the
-  // second drains only while the first one's bank is read.
+  // Pick each bank's write. The two candidates lie in different banks, and a
+  // direct write goes to neither of them, so no select waits for the read.
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       bank_read[b] = i_rd_en && (read_bank == bank_t'(b));
       bank_drain_first[b] = first_valid_r && (first_bank == bank_t'(b));
       bank_drain_second[b] = second_valid_r && (second_bank == bank_t'(b));
-      bank_direct[b] = wr_direct && (stage_bank_r == bank_t'(b));
+      bank_direct[b] = (stage_bank_r == bank_t'(b)) && (first_blocked ? direct_if[1] : direct_if[0]);
       if (bank_drain_first[b]) begin
         write_row[b]  = first_row;
         write_line[b] = line_t'(data_r[first_slot_r]);
-      end else if (bank_drain_second[b] && first_blocked) begin
+      end else if (bank_drain_second[b]) begin
         write_row[b]  = second_row;
         write_line[b] = line_t'(data_r[second_slot_r]);
       end else begin
@@ -476,6 +490,15 @@ module stm_ram_banked #(
   one_write_per_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(drain && wr_direct && (drain_bank == stage_bank_r)));
+
+  direct_enables_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_direct |-> bank_direct[stage_bank_r] && !bank_read[stage_bank_r]);
+
+  direct_off_candidates :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_direct |-> !(first_valid_r && (first_bank == stage_bank_r))
+      && !(second_valid_r && (second_bank == stage_bank_r)));
 
   ready_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
