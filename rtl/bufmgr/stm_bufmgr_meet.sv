@@ -603,28 +603,23 @@ module stm_bufmgr_meet
   logic                          regroup_valid_r;
   logic [     COUNT_W-1:0]       shared_kept;
   logic [     COUNT_W-1:0]       shared_if_inc;
-  logic [     COUNT_W-1:0]       queued_moved;
-  logic [     COUNT_W-1:0]       queued_if_accept;
-  logic [     COUNT_W-1:0]       queued_if_refuse;
+  logic [     COUNT_W-1:0]       queued;
+  logic [     COUNT_W-1:0]       queued_nxt;
 
   // Add the registered changes of the shared count ahead of the admission's
   // element, which only selects
-  assign shared_kept   = shared_r - COUNT_W'(deq_above_r) + shared_gain_r - shared_loss_r;
+  assign shared_kept = shared_r - COUNT_W'(deq_above_r) + shared_gain_r - shared_loss_r;
   assign shared_if_inc = shared_kept + COUNT_W'(1);
 
-  // Work out the queued count for both outcomes of the admission, which is
-  // decided late, and let the accept only select one of them
+  // Keep the queued count without the last cycle's accept, which is added
+  // back at the output, so the admission's decision ends at one register
+  assign queued = queued_r + COUNT_W'(count_accept_r);
+
   always_comb begin
-    queued_moved = queued_r - (flush_take ? deq_len : '0) + (restore_take ? i_flush_kept : '0);
-    if (flush_take || restore_take) begin
-      queued_if_refuse = queued_moved;
-      queued_if_accept = queued_moved + COUNT_W'(1);
-    end else if (deq_found) begin
-      queued_if_refuse = queued_r - COUNT_W'(1);
-      queued_if_accept = queued_r;
-    end else begin
-      queued_if_refuse = queued_r;
-      queued_if_accept = queued_r + COUNT_W'(1);
+    queued_nxt = queued;
+    if (i_advance) begin
+      queued_nxt = queued - COUNT_W'(deq_found) - (flush_take ? deq_len : '0)
+                 + (restore_take ? i_flush_kept : '0);
     end
   end
 
@@ -650,9 +645,7 @@ module stm_bufmgr_meet
       shared_loss_r <= (i_advance && reserve_write) ? shared_loss : '0;
       shared_r <= (i_advance && shared_inc) ? shared_if_inc : shared_kept;
 
-      if (i_advance) begin
-        queued_r <= accept ? queued_if_accept : queued_if_refuse;
-      end
+      queued_r <= queued_nxt;
 
       // Count a cycle after M, to keep the adders off the admission's path
       count_accept_r <= i_advance && accept;
@@ -669,7 +662,7 @@ module stm_bufmgr_meet
   assign o_accepted = accepted_r;
   assign o_deq_last = deq_found && (deq_len == COUNT_W'(1));
   assign o_drops = drops_r;
-  assign o_queued = queued_r;
+  assign o_queued = queued;
 
   // Hold the unit in the cycle after a reserve write, so that no admission sees
   // the shared count before the change is added, and while a regroup event
@@ -784,7 +777,7 @@ module stm_bufmgr_meet
   )));
 
   queue_within_pool :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(queued_r) <= DESCRIPTORS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(queued) <= DESCRIPTORS);
 
   initial begin
     assert ((QUEUES & (QUEUES - 1)) == 0 && (GROUPS & (GROUPS - 1)) == 0
