@@ -112,7 +112,8 @@ module stm_order
   logic            [     WAIT_W-1:0] wait_count_r;
   logic            [     WAIT_W-1:0] wait_count_nxt;
   logic            [     FLOW_W-1:0] wait_flow_r        [WAIT_DEPTH];
-  logic            [     FLOW_W-1:0] wait_flow_nxt      [WAIT_DEPTH];
+  logic                              wait_head_r;
+  logic            [     FLOW_W-1:0] wait_oldest;
   logic                              i2_valid_r;
   logic                              i2_alloc_r;
   logic            [     FLOW_W-1:0] i2_flow_r;
@@ -304,7 +305,7 @@ module stm_order
     if (cfg_issue_fire) begin
       issue_addr = cfg_flow_r;
     end else if (replay_fire) begin
-      issue_addr = wait_flow_r[0][FLOW_IDX_W-1:0];
+      issue_addr = wait_oldest[FLOW_IDX_W-1:0];
     end
   end
 
@@ -324,7 +325,7 @@ module stm_order
       if (cfg_issue_fire) begin
         i1_flow_r <= FLOW_W'(cfg_flow_r);
       end else if (replay_fire) begin
-        i1_flow_r <= wait_flow_r[0];
+        i1_flow_r <= wait_oldest;
       end else begin
         i1_flow_r <= i_tkt_flow;
       end
@@ -336,28 +337,39 @@ module stm_order
 
   always_comb begin
     wait_count_nxt = wait_count_r;
-    wait_flow_nxt  = wait_flow_r;
     if (i1_wait && !i1_replay_r) begin
-      wait_flow_nxt[0] = i1_flow_r;
-      wait_flow_nxt[1] = i_tkt_flow;
-      wait_count_nxt   = WAIT_W'(1) + WAIT_W'(squash_i0);
+      wait_count_nxt = WAIT_W'(1) + WAIT_W'(squash_i0);
     end else if (i1_issue && i1_replay_r) begin
-      wait_flow_nxt[0] = wait_flow_r[1];
-      wait_count_nxt   = wait_count_r - 1'b1;
+      wait_count_nxt = wait_count_r - 1'b1;
     end
   end
 
+  // Step the head past a retry that issued, and start again from the first entry
+  // once the buffer is empty
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wait_count_r <= '0;
+      wait_head_r  <= 1'b0;
     end else begin
       wait_count_r <= wait_count_nxt;
+      if (wait_count_r == '0) begin
+        wait_head_r <= 1'b0;
+      end else if (i1_issue && i1_replay_r) begin
+        wait_head_r <= 1'b1;
+      end
     end
   end
 
+  // Load both flows while the buffer is empty, whether or not the request waits.
+  // The wait is decided late, and nothing is parked there otherwise.
   always_ff @(posedge i_clk) begin
-    wait_flow_r <= wait_flow_nxt;
+    if (wait_count_r == '0) begin
+      wait_flow_r[0] <= i1_flow_r;
+      wait_flow_r[1] <= i_tkt_flow;
+    end
   end
+
+  assign wait_oldest   = wait_flow_r[wait_head_r];
 
   // Issue RAM with its write queue
   assign issue_wr_en   = sweep_done_r ? wq_wr_en : 1'b1;
@@ -1022,7 +1034,7 @@ module stm_order
   // A retry is in I1 only while its request is still parked
   replay_parked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i1_replay_r && i1_valid_r |-> (wait_count_r != '0) && (i1_flow_r == wait_flow_r[0]));
+      i1_replay_r && i1_valid_r |-> (wait_count_r != '0) && (i1_flow_r == wait_oldest));
 
   // No ticket is issued in the old mode past the retirement point
   old_mode_window :
