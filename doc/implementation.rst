@@ -19,9 +19,10 @@ table with one row per unit, the worst paths of each unit and every path from
 an input port to an output port. The units are the top-level instances named
 in ``SYNTH_UNITS`` of ``syn/synth.mk``, and the row ``other`` counts the cells
 outside them, so a unit missing from the list shows there. The run takes six
-to eight minutes and 5 GB of memory on eight threads. To synthesize other file
-lists with the same constraints, set ``SYNTH_LISTS`` (for example
-``make synth SYNTH_LISTS="rtl/asap7.f my.f"``).
+to eight minutes and 5 GB of memory on eight threads, and about 25 minutes on
+four threads of a busy machine (``SYNTH_THREADS`` sets the thread count). To
+synthesize other file lists with the same constraints, set ``SYNTH_LISTS``
+(for example ``make synth SYNTH_LISTS="rtl/asap7.f my.f"``).
 
 You can synthesize one unit alone in a minute or two, for example the buffer
 manager::
@@ -107,43 +108,65 @@ flip-flops and leaves out the macros.
 ========== ============ ========= =========== ========== ========
 Unit       Slack (ps)   Failing   Cells       Registers  Macros
 ========== ============ ========= =========== ========== ========
-u_order    -271.9       1,124     424,809     66,025     112
-u_bufmgr   -64.9        4         87,521      10,157     528
-u_errmon   +112.6       0         60,981      11,335     96
-u_sched    -720.3       12,468    818,605     145,648    2,012
-u_pacer    +93.5        0         17,100      2,935      0
-u_regs     +367.2       0         7,601       1,333      0
-Other                             5,597       0          0
-Total      -720.3       13,596    1,422,214   237,433    2,748
+u_order    -147.5       133       428,330     66,902     112
+u_bufmgr   +103.9       0         87,268      10,137     528
+u_errmon   +37.6        0         61,103      11,335     96
+u_sched    -658.8       2,806     817,635     145,300    2,012
+u_pacer    +206.5       0         17,076      2,935      0
+u_regs     +86.6        0         7,840       1,333      0
+Other                             5,730       0          0
+Total      -658.8       2,939     1,424,982   237,942    2,748
 ========== ============ ========= =========== ========== ========
 
-The failing endpoints of ``u_sched`` lie in its queue level (7,888), its group
-level (3,996) and the shapers of the queue, port and group levels (298, 176 and
-106). The design misses the clock in three units. The worst paths are these:
+The failing endpoints of ``u_sched`` lie in its queue level (1,255), its group
+level (1,098) and the shapers of the queue, group and port levels (258, 99 and
+89). The design misses the clock in two units. The worst paths are these:
 
 ============ ================================ ===========================================
 Unit         Worst paths                      Where they lie in the RTL
 ============ ================================ ===========================================
-u_sched      ``u_groups.decide_node_r`` to    The group level's decision addresses the
-             the write data of the queue      queue lists' RAM banks in the same cycle.
-             lists' RAM banks                 The read bank then selects the write data
-             (``u_queues.u_lists``,           of every macro of the bank's wrapper
-             -720.3 ps)                       (``stm_sched_level``, ``stm_ram_banked``)
-u_order      ``i1_flow_r`` to the hold        The I1 decision feeds the hold table's
-             table's next-ticket copies       next-ticket copies (``stm_order_hold``)
-             ``u_hold.next_r`` (-271.9 ps,
-             893 endpoints)
-u_bufmgr     ``m_enq_r`` to                   The queued count takes the accept of the
-             ``u_meet.queued_r`` (-64.9 ps,   admission, the dequeue and the flush's and
-             4 endpoints)                     restore's lengths in one sum
-                                              (``stm_bufmgr_meet``)
+u_sched      ``u_groups.u_lists.act_d1_r``    The list state, forwarded from the last
+             to the read hit register of      cycle's activation, names the head node,
+             ``u_groups.u_qcfg``              which addresses the node RAMs in the same
+             (-658.8 ps)                      cycle. The address then passes the write
+                                              queue search of the RAM wrapper
+                                              (``stm_sched_level``)
+u_order      The input ``i_cpl_flow`` to the  The completion's flow addresses the RAMs
+             addresses of the now-serving     in C0 straight from the port, with the
+             and mode RAMs (-147.5 ps,        port budget of 889 ps
+             129 endpoints)
+u_order      ``u_issue_ram`` read to the      The I1 decision after the issue RAM read
+             issue write queue and the wait   (``stm_order``)
+             buffer count (-21.4 ps, 4
+             endpoints)
 ============ ================================ ===========================================
+
+The scheduler path can only be closed in the level's pipeline. The head node
+of the looked-up list must reach the node RAMs from a register, for example by
+keeping each list's next head in a register written with the list state, or by
+reading the node RAMs one stage later with a bypass for a list picked in two
+consecutive cycles.
+
+The run before the last changes to ``stm_order`` and ``stm_bufmgr_meet`` gave
+-607.3 ps (``u_sched``), -89.7 ps (``u_order``, ``i1_flow_r`` to the wait
+buffer), -54.2 ps (``u_bufmgr``, ``m_enq_r`` to ``u_meet.queued_r``) and
+-43.3 ps (``u_errmon``). The changes in the three paths named in the earlier
+release are shown below.
+
+=========================================== ============ ============ ============
+Path                                        Earlier (ps) Middle (ps)  Last (ps)
+=========================================== ============ ============ ============
+Group decision to the queue lists' RAM      -720.3       met          met
+write data
+I1 decision to ``u_hold.next_r``            -271.9       met          met
+I1 decision to the wait buffer              n/a          -89.7        met
+``m_enq_r`` to ``u_meet.queued_r``          -64.9        -54.2        met
+=========================================== ============ ============ ============
 
 Synthesis also estimates the layout, with the buffers that placement will add
 on nets of high fan-out and the clock tree. By that estimate four paths fail,
-all in ``u_sched``: from ``u_queues.act_stage_r`` and ``u_lists.pick_d1_r`` to
-the read and write addresses of the queue lists' RAM banks, the worst by
-49.4 ps. Most of the negative slack in the table lies in nets of high fan-out
+all in ``u_sched``: from ``u_queues.act_stage_r`` to the read address of the
+queue lists' RAM banks, the worst by 10.6 ps. Most of the negative slack in the table lies in nets of high fan-out
 that synthesis leaves unbuffered. The estimate is not a sign-off figure, and
 the slacks in the table are the ones to close.
 
@@ -153,11 +176,11 @@ gate of a ready by the reset, which must act in the same cycle:
 ==================== ==================== ============
 Input                Output               Slack (ps)
 ==================== ==================== ============
-``i_rst_n``          ``o_tkt_ready``      +475.4
-``i_rst_n``          ``o_cpl_ready``      +521.4
-``i_rst_n``          ``o_axil_awready``   +530.1
-``i_rst_n``          ``o_axil_wready``    +530.1
-``i_rst_n``          ``o_axil_arready``   +570.6
+``i_rst_n``          ``o_tkt_ready``      +479.4
+``i_rst_n``          ``o_axil_awready``   +512.9
+``i_rst_n``          ``o_cpl_ready``      +520.0
+``i_rst_n``          ``o_axil_wready``    +587.7
+``i_rst_n``          ``o_axil_arready``   +591.4
 ==================== ==================== ============
 
 Between runs of the whole design with nearly the same RTL, the slack of one
@@ -173,7 +196,7 @@ Buffer manager and RAM wrapper
 
 The buffer manager's worst path used to run from the admission's write enable
 (``m_enq_r``) through the bank selection of the banked RAM into the write
-buffer of ``u_first_d``. Three changes removed it and the paths like it:
+buffer of ``u_first_d``. These changes removed it and the paths like it:
 
 * Every write of ``stm_ram_banked`` waits one cycle in a stage register, which
   also holds the bank of its address. A write enable now ends at that register,
@@ -183,17 +206,23 @@ buffer of ``u_first_d``. Three changes removed it and the paths like it:
   registers for both outcomes of the read's bank compare (the first candidate
   blocked or not, and the read on the stage's bank or not). The read address
   only selects among them.
+* A direct write never goes to the bank of either drain candidate, and takes
+  an entry of the write buffer instead. Each macro's write data and write row
+  then come from registers alone, and the read address only enables the
+  macros and selects the read row. Before this change the read bank selected
+  the write data of every macro, which was the worst path of ``u_sched``.
 * The free count of the buffer manager adds its pushes to precomputed sums,
   and the late pop only selects one of them (``stm_bufmgr_free``).
+* The queued count (``stm_bufmgr_meet``) is kept without the accept of the
+  last cycle, which is held in a register and added back at the output. The
+  admission's decision then ends at that one register. Selecting between two precomputed
+  sums by the accept was not enough, because the accept itself is ready only
+  about 300 ps before the edge.
 
-The queued count, to which the error monitor's flush and restore add their
-lengths, misses in the run above. It can be mended like the free count, with
-the sums for an accepted and a refused descriptor worked out beside each other,
-but that change was not made. Note also that the queue's group, read from the
-queue configuration RAM, addresses
-the group RAMs in the same cycle (stage B of ``stm_bufmgr``). That path meets
-the clock in the full run, but it is the worst one when the buffer manager is
-synthesized alone.
+Note also that the queue's group, read from the queue configuration RAM,
+addresses the group RAMs in the same cycle (stage B of ``stm_bufmgr``). That
+path meets the clock in the full run, but it is the worst one when the buffer
+manager is synthesized alone.
 
 Arrays of the ordered release unit
 ----------------------------------
@@ -223,7 +252,7 @@ ROB descriptors          1,024 x 72     RAM      R0 read of the released entry, 
 ``age_r``                1,024 x 5      Flops    Every entry steps its own age and is compared for
                                                  expiry in every cycle
 ``c2_match_r``           1,024          Flops    Tag match result, masked in C2
-Hold table               64 x 54        Flops    Associative lookup of the completion and request
+Hold table               64 x 66        Flops    Associative lookup of the completion and request
 Write queues, wait       under 500      Flops    FIFOs of four to eight entries
 buffer, output queues    each
 ======================== ============== ======== ====================================================
@@ -242,14 +271,16 @@ Ordered release alone
 ========== ============ ========= ========= ==========
 Unit       Slack (ps)   Failing   Cells     Registers
 ========== ============ ========= ========= ==========
-u_rob      +93.9        0         302,689   58,858
-u_hold     +18.0        0         31,094    3,875
-Total      +6.9         0         427,932   65,792
+u_rob      +58.4        0         303,095   58,984
+u_hold     +77.3        0         32,661    4,771
+Total      -43.1        20        433,562   66,986
 ========== ============ ========= ========= ==========
 
-The release step and the whole unit meet the clock. The worst path starts at
-the input ``i_datapath_ready``, which this run gives the port budget of 889 ps
-and which the top level drives from three registered init flags. The flip-flop
+The release step and the hold table meet the clock. The 20 failing endpoints
+start at input ports with the port budget of 889 ps: ``i_cpl_flow`` to the
+enables of the now-serving RAM's macros (16, the worst by 43.1 ps) and
+``i_datapath_ready``, which the top level drives from three registered init
+flags (4). The flip-flop
 count stays near 63,000, because every array of the ROB is read by a one-cycle
 loop or the tag match (see the table of arrays).
 
@@ -260,11 +291,11 @@ ready by reset or initialization, which must act in the same cycle:
 ==================== =============== ============ ===========================================
 Input                Output          Slack (ps)   Reason
 ==================== =============== ============ ===========================================
-``i_datapath_ready`` ``o_tkt_ready`` +270.4       No request is taken before every unit has
+``i_datapath_ready`` ``o_tkt_ready`` +332.0       No request is taken before every unit has
                                                   swept its RAMs
-``i_datapath_ready`` ``o_cpl_ready`` +347.9       As for ``o_tkt_ready``
-``i_rst_n``          ``o_tkt_ready`` +677.7       No port takes a transfer in reset
-``i_rst_n``          ``o_cpl_ready`` +693.2       As for ``o_tkt_ready``
+``i_datapath_ready`` ``o_cpl_ready`` +308.2       As for ``o_tkt_ready``
+``i_rst_n``          ``o_tkt_ready`` +637.4       No port takes a transfer in reset
+``i_rst_n``          ``o_cpl_ready`` +500.1       As for ``o_tkt_ready``
 ==================== =============== ============ ===========================================
 
 ``o_tkt_ready`` no longer depends on ``i_tkt_flow``, because a request that

@@ -456,7 +456,9 @@ three range compares both as if a ticket were issued and as if none were, and
 a registered issue flag selects between them after the edge. The issue ends
 at that one flag instead of at every copy. For the same reason the issue
 write queue loads the record into its push slot in every cycle, and the push
-only moves its count. The ticket number cannot come round again before the range is
+only moves its count. The wait buffer likewise loads the request in I1 and the
+one behind it in every cycle while it is empty, and a retry that issues steps
+a head index instead of shifting the buffer. The ticket number cannot come round again before the range is
 recorded, because the entry stays in the ROB until it is released and at most
 1,024 ordered and 2,047 unordered tickets can follow it there.
 
@@ -497,15 +499,19 @@ Issue in I1 selecting the next-ticket copies    +93.9     +18.0     Range choice
 at the end
 Issue registered, both next-ticket copies kept  +111.6    +180.1    ``take_skip_r`` to the skip list
                                                                     count
+Push slot of the write queue and the wait       +58.4     +77.3     ``i_cpl_flow`` (port budget) to the
+buffer loaded in every cycle                                        now-serving RAM enables (-43.1 ps,
+                                                                    outside both)
 =============================================== ========= ========= =======================================
 
 The figures move by tens of picoseconds between runs of nearly the same RTL.
-In the last run every path of the unit meets the clock, the worst with 6.9 ps
-to spare (``i_datapath_ready``, timed with the port budget of 889 ps, to the
-issue RAM). In the layout estimate the worst path has 58.7 ps to spare
-(``i1_flow_r`` to the wait buffer count). The earlier runs of the table missed
-on the same input by up to 90.1 ps, and at the top level that input is an AND
-of three registered init flags.
+In the last run every path that starts and ends inside the unit meets the
+clock. The worst paths start at input ports, which the run gives the port
+budget of 889 ps: ``i_cpl_flow`` misses by 43.1 ps at the enables of the
+now-serving RAM's macros, and ``i_datapath_ready`` misses at the issue RAM.
+At the top level ``i_datapath_ready`` is an AND of three registered init
+flags. In the layout estimate the worst path has 36.7 ps to spare
+(``i1_flow_r`` to the wait buffer count).
 
 The issue path and the request hold are checked with ``make synth`` on the
 whole chip. The free entry was first found in I1 by a priority search over the
