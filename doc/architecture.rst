@@ -51,7 +51,8 @@ takes its bank in the cycle it is asked for. Every write is first held for one
 cycle in a stage register, where its bank is computed, so that the late write
 enables of the units do not pass through the bank selection. From the stage a
 write goes to its macro, or waits in a four-entry write buffer while its bank
-is being read. Reads search the stage and the buffer, so a read still returns
+is being read or holds one of the two buffered writes that may drain in that
+cycle. Reads search the stage and the buffer, so a read still returns
 the newest word. ``o_wr_ready`` is a register, and it falls while the stage
 holds a write that the full buffer cannot take. Writes still waiting in the
 stage or the buffer are lost in a reset, which is harmless because every unit sweeps its
