@@ -100,6 +100,7 @@ module tb;
   ) u_small (
       .i_clk(clk_small),
       .i_rst_n(rst_n),
+      .i_restart(1'b0),
       .o_init_done(small_out.init_done),
       .i_enq_valid(enq_valid),
       .i_enq_desc(enq_desc),
@@ -171,6 +172,7 @@ module tb;
   ) u_full (
       .i_clk(clk_full),
       .i_rst_n(rst_n),
+      .i_restart(1'b0),
       .o_init_done(full_out.init_done),
       .i_enq_valid(enq_valid),
       .i_enq_desc(enq_desc),

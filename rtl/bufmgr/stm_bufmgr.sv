@@ -10,6 +10,7 @@ module stm_bufmgr
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
+    input  logic                       i_restart,
     output logic                       o_init_done,
     // Enqueue
     input  logic                       i_enq_valid,
@@ -113,19 +114,54 @@ module stm_bufmgr
   logic        sweep_group;
   logic        sweep_ready;
   logic        sweep_write;
+  logic        clear_n;
+  logic        resweep_r;
+  logic        cold_write;
+  logic        limit_read;
+  logic        limit_copy_r;
+  group_addr_t limit_addr_r;
 
+  // Clear the datapath on a restart
+  assign clear_n = i_rst_n && !i_restart;
+
+  // A restart sweep keeps the configuration and the drop counters
   assign sweep_group = int'(sweep_r) < GROUPS;
   assign sweep_write = !init_done_r;
+  assign cold_write = sweep_write && !resweep_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       init_done_r <= 1'b0;
       sweep_r <= '0;
+      resweep_r <= 1'b0;
+    end else if (i_restart) begin
+      init_done_r <= 1'b0;
+      sweep_r <= '0;
+      resweep_r <= 1'b1;
     end else if (!init_done_r && sweep_ready) begin
       sweep_r <= sweep_r + 1'b1;
       if (int'(sweep_r) == QUEUES - 1) begin
         init_done_r <= 1'b1;
+        resweep_r <= 1'b0;
       end
+    end
+  end
+
+  // Rewrite each group's limit with a zero count after a restart. The write
+  // lands one step after its read and is repeated while the sweep waits.
+  assign limit_read = resweep_r && !init_done_r && sweep_ready && sweep_group;
+
+  always_ff @(posedge i_clk) begin
+    if (!clear_n) begin
+      limit_copy_r <= 1'b0;
+    end else if (!init_done_r && sweep_ready) begin
+      limit_copy_r <= limit_read;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (limit_read) begin
+      limit_addr_r <= group_addr_t'(sweep_r);
     end
   end
 
@@ -147,7 +183,7 @@ module stm_bufmgr
       .GROUPS(GROUPS)
   ) u_input (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(clear_n),
       .i_init_done(init_done_r),
       .i_advance(advance),
       .i_enq_valid(i_enq_valid),
@@ -223,7 +259,7 @@ module stm_bufmgr
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       b_enq_r <= '0;
       c_enq_r <= '0;
       m_enq_r <= '0;
@@ -273,7 +309,7 @@ module stm_bufmgr
   endfunction
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       m_enq_quarantined_r <= 1'b0;
       m_deq_quarantined_r <= 1'b0;
     end else if (advance) begin
@@ -370,6 +406,7 @@ module stm_bufmgr
   ) u_meet (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_restart(i_restart),
       .i_advance(advance),
       .i_enq(m_enq_r),
       .i_deq(m_deq_r),
@@ -436,7 +473,7 @@ module stm_bufmgr
 
   // Pass on the state a flush took, with a lane head written in the same cycle
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       o_flush_snap_valid <= 1'b0;
       o_restore_taken <= 1'b0;
     end else begin
@@ -463,7 +500,7 @@ module stm_bufmgr
 
   // Report each dequeue at M to the watchdog, with the notices
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       o_deq_evt_valid <= 1'b0;
     end else begin
       o_deq_evt_valid <= advance && read_op.found;
@@ -487,6 +524,7 @@ module stm_bufmgr
   ) u_store (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_restart(i_restart),
       .i_advance(advance),
       .i_free_pop(advance && accept),
       .o_free_avail(free_avail),
@@ -585,9 +623,27 @@ module stm_bufmgr
     sweep_genq.count = '0;
   end
 
+  // Pick the group word to write
+  group_addr_t  genq_wr_addr;
+  stm_bm_genq_t genq_wr_data;
+
+  always_comb begin
+    genq_wr_addr = group_addr(m_enq_r.group);
+    genq_wr_data = genq_wdata;
+    if (limit_copy_r) begin
+      genq_wr_addr = limit_addr_r;
+      genq_wr_data.max = genq_rd.max;
+      genq_wr_data.count = '0;
+    end else if (sweep_write) begin
+      genq_wr_addr = group_addr_t'(sweep_r);
+      genq_wr_data = sweep_genq;
+    end
+  end
+
   assign sweep_ready = qcfg_e_ready && qcfg_d_ready && tail_ready && first_e_ready
                      && first_d_ready && deq_e_ready && deq_d_ready && drop_ready
-                     && (!sweep_group || (genq_ready && gdeq_e_ready && gdeq_d_ready));
+                     && (!sweep_group || (genq_ready && gdeq_e_ready && gdeq_d_ready))
+                     && (!limit_copy_r || genq_ready);
 
   stm_ram_1r1w #(
       .DEPTH(QUEUES),
@@ -598,7 +654,7 @@ module stm_bufmgr
       .i_rd_en(qcfg_e_rd_en),
       .i_rd_addr(qcfg_e_rd_addr),
       .o_rd_data(qcfg_e_rd),
-      .i_wr_en(sweep_write || (advance && qcfg_we)),
+      .i_wr_en(cold_write || (advance && qcfg_we)),
       .i_wr_addr(sweep_write ? sweep_r : queue_addr(m_enq_r.queue_id)),
       .i_wr_data(sweep_write ? sweep_qcfg : qcfg_wdata),
       .o_wr_ready(qcfg_e_ready)
@@ -613,7 +669,7 @@ module stm_bufmgr
       .i_rd_en(qcfg_d_rd_en),
       .i_rd_addr(qcfg_d_rd_addr),
       .o_rd_data(qcfg_d_rd),
-      .i_wr_en(sweep_write || (advance && qcfg_we)),
+      .i_wr_en(cold_write || (advance && qcfg_we)),
       .i_wr_addr(sweep_write ? sweep_r : queue_addr(m_enq_r.queue_id)),
       .i_wr_data(sweep_write ? sweep_qcfg : qcfg_wdata),
       .o_wr_ready(qcfg_d_ready)
@@ -703,7 +759,7 @@ module stm_bufmgr
       .i_rd_en(enq_rd_en),
       .i_rd_addr(enq_rd_addr),
       .o_rd_data(drop_rd),
-      .i_wr_en(sweep_write || (advance && drop_we)),
+      .i_wr_en(cold_write || (advance && drop_we)),
       .i_wr_addr(sweep_write ? sweep_r : queue_addr(m_enq_r.queue_id)),
       .i_wr_data(sweep_write ? '0 : drop_wdata),
       .o_wr_ready(drop_ready)
@@ -715,12 +771,12 @@ module stm_bufmgr
   ) u_genq (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_rd_en(enq_rd_en),
-      .i_rd_addr(enq_group_rd_addr),
+      .i_rd_en(enq_rd_en || limit_read),
+      .i_rd_addr(resweep_r ? group_addr_t'(sweep_r) : enq_group_rd_addr),
       .o_rd_data(genq_rd),
-      .i_wr_en((sweep_write && sweep_group) || (advance && genq_we)),
-      .i_wr_addr(sweep_write ? group_addr_t'(sweep_r) : group_addr(m_enq_r.group)),
-      .i_wr_data(sweep_write ? sweep_genq : genq_wdata),
+      .i_wr_en((cold_write && sweep_group) || limit_copy_r || (advance && genq_we)),
+      .i_wr_addr(genq_wr_addr),
+      .i_wr_data(genq_wr_data),
       .o_wr_ready(genq_ready)
   );
 

@@ -10,6 +10,7 @@ module stm_bufmgr_meet
 ) (
     input  logic                                     i_clk,
     input  logic                                     i_rst_n,
+    input  logic                                     i_restart,
     input  logic                                     i_advance,
     // Operations at M and the words their pipelines read. The table index
     // of an operation is used only at stage A.
@@ -639,6 +640,16 @@ module stm_bufmgr_meet
       for (int reason = 0; reason < DROP_REASONS; reason++) begin
         drops_r[reason] <= drops_r[reason] + 32'(count_drop_r[reason]);
       end
+
+      // Empty the occupancy on a restart and keep counting
+      if (i_restart) begin
+        shared_r <= '0;
+        deq_above_r <= 1'b0;
+        reserve_pending_r <= 1'b0;
+        shared_gain_r <= '0;
+        shared_loss_r <= '0;
+        queued_r <= '0;
+      end
     end
   end
 
@@ -655,7 +666,7 @@ module stm_bufmgr_meet
   // Registered outputs, one pulse per operation. The ack of a QUEUE write that
   // changes the group waits until the scheduler takes the regroup event.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_restart) begin
       o_notice_valid <= 1'b0;
       o_drop_evt <= 1'b0;
       o_cfg_rsp <= '0;

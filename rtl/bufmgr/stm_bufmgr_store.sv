@@ -8,6 +8,7 @@ module stm_bufmgr_store
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
+    input  logic                          i_restart,
     input  logic                          i_advance,
     // Free list
     input  logic                          i_free_pop,
@@ -75,8 +76,13 @@ module stm_bufmgr_store
   logic r2_broken_r;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic clear_n;
+
+  // Drop the reads in flight on a restart
+  assign clear_n = i_rst_n && !i_restart;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       r1_r <= '0;
       r2_r <= '0;
     end else if (i_advance) begin
@@ -99,7 +105,7 @@ module stm_bufmgr_store
       .DESCRIPTORS(DESCRIPTORS)
   ) u_free (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(clear_n),
       .i_pop(i_free_pop),
       .o_pop_avail(o_free_avail),
       .o_pop_entry(o_free_entry),
@@ -242,7 +248,7 @@ module stm_bufmgr_store
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       r2_drop_r   <= 1'b0;
       r2_broken_r <= 1'b0;
     end else if (i_advance) begin
@@ -267,7 +273,7 @@ module stm_bufmgr_store
   assign o_head_data  = r2_next_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       o_result_valid <= 1'b0;
       o_deq_valid <= 1'b0;
       ecc_desc_r <= '0;

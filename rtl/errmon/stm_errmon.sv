@@ -10,6 +10,7 @@ module stm_errmon
 ) (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
+    input  logic                             i_restart,
     output logic                             o_init_done,
     input  logic               [       31:0] i_watchdog_interval,
     // Decoder events of every SECDED memory
@@ -207,7 +208,7 @@ module stm_errmon
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_restart) begin
       walk_pending_r <= 1'b0;
     end else if (walk_quarantine_valid && (i_quarantine_valid || walk_pending_r)) begin
       walk_pending_r <= 1'b1;
@@ -225,7 +226,7 @@ module stm_errmon
   assign quarantine_new = quarantine_valid && !quarantined_r[queue_addr(quarantine_queue)];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_restart) begin
       quarantined_r <= '0;
     end else if (quarantine_valid) begin
       quarantined_r[queue_addr(quarantine_queue)] <= 1'b1;
@@ -269,6 +270,8 @@ module stm_errmon
   logic               count_bad;
   logic [        1:0] audit_r;
   logic [        1:0] audit_new;
+  logic               audit_on;
+  logic [       31:0] discarded_r;
 
   // Count admissions from the notices, which leave M with the queued count,
   // so the sum does not follow the timing of the admission counter
@@ -297,15 +300,24 @@ module stm_errmon
     end
   end
 
-  assign pool_bad  = pool_sum_r != (COUNT_W + 2)'(DESCRIPTORS);
-  assign count_bad = accepted_r != left_sum_r + held_sum_r;
+  // Rest the audit during a sweep. Every restart sweep takes the count of the
+  // descriptors it discarded, while all terms stand still.
+  assign audit_on  = o_init_done;
+  assign pool_bad  = audit_on && (pool_sum_r != (COUNT_W + 2)'(DESCRIPTORS));
+  assign count_bad = audit_on && (accepted_r != left_sum_r + held_sum_r + discarded_r);
   assign audit_new = {count_bad, pool_bad} & ~audit_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       audit_r <= '0;
+      discarded_r <= '0;
+    end else if (i_restart) begin
+      audit_r <= '0;
     end else begin
       audit_r <= audit_r | {count_bad, pool_bad};
+      if (!audit_on) begin
+        discarded_r <= accepted_r - left_sum_r - held_sum_r;
+      end
     end
   end
 
@@ -328,6 +340,7 @@ module stm_errmon
   ) u_flush (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_restart(i_restart),
       .i_start(i_flush_start),
       .i_start_queue(i_flush_queue),
       .o_busy(flush_busy),
@@ -379,7 +392,7 @@ module stm_errmon
       .QUEUES(QUEUES)
   ) u_watchdog (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(i_rst_n && !i_restart),
       .o_init_done(o_init_done),
       .i_interval(i_watchdog_interval),
       .i_notice_valid(i_notice_valid),
@@ -463,17 +476,17 @@ module stm_errmon
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (int'(quarantine_count) <= ERR_LOG_DEPTH) && (int'(stuck_count) <= ERR_LOG_DEPTH));
 
-  // Once set, an audit bit and a quarantine stay until reset
+  // Once set, an audit bit and a quarantine stay until reset or a restart
   audit_sticky :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
+      i_rst_n && !i_restart
   ) |-> (($past(
       audit_r
   ) & ~audit_r) == '0));
 
   quarantine_sticky :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
+      i_rst_n && !i_restart
   ) |-> (($past(
       quarantined_r
   ) & ~quarantined_r) == '0));

@@ -8,6 +8,7 @@ module stm_errmon_flush
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
+    input  logic                       i_restart,
     // Register block
     input  logic                       i_start,
     input  logic         [QUEUE_W-1:0] i_start_queue,
@@ -97,7 +98,7 @@ module stm_errmon_flush
   // Give the entries that stay behind a failed pointer back to the queue's
   // length before the end
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_restart) begin
       state_r <= FLUSH_IDLE;
       start_r <= 1'b0;
       done_r <= 1'b0;
@@ -160,7 +161,7 @@ module stm_errmon_flush
   assign o_link1_rd_addr = cur_r[lane_r];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_restart) begin
       len_r <= '0;
       next_r <= '0;
       lane_r <= '0;
@@ -237,6 +238,11 @@ module stm_errmon_flush
       flushed_r <= flushed_r + 32'(free_commit);
       left_r <= left_r + ((i_snap_valid && (state_r == FLUSH_WAIT)) ? (COUNT_W + 2)'(i_snap.len) : '0)
               - (COUNT_W + 2)'(free_commit) - (i_restore_taken ? (COUNT_W + 2)'(kept_r) : '0);
+
+      // Give the held entries back to the refilled pool on a restart
+      if (i_restart) begin
+        left_r <= '0;
+      end
     end
   end
 
@@ -246,7 +252,7 @@ module stm_errmon_flush
                 - (i_restore_taken ? (COUNT_W + 2)'(kept_r) : '0);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_restart) begin
       o_quarantine_valid <= 1'b0;
     end else begin
       o_quarantine_valid <= free_commit && w1_chase_r && i_link1_double;

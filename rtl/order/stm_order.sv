@@ -11,7 +11,9 @@ module stm_order
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  logic                          i_datapath_ready,
+    input  logic                          i_restart,
     output logic                          o_init_done,
+    output logic                          o_quiet,
     // Ticket requests
     input  logic                          i_tkt_valid,
     input  logic           [  FLOW_W-1:0] i_tkt_flow,
@@ -77,6 +79,12 @@ module stm_order
   logic            [ FLOW_IDX_W-1:0] sweep_addr_r;
   logic                              sweep_step;
   logic                              running;
+  logic                              clear_n;
+  logic                              resweep_r;
+  logic                              copy_read;
+  logic                              copy_valid_r;
+  logic            [ FLOW_IDX_W-1:0] copy_addr_r;
+  logic                              reads_done_r;
 
   // Issue pipeline
   logic                              tkt_fire;
@@ -265,18 +273,51 @@ module stm_order
   stm_order_cnt_t                    cnt_r;
   logic                              reject_r;
 
+  // Clear the datapath on a restart
+  assign clear_n = i_rst_n && !i_restart;
+
   // Sweep the per-flow RAMs after reset
-  assign sweep_step = !sweep_done_r && issue_wr_ready && mode_wr_ready && serving_wr_ready;
+  assign sweep_step = !sweep_done_r && !resweep_r && issue_wr_ready && mode_wr_ready
+                   && serving_wr_ready;
+
+  // Copy each next ticket into now-serving after a restart. The issue and
+  // mode RAMs keep their contents, so only the now-serving write port works.
+  assign copy_read = resweep_r && !sweep_done_r && !reads_done_r && (!copy_valid_r || serving_wr_ready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sweep_addr_r <= '0;
       sweep_done_r <= 1'b0;
+      resweep_r    <= 1'b0;
+      reads_done_r <= 1'b0;
+      copy_valid_r <= 1'b0;
+    end else if (i_restart) begin
+      sweep_addr_r <= '0;
+      sweep_done_r <= 1'b0;
+      resweep_r    <= 1'b1;
+      reads_done_r <= 1'b0;
+      copy_valid_r <= 1'b0;
+    end else if (resweep_r) begin
+      copy_valid_r <= copy_read || (copy_valid_r && !serving_wr_ready);
+      if (copy_read) begin
+        sweep_addr_r <= sweep_addr_r + 1'b1;
+        reads_done_r <= (int'(sweep_addr_r) == FLOWS - 1);
+      end
+      if (copy_valid_r && serving_wr_ready && (int'(copy_addr_r) == FLOWS - 1)) begin
+        sweep_done_r <= 1'b1;
+        resweep_r    <= 1'b0;
+      end
     end else if (sweep_step) begin
       sweep_addr_r <= sweep_addr_r + 1'b1;
       if (int'(sweep_addr_r) == FLOWS - 1) begin
         sweep_done_r <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (copy_read) begin
+      copy_addr_r <= sweep_addr_r;
     end
   end
 
@@ -309,7 +350,7 @@ module stm_order
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       i1_valid_r  <= 1'b0;
       i1_replay_r <= 1'b0;
     end else begin
@@ -348,7 +389,7 @@ module stm_order
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       wait_count_r <= '0;
     end else begin
       wait_count_r <= wait_count_nxt;
@@ -360,7 +401,7 @@ module stm_order
   end
 
   // Issue RAM with its write queue
-  assign issue_wr_en   = sweep_done_r ? wq_wr_en : 1'b1;
+  assign issue_wr_en   = sweep_done_r ? wq_wr_en : !resweep_r;
   assign issue_wr_addr = sweep_done_r ? wq_wr_addr : sweep_addr_r;
   assign issue_wr_data = sweep_done_r ? wq_wr_data : '0;
 
@@ -370,8 +411,8 @@ module stm_order
   ) u_issue_ram (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_rd_en(issue_fire),
-      .i_rd_addr(issue_addr),
+      .i_rd_en(issue_fire || copy_read),
+      .i_rd_addr(copy_read ? sweep_addr_r : issue_addr),
       .o_rd_data(issue_ram_data),
       .i_wr_en(issue_wr_en),
       .i_wr_addr(issue_wr_addr),
@@ -388,7 +429,7 @@ module stm_order
       .KEEP_LAST(1'b1)
   ) u_issue_wbuf (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(clear_n),
       .i_push(issue_push),
       .i_push_addr(i1_index),
       .i_push_data(issue_update),
@@ -451,7 +492,7 @@ module stm_order
 
   // Carry the retirement to the mode copy and the ticks seen since the transfer
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       i2_retire_r <= 1'b0;
     end else begin
       i2_retire_r <= i1_issue && retire;
@@ -464,7 +505,7 @@ module stm_order
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       i2_valid_r  <= 1'b0;
       rsp_valid_r <= 1'b0;
     end else begin
@@ -509,7 +550,7 @@ module stm_order
       .KEEP_LAST(1'b1)
   ) u_mode_wbuf (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(clear_n),
       .i_push(mode_push),
       .i_push_addr(mode_push_addr),
       .i_push_data(MODE_W'(mode_push_data)),
@@ -523,7 +564,7 @@ module stm_order
       .o_lookup_data(mode_fwd_data)
   );
 
-  assign mode_wr_en   = sweep_done_r ? mq_wr_en : 1'b1;
+  assign mode_wr_en   = sweep_done_r ? mq_wr_en : !resweep_r;
   assign mode_wr_addr = sweep_done_r ? mq_wr_addr : sweep_addr_r;
   assign mode_wr_data = sweep_done_r ? mq_wr_data : '0;
 
@@ -544,7 +585,11 @@ module stm_order
 
   // Releases and mode writes share the now-serving write port
   always_comb begin
-    if (!sweep_done_r) begin
+    if (!sweep_done_r && resweep_r) begin
+      serving_wr_en   = copy_valid_r;
+      serving_wr_addr = copy_addr_r;
+      serving_wr_data = issue_ram_data.next_ticket;
+    end else if (!sweep_done_r) begin
       serving_wr_en   = 1'b1;
       serving_wr_addr = sweep_addr_r;
       serving_wr_data = '0;
@@ -576,7 +621,7 @@ module stm_order
 
   // Keep the last now-serving write, which a read in the same cycle cannot see
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       hist0_valid_r <= 1'b0;
     end else begin
       hist0_valid_r <= sweep_done_r && serving_wr_en && serving_wr_ready;
@@ -590,7 +635,7 @@ module stm_order
 
   // Completion tag match stage
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       c1_valid_r <= 1'b0;
       c2_valid_r <= 1'b0;
     end else begin
@@ -673,7 +718,7 @@ module stm_order
       .DQ_DEPTH(DQ_DEPTH)
   ) u_rob (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(clear_n),
       .o_free_entry(free_entry),
       .o_free_count(free_count),
       .i_probe_entry(issue_record.last_entry[ENTRY_W-1:0]),
@@ -719,7 +764,7 @@ module stm_order
 
   // Report timeouts at release and every late completion
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       timeout_valid_r <= 1'b0;
       late_valid_r    <= 1'b0;
     end else begin
@@ -748,7 +793,7 @@ module stm_order
       .RANGES(HOLD_RANGES)
   ) u_hold (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(clear_n),
       .i_tick(lifetime_tick),
       .i_marks(rob_marks),
       .i_report(timeout_valid_r),
@@ -779,7 +824,7 @@ module stm_order
       .DEPTH(OUT_DEPTH)
   ) u_ordered_fifo (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(clear_n),
       .i_push (desc_valid),
       .i_data (desc),
       .i_pop  (ordered_pop),
@@ -794,7 +839,7 @@ module stm_order
       .DEPTH(OUT_DEPTH)
   ) u_unordered_fifo (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(clear_n),
       .i_push (unordered_pass),
       .i_data (c2_desc_r),
       .i_pop  (unordered_pop),
@@ -813,7 +858,7 @@ module stm_order
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       enq_valid_r        <= 1'b0;
       prefer_unordered_r <= 1'b0;
     end else if (out_load) begin
@@ -959,78 +1004,85 @@ module stm_order
   assign o_cnt        = cnt_r;
   assign o_reject_evt = reject_r;
 
+  // Nothing of a ticket request is left in flight
+  assign o_quiet = !i1_valid_r && !i2_valid_r && !rsp_valid_r && (wq_count == '0) && (mq_count == '0);
+
   // Handshakes
   tkt_ready_after_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tkt_ready |-> sweep_done_r && i_datapath_ready);
+  assert property (@(posedge i_clk) disable iff (!clear_n) o_tkt_ready |-> sweep_done_r && i_datapath_ready);
 
   cpl_ready_after_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cpl_ready |-> sweep_done_r && i_datapath_ready);
+  assert property (@(posedge i_clk) disable iff (!clear_n) o_cpl_ready |-> sweep_done_r && i_datapath_ready);
 
   // A ticket issued from I1 is answered two cycles later, and only such a ticket
   ticket_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!clear_n)
       i1_issue |-> ##(TICKET_LATENCY - 1) o_tkt_rsp_valid);
 
   response_follows_issue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tkt_rsp_valid |-> $past(
+  assert property (@(posedge i_clk) disable iff (!clear_n) o_tkt_rsp_valid |-> $past(
       i1_issue, TICKET_LATENCY - 1
   ));
 
   // A request that is not parked reaches I1 in the next cycle
   request_reaches_i1 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!clear_n)
       tkt_fire && !squash_i0 |=> i1_valid_r && !i1_cfg_r && !i1_replay_r);
 
   enq_valid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!clear_n)
       o_enq_valid && !i_enq_ready |=> o_enq_valid && $stable(
       o_enq_desc
   ));
 
   output_queues_never_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!clear_n)
       !(ordered_full && desc_valid && !ordered_pop) && !(unordered_full && unordered_pass && !unordered_pop));
 
   one_config_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!clear_n)
       cfg_request |-> (cfg_state_r == CFG_IDLE));
 
   issue_write_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(wq_count) <= WQ_DEPTH);
+  assert property (@(posedge i_clk) disable iff (!clear_n) int'(wq_count) <= WQ_DEPTH);
 
   mode_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(mq_count) <= MQ_DEPTH);
+  assert property (@(posedge i_clk) disable iff (!clear_n) int'(mq_count) <= MQ_DEPTH);
 
   // The retirement reaches the mode copy before any completion of its ticket
   retire_after_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!clear_n)
       i1_valid_r && retire |-> issue_record.switched && !i1_cfg_r && !flow_pending);
 
   // A mode change waits for the last boundary and every hold of its flow
   mode_write_waits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!clear_n)
       i1_valid_r && i1_cfg_r && (issue_record.switched || config_held) |-> !issue_push);
 
   // No request is taken while one waits, and the waiting ones fit the buffer
   waiting_blocks_requests :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wait_count_r != '0) |-> !o_tkt_ready);
+  assert property (@(posedge i_clk) disable iff (!clear_n) (wait_count_r != '0) |-> !o_tkt_ready);
 
   wait_buffer_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!clear_n)
       (int'(wait_count_r) <= WAIT_DEPTH) && !(i1_wait && !i1_replay_r && (wait_count_r != '0)));
 
   // A retry is in I1 only while its request is still parked
   replay_parked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!clear_n)
       i1_replay_r && i1_valid_r |-> (wait_count_r != '0) && (i1_flow_r == wait_flow_r[0]));
 
   // No ticket is issued in the old mode past the retirement point
   old_mode_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!clear_n)
       i1_issue && issue_record.switched |-> retire || !boundary_distance[TICKET_W-1]);
 
+  // A restart finds no ticket request in flight and no write queued
+  restart_when_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart |-> o_quiet);
+
   serving_write_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!clear_n)
       release_fire |-> serving_wr_ready && !(cfg_serve_fire && cfg_set_serving));
 
 endmodule

@@ -40,6 +40,10 @@ module stm_regs
     output stm_gcfg_t                 o_gcfg,
     // Status, counters and events
     input  logic                      i_init_done,
+    input  logic                      i_quiet,
+    input  logic                      i_switch_busy,
+    output logic                      o_restart,
+    output logic                      o_datapath_ready,
     // The reorder buffer's own ECC counts stay unused, because the error
     // monitor counts the events of every memory
     /* verilator lint_off UNUSEDSIGNAL */
@@ -181,6 +185,20 @@ module stm_regs
   logic        [      DATA_W-1:0] tbl_data1_r;
   logic                           init_done_r;
 
+  // Soft reset
+  typedef enum logic [1:0] {
+    SOFT_IDLE,
+    SOFT_DRAIN,
+    SOFT_SWEEP
+  } soft_e;
+
+  soft_e                          soft_r;
+  soft_e                          soft_nxt;
+  logic                           soft_asked;
+  logic                           restart_r;
+  logic                           datapath_ready;
+  logic                           tbl_wait_ack;
+
   // Write decode
   logic                           aw_take;
   logic                           w_take;
@@ -254,14 +272,18 @@ module stm_regs
             || (write_word == REG_TBL_DATA0) || (write_word == REG_TBL_DATA1)) begin
           write_error = tbl_busy;
         end
+        if (write_word == REG_CTRL) begin
+          write_error = w_strb_r[0] && w_data_r[CTRL_SOFT_RESET] && i_switch_busy;
+        end
         if (write_word == REG_FLUSH) begin
-          write_error = flush_asked && i_flush_refused;
+          write_error = flush_asked && (i_flush_refused || (soft_r != SOFT_IDLE));
         end
       end
     endcase
     write_ok      = write_apply && !write_error;
     command_start = update_r && (write_word == REG_TBL_CMD) && (command != 2'b00);
     o_flush_start = update_r && (write_word == REG_FLUSH) && flush_asked;
+    soft_asked    = update_r && (write_word == REG_CTRL) && w_strb_r[0] && w_data_r[CTRL_SOFT_RESET];
     irq_clear     = '0;
     if (update_r && (write_word == REG_IRQ_STATUS)) begin
       irq_clear = IRQ_BITS'(merge('0, w_data_r, w_strb_r));
@@ -310,8 +332,42 @@ module stm_regs
     end
   end
 
+  // Sequence a soft reset. The restart waits for a table command that is
+  // already out on the config bus and for the tickets still in the issue
+  // pipeline, so both are answered. Then the units see one restart cycle and
+  // rerun their sweeps, which drops their own ready in the cycle after it.
+  always_comb begin
+    soft_nxt = soft_r;
+    case (soft_r)
+      SOFT_IDLE: begin
+        if (soft_asked) soft_nxt = SOFT_DRAIN;
+      end
+      SOFT_DRAIN: begin
+        if (!tbl_wait_ack && i_quiet) soft_nxt = SOFT_SWEEP;
+      end
+      SOFT_SWEEP: begin
+        if (!restart_r && i_init_done) soft_nxt = SOFT_IDLE;
+      end
+      default: soft_nxt = SOFT_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      soft_r    <= SOFT_IDLE;
+      restart_r <= 1'b0;
+    end else begin
+      soft_r    <= soft_nxt;
+      restart_r <= (soft_r == SOFT_DRAIN) && (soft_nxt == SOFT_SWEEP);
+    end
+  end
+
+  assign datapath_ready = i_init_done && (soft_r == SOFT_IDLE);
+  assign o_datapath_ready = datapath_ready;
+  assign o_restart = restart_r;
+
   // Collect interrupt events
-  assign irq_event[IRQ_INIT_DONE] = i_init_done && !init_done_r;
+  assign irq_event[IRQ_INIT_DONE] = datapath_ready && !init_done_r;
   assign irq_event[IRQ_REJECT] = i_reject_evt;
   assign irq_event[IRQ_DROP] = i_drop_evt;
   assign irq_event[IRQ_RESYNC] = i_resync_evt;
@@ -342,7 +398,7 @@ module stm_regs
       tbl_data0_r         <= '0;
       tbl_data1_r         <= '0;
     end else begin
-      init_done_r  <= i_init_done;
+      init_done_r  <= datapath_ready;
       irq_event_r  <= irq_event;
       irq_status_r <= (irq_status_r & ~irq_clear) | irq_event_r;
       if (update_r) begin
@@ -393,7 +449,8 @@ module stm_regs
     read_value  = '0;
     case (read_word)
       REG_ID: read_value = ID_VALUE;
-      REG_STATUS: read_value[STATUS_INIT_DONE] = i_init_done;
+      REG_CTRL: read_value[CTRL_SOFT_RESET] = (soft_r != SOFT_IDLE);
+      REG_STATUS: read_value[STATUS_INIT_DONE] = datapath_ready;
       REG_IRQ_STATUS: read_value = DATA_W'(irq_status_r);
       REG_IRQ_ENABLE: read_value = DATA_W'(irq_enable_r);
       REG_TIMEOUT: read_value = timeout_r;
@@ -542,13 +599,14 @@ module stm_regs
   ) u_table (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_init_done(i_init_done),
+      .i_init_done(datapath_ready),
       .i_start(command_start),
       .i_write(command[TBL_CMD_WRITE]),
       .i_table_id(tbl_id_r),
       .i_index(tbl_index_r),
       .i_data({tbl_data1_r, tbl_data0_r}),
       .o_busy(tbl_busy),
+      .o_wait_ack(tbl_wait_ack),
       .o_error(tbl_error),
       .o_load(tbl_load),
       .o_load_data(tbl_load_data),
@@ -647,6 +705,17 @@ module stm_regs
   timeout_log_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_timeout_valid && !timeout_log_push |-> timeout_log_full && !timeout_log_pop);
+
+  // Soft reset
+  restart_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_r |=> !restart_r);
+
+  restart_without_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_r |-> !tbl_wait_ack);
+
+  not_ready_in_soft_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (soft_r != SOFT_IDLE) |-> !o_datapath_ready);
 
   slverr_reads_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

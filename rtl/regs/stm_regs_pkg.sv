@@ -79,10 +79,7 @@ package stm_regs_pkg;
   localparam logic [DATA_W-1:0] ENGINE_LIFETIME_RESET = 32'h0001_0000;
 
   // Field positions
-  // Soft reset is not built yet; the header check still reads its position
-  /* verilator lint_off UNUSEDPARAM */
   localparam int CTRL_SOFT_RESET = 0;
-  /* verilator lint_on UNUSEDPARAM */
   localparam int STATUS_INIT_DONE = 0;
   localparam int TBL_CMD_READ = 0;
   localparam int TBL_CMD_WRITE = 1;

@@ -18,6 +18,7 @@ module stm_regs_table
     input  logic         [15:0] i_index,
     input  logic         [63:0] i_data,
     output logic                o_busy,
+    output logic                o_wait_ack,
     output logic                o_error,
     output logic                o_load,
     output logic         [63:0] o_load_data,
@@ -137,6 +138,7 @@ module stm_regs_table
   end
 
   assign o_busy      = (state_r != STATE_IDLE);
+  assign o_wait_ack  = (state_r == STATE_WAIT_ACK);
   assign o_error     = error_r;
   assign o_load_data = i_cfg_rsp.data;
   assign o_cfg_req   = cfg_req_r;

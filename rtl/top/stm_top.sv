@@ -74,7 +74,10 @@ module stm_top
   logic           bufmgr_init_done;
   logic           sched_init_done;
   logic           errmon_init_done;
+  logic           units_ready;
   logic           datapath_ready;
+  logic           restart;
+  logic           order_quiet;
   logic           reject_evt;
   logic           drop_evt;
   logic           resync_evt;
@@ -173,8 +176,7 @@ module stm_top
   logic               switch_install;
   logic               switch_done;
 
-  assign datapath_ready = order_init_done && bufmgr_init_done && sched_init_done
-                        && errmon_init_done;
+  assign units_ready = order_init_done && bufmgr_init_done && sched_init_done && errmon_init_done;
   assign cfg_rsp = order_cfg_rsp | bufmgr_cfg_rsp | sched_cfg_rsp | pacer_cfg_rsp;
 
   stm_order #(
@@ -184,7 +186,9 @@ module stm_top
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_datapath_ready(datapath_ready),
+      .i_restart(restart),
       .o_init_done(order_init_done),
+      .o_quiet(order_quiet),
       .i_tkt_valid(i_tkt_valid),
       .i_tkt_flow(i_tkt_flow),
       .o_tkt_ready(o_tkt_ready),
@@ -221,6 +225,7 @@ module stm_top
   ) u_bufmgr (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_restart(restart),
       .o_init_done(bufmgr_init_done),
       .i_enq_valid(enq_valid),
       .i_enq_desc(enq_desc),
@@ -291,6 +296,7 @@ module stm_top
   ) u_errmon (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_restart(restart),
       .o_init_done(errmon_init_done),
       .i_watchdog_interval(gcfg.watchdog_interval),
       .i_ecc_desc(ecc_desc),
@@ -391,6 +397,7 @@ module stm_top
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_datapath_ready(datapath_ready),
+      .i_restart(restart),
       .o_offer_valid(offer_valid),
       .o_offer_port(offer_port),
       .i_offer_done(offer_done),
@@ -455,7 +462,11 @@ module stm_top
       .o_cfg_req(cfg_req),
       .i_cfg_rsp(cfg_rsp),
       .o_gcfg(gcfg),
-      .i_init_done(datapath_ready),
+      .i_init_done(units_ready),
+      .i_quiet(order_quiet),
+      .i_switch_busy(switch_busy),
+      .o_restart(restart),
+      .o_datapath_ready(datapath_ready),
       .i_order_cnt(order_cnt),
       .i_buf_cnt(buf_cnt),
       .i_pacer_cnt(pacer_cnt),
