@@ -144,7 +144,7 @@ module tb;
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_datapath_ready(init_done),
-      .i_restart(1'b0),
+      .o_quiet(),
       .o_offer_valid(offer_valid),
       .o_offer_port(offer_port),
       .i_offer_done(1'b0),

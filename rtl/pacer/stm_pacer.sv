@@ -8,7 +8,7 @@ module stm_pacer
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  logic                          i_datapath_ready,
-    input  logic                          i_restart,
+    output logic                          o_quiet,
     // Offers to the scheduler
     output logic                          o_offer_valid,
     output logic           [  PORT_W-1:0] o_offer_port,
@@ -316,15 +316,16 @@ module stm_pacer
         balance_r[port] <= offer_hit[port] ? base - balance_t'(1) : base;
         reserved_r[port] <= reserved_r[port] + CREDIT_W'(offer_hit[port])
             - CREDIT_W'(refuse_hit[port]) - CREDIT_W'(empty_hit[port]) - CREDIT_W'(send_hit[port]);
-
-        // Return the credits of picks that a restart discards
-        if (i_restart) begin
-          balance_r[port] <= base + balance_t'(CREDIT_W'(reserved_r[port] - CREDIT_W'(refuse_hit[port])
-              - CREDIT_W'(empty_hit[port]) - CREDIT_W'(send_hit[port])));
-          reserved_r[port] <= '0;
-        end
         sent_r[port] <= sent_r[port] + CREDIT_W'(send_hit[port]);
       end
+    end
+  end
+
+  // Every offered pick has come back
+  always_comb begin
+    o_quiet = 1'b1;
+    for (int port = 0; port < PORTS; port++) begin
+      if (reserved_r[port] != '0) o_quiet = 1'b0;
     end
   end
 

@@ -78,6 +78,7 @@ module stm_top
   logic           datapath_ready;
   logic           restart;
   logic           order_quiet;
+  logic           pacer_quiet;
   logic           reject_evt;
   logic           drop_evt;
   logic           resync_evt;
@@ -397,7 +398,7 @@ module stm_top
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_datapath_ready(datapath_ready),
-      .i_restart(restart),
+      .o_quiet(pacer_quiet),
       .o_offer_valid(offer_valid),
       .o_offer_port(offer_port),
       .i_offer_done(offer_done),
@@ -463,7 +464,7 @@ module stm_top
       .i_cfg_rsp(cfg_rsp),
       .o_gcfg(gcfg),
       .i_init_done(units_ready),
-      .i_quiet(order_quiet),
+      .i_quiet(order_quiet && pacer_quiet),
       .i_switch_busy(switch_busy),
       .o_restart(restart),
       .o_datapath_ready(datapath_ready),
