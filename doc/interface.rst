@@ -98,8 +98,7 @@ The AXI4-Lite slave answers from the first cycle after reset ends. Register
 reads and writes complete during the sweep. A table command issued during the
 sweep stays busy until the sweep has ended and then completes.
 
-``CTRL.SOFT_RESET`` is the datapath reset described under Soft reset. It is
-not built in this release, so the bit reads 0 and writing it has no effect.
+``CTRL.SOFT_RESET`` is the datapath reset described under Soft reset.
 
 Ticket requests
 ---------------
@@ -546,7 +545,7 @@ Registers
 Offset Name                    Type Reset      Description
 ====== ======================= ==== ========== =====================================================
 0x0000 ``ID``                  RO   0x53544D31 Block identifier
-0x0004 ``CTRL``                RW   0          [0] ``SOFT_RESET`` (not built, reads 0)
+0x0004 ``CTRL``                RW   0          [0] ``SOFT_RESET``, reads 1 until the sweep ends
 0x0008 ``STATUS``              RO   0          [0] ``INIT_DONE``
 0x0010 ``IRQ_STATUS``          W1C  0          Interrupt events, bits below
 0x0014 ``IRQ_ENABLE``          RW   0          One enable per ``IRQ_STATUS`` bit
@@ -836,25 +835,63 @@ log full is lost. ``QUEUE_STAT`` shows bits [17] quarantined and
 Soft reset
 ----------
 
-Not built in this release: ``CTRL.SOFT_RESET`` reads 0 and writing it has no
-effect. The planned behaviour follows.
-
 Writing 1 to ``CTRL.SOFT_RESET`` re-initializes the datapath and keeps the
 register block and every configuration table. ``CTRL.SOFT_RESET`` reads 1
-and ``STATUS.INIT_DONE`` reads 0 until the datapath's sweep has ended, which
-takes at most 4,100 cycles. Then ``IRQ_STATUS.INIT_DONE`` is set.
+and ``STATUS.INIT_DONE`` reads 0 from the write until the datapath's sweep
+has ended. Then ``IRQ_STATUS.INIT_DONE`` is set. Writing 0 has no effect.
 
-Every descriptor held in the block is discarded, the free pool is full again,
-quarantines are released and the audit bits and the shaper tokens start
-afresh (each bucket that is on starts full). Each flow's next-ticket counter
-is kept and its now-serving ticket is set equal to it, so completions of
-tickets issued before the soft reset are rejected as late. Each port's sent
-and consumed counts are kept, so the egress's running count stays valid.
-Counters keep counting.
+The soft reset runs in two steps:
 
-While the soft reset runs, ``o_tkt_ready`` and ``o_cpl_ready`` are low, no
-descriptor is sent and no sync request is made. The AXI4-Lite slave keeps
-working, and a table command waits until the sweep has ended.
+1. Drain. ``o_tkt_ready`` and ``o_cpl_ready`` fall in the cycle after the
+   write is applied, and no new pick is offered. The block waits until the
+   tickets already in the issue pipeline have been answered, every pick already
+   offered has come back (sent, empty or refused), and a table command already
+   on the internal bus has completed. This takes a few tens of cycles.
+2. Restart and sweep. Every unit clears its datapath state in one cycle and
+   sweeps its state memories again, which takes at most 4,100 cycles.
+
+The soft reset does the following:
+
+* Every descriptor held in the block is discarded, in the reorder buffer, the
+  queues and the pipelines. The free pool is full again.
+* Quarantines are released. The audit bits clear and the audit starts afresh
+  from the counts at the end of the sweep.
+* Each flow's next-ticket counter and mode are kept. Its now-serving ticket is
+  set equal to its next ticket, so completions of tickets issued before the
+  soft reset are rejected as late. The hold table of timed-out tickets is
+  emptied.
+* Each port's sent and consumed counts and its credit limit are kept, so the
+  egress's running count stays valid.
+* Every configuration table, the drop counts of the queues and every event
+  counter are kept, and the counters keep counting.
+
+While the soft reset runs, ``o_tkt_ready`` and ``o_cpl_ready`` are low and no
+sync request is made. Descriptors of picks offered before the write can still
+leave during the drain step, and none leaves from the restart until the sweep
+has ended. Credit returns on ``i_crd_*`` are applied as usual throughout. The
+AXI4-Lite slave keeps working, and a table command issued during the soft
+reset waits until the sweep has ended.
+
+=================================== ============================================
+Case                                Outcome
+=================================== ============================================
+A ticket request waiting inside the Dropped without a response, and its ticket
+block (see Ticket requests)         number is not used
+A flush running                     Ends at the restart. ``FLUSH`` bit 31
+                                    clears, ``IRQ_STATUS.FLUSH_DONE`` is not
+                                    set, and ``FLUSH_COUNT`` keeps the entries
+                                    freed so far
+A flush asked during the soft reset Refused with SLVERR
+A layout switch running             The write of ``CTRL`` is refused with
+                                    SLVERR and has no effect. Write it again
+                                    once the switch has ended
+=================================== ============================================
+
+In this release the scheduler is not restarted. It keeps its lists, its
+counts of notices less picks and its shaper tokens, so after a soft reset it
+still picks queues whose descriptors were discarded. Each such pick comes back
+empty, returns its credit and costs one pick of its port, the same as for a
+flushed queue.
 
 Shaping
 -------

@@ -20,7 +20,7 @@ Direct registers
 Offset       Name                    Type Reset        Fields
 ============ ======================= ==== ============ ================================================
 0x0000       ``ID``                  RO   0x53544D31   Block identifier
-0x0004       ``CTRL``                RW   0            [0] ``SOFT_RESET``, not built, reads 0
+0x0004       ``CTRL``                RW   0            [0] ``SOFT_RESET``, reads 1 until the sweep ends
 0x0008       ``STATUS``              RO   0            [0] ``INIT_DONE``, the initialization sweep has ended
 0x0010       ``IRQ_STATUS``          W1C  0            [10:0] interrupt events, see below
 0x0014       ``IRQ_ENABLE``          RW   0            [10:0] one enable per ``IRQ_STATUS`` bit

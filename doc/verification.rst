@@ -771,6 +771,13 @@ first_access     Three hard resets in mid-traffic, each with a    Reset and init
 soft_access      A table command waiting through a soft reset,    Soft reset
                  and a write and a read in the first cycle after
                  the sweep
+soft_traffic     A soft reset with backlog on half of the ports:  Soft reset
+                 a ticket, a completion, a credit return and a
+                 read taken in the first cycle after the sweep,
+                 the configuration read back unchanged, each
+                 flow's next ticket kept and now-serving equal to
+                 it, the pool full, and the reference model's
+                 counts and order after more traffic
 irq_resync       ``RESYNC`` from a lost credit return, raised,    Interrupts, Dequeue stream and
                  masked and cleared                               credits
 irq_ecc          ``ECC_SINGLE`` and ``ECC_DOUBLE`` from bit flips Interrupts, Memory errors

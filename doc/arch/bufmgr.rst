@@ -308,3 +308,13 @@ state and empties it, and later a restore operation for the entries a flush
 could not free. The flush reads link copy 1 and pushes through the free
 list's second port. ``CNT_DEQUEUED`` and ``CNT_ECC_DROPPED`` are counted at
 R1, with the free-list push.
+
+Soft reset
+----------
+
+The restart input clears the stage registers, the input buffers, the read
+stages and the occupancy counts, and refills the free list. Then the sweep
+runs again without writing the queue configuration or the drop counters. Each
+group's word holds its limit and its count together, so the sweep reads the
+word and writes it back one step later with the count set to 0. The event
+counters keep counting.

@@ -219,11 +219,18 @@ manager)                        to ``DESCRIPTORS`` in every cycle
 manager input)
 =============================== ============================================================
 
+Soft reset
+----------
+
+The restart input releases every quarantine, clears the audit bits, ends a
+running flush without ``FLUSH_DONE`` and gives the entries it held back to
+the refilled pool. The watchdog reruns its sweep. The event counters, the
+logs and ``FLUSH_COUNT`` are kept. The audit rests while the sweep runs and
+takes the count of discarded descriptors as an offset of its second sum, so
+the kept counters still balance.
+
 Not built in this release
 -------------------------
-
-The soft reset is not built. ``CTRL.SOFT_RESET`` reads 0 and writing it has no
-effect, so only ``i_rst_n`` releases a quarantined queue.
 
 The reorder buffer's events enter the error monitor once ordered release
 reports them, and its input is tied to 0 in ``stm_top`` until then.

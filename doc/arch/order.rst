@@ -533,10 +533,14 @@ also drives the issue RAM address.
 Soft reset
 ----------
 
-A soft reset must keep each flow's next ticket and set now-serving to it.
-The next ticket lives in the issue RAM and now-serving in its own RAM, so a
-sweep can read the one and write the other, one flow per cycle, while the
-ROB flip-flops are cleared.
+The restart input (``i_restart``) clears the issue and completion
+pipelines, the waiting requests, the ROB, the hold table and the output
+queues in one cycle. Then a sweep reads each flow's next ticket from the issue
+RAM and writes it into the now-serving RAM one step later, one flow per cycle.
+The issue and mode RAMs are not written, so the next tickets and the modes are
+kept. ``o_quiet`` tells the register block that no ticket is left in the issue
+pipeline or its write queues, and the restart waits for it, because a write
+still queued would be lost and the next ticket would go back.
 
 The descriptor decoder flags single and double errors in R1. Both flags are
 registered with the entry number in R2 and leave on ``o_ecc_rob`` (an

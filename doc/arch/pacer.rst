@@ -269,3 +269,12 @@ The top-level tests ``layout_nochange``, ``layout_busy`` and ``layout_switch``
 run switches under traffic. Until the scheduler takes its side of the switch,
 ``stm_top`` answers the scan with no ports one cycle later and the install with
 done one cycle later, so a switch moves no group.
+
+Soft reset
+----------
+
+The pacer has no restart input. ``o_quiet`` is high while no port has a
+reserved credit, that is while every offered pick has come back, and the
+register block waits for it before the restart. Because of this, no
+reservation is lost, and the limits, the sent and consumed counts and the
+calendar are kept.

@@ -493,3 +493,11 @@ Limits
 * A walk takes every second look slot of its level from the other parents
   (``sched walk_share``: 0.50 picks per cycle for the other group of the
   port), and notices are paused for the whole walk.
+
+Soft reset
+----------
+
+The scheduler has no restart input in this release. The soft reset waits
+until every offered pick has come back, so no pick is in flight when the
+other units restart. The scheduler keeps its lists, counts and tokens, and a
+pick of a queue whose descriptors were discarded comes back empty.

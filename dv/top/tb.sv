@@ -398,6 +398,7 @@ module tb;
   `TOP_TEST(table_traffic)
   `TOP_TEST(first_access)
   `TOP_TEST(soft_access)
+  `TOP_TEST(soft_traffic)
   `TOP_TEST(irq_resync)
   `TOP_TEST(irq_errmon)
   `TOP_TEST(irq_ecc)

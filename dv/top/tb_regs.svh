@@ -677,3 +677,189 @@
       table_write(table_of(shape_table[level]), entry, '0, 1'b0, {shape_table[level], " off"});
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Soft reset in mid-traffic
+
+  longint restart_seen_cycle = -1;
+  bit soft_watch = 1'b0;
+  bit soft_sent_late = 1'b0;
+
+  // Note the restart and any descriptor or sync request that follows it
+  // before the datapath is ready again
+  always @(posedge clk) begin
+    if (soft_watch) begin
+      if (dut.restart) restart_seen_cycle = cycle;
+      if (restart_seen_cycle >= 0 && cycle > restart_seen_cycle && !dut.datapath_ready
+          && (deq_valid || sync_valid)) soft_sent_late = 1'b1;
+      if (restart_seen_cycle >= 0 && cycle > restart_seen_cycle && !dut.datapath_ready && (tkt_valid && tkt_ready
+          || cpl_valid && cpl_ready)) fail("a ticket or completion is taken while the soft reset runs");
+    end
+  end
+
+  // The reference model's soft reset: every queued descriptor is gone and
+  // every flow serves its next ticket
+  function automatic void model_soft_reset();
+    foreach (buf_model.fifo[queue]) begin
+      while (buf_model.length[queue] != 0) begin
+        void'(buf_model.fifo[queue].pop_front());
+        buf_model.take_out(queue);
+      end
+      buf_model.quarantined[queue] = 1'b0;
+    end
+    buf_model.stranded = 0;
+    buf_model.recount_shared();
+    foreach (order_model.flow_state[flow]) begin
+      order_model.flow_state[flow].serving = order_model.flow_state[flow].next_ticket;
+      order_model.flow_state[flow].held.delete();
+      order_model.flow_state[flow].held_skip.delete();
+      order_model.flow_state[flow].held_desc.delete();
+    end
+    order_model.ordered_outstanding = 0;
+  endfunction
+
+  task automatic test_soft_traffic();
+    logic [63:0] before_group;
+    logic [63:0] before_sched;
+    logic [63:0] before_port;
+    logic [63:0] before_queue;
+    logic [63:0] word;
+    logic [31:0] data;
+    logic [31:0] status;
+    logic [1:0] resp;
+    int flow;
+    int queue;
+    int held_queued;
+    item_t bogus;
+    longint ready_cycle;
+    longint ticket_cycle = -1;
+    longint completion_cycle = -1;
+    start_block();
+    traffic_defaults();
+
+    note("configuration to keep");
+    queue = $urandom_range(QUEUES - 1, 0);
+    set_group_max(3, 700);
+    set_queue(queue, 1'b1, buf_model.group_of[queue], 900, 0);
+    set_queue_sched(queue, 1, 3 * QUANTUM_MIN);
+    set_port_limit(1, 20);
+    table_read(TBL_GROUP_ADM, 3, before_group);
+    table_read(TBL_QUEUE_SCHED, queue, before_sched);
+    table_read(TBL_PORT, 1, before_port);
+    table_read(TBL_QUEUE, queue, before_queue);
+
+    note("traffic with half of the ports held");
+    pick_flows(24);
+    for (int port = 0; port < PORTS; port += 2) port_frozen[port] = 1'b1;
+    run_tickets(1200);
+    wait_completions_done();
+    held_queued = buf_model.queued;
+    note($sformatf("%0d descriptors queued at the soft reset", held_queued));
+    if (held_queued == 0) fail("no backlog left for the soft reset to discard");
+
+    // Hold a ticket request and a completion through the soft reset
+    flow = parser_flows[0];
+    bogus.kind = ITEM_RAW;
+    bogus.flow = 77;
+    bogus.ticket = 12'd5;
+    bogus.skip = 1'b0;
+    bogus.desc = '{queue: 12'd10, len: 14'd100, flags: 6'd0, ptr: 32'hFFFF_FFF0};
+    parser_manual = 1'b1;
+    cpl_manual = 1'b1;
+
+    note("soft reset");
+    soft_watch = 1'b1;
+    restart_seen_cycle = -1;
+    reg_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    reg_write(REG_CTRL, 32'h1);
+    tkt_valid <= 1'b1;
+    tkt_flow <= 12'(flow);
+    cpl_valid <= 1'b1;
+    cpl_flow <= 12'd77;
+    cpl_ticket <= 12'd5;
+    cpl_skip <= 1'b0;
+    cpl_desc <= bogus.desc;
+    `WAIT_FOR(restart_seen_cycle >= 0, 2000, "the restart")
+    @(posedge clk);
+    @(posedge clk);
+    model_soft_reset();
+    reg_expect(REG_CTRL, 32'h1, "CTRL.SOFT_RESET while the sweep runs");
+    reg_expect(REG_STATUS, 32'h0, "STATUS while the sweep runs");
+
+    // First cycle with the datapath ready: every port at once
+    `WAIT_FOR(dut.datapath_ready, SWEEP_LIMIT + 200, "the end of the soft reset sweep")
+    ready_cycle = cycle;
+    measure("soft_reset_cycles", real'(ready_cycle - restart_seen_cycle));
+    if (ready_cycle - restart_seen_cycle > SWEEP_LIMIT)
+      fail($sformatf("the soft reset sweep took %0d cycles", ready_cycle - restart_seen_cycle));
+    crd_valid <= 1'b1;
+    crd_port <= 4'd1;
+    crd_count <= egress_consumed[1][CREDIT_W-1:0];
+    fork
+      begin
+        bit ticket_held = 1'b1;
+        bit completion_held = 1'b1;
+        while (ticket_held || completion_held) begin
+          if (ticket_held && tkt_ready) begin
+            ticket_cycle = cycle;
+            ticket_transfer(flow);
+            tkt_valid <= 1'b0;
+            ticket_held = 1'b0;
+          end
+          if (completion_held && cpl_ready) begin
+            completion_cycle = cycle;
+            completion_transfer(bogus);
+            cpl_valid <= 1'b0;
+            completion_held = 1'b0;
+          end
+          @(posedge clk);
+        end
+      end
+      begin
+        axil_read(REG_STATUS, data, resp);
+        if (data !== 32'h1 || resp !== RESP_OKAY)
+          fail($sformatf("STATUS read in the first cycle after the soft reset got %h response %0d", data, resp));
+      end
+      begin
+        @(posedge clk);
+        crd_valid <= 1'b0;
+      end
+    join
+    if (ticket_cycle != ready_cycle || completion_cycle != ready_cycle)
+      fail($sformatf("ticket taken %0d and completion %0d cycles after the soft reset ended",
+                     ticket_cycle - ready_cycle, completion_cycle - ready_cycle));
+    if (soft_sent_late) fail("a descriptor or sync request left while the soft reset ran");
+    soft_watch = 1'b0;
+    parser_manual = 1'b0;
+    cpl_manual = 1'b0;
+    reg_expect(REG_CTRL, 32'h0, "CTRL.SOFT_RESET after the sweep");
+    reg_read(REG_IRQ_STATUS, status);
+    if (!status[IRQ_INIT_DONE]) fail("IRQ_STATUS.INIT_DONE not set after the soft reset");
+    reg_expect(REG_FREE_COUNT, 32'(DESCRIPTORS), "FREE_COUNT after the soft reset");
+
+    note("configuration and tickets after the soft reset");
+    table_read(TBL_GROUP_ADM, 3, word);
+    if (word[COUNT_W-1:0] !== before_group[COUNT_W-1:0]) fail($sformatf("GROUP_ADM 3 reads %h, was %h", word, before_group));
+    table_read(TBL_QUEUE_SCHED, queue, word);
+    if (word !== before_sched) fail($sformatf("QUEUE_SCHED %0d reads %h, was %h", queue, word, before_sched));
+    table_read(TBL_QUEUE, queue, word);
+    if (word !== before_queue) fail($sformatf("QUEUE %0d reads %h, was %h", queue, word, before_queue));
+    table_read(TBL_PORT, 1, word);
+    if (word[15:0] !== before_port[15:0]) fail($sformatf("PORT 1 limit reads %0d, was %0d", word[15:0], before_port[15:0]));
+    foreach (parser_flows[index]) begin
+      ref_flow state = order_model.get(parser_flows[index]);
+      table_read(TBL_FLOW, parser_flows[index], word);
+      if (word[27:16] !== state.next_ticket || word[43:32] !== state.serving)
+        fail($sformatf("flow %0d next %0d serving %0d, expected next %0d serving %0d", parser_flows[index],
+                       word[27:16], word[43:32], state.next_ticket, state.serving));
+    end
+
+    note("traffic after the soft reset");
+    for (int port = 0; port < PORTS; port++) port_frozen[port] = 1'b0;
+    pick_flows(16);
+    parser_flows.push_back(flow);
+    run_tickets(800);
+    drain("after the soft reset");
+    check_counters();
+    check_pool();
+  endtask
