@@ -866,7 +866,8 @@ The soft reset does the following:
   counter are kept, and the counters keep counting.
 
 While the soft reset runs, ``o_tkt_ready`` and ``o_cpl_ready`` are low and no
-sync request is made. Descriptors of picks offered before the write can still
+sync request is made, except one that was already due in the cycle the write
+was applied, which still leaves in the next cycle. Descriptors of picks offered before the write can still
 leave during the drain step, and none leaves from the restart until the sweep
 has ended. Credit returns on ``i_crd_*`` are applied as usual throughout. The
 AXI4-Lite slave keeps working, and a table command issued during the soft

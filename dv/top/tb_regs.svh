@@ -685,13 +685,19 @@
   bit soft_watch = 1'b0;
   bit soft_sent_late = 1'b0;
 
-  // Note the restart and any descriptor or sync request that follows it
-  // before the datapath is ready again
+  // Note the restart and any descriptor or sync request that the soft reset
+  // forbids. The sync timing checks rest while the soft reset holds the
+  // requests back.
+  bit ready_before = 1'b0;
+
   always @(posedge clk) begin
     if (soft_watch) begin
       if (dut.restart) restart_seen_cycle = cycle;
-      if (restart_seen_cycle >= 0 && cycle > restart_seen_cycle && !dut.datapath_ready
-          && (deq_valid || sync_valid)) soft_sent_late = 1'b1;
+      if (!dut.datapath_ready) resync_changed_at = cycle;
+      if (!dut.datapath_ready && !ready_before && sync_valid) soft_sent_late = 1'b1;
+      if (restart_seen_cycle >= 0 && cycle > restart_seen_cycle && !dut.datapath_ready && deq_valid)
+        soft_sent_late = 1'b1;
+      ready_before = dut.datapath_ready;
       if (restart_seen_cycle >= 0 && cycle > restart_seen_cycle && !dut.datapath_ready && (tkt_valid && tkt_ready
           || cpl_valid && cpl_ready)) fail("a ticket or completion is taken while the soft reset runs");
     end
@@ -860,6 +866,86 @@
     parser_flows.push_back(flow);
     run_tickets(800);
     drain("after the soft reset");
+    check_counters();
+    check_pool();
+  endtask
+
+  // Soft reset at a quiet point, with the model following at the restart
+  task automatic soft_reset_run(input string where);
+    note($sformatf("soft reset (%s)", where));
+    soft_watch = 1'b1;
+    soft_sent_late = 1'b0;
+    restart_seen_cycle = -1;
+    reg_write(REG_CTRL, 32'h1);
+    `WAIT_FOR(restart_seen_cycle >= 0, 2000, "the restart")
+    @(posedge clk);
+    @(posedge clk);
+    model_soft_reset();
+    `WAIT_FOR(dut.datapath_ready, SWEEP_LIMIT + 200, "the end of the soft reset sweep")
+    if (soft_sent_late) fail("a descriptor or sync request left while the soft reset ran");
+    soft_watch = 1'b0;
+    reg_expect(REG_CTRL, 32'h0, "CTRL.SOFT_RESET after the sweep");
+  endtask
+
+  // A quarantined queue is released by a soft reset and takes arrivals again
+  task automatic test_soft_quarantine();
+    int queues[$];
+    int counts[$];
+    int victim = 100;
+    int position = 5;
+    int entry;
+    int logged[$];
+    logic [31:0] audit;
+    logic [63:0] stat;
+    start_block();
+    traffic_defaults();
+    pick_flows(64);
+    latency_max = 60;
+    hold_ports();
+    queues.push_back(victim);
+    counts.push_back(20);
+    for (int index = 0; index < 32; index++) begin
+      queues.push_back($urandom_range(QUEUES - 1, victim + 1));
+      counts.push_back(5);
+    end
+    fill_queues(queues, counts);
+    map_entries();
+    entry = entry_of(buf_model.fifo[victim][position].ptr);
+    flip_link(0, entry, 2);
+    note($sformatf("next pointer of element %0d of queue %0d (entry %0d) holds a double-bit error", position, victim,
+                   entry));
+    open_ports(32);
+    wait_cycles(3000);
+    buf_model.quarantine(victim);
+    read_log(REG_QUARANTINE_LOG, logged);
+    if (logged.size() != 1 || logged[0] != victim)
+      fail($sformatf("QUARANTINE_LOG holds %p, expected queue %0d", logged, victim));
+    if (buf_model.length[victim] == 0) fail("the quarantined queue holds nothing for the soft reset to reclaim");
+
+    // Arrivals at the quarantined queue are dropped until the soft reset
+    for (int index = 0; index < 4; index++) desc_script_queue.push_back(victim);
+    traffic_queues = queues[1:$];
+    run_tickets(100);
+    wait_completions_done();
+    if (buf_model.cnt.drops[DROP_QUARANTINE] != 4)
+      fail($sformatf("model counts %0d quarantine drops before the soft reset, expected 4",
+                     buf_model.cnt.drops[DROP_QUARANTINE]));
+
+    soft_reset_run("quarantined queue");
+    table_read(TBL_QUEUE_STAT, victim, stat);
+    if (stat !== buf_model.table_read(TBL_QUEUE_STAT, victim))
+      fail($sformatf("QUEUE_STAT of the released queue reads %h, expected %h", stat,
+                     buf_model.table_read(TBL_QUEUE_STAT, victim)));
+    reg_read(REG_AUDIT_STATUS, audit);
+    if (audit != 0) fail($sformatf("AUDIT_STATUS reads %h after the soft reset", audit));
+
+    note("arrivals at the released queue");
+    for (int index = 0; index < 10; index++) desc_script_queue.push_back(victim);
+    run_tickets(300);
+    drain("after the soft reset");
+    if (buf_model.cnt.drops[DROP_QUARANTINE] != 4)
+      fail($sformatf("model counts %0d quarantine drops, expected 4", buf_model.cnt.drops[DROP_QUARANTINE]));
+    expect_ecc(0, 0, 0, 1);
     check_counters();
     check_pool();
   endtask

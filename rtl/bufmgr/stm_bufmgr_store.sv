@@ -307,7 +307,7 @@ module stm_bufmgr_store
       .DESCRIPTORS(DESCRIPTORS)
   ) u_scrub (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(clear_n),
       .i_slot_free(scrub_slot_free),
       .i_used(used),
       .o_rd_en(scrub_rd_en),

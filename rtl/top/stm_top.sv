@@ -496,7 +496,12 @@ module stm_top
   cpl_ready_needs_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cpl_ready |-> datapath_ready);
 
+  // Picks offered before a soft reset can still leave until the restart
   deq_needs_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_deq_valid |-> datapath_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_deq_valid |-> units_ready);
+
+  // A sync request leaves one cycle after it was due
+  sync_needs_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sync_valid |-> $past(datapath_ready));
 
 endmodule
