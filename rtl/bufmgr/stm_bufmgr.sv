@@ -142,7 +142,7 @@ module stm_bufmgr
       sweep_r <= sweep_r + 1'b1;
       if (int'(sweep_r) == QUEUES - 1) begin
         init_done_r <= 1'b1;
-        resweep_r <= 1'b0;
+        resweep_r   <= 1'b0;
       end
     end
   end

@@ -1001,7 +1001,7 @@ module stm_order
     end
   end
 
-  assign o_cnt        = cnt_r;
+  assign o_cnt = cnt_r;
   assign o_reject_evt = reject_r;
 
   // Nothing of a ticket request is left in flight

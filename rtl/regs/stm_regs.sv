@@ -185,20 +185,6 @@ module stm_regs
   logic        [      DATA_W-1:0] tbl_data1_r;
   logic                           init_done_r;
 
-  // Soft reset
-  typedef enum logic [1:0] {
-    SOFT_IDLE,
-    SOFT_DRAIN,
-    SOFT_SWEEP
-  } soft_e;
-
-  soft_e                          soft_r;
-  soft_e                          soft_nxt;
-  logic                           soft_asked;
-  logic                           restart_r;
-  logic                           datapath_ready;
-  logic                           tbl_wait_ack;
-
   // Write decode
   logic                           aw_take;
   logic                           w_take;
@@ -242,6 +228,20 @@ module stm_regs
   logic                           tbl_load;
   logic        [            63:0] tbl_load_data;
 
+  // Soft reset
+  typedef enum logic [1:0] {
+    SOFT_IDLE,
+    SOFT_DRAIN,
+    SOFT_SWEEP
+  } soft_e;
+
+  soft_e soft_r;
+  soft_e soft_nxt;
+  logic  soft_asked;
+  logic  restart_r;
+  logic  datapath_ready;
+  logic  tbl_wait_ack;
+
   // Accept one write and one read at a time. The readies come from registers
   // that reset high and are gated by the reset on the way out, because a ready
   // that must be low in reset and high in the first cycle after cannot be a
@@ -280,11 +280,11 @@ module stm_regs
         end
       end
     endcase
-    write_ok      = write_apply && !write_error;
+    write_ok = write_apply && !write_error;
     command_start = update_r && (write_word == REG_TBL_CMD) && (command != 2'b00);
     o_flush_start = update_r && (write_word == REG_FLUSH) && flush_asked;
-    soft_asked    = update_r && (write_word == REG_CTRL) && w_strb_r[0] && w_data_r[CTRL_SOFT_RESET];
-    irq_clear     = '0;
+    soft_asked = update_r && (write_word == REG_CTRL) && w_strb_r[0] && w_data_r[CTRL_SOFT_RESET];
+    irq_clear = '0;
     if (update_r && (write_word == REG_IRQ_STATUS)) begin
       irq_clear = IRQ_BITS'(merge('0, w_data_r, w_strb_r));
     end
