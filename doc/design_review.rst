@@ -157,9 +157,7 @@ severity, the fix and the test or run that covers it. Test names refer to
      - Major
      - A soft reset keeps each port's sent and consumed counts and each
        flow's next ticket, and sets now-serving equal to next ticket.
-     - Not written yet. Soft reset is not in this release. The rule is in
-       the interface specification, and the test is planned in the
-       verification plan (``soft_reset``).
+     - ``top soft_traffic``
    * - 15
      - Queue 7 with 100 descriptors is moved from group 3 to group 9. The
        group occupancy counts used by admission are not moved, so group 9
@@ -287,7 +285,8 @@ severity, the fix and the test or run that covers it. Test names refer to
      - A reorder buffer ECC drop is counted as an ECC drop but was never accepted, so
        the audit's second sum fails for good. A soft reset does the same.
      - Major
-     - The audit counts only descriptor-memory drops. Soft reset is not built.
+     - The audit counts only descriptor-memory drops. A soft reset clears the
+       audit bits, and the audit takes the discarded descriptors as an offset.
      - ``top audit_traffic``, ``top_audit audit_plant``
    * - 30
      - A green queue is picked 20 times before its first charge lands, so its
@@ -333,8 +332,11 @@ severity, the fix and the test or run that covers it. Test names refer to
      - What a soft reset does to a running flush or layout switch is not stated, and
        re-initializing the credits would overrun the egress.
      - Minor
-     - Not built. The specification keeps the sent and consumed counts.
-     - None
+     - A running flush ends at the restart without ``FLUSH_DONE``. A soft reset
+       written during a layout switch is refused with SLVERR. The soft reset
+       waits until every offered pick has come back, so no credit stays
+       reserved, and the sent and consumed counts are kept.
+     - ``top soft_traffic``, ``top soft_flush``
    * - 37
      - The pacer notes say that with the resync interval at 0 a lost answer stalls a
        layout switch.

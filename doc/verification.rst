@@ -778,6 +778,11 @@ soft_traffic     A soft reset with backlog on half of the ports:  Soft reset
                  flow's next ticket kept and now-serving equal to
                  it, the pool full, and the reference model's
                  counts and order after more traffic
+soft_quarantine  A quarantined queue released by a soft reset     Soft reset
+                 takes arrivals again, and the audit stays clear
+soft_flush       A soft reset during a flush ends it without      Soft reset
+                 ``FLUSH_DONE``, refuses a flush asked while it
+                 runs, and keeps the flush counts
 irq_resync       ``RESYNC`` from a lost credit return, raised,    Interrupts, Dequeue stream and
                  masked and cleared                               credits
 irq_ecc          ``ECC_SINGLE`` and ``ECC_DOUBLE`` from bit flips Interrupts, Memory errors

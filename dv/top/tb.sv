@@ -400,6 +400,7 @@ module tb;
   `TOP_TEST(soft_access)
   `TOP_TEST(soft_traffic)
   `TOP_TEST(soft_quarantine)
+  `TOP_TEST(soft_flush)
   `TOP_TEST(irq_resync)
   `TOP_TEST(irq_errmon)
   `TOP_TEST(irq_ecc)

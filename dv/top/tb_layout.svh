@@ -253,6 +253,12 @@
         table_write(TBL_LAYOUT_PORT, 3, 64'd5, 1'b1, "LAYOUT_PORT while busy");
         table_write(TBL_LAYOUT, 0, 64'h1, 1'b1, "second start while busy");
         table_write(TBL_LAYOUT, 0, 64'h0, 1'b0, "LAYOUT without start while busy");
+        begin
+          logic [1:0] resp;
+          axil_write(REG_CTRL, 32'h1, 4'hF, resp);
+          if (resp !== RESP_SLVERR) fail("CTRL.SOFT_RESET while busy not refused");
+          reg_expect(REG_CTRL, 32'h0, "CTRL after a refused soft reset");
+        end
         table_expect(TBL_CALENDAR, 7, 64'd3, 64'hF, "CALENDAR after a refused write");
         table_expect(TBL_PORT, 1, 64'd8, 64'hFFFF, "PORT after a refused write");
         table_expect(TBL_LAYOUT_CAL, 3, 64'd3, 64'hF, "LAYOUT_CAL after a refused write");

@@ -870,13 +870,20 @@
     check_pool();
   endtask
 
-  // Soft reset at a quiet point, with the model following at the restart
-  task automatic soft_reset_run(input string where);
+  // Soft reset at a quiet point, with the model following at the restart.
+  // A flush asked while it runs must be refused.
+  task automatic soft_reset_run(input string where, input int flush_queue = -1);
+    logic [1:0] resp;
     note($sformatf("soft reset (%s)", where));
     soft_watch = 1'b1;
     soft_sent_late = 1'b0;
     restart_seen_cycle = -1;
     reg_write(REG_CTRL, 32'h1);
+    reg_expect(REG_CTRL, 32'h1, "CTRL.SOFT_RESET while the soft reset runs");
+    if (flush_queue >= 0) begin
+      axil_write(REG_FLUSH, FLUSH_START | 32'(flush_queue), 4'hF, resp);
+      if (resp !== RESP_SLVERR) fail("flush asked during the soft reset not refused");
+    end
     `WAIT_FOR(restart_seen_cycle >= 0, 2000, "the restart")
     @(posedge clk);
     @(posedge clk);
@@ -946,6 +953,60 @@
     if (buf_model.cnt.drops[DROP_QUARANTINE] != 4)
       fail($sformatf("model counts %0d quarantine drops, expected 4", buf_model.cnt.drops[DROP_QUARANTINE]));
     expect_ecc(0, 0, 0, 1);
+    check_counters();
+    check_pool();
+  endtask
+
+  // A soft reset ends a running flush
+  task automatic test_soft_flush();
+    int victim;
+    int length = 1500;
+    longint started;
+    logic [31:0] status;
+    logic [31:0] count;
+    logic [31:0] flushed;
+    start_block();
+    traffic_defaults();
+    pick_flows(64);
+    latency_fixed = 30;
+    engine_by_flow = 1'b1;
+    hold_ports();
+    victim = $urandom_range(QUEUES - 1, 0);
+    for (int index = 0; index < length; index++) desc_script_queue.push_back(victim);
+    note($sformatf("filling queue %0d with %0d descriptors", victim, length));
+    run_tickets(length);
+    wait_completions_done();
+
+    reg_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    flush_start(victim, started);
+    model_flush_queue(victim);
+    reg_read(REG_FLUSH, status);
+    if (!status[31]) fail("the flush is not running when the soft reset is written");
+    soft_reset_run("running flush", victim);
+    model_flush_queue(-1);
+
+    reg_read(REG_FLUSH, status);
+    if (status[31]) fail("FLUSH still busy after the soft reset");
+    reg_read(REG_IRQ_STATUS, status);
+    if (status[IRQ_FLUSH_DONE]) fail("IRQ_STATUS.FLUSH_DONE set by a flush that the soft reset ended");
+    reg_read(REG_FLUSH_COUNT, count);
+    reg_read(REG_CNT_FLUSHED, flushed);
+    measure("soft_flush_freed", real'(count));
+    if (count == 0 || count >= length)
+      fail($sformatf("FLUSH_COUNT reads %0d, expected a part of %0d", count, length));
+    if (flushed != count) fail($sformatf("CNT_FLUSHED %0d and FLUSH_COUNT %0d differ", flushed, count));
+
+    // The flush stops at a point set by timing, so the model takes the count
+    // checked above, and the later checks show that the counter is kept
+    buf_model.flushed = int'(count);
+    reg_expect(REG_FREE_COUNT, 32'(DESCRIPTORS), "FREE_COUNT after the soft reset");
+    reg_expect(REG_AUDIT_STATUS, 32'h0, "AUDIT_STATUS after the soft reset");
+
+    note("traffic after the soft reset");
+    open_ports(32);
+    for (int index = 0; index < 20; index++) desc_script_queue.push_back(victim);
+    run_tickets(400);
+    drain("after the soft reset");
     check_counters();
     check_pool();
   endtask

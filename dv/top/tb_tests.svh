@@ -1444,9 +1444,8 @@
     note("reads against writes");
     for (int offset = 0; offset < 5; offset++) read_meets_write(offset);
 
-    // CTRL.SOFT_RESET is not built
-    reg_write(REG_CTRL, 32'h1);
-    reg_expect(REG_CTRL, 32'h0, "CTRL after writing SOFT_RESET");
+    // CTRL.SOFT_RESET reads 1 until its sweep has ended
+    soft_reset_run("registers");
 
     // Table reset values
     note("table reset values");
