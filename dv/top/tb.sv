@@ -401,6 +401,7 @@ module tb;
   `TOP_TEST(soft_traffic)
   `TOP_TEST(soft_quarantine)
   `TOP_TEST(soft_flush)
+  `TOP_TEST(soft_midflight)
   `TOP_TEST(irq_resync)
   `TOP_TEST(irq_errmon)
   `TOP_TEST(irq_ecc)

@@ -724,11 +724,28 @@
     order_model.ordered_outstanding = 0;
   endfunction
 
+  // Completions of tickets issued before a soft reset are late. Mark the ones
+  // still waiting in the engines, and forget the releases that the restart
+  // discarded.
+  function automatic void engines_soft_reset();
+    for (int slot = 0; slot < WHEEL; slot++) begin
+      foreach (wheel[slot][index]) if (wheel[slot][index].kind == ITEM_NORMAL) wheel[slot][index].kind = ITEM_RESEND;
+    end
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      foreach (engine_fifo[engine][index]) begin
+        if (engine_fifo[engine][index].kind == ITEM_NORMAL) engine_fifo[engine][index].kind = ITEM_RESEND;
+      end
+    end
+    if (cpl_item.kind == ITEM_NORMAL) cpl_item.kind = ITEM_RESEND;
+    pending_release = 0;
+  endfunction
+
   task automatic test_soft_traffic();
     logic [63:0] before_group;
     logic [63:0] before_sched;
     logic [63:0] before_port;
     logic [63:0] before_queue;
+    logic [63:0] before_shape;
     logic [63:0] word;
     logic [31:0] data;
     logic [31:0] status;
@@ -749,6 +766,8 @@
     set_queue(queue, 1'b1, buf_model.group_of[queue], 900, 0);
     set_queue_sched(queue, 1, 3 * QUANTUM_MIN);
     set_port_limit(1, 20);
+    set_shape(LEVEL_PORT, 1, 1'b1, rate_of_gbps(100.0), LEN_MAX);
+    table_read(TBL_PORT_SHAPE, 3, before_shape);
     table_read(TBL_GROUP_ADM, 3, before_group);
     table_read(TBL_QUEUE_SCHED, queue, before_sched);
     table_read(TBL_PORT, 1, before_port);
@@ -850,6 +869,8 @@
     if (word !== before_sched) fail($sformatf("QUEUE_SCHED %0d reads %h, was %h", queue, word, before_sched));
     table_read(TBL_QUEUE, queue, word);
     if (word !== before_queue) fail($sformatf("QUEUE %0d reads %h, was %h", queue, word, before_queue));
+    table_read(TBL_PORT_SHAPE, 3, word);
+    if (word !== before_shape) fail($sformatf("PORT_SHAPE 3 reads %h, was %h", word, before_shape));
     table_read(TBL_PORT, 1, word);
     if (word[15:0] !== before_port[15:0]) fail($sformatf("PORT 1 limit reads %0d, was %0d", word[15:0], before_port[15:0]));
     foreach (parser_flows[index]) begin
@@ -1007,6 +1028,51 @@
     for (int index = 0; index < 20; index++) desc_script_queue.push_back(victim);
     run_tickets(400);
     drain("after the soft reset");
+    check_counters();
+    check_pool();
+  endtask
+
+  // A soft reset with tickets, completions and descriptors in flight
+  task automatic test_soft_midflight();
+    logic [31:0] late;
+    logic [63:0] word;
+    start_block();
+    traffic_defaults();
+    skip_percent = 5;
+    pick_flows(32);
+    for (int port = 0; port < PORTS; port += 3) port_frozen[port] = 1'b1;
+    fork
+      run_tickets(3000);
+      begin
+        wait_cycles($urandom_range(1500, 600));
+        note($sformatf("soft reset with %0d completions waiting and %0d releases due", items_waiting,
+                       pending_release));
+        soft_watch = 1'b1;
+        soft_sent_late = 1'b0;
+        restart_seen_cycle = -1;
+        reg_write(REG_CTRL, 32'h1);
+        `WAIT_FOR(restart_seen_cycle >= 0, 2000, "the restart")
+        @(posedge clk);
+        @(posedge clk);
+        model_soft_reset();
+        engines_soft_reset();
+        `WAIT_FOR(dut.datapath_ready, SWEEP_LIMIT + 200, "the end of the soft reset sweep")
+        if (soft_sent_late) fail("a descriptor or sync request left while the soft reset ran");
+        soft_watch = 1'b0;
+        for (int port = 0; port < PORTS; port++) port_frozen[port] = 1'b0;
+      end
+    join
+    drain("after the soft reset");
+    reg_read(REG_CNT_LATE, late);
+    note($sformatf("%0d completions rejected as late", late));
+    if (late == 0) fail("no completion of a ticket issued before the soft reset came late");
+    foreach (parser_flows[index]) begin
+      ref_flow state = order_model.get(parser_flows[index]);
+      table_read(TBL_FLOW, parser_flows[index], word);
+      if (word[27:16] !== state.next_ticket || word[43:32] !== state.serving)
+        fail($sformatf("flow %0d next %0d serving %0d, expected next %0d serving %0d", parser_flows[index],
+                       word[27:16], word[43:32], state.next_ticket, state.serving));
+    end
     check_counters();
     check_pool();
   endtask
