@@ -783,6 +783,11 @@ soft_quarantine  A quarantined queue released by a soft reset     Soft reset
 soft_flush       A soft reset during a flush ends it without      Soft reset
                  ``FLUSH_DONE``, refuses a flush asked while it
                  runs, and keeps the flush counts
+soft_midflight   A soft reset at a random point of traffic with   Soft reset
+                 completions and releases in flight: completions
+                 of older tickets are rejected as late, and the
+                 reference model's counts and order hold after
+                 more traffic
 irq_resync       ``RESYNC`` from a lost credit return, raised,    Interrupts, Dequeue stream and
                  masked and cleared                               credits
 irq_ecc          ``ECC_SINGLE`` and ``ECC_DOUBLE`` from bit flips Interrupts, Memory errors
