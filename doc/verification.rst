@@ -1104,16 +1104,6 @@ Test              What it checks                                   Specification
 ================= ================================================ =================== ======================
 flush_parked      A queue parked by its shaper is flushed and      Queue flush         planned, not written
                   stays parked until its due time
-soft_reset        ``CTRL.SOFT_RESET`` in mid-traffic keeps every   Soft reset          planned, not written
-                  flow's next ticket, so the next request
-                  continues the numbering, and sets now-serving
-                  equal to it. An engine that completes a ticket
-                  issued before the soft reset is rejected as
-                  late. Each
-                  port keeps its sent and consumed counts, so the
-                  egress's running count after the soft reset
-                  still heals the outstanding count and no port
-                  exceeds its limit
 shaper_rate_drop  A node parked in deep debt gets a shaper write   Shaping             top level:
                   that lowers its rate. Its debt is clamped to the                     ``shape_phases``
                   new allowance and its due time, recomputed with
