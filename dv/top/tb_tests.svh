@@ -1326,6 +1326,9 @@
         logic [31:0] written = $urandom;
         logic [3:0] strobe = 4'($urandom);
         if (address == REG_RESYNC_INTERVAL || address == REG_SHARED_MAX) written = written | 32'h100;
+
+        // Keep the soft reset bit clear here, because it restarts the datapath
+        if (address == REG_CTRL) written[0] = 1'b0;
         axil_write(address, written, strobe, resp);
         if (resp !== RESP_OKAY) fail($sformatf("write to 0x%04h got response %0d", address, resp));
         value[address] = reg_apply_write(address, value[address], written, strobe);
