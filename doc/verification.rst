@@ -596,6 +596,12 @@ window        Window writes and a second command refused while    Table window
               read-only table, and a command held until the sweep
               ends, each with the requests on the config bus
               counted
+soft_reset    The restart held until the datapath is quiet and    Soft reset
+              until a table command on the config bus has its
+              ack, one restart cycle, ``CTRL`` and ``STATUS``
+              through the sweep, a write of 0, and the refusal of
+              a flush during the soft reset and of a soft reset
+              during a layout switch
 ============= =================================================== ===================================
 
 Top-level tests

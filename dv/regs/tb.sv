@@ -39,6 +39,10 @@ module tb;
   stm_cfg_rsp_t        cfg_rsp;
   stm_gcfg_t           gcfg;
   logic                init_done;
+  logic                quiet;
+  logic                switch_busy;
+  logic                restart;
+  logic                datapath_ready;
   stm_buf_cnt_t        buf_cnt;
   logic                reject_evt;
   logic                drop_evt;
@@ -93,10 +97,10 @@ module tb;
       .i_cfg_rsp(cfg_rsp),
       .o_gcfg(gcfg),
       .i_init_done(init_done),
-      .i_quiet(1'b1),
-      .i_switch_busy(1'b0),
-      .o_restart(),
-      .o_datapath_ready(),
+      .i_quiet(quiet),
+      .i_switch_busy(switch_busy),
+      .o_restart(restart),
+      .o_datapath_ready(datapath_ready),
       .i_order_cnt('0),
       .i_buf_cnt(buf_cnt),
       .i_pacer_cnt('0),
@@ -167,6 +171,7 @@ module tb;
 
   `include "tb_axil_master.svh"
   `include "tb_access.svh"
+  `include "tb_soft.svh"
 
   // Read with the response checked, and give the cycle of the read data
   task automatic axi_read_checked(input logic [15:0] address, output logic [31:0] data,
@@ -288,6 +293,8 @@ module tb;
     {reject_evt, drop_evt, resync_evt, ecc_single_evt, ecc_double_evt, timeout_valid} = '0;
     {quarantine_evt, audit_evt, stuck_evt, flush_done_evt} = '0;
     init_done = 1'b1;
+    quiet = 1'b1;
+    switch_busy = 1'b0;
     owner_delay = -1;
     cycle = 0;
     $display("test %s seed %0d", test, seed);
@@ -305,6 +312,7 @@ module tb;
       "first_cycle": test_first_cycle();
       "interrupts": test_interrupts();
       "window": test_window();
+      "soft_reset": test_soft_reset();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
