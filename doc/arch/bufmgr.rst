@@ -317,4 +317,6 @@ stages and the occupancy counts, and refills the free list. Then the sweep
 runs again without writing the queue configuration or the drop counters. Each
 group's word holds its limit and its count together, so the sweep reads the
 word and writes it back one step later with the count set to 0. The event
-counters keep counting.
+counters keep counting. ``o_quiet`` is high while the input buffer and the
+enqueue stages hold no operation, and the restart waits for it, so every
+descriptor taken from the order unit has been admitted or dropped.

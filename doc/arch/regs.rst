@@ -149,7 +149,7 @@ Soft reset
 A write of 1 to ``CTRL.SOFT_RESET`` moves the soft reset sequencer from idle
 to drain. The datapath's ready (``o_datapath_ready``) is low from then on. The
 drain ends when no table command waits for its answer on the config bus and
-the order unit and the pacer report quiet. Then ``o_restart`` is high for one
+the order unit, the buffer manager and the pacer report quiet. Then ``o_restart`` is high for one
 cycle, and the sequencer waits until every unit has ended its sweep. A write
 while a layout switch runs is refused with SLVERR, and so is a flush asked
 during the soft reset.

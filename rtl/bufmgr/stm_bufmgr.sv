@@ -12,6 +12,7 @@ module stm_bufmgr
     input  logic                       i_rst_n,
     input  logic                       i_restart,
     output logic                       o_init_done,
+    output logic                       o_quiet,
     // Enqueue
     input  logic                       i_enq_valid,
     input  stm_desc_t                  i_enq_desc,
@@ -173,6 +174,7 @@ module stm_bufmgr
 
   logic           stall;
   logic           advance;
+  logic           enq_empty;
   stm_bm_enq_op_t a_enq;
   stm_bm_deq_op_t a_deq;
 
@@ -189,6 +191,7 @@ module stm_bufmgr
       .i_enq_valid(i_enq_valid),
       .i_enq_desc(i_enq_desc),
       .o_enq_ready(o_enq_ready),
+      .o_enq_empty(enq_empty),
       .i_notice_ready(i_notice_ready),
       .i_pick_valid(i_pick_valid),
       .i_pick_queue(i_pick_queue),
@@ -298,6 +301,9 @@ module stm_bufmgr
       end
     end
   end
+
+  // Every descriptor taken in has been admitted or dropped
+  assign o_quiet = enq_empty && !b_enq_r.valid && !c_enq_r.valid && !m_enq_r.valid;
 
   // Look up the quarantine of both operations at C, so that M reads a
   // register, and add a quarantine set while they wait

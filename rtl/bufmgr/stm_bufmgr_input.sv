@@ -15,6 +15,7 @@ module stm_bufmgr_input
     input  logic                         i_enq_valid,
     input  stm_desc_t                    i_enq_desc,
     output logic                         o_enq_ready,
+    output logic                         o_enq_empty,
     input  logic                         i_notice_ready,
     // Picks
     input  logic                         i_pick_valid,
@@ -69,6 +70,7 @@ module stm_bufmgr_input
   logic                                     restore_take;
 
   assign o_enq_ready  = i_init_done && !enq_full;
+  assign o_enq_empty  = enq_empty;
   assign o_pick_ready = i_init_done && (int'(pick_count) < PICK_FIFO_DEPTH - PICK_SKID);
 
   stm_fifo #(

@@ -708,7 +708,7 @@ module stm_order
   );
 
   // Reorder buffer
-  assign release_allow = sweep_done_r && serving_wr_ready && !(cfg_serve_fire && cfg_set_serving)
+  assign release_allow = sweep_done_r && i_datapath_ready && serving_wr_ready && !(cfg_serve_fire && cfg_set_serving)
                       && (int'(ordered_count) + int'(desc_inflight) + 1 <= OUT_DEPTH);
 
   stm_order_rob #(
@@ -1004,8 +1004,10 @@ module stm_order
   assign o_cnt = cnt_r;
   assign o_reject_evt = reject_r;
 
-  // Nothing of a ticket request is left in flight
-  assign o_quiet = !i1_valid_r && !i2_valid_r && !rsp_valid_r && (wq_count == '0) && (mq_count == '0);
+  // Nothing of a ticket request, a taken completion or a release is left in flight
+  assign o_quiet = !i1_valid_r && !i2_valid_r && !rsp_valid_r && (wq_count == '0) && (mq_count == '0)
+                && !c1_valid_r && !c2_valid_r && (desc_inflight == '0) && ordered_empty && unordered_empty
+                && !enq_valid_r;
 
   // Handshakes
   tkt_ready_after_init :

@@ -333,9 +333,10 @@ module stm_regs
   end
 
   // Sequence a soft reset. The restart waits for a table command that is
-  // already out on the config bus and for the tickets still in the issue
-  // pipeline, so both are answered. Then the units see one restart cycle and
-  // rerun their sweeps, which drops their own ready in the cycle after it.
+  // already out on the config bus and for the datapath to empty its
+  // pipelines, so every ticket and command is answered and every count stays
+  // whole. Then the units see one restart cycle and rerun their sweeps, which
+  // drops their own ready in the cycle after it.
   always_comb begin
     soft_nxt = soft_r;
     case (soft_r)

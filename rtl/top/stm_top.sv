@@ -79,6 +79,7 @@ module stm_top
   logic           restart;
   logic           order_quiet;
   logic           pacer_quiet;
+  logic           bufmgr_quiet;
   logic           reject_evt;
   logic           drop_evt;
   logic           resync_evt;
@@ -228,6 +229,7 @@ module stm_top
       .i_rst_n(i_rst_n),
       .i_restart(restart),
       .o_init_done(bufmgr_init_done),
+      .o_quiet(bufmgr_quiet),
       .i_enq_valid(enq_valid),
       .i_enq_desc(enq_desc),
       .o_enq_ready(enq_ready),
@@ -464,7 +466,7 @@ module stm_top
       .i_cfg_rsp(cfg_rsp),
       .o_gcfg(gcfg),
       .i_init_done(units_ready),
-      .i_quiet(order_quiet && pacer_quiet),
+      .i_quiet(order_quiet && pacer_quiet && bufmgr_quiet),
       .i_switch_busy(switch_busy),
       .o_restart(restart),
       .o_datapath_ready(datapath_ready),
