@@ -843,11 +843,10 @@ has ended. Then ``IRQ_STATUS.INIT_DONE`` is set. Writing 0 has no effect.
 The soft reset runs in two steps:
 
 1. Drain. ``o_tkt_ready`` and ``o_cpl_ready`` fall in the cycle after the
-   write is applied, the reorder buffer stops releasing, and no new pick is
-   offered. The block waits until the tickets already in the issue pipeline
-   have been answered, the completions already taken have reached the
-   reorder buffer, every descriptor already released has been admitted or
-   dropped, every pick already offered has come back (sent, empty or
+   write is applied, and no new pick is offered. The block waits until the
+   tickets already in the issue pipeline have been answered, the completions
+   already taken have reached the reorder buffer, every descriptor that the
+   reorder buffer can release has been released and admitted or dropped, every pick already offered has come back (sent, empty or
    refused), and a table command already on the internal bus has completed.
    This takes a few tens of cycles.
 2. Restart and sweep. Every unit clears its datapath state in one cycle and

@@ -538,13 +538,12 @@ pipelines, the waiting requests, the ROB, the hold table and the output
 queues in one cycle. Then a sweep reads each flow's next ticket from the issue
 RAM and writes it into the now-serving RAM one step later, one flow per cycle.
 The issue and mode RAMs are not written, so the next tickets and the modes are
-kept. The ROB stops releasing while the datapath is not ready. ``o_quiet``
-tells the register block that no ticket is left in the issue pipeline or its
-write queues and no completion or released descriptor is left on its way to
-the buffer manager. The restart waits for it, because a write still queued
-would be lost and the next ticket would go back, and because a release
-discarded after it was counted would leave ``CNT_RELEASED`` above the
-admissions.
+kept. ``o_quiet`` tells the register block that no ticket is left in the
+issue pipeline or its write queues, no entry of the ROB can be released and
+no completion or released descriptor is left on its way to the buffer
+manager. The restart waits for it, because a write still queued would be
+lost and the next ticket would go back, and because a release cut off
+halfway would leave the counts of releases, skips and admissions apart.
 
 The descriptor decoder flags single and double errors in R1. Both flags are
 registered with the entry number in R2 and leave on ``o_ecc_rob`` (an

@@ -80,6 +80,7 @@ module stm_order
   logic                              sweep_step;
   logic                              running;
   logic                              clear_n;
+  logic                              releasable;
   logic                              resweep_r;
   logic                              copy_read;
   logic                              copy_valid_r;
@@ -708,7 +709,7 @@ module stm_order
   );
 
   // Reorder buffer
-  assign release_allow = sweep_done_r && i_datapath_ready && serving_wr_ready && !(cfg_serve_fire && cfg_set_serving)
+  assign release_allow = sweep_done_r && serving_wr_ready && !(cfg_serve_fire && cfg_set_serving)
                       && (int'(ordered_count) + int'(desc_inflight) + 1 <= OUT_DEPTH);
 
   stm_order_rob #(
@@ -750,6 +751,7 @@ module stm_order
       .o_marks(rob_marks),
       .i_release_allow(release_allow),
       .o_release(release_fire),
+      .o_releasable(releasable),
       .o_release_flow(release_flow),
       .o_release_ticket(release_ticket),
       .o_release_skip(release_skip),
@@ -1006,8 +1008,8 @@ module stm_order
 
   // Nothing of a ticket request, a taken completion or a release is left in flight
   assign o_quiet = !i1_valid_r && !i2_valid_r && !rsp_valid_r && (wq_count == '0) && (mq_count == '0)
-                && !c1_valid_r && !c2_valid_r && (desc_inflight == '0) && ordered_empty && unordered_empty
-                && !enq_valid_r;
+                && !c1_valid_r && !c2_valid_r && !releasable && (desc_inflight == '0) && ordered_empty
+                && unordered_empty && !enq_valid_r;
 
   // Handshakes
   tkt_ready_after_init :

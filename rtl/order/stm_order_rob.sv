@@ -51,6 +51,7 @@ module stm_order_rob
     // Release
     input  logic                          i_release_allow,
     output logic                          o_release,
+    output logic                          o_releasable,
     output logic         [FLOW_IDX_W-1:0] o_release_flow,
     output logic         [  TICKET_W-1:0] o_release_ticket,
     output logic                          o_release_skip,
@@ -429,6 +430,7 @@ module stm_order_rob
   assign o_marks = 2'(pick_timeout) + 2'(successor_timeout);
 
   assign o_release = release_fire;
+  assign o_releasable = ready_any || skip_any || ready_any_nxt || skip_any_nxt;
   assign o_release_flow = flow_r[release_entry];
   assign o_release_ticket = ticket_r[release_entry];
   assign o_release_skip = skip_r[release_entry];
