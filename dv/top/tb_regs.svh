@@ -707,7 +707,7 @@
   // every flow serves its next ticket
   function automatic void model_soft_reset();
     // The drain released every completed skip at the head of a flow
-    void'(order_model.settle());
+    void'(model_settle());
     foreach (buf_model.fifo[queue]) begin
       while (buf_model.length[queue] != 0) begin
         void'(buf_model.fifo[queue].pop_front());
