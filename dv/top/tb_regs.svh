@@ -682,6 +682,7 @@
   // Soft reset in mid-traffic
 
   longint restart_seen_cycle = -1;
+  longint drain_start_cycle = -1;
   bit soft_watch = 1'b0;
   bit soft_sent_late = 1'b0;
 
@@ -693,6 +694,7 @@
   always @(posedge clk) begin
     if (soft_watch) begin
       if (dut.restart) restart_seen_cycle = cycle;
+      if (!dut.datapath_ready && drain_start_cycle < 0) drain_start_cycle = cycle;
       if (!dut.datapath_ready) resync_changed_at = cycle;
       if (!dut.datapath_ready && !ready_before && sync_valid) soft_sent_late = 1'b1;
       if (restart_seen_cycle >= 0 && cycle > restart_seen_cycle && !dut.datapath_ready && deq_valid)
@@ -1052,8 +1054,10 @@
         soft_watch = 1'b1;
         soft_sent_late = 1'b0;
         restart_seen_cycle = -1;
+        drain_start_cycle = -1;
         reg_write(REG_CTRL, 32'h1);
         `WAIT_FOR(restart_seen_cycle >= 0, 2000, "the restart")
+        measure("soft_drain_cycles", real'(restart_seen_cycle - drain_start_cycle));
         @(posedge clk);
         @(posedge clk);
         model_soft_reset();
