@@ -10,10 +10,12 @@
   longint ack_cycle = -1;
   int     sweep_left = 0;
   bit     ready_in_sweep = 1'b0;
+  bit     units_sweep = 1'b0;
 
-  // Units drop their ready in the cycle after the restart and sweep again
+  // Units drop their ready in the cycle after the restart and sweep again.
+  // Other tests keep the ready high, so a restart ends at once there.
   always @(posedge i_clk) begin
-    if (i_rst_n && restart) begin
+    if (i_rst_n && restart && units_sweep) begin
       restarts++;
       restart_cycles++;
       restart_cycle = cycle;
@@ -51,6 +53,8 @@
     logic [31:0] status;
     longint seen;
     longint write_cycle;
+
+    units_sweep = 1'b1;
 
     $display("the restart waits for quiet");
     axi_write(REG_IRQ_STATUS, 32'hFFFF_FFFF, 4'hF, response);
