@@ -846,9 +846,9 @@ The soft reset runs in two steps:
    write is applied, and no new pick is offered. The block waits until the
    tickets already in the issue pipeline have been answered, the completions
    already taken have reached the reorder buffer, every descriptor that the
-   reorder buffer can release has been released and admitted or dropped, every pick already offered has come back (sent, empty or
-   refused), and a table command already on the internal bus has completed.
-   This takes a few tens of cycles.
+   reorder buffer can release has been released and admitted or dropped,
+   every pick already offered has come back (sent, empty or refused), and a
+   table command already on the internal bus has completed.
 2. Restart and sweep. Every unit clears its datapath state in one cycle and
    sweeps its state memories again, which takes at most 4,100 cycles.
 
@@ -869,9 +869,9 @@ The soft reset does the following:
 
 While the soft reset runs, ``o_tkt_ready`` and ``o_cpl_ready`` are low and no
 sync request is made, except one that was already due in the cycle the write
-was applied, which still leaves in the next cycle. Descriptors of picks offered before the write can still
-leave during the drain step, and none leaves from the restart until the sweep
-has ended. Credit returns on ``i_crd_*`` are applied as usual throughout. The
+was applied, which still leaves in the next cycle. Descriptors of picks
+offered before the write can still leave during the drain step, and none
+leaves from the restart until the sweep has ended. Credit returns on ``i_crd_*`` are applied as usual throughout. The
 AXI4-Lite slave keeps working, and a table command issued during the soft
 reset waits until the sweep has ended.
 
