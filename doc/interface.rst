@@ -848,7 +848,8 @@ The soft reset runs in two steps:
    already taken have reached the reorder buffer, every descriptor that the
    reorder buffer can release has been released and admitted or dropped,
    every pick already offered has come back (sent, empty or refused), and a
-   table command already on the internal bus has completed.
+   table command already on the internal bus has completed. The drain took
+   16 and 21 cycles in ``top soft_midflight`` (``soft_drain_cycles``).
 2. Restart and sweep. Every unit clears its datapath state in one cycle and
    sweeps its state memories again, which takes at most 4,100 cycles.
 
