@@ -746,6 +746,12 @@ window        Window writes and a second command refused while    Table window
               read-only table, and a command held until the sweep
               ends, each with the requests on the config bus
               counted
+soft_reset    The restart held until the datapath is quiet and    Soft reset
+              until a table command on the config bus has its
+              ack, one restart cycle, ``CTRL`` and ``STATUS``
+              through the sweep, a write of 0, and the refusal of
+              a flush during the soft reset and of a soft reset
+              during a layout switch
 ============= =================================================== ===================================
 
 Top-level tests
@@ -921,6 +927,23 @@ first_access     Three hard resets in mid-traffic, each with a    Reset and init
 soft_access      A table command waiting through a soft reset,    Soft reset
                  and a write and a read in the first cycle after
                  the sweep
+soft_traffic     A soft reset with backlog on half of the ports:  Soft reset
+                 a ticket, a completion, a credit return and a
+                 read taken in the first cycle after the sweep,
+                 the configuration read back unchanged, each
+                 flow's next ticket kept and now-serving equal to
+                 it, the pool full, and the reference model's
+                 counts and order after more traffic
+soft_quarantine  A quarantined queue released by a soft reset     Soft reset
+                 takes arrivals again, and the audit stays clear
+soft_flush       A soft reset during a flush ends it without      Soft reset
+                 ``FLUSH_DONE``, refuses a flush asked while it
+                 runs, and keeps the flush counts
+soft_midflight   A soft reset at a random point of traffic with   Soft reset
+                 completions and releases in flight: completions
+                 of older tickets are rejected as late, and the
+                 reference model's counts and order hold after
+                 more traffic
 irq_resync       ``RESYNC`` from a lost credit return, raised,    Interrupts, Dequeue stream and
                  masked and cleared                               credits
 irq_ecc          ``ECC_SINGLE`` and ``ECC_DOUBLE`` from bit flips Interrupts, Memory errors
@@ -1263,16 +1286,6 @@ Test              What it checks                                   Specification
 ================= ================================================ =================== ======================
 flush_parked      A queue parked by its shaper is flushed and      Queue flush         planned, not written
                   stays parked until its due time
-soft_reset        ``CTRL.SOFT_RESET`` in mid-traffic keeps every   Soft reset          planned, not written
-                  flow's next ticket, so the next request
-                  continues the numbering, and sets now-serving
-                  equal to it. An engine that completes a ticket
-                  issued before the soft reset is rejected as
-                  late. Each
-                  port keeps its sent and consumed counts, so the
-                  egress's running count after the soft reset
-                  still heals the outstanding count and no port
-                  exceeds its limit
 shaper_rate_drop  A node parked in deep debt gets a shaper write   Shaping             top level:
                   that lowers its rate. Its debt is clamped to the                     ``shape_phases``
                   new allowance and its due time, recomputed with

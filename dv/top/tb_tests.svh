@@ -1326,6 +1326,9 @@
         logic [31:0] written = $urandom;
         logic [3:0] strobe = 4'($urandom);
         if (address == REG_RESYNC_INTERVAL || address == REG_SHARED_MAX) written = written | 32'h100;
+
+        // Keep the soft reset bit clear here, because it restarts the datapath
+        if (address == REG_CTRL) written[0] = 1'b0;
         axil_write(address, written, strobe, resp);
         if (resp !== RESP_OKAY) fail($sformatf("write to 0x%04h got response %0d", address, resp));
         value[address] = reg_apply_write(address, value[address], written, strobe);
@@ -1444,9 +1447,8 @@
     note("reads against writes");
     for (int offset = 0; offset < 5; offset++) read_meets_write(offset);
 
-    // CTRL.SOFT_RESET is not built
-    reg_write(REG_CTRL, 32'h1);
-    reg_expect(REG_CTRL, 32'h0, "CTRL after writing SOFT_RESET");
+    // CTRL.SOFT_RESET reads 1 until its sweep has ended
+    soft_reset_run("registers");
 
     // Table reset values
     note("table reset values");
