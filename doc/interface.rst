@@ -791,8 +791,11 @@ neither parked nor quarantined, and has not been picked for
 and ``IRQ_STATUS.STUCK`` is set. A queue is flagged at most once until it is
 picked again. A flagged queue is at most ``WATCHDOG_INTERVAL`` plus ``QUEUES``
 plus 16 cycles without a pick. ``WATCHDOG_INTERVAL`` = 0 disables the
-watchdog. In this release the watchdog does not see whether a queue is parked,
-so a queue parked for longer than the interval is flagged.
+watchdog. A queue counts as parked while its own shaper holds it back, on the
+wheel or waiting for the charges of its picks. A queue whose group or port is
+parked, or whose port is held by a layout switch, is not parked itself and can
+be flagged. A queue that returns from the wheel after more than the interval
+without a pick can be flagged before its next pick.
 
 Queue flush
 ~~~~~~~~~~~

@@ -154,10 +154,12 @@ FIFO later. The sweep starts after an initialization pass that writes every
 word of the three RAMs, in parallel with the sweep of the buffer manager.
 
 A flush clears the backlog flag of its queue when it takes the queue's state,
-and the queue is not flagged while the flush runs. The watchdog does not know
-whether a queue, its group or its port is parked by its shaper or held by a
-layout switch, because the scheduler has no port for it in this release. Such
-a queue is therefore flagged once its wait reaches the interval.
+and the queue is not flagged while the flush runs. The scheduler's
+``o_queue_held`` has one bit per queue, set while the queue's own shaper holds
+it back, and the decision skips a queue whose bit is set. The scheduler has no
+such vector for groups and ports, so a queue under a parked group or port, or
+under a port held by a layout switch, is flagged once its wait reaches the
+interval.
 
 Queue flush
 -----------

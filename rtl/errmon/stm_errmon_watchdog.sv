@@ -16,6 +16,8 @@ module stm_errmon_watchdog
     input  logic [QUEUE_W-1:0] i_deq_queue,
     input  logic               i_deq_last,
     input  logic [ QUEUES-1:0] i_quarantined,
+    // Queues held back by their shaper are not flagged
+    input  logic [ QUEUES-1:0] i_held,
     // A flush empties its queue when it takes its state, and its queue is not
     // flagged while it runs
     input  logic               i_flush_active,
@@ -269,7 +271,8 @@ module stm_errmon_watchdog
   end
 
   // Flag a backlogged queue that waited the interval, once per start
-  assign s2_stuck = s2_valid_r && s2_backlog_r && !i_quarantined[s2_queue_r] && !s2_recent
+  assign s2_stuck = s2_valid_r && s2_backlog_r && !i_quarantined[s2_queue_r] && !i_held[s2_queue_r]
+                  && !s2_recent
                   && !(i_flush_active && (queue_addr(
       i_flush_queue
   ) == s2_queue_r)) && (i_interval != '0) && ((now_r - s2_start_r) >= stamp_t'(i_interval)) &&

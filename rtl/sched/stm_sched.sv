@@ -22,6 +22,8 @@ module stm_sched
     input  logic         [GROUP_W-1:0] i_regroup_group,
     output logic                       o_regroup_ready,
     output logic                       o_walk_busy,
+    // Queues held back by their shaper, for the watchdog
+    output logic         [ QUEUES-1:0] o_queue_held,
     // Error monitor: block or release a queue, and lower its backlog without a pick
     input  logic                       i_block_valid,
     input  logic         [QUEUE_W-1:0] i_block_queue,
@@ -473,6 +475,7 @@ module stm_sched
   end
 
   assign o_init_done = init_done_r;
+  assign o_queue_held = queue_held;
   assign pick_hold   = group_pick_hold || queue_pick_hold || (|hold_pick_hold);
 
   // ---------------------------------------------------------------------------

@@ -148,6 +148,7 @@ module stm_top
   logic [GROUP_W-1:0] regroup_group;
   logic               regroup_ready;
   logic               walk_busy;
+  logic [ QUEUES-1:0] queue_held;
 
   // Blocks and unpicks of the error monitor
   logic               block_valid;
@@ -360,6 +361,7 @@ module stm_top
       .i_result_dropped(result_dropped),
       .i_sched_busy(walk_busy),
       .i_sched_ready(notice_ready),
+      .i_queue_held(queue_held),
       .o_block_valid(block_valid),
       .o_block_queue(block_queue),
       .o_block_set(block_set),
@@ -390,6 +392,7 @@ module stm_top
       .i_regroup_group(regroup_group),
       .o_regroup_ready(regroup_ready),
       .o_walk_busy(walk_busy),
+      .o_queue_held(queue_held),
       .i_block_valid(block_valid),
       .i_block_queue(block_queue),
       .i_block_set(block_set),
