@@ -2,6 +2,7 @@
 -f rtl/bufmgr.f
 +incdir+dv/model
 +incdir+dv/common
++incdir+dv/bufmgr
 dv/model/stm_ref_pkg.sv
 dv/bufmgr/stm_ram_probe.sv
 dv/bufmgr/tb.sv

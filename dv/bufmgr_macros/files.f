@@ -7,6 +7,7 @@ rtl/common/asap7/fakeram7_64x28.sv
 -f rtl/bufmgr.f
 +incdir+dv/model
 +incdir+dv/common
++incdir+dv/bufmgr
 dv/model/stm_ref_pkg.sv
 dv/bufmgr/stm_ram_probe.sv
 dv/bufmgr/tb.sv
