@@ -1,5 +1,24 @@
   // AXI4-Lite master
 
+  // Bus nets
+  logic        awvalid;
+  logic        awready;
+  logic [15:0] awaddr;
+  logic        wvalid;
+  logic        wready;
+  logic [31:0] wdata;
+  logic [ 3:0] wstrb;
+  logic        bvalid;
+  logic        bready;
+  logic [ 1:0] bresp;
+  logic        arvalid;
+  logic        arready;
+  logic [15:0] araddr;
+  logic        rvalid;
+  logic        rready;
+  logic [31:0] rdata;
+  logic [ 1:0] rresp;
+
   // Write one word, both channels at once
   task automatic axi_write(input logic [15:0] address, input logic [31:0] data,
                            input logic [3:0] strobe, output logic [1:0] response);

@@ -13,23 +13,9 @@ module tb;
 
   logic                        i_clk;
   logic                        i_rst_n;
-  logic                        awvalid;
-  logic                        awready;
-  logic           [      15:0] awaddr;
-  logic                        wvalid;
-  logic                        wready;
-  logic           [      31:0] wdata;
-  logic           [       3:0] wstrb;
-  logic                        bvalid;
-  logic                        bready;
-  logic           [       1:0] bresp;
-  logic                        arvalid;
-  logic                        arready;
-  logic           [      15:0] araddr;
-  logic                        rvalid;
-  logic                        rready;
-  logic           [      31:0] rdata;
-  logic           [       1:0] rresp;
+
+  `include "tb_axil_master.svh"
+
   logic                        irq;
   stm_cfg_req_t                cfg_req;
   stm_cfg_rsp_t                cfg_rsp;
@@ -241,8 +227,6 @@ module tb;
     end
     return header[name];
   endfunction
-
-  `include "tb_axil_master.svh"
 
   task automatic expect_read(input string name, input logic [31:0] expected);
     logic [31:0] data;
