@@ -58,6 +58,7 @@ test:
 coverage:
 	cd $(ROOT) && COVERAGE=1 SIMULATORS=verilator dv/run_tests.sh; tests=$$?; \
 	python3 dv/coverage/report.py --exclusions dv/coverage/exclusions.txt \
+	  --cover-points doc/verification.rst --tests $(BUILD)/coverage/tests \
 	  --uncovered $(BUILD)/coverage/uncovered.txt $(BUILD)/coverage/tests/*/*.dat \
 	  | tee $(BUILD)/coverage/report.txt; report=$$?; \
 	(( tests == 0 && report == 0 ))

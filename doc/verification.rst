@@ -42,11 +42,20 @@ lists every point that no test reached in ``build/coverage/uncovered.txt``. It
 fails when a test fails or when line or branch coverage is below 90 %. The
 target does not run in CI.
 
+The target also checks the cover points of the test plan, which are named in
+the table under Cover points below. A test prints ``COVER`` and the name when
+it has reached a point, and a point counts as hit only when a test that passed
+printed it. The report gives each point with the tests that hit it, or marks it
+as missed and names the failing tests that reached it. The target fails when a
+listed point is missed, when a test prints a name that the table does not list,
+or when an excluded point is hit.
+
 You list an exclusion in ``dv/coverage/exclusions.txt`` as a file, a line or
-line range (``*`` for the whole file) and the reason. An exclusion that no
-longer matches a point fails the target. The macro simulation models and the
-testbench hooks of ``stm_ram_1r1w`` are excluded, because neither is part of
-the synthesized design.
+line range (``*`` for the whole file) and the reason, or as ``cover``, the name
+of a cover point and the reason. An exclusion that no longer matches a point
+fails the target. The macro simulation models and the testbench hooks of
+``stm_ram_1r1w`` are excluded, because neither is part of the synthesized
+design.
 
 ========== ============== =============== ============================
 Measure    Target         Result          Run
@@ -154,8 +163,9 @@ unit. Only the instance that the test selects gets a clock. The selection,
 the seed and the verdict come from ``dv/common/tb_common.svh``, which every
 sized bench includes. A bench reads ``+TEST``, ``+SEED`` and ``+WATCHDOG``
 (a cycle limit) through it, and ``+FULL`` or the ``full_`` prefix selects the
-full-size instance. The register benches share the AXI4-Lite master in
-``dv/common/tb_axil_master.svh``.
+full-size instance. The register benches share the AXI4-Lite nets and master
+in ``dv/common/tb_axil_master.svh``, and every bench that reaches a cover point
+of the test plan prints it through ``dv/common/tb_cover.svh``.
 
 ================= ======================================================== ==========================
 Bench             Reduced size                                             Full size
@@ -1023,38 +1033,49 @@ layout_drain      Corner case (e) with traffic on 64 queues and    Layout switch
                   changes nothing ending at once
 ================= ================================================ ===================================
 
-The tests reach the following cover points. The last column says how a test
-shows that it reached each one, and a test fails where that check fails.
+Cover points
+~~~~~~~~~~~~
 
-================================== ========================== ========================================
-Cover point                        Test                       Check
-================================== ========================== ========================================
-A shaped port charged in every     shape_400g                 At least 0.99 frames per cycle before
-cycle, then parked on the wheel                               the first park, then the port's rate
-while it carries 128-byte frames
-at 400 Gb/s
-One queue, its group and its port  shape_every_cycle          At least 0.99 frames per cycle before
-charged in every cycle                                        the first park
-A node far in debt and a node at   shape_rates, shape_phases  By construction (100 Gb/s queues, 1 Gb/s
-one maximum frame of debt                                     queues with 9,216-byte frames), with the
-                                                              burst watch on both
-More nodes due in one slot than    shape_rates                More than 64 due times within 64 cycles
-the slot time drains
-A parked node's rate raised and    shape_phases               By timing: the rewrite comes 500 or
-lowered                                                       2,000 cycles after a send of a queue
-                                                              that waits 3,318 or 33,178 cycles
-                                                              between frames
-A node in deep debt rewritten to a shape_phases               The first send after the rewrite within
-low rate                                                      the clamped wait
-A child above its committed rate   shape_phases               The committed floors in the window after
-when its parent congests                                      the congestion starts
-A mode change under backlog at a   sp_to_dwrr                 Both writes accepted with every queue
-group and at a port                                           backlogged
-A layout switch that waits for a   layout_drain               Busy read while held, and a sync request
-lost credit return                                            during the switch
-Unaffected ports running through a layout_drain               Sends on ports 8 to 15 while port 1
-switch                                                        holds the switch
-================================== ========================== ========================================
+The tests reach the following cover points. The Check column says how a test
+shows that it reached each one, and a test fails where that check fails. Once a
+test has made its check, it prints ``COVER`` and the name of the point, which
+``make coverage`` checks against this table (see Coverage).
+
+=========================== ============================ ========================== ======================================
+Name                        Cover point                  Test                       Check
+=========================== ============================ ========================== ======================================
+``port_400g_every_cycle``   A shaped port charged in     shape_400g                 At least 0.99 frames per cycle before
+                            every cycle, then parked on                             the first park, then the port's rate
+                            the wheel while it carries
+                            128-byte frames at 400 Gb/s
+``every_level_every_cycle`` One queue, its group and its shape_every_cycle          At least 0.99 frames per cycle before
+                            port charged in every cycle                             the first park
+``debt_extremes``           A node far in debt and a     shape_rates, shape_phases  By construction (100 Gb/s queues, 1
+                            node at one maximum frame of                            Gb/s queues with 9,216-byte frames),
+                            debt                                                    with the burst watch on both
+``crowded_slot``            More nodes due in one slot   shape_rates                More than 64 due times within 64
+                            than the slot time drains                               cycles, every return on time
+``parked_rewrite``          A parked node's rate raised  shape_phases               The rewrite ends 500 or 2,000 cycles
+                            and lowered                                             after a send of a queue that waits
+                                                                                    3,318 or 33,178 cycles between frames,
+                                                                                    with no send in between
+``deep_debt_rewrite``       A node in deep debt          shape_phases               The first send after the rewrite within
+                            rewritten to a low rate                                 the clamped wait
+``committed_floor``         A child above its committed  shape_phases               The committed floors in the window
+                            rate when its parent                                    after the congestion starts
+                            congests
+``mode_change_backlog``     A mode change under backlog  sp_to_dwrr                 Both writes accepted with every queue
+                            at a group and at a port                                backlogged
+``switch_lost_return``      A layout switch that waits   layout_drain               Busy read while held, and a sync
+                            for a lost credit return                                request during the switch
+``switch_unaffected_ports`` Unaffected ports running     layout_drain               Sends on ports 8 to 15 while port 1
+                            through a switch                                        holds the switch
+``ticket_wrap_skip``        Corner case (a), a skip at   ``order_timeout``          Timeouts of tickets 4,095 and 0
+                            the wrap point               wrap_skip                  reported, and release in ticket order
+``flush_last_race``         Corner case (d), a flush     flush_race                 The queue's last descriptor both sent
+                            racing the dequeue of the                               and flushed over the 48 trials
+                            queue's last descriptor
+=========================== ============================ ========================== ======================================
 
 On the RAM macro mapping
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -29,6 +29,7 @@ def source_lines(spec, line):
 
 def read_exclusions(path):
     rules = []
+    cover_rules = {}
     for number, text in enumerate(path.read_text().splitlines(), 1):
         text = text.strip()
         if not text or text.startswith("#"):
@@ -37,13 +38,113 @@ def read_exclusions(path):
         if len(fields) < 3:
             sys.exit(f"{path}:{number}: an exclusion needs a file, lines and a reason")
         file_name, span, reason = fields
+        if file_name == "cover":
+            cover_rules[span] = (reason, number)
+            continue
         if span == "*":
             lines = None
         else:
             first, _, last = span.partition("-")
             lines = range(int(first), int(last or first) + 1)
         rules.append((file_name, lines, reason, number))
-    return rules
+    return rules, cover_rules
+
+
+def read_cover_table(path):
+    """Read the cover point names from the test plan's table (Name, Cover point, Test, Check)."""
+    lines = path.read_text().splitlines()
+    header = re.compile(r"^Name\s+Cover point\s+Test\s+Check\s*$")
+    for index, text in enumerate(lines):
+        if header.match(text) and index > 0 and lines[index - 1].startswith("="):
+            break
+    else:
+        return None
+    width = lines[index - 1].index(" ")
+    names = []
+    for text in lines[index + 2:]:
+        if text.startswith("="):
+            break
+        cell = text[:width].strip()
+        if not cell:
+            continue
+        match = re.fullmatch(r"``(\w+)``", cell)
+        if not match:
+            sys.exit(f"{path}: cannot read the cover point name '{cell}'")
+        names.append(match.group(1))
+    return names
+
+
+def read_cover_hits(tests):
+    """Collect the COVER lines of every test log, with the outcome of the test."""
+    outcomes = tests / "outcomes"
+    if not outcomes.is_file():
+        return None
+    hits = collections.defaultdict(list)
+    for text in outcomes.read_text().splitlines():
+        fields = text.split()
+        if len(fields) != 5:
+            continue
+        verdict, simulator, bench, test, seed = fields
+        log = tests / bench / f"{test}_{seed}_{simulator}.log"
+        if not log.is_file():
+            continue
+        failure = ""
+        names = set()
+        for line in log.read_text(errors="replace").splitlines():
+            if line.startswith("COVER "):
+                names.add(line.split()[1])
+            elif line.startswith("TEST FAILED") and not failure:
+                failure = line
+        for name in sorted(names):
+            hits[name].append((f"{bench} {test} {seed}", verdict == "PASS", failure or verdict))
+    return hits
+
+
+def check_cover_points(table, tests, cover_rules, exclusions):
+    """Print each cover point of the test plan and whether a passing test reached it."""
+    names = read_cover_table(table)
+    if not names:
+        print(f"FAILED: no cover point table in {table}")
+        return 1
+    hits = read_cover_hits(tests)
+    if hits is None:
+        print(f"FAILED: no test outcomes in {tests}")
+        return 1
+    status = 0
+    counts = collections.Counter()
+    print()
+    print(f"{'cover point':32} result")
+    for name in names:
+        passed = [test for test, good, _ in hits.get(name, []) if good]
+        failed = [f"{test} ({reason})" for test, good, reason in hits.get(name, []) if not good]
+        if passed:
+            result = "hit in " + ", ".join(passed)
+            counts["hit"] += 1
+            if name in cover_rules:
+                result += f", but {exclusions}:{cover_rules[name][1]} still excludes it"
+                status = 1
+        elif name in cover_rules:
+            result = f"excluded: {cover_rules[name][0]}"
+            counts["excluded"] += 1
+        elif failed:
+            result = "MISSED, reached only in failing tests: " + ", ".join(failed)
+            counts["missed"] += 1
+            status = 1
+        else:
+            result = "MISSED, reported by no test"
+            counts["missed"] += 1
+            status = 1
+        print(f"{name:32} {result}")
+    for name in sorted(set(hits) - set(names)):
+        print(f"{name:32} FAILED: reported by {hits[name][0][0]} but not listed in {table}")
+        status = 1
+    for name, (_, number) in sorted(cover_rules.items()):
+        if name not in names:
+            print(f"{exclusions}:{number}: exclusion of cover point {name}, which {table} does not list")
+            status = 1
+    print(f"cover points: {counts['hit']} of {len(names)} hit, {counts['excluded']} excluded, "
+          f"{counts['missed']} missed")
+    return status
 
 
 def excluded(rules, file_name, lines, used):
@@ -63,10 +164,14 @@ def main():
     parser.add_argument("--minimum", type=float, default=90.0)
     parser.add_argument("--prefix", default="rtl/")
     parser.add_argument("--uncovered", type=pathlib.Path)
+    parser.add_argument("--cover-points", type=pathlib.Path, required=True,
+                        help="document whose table lists the cover points")
+    parser.add_argument("--tests", type=pathlib.Path, required=True,
+                        help="results folder of the run, with its outcomes and logs")
     parser.add_argument("data", nargs="+", type=pathlib.Path)
     args = parser.parse_args()
 
-    rules = read_exclusions(args.exclusions)
+    rules, cover_rules = read_exclusions(args.exclusions)
     used = set()
 
     # Merge the points of every run by source position, over all instances
@@ -143,6 +248,9 @@ def main():
             status = 1
     if line_percent < args.minimum or branch_percent < args.minimum:
         print(f"FAILED: coverage below {args.minimum:g} %")
+        status = 1
+    if check_cover_points(args.cover_points, args.tests, cover_rules, args.exclusions):
+        print("FAILED: a cover point of the test plan is missed, stale or not listed")
         status = 1
     return status
 

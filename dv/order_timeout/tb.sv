@@ -37,6 +37,7 @@ module tb;
   always @(posedge clk) cycle <= cycle + 1;
 
   `include "tb_common.svh"
+  `include "tb_cover.svh"
 
   // Driven inputs
   logic tkt_valid = 1'b0;
@@ -1124,6 +1125,8 @@ module tb;
     if (!timeout_report.exists(key_of(timeout_flow_id, 12'd4095)) ||
         !timeout_report.exists(key_of(timeout_flow_id, 12'd0))) begin
       fail("tickets 4095 and 0 were not both timed out");
+    end else begin
+      cover_point("ticket_wrap_skip");
     end
 
     // Late completions of the two timed-out tickets

@@ -155,6 +155,8 @@ module tb;
     $display("MEASURE %s %0.4f", name, value);
   endfunction
 
+  `include "tb_cover.svh"
+
   // ---------------------------------------------------------------------------
   // Packet trace, keyed by the unique pointer of each descriptor
 

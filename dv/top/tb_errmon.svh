@@ -503,6 +503,7 @@
     measure("flush_race_flushed", real'(flushed_count));
     if (sent_count == 0 || flushed_count == 0)
       fail($sformatf("the race never went both ways: %0d sent, %0d flushed", sent_count, flushed_count));
+    else cover_point("flush_last_race");
     drain("flush race");
     check_counters();
     check_pool();

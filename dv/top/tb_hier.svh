@@ -385,7 +385,8 @@
   endfunction
 
   // Measure frames per cycle until shortly before the first park
-  task automatic check_every_cycle(input string name, input int port, input longint first_park);
+  task automatic check_every_cycle(input string name, input int port, input longint first_park,
+                                   input string cover_name);
     real busy;
     wait_cycles(200);
     mark_window();
@@ -393,6 +394,7 @@
     busy = port_frames_per_cycle(port);
     measure($sformatf("%s_frames_per_cycle_before_park", name), busy);
     if (busy < 0.99) fail($sformatf("%s: %0.4f frames per cycle before the first park", name, busy));
+    else cover_point(cover_name);
   endtask
 
   // A 400 Gb/s port with an 18,432-byte burst carrying 128-byte frames. Until
@@ -424,7 +426,7 @@
     first_park = shape_first_park(rate, BURST_W'(burst), 128.0);
     wait_completions_done();
     set_port_limit(0, 32);
-    check_every_cycle("port_400g", 0, first_park);
+    check_every_cycle("port_400g", 0, first_park, "port_400g_every_cycle");
     settle_and_mark(first_park * 2 / 10 + 5000);
     run_window(SHAPE_WINDOW);
     measure("port_400g_frames_per_cycle", port_frames_per_cycle(0));
@@ -468,7 +470,7 @@
     note($sformatf("queue %0d runs one frame per cycle for about %0d cycles", queue, first_park));
     wait_completions_done();
     set_port_limit(0, 32);
-    check_every_cycle("every_cycle", 0, first_park);
+    check_every_cycle("every_cycle", 0, first_park, "every_level_every_cycle");
 
     // After the park the queue runs at its rate, below one frame per cycle
     settle_and_mark(first_park * 2 / 10 + 20000);
@@ -653,6 +655,7 @@
           fail($sformatf("queue %0d returned before queue %0d, parked ahead of it and due no later", behind, ahead));
       end
     end
+    if (densest > 64) cover_point("crowded_slot");
     send_log_queue.delete();
 
     note("rates");
@@ -686,6 +689,7 @@
                  share_tolerance(hier_model.queue_rate[queue], cycle - window_start, QUANTUM_MIN));
     check_rate("group_limited_queue_336", LEVEL_QUEUE, 336, hier_model.queue_rate[336],
                shape_tolerance(hier_model.queue_rate[336], cycle - window_start));
+    if (window_bytes(LEVEL_QUEUE, 320) > 0.0 && window_bytes(LEVEL_QUEUE, 0) > 0.0) cover_point("debt_extremes");
     report_watches();
     feed_stop();
     drain("shaped rates");
@@ -721,6 +725,9 @@
     logic [RATE_W-1:0] lowered_before = rate_of_gbps(10.0);
     logic [RATE_W-1:0] lowered_after = rate_of_gbps(2.0);
     longint rewrite_at;
+    longint frames_at_send;
+    bit lowered_parked;
+    bit raised_parked;
     watchdog_cycles = 3000000;
     start_block();
     hier_model = new(QUEUES, GROUPS, PORTS);
@@ -769,6 +776,7 @@
                shape_tolerance(rate_bytes(raised_before), cycle - window_start));
     check_rate("rewrite_before_lowered_10g", LEVEL_QUEUE, lowered, rate_bytes(lowered_before),
                shape_tolerance(rate_bytes(lowered_before), cycle - window_start));
+    if (window_bytes(LEVEL_QUEUE, deep) > 0.0 && window_bytes(LEVEL_QUEUE, raised) > 0.0) cover_point("debt_extremes");
 
     note("group 22 congested by two more queues");
     feed(second, 64, 1518, 6);
@@ -780,12 +788,16 @@
     // Rewrite each queue shortly after a send, while it is surely parked
     note("rewrites while parked");
     wait_send(lowered, 20000);
+    frames_at_send = queue_frames[lowered];
     wait_cycles(500);
     set_shape(LEVEL_QUEUE, lowered, 1'b1, lowered_after, LEN_MAX);
+    lowered_parked = queue_frames[lowered] == frames_at_send;
     watch(LEVEL_QUEUE, lowered, lowered_after, LEN_MAX);
     wait_send(raised, 80000);
+    frames_at_send = queue_frames[raised];
     wait_cycles(2000);
     set_shape(LEVEL_QUEUE, raised, 1'b1, raised_after, LEN_MAX);
+    raised_parked = queue_frames[raised] == frames_at_send;
     watch(LEVEL_QUEUE, raised, raised_after, LEN_MAX);
 
     // The deep debt is clamped to the new allowance, so the wait is bounded.
@@ -798,6 +810,7 @@
     rewrite_at = cycle;
     wait_send(deep, shape_rewrite_wait(deep_after) + 2000);
     measure("rewrite_deep_debt_first_send_cycles", real'(cycle - rewrite_at));
+    if (cycle - rewrite_at <= shape_rewrite_wait(deep_after) + 2000) cover_point("deep_debt_rewrite");
 
     note("second phase: the congested group and the rates after the rewrites");
     settle_and_mark(40000);
@@ -808,12 +821,14 @@
                 shape_tolerance(rate_bytes(above_committed), cycle - window_start));
     check_floor("committed_phase2_queue_second", LEVEL_QUEUE, second, rate_bytes(second_committed),
                 shape_tolerance(rate_bytes(second_committed), cycle - window_start));
+    cover_point("committed_floor");
     check_rate("rewrite_after_deep_1g", LEVEL_QUEUE, deep, rate_bytes(deep_after),
                shape_tolerance(rate_bytes(deep_after), cycle - window_start));
     check_rate("rewrite_after_raised_10g", LEVEL_QUEUE, raised, rate_bytes(raised_after),
                shape_tolerance(rate_bytes(raised_after), cycle - window_start));
     check_rate("rewrite_after_lowered_2g", LEVEL_QUEUE, lowered, rate_bytes(lowered_after),
                shape_tolerance(rate_bytes(lowered_after), cycle - window_start));
+    if (lowered_parked && raised_parked) cover_point("parked_rewrite");
 
     // The model's split of the red share is printed, not checked
     measure("committed_phase2_model_above_gbps", hier_model.queue_rate[above] * GBPS_PER_BYTE_RATE);
@@ -830,6 +845,11 @@
   // ---------------------------------------------------------------------------
   // Strict priority switched to DWRR under backlog, at the group and the port
 
+  function automatic bit all_fed(input int queues[3]);
+    foreach (queues[index]) if (feed_level[queues[index]] == 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
   task automatic test_sp_to_dwrr();
     int port = 10;
     int group = 26;
@@ -840,6 +860,8 @@
     int rival_queue = 672;
     real group_share[3];
     real total;
+    bit group_backlogged;
+    bit port_backlogged;
     start_block();
     hier_model = new(QUEUES, GROUPS, PORTS);
     hold_ports();
@@ -881,6 +903,7 @@
       fail($sformatf("group %0d of priority 5 sent while priority 0 had backlog", rival));
 
     note("group switched to DWRR under backlog");
+    group_backlogged = all_fed(queues) && feed_level[rival_queue] > 0;
     set_group(group, ARB_DWRR, port, 0, QUANTUM_MIN);
     hier_model.group_mode[group] = ARB_DWRR;
     hier_model.compute();
@@ -902,6 +925,7 @@
       fail($sformatf("group %0d of priority 5 sent while its port is still in SP", rival));
 
     note("port switched to DWRR under backlog");
+    port_backlogged = all_fed(queues) && feed_level[rival_queue] > 0;
     set_port_mode(port, ARB_DWRR);
     hier_model.port_mode[port] = ARB_DWRR;
     hier_model.compute();
@@ -916,6 +940,7 @@
         fail($sformatf("group %0d took %0.4f of its port after the switch, expected %0.4f within %0.4f", rival,
                        seen, expected, tolerance));
     end
+    if (group_backlogged && port_backlogged) cover_point("mode_change_backlog");
     feed_stop();
     drain("SP to DWRR");
     check_counters();
@@ -999,6 +1024,8 @@
     int installs_before;
     bit affected[PORTS_MAX];
     bit moving = 1'b0;
+    bit held_busy = 1'b0;
+    bit unaffected_sent = 1'b0;
     int stall_permille = stall_toggle_permille;
     note($sformatf("layout switch to %s", name));
 
@@ -1049,6 +1076,7 @@
     // Writes refused while busy
     if (hold_port >= 0) begin
       read_layout(busy, count_after);
+      held_busy = busy;
       if (!busy) fail("LAYOUT not busy while an affected port holds descriptors");
       busy_write(TBL_LAYOUT_CAL, 0, 64'(target.calendar[0]), 1'b0, "LAYOUT_CAL");
       busy_write(TBL_LAYOUT_PORT, 0, 64'(target.limit[0]), 1'b0, "LAYOUT_PORT");
@@ -1063,6 +1091,7 @@
       wait_cycles(2000);
       for (int port = 0; port < PORTS; port++) begin
         measure($sformatf("switch_%s_port%0d_sends_while_held", name, port), real'(switch_port_sends[port]));
+        if (!affected[port] && switch_port_sends[port] != 0) unaffected_sent = 1'b1;
         if (!affected[port] && port_named(port) && feed_queues.size() != 0 && switch_port_sends[port] == 0 &&
             port_has_feed(port))
           fail($sformatf("unaffected port %0d sent nothing while the switch was held", port));
@@ -1085,6 +1114,8 @@
     measure($sformatf("switch_%s_sync_requests", name), real'(syncs_seen - syncs_before));
     if (lose_returns && syncs_seen == syncs_before)
       fail($sformatf("the switch to %s ended with no sync request although every return was lost", name));
+    if (lose_returns && held_busy && syncs_seen != syncs_before) cover_point("switch_lost_return");
+    if (unaffected_sent) cover_point("switch_unaffected_ports");
     if (count_after != count_before + 1)
       fail($sformatf("LAYOUT counts %0d switches after the switch to %s, expected %0d", count_after, name,
                      count_before + 1));
