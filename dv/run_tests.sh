@@ -130,22 +130,25 @@ build_bench() {
   fi
 }
 
-# Build the benches two at a time per pair of cores
-if [[ " $simulators " == *" verilator "* ]]; then
-  for bench in "${!benches[@]}"; do
-    while (($(jobs -rp | wc -l) >= (jobs + 1) / 2)); do
-      wait -n
+# Build a bench in one of the build slots, one slot per pair of cores, so
+# that builds never take more cores than the tests would
+build_slots=$(((jobs + 1) / 2))
+build_in_slot() {
+  local bench=$1 slot lock
+  mkdir -p "$build/slots"
+  while true; do
+    for ((slot = 0; slot < build_slots; slot++)); do
+      exec {lock}>"$build/slots/$slot"
+      if flock -n "$lock"; then
+        build_bench "$bench"
+        exec {lock}>&-
+        return
+      fi
+      exec {lock}>&-
     done
-    build_bench "$bench" &
+    sleep 1
   done
-  wait
-fi
-build_failures=0
-for bench in "${!benches[@]}"; do
-  if [[ " $simulators " == *" verilator "* && ! -f $build/verilator/$bench/built ]]; then
-    build_failures=$((build_failures + 1))
-  fi
-done
+}
 
 # Run one test and record its outcome
 run_one() {
@@ -204,9 +207,10 @@ run_one() {
   echo "$verdict $simulator $key" >>"$results/$bench/outcomes_$simulator"
 }
 
-# Run the tests of one bench in one simulator, in list order
+# Build a bench if its simulator needs it, then run its tests in list order
 run_bench() {
   local simulator=$1 bench=$2 row
+  [[ $simulator == verilator ]] && build_in_slot "$bench"
   for row in "${rows[@]}"; do
     read -ra fields <<<"$row"
     [[ ${fields[0]} == "$bench" ]] || continue
@@ -214,9 +218,12 @@ run_bench() {
   done
 }
 
-# Run benches in parallel, each bench's tests in sequence
+# Run benches in parallel, each bench's tests in sequence, and start the
+# benches with the most tests first because they take longest
+mapfile -t bench_order < <(for row in "${rows[@]}"; do echo "${row%% *}"; done | sort | uniq -c |
+  sort -k1,1nr -k2 | awk '{ print $2 }')
 for simulator in $simulators; do
-  for bench in "${!benches[@]}"; do
+  for bench in "${bench_order[@]}"; do
     while (($(jobs -rp | wc -l) >= jobs)); do
       wait -n
     done
@@ -224,6 +231,12 @@ for simulator in $simulators; do
   done
 done
 wait
+build_failures=0
+for bench in "${!benches[@]}"; do
+  if [[ " $simulators " == *" verilator "* && ! -f $build/verilator/$bench/built ]]; then
+    build_failures=$((build_failures + 1))
+  fi
+done
 
 # Summarize
 cat "$results"/*/outcomes_* >"$results/outcomes" 2>/dev/null
