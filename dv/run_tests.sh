@@ -17,11 +17,16 @@ jobs=${JOBS:-$(nproc)}
 coverage=${COVERAGE:-0}
 build=$root/build
 verilator_options=()
+make_flags="OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
 
-# Coverage runs keep their own builds and results
+# Coverage runs keep their own builds and results. Their cold code is built
+# without optimization, because it registers every coverage point in one
+# function of tens of thousands of lines that takes the compiler over half an
+# hour at -O1 on the top bench, and it runs once.
 if ((coverage)); then
   build=$root/build/coverage
   verilator_options+=(--coverage-line)
+  make_flags="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 fi
 results=$build/tests
 
@@ -120,7 +125,7 @@ build_bench() {
     verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
       --x-initial unique --x-assign unique --top-module tb \
       -f "$dv_dir/$bench/files.f" --Mdir "$model_dir" -o Vtb \
-      -j 2 --MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" "${verilator_options[@]}" \
+      -j 2 --MAKEFLAGS "$make_flags" "${verilator_options[@]}" \
       >"$model_dir/build.log" 2>&1; then
     touch "$model_dir/built"
     echo "built $bench in Verilator ($((SECONDS - start)) s)"
