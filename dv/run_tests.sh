@@ -17,11 +17,16 @@ jobs=${JOBS:-$(nproc)}
 coverage=${COVERAGE:-0}
 build=$root/build
 verilator_options=()
+make_flags="OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
 
-# Coverage runs keep their own builds and results
+# Coverage runs keep their own builds and results. Their cold code is built
+# without optimization, because it registers every coverage point in one
+# function of tens of thousands of lines that takes the compiler over half an
+# hour at -O1 on the top bench, and it runs once.
 if ((coverage)); then
   build=$root/build/coverage
   verilator_options+=(--coverage-line)
+  make_flags="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 fi
 results=$build/tests
 
@@ -120,7 +125,7 @@ build_bench() {
     verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
       --x-initial unique --x-assign unique --top-module tb \
       -f "$dv_dir/$bench/files.f" --Mdir "$model_dir" -o Vtb \
-      -j 2 --MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" "${verilator_options[@]}" \
+      -j 2 --MAKEFLAGS "$make_flags" "${verilator_options[@]}" \
       >"$model_dir/build.log" 2>&1; then
     touch "$model_dir/built"
     echo "built $bench in Verilator ($((SECONDS - start)) s)"
@@ -130,22 +135,25 @@ build_bench() {
   fi
 }
 
-# Build the benches two at a time per pair of cores
-if [[ " $simulators " == *" verilator "* ]]; then
-  for bench in "${!benches[@]}"; do
-    while (($(jobs -rp | wc -l) >= (jobs + 1) / 2)); do
-      wait -n
+# Build a bench in one of the build slots, one slot per pair of cores, so
+# that builds never take more cores than the tests would
+build_slots=$(((jobs + 1) / 2))
+build_in_slot() {
+  local bench=$1 slot lock
+  mkdir -p "$build/slots"
+  while true; do
+    for ((slot = 0; slot < build_slots; slot++)); do
+      exec {lock}>"$build/slots/$slot"
+      if flock -n "$lock"; then
+        build_bench "$bench"
+        exec {lock}>&-
+        return
+      fi
+      exec {lock}>&-
     done
-    build_bench "$bench" &
+    sleep 1
   done
-  wait
-fi
-build_failures=0
-for bench in "${!benches[@]}"; do
-  if [[ " $simulators " == *" verilator "* && ! -f $build/verilator/$bench/built ]]; then
-    build_failures=$((build_failures + 1))
-  fi
-done
+}
 
 # Run one test and record its outcome
 run_one() {
@@ -204,9 +212,10 @@ run_one() {
   echo "$verdict $simulator $key" >>"$results/$bench/outcomes_$simulator"
 }
 
-# Run the tests of one bench in one simulator, in list order
+# Build a bench if its simulator needs it, then run its tests in list order
 run_bench() {
   local simulator=$1 bench=$2 row
+  [[ $simulator == verilator ]] && build_in_slot "$bench"
   for row in "${rows[@]}"; do
     read -ra fields <<<"$row"
     [[ ${fields[0]} == "$bench" ]] || continue
@@ -214,9 +223,12 @@ run_bench() {
   done
 }
 
-# Run benches in parallel, each bench's tests in sequence
+# Run benches in parallel, each bench's tests in sequence, and start the
+# benches with the most tests first because they take longest
+mapfile -t bench_order < <(for row in "${rows[@]}"; do echo "${row%% *}"; done | sort | uniq -c |
+  sort -k1,1nr -k2 | awk '{ print $2 }')
 for simulator in $simulators; do
-  for bench in "${!benches[@]}"; do
+  for bench in "${bench_order[@]}"; do
     while (($(jobs -rp | wc -l) >= jobs)); do
       wait -n
     done
@@ -224,6 +236,12 @@ for simulator in $simulators; do
   done
 done
 wait
+build_failures=0
+for bench in "${!benches[@]}"; do
+  if [[ " $simulators " == *" verilator "* && ! -f $build/verilator/$bench/built ]]; then
+    build_failures=$((build_failures + 1))
+  fi
+done
 
 # Summarize
 cat "$results"/*/outcomes_* >"$results/outcomes" 2>/dev/null
