@@ -75,6 +75,45 @@
     return longint'(deficit / rate_bytes(peak)) + 1;
   endfunction
 
+  // Peak tokens of a node that has held backlog since its first charge, so its
+  // bucket has not been full since then
+  function automatic longint shape_tokens_backlogged(input logic [RATE_W-1:0] peak,
+                                                     input logic [BURST_W-1:0] burst,
+                                                     input longint first_charge,
+                                                     input longint charged_bytes,
+                                                     input longint now);
+    return shape_bytes(longint'(burst)) + longint'(peak) * (now - first_charge) -
+        shape_bytes(charged_bytes);
+  endfunction
+
+  // Due time of a parked node whose peak bucket is rewritten at the given
+  // cycle: its tokens are kept and clamped, and its wait is computed again
+  // with the new rate. A node that is pickable at once is due at the write.
+  function automatic longint shape_rewrite_due(input longint tokens,
+                                               input logic [RATE_W-1:0] old_peak,
+                                               input logic [RATE_W-1:0] peak,
+                                               input logic [BURST_W-1:0] burst,
+                                               input longint now);
+    longint kept = shape_rewrite(tokens, longint'(old_peak), longint'(peak), longint'(burst));
+    return shape_due(now, kept, longint'(peak));
+  endfunction
+
+  // Frame length that brings a node, whose tokens were zero after its first
+  // charge, back to pickable at the target cycle after a second charge
+  function automatic int shape_len_due_at(input logic [RATE_W-1:0] peak, input longint first_charge,
+                                          input longint target);
+    real len = rate_bytes(peak) * real'(target - first_charge) + debt_allowance_bytes(peak) - real'(LEN_MAX);
+    if (len < real'(LEN_MIN)) return LEN_MIN;
+    if (len > real'(LEN_MAX)) return LEN_MAX;
+    return int'(len);
+  endfunction
+
+  // Due time of such a node after the second charge of the given length
+  function automatic real shape_due_after(input logic [RATE_W-1:0] peak, input longint first_charge,
+                                          input int len);
+    return real'(first_charge) + (real'(len) + real'(LEN_MAX) - debt_allowance_bytes(peak)) / rate_bytes(peak);
+  endfunction
+
   // Weighted max-min sharing of a capacity among children with caps, added in
   // place, so every child gets its demand or the common level times its weight
   function automatic void water_fill(input real capacity, input real demand[], input real weight[],

@@ -361,6 +361,22 @@ package stm_ref_pkg;
     function automatic int total_outstanding();
       return ordered_outstanding;
     endfunction
+
+    // Soft reset: completed tickets are discarded and every flow serves from
+    // its next ticket, so completions of earlier tickets are late. Counters stay.
+    function automatic void soft_reset();
+      foreach (flow_state[flow]) begin
+        ref_flow state = flow_state[flow];
+        state.held.delete();
+        state.held_skip.delete();
+        state.held_desc.delete();
+        state.serving = state.next_ticket;
+        state.boundary = state.next_ticket;
+        state.old_mode = state.mode;
+        state.remembered = 1'b0;
+      end
+      ordered_outstanding = 0;
+    endfunction
   endclass
 
   // ---------------------------------------------------------------------------
@@ -663,6 +679,24 @@ package stm_ref_pkg;
       cnt.free_count = COUNT_W'(free_count());
       flushed += count;
       return count;
+    endfunction
+
+    // Soft reset: every held descriptor is discarded and every quarantine
+    // ends. Settings and counters stay. Returns the descriptors discarded.
+    function automatic int soft_reset();
+      int discarded = queued;
+      foreach (length[queue]) begin
+        fifo[queue].delete();
+        length[queue] = 0;
+        quarantined[queue] = 1'b0;
+      end
+      foreach (occupancy[group]) occupancy[group] = 0;
+      shared_occupancy = 0;
+      queued = 0;
+      stranded = 0;
+      flush_queue = -1;
+      cnt.free_count = COUNT_W'(free_count());
+      return discarded;
     endfunction
 
     function automatic void recount_shared();

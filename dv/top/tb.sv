@@ -425,4 +425,16 @@ module tb;
   // Keep the hierarchy tests and their monitors last, so the other tests keep their seeds
   `include "tb_hier.svh"
 
+  // Tests written from the specification alone, after every other process
+  `include "tb_shape.svh"
+  `include "tb_recover.svh"
+
+  `TOP_TEST(shape_levels)
+  `TOP_TEST(shape_green)
+  `TOP_TEST(shape_rewrite)
+  `TOP_TEST(wheel_crowd)
+  `TOP_TEST(soft_traffic)
+  `TOP_TEST(flush_sched)
+  `TOP_TEST(flush_parked)
+
 endmodule
