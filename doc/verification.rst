@@ -73,7 +73,9 @@ Class or function  What it predicts
 ================== ==============================================================
 ``ref_order``      Tickets per flow, the mode of each ticket, completion outcomes,
                    in-order release with skips, the timeout skip, mode writes and
-                   the ``FLOW`` entry, the counters of ordered release
+                   the ``FLOW`` entry, the counters of ordered release, and the
+                   soft reset (held tickets discarded, now-serving set to the
+                   next ticket)
 ``classify``       Accepted, duplicate, late or out of window, from now-serving
                    and next ticket
 ``ref_bufmgr``     Admission in rule order, per-queue FIFO contents, queue, group
@@ -81,7 +83,9 @@ Class or function  What it predicts
                    the admission tables and their refusals, a descriptor dropped
                    for a double-bit error, a quarantined queue and its entries,
                    the arrivals a flush drops, what a flush frees and what stays
-                   behind a failed pointer
+                   behind a failed pointer, and the soft reset (every held
+                   descriptor discarded, quarantines ended, settings and counters
+                   kept)
 ``expected_share`` Long-run byte share of the queues of one group under SP or DWRR
 ``calendar_offer`` The port offered from a calendar slot
 ``ref_port``       Credit outstanding count, may-send and the resync request
@@ -106,7 +110,10 @@ Class or function  What it predicts
                    shaped mode
 ``shape_*``        Fixed-point rate of a bit rate, refused shaper writes, the debt
                    allowance, the most bytes of any interval, the tolerance of
-                   target (b), the first park and the wait after a rewrite
+                   target (b), the first park and the wait after a rewrite, the
+                   tokens of a node backlogged since its first charge, the due
+                   time after a rewrite, and the frame length that makes a node
+                   due at a given cycle
 ``switch_*``       Ports that a layout switch affects, writes refused while busy
 ================== ==============================================================
 
@@ -838,6 +845,33 @@ watchdog         Two queues behind a held port flagged once each, Stuck-queue wa
 audit_plant      Bench ``top_audit``: the audit reads bit 1 and   Conservation audit
                  raises ``IRQ_STATUS.AUDIT`` on a copy of the
                  design that sends a notice for every drop
+soft_traffic     ``CTRL.SOFT_RESET`` alone in mid-traffic, with   Soft reset, Reset and
+                 descriptors queued, tickets held in the reorder  initialization
+                 buffer, a shaped queue in debt, a quarantined
+                 queue and a port's consumed count held at the
+                 egress. No send, sync request or ready while it
+                 runs, at most 4,100 cycles. In the first cycle
+                 after it a ticket request, a late completion, a
+                 credit return and a register write and read are
+                 all taken. Then ``CTRL``, ``STATUS``,
+                 ``IRQ_STATUS.INIT_DONE``, ``FREE_COUNT``, a
+                 table command that waited, the shaper, quantum
+                 and group map kept, the quarantine released,
+                 next ticket and now-serving equal, the port's
+                 sent and consumed counts, the DWRR share 3:1,
+                 the shaped bucket full again, every old
+                 completion counted late and no old descriptor
+                 sent
+flush_sched      A queue of 2,000 flushed beside a queue of 3,000 Queue flush, Scheduling
+                 in the same group on the only open port: the
+                 busy queue keeps at least 0.98 dequeues per
+                 cycle during the flush, and the port's idle
+                 cycles are printed
+flush_parked     A 1 Gb/s queue of 40 jumbo frames flushed while  Queue flush (parked queue)
+                 parked: the flush ends within its length plus 64
+                 cycles, and three new frames wait until the
+                 queue's due time, from 64 cycles before to 320
+                 after it
 ================ ================================================ ===================================
 
 Every counter check also reads ``AUDIT_STATUS``, so every top-level test
@@ -1021,6 +1055,47 @@ layout_drain      Corner case (e) with traffic on 64 queues and    Layout switch
                   when returns were lost, the switch count, the
                   tables after each switch, and a switch that
                   changes nothing ending at once
+shape_levels      Target (b) at the queue and group levels in one  Target (b), Shaping, Accuracy
+                  window of 1,000,000 cycles after 40,000 cycles
+                  of settling. Queues at 1, 1.2 and 1.5 Gb/s with
+                  frames of 8,000 to 9,216 bytes, 200 queues at 1
+                  to 2 Gb/s with random frames moved under group
+                  2, group 4 at 20 Gb/s beside unshaped group 20
+                  under port 4 at 50 Gb/s, and group 6 (committed
+                  20 Gb/s, peak 50 Gb/s) alone under port 6 in
+                  shaped mode at 60 Gb/s. Each node at its own
+                  peak lies within 1% or 9,216 bytes, group 2
+                  within the sum of its queues' bounds, group 20
+                  within the bounds of port 4 and group 4
+shape_green       Group 6 runs above its committed rate under      Target (b), Shaping (committed
+                  port 6 in shaped mode at 60 Gb/s for 100,000     rate), Scheduling
+                  cycles, at its 50 Gb/s peak. Then groups 22
+                  (committed 20 Gb/s) and 38 (always red) congest
+                  the port, and over 1,000,000 cycles the port
+                  stays at 60 Gb/s, both committed rates are met,
+                  and group 38 gets no more than the 20 Gb/s that
+                  the committed rates leave
+shape_rewrite     Corner case (b) at the queue and the group level Shaping, Eligibility and the wheel
+                  with 9,216-byte frames: 1 to 3 Gb/s (still
+                  parked), 10 to 2 Gb/s (debt clamped) and 1 to 10
+                  Gb/s (pickable at once), each written 300 cycles
+                  after a send. The next send comes from 64 cycles
+                  before to 320 cycles after the due time that
+                  ``shape_rewrite_due`` computes from the tokens
+                  at either end of the write, and a node that
+                  still parks sends again one frame time later
+wheel_crowd       Corner case (c) at both wheel levels: 256        Eligibility and the wheel
+                  queues at 1 Gb/s under groups 0 to 15 and 256 at
+                  0.25 Gb/s under groups 16 to 31 send one
+                  9,216-byte frame, then a second frame sized so
+                  that every queue of a side falls due at one
+                  cycle (about 30,000 and 120,000 cycles ahead,
+                  so in a fine and in a coarse slot), and a third.
+                  Every third frame leaves, none more than 64
+                  cycles before its due time, none more than
+                  1,344 cycles after it (plus 65,536 for the
+                  coarse side), and within each group in park
+                  order where the later park is due no earlier
 ================= ================================================ ===================================
 
 The tests reach the following cover points. The last column says how a test
@@ -1054,6 +1129,23 @@ A layout switch that waits for a   layout_drain               Busy read while he
 lost credit return                                            during the switch
 Unaffected ports running through a layout_drain               Sends on ports 8 to 15 while port 1
 switch                                                        holds the switch
+200 shaped queues of different     shape_levels               All 200 queues checked in one window
+rates under one group
+A group shaped under a shaped port shape_levels               Group 4 and port 4 both at their peaks
+A group above its committed rate,  shape_green                Its peak rate in the first window, the
+then its shaped port congested                                committed floors in the second
+A parked node rewritten to a       shape_rewrite              The new due time lies after the write,
+higher rate that still parks, to a                            at the write, or past the old due time,
+lower rate, and to a rate that                                from ``shape_rewrite_due``
+makes it pickable at once, at the
+queue and at the group level
+More nodes due in one fine slot    wheel_crowd                More than 64 due times within 64 cycles
+and in one coarse slot than the                               on each side
+slot time drains
+Every port access in the first     soft_traffic               Each transfer's cycle equals the first
+cycle after a soft reset                                      cycle with the readies high
+A flush of a parked queue          flush_parked               Two frames sent and none more before the
+                                                              flush starts
 ================================== ========================== ========================================
 
 On the RAM macro mapping
@@ -1085,10 +1177,10 @@ checks the rule, the status names it.
 ================= ================================================ =================== ======================
 Test              What it checks                                   Specification rule  Status
 ================= ================================================ =================== ======================
-flush_parked      A queue parked by its shaper is flushed and      Queue flush         planned, not written
-                  stays parked until its due time
-soft_reset        ``CTRL.SOFT_RESET`` in mid-traffic keeps every   Soft reset          planned, not written
-                  flow's next ticket, so the next request
+flush_parked      A queue parked by its shaper is flushed and      Queue flush         top level:
+                  stays parked until its due time                                      ``flush_parked``
+soft_reset        ``CTRL.SOFT_RESET`` in mid-traffic keeps every   Soft reset          top level:
+                  flow's next ticket, so the next request                              ``soft_traffic``
                   continues the numbering, and sets now-serving
                   equal to it. An engine that completes a ticket
                   issued before the soft reset is rejected as
