@@ -445,13 +445,14 @@
     `WAIT_FOR(wheel_sends_at_least(2), 20000, "the second frame of every queue")
     for (int side = 0; side < 2; side++) begin
       int densest = 0;
+      string name = (side == 0) ? "fine" : "coarse";
       for (int anchor = side * WHEEL_SIDE; anchor < (side + 1) * WHEEL_SIDE; anchor++) begin
         int crowded = 0;
         for (int other = side * WHEEL_SIDE; other < (side + 1) * WHEEL_SIDE; other++)
           if (due[other] >= due[anchor] && due[other] < due[anchor] + 64.0) crowded++;
         if (crowded > densest) densest = crowded;
       end
-      measure($sformatf("wheel_%s_nodes_due_in_one_slot_time", side ? "coarse" : "fine"), real'(densest));
+      measure($sformatf("wheel_%s_nodes_due_in_one_slot_time", name), real'(densest));
       if (densest <= 64) fail($sformatf("at most %0d queues fall due within 64 cycles, no slot is crowded", densest));
     end
 
@@ -462,7 +463,7 @@
       real earliest = 1.0e18;
       real latest = -1.0e18;
       real late_limit = real'(4 * WHEEL_SIDE + RETURN_LATE) + (side ? real'(COARSE_SLOT) : 0.0);
-      string name = side ? "coarse" : "fine";
+      string name = (side == 0) ? "fine" : "coarse";
       for (int queue = side * WHEEL_SIDE; queue < (side + 1) * WHEEL_SIDE; queue++) begin
         real lateness;
         if (send_times[queue].size() < 3) continue;
