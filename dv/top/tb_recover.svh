@@ -219,20 +219,33 @@
     crd_port <= PORT_W'(SOFT_HELD_PORT);
     crd_count <= returned;
     present_access(REG_WATCHDOG_INTERVAL, 32'h0002_0000, REG_STATUS);
-    @(posedge clk);
-    if (tkt_valid && tkt_ready) begin
-      ticket_taken = cycle;
-      ticket_transfer(SOFT_LATE_FLOW);
-      tkt_valid <= 1'b0;
-    end
-    if (cpl_valid && cpl_ready) begin
-      completion_taken = cycle;
-      completion_transfer(late_item);
-      cpl_valid <= 1'b0;
-    end
-    egress_returned[SOFT_HELD_PORT] = returned;
-    crd_valid <= 1'b0;
-    finish_access(write_resp, read_data, read_resp);
+    fork
+      begin
+        while (ticket_taken < 0 || completion_taken < 0) begin
+          @(posedge clk);
+          if (ticket_taken < 0 && tkt_valid && tkt_ready) begin
+            ticket_taken = cycle;
+            ticket_transfer(SOFT_LATE_FLOW);
+            tkt_valid <= 1'b0;
+          end
+          if (completion_taken < 0 && cpl_valid && cpl_ready) begin
+            completion_taken = cycle;
+            completion_transfer(late_item);
+            cpl_valid <= 1'b0;
+          end
+          if (cycle - ready_cycle > 200) begin
+            fail("the ticket request or the completion was not taken after the soft reset");
+            break;
+          end
+        end
+      end
+      begin
+        @(posedge clk);
+        egress_returned[SOFT_HELD_PORT] = returned;
+        crd_valid <= 1'b0;
+      end
+      finish_access(write_resp, read_data, read_resp);
+    join
     soft_watch = 1'b0;
     parser_manual = 1'b0;
     cpl_manual = 1'b0;
@@ -325,8 +338,9 @@
     end else begin
       measure("soft_shaped_second_after_ready", real'(send_times[SOFT_SHAPED_QUEUE][1] - ready_cycle));
       if (send_times[SOFT_SHAPED_QUEUE][1] - ready_cycle > 5000)
-        fail($sformatf("shaped queue %0d sent its second frame %0d cycles after the soft reset, so its bucket did not %s",
-                       SOFT_SHAPED_QUEUE, send_times[SOFT_SHAPED_QUEUE][1] - ready_cycle, "start full"));
+        fail($sformatf("shaped queue %0d sent its second frame %0d cycles after the soft reset, %s",
+                       SOFT_SHAPED_QUEUE, send_times[SOFT_SHAPED_QUEUE][1] - ready_cycle,
+                       "so its bucket did not start full"));
       third_due = send_times[SOFT_SHAPED_QUEUE][0] + longint'(real'(LEN_MAX) / rate_bytes(shaped_rate));
       `WAIT_FOR(send_times[SOFT_SHAPED_QUEUE].size() >= 3, 60000, "the third frame of the shaped queue")
       if (send_times[SOFT_SHAPED_QUEUE].size() >= 3) begin
