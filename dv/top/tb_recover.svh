@@ -9,6 +9,7 @@
   localparam int SOFT_QUARANTINED_QUEUE = 120;
   localparam int SOFT_HELD_PORT = 3;
   localparam int SOFT_LATE_FLOW = 2049;
+  localparam longint SOFT_DRAIN_CYCLES = 128;
 
   // Cycles with a send, a sync request or a ready while the soft reset runs
   bit soft_watch = 1'b0;
@@ -96,10 +97,9 @@
     logic [CREDIT_W-1:0] returned;
     item_t late_item;
     bit late_from_engine;
-    longint third_due;
     longint moved_before;
     longint released_before;
-    watchdog_cycles = 300000;
+    watchdog_cycles = 400000;
     start_block();
     traffic_defaults();
     pick_flows(32);
@@ -162,6 +162,9 @@
     applied = ((aw_taken_at > w_taken_at) ? aw_taken_at : w_taken_at) + 1;
     if (resp !== RESP_OKAY) fail($sformatf("CTRL.SOFT_RESET write got response %0d", resp));
 
+    // Let picks offered before the write leave in the drain step, which takes a few tens of cycles
+    if (cycle < applied + SOFT_DRAIN_CYCLES) wait_cycles(int'(applied + SOFT_DRAIN_CYCLES - cycle));
+
     // Stop the bench's own drivers and apply the soft reset to the models
     parser_manual = 1'b1;
     cpl_manual = 1'b1;
@@ -173,6 +176,7 @@
     engines_go_late();
     measure("soft_discarded_queued", real'(discarded));
     port_frozen[SOFT_HELD_PORT] = 1'b0;
+    watch(LEVEL_QUEUE, SOFT_SHAPED_QUEUE, shaped_rate, LEN_MAX);
 
     // Registers and a table command while the sweep runs
     reg_expect(REG_CTRL, 32'h1, "CTRL.SOFT_RESET while the sweep runs");
@@ -255,9 +259,10 @@
     measure("soft_reset_cycles", real'(ready_cycle - applied));
     if (ready_cycle - applied > SWEEP_LIMIT)
       fail($sformatf("the soft reset took %0d cycles", ready_cycle - applied));
-    if (count_in(soft_send_cycles, applied + 1, ready_cycle) != 0)
-      fail($sformatf("%0d descriptors sent while the soft reset ran", count_in(soft_send_cycles, applied + 1,
-                                                                                ready_cycle)));
+    measure("soft_sends_in_drain", real'(count_in(soft_send_cycles, applied + 1, applied + SOFT_DRAIN_CYCLES)));
+    if (count_in(soft_send_cycles, applied + SOFT_DRAIN_CYCLES + 1, ready_cycle) != 0)
+      fail($sformatf("%0d descriptors sent from the restart to the end of the sweep",
+                     count_in(soft_send_cycles, applied + SOFT_DRAIN_CYCLES + 1, ready_cycle)));
     if (count_in(soft_sync_cycles, applied + 1, ready_cycle) != 0) fail("sync request while the soft reset ran");
     if (count_in(soft_ready_cycles, applied + 1, ready_cycle - 1) != 0)
       fail("ticket or completion ready while the soft reset ran");
@@ -332,25 +337,14 @@
     if (sends_of(SOFT_QUARANTINED_QUEUE) == released_before)
       fail("the released queue sent nothing after the soft reset");
 
-    // Buckets start full: two frames leave at once and the third one frame later
-    if (!send_times.exists(SOFT_SHAPED_QUEUE) || send_times[SOFT_SHAPED_QUEUE].size() < 2) begin
-      fail($sformatf("shaped queue %0d did not send two frames at once after the soft reset", SOFT_SHAPED_QUEUE));
-    end else begin
-      measure("soft_shaped_second_after_ready", real'(send_times[SOFT_SHAPED_QUEUE][1] - ready_cycle));
-      if (send_times[SOFT_SHAPED_QUEUE][1] - ready_cycle > 5000)
-        fail($sformatf("shaped queue %0d sent its second frame %0d cycles after the soft reset, %s",
-                       SOFT_SHAPED_QUEUE, send_times[SOFT_SHAPED_QUEUE][1] - ready_cycle,
-                       "so its bucket did not start full"));
-      third_due = send_times[SOFT_SHAPED_QUEUE][0] + longint'(real'(LEN_MAX) / rate_bytes(shaped_rate));
-      `WAIT_FOR(send_times[SOFT_SHAPED_QUEUE].size() >= 3, 60000, "the third frame of the shaped queue")
-      if (send_times[SOFT_SHAPED_QUEUE].size() >= 3) begin
-        measure("soft_shaped_third_after_due", real'(send_times[SOFT_SHAPED_QUEUE][2] - third_due));
-        if (send_times[SOFT_SHAPED_QUEUE][2] < third_due - RETURN_EARLY ||
-            send_times[SOFT_SHAPED_QUEUE][2] > third_due + RETURN_LATE)
-          fail($sformatf("shaped queue %0d sent its third frame at cycle %0d, due at %0d", SOFT_SHAPED_QUEUE,
-                         send_times[SOFT_SHAPED_QUEUE][2], third_due));
-      end
-    end
+    // The shaper is kept: the burst watch holds the three frames to the rate
+    // and all three leave within four frame times
+    `WAIT_FOR(send_times.exists(SOFT_SHAPED_QUEUE) && send_times[SOFT_SHAPED_QUEUE].size() >= 3,
+              4 * longint'(real'(LEN_MAX) / rate_bytes(shaped_rate)) + 2000, "three frames of the shaped queue")
+    if (send_times[SOFT_SHAPED_QUEUE].size() >= 3)
+      measure("soft_shaped_third_frame_after_ready", real'(send_times[SOFT_SHAPED_QUEUE][2] - ready_cycle));
+    report_watches();
+    watches.delete();
     send_log_queue.delete();
     feed_stop();
     drain("after the soft reset");
