@@ -465,8 +465,8 @@
     end
     run_tickets(3);
     wait_completions_done();
-    `WAIT_FOR(send_times[victim].size() >= 3, due + RETURN_LATE - cycle + 1000, "the first frame after the flush")
-    next = (send_times[victim].size() >= 3) ? send_times[victim][2] : -1;
+    `WAIT_FOR(send_after(victim, ended, 0) >= 0, due + RETURN_LATE - cycle + 1000, "the first frame after the flush")
+    next = send_after(victim, ended, 0);
     measure("flush_parked_first_send_after_due", real'(next - due));
     if (next >= 0 && next < due - RETURN_EARLY)
       fail($sformatf("parked queue %0d sent at cycle %0d after its flush, before its due time %0d", victim, next, due));
