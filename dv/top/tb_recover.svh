@@ -423,6 +423,7 @@
     longint ended;
     longint due;
     longint next;
+    longint limit;
     logic [31:0] count;
     watchdog_cycles = 200000;
     start_block();
@@ -465,7 +466,8 @@
     end
     run_tickets(3);
     wait_completions_done();
-    `WAIT_FOR(send_after(victim, ended, 0) >= 0, due + RETURN_LATE - cycle + 1000, "the first frame after the flush")
+    limit = due + RETURN_LATE - cycle + 1000;
+    `WAIT_FOR(send_after(victim, ended, 0) >= 0, limit, "the first frame after the flush")
     next = send_after(victim, ended, 0);
     measure("flush_parked_first_send_after_due", real'(next - due));
     if (next >= 0 && next < due - RETURN_EARLY)
