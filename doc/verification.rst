@@ -845,7 +845,7 @@ watchdog         Two queues behind a held port flagged once each, Stuck-queue wa
 audit_plant      Bench ``top_audit``: the audit reads bit 1 and   Conservation audit
                  raises ``IRQ_STATUS.AUDIT`` on a copy of the
                  design that sends a notice for every drop
-soft_traffic     ``CTRL.SOFT_RESET`` alone in mid-traffic, with   Soft reset, Reset and
+soft_ports       ``CTRL.SOFT_RESET`` alone in mid-traffic, with   Soft reset, Reset and
                  descriptors queued, tickets held in the reorder  initialization
                  buffer, a shaped queue in debt, a quarantined
                  queue and a port's consumed count held at the
@@ -1142,7 +1142,7 @@ queue and at the group level
 More nodes due in one fine slot    wheel_crowd                More than 64 due times within 64 cycles
 and in one coarse slot than the                               on each side
 slot time drains
-Every port access in the first     soft_traffic               Each transfer's cycle equals the first
+Every port access in the first     soft_ports                 Each transfer's cycle equals the first
 cycle after a soft reset                                      cycle with the readies high
 A flush of a parked queue          flush_parked               Two frames sent and none more before the
                                                               flush starts
@@ -1180,7 +1180,7 @@ Test              What it checks                                   Specification
 flush_parked      A queue parked by its shaper is flushed and      Queue flush         top level:
                   stays parked until its due time                                      ``flush_parked``
 soft_reset        ``CTRL.SOFT_RESET`` in mid-traffic keeps every   Soft reset          top level:
-                  flow's next ticket, so the next request                              ``soft_traffic``
+                  flow's next ticket, so the next request                              ``soft_ports``
                   continues the numbering, and sets now-serving
                   equal to it. An engine that completes a ticket
                   issued before the soft reset is rejected as

@@ -433,7 +433,7 @@ module tb;
   `TOP_TEST(shape_green)
   `TOP_TEST(shape_rewrite)
   `TOP_TEST(wheel_crowd)
-  `TOP_TEST(soft_traffic)
+  `TOP_TEST(soft_ports)
   `TOP_TEST(flush_sched)
   `TOP_TEST(flush_parked)
 

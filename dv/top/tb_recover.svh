@@ -74,7 +74,7 @@
   // Soft reset alone in mid-traffic, with a ticket request, a completion, a
   // credit return and a register write and read in the first cycle after it
 
-  task automatic test_soft_traffic();
+  task automatic test_soft_ports();
     logic [RATE_W-1:0] shaped_rate = rate_of_gbps(1.0);
     logic [1:0] resp;
     logic [1:0] write_resp;
