@@ -12,13 +12,13 @@
   localparam longint SOFT_DRAIN_CYCLES = 128;
 
   // Cycles with a send, a sync request or a ready while the soft reset runs
-  bit soft_watch = 1'b0;
+  bit soft_port_watch = 1'b0;
   longint soft_send_cycles[$];
   longint soft_sync_cycles[$];
   longint soft_ready_cycles[$];
 
   always @(posedge clk) begin
-    if (rst_n && soft_watch) begin
+    if (rst_n && soft_port_watch) begin
       if (deq_valid) soft_send_cycles.push_back(cycle);
       if (sync_valid) soft_sync_cycles.push_back(cycle);
       if (tkt_ready || cpl_ready) soft_ready_cycles.push_back(cycle);
@@ -156,7 +156,7 @@
     soft_send_cycles.delete();
     soft_sync_cycles.delete();
     soft_ready_cycles.delete();
-    soft_watch = 1'b1;
+    soft_port_watch = 1'b1;
     late_before = order_model.cnt.late;
     axil_write(REG_CTRL, 32'h1, 4'hF, resp);
     applied = ((aw_taken_at > w_taken_at) ? aw_taken_at : w_taken_at) + 1;
@@ -250,7 +250,7 @@
       end
       finish_access(write_resp, read_data, read_resp);
     join
-    soft_watch = 1'b0;
+    soft_port_watch = 1'b0;
     parser_manual = 1'b0;
     cpl_manual = 1'b0;
     egress_manual = 1'b0;
