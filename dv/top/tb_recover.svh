@@ -10,6 +10,8 @@
   localparam int SOFT_HELD_PORT = 3;
   localparam int SOFT_LATE_FLOW = 2049;
   localparam longint SOFT_DRAIN_CYCLES = 128;
+  localparam longint SOFT_SWEEP_LIMIT = 4100;
+  localparam int SOFT_PIPELINE_SLACK = 16;
 
   // Cycles with a send, a sync request or a ready while the soft reset runs
   bit soft_port_watch = 1'b0;
@@ -38,6 +40,11 @@
 
   function automatic longint sends_of(input int queue);
     return queue_sends.exists(queue) ? queue_sends[queue] : 0;
+  endfunction
+
+  function automatic longint first_in(input longint cycles[$], input longint first, input longint last);
+    foreach (cycles[index]) if (cycles[index] >= first && cycles[index] <= last) return cycles[index];
+    return -1;
   endfunction
 
   function automatic int count_in(input longint cycles[$], input longint first, input longint last);
@@ -252,12 +259,11 @@
     join
     soft_port_watch = 1'b0;
     parser_manual = 1'b0;
-    cpl_manual = 1'b0;
     egress_manual = 1'b0;
 
     note($sformatf("soft reset ran from cycle %0d to %0d", applied, ready_cycle));
     measure("soft_reset_cycles", real'(ready_cycle - applied));
-    if (ready_cycle - applied > SWEEP_LIMIT)
+    if (ready_cycle - applied > SOFT_DRAIN_CYCLES + SOFT_SWEEP_LIMIT)
       fail($sformatf("the soft reset took %0d cycles", ready_cycle - applied));
     measure("soft_sends_in_drain", real'(count_in(soft_send_cycles, applied + 1, applied + SOFT_DRAIN_CYCLES)));
     if (count_in(soft_send_cycles, applied + SOFT_DRAIN_CYCLES + 1, ready_cycle) != 0)
@@ -265,7 +271,10 @@
                      count_in(soft_send_cycles, applied + SOFT_DRAIN_CYCLES + 1, ready_cycle)));
     if (count_in(soft_sync_cycles, applied + 1, ready_cycle) != 0) fail("sync request while the soft reset ran");
     if (count_in(soft_ready_cycles, applied + 1, ready_cycle - 1) != 0)
-      fail("ticket or completion ready while the soft reset ran");
+      fail($sformatf("ticket or completion ready in %0d cycles while the soft reset ran, the first %0d %s",
+                     count_in(soft_ready_cycles, applied + 1, ready_cycle - 1),
+                     first_in(soft_ready_cycles, applied + 1, ready_cycle - 1) - applied,
+                     "cycles after the write was applied"));
     if (ticket_taken != ready_cycle)
       fail($sformatf("ticket request taken %0d cycles after the soft reset ended", ticket_taken - ready_cycle));
     if (completion_taken != ready_cycle)
@@ -290,6 +299,25 @@
       fail($sformatf("QUEUE_SHAPE of queue %0d reads %h after the soft reset", SOFT_SHAPED_QUEUE, word));
 
     note("state after the soft reset");
+
+    // A descriptor inside the pipeline between the release and the admission
+    // at the write may be counted as released and then discarded, or taken
+    // and then discarded before it is admitted. Check those two counters to
+    // that slack and count on from them, while the engines still hold back.
+    wait_cycles(20);
+    reg_read(REG_CNT_RELEASED, low);
+    reg_read(REG_CNT_ACCEPTED, high);
+    measure("soft_released_beyond_model", real'(int'(low) - int'(order_model.cnt.released)));
+    measure("soft_accepted_beyond_model", real'(int'(high) - int'(buf_model.cnt.accepted)));
+    if (int'(low) < int'(order_model.cnt.released) || int'(low) > int'(order_model.cnt.released) + SOFT_PIPELINE_SLACK)
+      fail($sformatf("CNT_RELEASED reads %0d after the soft reset, %0d released before it", low,
+                     order_model.cnt.released));
+    if (int'(high) > int'(buf_model.cnt.accepted) || int'(high) < int'(buf_model.cnt.accepted) - SOFT_PIPELINE_SLACK)
+      fail($sformatf("CNT_ACCEPTED reads %0d after the soft reset, %0d taken before it", high,
+                     buf_model.cnt.accepted));
+    order_model.cnt.released = low;
+    buf_model.cnt.accepted = high;
+    cpl_manual = 1'b0;
     reg_expect(REG_CTRL, 32'h0, "CTRL.SOFT_RESET after the sweep");
     reg_read(REG_IRQ_STATUS, status);
     if (!status[IRQ_INIT_DONE]) fail("IRQ_STATUS.INIT_DONE not set after the soft reset");
