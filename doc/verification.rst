@@ -849,19 +849,24 @@ soft_ports       ``CTRL.SOFT_RESET`` alone in mid-traffic, with   Soft reset, Re
                  descriptors queued, tickets held in the reorder  initialization
                  buffer, a shaped queue in debt, a quarantined
                  queue and a port's consumed count held at the
-                 egress. No send, sync request or ready while it
-                 runs, at most 4,100 cycles. In the first cycle
-                 after it a ticket request, a late completion, a
-                 credit return and a register write and read are
-                 all taken. Then ``CTRL``, ``STATUS``,
+                 egress. No ready from the cycle after the write
+                 is applied, no sync request, no send after a
+                 drain step of 128 cycles, and readies back
+                 within 4,228 cycles. In the first cycle with the
+                 readies up a ticket request, a late completion,
+                 a credit return and a register write and read
+                 are all taken. Then ``CTRL``, ``STATUS``,
                  ``IRQ_STATUS.INIT_DONE``, ``FREE_COUNT``, a
                  table command that waited, the shaper, quantum
                  and group map kept, the quarantine released,
                  next ticket and now-serving equal, the port's
                  sent and consumed counts, the DWRR share 3:1,
-                 the shaped bucket full again, every old
+                 the shaped queue held to its rate, every old
                  completion counted late and no old descriptor
-                 sent
+                 sent or released. ``CNT_RELEASED`` may exceed
+                 and ``CNT_ACCEPTED`` may trail the model by up
+                 to 16 descriptors that were inside the pipeline
+                 at the write, and both count on exactly
 flush_sched      A queue of 2,000 flushed beside a queue of 3,000 Queue flush, Scheduling
                  in the same group on the only open port: the
                  busy queue keeps at least 0.98 dequeues per
