@@ -15,7 +15,7 @@
     return group * QUEUES_PER_GROUP;
   endfunction
 
-  // Compare one node's bytes in the window and print only a failure
+  // Bytes of a node in the window beyond its expected rate
   function automatic real rate_error(input int level, input int index, input real expected_rate);
     return window_bytes(level, index) - expected_rate * real'(cycle - window_start);
   endfunction
