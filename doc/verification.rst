@@ -850,9 +850,11 @@ soft_ports       ``CTRL.SOFT_RESET`` alone in mid-traffic, with   Soft reset, Re
                  buffer, a shaped queue in debt, a quarantined
                  queue and a port's consumed count held at the
                  egress. No ready from the cycle after the write
-                 is applied, no sync request, no send after a
-                 drain step of 128 cycles, and readies back
-                 within 4,228 cycles. In the first cycle with the
+                 is applied, no sync request, no send after the
+                 drain step (taken to end once nothing has been
+                 released or sent for 64 cycles), and readies
+                 back within 4,164 cycles of the drain's end. In
+                 the first cycle with the
                  readies up a ticket request, a late completion,
                  a credit return and a register write and read
                  are all taken. Then ``CTRL``, ``STATUS``,

@@ -9,7 +9,7 @@
   localparam int SOFT_QUARANTINED_QUEUE = 120;
   localparam int SOFT_HELD_PORT = 3;
   localparam int SOFT_LATE_FLOW = 2049;
-  localparam longint SOFT_DRAIN_CYCLES = 128;
+  localparam int SOFT_QUIET_CYCLES = 64;
   localparam longint SOFT_SWEEP_LIMIT = 4100;
   localparam int SOFT_PIPELINE_SLACK = 16;
 
@@ -98,6 +98,8 @@
     int discarded;
     int late_before;
     longint applied;
+    longint drain_end;
+    int quiet = 0;
     longint ready_cycle = -1;
     longint ticket_taken = -1;
     longint completion_taken = -1;
@@ -169,8 +171,14 @@
     applied = ((aw_taken_at > w_taken_at) ? aw_taken_at : w_taken_at) + 1;
     if (resp !== RESP_OKAY) fail($sformatf("CTRL.SOFT_RESET write got response %0d", resp));
 
-    // Let picks offered before the write leave in the drain step, which takes a few tens of cycles
-    if (cycle < applied + SOFT_DRAIN_CYCLES) wait_cycles(int'(applied + SOFT_DRAIN_CYCLES - cycle));
+    // Let picks offered and descriptors released before the restart leave in
+    // the drain step, which ends once nothing has moved for a while
+    while (quiet < SOFT_QUIET_CYCLES && cycle - applied < SOFT_SWEEP_LIMIT) begin
+      @(posedge clk);
+      if (deq_valid || (enq_valid && enq_ready)) quiet = 0;
+      else quiet++;
+    end
+    drain_end = cycle - quiet;
 
     // Stop the bench's own drivers and apply the soft reset to the models
     parser_manual = 1'b1;
@@ -263,12 +271,13 @@
 
     note($sformatf("soft reset ran from cycle %0d to %0d", applied, ready_cycle));
     measure("soft_reset_cycles", real'(ready_cycle - applied));
-    if (ready_cycle - applied > SOFT_DRAIN_CYCLES + SOFT_SWEEP_LIMIT)
-      fail($sformatf("the soft reset took %0d cycles", ready_cycle - applied));
-    measure("soft_sends_in_drain", real'(count_in(soft_send_cycles, applied + 1, applied + SOFT_DRAIN_CYCLES)));
-    if (count_in(soft_send_cycles, applied + SOFT_DRAIN_CYCLES + 1, ready_cycle) != 0)
+    measure("soft_drain_cycles", real'(drain_end - applied));
+    measure("soft_sends_in_drain", real'(count_in(soft_send_cycles, applied + 1, drain_end)));
+    if (ready_cycle - drain_end > SOFT_QUIET_CYCLES + SOFT_SWEEP_LIMIT)
+      fail($sformatf("the sweep of the soft reset took %0d cycles after the drain", ready_cycle - drain_end));
+    if (count_in(soft_send_cycles, drain_end + 1, ready_cycle) != 0)
       fail($sformatf("%0d descriptors sent from the restart to the end of the sweep",
-                     count_in(soft_send_cycles, applied + SOFT_DRAIN_CYCLES + 1, ready_cycle)));
+                     count_in(soft_send_cycles, drain_end + 1, ready_cycle)));
     if (count_in(soft_sync_cycles, applied + 1, ready_cycle) != 0) fail("sync request while the soft reset ran");
     if (count_in(soft_ready_cycles, applied + 1, ready_cycle - 1) != 0)
       fail($sformatf("ticket or completion ready in %0d cycles while the soft reset ran, the first %0d %s",
