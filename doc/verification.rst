@@ -854,10 +854,9 @@ soft_ports       ``CTRL.SOFT_RESET`` alone in mid-traffic, with   Soft reset, Re
                  drain step (taken to end once nothing has been
                  released or sent for 64 cycles), and readies
                  back within 4,164 cycles of the drain's end. In
-                 the first cycle with the
-                 readies up a ticket request, a late completion,
-                 a credit return and a register write and read
-                 are all taken. Then ``CTRL``, ``STATUS``,
+                 the first cycle with the readies up a ticket
+                 request, a late completion, a credit return and
+                 a register write and read are all taken. Then ``CTRL``, ``STATUS``,
                  ``IRQ_STATUS.INIT_DONE``, ``FREE_COUNT``, a
                  table command that waited, the shaper, quantum
                  and group map kept, the quarantine released,
