@@ -856,7 +856,8 @@ soft_ports       ``CTRL.SOFT_RESET`` alone in mid-traffic, with   Soft reset, Re
                  back within 4,164 cycles of the drain's end. In
                  the first cycle with the readies up a ticket
                  request, a late completion, a credit return and
-                 a register write and read are all taken. Then ``CTRL``, ``STATUS``,
+                 a register write and read are all taken. Then
+                 ``CTRL``, ``STATUS``,
                  ``IRQ_STATUS.INIT_DONE``, ``FREE_COUNT``, a
                  table command that waited, the shaper, quantum
                  and group map kept, the quarantine released,
