@@ -153,6 +153,156 @@ outcome does not depend on release timing: a duplicate behind an incomplete
 ticket, a late ticket behind the last seen release, or an out-of-window ticket
 at least 200 tickets ahead of the next ticket.
 
+Formal proofs
+-------------
+
+You run the proofs with ``make formal``. It runs every task of every
+``.sby`` file in ``dv/formal`` with SymbiYosys, two at a time
+(``FORMAL_JOBS``), and prints a line per job with its result, its time and
+its depth. A job passes only
+when SymbiYosys reports PASS. A failed property, an error, an undecided proof
+or a job stopped by the time limit (``FORMAL_TIMEOUT``, 600 s per job) fails
+the target. The whole target took 163 s on a loaded 8-core machine.
+
+The harness ``stm_order_fv`` holds ``stm_order`` with ``FLOWS`` = 4,
+``ROB_ENTRIES`` = 8 and ``HOLD_RANGES`` = 4, ``TIMEOUT`` = 16 (one tick per
+cycle) and ``ENGINE_LIFETIME`` = 32. It watches the release, allocation and
+completion signals inside the unit by hierarchical reference and turns each
+property into a signal. Because Yosys takes no SVA implications, the unit is
+read with ``read_slang --ignore-assertions``, and the small top
+``stm_order_fv_top.v``, read with ``read_verilog -formal``, assumes the legal
+inputs and asserts the property signals. The solver picks one flow and one
+ticket (``anyconst``) for the checks that follow a single ticket. The RAMs
+are the behavioral model of ``stm_ram_1r1w``, read with ``SYNTHESIS``
+defined, so no write is refused.
+
+The inputs follow the interface specification. A request or completion is held
+with its data until it is taken, and flow ids are below ``FLOWS``. Completions
+may be skips, duplicates or late, but only of tickets that the flow has been
+issued. The enqueue port may stall. No table request is made, so every flow
+stays ordered. The descriptor is constant except for bit 0, which marks the
+chosen ticket's descriptor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Unit and size
+     - Engine
+     - Bounded or unbounded
+     - Result
+     - Make target
+   * - Ticket order: every release is the flow's next ticket, and a ticket already issued
+     - ``stm_order``, 4 flows, 8 entries
+     - smtbmc bitwuzla
+     - bounded, depth 19
+     - pass
+     - ``formal``, job ``stm_order_order``
+   * - Conservation: free plus held ROB entries equal 8. The chosen ticket is accepted, released and sent at most once, released as a descriptor only if accepted and as a skip only if not, and sent only after its release and within 12 ready cycles of it
+     - same
+     - smtbmc bitwuzla
+     - bounded, depth 19
+     - pass
+     - ``formal``, job ``stm_order_conservation``
+   * - Timeout progress: an expired head leaves within 8 cycles, plus 4 for each other head skipped meanwhile
+     - same, no completions, ``ENGINE_LIFETIME`` = 0
+     - smtbmc yices
+     - bounded, depth 35
+     - pass
+     - ``formal``, job ``stm_order_progress``
+   * - Reach a release and the chosen descriptor at the output
+     - same
+     - smtbmc yices
+     - cover, depth 20
+     - pass
+     - ``formal``, job ``stm_order_cover_release``
+   * - Reach a timeout, and the chosen ticket as an expired head
+     - same, no completions, ``ENGINE_LIFETIME`` = 0
+     - smtbmc yices
+     - cover, depth 30
+     - pass
+     - ``formal``, job ``stm_order_cover_timeout``
+   * - Conservation: the unit's counts of free, queued and in-flight entries add up to 8 in every cycle. A pick of a queue with backlog returns a descriptor of that queue. The marked descriptor is dequeued at most once, and only after it was taken
+     - ``stm_bufmgr``, 4 queues, 2 groups, 8 descriptors
+     - smtbmc bitwuzla
+     - bounded, depth 22
+     - pass
+     - ``formal``, job ``stm_bufmgr_conservation``
+   * - Reach a dequeue, and the marked descriptor at the output
+     - same
+     - smtbmc yices
+     - cover, depth 24
+     - pass
+     - ``formal``, job ``stm_bufmgr_cover``
+
+The depth counts cycles from reset, which takes one cycle, and the
+initialization sweep takes four more. The cover jobs show that the first
+release can come in cycle 13, the chosen descriptor can reach the output in
+cycle 17, a head can first be expired in cycle 23 and the first timeout can
+come in cycle 26. The order and conservation proofs therefore cover the first
+few releases only, and the progress proof covers the first 12 cycles of
+waiting of the heads that expire first. Cycles in which the release has no
+room in its output queue, or the hold table has no room for a mark, do not
+count toward the progress bound. Deeper runs were stopped after 2 to 10
+minutes without an answer, and attempts at unbounded proofs with abc pdr had
+not converged after 2 minutes. With completions allowed, no job got past cycle
+19 within minutes, well short of the first timeout, so the progress job runs
+without completions.
+
+The harness ``stm_bufmgr_fv`` holds ``stm_bufmgr`` with ``QUEUES`` = 4,
+``GROUPS`` = 2 and ``DESCRIPTORS`` = 8. Enqueues of 64-byte descriptors to
+any queue are held until taken, the notice and regroup ports never stall,
+and a pick is made only while ``o_pick_ready`` is high and only of a queue
+whose notices outnumber its picks, as the scheduler does. The error monitor
+inputs are idle and no table request is made. The solver may mark one
+enqueued descriptor in its pointer. The first dequeue can come in cycle 19,
+so the proof covers the first three dequeues only.
+
+The proofs leave out mode writes and table requests, completions of tickets
+not yet issued or out of window, ECC faults in the ROB, the hold table of a
+full engine lifetime in the progress job, ticket order and conservation once
+timeouts begin, and in the buffer manager flushes, quarantine, ECC faults,
+stalled notices and the pick skid.
+
+At these depths the order job did not catch two planted faults tried on a
+copy of the unit (a new entry linked behind itself instead of its
+predecessor, and now-serving written one ticket short), so the bounded
+proofs are a check of the first releases after reset, not of the unit.
+
+The same properties run as concurrent assertions in the simulator.
+``dv/order/stm_order_sva.sv`` is bound into every ``stm_order`` instance of
+the ``order`` and ``order_timeout`` benches and checks every flow and ticket,
+with mode writes, and ``dv/bufmgr/stm_bufmgr_sva.sv`` is bound into every
+``stm_bufmgr`` instance of the ``bufmgr`` bench, so a failing property fails
+the test that runs. The pool of the buffer manager is checked by the unit's
+own ``conservation`` assertion.
+
+=========================== ===========================================================
+Assertion                   Checks
+=========================== ===========================================================
+``ticket_order``            A release is the flow's next ticket, counted from reset and
+                            from the boundary of each mode write, which the checker
+                            takes from its own count of issued tickets
+``released_was_issued``     A released ticket lies within the last 2,048 plus
+                            ``ROB_ENTRIES`` tickets issued to its flow
+``rob_pool``                Free entries plus allocated and unreleased tickets equal
+                            ``ROB_ENTRIES``
+``accepted_once``           A descriptor is not accepted twice for one flow and ticket
+``release_has_descriptor``  A release that is not a skip has an accepted descriptor
+``skip_loses_nothing``      A skip release drops no accepted descriptor
+``descriptor_intact``       Each descriptor read from the ROB is the one accepted for the
+                            released ticket, in release order
+``dropped_was_released``    A double-bit ECC drop belongs to a released ticket
+``timeout_progress``        A timed-out head waited at most 8 cycles since it was head
+                            and surely expired, plus 4 for each other timeout meanwhile
+``dequeued_once``           A queue never gives more descriptors than its notices
+                            announced
+``pick_finds_descriptor``   A pick of a queue with backlog returns a descriptor of that
+                            queue, unless it was dropped for a double-bit error or the
+                            queue's chain was broken by a link error
+``results_follow_picks``    Every result belongs to a pick
+=========================== ===========================================================
+
 Unit testbenches
 ----------------
 
@@ -835,6 +985,32 @@ scrub            With the ports held, a single-bit error written  Memory errors 
                  logged by the scrubber, then the clean read, and
                  the drop, its count and its interrupt at the
                  dequeue
+flush_block      A queue of 1,000 alone on its port flushed while Queue flush (row 20)
+                 the other ports are served: no pick of it from 8
+                 cycles after the start, the end within the
+                 length plus 64 cycles, then 300 arrivals all
+                 sent with no empty pick
+quarantine_block Two flipped bits in the next pointer of element  Memory errors, quarantine
+                 5 of a queue of 60: no pick of the queue from 4
+                 cycles after its quarantine is set, also for
+                 later arrivals
+scrub_link_bad   Two flipped bits in link copy 0 of one linked    Memory errors (scrubber, row 28)
+                 entry and copy 1 of another, ports held: only
+                 ``ECC_ADDR_LINK0`` and ``ECC_ADDR_LINK1`` log
+                 them, with no count, interrupt or quarantine
+scrub_link_fixed One flipped bit in link copy 0 of one linked     Memory errors (scrubber)
+                 entry and copy 1 of another, ports held: both
+                 written back, ``CNT_SCRUB_FIXED`` = 2 and
+                 ``CNT_ECC_LINK_SINGLE`` = 2, clean reads later
+scrub_stale      Every entry used once, then single-bit errors    Memory errors (scrubber)
+                 just ahead of the scrubber in entries that 2,000
+                 admissions take with the ports held: at least
+                 one write-back dropped, every descriptor sent
+                 intact
+scrub_link_stale As ``scrub_stale`` for link copy 0, with entries   Memory errors (scrubber)
+                 linked in their first use and linked again by
+                 the admissions: at least one write-back dropped,
+                 every lane intact
 audit_traffic    Six flushes under random traffic with every      Conservation audit
                  kind of error and backpressure; ``AUDIT_STATUS``
                  stays 0

@@ -32,6 +32,7 @@ module stm_bufmgr
     output logic         [QUEUE_W-1:0] o_result_queue,
     output logic         [  LEN_W-1:0] o_result_len,
     output logic                       o_result_empty,
+    output logic                       o_result_dropped,
     output logic                       o_deq_valid,
     output logic         [ PORT_W-1:0] o_deq_port,
     output stm_desc_t                  o_deq_desc,
@@ -78,6 +79,8 @@ module stm_bufmgr
     input  logic         [COUNT_W+1:0] i_flush_held,
     output logic                       o_scrub_fixed,
     output stm_ecc_evt_t               o_scrub_bad,
+    output stm_ecc_evt_t               o_scrub_bad_link0,
+    output stm_ecc_evt_t               o_scrub_bad_link1,
     output logic         [  LANES-1:0] o_head_we,
     output logic         [QUEUE_W-1:0] o_head_queue,
     output stm_entry_t                 o_head_data
@@ -510,6 +513,7 @@ module stm_bufmgr
       .o_result_queue(o_result_queue),
       .o_result_len(o_result_len),
       .o_result_empty(o_result_empty),
+      .o_result_dropped(o_result_dropped),
       .o_deq_valid(o_deq_valid),
       .o_deq_port(o_deq_port),
       .o_deq_desc(o_deq_desc),
@@ -531,7 +535,9 @@ module stm_bufmgr
       .o_dequeued(o_cnt.dequeued),
       .o_ecc_dropped(o_cnt.ecc_dropped),
       .o_scrub_fixed(o_scrub_fixed),
-      .o_scrub_bad(o_scrub_bad)
+      .o_scrub_bad(o_scrub_bad),
+      .o_scrub_bad_link0(o_scrub_bad_link0),
+      .o_scrub_bad_link1(o_scrub_bad_link1)
   );
 
   assign o_cnt.free_count = free_count;
