@@ -154,10 +154,12 @@ FIFO later. The sweep starts after an initialization pass that writes every
 word of the three RAMs, in parallel with the sweep of the buffer manager.
 
 A flush clears the backlog flag of its queue when it takes the queue's state,
-and the queue is not flagged while the flush runs. The watchdog does not know
-whether a queue, its group or its port is parked by its shaper or held by a
-layout switch, because the scheduler has no port for it in this release. Such
-a queue is therefore flagged once its wait reaches the interval.
+and the queue is not flagged while the flush runs. The scheduler's
+``o_queue_held`` has one bit per queue, set while the queue's own shaper holds
+it back, and the decision skips a queue whose bit is set. The scheduler has no
+such vector for groups and ports, so a queue under a parked group or port, or
+under a port held by a layout switch, is flagged once its wait reaches the
+interval.
 
 Queue flush
 -----------
@@ -278,11 +280,18 @@ manager)                        to ``DESCRIPTORS`` in every cycle
 manager input)
 =============================== ============================================================
 
+Soft reset
+----------
+
+The restart input releases every quarantine, clears the audit bits, ends a
+running flush without ``FLUSH_DONE`` and gives the entries it held back to
+the refilled pool. The watchdog reruns its sweep. The event counters, the
+logs and ``FLUSH_COUNT`` are kept. The audit rests while the sweep runs and
+takes the count of discarded descriptors as an offset of its second sum, so
+the kept counters still balance.
+
 Not built in this release
 -------------------------
-
-The soft reset is not built. ``CTRL.SOFT_RESET`` reads 0 and writing it has no
-effect, so only ``i_rst_n`` releases a quarantined queue.
 
 The reorder buffer's events enter the error monitor once ordered release
 reports them, and its input is tied to 0 in ``stm_top`` until then.

@@ -94,8 +94,9 @@ Entry flip-flops    ``ROB_ENTRIES`` x 55         valid, complete, head, skip, ti
                                                  link valid, link (10), flow (12),
                                                  ticket (12), ready-list link (10), age (5)
 Wait buffer         2 x 12                       Flows of the parked requests
-Hold table          ``HOLD_RANGES`` x 54         valid, flow (12), first (12), last (12),
-                                                 next ticket (12), age (5)
+Hold table          ``HOLD_RANGES`` x 66         valid, flow (12), first (12), last (12),
+                                                 next ticket with and without an issue
+                                                 (2 x 12), age (5)
 =================== ============================ =========================================
 
 All RAMs are ``stm_ram_1r1w`` instances. The skip bit is kept in a flip-flop
@@ -447,7 +448,17 @@ against the flow each range will have after the edge, so the request in I1
 needs a registered select, an AND and an OR. A new range starts with the copy one
 past its ticket. The copy can then lag the real next ticket, but both lie
 outside the range, and the next ticket of the flow issued from I1 makes it
-exact. The ticket number cannot come round again before the range is
+exact.
+
+The issue from I1 is decided late, after the write queue lookup and the
+boundary checks. The table therefore registers the next-ticket copy and the
+three range compares both as if a ticket were issued and as if none were, and
+a registered issue flag selects between them after the edge. The issue ends
+at that one flag instead of at every copy. For the same reason the issue
+write queue loads the record into its push slot in every cycle, and the push
+only moves its count. The wait buffer likewise loads the request in I1 and the
+one behind it in every cycle while it is empty, and a retry that issues steps
+a head index instead of shifting the buffer. The ticket number cannot come round again before the range is
 recorded, because the entry stays in the ROB until it is released and at most
 1,024 ordered and 2,047 unordered tickets can follow it there.
 
@@ -486,15 +497,21 @@ Record in its second step compared on its own   +103.1    +30.0     ``i1_flow_r`
 Request flow compared with the ranges in I0     +83.0     +40.9     ``take_skip_r`` to the skip list count
 Issue in I1 selecting the next-ticket copies    +93.9     +18.0     Range choice of the hold table
 at the end
+Issue registered, both next-ticket copies kept  +111.6    +180.1    ``take_skip_r`` to the skip list
+                                                                    count
+Push slot of the write queue and the wait       +58.4     +77.3     ``i_cpl_flow`` (port budget) to the
+buffer loaded in every cycle                                        now-serving RAM enables (-43.1 ps,
+                                                                    outside both)
 =============================================== ========= ========= =======================================
 
 The figures move by tens of picoseconds between runs of nearly the same RTL.
-In the last run every path of the unit meets the clock, the worst with 6.9 ps
-to spare (``i_datapath_ready``, timed with the port budget of 889 ps, to the
-issue RAM). In the layout estimate the worst path has 58.7 ps to spare
-(``i1_flow_r`` to the wait buffer count). The earlier runs of the table missed
-on the same input by up to 90.1 ps, and at the top level that input is an AND
-of three registered init flags.
+In the last run every path that starts and ends inside the unit meets the
+clock. The worst paths start at input ports, which the run gives the port
+budget of 889 ps: ``i_cpl_flow`` misses by 43.1 ps at the enables of the
+now-serving RAM's macros, and ``i_datapath_ready`` misses at the issue RAM.
+At the top level ``i_datapath_ready`` is an AND of three registered init
+flags. In the layout estimate the worst path has 36.7 ps to spare
+(``i1_flow_r`` to the wait buffer count).
 
 The issue path and the request hold are checked with ``make synth`` on the
 whole chip. The free entry was first found in I1 by a priority search over the
@@ -533,10 +550,17 @@ also drives the issue RAM address.
 Soft reset
 ----------
 
-A soft reset must keep each flow's next ticket and set now-serving to it.
-The next ticket lives in the issue RAM and now-serving in its own RAM, so a
-sweep can read the one and write the other, one flow per cycle, while the
-ROB flip-flops are cleared.
+The restart input (``i_restart``) clears the issue and completion
+pipelines, the waiting requests, the ROB, the hold table and the output
+queues in one cycle. Then a sweep reads each flow's next ticket from the issue
+RAM and writes it into the now-serving RAM one step later, one flow per cycle.
+The issue and mode RAMs are not written, so the next tickets and the modes are
+kept. ``o_quiet`` tells the register block that no ticket is left in the
+issue pipeline or its write queues, no entry of the ROB can be released and
+no completion or released descriptor is left on its way to the buffer
+manager. The restart waits for it, because a write still queued would be
+lost and the next ticket would go back, and because a release cut off
+halfway would leave the counts of releases, skips and admissions apart.
 
 The descriptor decoder flags single and double errors in R1. Both flags are
 registered with the entry number in R2 and leave on ``o_ecc_rob`` (an

@@ -677,3 +677,408 @@
       table_write(table_of(shape_table[level]), entry, '0, 1'b0, {shape_table[level], " off"});
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Soft reset in mid-traffic
+
+  longint restart_seen_cycle = -1;
+  longint drain_start_cycle = -1;
+  bit soft_watch = 1'b0;
+  bit soft_sent_late = 1'b0;
+
+  // Note the restart and any descriptor or sync request that the soft reset
+  // forbids. The sync timing checks rest while the soft reset holds the
+  // requests back.
+  bit ready_before = 1'b0;
+
+  always @(posedge clk) begin
+    if (soft_watch) begin
+      if (dut.restart) restart_seen_cycle = cycle;
+      if (!dut.datapath_ready && drain_start_cycle < 0) drain_start_cycle = cycle;
+      if (!dut.datapath_ready) resync_changed_at = cycle;
+      if (!dut.datapath_ready && !ready_before && sync_valid) soft_sent_late = 1'b1;
+      if (restart_seen_cycle >= 0 && cycle > restart_seen_cycle && !dut.datapath_ready && deq_valid)
+        soft_sent_late = 1'b1;
+      ready_before = dut.datapath_ready;
+      if (restart_seen_cycle >= 0 && cycle > restart_seen_cycle && !dut.datapath_ready && (tkt_valid && tkt_ready
+          || cpl_valid && cpl_ready)) fail("a ticket or completion is taken while the soft reset runs");
+    end
+  end
+
+  // The reference model's soft reset: every queued descriptor is gone and
+  // every flow serves its next ticket
+  function automatic void model_soft_reset();
+    // The drain released every completed skip at the head of a flow
+    void'(model_settle());
+    foreach (buf_model.fifo[queue]) begin
+      while (buf_model.length[queue] != 0) begin
+        void'(buf_model.fifo[queue].pop_front());
+        buf_model.take_out(queue);
+      end
+      buf_model.quarantined[queue] = 1'b0;
+    end
+    buf_model.stranded = 0;
+    buf_model.recount_shared();
+    foreach (order_model.flow_state[flow]) begin
+      order_model.flow_state[flow].serving = order_model.flow_state[flow].next_ticket;
+      order_model.flow_state[flow].held.delete();
+      order_model.flow_state[flow].held_skip.delete();
+      order_model.flow_state[flow].held_desc.delete();
+    end
+    order_model.ordered_outstanding = 0;
+  endfunction
+
+  // Completions of tickets issued before a soft reset are late. Mark the ones
+  // still waiting in the engines, and forget the releases that the restart
+  // discarded.
+  function automatic void engines_soft_reset();
+    for (int slot = 0; slot < WHEEL; slot++) begin
+      foreach (wheel[slot][index]) if (wheel[slot][index].kind == ITEM_NORMAL) wheel[slot][index].kind = ITEM_RESEND;
+    end
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      foreach (engine_fifo[engine][index]) begin
+        if (engine_fifo[engine][index].kind == ITEM_NORMAL) engine_fifo[engine][index].kind = ITEM_RESEND;
+      end
+    end
+    if (cpl_item.kind == ITEM_NORMAL) cpl_item.kind = ITEM_RESEND;
+    pending_release = 0;
+  endfunction
+
+  task automatic test_soft_traffic();
+    logic [63:0] before_group;
+    logic [63:0] before_sched;
+    logic [63:0] before_port;
+    logic [63:0] before_queue;
+    logic [63:0] before_shape;
+    logic [63:0] word;
+    logic [31:0] data;
+    logic [31:0] status;
+    logic [1:0] resp;
+    int flow;
+    int queue;
+    int held_queued;
+    item_t bogus;
+    longint ready_cycle;
+    longint ticket_cycle = -1;
+    longint completion_cycle = -1;
+    start_block();
+    traffic_defaults();
+
+    note("configuration to keep");
+    queue = $urandom_range(QUEUES - 1, 0);
+    set_group_max(3, 700);
+    set_queue(queue, 1'b1, buf_model.group_of[queue], 900, 0);
+    set_queue_sched(queue, 1, 3 * QUANTUM_MIN);
+    set_port_limit(1, 20);
+    set_shape(LEVEL_PORT, 1, 1'b1, rate_of_gbps(100.0), LEN_MAX);
+    table_read(TBL_PORT_SHAPE, 3, before_shape);
+    table_read(TBL_GROUP_ADM, 3, before_group);
+    table_read(TBL_QUEUE_SCHED, queue, before_sched);
+    table_read(TBL_PORT, 1, before_port);
+    table_read(TBL_QUEUE, queue, before_queue);
+
+    note("traffic with half of the ports held");
+    pick_flows(24);
+    for (int port = 0; port < PORTS; port += 2) port_frozen[port] = 1'b1;
+    run_tickets(1200);
+    wait_completions_done();
+    held_queued = buf_model.queued;
+    note($sformatf("%0d descriptors queued at the soft reset", held_queued));
+    if (held_queued == 0) fail("no backlog left for the soft reset to discard");
+
+    // Hold a ticket request and a completion through the soft reset
+    flow = parser_flows[0];
+    bogus.kind = ITEM_RAW;
+    bogus.flow = 77;
+    bogus.ticket = 12'd5;
+    bogus.skip = 1'b0;
+    bogus.desc = '{queue: 12'd10, len: 14'd100, flags: 6'd0, ptr: 32'hFFFF_FFF0};
+    parser_manual = 1'b1;
+    cpl_manual = 1'b1;
+
+    note("soft reset");
+    soft_watch = 1'b1;
+    restart_seen_cycle = -1;
+    reg_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    reg_write(REG_CTRL, 32'h1);
+    tkt_valid <= 1'b1;
+    tkt_flow <= 12'(flow);
+    cpl_valid <= 1'b1;
+    cpl_flow <= 12'd77;
+    cpl_ticket <= 12'd5;
+    cpl_skip <= 1'b0;
+    cpl_desc <= bogus.desc;
+    `WAIT_FOR(restart_seen_cycle >= 0, 2000, "the restart")
+    @(posedge clk);
+    @(posedge clk);
+    model_soft_reset();
+    reg_expect(REG_CTRL, 32'h1, "CTRL.SOFT_RESET while the sweep runs");
+    reg_expect(REG_STATUS, 32'h0, "STATUS while the sweep runs");
+
+    // First cycle with the datapath ready: every port at once
+    `WAIT_FOR(dut.datapath_ready, SWEEP_LIMIT + 200, "the end of the soft reset sweep")
+    ready_cycle = cycle;
+    measure("soft_reset_cycles", real'(ready_cycle - restart_seen_cycle));
+    if (ready_cycle - restart_seen_cycle > SWEEP_LIMIT)
+      fail($sformatf("the soft reset sweep took %0d cycles", ready_cycle - restart_seen_cycle));
+    crd_valid <= 1'b1;
+    crd_port <= 4'd1;
+    crd_count <= egress_consumed[1][CREDIT_W-1:0];
+    fork
+      begin
+        bit ticket_held = 1'b1;
+        bit completion_held = 1'b1;
+        while (ticket_held || completion_held) begin
+          if (ticket_held && tkt_ready) begin
+            ticket_cycle = cycle;
+            ticket_transfer(flow);
+            tkt_valid <= 1'b0;
+            ticket_held = 1'b0;
+          end
+          if (completion_held && cpl_ready) begin
+            completion_cycle = cycle;
+            completion_transfer(bogus);
+            cpl_valid <= 1'b0;
+            completion_held = 1'b0;
+          end
+          @(posedge clk);
+        end
+      end
+      begin
+        axil_read(REG_STATUS, data, resp);
+        if (data !== 32'h1 || resp !== RESP_OKAY)
+          fail($sformatf("STATUS read in the first cycle after the soft reset got %h response %0d", data, resp));
+      end
+      begin
+        @(posedge clk);
+        crd_valid <= 1'b0;
+      end
+    join
+    if (ticket_cycle != ready_cycle || completion_cycle != ready_cycle)
+      fail($sformatf("ticket taken %0d and completion %0d cycles after the soft reset ended",
+                     ticket_cycle - ready_cycle, completion_cycle - ready_cycle));
+    if (soft_sent_late) fail("a descriptor or sync request left while the soft reset ran");
+    soft_watch = 1'b0;
+    parser_manual = 1'b0;
+    cpl_manual = 1'b0;
+    reg_expect(REG_CTRL, 32'h0, "CTRL.SOFT_RESET after the sweep");
+    reg_read(REG_IRQ_STATUS, status);
+    if (!status[IRQ_INIT_DONE]) fail("IRQ_STATUS.INIT_DONE not set after the soft reset");
+    reg_expect(REG_FREE_COUNT, 32'(DESCRIPTORS), "FREE_COUNT after the soft reset");
+
+    note("configuration and tickets after the soft reset");
+    table_read(TBL_GROUP_ADM, 3, word);
+    if (word[COUNT_W-1:0] !== before_group[COUNT_W-1:0]) fail($sformatf("GROUP_ADM 3 reads %h, was %h", word, before_group));
+    table_read(TBL_QUEUE_SCHED, queue, word);
+    if (word !== before_sched) fail($sformatf("QUEUE_SCHED %0d reads %h, was %h", queue, word, before_sched));
+    table_read(TBL_QUEUE, queue, word);
+    if (word !== before_queue) fail($sformatf("QUEUE %0d reads %h, was %h", queue, word, before_queue));
+    table_read(TBL_PORT_SHAPE, 3, word);
+    if (word !== before_shape) fail($sformatf("PORT_SHAPE 3 reads %h, was %h", word, before_shape));
+    table_read(TBL_PORT, 1, word);
+    if (word[15:0] !== before_port[15:0]) fail($sformatf("PORT 1 limit reads %0d, was %0d", word[15:0], before_port[15:0]));
+    foreach (parser_flows[index]) begin
+      ref_flow state = order_model.get(parser_flows[index]);
+      table_read(TBL_FLOW, parser_flows[index], word);
+      if (word[27:16] !== state.next_ticket || word[43:32] !== state.serving)
+        fail($sformatf("flow %0d next %0d serving %0d, expected next %0d serving %0d", parser_flows[index],
+                       word[27:16], word[43:32], state.next_ticket, state.serving));
+    end
+
+    note("traffic after the soft reset");
+    for (int port = 0; port < PORTS; port++) port_frozen[port] = 1'b0;
+    pick_flows(16);
+    parser_flows.push_back(flow);
+    run_tickets(800);
+    drain("after the soft reset");
+    check_counters();
+    check_pool();
+  endtask
+
+  // Soft reset at a quiet point, with the model following at the restart.
+  // A flush asked while it runs must be refused.
+  task automatic soft_reset_run(input string where, input int flush_queue = -1);
+    logic [1:0] resp;
+    note($sformatf("soft reset (%s)", where));
+    soft_watch = 1'b1;
+    soft_sent_late = 1'b0;
+    restart_seen_cycle = -1;
+    reg_write(REG_CTRL, 32'h1);
+    reg_expect(REG_CTRL, 32'h1, "CTRL.SOFT_RESET while the soft reset runs");
+    if (flush_queue >= 0) begin
+      axil_write(REG_FLUSH, FLUSH_START | 32'(flush_queue), 4'hF, resp);
+      if (resp !== RESP_SLVERR) fail("flush asked during the soft reset not refused");
+    end
+    `WAIT_FOR(restart_seen_cycle >= 0, 2000, "the restart")
+    @(posedge clk);
+    @(posedge clk);
+    model_soft_reset();
+    `WAIT_FOR(dut.datapath_ready, SWEEP_LIMIT + 200, "the end of the soft reset sweep")
+    if (soft_sent_late) fail("a descriptor or sync request left while the soft reset ran");
+    soft_watch = 1'b0;
+    reg_expect(REG_CTRL, 32'h0, "CTRL.SOFT_RESET after the sweep");
+  endtask
+
+  // A quarantined queue is released by a soft reset and takes arrivals again
+  task automatic test_soft_quarantine();
+    int queues[$];
+    int counts[$];
+    int victim = 100;
+    int position = 5;
+    int entry;
+    int logged[$];
+    logic [31:0] audit;
+    logic [63:0] stat;
+    start_block();
+    traffic_defaults();
+    pick_flows(64);
+    latency_max = 60;
+    hold_ports();
+    queues.push_back(victim);
+    counts.push_back(20);
+    for (int index = 0; index < 32; index++) begin
+      queues.push_back($urandom_range(QUEUES - 1, victim + 1));
+      counts.push_back(5);
+    end
+    fill_queues(queues, counts);
+    map_entries();
+    entry = entry_of(buf_model.fifo[victim][position].ptr);
+    flip_link(0, entry, 2);
+    note($sformatf("next pointer of element %0d of queue %0d (entry %0d) holds a double-bit error", position, victim,
+                   entry));
+    open_ports(32);
+    wait_cycles(3000);
+    buf_model.quarantine(victim);
+    read_log(REG_QUARANTINE_LOG, logged);
+    if (logged.size() != 1 || logged[0] != victim)
+      fail($sformatf("QUARANTINE_LOG holds %p, expected queue %0d", logged, victim));
+    if (buf_model.length[victim] == 0) fail("the quarantined queue holds nothing for the soft reset to reclaim");
+
+    // Arrivals at the quarantined queue are dropped until the soft reset
+    for (int index = 0; index < 4; index++) desc_script_queue.push_back(victim);
+    traffic_queues = queues[1:$];
+    run_tickets(100);
+    wait_completions_done();
+    if (buf_model.cnt.drops[DROP_QUARANTINE] != 4)
+      fail($sformatf("model counts %0d quarantine drops before the soft reset, expected 4",
+                     buf_model.cnt.drops[DROP_QUARANTINE]));
+
+    soft_reset_run("quarantined queue");
+    table_read(TBL_QUEUE_STAT, victim, stat);
+    if (stat !== buf_model.table_read(TBL_QUEUE_STAT, victim))
+      fail($sformatf("QUEUE_STAT of the released queue reads %h, expected %h", stat,
+                     buf_model.table_read(TBL_QUEUE_STAT, victim)));
+    reg_read(REG_AUDIT_STATUS, audit);
+    if (audit != 0) fail($sformatf("AUDIT_STATUS reads %h after the soft reset", audit));
+
+    note("arrivals at the released queue");
+    for (int index = 0; index < 10; index++) desc_script_queue.push_back(victim);
+    run_tickets(300);
+    drain("after the soft reset");
+    if (buf_model.cnt.drops[DROP_QUARANTINE] != 4)
+      fail($sformatf("model counts %0d quarantine drops, expected 4", buf_model.cnt.drops[DROP_QUARANTINE]));
+    expect_ecc(0, 0, 0, 1);
+    check_counters();
+    check_pool();
+  endtask
+
+  // A soft reset ends a running flush
+  task automatic test_soft_flush();
+    int victim;
+    int length = 1500;
+    longint started;
+    logic [31:0] status;
+    logic [31:0] count;
+    logic [31:0] flushed;
+    start_block();
+    traffic_defaults();
+    pick_flows(64);
+    latency_fixed = 30;
+    engine_by_flow = 1'b1;
+    hold_ports();
+    victim = $urandom_range(QUEUES - 1, 0);
+    for (int index = 0; index < length; index++) desc_script_queue.push_back(victim);
+    note($sformatf("filling queue %0d with %0d descriptors", victim, length));
+    run_tickets(length);
+    wait_completions_done();
+
+    reg_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    flush_start(victim, started);
+    model_flush_queue(victim);
+    reg_read(REG_FLUSH, status);
+    if (!status[31]) fail("the flush is not running when the soft reset is written");
+    soft_reset_run("running flush", victim);
+    model_flush_queue(-1);
+
+    reg_read(REG_FLUSH, status);
+    if (status[31]) fail("FLUSH still busy after the soft reset");
+    reg_read(REG_IRQ_STATUS, status);
+    if (status[IRQ_FLUSH_DONE]) fail("IRQ_STATUS.FLUSH_DONE set by a flush that the soft reset ended");
+    reg_read(REG_FLUSH_COUNT, count);
+    reg_read(REG_CNT_FLUSHED, flushed);
+    measure("soft_flush_freed", real'(count));
+    if (count == 0 || count >= length)
+      fail($sformatf("FLUSH_COUNT reads %0d, expected a part of %0d", count, length));
+    if (flushed != count) fail($sformatf("CNT_FLUSHED %0d and FLUSH_COUNT %0d differ", flushed, count));
+
+    // The flush stops at a point set by timing, so the model takes the count
+    // checked above, and the later checks show that the counter is kept
+    buf_model.flushed = int'(count);
+    reg_expect(REG_FREE_COUNT, 32'(DESCRIPTORS), "FREE_COUNT after the soft reset");
+    reg_expect(REG_AUDIT_STATUS, 32'h0, "AUDIT_STATUS after the soft reset");
+
+    note("traffic after the soft reset");
+    open_ports(32);
+    for (int index = 0; index < 20; index++) desc_script_queue.push_back(victim);
+    run_tickets(400);
+    drain("after the soft reset");
+    check_counters();
+    check_pool();
+  endtask
+
+  // A soft reset with tickets, completions and descriptors in flight
+  task automatic test_soft_midflight();
+    logic [31:0] late;
+    logic [63:0] word;
+    start_block();
+    traffic_defaults();
+    skip_percent = 5;
+    pick_flows(32);
+    for (int port = 0; port < PORTS; port += 3) port_frozen[port] = 1'b1;
+    fork
+      run_tickets(3000);
+      begin
+        wait_cycles($urandom_range(1500, 600));
+        note($sformatf("soft reset with %0d completions waiting and %0d releases due", items_waiting,
+                       pending_release));
+        soft_watch = 1'b1;
+        soft_sent_late = 1'b0;
+        restart_seen_cycle = -1;
+        drain_start_cycle = -1;
+        reg_write(REG_CTRL, 32'h1);
+        `WAIT_FOR(restart_seen_cycle >= 0, 2000, "the restart")
+        measure("soft_drain_cycles", real'(restart_seen_cycle - drain_start_cycle));
+        @(posedge clk);
+        @(posedge clk);
+        model_soft_reset();
+        engines_soft_reset();
+        `WAIT_FOR(dut.datapath_ready, SWEEP_LIMIT + 200, "the end of the soft reset sweep")
+        if (soft_sent_late) fail("a descriptor or sync request left while the soft reset ran");
+        soft_watch = 1'b0;
+        for (int port = 0; port < PORTS; port++) port_frozen[port] = 1'b0;
+      end
+    join
+    drain("after the soft reset");
+    reg_read(REG_CNT_LATE, late);
+    note($sformatf("%0d completions rejected as late", late));
+    if (late == 0) fail("no completion of a ticket issued before the soft reset came late");
+    foreach (parser_flows[index]) begin
+      ref_flow state = order_model.get(parser_flows[index]);
+      table_read(TBL_FLOW, parser_flows[index], word);
+      if (word[27:16] !== state.next_ticket || word[43:32] !== state.serving)
+        fail($sformatf("flow %0d next %0d serving %0d, expected next %0d serving %0d", parser_flows[index],
+                       word[27:16], word[43:32], state.next_ticket, state.serving));
+    end
+    check_counters();
+    check_pool();
+  endtask

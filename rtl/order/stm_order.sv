@@ -11,7 +11,9 @@ module stm_order
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  logic                          i_datapath_ready,
+    input  logic                          i_restart,
     output logic                          o_init_done,
+    output logic                          o_quiet,
     // Ticket requests
     input  logic                          i_tkt_valid,
     input  logic           [  FLOW_W-1:0] i_tkt_flow,
@@ -77,6 +79,13 @@ module stm_order
   logic            [ FLOW_IDX_W-1:0] sweep_addr_r;
   logic                              sweep_step;
   logic                              running;
+  logic                              clear_n;
+  logic                              releasable;
+  logic                              resweep_r;
+  logic                              copy_read;
+  logic                              copy_valid_r;
+  logic            [ FLOW_IDX_W-1:0] copy_addr_r;
+  logic                              reads_done_r;
 
   // Issue pipeline
   logic                              tkt_fire;
@@ -112,7 +121,8 @@ module stm_order
   logic            [     WAIT_W-1:0] wait_count_r;
   logic            [     WAIT_W-1:0] wait_count_nxt;
   logic            [     FLOW_W-1:0] wait_flow_r        [WAIT_DEPTH];
-  logic            [     FLOW_W-1:0] wait_flow_nxt      [WAIT_DEPTH];
+  logic                              wait_head_r;
+  logic            [     FLOW_W-1:0] wait_oldest;
   logic                              i2_valid_r;
   logic                              i2_alloc_r;
   logic            [     FLOW_W-1:0] i2_flow_r;
@@ -265,18 +275,51 @@ module stm_order
   stm_order_cnt_t                    cnt_r;
   logic                              reject_r;
 
+  // Clear the datapath on a restart
+  assign clear_n = i_rst_n && !i_restart;
+
   // Sweep the per-flow RAMs after reset
-  assign sweep_step = !sweep_done_r && issue_wr_ready && mode_wr_ready && serving_wr_ready;
+  assign sweep_step = !sweep_done_r && !resweep_r && issue_wr_ready && mode_wr_ready
+                   && serving_wr_ready;
+
+  // Copy each next ticket into now-serving after a restart. The issue and
+  // mode RAMs keep their contents, so only the now-serving write port works.
+  assign copy_read = resweep_r && !sweep_done_r && !reads_done_r && (!copy_valid_r || serving_wr_ready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sweep_addr_r <= '0;
       sweep_done_r <= 1'b0;
+      resweep_r    <= 1'b0;
+      reads_done_r <= 1'b0;
+      copy_valid_r <= 1'b0;
+    end else if (i_restart) begin
+      sweep_addr_r <= '0;
+      sweep_done_r <= 1'b0;
+      resweep_r    <= 1'b1;
+      reads_done_r <= 1'b0;
+      copy_valid_r <= 1'b0;
+    end else if (resweep_r) begin
+      copy_valid_r <= copy_read || (copy_valid_r && !serving_wr_ready);
+      if (copy_read) begin
+        sweep_addr_r <= sweep_addr_r + 1'b1;
+        reads_done_r <= (int'(sweep_addr_r) == FLOWS - 1);
+      end
+      if (copy_valid_r && serving_wr_ready && (int'(copy_addr_r) == FLOWS - 1)) begin
+        sweep_done_r <= 1'b1;
+        resweep_r    <= 1'b0;
+      end
     end else if (sweep_step) begin
       sweep_addr_r <= sweep_addr_r + 1'b1;
       if (int'(sweep_addr_r) == FLOWS - 1) begin
         sweep_done_r <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (copy_read) begin
+      copy_addr_r <= sweep_addr_r;
     end
   end
 
@@ -304,12 +347,12 @@ module stm_order
     if (cfg_issue_fire) begin
       issue_addr = cfg_flow_r;
     end else if (replay_fire) begin
-      issue_addr = wait_flow_r[0][FLOW_IDX_W-1:0];
+      issue_addr = wait_oldest[FLOW_IDX_W-1:0];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       i1_valid_r  <= 1'b0;
       i1_replay_r <= 1'b0;
     end else begin
@@ -324,7 +367,7 @@ module stm_order
       if (cfg_issue_fire) begin
         i1_flow_r <= FLOW_W'(cfg_flow_r);
       end else if (replay_fire) begin
-        i1_flow_r <= wait_flow_r[0];
+        i1_flow_r <= wait_oldest;
       end else begin
         i1_flow_r <= i_tkt_flow;
       end
@@ -336,31 +379,42 @@ module stm_order
 
   always_comb begin
     wait_count_nxt = wait_count_r;
-    wait_flow_nxt  = wait_flow_r;
     if (i1_wait && !i1_replay_r) begin
-      wait_flow_nxt[0] = i1_flow_r;
-      wait_flow_nxt[1] = i_tkt_flow;
-      wait_count_nxt   = WAIT_W'(1) + WAIT_W'(squash_i0);
+      wait_count_nxt = WAIT_W'(1) + WAIT_W'(squash_i0);
     end else if (i1_issue && i1_replay_r) begin
-      wait_flow_nxt[0] = wait_flow_r[1];
-      wait_count_nxt   = wait_count_r - 1'b1;
+      wait_count_nxt = wait_count_r - 1'b1;
     end
   end
 
+  // Step the head past a retry that issued, and start again from the first entry
+  // once the buffer is empty
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       wait_count_r <= '0;
+      wait_head_r  <= 1'b0;
     end else begin
       wait_count_r <= wait_count_nxt;
+      if (wait_count_r == '0) begin
+        wait_head_r <= 1'b0;
+      end else if (i1_issue && i1_replay_r) begin
+        wait_head_r <= 1'b1;
+      end
     end
   end
 
+  // Load both flows while the buffer is empty, whether or not the request waits.
+  // The wait is decided late, and nothing is parked there otherwise.
   always_ff @(posedge i_clk) begin
-    wait_flow_r <= wait_flow_nxt;
+    if (wait_count_r == '0) begin
+      wait_flow_r[0] <= i1_flow_r;
+      wait_flow_r[1] <= i_tkt_flow;
+    end
   end
 
+  assign wait_oldest   = wait_flow_r[wait_head_r];
+
   // Issue RAM with its write queue
-  assign issue_wr_en   = sweep_done_r ? wq_wr_en : 1'b1;
+  assign issue_wr_en   = sweep_done_r ? wq_wr_en : !resweep_r;
   assign issue_wr_addr = sweep_done_r ? wq_wr_addr : sweep_addr_r;
   assign issue_wr_data = sweep_done_r ? wq_wr_data : '0;
 
@@ -370,8 +424,8 @@ module stm_order
   ) u_issue_ram (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_rd_en(issue_fire),
-      .i_rd_addr(issue_addr),
+      .i_rd_en(issue_fire || copy_read),
+      .i_rd_addr(copy_read ? sweep_addr_r : issue_addr),
       .o_rd_data(issue_ram_data),
       .i_wr_en(issue_wr_en),
       .i_wr_addr(issue_wr_addr),
@@ -388,7 +442,7 @@ module stm_order
       .KEEP_LAST(1'b1)
   ) u_issue_wbuf (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(clear_n),
       .i_push(issue_push),
       .i_push_addr(i1_index),
       .i_push_data(issue_update),
@@ -451,7 +505,7 @@ module stm_order
 
   // Carry the retirement to the mode copy and the ticks seen since the transfer
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       i2_retire_r <= 1'b0;
     end else begin
       i2_retire_r <= i1_issue && retire;
@@ -464,7 +518,7 @@ module stm_order
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       i2_valid_r  <= 1'b0;
       rsp_valid_r <= 1'b0;
     end else begin
@@ -509,7 +563,7 @@ module stm_order
       .KEEP_LAST(1'b1)
   ) u_mode_wbuf (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(clear_n),
       .i_push(mode_push),
       .i_push_addr(mode_push_addr),
       .i_push_data(MODE_W'(mode_push_data)),
@@ -523,7 +577,7 @@ module stm_order
       .o_lookup_data(mode_fwd_data)
   );
 
-  assign mode_wr_en   = sweep_done_r ? mq_wr_en : 1'b1;
+  assign mode_wr_en   = sweep_done_r ? mq_wr_en : !resweep_r;
   assign mode_wr_addr = sweep_done_r ? mq_wr_addr : sweep_addr_r;
   assign mode_wr_data = sweep_done_r ? mq_wr_data : '0;
 
@@ -544,7 +598,11 @@ module stm_order
 
   // Releases and mode writes share the now-serving write port
   always_comb begin
-    if (!sweep_done_r) begin
+    if (!sweep_done_r && resweep_r) begin
+      serving_wr_en   = copy_valid_r;
+      serving_wr_addr = copy_addr_r;
+      serving_wr_data = issue_ram_data.next_ticket;
+    end else if (!sweep_done_r) begin
       serving_wr_en   = 1'b1;
       serving_wr_addr = sweep_addr_r;
       serving_wr_data = '0;
@@ -576,7 +634,7 @@ module stm_order
 
   // Keep the last now-serving write, which a read in the same cycle cannot see
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       hist0_valid_r <= 1'b0;
     end else begin
       hist0_valid_r <= sweep_done_r && serving_wr_en && serving_wr_ready;
@@ -590,7 +648,7 @@ module stm_order
 
   // Completion tag match stage
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       c1_valid_r <= 1'b0;
       c2_valid_r <= 1'b0;
     end else begin
@@ -673,7 +731,7 @@ module stm_order
       .DQ_DEPTH(DQ_DEPTH)
   ) u_rob (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(clear_n),
       .o_free_entry(free_entry),
       .o_free_count(free_count),
       .i_probe_entry(issue_record.last_entry[ENTRY_W-1:0]),
@@ -705,6 +763,7 @@ module stm_order
       .o_marks(rob_marks),
       .i_release_allow(release_allow),
       .o_release(release_fire),
+      .o_releasable(releasable),
       .o_release_flow(release_flow),
       .o_release_ticket(release_ticket),
       .o_release_skip(release_skip),
@@ -719,7 +778,7 @@ module stm_order
 
   // Report timeouts at release and every late completion
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       timeout_valid_r <= 1'b0;
       late_valid_r    <= 1'b0;
     end else begin
@@ -748,7 +807,7 @@ module stm_order
       .RANGES(HOLD_RANGES)
   ) u_hold (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(clear_n),
       .i_tick(lifetime_tick),
       .i_marks(rob_marks),
       .i_report(timeout_valid_r),
@@ -779,7 +838,7 @@ module stm_order
       .DEPTH(OUT_DEPTH)
   ) u_ordered_fifo (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(clear_n),
       .i_push (desc_valid),
       .i_data (desc),
       .i_pop  (ordered_pop),
@@ -794,7 +853,7 @@ module stm_order
       .DEPTH(OUT_DEPTH)
   ) u_unordered_fifo (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(clear_n),
       .i_push (unordered_pass),
       .i_data (c2_desc_r),
       .i_pop  (unordered_pop),
@@ -813,7 +872,7 @@ module stm_order
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       enq_valid_r        <= 1'b0;
       prefer_unordered_r <= 1'b0;
     end else if (out_load) begin
@@ -956,81 +1015,90 @@ module stm_order
     end
   end
 
-  assign o_cnt        = cnt_r;
+  assign o_cnt = cnt_r;
   assign o_reject_evt = reject_r;
+
+  // Nothing of a ticket request, a taken completion or a release is left in flight
+  assign o_quiet = !i1_valid_r && !i2_valid_r && !rsp_valid_r && (wq_count == '0) && (mq_count == '0)
+                && !c1_valid_r && !c2_valid_r && !releasable && (desc_inflight == '0) && ordered_empty
+                && unordered_empty && !enq_valid_r;
 
   // Handshakes
   tkt_ready_after_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tkt_ready |-> sweep_done_r && i_datapath_ready);
+  assert property (@(posedge i_clk) disable iff (!clear_n) o_tkt_ready |-> sweep_done_r && i_datapath_ready);
 
   cpl_ready_after_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cpl_ready |-> sweep_done_r && i_datapath_ready);
+  assert property (@(posedge i_clk) disable iff (!clear_n) o_cpl_ready |-> sweep_done_r && i_datapath_ready);
 
   // A ticket issued from I1 is answered two cycles later, and only such a ticket
   ticket_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!clear_n)
       i1_issue |-> ##(TICKET_LATENCY - 1) o_tkt_rsp_valid);
 
   response_follows_issue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tkt_rsp_valid |-> $past(
+  assert property (@(posedge i_clk) disable iff (!clear_n) o_tkt_rsp_valid |-> $past(
       i1_issue, TICKET_LATENCY - 1
   ));
 
   // A request that is not parked reaches I1 in the next cycle
   request_reaches_i1 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!clear_n)
       tkt_fire && !squash_i0 |=> i1_valid_r && !i1_cfg_r && !i1_replay_r);
 
   enq_valid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!clear_n)
       o_enq_valid && !i_enq_ready |=> o_enq_valid && $stable(
       o_enq_desc
   ));
 
   output_queues_never_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!clear_n)
       !(ordered_full && desc_valid && !ordered_pop) && !(unordered_full && unordered_pass && !unordered_pop));
 
   one_config_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!clear_n)
       cfg_request |-> (cfg_state_r == CFG_IDLE));
 
   issue_write_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(wq_count) <= WQ_DEPTH);
+  assert property (@(posedge i_clk) disable iff (!clear_n) int'(wq_count) <= WQ_DEPTH);
 
   mode_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(mq_count) <= MQ_DEPTH);
+  assert property (@(posedge i_clk) disable iff (!clear_n) int'(mq_count) <= MQ_DEPTH);
 
   // The retirement reaches the mode copy before any completion of its ticket
   retire_after_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!clear_n)
       i1_valid_r && retire |-> issue_record.switched && !i1_cfg_r && !flow_pending);
 
   // A mode change waits for the last boundary and every hold of its flow
   mode_write_waits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!clear_n)
       i1_valid_r && i1_cfg_r && (issue_record.switched || config_held) |-> !issue_push);
 
   // No request is taken while one waits, and the waiting ones fit the buffer
   waiting_blocks_requests :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wait_count_r != '0) |-> !o_tkt_ready);
+  assert property (@(posedge i_clk) disable iff (!clear_n) (wait_count_r != '0) |-> !o_tkt_ready);
 
   wait_buffer_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!clear_n)
       (int'(wait_count_r) <= WAIT_DEPTH) && !(i1_wait && !i1_replay_r && (wait_count_r != '0)));
 
   // A retry is in I1 only while its request is still parked
   replay_parked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i1_replay_r && i1_valid_r |-> (wait_count_r != '0) && (i1_flow_r == wait_flow_r[0]));
+  assert property (@(posedge i_clk) disable iff (!clear_n)
+      i1_replay_r && i1_valid_r |-> (wait_count_r != '0) && (i1_flow_r == wait_oldest));
 
   // No ticket is issued in the old mode past the retirement point
   old_mode_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!clear_n)
       i1_issue && issue_record.switched |-> retire || !boundary_distance[TICKET_W-1]);
 
+  // A restart finds no ticket request in flight and no write queued
+  restart_when_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart |-> o_quiet);
+
   serving_write_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!clear_n)
       release_fire |-> serving_wr_ready && !(cfg_serve_fire && cfg_set_serving));
 
 endmodule

@@ -22,6 +22,8 @@ module stm_sched
     input  logic         [GROUP_W-1:0] i_regroup_group,
     output logic                       o_regroup_ready,
     output logic                       o_walk_busy,
+    // Queues held back by their shaper, for the watchdog
+    output logic         [ QUEUES-1:0] o_queue_held,
     // Error monitor: block or release a queue, and lower its backlog without a pick
     input  logic                       i_block_valid,
     input  logic         [QUEUE_W-1:0] i_block_queue,
@@ -288,10 +290,90 @@ module stm_sched
   logic                                             group_green;
   logic                                             port_green;
   logic         [         PORTS-1:0]                port_pickable;
-  // Queues and groups are not held back by their shapers in this release
+  logic         [        QUEUES-1:0]                queue_green_all;
+  logic         [        GROUPS-1:0]                group_green_all;
+  logic         [               1:0]                hold_init_done;
+  logic         [               1:0]                hold_pick_hold;
+  logic                                             queue_land_valid;
+  logic         [      QINDEX_W-1:0]                queue_land_node;
+  logic         [      BUDGET_W-1:0]                queue_land_budget;
+  logic         [        TIME_W-1:0]                queue_land_due;
+  logic                                             queue_eval_valid;
+  logic         [      QINDEX_W-1:0]                queue_eval_node;
+  logic         [      BUDGET_W-1:0]                queue_eval_budget;
+  logic         [        TIME_W-1:0]                queue_eval_due;
+  logic                                             queue_eval_ready;
+  logic                                             queue_grant_valid;
+  logic         [      QINDEX_W-1:0]                queue_grant_node;
+  logic         [       COUNT_W-1:0]                queue_grant_value;
+  logic         [        QUEUES-1:0]                queue_held;
+  logic                                             queue_hold_valid;
+  logic         [        NODE_W-1:0]                queue_hold_node;
+  logic                                             queue_hold_want;
+  logic         [       QLIST_W-1:0]                queue_hold_list;
+  logic         [QUEUE_ARRIVALS-1:0]                queue_arrive_held;
+  logic                                             queue_release_valid;
+  logic         [      QINDEX_W-1:0]                queue_release_node;
+  logic         [       QLIST_W-1:0]                queue_release_saved;
+  logic         [       QLIST_W-1:0]                queue_release_list;
+  logic         [      GINDEX_W-1:0]                queue_release_group;
+  logic                                             group_land_valid;
+  logic         [      GINDEX_W-1:0]                group_land_node;
+  logic         [      BUDGET_W-1:0]                group_land_budget;
+  logic         [        TIME_W-1:0]                group_land_due;
+  logic                                             group_eval_valid;
+  logic         [      GINDEX_W-1:0]                group_eval_node;
+  logic         [      BUDGET_W-1:0]                group_eval_budget;
+  logic         [        TIME_W-1:0]                group_eval_due;
+  logic                                             group_eval_ready;
+  logic                                             group_grant_valid;
+  logic         [      GINDEX_W-1:0]                group_grant_node;
+  logic         [       COUNT_W-1:0]                group_grant_value;
+  logic         [        GROUPS-1:0]                group_held;
+  logic                                             group_hold_valid;
+  logic                                             group_hold_want;
+  logic         [       GLIST_W-1:0]                group_hold_list;
+  logic         [GROUP_ARRIVALS-1:0]                group_arrive_held;
+  logic                                             group_release_valid;
+  logic                                             stage4_take_r;
+  logic         [        GROUPS-1:0]                queue_parent_pending;
+  logic         [        GROUPS-1:0]                group_eligible;
+  logic         [        GROUPS-1:0]                group_dormant_r;
+  logic         [        GROUPS-1:0][  CLASS_W-1:0] group_dormant_class_r;
+  logic                                             group_dormant_set;
+  logic                                             group_wake_valid;
+  logic         [      GINDEX_W-1:0]                group_wake_node;
+  logic         [       GLIST_W-1:0]                group_wake_list;
+  logic         [      PINDEX_W-1:0]                group_wake_port;
+  logic                                             group_push_valid;
+  logic         [      GINDEX_W-1:0]                group_push_node;
+  logic         [       GLIST_W-1:0]                group_push_list;
+  logic         [      GINDEX_W-1:0]                group_release_node;
+  logic         [       GLIST_W-1:0]                group_release_list;
+  logic         [      PINDEX_W-1:0]                group_release_port;
+  // A group node is narrower than the level's node field, and a released group goes under its
+  // port of now, not the one it left
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [        NODE_W-1:0]                group_hold_node;
+  logic         [       GLIST_W-1:0]                group_release_saved;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Queues and groups are charged and colored, and the group and port shapers answer here
+  // only with colors and the port's grants
   /* verilator lint_off UNUSEDSIGNAL */
   logic         [        QUEUES-1:0]                queue_pickable;
   logic         [        GROUPS-1:0]                group_pickable;
+  logic                                             port_land_valid;
+  logic         [      PINDEX_W-1:0]                port_land_node;
+  logic         [      BUDGET_W-1:0]                port_land_budget;
+  logic         [        TIME_W-1:0]                port_land_due;
+  logic                                             port_eval_valid;
+  logic         [      PINDEX_W-1:0]                port_eval_node;
+  logic         [      BUDGET_W-1:0]                port_eval_budget;
+  logic         [        TIME_W-1:0]                port_eval_due;
+  logic         [         PORTS-1:0]                port_green_all;
+  logic         [        QUEUES-1:0]                queue_parked;
+  logic         [         PORTS-1:0]                group_parent_pending;
+  logic         [        GROUPS-1:0]                group_parked;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Pick context
@@ -387,12 +469,14 @@ module stm_sched
     if (!i_rst_n) begin
       init_done_r <= 1'b0;
     end else begin
-      init_done_r <= group_init_done && queue_init_done && (&map_init_done) && (&shape_init_done);
+      init_done_r <= group_init_done && queue_init_done && (&map_init_done) &&
+          (&shape_init_done) && (&hold_init_done);
     end
   end
 
   assign o_init_done = init_done_r;
-  assign pick_hold   = group_pick_hold || queue_pick_hold;
+  assign o_queue_held = queue_held;
+  assign pick_hold   = group_pick_hold || queue_pick_hold || (|hold_pick_hold);
 
   // ---------------------------------------------------------------------------
   // Notices and returned group picks
@@ -592,10 +676,12 @@ module stm_sched
   // Stages 1 and 2: the port's group
 
   stm_sched_level #(
-      .LISTS   (GLISTS),
-      .NODES   (GROUPS),
-      .ARRIVALS  (GROUP_ARRIVALS),
-      .LATE_PATHS(GROUP_LATE_PATHS)
+      .LISTS      (GLISTS),
+      .NODES      (GROUPS),
+      .ARRIVALS   (GROUP_ARRIVALS),
+      .LATE_PATHS (GROUP_LATE_PATHS),
+      .GATE       (1'b1),
+      .RETURN_PATH(RETURN)
   ) u_groups (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -648,9 +734,137 @@ module stm_sched
       .i_relist_valid(1'b0),
       .i_relist_node('0),
       .i_relist_list('0),
-      .i_head_block(1'b0),
-      .o_listed(group_listed)
+      .i_head_block(!group_eligible[group_node[GINDEX_W-1:0]]),
+      .i_block_holds(1'b1),
+      .o_listed(group_listed),
+      .i_green(group_green_all),
+      .i_held(group_held | group_dormant_r),
+      .i_grant_valid(group_grant_valid),
+      .i_grant_node(group_grant_node),
+      .i_grant_value(group_grant_value),
+      .o_hold_valid(group_hold_valid),
+      .o_hold_node(group_hold_node),
+      .o_hold_want(group_hold_want),
+      .o_hold_list(group_hold_list),
+      .o_arrive_held(group_arrive_held),
+      .i_release_valid(group_push_valid),
+      .i_release_node(NODE_W'(group_push_node)),
+      .i_release_list(group_push_list),
+      .o_parent_pending(group_parent_pending)
   );
+
+  // Hold groups whose shaper grant is used up, and park them on the group wheel. A group's
+  // picks are counted when its queue is picked, because a group pick that finds no queue is
+  // given back.
+  stm_sched_hold #(
+      .NODES   (GROUPS),
+      .LIST_W  (GLIST_W),
+      .ARRIVALS(GROUP_ARRIVALS)
+  ) u_group_hold (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .o_init_done    (hold_init_done[1]),
+      .o_pick_hold    (hold_pick_hold[1]),
+      .i_now          (now_r[31:0]),
+      .i_take_valid   (queue_take),
+      .i_take_node    (stage4_group_r),
+      .i_pending_valid({stage4_take_r, group_take}),
+      .i_pending_node ({stage3_group_r, group_node[GINDEX_W-1:0]}),
+      .i_land_valid   (group_land_valid),
+      .i_land_node    (group_land_node),
+      .i_land_budget  (group_land_budget),
+      .i_land_due     (group_land_due),
+      .i_eval_valid   (group_eval_valid),
+      .i_eval_node    (group_eval_node),
+      .i_eval_budget  (group_eval_budget),
+      .i_eval_due     (group_eval_due),
+      .o_eval_ready   (group_eval_ready),
+      .i_hold_valid   (group_hold_valid),
+      .i_hold_node    (group_hold_node[GINDEX_W-1:0]),
+      .i_hold_want    (group_hold_want),
+      .i_hold_list    (group_hold_list),
+      .i_want_valid   (group_arrive_held),
+      .i_want_node    (group_arriving_node),
+      .o_grant_valid  (group_grant_valid),
+      .o_grant_node   (group_grant_node),
+      .o_grant_value  (group_grant_value),
+      .o_held         (group_held),
+      .o_parked       (group_parked),
+      .o_release_valid(group_release_valid),
+      .o_release_node (group_release_node),
+      .o_release_list (group_release_saved)
+  );
+
+  // Follow a group pick until its queue pick
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage4_take_r <= 1'b0;
+    end else begin
+      stage4_take_r <= group_take;
+    end
+  end
+
+  // Take a group whose queues are all held or parked off its port's lists, and list it again
+  // once a queue of it is listed or on its way into a list. Its arrivals meanwhile are kept
+  // from activating it.
+  always_comb begin
+    for (int group = 0; group < GROUPS; group++) begin
+      group_eligible[group] = (|queue_classes(queue_list_busy, GINDEX_W'(group))) ||
+          queue_parent_pending[group];
+    end
+  end
+
+  assign group_dormant_set = group_decide_live && !group_take &&
+      !group_eligible[group_node[GINDEX_W-1:0]];
+
+  always_comb begin
+    group_wake_valid = 1'b0;
+    group_wake_node  = '0;
+    for (int group = GROUPS - 1; group >= 0; group--) begin
+      if (group_dormant_r[group] && group_eligible[group] && !group_held[group]) begin
+        group_wake_valid = 1'b1;
+        group_wake_node  = GINDEX_W'(group);
+      end
+    end
+    group_wake_port = group_port_r[group_wake_node][PINDEX_W-1:0];
+    group_wake_list = GLIST_W'({group_wake_port, group_dormant_class_r[group_wake_node]});
+    if (port_mode_r[group_wake_port] == 2'(ARB_SHAPED)) begin
+      group_wake_list = GLIST_W'({
+        group_wake_port, class_of(2'(ARB_SHAPED), '0, group_green_all[group_wake_node])
+      });
+    end
+
+    // Releases of the hold unit go first, because they cannot wait
+    group_push_valid = group_release_valid || group_wake_valid;
+    group_push_node  = group_release_valid ? group_release_node : group_wake_node;
+    group_push_list  = group_release_valid ? group_release_list : group_wake_list;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      group_dormant_r <= '0;
+    end else begin
+      if (group_push_valid) group_dormant_r[group_push_node] <= 1'b0;
+      if (group_dormant_set) group_dormant_r[group_node[GINDEX_W-1:0]] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (group_dormant_set) begin
+      group_dormant_class_r[group_node[GINDEX_W-1:0]] <= group_hold_list[CLASS_W-1:0];
+    end
+  end
+
+  // Release a group under its port of now, in the class of its color under a shaped port
+  always_comb begin
+    group_release_port = group_port_r[group_release_node][PINDEX_W-1:0];
+    group_release_list = GLIST_W'({group_release_port, group_release_saved[CLASS_W-1:0]});
+    if (port_mode_r[group_release_port] == 2'(ARB_SHAPED)) begin
+      group_release_list = GLIST_W'({
+        group_release_port, class_of(2'(ARB_SHAPED), '0, group_green_all[group_release_node])
+      });
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Stages 3 and 4: the group's queue
@@ -665,7 +879,9 @@ module stm_sched
   stm_sched_level #(
       .LISTS   (QLISTS),
       .NODES   (QUEUES),
-      .ARRIVALS(QUEUE_ARRIVALS)
+      .ARRIVALS(QUEUE_ARRIVALS),
+      .GATE    (1'b1),
+      .PENDING (1'b1)
   ) u_queues (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -719,8 +935,74 @@ module stm_sched
       .i_relist_node(queue_probe_node),
       .i_relist_list(relist_list),
       .i_head_block(blocked_r[queue_node[QINDEX_W-1:0]]),
-      .o_listed(queue_listed)
+      .i_block_holds(1'b0),
+      .o_listed(queue_listed),
+      .i_green(queue_green_all),
+      .i_held(queue_held),
+      .i_grant_valid(queue_grant_valid),
+      .i_grant_node(queue_grant_node),
+      .i_grant_value(queue_grant_value),
+      .o_hold_valid(queue_hold_valid),
+      .o_hold_node(queue_hold_node),
+      .o_hold_want(queue_hold_want),
+      .o_hold_list(queue_hold_list),
+      .o_arrive_held(queue_arrive_held),
+      .i_release_valid(queue_release_valid),
+      .i_release_node(NODE_W'(queue_release_node)),
+      .i_release_list(queue_release_list),
+      .o_parent_pending(queue_parent_pending)
   );
+
+  // Hold queues whose shaper grant is used up, and park them on the queue wheel
+  stm_sched_hold #(
+      .NODES   (QUEUES),
+      .LIST_W  (QLIST_W),
+      .ARRIVALS(QUEUE_ARRIVALS)
+  ) u_queue_hold (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .o_init_done    (hold_init_done[0]),
+      .o_pick_hold    (hold_pick_hold[0]),
+      .i_now          (now_r[31:0]),
+      .i_take_valid   (queue_take),
+      .i_take_node    (queue_node[QINDEX_W-1:0]),
+      .i_pending_valid('0),
+      .i_pending_node ('0),
+      .i_land_valid   (queue_land_valid),
+      .i_land_node    (queue_land_node),
+      .i_land_budget  (queue_land_budget),
+      .i_land_due     (queue_land_due),
+      .i_eval_valid   (queue_eval_valid),
+      .i_eval_node    (queue_eval_node),
+      .i_eval_budget  (queue_eval_budget),
+      .i_eval_due     (queue_eval_due),
+      .o_eval_ready   (queue_eval_ready),
+      .i_hold_valid   (queue_hold_valid),
+      .i_hold_node    (queue_hold_node[QINDEX_W-1:0]),
+      .i_hold_want    (queue_hold_want),
+      .i_hold_list    (queue_hold_list),
+      .i_want_valid   (queue_arrive_held),
+      .i_want_node    (queue_arriving_node),
+      .o_grant_valid  (queue_grant_valid),
+      .o_grant_node   (queue_grant_node),
+      .o_grant_value  (queue_grant_value),
+      .o_held         (queue_held),
+      .o_parked       (queue_parked),
+      .o_release_valid(queue_release_valid),
+      .o_release_node (queue_release_node),
+      .o_release_list (queue_release_saved)
+  );
+
+  // Release a queue into the list it left, in the class of its color under a shaped group
+  always_comb begin
+    queue_release_group = queue_release_saved[QLIST_W-1:CLASS_W];
+    queue_release_list  = queue_release_saved;
+    if (group_mode_r[queue_release_group] == 2'(ARB_SHAPED)) begin
+      queue_release_list = QLIST_W'({
+        queue_release_group, class_of(2'(ARB_SHAPED), '0, queue_green_all[queue_release_node])
+      });
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Stage 5: the pick
@@ -799,6 +1081,16 @@ module stm_sched
       .i_charge_len  (charge_len),
       .i_charge_green(context_head.queue_green),
       .i_cfg_req     (i_cfg_req),
+      .o_land_valid  (queue_land_valid),
+      .o_land_node   (queue_land_node),
+      .o_land_budget (queue_land_budget),
+      .o_land_due    (queue_land_due),
+      .o_eval_valid  (queue_eval_valid),
+      .o_eval_node   (queue_eval_node),
+      .o_eval_budget (queue_eval_budget),
+      .o_eval_due    (queue_eval_due),
+      .i_eval_ready  (queue_eval_ready),
+      .o_green       (queue_green_all),
       .o_cfg_rsp     (shape_cfg_rsp[0])
   );
 
@@ -821,6 +1113,16 @@ module stm_sched
       .i_charge_len  (charge_len),
       .i_charge_green(context_head.group_green),
       .i_cfg_req     (i_cfg_req),
+      .o_land_valid  (group_land_valid),
+      .o_land_node   (group_land_node),
+      .o_land_budget (group_land_budget),
+      .o_land_due    (group_land_due),
+      .o_eval_valid  (group_eval_valid),
+      .o_eval_node   (group_eval_node),
+      .o_eval_budget (group_eval_budget),
+      .o_eval_due    (group_eval_due),
+      .i_eval_ready  (group_eval_ready),
+      .o_green       (group_green_all),
       .o_cfg_rsp     (shape_cfg_rsp[1])
   );
 
@@ -844,6 +1146,16 @@ module stm_sched
       .i_charge_len  (charge_len),
       .i_charge_green(context_head.port_green),
       .i_cfg_req     (i_cfg_req),
+      .o_land_valid  (port_land_valid),
+      .o_land_node   (port_land_node),
+      .o_land_budget (port_land_budget),
+      .o_land_due    (port_land_due),
+      .o_eval_valid  (port_eval_valid),
+      .o_eval_node   (port_eval_node),
+      .o_eval_budget (port_eval_budget),
+      .o_eval_due    (port_eval_due),
+      .i_eval_ready  (1'b1),
+      .o_green       (port_green_all),
       .o_cfg_rsp     (shape_cfg_rsp[2])
   );
 
@@ -1319,13 +1631,20 @@ module stm_sched
     if (hook_read_r) hook_group_r <= map_group;
   end
 
-  // Release the queue, give its group its backlog back, and list it again
+  // Release the queue, give its group its backlog back, and list it again unless its shaper
+  // holds it, which lists it when the hold ends
   assign release_now = queue_probe_done && !hook_set_r[0];
   assign relist_valid = release_now && (queue_probe_backlog != '0) &&
       !queue_listed[queue_probe_node[QINDEX_W-1:0]] &&
+      !queue_held[queue_probe_node[QINDEX_W-1:0]] &&
       !(queue_arriving_valid[NOTICE] && queue_arriving_node[NOTICE] == queue_probe_node);
   assign relist_list = QLIST_W'({
-    hook_group_r[GINDEX_W-1:0], class_of(group_mode_r[hook_group_r[GINDEX_W-1:0]], queue_probe_prio)
+    hook_group_r[GINDEX_W-1:0],
+    class_of(
+        group_mode_r[hook_group_r[GINDEX_W-1:0]],
+        queue_probe_prio,
+        queue_green_all[queue_probe_node[QINDEX_W-1:0]]
+    )
   });
 
   always_ff @(posedge i_clk) begin
@@ -1497,6 +1816,17 @@ module stm_sched
   offers_after_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_offer_valid || i_notice_valid) |-> init_done_r);
+
+  held_not_listed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((queue_held & queue_listed) == '0) && ((group_held & group_listed) == '0));
+
+  parked_not_listed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((queue_parked & queue_listed) == '0) && ((group_parked & group_listed) == '0));
+
+  dormant_not_listed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (group_dormant_r & group_listed) == '0);
 
   map_writes_never_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -74,7 +74,12 @@ module stm_top
   logic           bufmgr_init_done;
   logic           sched_init_done;
   logic           errmon_init_done;
+  logic           units_ready;
   logic           datapath_ready;
+  logic           restart;
+  logic           order_quiet;
+  logic           pacer_quiet;
+  logic           bufmgr_quiet;
   logic           reject_evt;
   logic           drop_evt;
   logic           resync_evt;
@@ -143,6 +148,7 @@ module stm_top
   logic [GROUP_W-1:0] regroup_group;
   logic               regroup_ready;
   logic               walk_busy;
+  logic [ QUEUES-1:0] queue_held;
 
   // Blocks and unpicks of the error monitor
   logic               block_valid;
@@ -180,8 +186,7 @@ module stm_top
   logic               switch_install;
   logic               switch_done;
 
-  assign datapath_ready = order_init_done && bufmgr_init_done && sched_init_done
-                        && errmon_init_done;
+  assign units_ready = order_init_done && bufmgr_init_done && sched_init_done && errmon_init_done;
   assign cfg_rsp = order_cfg_rsp | bufmgr_cfg_rsp | sched_cfg_rsp | pacer_cfg_rsp;
 
   stm_order #(
@@ -191,7 +196,9 @@ module stm_top
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_datapath_ready(datapath_ready),
+      .i_restart(restart),
       .o_init_done(order_init_done),
+      .o_quiet(order_quiet),
       .i_tkt_valid(i_tkt_valid),
       .i_tkt_flow(i_tkt_flow),
       .o_tkt_ready(o_tkt_ready),
@@ -228,7 +235,9 @@ module stm_top
   ) u_bufmgr (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_restart(restart),
       .o_init_done(bufmgr_init_done),
+      .o_quiet(bufmgr_quiet),
       .i_enq_valid(enq_valid),
       .i_enq_desc(enq_desc),
       .o_enq_ready(enq_ready),
@@ -301,6 +310,7 @@ module stm_top
   ) u_errmon (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_restart(restart),
       .o_init_done(errmon_init_done),
       .i_watchdog_interval(gcfg.watchdog_interval),
       .i_ecc_desc(ecc_desc),
@@ -351,6 +361,7 @@ module stm_top
       .i_result_dropped(result_dropped),
       .i_sched_busy(walk_busy),
       .i_sched_ready(notice_ready),
+      .i_queue_held(queue_held),
       .o_block_valid(block_valid),
       .o_block_queue(block_queue),
       .o_block_set(block_set),
@@ -381,6 +392,7 @@ module stm_top
       .i_regroup_group(regroup_group),
       .o_regroup_ready(regroup_ready),
       .o_walk_busy(walk_busy),
+      .o_queue_held(queue_held),
       .i_block_valid(block_valid),
       .i_block_queue(block_queue),
       .i_block_set(block_set),
@@ -415,6 +427,7 @@ module stm_top
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_datapath_ready(datapath_ready),
+      .o_quiet(pacer_quiet),
       .o_offer_valid(offer_valid),
       .o_offer_port(offer_port),
       .i_offer_done(offer_done),
@@ -479,7 +492,11 @@ module stm_top
       .o_cfg_req(cfg_req),
       .i_cfg_rsp(cfg_rsp),
       .o_gcfg(gcfg),
-      .i_init_done(datapath_ready),
+      .i_init_done(units_ready),
+      .i_quiet(order_quiet && pacer_quiet && bufmgr_quiet),
+      .i_switch_busy(switch_busy),
+      .o_restart(restart),
+      .o_datapath_ready(datapath_ready),
       .i_order_cnt(order_cnt),
       .i_buf_cnt(buf_cnt),
       .i_pacer_cnt(pacer_cnt),
@@ -508,7 +525,12 @@ module stm_top
   cpl_ready_needs_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cpl_ready |-> datapath_ready);
 
+  // Picks offered before a soft reset can still leave until the restart
   deq_needs_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_deq_valid |-> datapath_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_deq_valid |-> units_ready);
+
+  // A sync request leaves one cycle after it was due
+  sync_needs_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sync_valid |-> $past(datapath_ready));
 
 endmodule
