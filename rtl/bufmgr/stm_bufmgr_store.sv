@@ -406,7 +406,7 @@ module stm_bufmgr_store
       .DESCRIPTORS(DESCRIPTORS)
   ) u_scrub_link (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(clear_n),
       .o_init_done(link_scrub_init_done),
       .i_link_we(link_we),
       .i_link_addr(i_link_addr),
