@@ -363,8 +363,9 @@ module stm_errmon
   assign flush_done = hook_pending_r && !hook_pending;
   assign flush_freed = o_push_valid && i_advance;
 
+  // A flush that a restart ends is not reported done
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_restart) begin
       hook_pending_r <= 1'b0;
     end else begin
       hook_pending_r <= hook_pending;
@@ -425,7 +426,7 @@ module stm_errmon
       .QUEUES(QUEUES)
   ) u_block (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(i_rst_n && !i_restart),
       .i_flush_start(o_flush_start),
       .i_flush_queue(flush_last_queue),
       .i_flush_busy(flush_busy),
