@@ -98,6 +98,34 @@ logic of this block. Such paths must be avoided in the RTL.
 Results
 -------
 
+The last ``make synth`` of this release ran after the queue and group holds,
+the scheduler hooks of the error monitor and the soft reset were merged. It
+misses the clock far, so synthesis reports the clock out of reach and aims at
+what it can reach, and every unit then misses:
+
+========== ============ ========= =========== ========== ========
+Unit       Slack (ps)   Failing   Cells       Registers  Macros
+========== ============ ========= =========== ========== ========
+u_order    -805.4       4,420     420,300     66,938     112
+u_bufmgr   -972.3       1,171     91,154      10,793     544
+u_errmon   -1,115.1     1,519     62,986      11,775     96
+u_sched    -1,192.9     58,647    1,333,081   223,487    2,636
+u_pacer    -368.2       95        16,384      2,935      0
+u_regs     -119.0       3         8,075       1,336      0
+Other                             22,706      0          0
+Total      -1,192.9     65,855    1,954,686   317,264    2,748
+========== ============ ========= =========== ========== ========
+
+The worst path runs through the due-time multiplier of the group level's
+shaper (``u_pipe.u_due_spent``), and the worst paths of the layout estimate
+(-917.3 ps) run from the read of a shaper's state RAM into its pipeline. The
+merges added about 500,000 cells and 78,000 registers to ``u_sched``, which
+was not broken down further. Neither the shapers nor the hold units have had a timing round in the
+full design, so the figures of the other units in this run say little about
+their own paths.
+
+The table and the paths that follow come from the run before those merges.
+
 The figures below were measured with ``make synth`` on this release, with the
 units named in ``syn/synth.mk``. The shapers and the wheels are part of
 ``u_sched``. Slack is the worst setup slack of the paths that end in the unit,
