@@ -271,7 +271,8 @@ The proofs leave out mode writes and table requests, completions of tickets
 not yet issued or out of window, ECC faults in the ROB, the hold table of a
 full engine lifetime in the progress job, ticket order and conservation once
 timeouts begin, and in the buffer manager flushes, quarantine, ECC faults,
-stalled notices and the pick skid.
+stalled notices and the pick skid. The soft reset's restart input is held low
+in both units.
 
 At these depths the order job did not catch two planted faults tried on a
 copy of the unit (a new entry linked behind itself instead of its

@@ -13,7 +13,7 @@ conservation: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang --ignore-assertions --top stm_bufmgr_fv stm_pkg.sv stm_errmon_pkg.sv stm_secded_pkg.sv stm_secded_enc.sv stm_secded_dec.sv stm_ram_1r1w.sv stm_ram_queued.sv stm_fifo.sv stm_bufmgr_pkg.sv stm_bufmgr_fwd.sv stm_bufmgr_free.sv stm_bufmgr_scrub.sv stm_bufmgr_input.sv stm_bufmgr_meet.sv stm_bufmgr_store.sv stm_bufmgr.sv stm_bufmgr_fv.sv
+read_slang --ignore-assertions --top stm_bufmgr_fv stm_pkg.sv stm_errmon_pkg.sv stm_secded_pkg.sv stm_secded_enc.sv stm_secded_dec.sv stm_ram_1r1w.sv stm_ram_queued.sv stm_fifo.sv stm_bufmgr_pkg.sv stm_bufmgr_fwd.sv stm_bufmgr_free.sv stm_bufmgr_scrub.sv stm_bufmgr_scrub_link.sv stm_bufmgr_input.sv stm_bufmgr_meet.sv stm_bufmgr_store.sv stm_bufmgr.sv stm_bufmgr_fv.sv
 conservation: read_verilog -formal -D CHECK_CONSERVATION stm_bufmgr_fv_top.v
 cover: read_verilog -formal -D COVER stm_bufmgr_fv_top.v
 prep -top stm_bufmgr_fv_top
@@ -36,6 +36,7 @@ opt -fast
 ../../rtl/bufmgr/stm_bufmgr_fwd.sv
 ../../rtl/bufmgr/stm_bufmgr_free.sv
 ../../rtl/bufmgr/stm_bufmgr_scrub.sv
+../../rtl/bufmgr/stm_bufmgr_scrub_link.sv
 ../../rtl/bufmgr/stm_bufmgr_input.sv
 ../../rtl/bufmgr/stm_bufmgr_meet.sv
 ../../rtl/bufmgr/stm_bufmgr_store.sv

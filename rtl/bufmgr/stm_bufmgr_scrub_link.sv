@@ -38,7 +38,8 @@ module stm_bufmgr_scrub_link
   // One bit per entry, set once its link has been written, 16 entries a word
   localparam int MAP_BITS = 16;
   localparam int BIT_W = $clog2(MAP_BITS);
-  localparam int MAP_WORDS = DESCRIPTORS / MAP_BITS;
+  // Keep two words at least, so that small pools of the proofs still get an address
+  localparam int MAP_WORDS = (DESCRIPTORS > 2 * MAP_BITS) ? DESCRIPTORS / MAP_BITS : 2;
   localparam int MAP_AW = $clog2(MAP_WORDS);
 
   typedef logic [MAP_AW-1:0] map_addr_t;
