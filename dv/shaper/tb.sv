@@ -88,6 +88,7 @@ module tb;
   ) u_port (
       .i_clk         (clk_port),
       .i_rst_n       (rst_n),
+      .i_restart     (1'b0),
       .o_init_done   (port_out.init_done),
       .i_now         (now),
       .i_charge_valid(charge_valid),
@@ -115,6 +116,7 @@ module tb;
   ) u_group (
       .i_clk         (clk_group),
       .i_rst_n       (rst_n),
+      .i_restart     (1'b0),
       .o_init_done   (group_out.init_done),
       .i_now         (now),
       .i_charge_valid(charge_valid),
@@ -142,6 +144,7 @@ module tb;
   ) u_queue (
       .i_clk         (clk_queue),
       .i_rst_n       (rst_n),
+      .i_restart     (1'b0),
       .o_init_done   (queue_out.init_done),
       .i_now         (now),
       .i_charge_valid(charge_valid),

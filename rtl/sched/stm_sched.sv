@@ -10,6 +10,7 @@ module stm_sched
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
+    input  logic                       i_restart,
     output logic                       o_init_done,
     // Enqueue notices
     input  logic                       i_notice_valid,
@@ -106,6 +107,7 @@ module stm_sched
   localparam int CONTEXT_W = $bits(context_t);
 
   // Init and holds
+  logic                                             clear_n;
   logic                                             init_done_r;
   logic                                             group_init_done;
   logic                                             queue_init_done;
@@ -462,9 +464,13 @@ module stm_sched
     return classes;
   endfunction
 
+  // Clear the datapath on a restart. The configuration, the queue-to-group map and the
+  // offer answers keep the full reset, and the shaper time keeps running.
+  assign clear_n = i_rst_n && !i_restart;
+
   // Wait for both levels
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       init_done_r <= 1'b0;
     end else begin
       init_done_r <= group_init_done && queue_init_done && (&map_init_done) &&
@@ -479,7 +485,7 @@ module stm_sched
   // Notices and returned group picks
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       notice1_valid_r <= 1'b0;
       return1_valid_r <= 1'b0;
       stage4_miss_r   <= 1'b0;
@@ -492,7 +498,7 @@ module stm_sched
 
   // Register the notice before its RAM reads
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       notice_valid_r <= 1'b0;
     end else begin
       notice_valid_r <= i_notice_valid;
@@ -505,7 +511,7 @@ module stm_sched
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       notice_delay_valid_r <= '0;
     end else begin
       notice_delay_valid_r <= {notice_delay_valid_r[NOTICE_DELAY-2:0], notice_counted};
@@ -682,6 +688,7 @@ module stm_sched
   ) u_groups (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_restart(i_restart),
       .o_init_done(group_init_done),
       .o_pick_hold(group_pick_hold),
       .o_cfg_hold(group_cfg_hold),
@@ -759,7 +766,7 @@ module stm_sched
       .ARRIVALS(GROUP_ARRIVALS)
   ) u_group_hold (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (clear_n),
       .o_init_done    (hold_init_done[1]),
       .o_pick_hold    (hold_pick_hold[1]),
       .i_now          (now_r[31:0]),
@@ -794,7 +801,7 @@ module stm_sched
 
   // Follow a group pick until its queue pick
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       stage4_take_r <= 1'b0;
     end else begin
       stage4_take_r <= group_take;
@@ -838,7 +845,7 @@ module stm_sched
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       group_dormant_r <= '0;
     end else begin
       if (group_push_valid) group_dormant_r[group_push_node] <= 1'b0;
@@ -882,6 +889,7 @@ module stm_sched
   ) u_queues (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_restart(i_restart),
       .o_init_done(queue_init_done),
       .o_pick_hold(queue_pick_hold),
       .o_cfg_hold(queue_cfg_hold),
@@ -957,7 +965,7 @@ module stm_sched
       .ARRIVALS(QUEUE_ARRIVALS)
   ) u_queue_hold (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (clear_n),
       .o_init_done    (hold_init_done[0]),
       .o_pick_hold    (hold_pick_hold[0]),
       .i_now          (now_r[31:0]),
@@ -1034,7 +1042,7 @@ module stm_sched
       .DEPTH(CONTEXT_DEPTH)
   ) u_context (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(clear_n),
       .i_push (queue_take),
       .i_data (context_in),
       .i_pop  (i_result_valid),
@@ -1065,6 +1073,7 @@ module stm_sched
   ) u_queue_shape (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_restart     (i_restart),
       .o_init_done   (shape_init_done[0]),
       .i_now         (now_r),
       .i_color_node  (queue_node[QINDEX_W-1:0]),
@@ -1097,6 +1106,7 @@ module stm_sched
   ) u_group_shape (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_restart     (i_restart),
       .o_init_done   (shape_init_done[1]),
       .i_now         (now_r),
       .i_color_node  (stage4_group_r),
@@ -1130,6 +1140,7 @@ module stm_sched
   ) u_port_shape (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_restart     (i_restart),
       .o_init_done   (shape_init_done[2]),
       .i_now         (now_r),
       .i_color_node  (stage4_port_r[PINDEX_W-1:0]),
@@ -1276,7 +1287,7 @@ module stm_sched
 
   // Start the walks of an accepted write
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       queue_walk_start_r <= 1'b0;
       group_walk_start_r <= 1'b0;
     end else begin
@@ -1463,7 +1474,7 @@ module stm_sched
   assign regroup_take = i_regroup_valid && o_regroup_ready;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       regroup0_valid_r <= 1'b0;
       regroup1_valid_r <= 1'b0;
     end else begin
@@ -1486,7 +1497,7 @@ module stm_sched
 
   // Count the queue's notices after the change, which its new group has already counted
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       regroup_active_r <= 1'b0;
       regroup_post_r   <= '0;
     end else begin
@@ -1507,7 +1518,7 @@ module stm_sched
 
   // Move the queue's backlog from its old group to the new one when the walk moves the queue
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       move_old_r <= 1'b0;
       move_new_r <= 1'b0;
     end else begin
@@ -1529,7 +1540,7 @@ module stm_sched
 
   // Tell the buffer manager while a group change would wait for a walk or a block
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       o_walk_busy <= 1'b0;
     end else begin
       o_walk_busy <= walk_any || (hook_valid_r != '0) || hook_move_valid_r;
@@ -1538,7 +1549,7 @@ module stm_sched
 
   // Pause notices while a count queue fills or a walk runs
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       notice_ready_r <= 1'b0;
     end else begin
       notice_ready_r <= init_done_r && !group_arrive_hold && !queue_arrive_hold &&
@@ -1563,7 +1574,7 @@ module stm_sched
   assign hook_fill = (HOOK_W + 1)'($countones(hook_valid_r));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       hook_valid_r <= '0;
     end else begin
       for (int slot = 0; slot < HOOK_SLOTS; slot++) begin
@@ -1605,7 +1616,7 @@ module stm_sched
       !queue_walk_busy && !queue_walk_start_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       hook_read_r        <= 1'b0;
       hook_group_valid_r <= 1'b0;
       hook_probe_sent_r  <= 1'b0;
@@ -1645,7 +1656,7 @@ module stm_sched
   });
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       blocked_r  <= '0;
       excluded_r <= '0;
     end else begin
@@ -1665,7 +1676,7 @@ module stm_sched
       !(release_now && hook_queue_r[0] == notice_queue_r[QINDEX_W-1:0]));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       hook_move_valid_r <= 1'b0;
     end else begin
       hook_move_valid_r <= queue_probe_done &&
@@ -1719,7 +1730,7 @@ module stm_sched
   // Ports whose lists hold a group, and the class each port serves next. The choice is a
   // cycle old when an offer uses it, to keep the list flags off the offer's list read.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       o_port_backlog <= '0;
       port_class_r   <= '0;
     end else begin
@@ -1734,7 +1745,7 @@ module stm_sched
 
   // Choose each group's class a cycle ahead too, to keep the group pick off the queue list read
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       group_class_r <= '0;
     end else begin
       for (int group = 0; group < GROUPS; group++) begin

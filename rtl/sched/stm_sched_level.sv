@@ -22,6 +22,7 @@ module stm_sched_level
 ) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
+    input  logic                               i_restart,
     output logic                               o_init_done,
     output logic                               o_pick_hold,
     output logic                               o_cfg_hold,
@@ -171,6 +172,7 @@ module stm_sched_level
   logic                                           queues_room;
   logic                                           list_init_done;
   logic                                           list_hold;
+  logic                                           clear_n;
   logic                                           init_done_r;
   logic                                           pick_hold_r;
 
@@ -350,9 +352,12 @@ module stm_sched_level
   logic            [    LIST_W-1:0]               busy_act_list_r;
   logic            [     NODES-1:0]               listed_r;
 
+  // Clear the datapath on a restart, and keep the priorities and quanta
+  assign clear_n = i_rst_n && !i_restart;
+
   // Wait for every sweep
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       init_done_r <= 1'b0;
     end else begin
       init_done_r <= (&ram_init_done) && (&arrive_init_done) && (&count_init_done) &&
@@ -365,7 +370,7 @@ module stm_sched_level
   // Pause picks while a write queue behind them fills. Results follow the picks, so the refund
   // queues count here although results cannot be paused themselves.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       pick_hold_r <= 1'b0;
     end else begin
       pick_hold_r <= ram_hold[RAM_QSTATE] || ram_hold[RAM_REFUND_RESULT] ||
@@ -378,7 +383,7 @@ module stm_sched_level
 
   // Ask for a pause of the arrivals while their count queues fill or a walk waits for them
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       o_arrive_hold <= 1'b0;
     end else begin
       o_arrive_hold <= (|arrive_hold) || (|count_hold) || walk_busy;
@@ -389,7 +394,7 @@ module stm_sched_level
   // Arrivals
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       arrive1_valid_r  <= '0;
       arrive_wr_last_r <= '0;
     end else begin
@@ -445,7 +450,7 @@ module stm_sched_level
         .HOLD_LEVEL(4)
     ) u_arrive (
         .i_clk(i_clk),
-        .i_rst_n(i_rst_n),
+        .i_rst_n(clear_n),
         .o_init_done(arrive_init_done[path]),
         .i_rd_en(i_arrive_valid[path]),
         .i_rd_addr(i_arrive_node[path][INDEX_W-1:0]),
@@ -466,7 +471,7 @@ module stm_sched_level
         .HOLD_LEVEL(4)
     ) u_count (
         .i_clk(i_clk),
-        .i_rst_n(i_rst_n),
+        .i_rst_n(clear_n),
         .o_init_done(count_init_done[path]),
         .i_rd_en(head_read),
         .i_rd_addr(head_read_node[INDEX_W-1:0]),
@@ -505,7 +510,7 @@ module stm_sched_level
         .DEPTH(ACTIVATION_DEPTH)
     ) u_activations (
         .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
+        .i_rst_n(clear_n),
         .i_push (activate[path]),
         .i_data (activation[path]),
         .i_pop  (act_fifo_pop[path]),
@@ -588,7 +593,7 @@ module stm_sched_level
   assign act_take = act_stage_valid_r && init_done_r && !list_hold;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       act_turn_r        <= 1'b0;
       act_stage_valid_r <= 1'b0;
       act1_valid_r      <= 1'b0;
@@ -612,7 +617,7 @@ module stm_sched_level
   // Refunds
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       refund1_valid_r   <= 1'b0;
       refund_wr_last_r  <= 1'b0;
       refund_wr2_last_r <= 1'b0;
@@ -653,7 +658,7 @@ module stm_sched_level
       .HOLD_LEVEL(4)
   ) u_refund_result (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(clear_n),
       .o_init_done(ram_init_done[RAM_REFUND_RESULT]),
       .i_rd_en(i_refund_valid),
       .i_rd_addr(i_refund_node[INDEX_W-1:0]),
@@ -674,7 +679,7 @@ module stm_sched_level
       .HOLD_LEVEL(4)
   ) u_refund_pick (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(clear_n),
       .o_init_done(ram_init_done[RAM_REFUND_PICK]),
       .i_rd_en(head_read),
       .i_rd_addr(head_read_node[INDEX_W-1:0]),
@@ -699,7 +704,7 @@ module stm_sched_level
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       head_live_r    <= 1'b0;
       head_walk_r    <= 1'b0;
       head_probe_r   <= 1'b0;
@@ -761,7 +766,7 @@ module stm_sched_level
       .LIST_W(LIST_W)
   ) u_lists (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(clear_n),
       .o_init_done(list_init_done),
       .o_hold(list_hold),
       .i_look_en(look_en),
@@ -797,7 +802,7 @@ module stm_sched_level
       .SWEEP_VALUE(QSTATE_W'(QUANTUM_MIN))
   ) u_qstate (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(clear_n),
       .o_init_done(ram_init_done[RAM_QSTATE]),
       .i_rd_en(head_read),
       .i_rd_addr(head_read_node[INDEX_W-1:0]),
@@ -838,7 +843,7 @@ module stm_sched_level
   // Decide stage
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       decide_live_r  <= 1'b0;
       decide_walk_r  <= 1'b0;
       decide_probe_r <= 1'b0;
@@ -953,7 +958,7 @@ module stm_sched_level
   assign o_take_remove   = pick_remove;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       qstate_wr_last_r  <= 1'b0;
       qstate_wr2_last_r <= 1'b0;
     end else begin
@@ -982,7 +987,7 @@ module stm_sched_level
       .DEPTH(4)
   ) u_relists (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(clear_n),
       .i_push (i_relist_valid),
       .i_data (relist_in),
       .i_pop  (relist_taken),
@@ -1004,7 +1009,7 @@ module stm_sched_level
       .DEPTH(RELEASE_DEPTH)
   ) u_releases (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(clear_n),
       .i_push (i_release_valid),
       .i_data (release_in),
       .i_pop  (release_taken),
@@ -1022,7 +1027,7 @@ module stm_sched_level
     // Take the grant writes that the RAM read missed: the one of the read's cycle and the one
     // of the decision's own cycle
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
+      if (!clear_n) begin
         grant_wr_last_r <= 1'b0;
       end else begin
         grant_wr_last_r <= i_grant_valid;
@@ -1061,7 +1066,7 @@ module stm_sched_level
         .SWEEP_VALUE(COUNT_W'(BUDGET_MAX))
     ) u_grant (
         .i_clk(i_clk),
-        .i_rst_n(i_rst_n),
+        .i_rst_n(clear_n),
         .o_init_done(grant_init_done),
         .i_rd_en(head_read),
         .i_rd_addr(head_read_node[INDEX_W-1:0]),
@@ -1104,7 +1109,7 @@ module stm_sched_level
 
     // Follow each push to the cycle in which its list's busy flag is written
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
+      if (!clear_n) begin
         act2_valid_r <= 1'b0;
       end else begin
         act2_valid_r <= act1_valid_r;
@@ -1120,7 +1125,7 @@ module stm_sched_level
     endfunction
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
+      if (!clear_n) begin
         pending_r <= '0;
       end else begin
         for (int parent = 0; parent < PARENTS; parent++) begin
@@ -1176,7 +1181,7 @@ module stm_sched_level
       .PARENT_W(PARENT_W)
   ) u_walk (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(clear_n),
       .i_start(i_walk_start),
       .i_parent(i_walk_parent),
       .o_busy(walk_busy),
@@ -1211,7 +1216,7 @@ module stm_sched_level
 
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       listed_r <= '0;
     end else begin
       if (pick_drop) listed_r[decide_node_r[INDEX_W-1:0]] <= 1'b0;
@@ -1224,7 +1229,7 @@ module stm_sched_level
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       list_busy_r <= '0;
     end else begin
       if (busy_pick_r) list_busy_r[busy_pick_list_r] <= busy_pick_set_r;
@@ -1237,7 +1242,7 @@ module stm_sched_level
   // Register the list updates before they reach the flags, to keep the flags out of the
   // decision's loop
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       busy_pick_r <= 1'b0;
       busy_act_r  <= 1'b0;
     end else begin
@@ -1313,7 +1318,7 @@ module stm_sched_level
   logic [NODES-1:0] in_list_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       in_list_r <= '0;
     end else begin
       if (pick_leave) in_list_r[decide_node_r[INDEX_W-1:0]] <= 1'b0;

@@ -13,6 +13,7 @@ module stm_sched_shape
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
+    input  logic                        i_restart,
     output logic                        o_init_done,
     input  logic         [  TIME_W-1:0] i_now,
     // Color of a node at its pick
@@ -73,6 +74,7 @@ module stm_sched_shape
   ) u_shaper (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_restart     (i_restart),
       .o_init_done   (shaper_init_done),
       .i_now         (i_now),
       .i_charge_valid(i_charge_valid),
@@ -95,7 +97,8 @@ module stm_sched_shape
   );
 
   // Keep the color of the last landing or evaluation. A bucket that is off is never green,
-  // so every node starts red.
+  // so every node starts red. A restart keeps the colors, which the first landing of each
+  // node corrects.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       green_r <= '0;
@@ -119,6 +122,7 @@ module stm_sched_shape
   if (GATE) begin : g_gate
     typedef logic [GRANT_W-1:0] grant_t;
 
+    logic                                     clear_n;
     logic                                     wheel_init_done;
     logic                                     park_valid;
     logic   [  INDEX_W-1:0]                   park_node;
@@ -145,9 +149,12 @@ module stm_sched_shape
     logic   [    NODES-1:0]                   held_r;
     logic   [  INDEX_W-1:0]                   unlink_node_r;
 
+    // Clear grants, picks and the wheel on a restart
+    assign clear_n = i_rst_n && !i_restart;
+
     // Follow each look until its take
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
+      if (!clear_n) begin
         look_valid_r <= '0;
       end else begin
         look_valid_r <= {look_valid_r[LOOK_STAGES-1:1], i_look_valid};
@@ -205,7 +212,7 @@ module stm_sched_shape
     // Keep grants and picks. A landing grants the node's landed picks plus its budget, and a
     // wheel return grants one pick beyond them, which its due time guarantees.
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
+      if (!clear_n) begin
         for (int node = 0; node < NODES; node++) grant_r[node] <= grant_t'(BUDGET_MAX);
         picks_r       <= '0;
         landed_r      <= '0;
@@ -276,7 +283,7 @@ module stm_sched_shape
         .TIME_W(WHEEL_TIME_W)
     ) u_wheel (
         .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
+        .i_rst_n       (clear_n),
         .i_now         (i_now[WHEEL_TIME_W-1:0]),
         .i_park_valid  (park_valid),
         .i_park_node   (park_node),

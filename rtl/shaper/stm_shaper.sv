@@ -10,6 +10,7 @@ module stm_shaper
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
+    input  logic                        i_restart,
     output logic                        o_init_done,
     input  logic         [  TIME_W-1:0] i_now,
     // Charges, one per cycle, no backpressure
@@ -39,6 +40,12 @@ module stm_shaper
   logic        [NODE_W-1:0] sweep_node_r;
   logic                     sweep_done_r;
   logic                     sweep_write;
+  logic                     clear_n;
+  logic                     resweep_r;
+  logic                     resweep_read_r;
+  logic                     sweep_rd_en;
+  logic        [NODE_W-1:0] sweep_rd_node;
+  node_state_t              full_state;
   logic        [       4:0] wr_ready;
 
   // State words: copy A for charges, copy B for settings writes
@@ -75,26 +82,53 @@ module stm_shaper
   logic        [NODE_W-1:0] table_rd_node;
 
   // Clear every word after reset
-  assign sweep_write = !sweep_done_r && (&wr_ready);
+  assign clear_n = i_rst_n && !i_restart;
+  assign sweep_write = !sweep_done_r && (&wr_ready) && (!resweep_r || resweep_read_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sweep_node_r <= '0;
       sweep_done_r <= 1'b0;
+      resweep_r    <= 1'b0;
+    end else if (i_restart) begin
+      sweep_node_r <= '0;
+      sweep_done_r <= 1'b0;
+      resweep_r    <= 1'b1;
     end else if (sweep_write) begin
       sweep_node_r <= sweep_node_r + 1'b1;
       sweep_done_r <= int'(sweep_node_r) == NODES - 1;
+      if (int'(sweep_node_r) == NODES - 1) resweep_r <= 1'b0;
     end
   end
 
-  assign o_init_done   = sweep_done_r;
+  // Fill each bucket that is on after a restart. The sweep reads the settings of the node
+  // it writes next, so each state write takes the word read in the cycle before.
+  assign sweep_rd_en = resweep_r && !sweep_done_r;
+  assign sweep_rd_node = (sweep_write && int'(sweep_node_r) != NODES - 1) ?
+      sweep_node_r + 1'b1 : sweep_node_r;
 
-  assign state_wr_en   = sweep_done_r ? pipe_wr_en : sweep_write;
+  always_ff @(posedge i_clk) begin
+    if (!clear_n) begin
+      resweep_read_r <= 1'b0;
+    end else begin
+      resweep_read_r <= sweep_rd_en;
+    end
+  end
+
+  assign full_state = '{
+          committed: (cfg_b.committed.rate != '0) ? burst_tokens(cfg_b.committed.burst) : '0,
+          peak: (cfg_b.peak.rate != '0) ? burst_tokens(cfg_b.peak.burst) : '0,
+          last: i_now
+      };
+
+  assign o_init_done = sweep_done_r;
+
+  assign state_wr_en = sweep_done_r ? pipe_wr_en : sweep_write;
   assign state_wr_node = sweep_done_r ? pipe_wr_node : sweep_node_r;
-  assign state_wr_data = sweep_done_r ? pipe_wr_data : '0;
-  assign cfg_wr_en     = sweep_done_r ? commit_wr_valid_r : sweep_write;
-  assign cfg_wr_node   = sweep_done_r ? commit_wr_node_r : sweep_node_r;
-  assign cfg_wr_data   = sweep_done_r ? commit_wr_cfg_r : '0;
+  assign state_wr_data = sweep_done_r ? pipe_wr_data : resweep_r ? full_state : '0;
+  assign cfg_wr_en = sweep_done_r ? commit_wr_valid_r : sweep_write && !resweep_r;
+  assign cfg_wr_node = sweep_done_r ? commit_wr_node_r : sweep_node_r;
+  assign cfg_wr_data = sweep_done_r ? commit_wr_cfg_r : '0;
 
   // Write a settings commit a cycle late, and let the pipeline forward it meanwhile
   always_ff @(posedge i_clk) begin
@@ -119,7 +153,7 @@ module stm_shaper
   assign write_copy = read_valid && !read_copy;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       live_r <= '0;
     end else if (sweep_done_r && pipe_wr_en) begin
       live_r[pipe_wr_node] <= write_copy;
@@ -168,8 +202,8 @@ module stm_shaper
   ) u_state_b (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_rd_en   (table_rd_en),
-      .i_rd_addr (table_rd_node),
+      .i_rd_en   (table_rd_en || sweep_rd_en),
+      .i_rd_addr (sweep_rd_en ? sweep_rd_node : table_rd_node),
       .o_rd_data (state_b),
       .i_wr_en   (state_wr_en),
       .i_wr_addr (state_wr_node),
@@ -198,8 +232,8 @@ module stm_shaper
   ) u_cfg_b (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_rd_en   (table_rd_en),
-      .i_rd_addr (table_rd_node),
+      .i_rd_en   (table_rd_en || sweep_rd_en),
+      .i_rd_addr (sweep_rd_en ? sweep_rd_node : table_rd_node),
       .o_rd_data (cfg_b),
       .i_wr_en   (cfg_wr_en),
       .i_wr_addr (cfg_wr_node),
@@ -213,7 +247,7 @@ module stm_shaper
       .NODE_W(NODE_W)
   ) u_pipe (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (clear_n),
       .i_now          (i_now),
       .i_charge_valid (i_charge_valid),
       .i_charge_node  (i_charge_node),
@@ -277,6 +311,9 @@ module stm_shaper
 
   writes_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_done_r |-> &wr_ready);
+
+  sweep_reads_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_rd_en |-> !table_rd_en);
 
   time_steps_by_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(

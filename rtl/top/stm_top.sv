@@ -380,6 +380,7 @@ module stm_top
   ) u_sched (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_restart(restart),
       .o_init_done(sched_init_done),
       .i_notice_valid(notice_valid),
       .i_notice_queue(notice_queue),
