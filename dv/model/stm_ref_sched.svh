@@ -28,6 +28,7 @@
     longint unpicks = 0;
     longint picks = 0;
     longint notices = 0;
+    longint discards = 0;
 
     function new(input int queues = QUEUES_MAX, input int groups = GROUPS_MAX,
                  input int ports = PORTS_MAX);
@@ -116,6 +117,18 @@
       int sum = 0;
       foreach (blocked_queues[queue]) if (queue_group[queue] == group) sum += backlog[queue];
       return sum;
+    endfunction
+
+    // A soft reset discards every queued descriptor and releases every block. The settings
+    // and the queue-to-group map are kept.
+    function automatic void restart();
+      foreach (backlog[queue]) begin
+        discards += backlog[queue];
+        backlog[queue] = 0;
+        blocked[queue] = 1'b0;
+      end
+      foreach (group_backlog[group]) group_backlog[group] = 0;
+      blocked_queues.delete();
     endfunction
 
     // Block or release a queue for the error monitor

@@ -12,6 +12,8 @@ module tb;
   localparam int FULL_PORTS = PORTS_MAX;
   localparam int ANSWER_LIMIT = 16;
   localparam int SETTLE_CYCLES = 40;
+  localparam int RESTART_PICK_GAP = 64;
+  localparam int RESTART_SWEEP_MAX = 4100;
   localparam int FAIR_SLOTS = 1 << 15;
   localparam int REJOIN_CYCLES = 12;
   localparam int NOTICE_LAG = 8;
@@ -57,6 +59,7 @@ module tb;
   bit switch_stopped[PORTS_MAX];
   logic [QUEUE_W-1:0] regroup_queue = '0;
   logic [GROUP_W-1:0] regroup_group = '0;
+  logic restart = 1'b0;
   logic offer_valid = 1'b0;
   logic [PORT_W-1:0] offer_port = '0;
   logic result_valid = 1'b0;
@@ -101,6 +104,7 @@ module tb;
   ) u_small (
       .i_clk(clk_small),
       .i_rst_n(rst_n),
+      .i_restart(restart),
       .o_init_done(small_out.init_done),
       .i_notice_valid(notice_valid),
       .i_notice_queue(notice_queue),
@@ -146,6 +150,7 @@ module tb;
   ) u_full (
       .i_clk(clk_full),
       .i_rst_n(rst_n),
+      .i_restart(restart),
       .o_init_done(full_out.init_done),
       .i_notice_valid(notice_valid),
       .i_notice_queue(notice_queue),
@@ -951,7 +956,7 @@ module tb;
     offer_percent = 100;
     forever begin
       step();
-      if (notice_fifo.size() == 0 && model.picks + model.unpicks == model.notices &&
+      if (notice_fifo.size() == 0 && model.picks + model.unpicks + model.discards == model.notices &&
           offers_open.size() == 0 &&
           result_fifo.size() == 0 && !notice_valid && !result_valid)
         break;
@@ -998,7 +1003,7 @@ module tb;
   endtask
 
   task automatic check_end();
-    if (model.picks + model.unpicks != model.notices) begin
+    if (model.picks + model.unpicks + model.discards != model.notices) begin
       fail($sformatf("%0d notices, %0d picks", model.notices, model.picks));
     end
     if (offers_answered != offers_made) begin
@@ -2250,6 +2255,146 @@ module tb;
     check_port_backlog();
   endtask
 
+  // Offer a port once and wait until a pick's charge has landed
+  task automatic offer_once(input int port, output bit taken);
+    int taken_before = offers_taken;
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = port;
+    offer_percent = 100;
+    step();
+    offer_mode = OFFER_OFF;
+    step(RESTART_PICK_GAP);
+    taken = offers_taken != taken_before;
+  endtask
+
+  // Offer one pick at a time until the first one refused
+  task automatic count_burst(input int port, output int picks);
+    bit taken = 1'b1;
+    picks = 0;
+    while (taken && picks <= BUDGET_MAX) begin
+      offer_once(port, taken);
+      if (taken) picks++;
+    end
+  endtask
+
+  // Frames of LEN_MAX that a full peak bucket passes before its first hold
+  function automatic int burst_picks(input longint rate, input longint burst);
+    longint tokens = shape_bytes(burst);
+    int picks = 0;
+    while (shape_budget(tokens, rate) >= 1 && picks <= BUDGET_MAX) begin
+      tokens = shape_refill(shape_charge(tokens, LEN_MAX), rate, burst, RESTART_PICK_GAP + 1);
+      picks++;
+    end
+    return picks;
+  endfunction
+
+  // A soft reset empties every queue and releases every block, and keeps the settings
+  task automatic test_restart();
+    int members_list[] = '{0, 1, 2, 3};
+    int quanta[] = '{9216, 18432, 27648, 46080};
+    int priorities[] = '{3, 0, 7, 1};
+    int shaped = queues / groups;
+    int shaped_port = model.group_port[model.queue_group[shaped]];
+    int blocked_queue = 2 * queues / groups + 4;
+    longint rate = shape_rate_of(1.0);
+    longint burst = 6 * LEN_MAX;
+    int expected = burst_picks(rate, burst);
+    int picks;
+    int start;
+    int taken_before;
+    bit taken;
+
+    // Spend the burst of a shaped queue and leave it parked with backlog
+    foreach (members_list[index]) set_queue(members_list[index], priorities[index], quanta[index]);
+    set_node_bucket(TBL_QUEUE_SHAPE, shaped, 1'b1, rate, burst);
+    notice(shaped, 2 * expected, LEN_MAX);
+    wait_notices();
+    count_burst(shaped_port, picks);
+    $display("MEASURE restart_burst_before picks %0d expected %0d", picks, expected);
+    if (picks != expected) begin
+      fail($sformatf("restart: %0d picks of a fresh bucket before its hold, expected %0d", picks,
+                     expected));
+    end
+
+    // Rewrite the bucket while it is spent, so that its settings hold the spent tokens too
+    set_node_bucket(TBL_QUEUE_SHAPE, shaped, 1'b1, rate, burst);
+    offer_once(shaped_port, taken);
+    if (taken) fail("restart: a spent bucket was picked after a rewrite that keeps its tokens");
+
+    // Leave backlog on every queue from the third group up, one of them blocked, and a DWRR
+    // group in mid-round
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = 0;
+    offer_percent = 50;
+    keep_backlog(members_list, 16, 0, 300);
+    offer_mode = OFFER_OFF;
+    for (int queue = 2 * queues / groups; queue < queues; queue++) notice(queue, 2, 0);
+    hook_fifo.push_back('{queue: blocked_queue, kind: 1});
+    wait_notices();
+    while (result_fifo.size() > 0 || offers_open.size() > 0 || hook_fifo.size() > 0) step();
+    step(RESTART_PICK_GAP);
+    $display("cycle %0d: restart with %0d notices, %0d picks", cycle, model.notices, model.picks);
+
+    // Restart, and offer every port in every cycle once the sweep has ended
+    restart = 1'b1;
+    step();
+    restart = 1'b0;
+    model.restart();
+    foreach (lengths[queue]) lengths[queue].delete();
+    foreach (notice_cycles[queue]) notice_cycles[queue].delete();
+    foreach (members[group]) members[group].delete();
+    start = cycle;
+    taken_before = offers_taken;
+    offer_mode = OFFER_RANDOM;
+    offer_percent = 100;
+    step();
+    if (dut.init_done !== 1'b0) fail("restart: init done still high after the restart");
+    while (dut.init_done !== 1'b1 && cycle - start < 2 * RESTART_SWEEP_MAX) step();
+    $display("MEASURE restart_sweep_cycles %0d", cycle - start);
+    if (cycle - start > RESTART_SWEEP_MAX) begin
+      fail($sformatf("restart: sweep took %0d cycles", cycle - start));
+    end
+    step(1000);
+    offer_mode = OFFER_OFF;
+    step(ANSWER_LIMIT);
+    $display("cycle %0d: %0d offers after the restart, %0d taken", cycle,
+             offers_made - offers_open.size(), offers_taken - taken_before);
+    if (offers_taken != taken_before) begin
+      fail($sformatf("restart: %0d picks without a notice after the restart",
+                     offers_taken - taken_before));
+    end
+    if (dut.port_backlog !== '0) begin
+      fail($sformatf("restart: port backlog %b after the restart", dut.port_backlog));
+    end
+
+    // Settings kept: table reads, the DWRR shares and a full bucket
+    foreach (members_list[index]) table_check(TBL_QUEUE_SCHED, members_list[index]);
+    for (int group = 0; group < groups; group++) table_check(TBL_GROUP_SCHED, group);
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = 0;
+    offer_percent = 50;
+    keep_backlog(members_list, 48, 0, 200);
+    clear_stats();
+    keep_backlog(members_list, 48, 0, 12000);
+    offer_mode = OFFER_OFF;
+    check_shares("restart_dwrr", members_list, 0.02);
+
+    notice(shaped, 2 * expected, LEN_MAX);
+    wait_notices();
+    count_burst(shaped_port, picks);
+    $display("MEASURE restart_burst_after picks %0d expected %0d", picks, expected);
+    if (picks != expected) begin
+      fail($sformatf("restart: %0d picks of a bucket before its hold after the restart, expected %0d",
+                     picks, expected));
+    end
+
+    // The block was released
+    notice(blocked_queue, 2, 0);
+    set_node_bucket(TBL_QUEUE_SHAPE, shaped, 1'b1, 0, 0);
+    drain("restart");
+    check_port_backlog();
+  endtask
+
   // Random notices, offers, result latencies and table writes
   task automatic test_random(input int cycles);
     int start = cycle;
@@ -2403,6 +2548,7 @@ module tb;
       "shaped_green": test_shaped_green();
       "queue_crowd": test_queue_crowd();
       "random": test_random(full ? 20000 : 30000);
+      "restart": test_restart();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     check_end();
