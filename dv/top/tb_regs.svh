@@ -705,6 +705,16 @@
     end
   end
 
+  // Count picks that come back empty after the restart. The scheduler forgets
+  // the discarded descriptors, so none is expected without a flush.
+  longint empty_after_restart = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && restart_seen_cycle >= 0 && cycle > restart_seen_cycle &&
+        dut.u_bufmgr.o_result_valid && dut.u_bufmgr.o_result_empty)
+      empty_after_restart++;
+  end
+
   // The reference model's soft reset: every queued descriptor is gone and
   // every flow serves its next ticket
   function automatic void model_soft_reset();
@@ -891,6 +901,9 @@
     parser_flows.push_back(flow);
     run_tickets(800);
     drain("after the soft reset");
+    measure("soft_empty_picks", real'(empty_after_restart));
+    if (empty_after_restart != 0)
+      fail($sformatf("%0d picks came back empty after the soft reset", empty_after_restart));
     check_counters();
     check_pool();
   endtask
