@@ -363,7 +363,7 @@ module stm_errmon
   assign flush_freed = o_push_valid && i_advance;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_restart) begin
       hook_pending_r <= 1'b0;
     end else begin
       hook_pending_r <= hook_pending;
@@ -420,11 +420,12 @@ module stm_errmon
   // Scheduler blocks
   // ---------------------------------------------------------------------------
 
+  // Restart the hooks with the scheduler, which forgets its blocks
   stm_errmon_block #(
       .QUEUES(QUEUES)
   ) u_block (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(i_rst_n && !i_restart),
       .i_flush_start(o_flush_start),
       .i_flush_queue(flush_last_queue),
       .i_flush_busy(flush_busy),
