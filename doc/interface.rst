@@ -904,11 +904,12 @@ A layout switch running             The write of ``CTRL`` is refused with
                                     once the switch has ended
 =================================== ============================================
 
-In this release the scheduler is not restarted. It keeps its lists, its
-counts of notices less picks and its shaper tokens, so after a soft reset it
-still picks queues whose descriptors were discarded. Each such pick comes back
-empty, returns its credit and costs one pick of its port, the same as for a
-flushed queue.
+The scheduler forgets every queue's backlog, so no queue is picked after the
+restart until a new descriptor arrives for it. Blocks of flushed and
+quarantined queues are released and every node held on a wheel is dropped
+from it. When the sweep has ended, every shaper bucket that is on is full (at
+its burst) and every DWRR deficit starts afresh. The priorities, quanta, modes,
+the queue-to-group map and the layout are kept with the other tables.
 
 Shaping
 -------

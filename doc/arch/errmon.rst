@@ -283,7 +283,9 @@ Soft reset
 
 The restart input releases every quarantine, clears the audit bits, ends a
 running flush without ``FLUSH_DONE`` and gives the entries it held back to
-the refilled pool. The watchdog reruns its sweep. The event counters, the
+the refilled pool. The scheduler hooks restart as well, because the
+scheduler forgets its blocks, so a flush's pending unpicks and release are
+dropped with it. The watchdog reruns its sweep. The event counters, the
 logs and ``FLUSH_COUNT`` are kept. The audit rests while the sweep runs and
 takes the count of discarded descriptors as an offset of its second sum, so
 the kept counters still balance.

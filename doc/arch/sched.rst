@@ -625,7 +625,37 @@ Limits
 Soft reset
 ----------
 
-The scheduler has no restart input in this release. The soft reset waits
-until every offered pick has come back, so no pick is in flight when the
-other units restart. The scheduler keeps its lists, counts and tokens, and a
-pick of a queue whose descriptors were discarded comes back empty.
+The restart input (``i_restart``) clears the datapath state of both levels,
+the three shaping units and the two hold units, and keeps the configuration.
+The pipeline registers, the pick-context FIFO, the walks, the blocks, the
+grants and the parked flags are cleared in the restart cycle. Then the
+datapath memories are swept again: the list states, the notice and pick
+counts, the DWRR deficits, the refund and landed counts and the three wheels.
+The priorities and quanta, the queue-to-group map, the group and port modes
+and ports, the layout and its shadow, and the shaper settings keep their
+values. ``o_init_done`` is low from the cycle after the restart until every
+sweep has ended.
+
+The shaper sweep rewrites only the state words. It reads the settings of each
+node one cycle before it writes the node's state, sets the tokens of a bucket
+that is on to its burst and those of a bucket that is off to 0, and stamps the
+word with the current time. The cycle counter of the shapers keeps running, so
+every settings base is older than the new state word and the wheels start
+from the current time.
+
+No offer or notice may arrive during the sweep, as after ``i_rst_n``
+(assertion ``offers_after_init``). The pacer makes no offer then, because the
+register block holds the datapath ready low until every unit has ended its
+sweep, and the buffer manager sends no notice during its own sweep. The top
+soft reset tests run with this assertion. The soft reset waits until every
+offered pick has come back, so no result arrives during the sweep either.
+
+The node colors are kept over a restart. A node keeps the color of its last
+landing before the restart until its first landing after it, so a node that
+was red because its committed bucket ran out is served as red for one pick
+although its bucket is full again.
+
+``sched restart`` checks that no pick is made after a restart until a new
+notice, that the DWRR shares and the table contents are kept, and that a
+queue whose peak bucket ran out before the restart passes a full burst after
+it.
