@@ -587,6 +587,13 @@ tables       Reset values, quanta below 9,216, indices beyond    Table window (r
              the emptied group is still listed, no answer for
              tables of other units, and that an accepted port,
              priority and mode change takes effect
+restart      A restart with backlog on every queue from the      Soft reset
+             third group up, a blocked queue, a DWRR group in
+             mid-round and a spent shaped queue. No pick before
+             a new notice, the sweep within 4,100 cycles (4,099
+             at full size), tables and DWRR shares kept, and
+             the spent peak bucket full again: 7 picks before
+             its first hold
 random       Random notices, offers to random ports, result      Scheduling, Table window
              latencies from 2 to 24 cycles, table writes of
              random values and queues moved between groups

@@ -634,7 +634,8 @@ counts, the DWRR deficits, the refund and landed counts and the three wheels.
 The priorities and quanta, the queue-to-group map, the group and port modes
 and ports, the layout and its shadow, and the shaper settings keep their
 values. ``o_init_done`` is low from the cycle after the restart until every
-sweep has ended.
+sweep has ended, which took 4,099 cycles at full size in ``sched
+full_restart``.
 
 The shaper sweep rewrites only the state words. It reads the settings of each
 node one cycle before it writes the node's state, sets the tokens of a bucket
