@@ -422,6 +422,7 @@ module stm_errmon
   // Scheduler blocks
   // ---------------------------------------------------------------------------
 
+  // Restart the hooks with the scheduler, which forgets its blocks
   stm_errmon_block #(
       .QUEUES(QUEUES)
   ) u_block (

@@ -10,6 +10,7 @@ module stm_sched
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
+    input  logic                       i_restart,
     output logic                       o_init_done,
     // Enqueue notices
     input  logic                       i_notice_valid,
@@ -108,6 +109,7 @@ module stm_sched
   localparam int CONTEXT_W = $bits(context_t);
 
   // Init and holds
+  logic                                             clear_n;
   logic                                             init_done_r;
   logic                                             group_init_done;
   logic                                             queue_init_done;
@@ -464,9 +466,13 @@ module stm_sched
     return classes;
   endfunction
 
+  // Clear the datapath on a restart. The configuration, the queue-to-group map and the
+  // offer answers keep the full reset, and the shaper time keeps running.
+  assign clear_n = i_rst_n && !i_restart;
+
   // Wait for both levels
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       init_done_r <= 1'b0;
     end else begin
       init_done_r <= group_init_done && queue_init_done && (&map_init_done) &&
@@ -482,7 +488,7 @@ module stm_sched
   // Notices and returned group picks
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       notice1_valid_r <= 1'b0;
       return1_valid_r <= 1'b0;
       stage4_miss_r   <= 1'b0;
@@ -495,7 +501,7 @@ module stm_sched
 
   // Register the notice before its RAM reads
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       notice_valid_r <= 1'b0;
     end else begin
       notice_valid_r <= i_notice_valid;
@@ -508,7 +514,7 @@ module stm_sched
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       notice_delay_valid_r <= '0;
     end else begin
       notice_delay_valid_r <= {notice_delay_valid_r[NOTICE_DELAY-2:0], notice_counted};
@@ -685,6 +691,7 @@ module stm_sched
   ) u_groups (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_restart(i_restart),
       .o_init_done(group_init_done),
       .o_pick_hold(group_pick_hold),
       .o_cfg_hold(group_cfg_hold),
@@ -762,7 +769,7 @@ module stm_sched
       .ARRIVALS(GROUP_ARRIVALS)
   ) u_group_hold (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (clear_n),
       .o_init_done    (hold_init_done[1]),
       .o_pick_hold    (hold_pick_hold[1]),
       .i_now          (now_r[31:0]),
@@ -797,7 +804,7 @@ module stm_sched
 
   // Follow a group pick until its queue pick
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       stage4_take_r <= 1'b0;
     end else begin
       stage4_take_r <= group_take;
@@ -841,7 +848,7 @@ module stm_sched
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       group_dormant_r <= '0;
     end else begin
       if (group_push_valid) group_dormant_r[group_push_node] <= 1'b0;
@@ -885,6 +892,7 @@ module stm_sched
   ) u_queues (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_restart(i_restart),
       .o_init_done(queue_init_done),
       .o_pick_hold(queue_pick_hold),
       .o_cfg_hold(queue_cfg_hold),
@@ -960,7 +968,7 @@ module stm_sched
       .ARRIVALS(QUEUE_ARRIVALS)
   ) u_queue_hold (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (clear_n),
       .o_init_done    (hold_init_done[0]),
       .o_pick_hold    (hold_pick_hold[0]),
       .i_now          (now_r[31:0]),
@@ -1037,7 +1045,7 @@ module stm_sched
       .DEPTH(CONTEXT_DEPTH)
   ) u_context (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(clear_n),
       .i_push (queue_take),
       .i_data (context_in),
       .i_pop  (i_result_valid),
@@ -1068,6 +1076,7 @@ module stm_sched
   ) u_queue_shape (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_restart     (i_restart),
       .o_init_done   (shape_init_done[0]),
       .i_now         (now_r),
       .i_color_node  (queue_node[QINDEX_W-1:0]),
@@ -1100,6 +1109,7 @@ module stm_sched
   ) u_group_shape (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_restart     (i_restart),
       .o_init_done   (shape_init_done[1]),
       .i_now         (now_r),
       .i_color_node  (stage4_group_r),
@@ -1133,6 +1143,7 @@ module stm_sched
   ) u_port_shape (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_restart     (i_restart),
       .o_init_done   (shape_init_done[2]),
       .i_now         (now_r),
       .i_color_node  (stage4_port_r[PINDEX_W-1:0]),
@@ -1279,7 +1290,7 @@ module stm_sched
 
   // Start the walks of an accepted write
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       queue_walk_start_r <= 1'b0;
       group_walk_start_r <= 1'b0;
     end else begin
@@ -1466,7 +1477,7 @@ module stm_sched
   assign regroup_take = i_regroup_valid && o_regroup_ready;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       regroup0_valid_r <= 1'b0;
       regroup1_valid_r <= 1'b0;
     end else begin
@@ -1489,7 +1500,7 @@ module stm_sched
 
   // Count the queue's notices after the change, which its new group has already counted
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       regroup_active_r <= 1'b0;
       regroup_post_r   <= '0;
     end else begin
@@ -1510,7 +1521,7 @@ module stm_sched
 
   // Move the queue's backlog from its old group to the new one when the walk moves the queue
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       move_old_r <= 1'b0;
       move_new_r <= 1'b0;
     end else begin
@@ -1532,7 +1543,7 @@ module stm_sched
 
   // Tell the buffer manager while a group change would wait for a walk or a block
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       o_walk_busy <= 1'b0;
     end else begin
       o_walk_busy <= walk_any || (hook_valid_r != '0) || hook_move_valid_r;
@@ -1541,7 +1552,7 @@ module stm_sched
 
   // Pause notices while a count queue fills or a walk runs
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       notice_ready_r <= 1'b0;
     end else begin
       notice_ready_r <= init_done_r && !group_arrive_hold && !queue_arrive_hold &&
@@ -1566,7 +1577,7 @@ module stm_sched
   assign hook_fill = (HOOK_W + 1)'($countones(hook_valid_r));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       hook_valid_r <= '0;
     end else begin
       for (int slot = 0; slot < HOOK_SLOTS; slot++) begin
@@ -1608,7 +1619,7 @@ module stm_sched
       !queue_walk_busy && !queue_walk_start_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       hook_read_r        <= 1'b0;
       hook_group_valid_r <= 1'b0;
       hook_probe_sent_r  <= 1'b0;
@@ -1648,7 +1659,7 @@ module stm_sched
   });
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       blocked_r  <= '0;
       excluded_r <= '0;
     end else begin
@@ -1668,7 +1679,7 @@ module stm_sched
       !(release_now && hook_queue_r[0] == notice_queue_r[QINDEX_W-1:0]));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       hook_move_valid_r <= 1'b0;
     end else begin
       hook_move_valid_r <= queue_probe_done &&
@@ -1722,7 +1733,7 @@ module stm_sched
   // Ports whose lists hold a group, and the class each port serves next. The choice is a
   // cycle old when an offer uses it, to keep the list flags off the offer's list read.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       o_port_backlog <= '0;
       port_class_r   <= '0;
     end else begin
@@ -1737,7 +1748,7 @@ module stm_sched
 
   // Choose each group's class a cycle ahead too, to keep the group pick off the queue list read
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!clear_n) begin
       group_class_r <= '0;
     end else begin
       for (int group = 0; group < GROUPS; group++) begin
