@@ -283,7 +283,8 @@ module stm_regs
     write_ok = write_apply && !write_error;
     command_start = update_r && (write_word == REG_TBL_CMD) && (command != 2'b00);
     o_flush_start = update_r && (write_word == REG_FLUSH) && flush_asked;
-    soft_asked = update_r && (write_word == REG_CTRL) && w_strb_r[0] && w_data_r[CTRL_SOFT_RESET];
+    soft_asked = update_r && (write_word == REG_CTRL) && w_strb_r[0] && w_data_r[CTRL_SOFT_RESET]
+        && !write_error;
     irq_clear = '0;
     if (update_r && (write_word == REG_IRQ_STATUS)) begin
       irq_clear = IRQ_BITS'(merge('0, w_data_r, w_strb_r));
@@ -363,7 +364,8 @@ module stm_regs
     end
   end
 
-  assign datapath_ready = i_init_done && (soft_r == SOFT_IDLE);
+  // Close the ports in the cycle that takes the write, one cycle before the drain starts
+  assign datapath_ready = i_init_done && (soft_r == SOFT_IDLE) && !soft_asked;
   assign o_datapath_ready = datapath_ready;
   assign o_restart = restart_r;
 
