@@ -166,8 +166,8 @@ severity, the fix and the test or run that covers it. Test names refer to
      - The buffer manager moves the queue's length from the old group's
        count to the new group's at the stage where enqueue and dequeue counts
        meet, in the cycle that switches the map, and sends the scheduler a
-       regroup event in order with the notices. The scheduler's move of the
-       queue between its lists is not built in this release.
+       regroup event in order with the notices. The scheduler moves the
+       queue between its groups' lists by a walk (``sched regroup``).
      - ``bufmgr regroup``, ``bufmgr regroup_traffic``, ``bufmgr
        regroup_churn`` and their ``full_`` versions
    * - 16

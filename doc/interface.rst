@@ -344,9 +344,8 @@ queue's length then leaves the old group's occupancy and joins the new group's
 at one point between the request and the acknowledge. Every descriptor of the
 queue admitted or dequeued before that point counts in the old group, and every
 one after it in the new group, so both occupancies stay exact. The order of the
-queue's descriptors is kept. In this release the scheduler does not yet move a
-backlogged queue between its groups' lists, so the queue is scheduled in its
-old group until it empties.
+queue's descriptors is kept. The scheduler moves a listed queue to its new
+group's lists by a walk (see Changes under backlog).
 
 Scheduling
 ----------

@@ -182,8 +182,7 @@ ID   Table             Entries        Type  Owner
 A shaping table holds two entries per node. Entry ``2n`` is the committed
 bucket of node ``n`` and entry ``2n + 1`` its peak bucket.
 
-In this release ``PORT_SCHED``, the three shaping tables and ``LAYOUT_GRP``
-have no owner yet, so every command to them ends with ``ERROR`` after the
+A command to a table id that no unit owns ends with ``ERROR`` after the
 64-cycle time-out.
 
 Table fields
