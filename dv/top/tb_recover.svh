@@ -234,6 +234,11 @@
     end while (!tkt_ready && !cpl_ready);
     ready_cycle = cycle;
     returned = egress_consumed[SOFT_HELD_PORT];
+
+    // Freeze the port again until its PORT entry has been read, because the
+    // egress would otherwise consume and return what it still holds, and the
+    // read would show that later return instead of this one
+    port_frozen[SOFT_HELD_PORT] = 1'b1;
     crd_valid <= 1'b1;
     crd_port <= PORT_W'(SOFT_HELD_PORT);
     crd_count <= returned;
@@ -349,6 +354,7 @@
     if (word[31:16] !== egress_received[SOFT_HELD_PORT] || word[47:32] !== returned)
       fail($sformatf("PORT %0d reads sent %0d consumed %0d, expected %0d and %0d", SOFT_HELD_PORT, word[31:16],
                      word[47:32], egress_received[SOFT_HELD_PORT], returned));
+    port_frozen[SOFT_HELD_PORT] = 1'b0;
 
     note("traffic after the soft reset, with the old completions arriving late");
     for (int port = 0; port < PORTS; port++) set_port_limit(port, 32);
@@ -374,8 +380,9 @@
     if (sends_of(SOFT_QUARANTINED_QUEUE) == released_before)
       fail("the released queue sent nothing after the soft reset");
 
-    // The shaper is kept: the burst watch holds the three frames to the rate
-    // and all three leave within four frame times
+    // The buckets restart full, so the burst watch that was restarted with the
+    // datapath holds the three frames to burst, allowance and rate, and all
+    // three leave within four frame times
     `WAIT_FOR(send_times.exists(SOFT_SHAPED_QUEUE) && send_times[SOFT_SHAPED_QUEUE].size() >= 3,
               4 * longint'(real'(LEN_MAX) / rate_bytes(shaped_rate)) + 2000, "three frames of the shaped queue")
     if (send_times[SOFT_SHAPED_QUEUE].size() >= 3)
