@@ -441,6 +441,9 @@ Landing                     Landed picks (this one included) + budget
 Evaluation after a write    Landed picks + budget
 Return from the wheel       Landed picks + 1, because the due time covers one
                             frame
+``i_rst_n``                 ``BUDGET_MAX`` (63), because every bucket is off
+Restart                     ``GRANT_RESTART`` (2), because every bucket that
+                            is on is full and passes two frames at least
 =========================== ==================================================
 
 The grant - picks difference is therefore the budget less the picks whose
@@ -650,6 +653,14 @@ register block holds the datapath ready low until every unit has ended its
 sweep, and the buffer manager sends no notice during its own sweep. The top
 soft reset tests run with this assertion. The soft reset waits until every
 offered pick has come back, so no result arrives during the sweep either.
+
+The grants start at ``GRANT_RESTART`` after a restart, so a node passes no
+more than a full bucket of the smallest burst before its first landing, which
+then grants the budget of its own bucket. The queue and group levels sweep
+their grant RAMs with ``BUDGET_MAX`` after either reset and store every grant
+XORed with a key that is set by the first restart, so the swept words read
+back as ``GRANT_RESTART``. A node whose bucket is off, or larger than the
+smallest, is held for the landing of its second pick once after a restart.
 
 The node colors are kept over a restart. A node keeps the color of its last
 landing before the restart until its first landing after it, so a node that

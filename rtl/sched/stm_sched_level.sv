@@ -1023,6 +1023,24 @@ module stm_sched_level
     logic               grant_wr_last_r;
     logic [INDEX_W-1:0] grant_wr_node_r;
     logic [COUNT_W-1:0] grant_wr_value_r;
+    logic               restarted_r;
+    logic [COUNT_W-1:0] grant_key;
+    logic [COUNT_W-1:0] grant_word;
+
+    // Store grants XORed with a key that a restart changes, so that the sweep that writes
+    // BUDGET_MAX reads back as GRANT_RESTART after a restart. Every bucket that is on is full
+    // then, and a node may not pass more than that before its first landing. After i_rst_n
+    // every bucket is off and BUDGET_MAX stands.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        restarted_r <= 1'b0;
+      end else if (i_restart) begin
+        restarted_r <= 1'b1;
+      end
+    end
+
+    assign grant_key = restarted_r ? COUNT_W'(BUDGET_MAX ^ GRANT_RESTART) : '0;
+    assign grant_rd  = grant_word ^ grant_key;
 
     // Take the grant writes that the RAM read missed: the one of the read's cycle and the one
     // of the decision's own cycle
@@ -1070,10 +1088,10 @@ module stm_sched_level
         .o_init_done(grant_init_done),
         .i_rd_en(head_read),
         .i_rd_addr(head_read_node[INDEX_W-1:0]),
-        .o_rd_data(grant_rd),
+        .o_rd_data(grant_word),
         .i_wr_en(i_grant_valid),
         .i_wr_addr(i_grant_node),
-        .i_wr_data(i_grant_value),
+        .i_wr_data(i_grant_value ^ grant_key),
         .o_wr_ready(grant_ready),
         .o_level(grant_level),
         .o_hold(grant_hold)

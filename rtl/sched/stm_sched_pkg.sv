@@ -25,6 +25,10 @@ package stm_sched_pkg;
 
   localparam int LIST_STATE_W = $bits(stm_list_state_t);
 
+  // Picks that every bucket that is on allows when full, since its burst and its debt
+  // allowance are a frame each at least
+  localparam int GRANT_RESTART = 2;
+
   // Deficit arithmetic
   localparam int DEFICIT_W = 24;
   localparam int QUANTUM_MIN = LEN_MAX;

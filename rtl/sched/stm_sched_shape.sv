@@ -2,6 +2,7 @@
 
 module stm_sched_shape
   import stm_pkg::*;
+  import stm_sched_pkg::GRANT_RESTART;
 #(
     parameter int         NODES       = 4096,
     parameter logic [7:0] TABLE_ID    = TBL_QUEUE_SHAPE,
@@ -210,10 +211,13 @@ module stm_sched_shape
     end
 
     // Keep grants and picks. A landing grants the node's landed picks plus its budget, and a
-    // wheel return grants one pick beyond them, which its due time guarantees.
+    // wheel return grants one pick beyond them, which its due time guarantees. A restart
+    // grants only what a full bucket allows, because the buckets are on and full then.
     always_ff @(posedge i_clk) begin
       if (!clear_n) begin
-        for (int node = 0; node < NODES; node++) grant_r[node] <= grant_t'(BUDGET_MAX);
+        for (int node = 0; node < NODES; node++) begin
+          grant_r[node] <= i_rst_n ? grant_t'(GRANT_RESTART) : grant_t'(BUDGET_MAX);
+        end
         picks_r       <= '0;
         landed_r      <= '0;
         parked_r      <= '0;
