@@ -611,7 +611,10 @@ restart      A restart with backlog on every queue from the      Soft reset
              a new notice, the sweep within 4,100 cycles (4,099
              at full size), tables and DWRR shares kept, and
              the spent peak bucket full again: 7 picks before
-             its first hold
+             its first hold. After a second restart, offered
+             in every cycle, the queue's bucket and a port's
+             bucket each pass exactly 7 picks before their
+             first hold
 random       Random notices, offers to random ports, result      Scheduling, Table window
              latencies from 2 to 24 cycles, table writes of
              random values and queues moved between groups

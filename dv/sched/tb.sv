@@ -2288,6 +2288,28 @@ module tb;
     return picks;
   endfunction
 
+  // Offer a port in every cycle with its queues backlogged, and count the picks until the
+  // shaper holds them
+  task automatic burst_every_cycle(input int port, input int members_list[], input string label,
+                                   input int expected);
+    int picks_before = 0;
+    int picks = 0;
+    foreach (members_list[index]) picks_before += picks_of[members_list[index]];
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = port;
+    offer_percent = 100;
+    keep_backlog_for(members_list, LEN_MAX, 4 * RESTART_PICK_GAP);
+    offer_mode = OFFER_OFF;
+    while (result_fifo.size() > 0 || offers_open.size() > 0) step();
+    foreach (members_list[index]) picks += picks_of[members_list[index]];
+    picks -= picks_before;
+    $display("MEASURE restart_%s_burst_every_cycle picks %0d expected %0d", label, picks, expected);
+    if (picks != expected) begin
+      fail($sformatf("restart: %0d picks of a full %s bucket, expected %0d", picks, label,
+                     expected));
+    end
+  endtask
+
   // A soft reset empties every queue and releases every block, and keeps the settings
   task automatic test_restart();
     int members_list[] = '{0, 1, 2, 3};
@@ -2303,6 +2325,8 @@ module tb;
     int start;
     int taken_before;
     bit taken;
+    int other_port;
+    int other_queue = -1;
 
     // Spend the burst of a shaped queue and leave it parked with backlog
     foreach (members_list[index]) set_queue(members_list[index], priorities[index], quanta[index]);
@@ -2387,6 +2411,31 @@ module tb;
       fail($sformatf("restart: %0d picks of a bucket before its hold after the restart, expected %0d",
                      picks, expected));
     end
+
+    // Restart again with the queue's bucket spent and a port shaped, and offer in every cycle:
+    // each full bucket passes its burst and allowance before its first hold and no more,
+    // whatever the picks in flight before its first landing
+    other_port = (shaped_port + 1) % ports;
+    for (int queue = 0; queue < queues && other_queue < 0; queue++) begin
+      if (model.group_port[model.queue_group[queue]] == other_port) other_queue = queue;
+    end
+    set_port_peak(other_port, rate, burst);
+    while (result_fifo.size() > 0 || offers_open.size() > 0 || hook_fifo.size() > 0) step();
+    step(RESTART_PICK_GAP);
+    restart = 1'b1;
+    step();
+    restart = 1'b0;
+    model.restart();
+    foreach (lengths[queue]) lengths[queue].delete();
+    foreach (notice_cycles[queue]) notice_cycles[queue].delete();
+    foreach (members[group]) members[group].delete();
+    start = cycle;
+    step();
+    while (dut.init_done !== 1'b1 && cycle - start < 2 * RESTART_SWEEP_MAX) step();
+    if (dut.init_done !== 1'b1) fail("restart: the second sweep does not end");
+    burst_every_cycle(shaped_port, '{shaped}, "queue", expected);
+    burst_every_cycle(other_port, '{other_queue}, "port", expected);
+    set_port_peak(other_port, 0, 0);
 
     // The block was released
     notice(blocked_queue, 2, 0);
