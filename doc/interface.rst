@@ -910,8 +910,11 @@ The scheduler forgets every queue's backlog, so no queue is picked after the
 restart until a new descriptor arrives for it. Blocks of flushed and
 quarantined queues are released and every node held on a wheel is dropped
 from it. When the sweep has ended, every shaper bucket that is on is full (at
-its burst) and every DWRR deficit starts afresh. The priorities, quanta, modes,
-the queue-to-group map and the layout are kept with the other tables.
+its burst) and every DWRR deficit starts afresh. A shaped node can then send
+its burst and its debt allowance on top of its rate again, as when its bucket
+was turned on, and its accuracy window starts after it is next held back.
+The priorities, quanta, modes, the queue-to-group map and the layout are kept
+with the other tables.
 
 Shaping
 -------
