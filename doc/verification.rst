@@ -612,8 +612,8 @@ restart      A restart with backlog on every queue from the      Soft reset
              at full size), tables and DWRR shares kept, and
              the spent peak bucket full again: 7 picks before
              its first hold. After a second restart, offered
-             in every cycle, the queue's bucket and a port's
-             bucket each pass exactly 7 picks before their
+             in every cycle, the queue's bucket, a port's and
+             a group's each pass exactly 7 picks before their
              first hold
 random       Random notices, offers to random ports, result      Scheduling, Table window
              latencies from 2 to 24 cycles, table writes of
@@ -1082,8 +1082,11 @@ soft_ports       ``CTRL.SOFT_RESET`` alone in mid-traffic, with   Soft reset, Re
                  table command that waited, the shaper, quantum
                  and group map kept, the quarantine released,
                  next ticket and now-serving equal, the port's
-                 sent and consumed counts, the DWRR share 3:1,
-                 the shaped queue held to its rate, every old
+                 sent count and the consumed count returned in
+                 the first cycle (the egress holds the port until
+                 the read), the DWRR share 3:1, the shaped
+                 queue's bucket full again but no frame beyond
+                 its burst, allowance and rate, every old
                  completion counted late and no old descriptor
                  sent or released. ``CNT_RELEASED`` may exceed
                  and ``CNT_ACCEPTED`` may trail the model by up

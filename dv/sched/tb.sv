@@ -2327,6 +2327,8 @@ module tb;
     bit taken;
     int other_port;
     int other_queue = -1;
+    int third_port;
+    int third_queue = -1;
 
     // Spend the burst of a shaped queue and leave it parked with backlog
     foreach (members_list[index]) set_queue(members_list[index], priorities[index], quanta[index]);
@@ -2412,14 +2414,18 @@ module tb;
                      picks, expected));
     end
 
-    // Restart again with the queue's bucket spent and a port shaped, and offer in every cycle:
-    // each full bucket passes its burst and allowance before its first hold and no more,
-    // whatever the picks in flight before its first landing
+    // Restart again with the queue's bucket spent and a port and a group shaped, and offer in
+    // every cycle. Each full bucket passes its burst and allowance before its first hold and no
+    // more, whatever the picks in flight before its first landing.
     other_port = (shaped_port + 1) % ports;
-    for (int queue = 0; queue < queues && other_queue < 0; queue++) begin
-      if (model.group_port[model.queue_group[queue]] == other_port) other_queue = queue;
+    third_port = (shaped_port + 2) % ports;
+    for (int queue = 0; queue < queues; queue++) begin
+      int port = model.group_port[model.queue_group[queue]];
+      if (port == other_port && other_queue < 0) other_queue = queue;
+      if (port == third_port && third_queue < 0) third_queue = queue;
     end
     set_port_peak(other_port, rate, burst);
+    set_node_bucket(TBL_GROUP_SHAPE, model.queue_group[third_queue], 1'b1, rate, burst);
     while (result_fifo.size() > 0 || offers_open.size() > 0 || hook_fifo.size() > 0) step();
     step(RESTART_PICK_GAP);
     restart = 1'b1;
@@ -2435,7 +2441,9 @@ module tb;
     if (dut.init_done !== 1'b1) fail("restart: the second sweep does not end");
     burst_every_cycle(shaped_port, '{shaped}, "queue", expected);
     burst_every_cycle(other_port, '{other_queue}, "port", expected);
+    burst_every_cycle(third_port, '{third_queue}, "group", expected);
     set_port_peak(other_port, 0, 0);
+    set_node_bucket(TBL_GROUP_SHAPE, model.queue_group[third_queue], 1'b1, 0, 0);
 
     // The block was released
     notice(blocked_queue, 2, 0);
