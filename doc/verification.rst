@@ -123,6 +123,10 @@ Class or function  What it predicts
                    tokens of a node backlogged since its first charge, the due
                    time after a rewrite, and the frame length that makes a node
                    due at a given cycle
+``dwrr_window_*``  Largest difference over any window between a child's bytes
+                   and its share of its class, with 24 picks in flight
+``shaped_round_*`` Long-run split of a shaped parent when green picks in either
+                   class use the committed tokens (printed beside ``arbitrate``)
 ``switch_*``       Ports that a layout switch affects, writes refused while busy
 ================== ==============================================================
 
@@ -844,6 +848,8 @@ File              Contents
 ``tb_hier.svh``   The hierarchy tests with their feeder, byte counters, burst
                   watches and switch monitor, included after the test list so
                   that their processes come last
+``tb_tiers.svh``  The tests of shaped classes and strict priority, with the
+                  backlog watch and the share windows, included last
 ================= ==============================================================
 
 A test is a task ``test_<name>`` in ``tb_tests.svh`` with a line
@@ -1195,6 +1201,21 @@ and it fails a pick beyond the allowance (design review row 18). The
 ``MEASURE`` lines give each rate in Gb/s, the expected rate and the error in
 bytes.
 
+The tests of ``tb_tiers.svh`` take the bound of a DWRR share from the
+specification as it stands, one quantum plus 9,216 bytes for each of 24 picks
+in flight, and apply it to every window between samples taken 2,000 cycles
+apart, not only to the whole run. Such a check holds only while the children
+stay backlogged, so these tests also record the least length of every queue
+that a check rests on and fail when it ran lower than the check needs.
+
+In shaped mode the specification fixes the committed floors and the order of
+the classes, but not how the excess is split when a child moves between the
+classes. ``arbitrate`` adds the excess by quanta on top of the committed
+rates, while ``shaped_round_share`` gives each child the larger of its
+committed rate and its turns in the red rounds, which follows when every green
+pick uses the committed tokens whatever the child's class. ``shape_tiers_group``
+prints both and checks only what either split implies.
+
 ``layout_drain`` starts its switches through the install monitor of the layout
 switch tests, which mirrors the new layout in the cycle of the install. On top
 of that monitor it checks that no affected port sends, once its picks are out,
@@ -1320,6 +1341,37 @@ wheel_crowd       Corner case (c) at both wheel levels: 256        Eligibility a
                   1,344 cycles after it (plus 65,536 for the
                   coarse side), and within each group in park
                   order where the later park is due no earlier
+shape_tiers_group Group 44 in shaped mode with four queues of      Scheduling (shaped mode), Shaping
+                  quanta 1:2:1:2. First the group is held to 200   (committed rate), target (b)
+                  Gb/s by its own shaper while queues 704 and 705
+                  are committed 120 and 160 Gb/s, so both stay
+                  green: the red queues 706 and 707 send nothing
+                  and the green ones share by quanta. Then the
+                  group's peak is turned off, port 12 is held to
+                  200 Gb/s, and the committed rates are lowered to
+                  100 and 20 Gb/s under backlog: both floors are
+                  met within 1% over 1,000,000 cycles, the red
+                  queues share by quanta, each green queue gets at
+                  least its turns in the red rounds, and queue 704
+                  meets its floor only by moving between the
+                  classes
+sp_share          Port 13 in SP over group 29 (priority 0) and     Changes under backlog, Scheduling
+                  group 45 (priority 6), group 29 in SP over
+                  queues of priority 0, 4 and 7 (quanta 2:1:3),
+                  every queue filled before the port opens. The
+                  starved group and queues send nothing before
+                  their write is issued. The port is switched to
+                  DWRR first and the group after it, and in every
+                  window of 20 samples 2,000 cycles apart from
+                  each write the groups and then the queues share
+                  by quanta within the DWRR bound
+sp_shaped         Port 14 in SP at 100 Gb/s over group 30          Scheduling (SP), target (b)
+                  (priority 0, 50 Gb/s) and group 46 (priority
+                  2), group 30 in SP over queue 480 (priority 0,
+                  20 Gb/s) and queue 481 (priority 3). Every
+                  shaper at its own peak within 1%, and the lower
+                  queue and group take what the shaped classes
+                  leave, within the sum of those bounds
 ================= ================================================ ===================================
 
 Cover points
@@ -1386,6 +1438,15 @@ Name                        Cover point                  Test                   
                             reset
 ``flush_of_parked``         A flush of a parked queue    flush_parked               Two frames sent and none more before
                                                                                     the flush starts
+``tier_move_backlogged``    A queue that moves between   shape_tiers_group          Queue 704 sends more than twice its
+                            the green and red classes                               turns in the red rounds
+                            while it stays backlogged
+``sp_starved_share``        A child starved under SP     sp_share                   Every check of the test passed
+                            that gets its share from the
+                            first window after the switch
+``sp_over_shaped_child``    A lower SP class served      sp_shaped                  Every rate check of the window passed
+                            while a higher one is held
+                            by its shaper
 =========================== ============================ ========================== ======================================
 
 On the RAM macro mapping

@@ -57,6 +57,42 @@
     return (dwrr > peak_rule) ? dwrr : peak_rule;
   endfunction
 
+  // Most picks of one child whose length is not yet known, because a length
+  // is known at most 24 cycles after its pick
+  localparam int DWRR_PICKS_IN_FLIGHT_MAX = 24;
+
+  // Largest difference over any window between a child's bytes and its share
+  // of its class by quanta, while it stays backlogged in that class
+  function automatic real dwrr_window_bound(input int quantum);
+    return real'(quantum) + real'(DWRR_PICKS_IN_FLIGHT_MAX * LEN_MAX);
+  endfunction
+
+  // Split of a shaped parent when every pick of a green child, in either
+  // class, uses its committed tokens. Every child then gets one quantum per
+  // round of the red class, and a child whose committed rate is above that
+  // takes green turns up to its committed rate. Find the round rate by
+  // bisection, so each child gets the larger of its rounds and its committed rate.
+  function automatic void shaped_round_share(input real capacity, input real committed[], input int quantum[],
+                                             output real alloc[]);
+    real low = 0.0;
+    real high = capacity / real'(QUANTUM_MIN);
+    alloc = new[committed.size()];
+    repeat (80) begin
+      real rounds = (low + high) / 2.0;
+      real total = 0.0;
+      foreach (committed[child]) begin
+        real turns = rounds * real'(quantum[child]);
+        total += (committed[child] > turns) ? committed[child] : turns;
+      end
+      if (total > capacity) high = rounds;
+      else low = rounds;
+    end
+    foreach (committed[child]) begin
+      real turns = low * real'(quantum[child]);
+      alloc[child] = (committed[child] > turns) ? committed[child] : turns;
+    end
+  endfunction
+
   // Cycles from the start of a backlog until a node is first held back, when it
   // could otherwise send at the given rate. A node that is never held back gets -1.
   function automatic longint shape_first_park(input logic [RATE_W-1:0] peak,

@@ -450,4 +450,11 @@ module tb;
   `TOP_TEST(flush_sched)
   `TOP_TEST(flush_parked)
 
+  // Tests of the shaped classes and of strict priority, after every other process
+  `include "tb_tiers.svh"
+
+  `TOP_TEST(shape_tiers_group)
+  `TOP_TEST(sp_share)
+  `TOP_TEST(sp_shaped)
+
 endmodule
