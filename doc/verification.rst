@@ -1368,10 +1368,16 @@ sp_share          Port 13 in SP over group 29 (priority 0) and     Changes under
 sp_shaped         Port 14 in SP at 100 Gb/s over group 30          Scheduling (SP), target (b)
                   (priority 0, 50 Gb/s) and group 46 (priority
                   2), group 30 in SP over queue 480 (priority 0,
-                  20 Gb/s) and queue 481 (priority 3). Every
-                  shaper at its own peak within 1%, and the lower
-                  queue and group take what the shaped classes
-                  leave, within the sum of those bounds
+                  20 Gb/s) and queues 481 and 482 (priority 3,
+                  quanta 1:2). Every shaper at its own peak
+                  within 1%, the lower queues and group take what
+                  the shaped classes leave, within the sum of
+                  those bounds, and queues 481 and 482 share it
+                  by quanta
+shape_slow_levels Target (b) at 1 Gb/s with frames of 8,000 to      Target (b), Shaping, Accuracy
+                  9,216 bytes for port 15 over an unshaped group
+                  and for group 50 over unshaped queues, each
+                  within 9,216 bytes over 1,000,000 cycles
 ================= ================================================ ===================================
 
 Cover points

@@ -456,5 +456,6 @@ module tb;
   `TOP_TEST(shape_tiers_group)
   `TOP_TEST(sp_share)
   `TOP_TEST(sp_shaped)
+  `TOP_TEST(shape_slow_levels)
 
 endmodule

@@ -60,8 +60,8 @@
     end
   endtask
 
-  // Every window between two samples: each child within one quantum plus one
-  // maximum frame per pick in flight of its share of the class by quanta
+  // Check every window between two samples against the share by quanta, within
+  // one quantum plus one maximum frame for each pick in flight
   function automatic void check_share_windows(input string name, input int level, input int nodes[$],
                                               input int quanta[$]);
     real quantum_sum = 0.0;
@@ -415,8 +415,9 @@
     int lower_group = 46;
     int shaped_queue = 480;
     int lower_queue = 481;
+    int lower_pair = 482;
     int other_queue = 736;
-    int queues[3] = '{480, 481, 736};
+    int queues[4] = '{480, 481, 482, 736};
     logic [RATE_W-1:0] port_rate = rate_of_gbps(100.0);
     logic [RATE_W-1:0] group_rate = rate_of_gbps(50.0);
     logic [RATE_W-1:0] queue_rate = rate_of_gbps(20.0);
@@ -443,9 +444,12 @@
     set_group(lower_group, ARB_DWRR, port, 2, QUANTUM_MIN);
     hier_model.group_priority[lower_group] = 2;
 
-    note("queue 480 (priority 0, 20 Gb/s) above queue 481 (priority 3) in group 30");
+    note("queue 480 (priority 0, 20 Gb/s) above queues 481 and 482 (priority 3, quanta 1:2) in group 30");
     set_queue_class(lower_queue, 3, QUANTUM_MIN);
+    set_queue_class(lower_pair, 3, 2 * QUANTUM_MIN);
     hier_model.queue_priority[lower_queue] = 3;
+    hier_model.queue_priority[lower_pair] = 3;
+    hier_model.queue_quantum[lower_pair] = 2 * QUANTUM_MIN;
     set_shape(LEVEL_QUEUE, shaped_queue, 1'b1, queue_rate, LEN_MAX);
     hier_model.queue_peak[shaped_queue] = rate_bytes(queue_rate);
     watch(LEVEL_QUEUE, shaped_queue, queue_rate, LEN_MAX);
@@ -457,7 +461,7 @@
     feed_fill();
     open_ports(32);
     settle_and_mark(TIER_SETTLE);
-    backlog_watch({shaped_queue, lower_queue, other_queue});
+    backlog_watch({shaped_queue, lower_queue, lower_pair, other_queue});
     run_window(SHAPE_WINDOW);
     cycles = cycle - window_start;
     errors_before = errors;
@@ -478,6 +482,8 @@
     tolerance = shape_tolerance(hier_model.group_rate[group], cycles) +
         shape_tolerance(hier_model.queue_rate[shaped_queue], cycles);
     check_rate("sp_shaped_lower_queue_481", LEVEL_QUEUE, lower_queue, hier_model.queue_rate[lower_queue], tolerance);
+    check_rate("sp_shaped_lower_queue_482", LEVEL_QUEUE, lower_pair, hier_model.queue_rate[lower_pair], tolerance);
+    check_class_pair("sp_shaped_lower_class", LEVEL_QUEUE, lower_queue, lower_pair, QUANTUM_MIN, 2 * QUANTUM_MIN);
     tolerance = shape_tolerance(hier_model.port_rate[port], cycles) +
         shape_tolerance(hier_model.group_rate[group], cycles);
     check_rate("sp_shaped_lower_group_46", LEVEL_GROUP, lower_group, hier_model.group_rate[lower_group], tolerance);
@@ -486,5 +492,54 @@
     report_watches();
     feed_stop();
     drain("SP over shaped children");
+    check_counters();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Target (b) at 1 Gb/s for a group and a port with jumbo frames, where one
+  // maximum frame is about 3% of the window's bytes
+
+  task automatic test_shape_slow_levels();
+    int slow_port = 15;
+    int port_group = 47;
+    int slow_group = 50;
+    int queues[4] = '{752, 753, 800, 801};
+    logic [RATE_W-1:0] port_rate = rate_of_gbps(1.0);
+    logic [RATE_W-1:0] group_rate = rate_of_gbps(1.0);
+    longint cycles;
+    watchdog_cycles = 1200000;
+    start_block();
+    hier_model = new(QUEUES, GROUPS, PORTS);
+    hold_ports();
+    calendar_to_model();
+
+    note("port 15 at 1 Gb/s over unshaped group 47, group 50 at 1 Gb/s under unshaped port 2");
+    set_shape(LEVEL_PORT, slow_port, 1'b1, port_rate, LEN_MAX);
+    hier_model.port_peak[slow_port] = rate_bytes(port_rate);
+    watch(LEVEL_PORT, slow_port, port_rate, LEN_MAX);
+    set_shape(LEVEL_GROUP, slow_group, 1'b1, group_rate, LEN_MAX);
+    hier_model.group_peak[slow_group] = rate_bytes(group_rate);
+    watch(LEVEL_GROUP, slow_group, group_rate, LEN_MAX);
+    foreach (queues[index]) hier_model.backlog(queues[index], real'(JUMBO_MIN + LEN_MAX) / 2.0);
+    hier_model.compute();
+
+    feed_start();
+    foreach (queues[index]) feed(queues[index], JUMBO_MIN, LEN_MAX, 3);
+    feed_fill();
+    open_ports(32);
+    settle_and_mark(TIER_SETTLE);
+    run_window(SHAPE_WINDOW);
+    cycles = cycle - window_start;
+    if (!hier_model.port_at_peak(slow_port)) fail("the model holds port 15 below its peak");
+    if (!hier_model.group_at_peak(slow_group)) fail("the model holds group 50 below its peak");
+    check_rate("slow_port_15", LEVEL_PORT, slow_port, hier_model.port_rate[slow_port],
+               shape_tolerance(hier_model.port_rate[slow_port], cycles));
+    check_rate("slow_group_47_under_port", LEVEL_GROUP, port_group, hier_model.group_rate[port_group],
+               shape_tolerance(hier_model.port_rate[slow_port], cycles));
+    check_rate("slow_group_50", LEVEL_GROUP, slow_group, hier_model.group_rate[slow_group],
+               shape_tolerance(hier_model.group_rate[slow_group], cycles));
+    report_watches();
+    feed_stop();
+    drain("slow group and port");
     check_counters();
   endtask
