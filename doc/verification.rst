@@ -1449,8 +1449,9 @@ Name                        Cover point                  Test                   
                             the green and red classes                               turns in the red rounds
                             while it stays backlogged
 ``sp_starved_share``        A child starved under SP     sp_share                   Every check of the test passed
-                            that gets its share from the
-                            first window after the switch
+                            that gets its share from
+                            the first window after the
+                            switch
 ``sp_over_shaped_child``    A lower SP class served      sp_shaped                  Every rate check of the window passed
                             while a higher one is held
                             by its shaper
