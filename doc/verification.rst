@@ -1379,6 +1379,17 @@ shape_slow_levels Target (b) at 1 Gb/s with frames of 8,000 to      Target (b), 
                   9,216 bytes for port 15 over an unshaped group
                   and for group 50 over unshaped queues, each
                   within 9,216 bytes over 1,000,000 cycles
+shape_switch      Corner case (e) with shapers: 16x25G to 4x100G,  Layout switch, target (b)
+                  then port 0 at 40 Gb/s, group 5 at 10 Gb/s and
+                  queue 96 at 1 Gb/s with jumbo frames on ports 0
+                  to 2, and unshaped groups 4 and 7. The switch
+                  to 1x400G starts 300 cycles after a send of
+                  queue 96, which stays parked through it, with
+                  the burst watches on. Then over 1,000,000
+                  cycles every shaper holds its rate under the
+                  merged port within 1% or 9,216 bytes, and
+                  groups 4 and 7 share the rest within the DWRR
+                  bound plus the port's tolerance
 ================= ================================================ ===================================
 
 Cover points
@@ -1455,6 +1466,8 @@ Name                        Cover point                  Test                   
 ``sp_over_shaped_child``    A lower SP class served      sp_shaped                  Every rate check of the window passed
                             while a higher one is held
                             by its shaper
+``switch_parked_shaper``    A layout switch while a      shape_switch               No send of queue 96 during the switch,
+                            shaped queue is parked                                  and every check of the test passed
 =========================== ============================ ========================== ======================================
 
 On the RAM macro mapping

@@ -457,5 +457,6 @@ module tb;
   `TOP_TEST(sp_share)
   `TOP_TEST(sp_shaped)
   `TOP_TEST(shape_slow_levels)
+  `TOP_TEST(shape_switch)
 
 endmodule

@@ -544,3 +544,86 @@
     drain("slow group and port");
     check_counters();
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Corner case (e) with shaped nodes: 4x100G to 1x400G while a 1 Gb/s queue is
+  // parked. The burst watches run through the switch, and afterwards every
+  // shaper keeps its rate under the merged port.
+
+  task automatic test_shape_switch();
+    ref_layout_t target;
+    int slow_queue = 96;
+    int shaped_group = 5;
+    int queues[5] = '{64, 80, 81, 96, 112};
+    logic [RATE_W-1:0] port_rate = rate_of_gbps(40.0);
+    logic [RATE_W-1:0] group_rate = rate_of_gbps(10.0);
+    logic [RATE_W-1:0] queue_rate = rate_of_gbps(1.0);
+    longint frames_parked;
+    longint cycles;
+    bit parked_through;
+    watchdog_cycles = 1400000;
+    start_block();
+    hier_model = new(QUEUES, GROUPS, PORTS);
+    layout_uniform(4, 32, target);
+    run_switch("4x100G", target, -1, 1'b0);
+
+    note("port 0 at 40 Gb/s, group 5 at 10 Gb/s on port 1, queue 96 at 1 Gb/s on port 2");
+    set_shape(LEVEL_PORT, 0, 1'b1, port_rate, 60000);
+    watch(LEVEL_PORT, 0, port_rate, 60000);
+    set_shape(LEVEL_GROUP, shaped_group, 1'b1, group_rate, 30000);
+    watch(LEVEL_GROUP, shaped_group, group_rate, 30000);
+    set_shape(LEVEL_QUEUE, slow_queue, 1'b1, queue_rate, LEN_MAX);
+    watch(LEVEL_QUEUE, slow_queue, queue_rate, LEN_MAX);
+    feed_start();
+    foreach (queues[index]) begin
+      if (queues[index] == slow_queue) feed(slow_queue, JUMBO_MIN, LEN_MAX, 3);
+      else feed(queues[index], LEN_MIN, SMALL_MAX, 8);
+    end
+    wait_cycles(30000);
+
+    // Switch shortly after a send of the slow queue, so it stays parked throughout
+    wait_send(slow_queue, 40000);
+    wait_cycles(300);
+    frames_parked = queue_frames[slow_queue];
+    layout_uniform(1, 64, target);
+    for (int port = 1; port < PORTS; port++) target.limit[port] = 32;
+    run_switch("1x400G", target, -1, 1'b0);
+    parked_through = queue_frames[slow_queue] == frames_parked;
+    measure("switch_slow_queue_sends_during_switch", real'(queue_frames[slow_queue] - frames_parked));
+
+    // Every group now shares port 0 and its shaper
+    hier_model.set_calendar(target.calendar);
+    for (int group = 0; group < GROUPS; group++) hier_model.group_port[group] = int'(target.group_port[group]);
+    hier_model.port_peak[0] = rate_bytes(port_rate);
+    hier_model.group_peak[shaped_group] = rate_bytes(group_rate);
+    hier_model.queue_peak[slow_queue] = rate_bytes(queue_rate);
+    foreach (queues[index]) begin
+      hier_model.backlog(queues[index], (queues[index] == slow_queue) ? real'(JUMBO_MIN + LEN_MAX) / 2.0 :
+                                                                         real'(SMALL_MEAN));
+    end
+    hier_model.compute();
+    settle_and_mark(TIER_SETTLE);
+    run_window(SHAPE_WINDOW);
+    cycles = cycle - window_start;
+    if (!hier_model.port_at_peak(0)) fail("the model holds port 0 below its peak");
+    if (!hier_model.group_at_peak(shaped_group)) fail("the model holds group 5 below its peak");
+    if (!hier_model.queue_at_peak(slow_queue)) fail("the model holds queue 96 below its peak");
+    check_rate("switch_port_0", LEVEL_PORT, 0, hier_model.port_rate[0],
+               shape_tolerance(hier_model.port_rate[0], cycles));
+    check_rate("switch_group_5", LEVEL_GROUP, shaped_group, hier_model.group_rate[shaped_group],
+               shape_tolerance(hier_model.group_rate[shaped_group], cycles));
+    check_rate("switch_queue_96", LEVEL_QUEUE, slow_queue, hier_model.queue_rate[slow_queue],
+               shape_tolerance(hier_model.queue_rate[slow_queue], cycles));
+    for (int group = 4; group < 8; group += 3) begin
+      real share_bound = dwrr_window_bound(QUANTUM_MIN);
+      if (shape_tolerance(hier_model.group_rate[group], cycles) > share_bound)
+        share_bound = shape_tolerance(hier_model.group_rate[group], cycles);
+      check_rate($sformatf("switch_share_group_%0d", group), LEVEL_GROUP, group, hier_model.group_rate[group],
+                 share_bound + shape_tolerance(hier_model.port_rate[0], cycles));
+    end
+    if (parked_through && errors == 0) cover_point("switch_parked_shaper");
+    report_watches();
+    feed_stop();
+    drain("switch with shapers");
+    check_counters();
+  endtask
