@@ -731,12 +731,19 @@ entries takes at least 65,536 cycles and longer under traffic. The scrubber
 counts its write-backs in ``CNT_SCRUB_FIXED``.
 
 The scrubber reads every entry of the descriptor memory that has been handed
-out once since reset, free ones included. In the link copies it reads only the
-entries whose link word has been written once since reset, because a link word
-is written only when its element gets a successor, and a word never written
-holds whatever the memory came up with. It reads both copies of such an entry,
-free or not. A single-bit error that a dequeue corrected on the fly stays in
-its entry until the scrubber finds it, so it is counted once by each.
+out once since reset, free ones included. A single-bit error that a dequeue
+corrects on the fly is written back to its entry in the same way, so every
+single-bit error of the descriptor memory is counted once, whether the dequeue
+or the scrubber finds it. Up to four write-backs can wait for a cycle without
+an admission's write. A dequeue's correction that finds all four waiting is
+not written back, and the scrubber counts that error again.
+
+In the link copies the scrubber reads only the entries whose link word has been
+written once since reset, because a link word is written only when its element
+gets a successor, and a word never written holds whatever the memory came up
+with. It reads both copies of such an entry, free or not. A single-bit error
+that a dequeue corrected on the fly in a link word stays in its entry until the
+scrubber finds it, so it is counted once by each.
 
 =============================== =================================================
 Double-bit error in             Outcome

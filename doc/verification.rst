@@ -1026,6 +1026,9 @@ scrub            With the ports held, a single-bit error written  Memory errors 
                  logged by the scrubber, then the clean read, and
                  the drop, its count and its interrupt at the
                  dequeue
+scrub_once       Single-bit errors in 16 queue heads that the     Memory errors (scrubber)
+                 dequeue corrects: ``CNT_ECC_DESC_SINGLE`` = 16
+                 after two more scrub passes
 flush_block      A queue of 1,000 alone on its port flushed while Queue flush (row 20)
                  the other ports are served: no pick of it from 8
                  cycles after the start, the end within the
@@ -1111,10 +1114,11 @@ flagged through ``STUCK_LOG``. Its lower bound is taken from the descriptor's
 release into the buffer manager, a few cycles before the notice that starts
 the wait, so it is looser than the specification by those cycles.
 
-The scrubber also reads descriptor words that a dequeue corrected on the fly
-and finds them wrong again in their free entries. Tests with many flipped
-words therefore wait for two scrub passes and check the descriptor memory's
-counts between the number flipped and that number plus ``CNT_SCRUB_FIXED``.
+The link scrubber also reads link words that a dequeue corrected on the fly
+and finds them wrong again in their entries. Tests with many flipped words
+therefore wait for two scrub passes and check the link copies' counts between
+the number flipped and that number plus ``CNT_SCRUB_FIXED``. A descriptor word
+is counted once.
 
 The bench ``dv/top_audit`` builds from a copy of the RTL under
 ``build/top_audit`` that its ``prepare.sh`` writes before each run, with the

@@ -70,14 +70,22 @@ out on the descriptor memory's event port.
 
 A corrected word is written back in the first cycle without an admission's
 write. The write-back is dropped if an admission writes the entry in the cycle
-of the scrub read or any cycle until the write-back. The scrubber reads
-nothing while a write-back waits.
+of the scrub read or any cycle until the write-back.
+
+The dequeue's corrections go the same way. The scrubber keeps up to four
+write-backs, each with its entry, its corrected word and whether the scrubber
+or the dequeue found it, and writes the lowest waiting one first. Only the
+scrubber's own write-backs count in ``CNT_SCRUB_FIXED``. The scrubber reads
+nothing while a write-back waits, and it skips the cycle in which the dequeue
+reports a correction, because a scrub read in that cycle could find the same
+word before its write-back. A dequeue that corrects a word whose write-back
+already waits reports no event, because the scrubber has counted that error.
+A dequeue's correction that finds all four places taken is not written back
+and is counted again by a later pass.
 
 An uncorrectable word goes only to ``ECC_ADDR_DESC``, with no count and no
 interrupt, because the scrubber finds it again in every pass while it stays,
-and the dequeue counts it and drops the descriptor when it reads it. A word
-that a dequeue corrected on the fly stays wrong in its entry, which is free
-again, until the scrubber corrects it, so it is counted once by each.
+and the dequeue counts it and drops the descriptor when it reads it.
 
 ``stm_bufmgr_scrub_link`` scrubs both link copies. A link word is written only
 when its element gets a successor, so an entry handed out can hold a link word

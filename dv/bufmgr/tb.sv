@@ -618,12 +618,10 @@ module tb;
              ecc_single_pulses[0], ecc_single_pulses[1], ecc_single_pulses[2],
              dut.cnt.ecc_single, scrub_fixed_pulses);
 
-    // Each descriptor's word is corrected by the scrubber, or by its dequeue
-    // and later again by the scrubber in its free entry
-    if (width == DESC_WORD_W
-        && (ecc_single_pulses[0] < count || ecc_single_pulses[0] > count + scrub_fixed_pulses)) begin
-      fail($sformatf("%0d descriptor corrections, expected %0d to %0d", ecc_single_pulses[0], count,
-                     count + scrub_fixed_pulses));
+    // Each descriptor's word is corrected once, by the scrubber or by its
+    // dequeue, whose correction is written back to the freed entry
+    if (width == DESC_WORD_W && ecc_single_pulses[0] != count) begin
+      fail($sformatf("%0d descriptor corrections, expected %0d", ecc_single_pulses[0], count));
     end
     if (width == LINK_WORD_W && ecc_single_pulses[1] + ecc_single_pulses[2] == 0) begin
       fail("no link correction reported");

@@ -421,6 +421,7 @@ module tb;
   `TOP_TEST(audit_plant)
   `TOP_TEST(watchdog)
   `TOP_TEST(scrub)
+  `TOP_TEST(scrub_once)
   `TOP_TEST(flush_block)
   `TOP_TEST(quarantine_block)
   `TOP_TEST(scrub_link_bad)

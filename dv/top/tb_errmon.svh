@@ -686,6 +686,44 @@
     check_pool();
   endtask
 
+  // Single-bit errors in the heads of 16 queues, which the dequeue corrects
+  // before the scrubber reaches them. Each error is counted exactly once, also
+  // after two more scrub passes over the freed entries.
+  task automatic test_scrub_once();
+    int queues[$];
+    int counts[$];
+    logic [31:0] found;
+    logic [31:0] fixed;
+    start_block();
+    traffic_defaults();
+    pick_flows(16);
+    latency_max = 40;
+    hold_ports();
+    for (int index = 0; index < 64; index++) begin
+      queues.push_back(64 * index + 5);
+      counts.push_back(16);
+    end
+    note("filling 64 queues with 16 descriptors each");
+    fill_queues(queues, counts);
+    map_entries();
+    for (int index = 0; index < 16; index++) flip_desc(entry_of(buf_model.fifo[queues[4 * index]][0].ptr), 1);
+    note("16 queue heads hold single-bit errors; opening the ports");
+    open_ports(32);
+    drain("scrub once");
+
+    // Wait for two scrub passes over every entry handed out
+    note("waiting for two scrub passes");
+    wait_cycles(6 * 1024 + 100);
+    reg_read(REG_CNT_ECC_DESC_SINGLE, found);
+    reg_read(REG_CNT_SCRUB_FIXED, fixed);
+    measure("scrub_once_found", real'(found));
+    measure("scrub_once_fixed", real'(fixed));
+    if (fixed > 16) fail($sformatf("CNT_SCRUB_FIXED %0d for 16 flipped words", fixed));
+    expect_ecc(16, 0, 0, 0);
+    check_counters();
+    check_pool();
+  endtask
+
   // The audit under full random traffic with flushes and corrected errors
   task automatic test_audit_traffic();
     int victim;

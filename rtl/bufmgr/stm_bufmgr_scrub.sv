@@ -17,6 +17,10 @@ module stm_bufmgr_scrub
     input  stm_desc_t                      i_data,
     input  logic                           i_single,
     input  logic                           i_double,
+    // Word that a dequeue corrected, and whether its write-back already waits
+    input  logic                           i_fix_valid,
+    input  stm_entry_t                     i_fix_addr,
+    output logic                           o_fix_waiting,
     // Writes of the datapath and the write-back
     input  logic                           i_desc_we,
     input  stm_entry_t                     i_desc_waddr,
@@ -31,22 +35,37 @@ module stm_bufmgr_scrub
 
   localparam int ENTRY_AW = $clog2(DESCRIPTORS);
 
-  stm_entry_t addr_r;
-  logic       read_r;
-  stm_entry_t read_addr_r;
-  logic       written_r;
-  logic       back_valid_r;
-  stm_entry_t back_addr_r;
-  stm_desc_t  back_data_r;
-  logic       back_stale_r;
-  logic       back_write;
+  // Write-backs waiting for a cycle without an admission write
+  localparam int BACKS = 4;
+  localparam int BACK_W = $clog2(BACKS);
+
+  stm_entry_t              addr_r;
+  logic                    read_r;
+  stm_entry_t              read_addr_r;
+  logic                    written_r;
+  logic       [ BACKS-1:0] back_valid_r;
+  logic       [ BACKS-1:0] back_scrub_r;
+  stm_entry_t              back_addr_r  [BACKS];
+  stm_desc_t               back_data_r  [BACKS];
+  logic       [ BACKS-1:0] back_written;
+  logic       [ BACKS-1:0] back_match;
+  logic                    back_any;
+  logic       [BACK_W-1:0] back_sel;
+  logic                    back_write;
+  logic                    load;
+  logic                    load_scrub;
+  logic                    load_room;
+  logic       [BACK_W-1:0] load_sel;
+  stm_entry_t              load_addr;
 
   // ---------------------------------------------------------------------------
   // Read: the entries handed out so far, one per free slot, while no
-  // write-back waits
+  // write-back waits or arrives
   // ---------------------------------------------------------------------------
 
-  assign o_rd_en   = i_slot_free && !back_valid_r && !read_r && (i_used != '0);
+  // Skip the cycle of a dequeue's correction, because the scrub read could
+  // find the same word before its write-back
+  assign o_rd_en = i_slot_free && (back_valid_r == '0) && !i_fix_valid && !read_r && (i_used != '0);
   assign o_rd_addr = addr_r;
 
   always_ff @(posedge i_clk) begin
@@ -68,7 +87,7 @@ module stm_bufmgr_scrub
   end
 
   // ---------------------------------------------------------------------------
-  // Check the word read and keep a correction for write-back
+  // Check the word read
   // ---------------------------------------------------------------------------
 
   // Report a corrected word as an error event, and an uncorrectable one only
@@ -84,48 +103,93 @@ module stm_bufmgr_scrub
   end
 
   // ---------------------------------------------------------------------------
-  // Write back in a cycle without a datapath write, unless the datapath wrote
-  // the entry after the read
+  // Keep corrections of the scrubber and of the dequeue for write-back
   // ---------------------------------------------------------------------------
 
-  assign back_write = back_valid_r && !back_stale_r && !i_desc_we;
+  // A dequeue's correction is written back too, so the scrubber never finds
+  // the same error again in the freed entry and counts it twice. The scrubber
+  // reads only while nothing waits, so its own correction always finds room.
+  always_comb begin
+    for (int index = 0; index < BACKS; index++) begin
+      back_match[index]   = back_valid_r[index] && (back_addr_r[index] == i_fix_addr);
+      back_written[index] = i_desc_we && (i_desc_waddr == back_addr_r[index]);
+    end
+  end
+
+  assign o_fix_waiting = i_fix_valid && (back_match != '0);
+  assign load_scrub = read_r && i_single;
+  assign load = load_scrub || (i_fix_valid && !o_fix_waiting);
+  assign load_addr = load_scrub ? read_addr_r : i_fix_addr;
+
+  always_comb begin
+    load_room = 1'b0;
+    load_sel  = '0;
+    for (int index = BACKS - 1; index >= 0; index--) begin
+      if (!back_valid_r[index]) begin
+        load_room = 1'b1;
+        load_sel  = BACK_W'(index);
+      end
+    end
+  end
+
+  // Write back the lowest waiting entry in a cycle without a datapath write
+  always_comb begin
+    back_any = 1'b0;
+    back_sel = '0;
+    for (int index = BACKS - 1; index >= 0; index--) begin
+      if (back_valid_r[index]) begin
+        back_any = 1'b1;
+        back_sel = BACK_W'(index);
+      end
+    end
+  end
+
+  assign back_write = back_any && !i_desc_we;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      back_valid_r <= 1'b0;
-      back_stale_r <= 1'b0;
+      back_valid_r <= '0;
+      back_scrub_r <= '0;
       o_fixed <= 1'b0;
     end else begin
-      o_fixed <= back_write && i_wr_ready;
-      if (read_r && i_single) begin
-        back_valid_r <= 1'b1;
-        back_stale_r <= written_r || (i_desc_we && (i_desc_waddr == read_addr_r));
-      end else if (back_valid_r) begin
-        if (back_stale_r || (back_write && i_wr_ready)) begin
-          back_valid_r <= 1'b0;
-        end else if (i_desc_we && (i_desc_waddr == back_addr_r)) begin
-          back_stale_r <= 1'b1;
+      o_fixed <= back_write && i_wr_ready && back_scrub_r[back_sel];
+
+      // Drop an entry that the datapath writes, and the one written back
+      for (int index = 0; index < BACKS; index++) begin
+        if (back_written[index]) begin
+          back_valid_r[index] <= 1'b0;
         end
+      end
+      if (back_write && i_wr_ready) begin
+        back_valid_r[back_sel] <= 1'b0;
+      end
+
+      // Take a new correction, unless the datapath wrote its entry after the
+      // scrub read or writes it now
+      if (load && load_room) begin
+        back_valid_r[load_sel] <= !(load_scrub && written_r)
+            && !(i_desc_we && (i_desc_waddr == load_addr));
+        back_scrub_r[load_sel] <= load_scrub;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (read_r && i_single) begin
-      back_addr_r <= read_addr_r;
-      back_data_r <= i_data;
+    if (load && load_room) begin
+      back_addr_r[load_sel] <= load_addr;
+      back_data_r[load_sel] <= i_data;
     end
   end
 
   stm_secded_enc #(
       .DATA_W(DESC_W)
   ) u_enc (
-      .i_data(back_data_r),
+      .i_data(back_data_r[back_sel]),
       .o_code(o_wr_data)
   );
 
   assign o_wr_en   = back_write;
-  assign o_wr_addr = back_addr_r;
+  assign o_wr_addr = back_addr_r[back_sel];
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -142,5 +206,14 @@ module stm_bufmgr_scrub
   scrub_within_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rd_en |-> ((ENTRY_AW + 1)'(o_rd_addr) < i_used));
+
+  // The scrubber and the dequeue share the decoder, so they never correct in
+  // the same cycle
+  one_correction :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(read_r && i_fix_valid));
+
+  // The scrubber's own correction is the only one waiting
+  scrub_back_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_scrub |-> (back_valid_r == '0));
 
 endmodule

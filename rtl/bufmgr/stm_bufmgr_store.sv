@@ -132,6 +132,7 @@ module stm_bufmgr_store
   logic         [DESC_CODE_W-1:0] scrub_wr_data;
   stm_ecc_evt_t                   scrub_event;
   logic                           scrub_slot_free;
+  logic                           desc_fix_waiting;
   stm_ecc_evt_t                   ecc_desc_r;
   logic         [LINK_CODE_W-1:0] link_code;
   logic         [DESC_CODE_W-1:0] desc_rd;
@@ -300,7 +301,8 @@ module stm_bufmgr_store
     end else begin
       o_result_valid <= i_advance && r2_r.valid;
       o_deq_valid <= i_advance && r2_r.valid;
-      ecc_desc_r.single <= r1_read_desc && desc_single;
+      // A word whose scrub write-back still waits has been counted already
+      ecc_desc_r.single <= r1_read_desc && desc_single && !desc_fix_waiting;
       ecc_desc_r.double <= r1_read_desc && desc_double;
       ecc_desc_r.addr <= r1_read_desc ? r1_r.entry : '0;
       ecc_link0_r.single <= r1_read_link && link_single;
@@ -335,6 +337,9 @@ module stm_bufmgr_store
       .i_data(desc_data),
       .i_single(desc_single),
       .i_double(desc_double),
+      .i_fix_valid(r1_read_desc && desc_single),
+      .i_fix_addr(r1_r.entry),
+      .o_fix_waiting(desc_fix_waiting),
       .i_desc_we(i_advance && i_desc_we),
       .i_desc_waddr(o_free_entry),
       .o_wr_en(scrub_wr_en),
