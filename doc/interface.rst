@@ -884,7 +884,8 @@ The soft reset does the following:
 * Each flow's next-ticket counter and mode are kept. Its now-serving ticket is
   set equal to its next ticket, so completions of tickets issued before the
   soft reset are rejected as late. The hold table of timed-out tickets is
-  emptied.
+  emptied. No ordered ticket issued before the soft reset counts as
+  outstanding afterwards, so a boundary in force waits for none of them.
 * Each port's sent and consumed counts and its credit limit are kept, so the
   egress's running count stays valid.
 * Every configuration table, the drop counts of the queues and every event
@@ -901,8 +902,11 @@ reset waits until the sweep has ended.
 =================================== ============================================
 Case                                Outcome
 =================================== ============================================
-A ticket request waiting inside the Dropped without a response, and its ticket
-block (see Ticket requests)         number is not used
+A ticket request waiting inside the Kept, because it has been taken. It is
+block (see Ticket requests)         issued after the sweep, before any new
+                                    request, with the ticket it would have got
+                                    at once, and ``o_tkt_ready`` stays low
+                                    until the cycle before its response
 A flush running                     Ends at the restart. ``FLUSH`` bit 31
                                     clears, ``IRQ_STATUS.FLUSH_DONE`` is not
                                     set, and ``FLUSH_COUNT`` keeps the entries

@@ -988,6 +988,10 @@ ticket_wait      The request for ``B + 2048`` of a flow with an   Ticket request
                  old ordered ticket stuck and one request behind  the boundary
                  it wait, ready stays low, and both are answered
                  in order once the stuck ticket is released
+soft_ticket_wait As ``ticket_wait`` with a soft reset written     Soft reset, Ticket requests
+                 while both wait: both answered in order after
+                 the sweep with the tickets they would have got
+                 at once, and the stuck ticket's completion late
 rob_ecc          One bit flipped in every word of the ROB         Ordered completions (ECC),
                  descriptor RAM while eight descriptors wait: all Interrupts
                  delivered intact, ``CNT_ECC_SINGLE`` = 8 and

@@ -551,8 +551,12 @@ Soft reset
 ----------
 
 The restart input (``i_restart``) clears the issue and completion
-pipelines, the waiting requests, the ROB, the hold table and the output
-queues in one cycle. Then a sweep reads each flow's next ticket from the issue
+pipelines, the ROB, the hold table and the output queues in one cycle. The
+buffer of waiting requests is kept, because those requests have been taken
+and each must be answered. Their retries start once the sweep has ended,
+ahead of new requests. By then the hold table is empty and the ROB holds no
+ordered ticket of the flow, so each retry issues the ticket it would have got
+at once and retires a boundary that has run 2,048 tickets. Then a sweep reads each flow's next ticket from the issue
 RAM and writes it into the now-serving RAM one step later, one flow per cycle.
 The issue and mode RAMs are not written, so the next tickets and the modes are
 kept. ``o_quiet`` tells the register block that no ticket is left in the

@@ -173,9 +173,11 @@ package stm_ref_pkg;
       return ticket_mode(ticket, boundary, mode, old_mode);
     endfunction
 
-    // Ordered tickets before the boundary still unreleased
+    // Ordered tickets before the boundary still unreleased. A soft reset moves
+    // now-serving to the next ticket, past the boundary, and leaves none.
     function automatic bit stuck_before_boundary();
-      return (mode == MODE_UNORDERED) && (old_mode == MODE_ORDERED) && (serving != boundary);
+      return (mode == MODE_UNORDERED) && (old_mode == MODE_ORDERED) && (serving != boundary) &&
+          ticket_distance(serving, boundary) <= ticket_distance(serving, next_ticket);
     endfunction
 
     function automatic bit boundary_in_force();
@@ -189,7 +191,7 @@ package stm_ref_pkg;
 
     function automatic int outstanding();
       if (mode == MODE_ORDERED) return ticket_distance(serving, next_ticket);
-      if (old_mode == MODE_ORDERED) return ticket_distance(serving, boundary);
+      if (stuck_before_boundary()) return ticket_distance(serving, boundary);
       return 0;
     endfunction
 

@@ -393,6 +393,7 @@ module tb;
   `TOP_TEST(pool)
   `TOP_TEST(timeout_logs)
   `TOP_TEST(ticket_wait)
+  `TOP_TEST(soft_ticket_wait)
   `TOP_TEST(rob_ecc)
   `TOP_TEST(layout_nochange)
   `TOP_TEST(layout_busy)

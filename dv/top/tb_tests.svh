@@ -569,6 +569,60 @@
     reg_write(REG_TIMEOUT, reg_reset(REG_TIMEOUT, DESCRIPTORS));
   endtask
 
+  // Two requests wait for an old ordered ticket before a boundary when the
+  // soft reset is written. Both were taken, so both are answered after the
+  // sweep, in request order and with the tickets they would have got at once,
+  // and the old ticket's completion is then late.
+  task automatic test_soft_ticket_wait();
+    int flow = 41;
+    int other = 42;
+    item_t items[$];
+    item_t stuck;
+    logic [63:0] word;
+    start_block();
+    traffic_defaults();
+    reg_write(REG_TIMEOUT, 32'h0);
+    manual_flow[flow] = 1'b1;
+    manual_flow[other] = 1'b1;
+    parser_script.push_back(flow);
+    take_held(1, items);
+    stuck = items.pop_front();
+    set_flow_mode(flow, MODE_UNORDERED, 1'b1);
+
+    note("2,048 unordered tickets after the boundary");
+    for (int round = 0; round < 32; round++) begin
+      repeat (64) parser_script.push_back(flow);
+      take_held(64, items);
+      foreach (items[index]) complete_at(items[index], cycle + 1 + index);
+      `WAIT_FOR(direct_items.size() == 0 && !cpl_valid, 2000, "unordered completions")
+    end
+
+    note("the request for B + 2048, and one of another flow behind it");
+    parser_script.push_back(flow);
+    parser_script.push_back(other);
+    wait_cycles(300);
+    if (pending_rsp.size() != 2 || deferred_count != 2)
+      fail($sformatf("%0d requests waiting, %0d deferred, expected 2", pending_rsp.size(), deferred_count));
+
+    soft_reset_run("two ticket requests waiting");
+    `WAIT_FOR(pending_rsp.size() == 0, 200, "the responses of the requests taken before the soft reset")
+    if (waited_responses != 2) fail($sformatf("%0d responses came after a wait, expected 2", waited_responses));
+    measure("soft_ticket_wait_responses", real'(waited_responses));
+
+    note("the old ordered ticket completes late, the two new ones in time");
+    complete_at(stuck, cycle + 1);
+    take_held(2, items);
+    foreach (items[index]) complete_at(items[index], cycle + 1 + index);
+    wait_completions_done();
+    drain("soft reset with requests waiting");
+    check_counters();
+    table_expect(TBL_FLOW, flow, order_model.flow_word(flow), flow_mask(flow), "FLOW after the soft reset");
+    table_read(TBL_FLOW, other, word);
+    if (word[27:16] !== order_model.get(other).next_ticket)
+      fail($sformatf("flow %0d next ticket %0d, expected %0d", other, word[27:16], order_model.get(other).next_ticket));
+    reg_write(REG_TIMEOUT, reg_reset(REG_TIMEOUT, DESCRIPTORS));
+  endtask
+
   // Single-bit errors in the reorder buffer's descriptor RAM are corrected on release,
   // counted and raise the interrupt
   task automatic test_rob_ecc();

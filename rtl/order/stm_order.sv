@@ -387,9 +387,10 @@ module stm_order
   end
 
   // Step the head past a retry that issued, and start again from the first entry
-  // once the buffer is empty
+  // once the buffer is empty. Waiting requests stay through a restart and are
+  // issued after the sweep, because each one has already been taken.
   always_ff @(posedge i_clk) begin
-    if (!clear_n) begin
+    if (!i_rst_n) begin
       wait_count_r <= '0;
       wait_head_r  <= 1'b0;
     end else begin
