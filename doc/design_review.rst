@@ -320,9 +320,10 @@ severity, the fix and the test or run that covers it. Test names refer to
      - The stuck-queue watchdog flags queues under a parked group, queues of ports
        held by a layout switch and queues in a long flush.
      - Minor
-     - A flushed queue is no longer flagged. Parked and held nodes are still flagged
-       (known issue).
-     - ``top flush_cases``
+     - A flushed queue is no longer flagged. A queue that its own shaper, its
+       group's or its port's holds back, or whose port is in a layout switch, is
+       not flagged either.
+     - ``top flush_cases``, ``top watchdog_parent``
    * - 34
      - After a quarantine, the outcome of picks already in flight for the queue's
        intact lanes is not stated.

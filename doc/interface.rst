@@ -797,11 +797,12 @@ neither parked nor quarantined, and has not been picked for
 and ``IRQ_STATUS.STUCK`` is set. A queue is flagged at most once until it is
 picked again. A flagged queue is at most ``WATCHDOG_INTERVAL`` plus ``QUEUES``
 plus 16 cycles without a pick. ``WATCHDOG_INTERVAL`` = 0 disables the
-watchdog. A queue counts as parked while its own shaper holds it back, on the
-wheel or waiting for the charges of its picks. A queue whose group or port is
-parked, or whose port is held by a layout switch, is not parked itself and can
-be flagged. A queue that returns from the wheel after more than the interval
-without a pick can be flagged before its next pick.
+watchdog. A queue counts as parked while its own shaper, its group's shaper or
+its port's shaper holds it back, on the wheel or waiting for the charges of
+picks, and while its port takes part in a running layout switch. A queue
+behind a port without egress credits is not parked. A queue that returns from
+the wheel after more than the interval without a pick can be flagged before
+its next pick.
 
 Queue flush
 ~~~~~~~~~~~

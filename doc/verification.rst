@@ -1066,6 +1066,11 @@ watchdog         Two queues behind a held port flagged once each, Stuck-queue wa
                  between the interval and the interval plus
                  ``QUEUES`` plus 16 cycles after their first
                  descriptor; no flag with the interval at 0
+watchdog_parent  Two queues under a group and two under a port    Stuck-queue watchdog
+                 shaped to 10 Mb/s with jumbo frames: none
+                 flagged in four intervals while they are held
+                 back; a queue behind a port without credits is
+                 flagged
 audit_plant      Bench ``top_audit``: the audit reads bit 1 and   Conservation audit
                  raises ``IRQ_STATUS.AUDIT`` on a copy of the
                  design that sends a notice for every drop

@@ -159,15 +159,26 @@ practice.
 A queue is flagged at the first visit after its wait reaches the interval, so
 at most ``QUEUES`` cycles plus the two-cycle pipeline and any pause for a spill
 FIFO later. The sweep starts after an initialization pass that writes every
-word of the three RAMs, in parallel with the sweep of the buffer manager.
+word of the five RAMs (stamps, flags and the map), in parallel with the sweep of the buffer manager.
 
 A flush clears the backlog flag of its queue when it takes the queue's state,
-and the queue is not flagged while the flush runs. The scheduler's
-``o_queue_held`` has one bit per queue, set while the queue's own shaper holds
-it back, and the decision skips a queue whose bit is set. The scheduler has no
-such vector for groups and ports, so a queue under a parked group or port, or
-under a port held by a layout switch, is flagged once its wait reaches the
-interval.
+and the queue is not flagged while the flush runs. The decision also skips a
+queue that a shaper holds back. The scheduler gives one bit per queue
+(``o_queue_held``), per group (``o_group_held``) and per port
+(``o_port_held``), each set while that node's own shaper holds it back, and
+the port of every group (``o_group_port``). A port also counts while it takes
+part in a layout switch, which is while the scheduler's ``o_switch_ports``
+marks it and the pacer reports the switch busy.
+
+To find a queue's group, the watchdog keeps its own copy of the scheduler's
+queue-to-group map, built the same way. A RAM of ``QUEUES`` words written by
+every notice holds the group the notice carries, a second one written by
+every group change that the scheduler takes holds the new group, and a
+flip-flop per queue tells which of the two is newer. Each RAM has a spill
+FIFO like the stamp RAMs. The sweep reads both RAMs with the stamps, takes a
+map write of the read's cycle or the next one in place of the word read, and
+looks up the group's port a cycle before the decision. The held bits are
+sampled in the decision's cycle.
 
 Queue flush
 -----------

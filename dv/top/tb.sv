@@ -421,6 +421,7 @@ module tb;
   `TOP_TEST(audit_traffic)
   `TOP_TEST(audit_plant)
   `TOP_TEST(watchdog)
+  `TOP_TEST(watchdog_parent)
   `TOP_TEST(scrub)
   `TOP_TEST(scrub_once)
   `TOP_TEST(flush_block)

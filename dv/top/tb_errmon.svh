@@ -840,3 +840,74 @@
     check_counters();
     check_pool();
   endtask
+
+  // Queues under a parked group and under a parked port are held back by a
+  // shaper above them, so the watchdog flags none of them. A queue behind a
+  // port without credits is flagged in the same run.
+  task automatic test_watchdog_parent();
+    localparam int INTERVAL = 2000;
+    int shaped_group = 9;
+    int shaped_port;
+    int held_port;
+    int under_group[$];
+    int under_port[$];
+    int starved = -1;
+    longint sent;
+    logic [RATE_W-1:0] rate;
+    start_block();
+    traffic_defaults();
+    pick_flows(32);
+    latency_max = 40;
+    shaped_port = (int'(group_port[shaped_group]) + 1) % PORTS;
+    held_port = (int'(group_port[shaped_group]) + 2) % PORTS;
+    for (int queue = 64; queue < QUEUES; queue++) begin
+      int group = int'(buf_model.group_of[queue]);
+      int port = int'(group_port[group]);
+      if (group == shaped_group && under_group.size() < 2) under_group.push_back(queue);
+      else if (port == shaped_port && under_port.size() < 2) under_port.push_back(queue);
+      else if (port == held_port && starved < 0) starved = queue;
+    end
+
+    note($sformatf("group %0d and port %0d shaped to 10 Mb/s, port %0d without credits", shaped_group,
+                   shaped_port, held_port));
+    rate = rate_of_gbps(0.01);
+    set_shape(LEVEL_GROUP, shaped_group, 1'b1, rate, LEN_MAX);
+    set_shape(LEVEL_PORT, shaped_port, 1'b1, rate, LEN_MAX);
+    set_port_limit(held_port, 0);
+    reg_write(REG_WATCHDOG_INTERVAL, INTERVAL);
+    stuck_seen_at.delete();
+    stuck_seen_count.delete();
+
+    note("four jumbo frames for each queue under them, three for the queue behind the held port");
+    foreach (under_group[index]) repeat (4) desc_script_queue.push_back(under_group[index]);
+    foreach (under_port[index]) repeat (4) desc_script_queue.push_back(under_port[index]);
+    repeat (3) desc_script_queue.push_back(starved);
+    repeat (19) desc_script_len.push_back(LEN_MAX);
+    run_tickets(19);
+    wait_cycles(4 * INTERVAL);
+
+    sent = 0;
+    foreach (under_group[index]) if (queue_sends.exists(under_group[index])) sent += queue_sends[under_group[index]];
+    measure("watchdog_parent_group_sends", real'(sent));
+    if (sent >= 8) fail("every frame under the shaped group was sent, so the group never parked");
+    sent = 0;
+    foreach (under_port[index]) if (queue_sends.exists(under_port[index])) sent += queue_sends[under_port[index]];
+    measure("watchdog_parent_port_sends", real'(sent));
+    if (sent >= 8) fail("every frame under the shaped port was sent, so the port never parked");
+    foreach (under_group[index])
+      if (stuck_seen_count.exists(under_group[index]))
+        fail($sformatf("queue %0d under parked group %0d flagged", under_group[index], shaped_group));
+    foreach (under_port[index])
+      if (stuck_seen_count.exists(under_port[index]))
+        fail($sformatf("queue %0d under parked port %0d flagged", under_port[index], shaped_port));
+    if (!stuck_seen_count.exists(starved)) fail($sformatf("queue %0d behind the held port not flagged", starved));
+
+    note("shapers off and credits back");
+    reg_write(REG_WATCHDOG_INTERVAL, 32'h0001_0000);
+    set_shape(LEVEL_GROUP, shaped_group, 1'b1, '0, LEN_MAX);
+    set_shape(LEVEL_PORT, shaped_port, 1'b1, '0, LEN_MAX);
+    set_port_limit(held_port, 32);
+    drain("watchdog under parked parents");
+    check_counters();
+    check_pool();
+  endtask

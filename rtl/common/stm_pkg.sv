@@ -50,6 +50,8 @@ package stm_pkg;
   // Lowest non-zero rate, 1 Mb/s at 450 MHz in bytes per cycle
   localparam logic [RATE_W-1:0] RATE_MIN = RATE_W'(18641);
 
+  typedef logic [PORT_W-1:0] stm_port_t;
+
   // Descriptor as carried on the completion and dequeue ports
   typedef struct packed {
     logic [QUEUE_W-1:0] queue;

@@ -6,6 +6,8 @@ module stm_errmon
   import stm_errmon_pkg::*;
 #(
     parameter int QUEUES = 4096,
+    parameter int GROUPS = 256,
+    parameter int PORTS = 16,
     parameter int DESCRIPTORS = 65536
 ) (
     input  logic                             i_clk,
@@ -32,6 +34,15 @@ module stm_errmon
     // Queue activity for the watchdog
     input  logic                             i_notice_valid,
     input  logic               [QUEUE_W-1:0] i_notice_queue,
+    input  logic               [GROUP_W-1:0] i_notice_group,
+    input  logic                             i_regroup_valid,
+    input  logic               [QUEUE_W-1:0] i_regroup_queue,
+    input  logic               [GROUP_W-1:0] i_regroup_group,
+    input  logic               [ GROUPS-1:0] i_group_held,
+    input  logic               [  PORTS-1:0] i_port_held,
+    input  stm_port_t          [ GROUPS-1:0] i_group_port,
+    input  logic                             i_switch_busy,
+    input  logic               [  PORTS-1:0] i_switch_ports,
     input  logic                             i_deq_valid,
     input  logic               [QUEUE_W-1:0] i_deq_queue,
     input  logic                             i_deq_last,
@@ -464,15 +475,26 @@ module stm_errmon
   logic [LOG_COUNT_W-1:0] stuck_count;
 
   stm_errmon_watchdog #(
-      .QUEUES(QUEUES)
+      .QUEUES(QUEUES),
+      .GROUPS(GROUPS),
+      .PORTS (PORTS)
   ) u_watchdog (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n && !i_restart),
       .o_init_done(o_init_done),
       .i_interval(i_watchdog_interval),
       .i_held(i_queue_held),
+      .i_group_held(i_group_held),
+      .i_port_held(i_port_held),
+      .i_group_port(i_group_port),
+      .i_switch_busy(i_switch_busy),
+      .i_switch_ports(i_switch_ports),
       .i_notice_valid(i_notice_valid),
       .i_notice_queue(i_notice_queue),
+      .i_notice_group(i_notice_group),
+      .i_regroup_valid(i_regroup_valid),
+      .i_regroup_queue(i_regroup_queue),
+      .i_regroup_group(i_regroup_group),
       .i_deq_valid(i_deq_valid),
       .i_deq_queue(i_deq_queue),
       .i_deq_last(i_deq_last),

@@ -3,29 +3,42 @@
 module stm_errmon_watchdog
   import stm_pkg::*;
 #(
-    parameter int QUEUES = 4096
+    parameter int QUEUES = 4096,
+    parameter int GROUPS = 256,
+    parameter int PORTS  = 16
 ) (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    output logic               o_init_done,
-    input  logic [       31:0] i_interval,
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    output logic                    o_init_done,
+    input  logic      [       31:0] i_interval,
     // Notices and dequeues of the buffer manager
-    input  logic               i_notice_valid,
-    input  logic [QUEUE_W-1:0] i_notice_queue,
-    input  logic               i_deq_valid,
-    input  logic [QUEUE_W-1:0] i_deq_queue,
-    input  logic               i_deq_last,
-    input  logic [ QUEUES-1:0] i_quarantined,
-    // Queues held back by their shaper are not flagged
-    input  logic [ QUEUES-1:0] i_held,
+    input  logic                    i_notice_valid,
+    input  logic      [QUEUE_W-1:0] i_notice_queue,
+    input  logic      [GROUP_W-1:0] i_notice_group,
+    // Group changes taken by the scheduler
+    input  logic                    i_regroup_valid,
+    input  logic      [QUEUE_W-1:0] i_regroup_queue,
+    input  logic      [GROUP_W-1:0] i_regroup_group,
+    input  logic                    i_deq_valid,
+    input  logic      [QUEUE_W-1:0] i_deq_queue,
+    input  logic                    i_deq_last,
+    input  logic      [ QUEUES-1:0] i_quarantined,
+    // Queues held back by their own shaper or by their group's or port's are
+    // not flagged, nor are queues whose port takes part in a layout switch
+    input  logic      [ QUEUES-1:0] i_held,
+    input  logic      [ GROUPS-1:0] i_group_held,
+    input  logic      [  PORTS-1:0] i_port_held,
+    input  stm_port_t [ GROUPS-1:0] i_group_port,
+    input  logic                    i_switch_busy,
+    input  logic      [  PORTS-1:0] i_switch_ports,
     // A flush empties its queue when it takes its state, and its queue is not
     // flagged while it runs
-    input  logic               i_flush_active,
-    input  logic [QUEUE_W-1:0] i_flush_queue,
-    input  logic               i_flush_taken,
+    input  logic                    i_flush_active,
+    input  logic      [QUEUE_W-1:0] i_flush_queue,
+    input  logic                    i_flush_taken,
     // Flagged queue, one pulse each
-    output logic               o_stuck_valid,
-    output logic [QUEUE_W-1:0] o_stuck_queue
+    output logic                    o_stuck_valid,
+    output logic      [QUEUE_W-1:0] o_stuck_queue
 );
 
   localparam int QUEUE_AW = $clog2(QUEUES);
@@ -35,6 +48,12 @@ module stm_errmon_watchdog
   localparam int SPILL_DEPTH = 4;
   localparam int SPILL_W = QUEUE_AW + TIME_W;
   localparam int FLAG_W = TIME_W + 1;
+  localparam int MAPS = 2;
+  localparam int MAP_NOTICE = 0;
+  localparam int MAP_REGROUP = 1;
+  localparam int MAP_SPILL_W = QUEUE_AW + GROUP_W;
+  localparam int GINDEX_W = $clog2(GROUPS);
+  localparam int PINDEX_W = $clog2(PORTS);
 
   typedef logic [QUEUE_AW-1:0] queue_addr_t;
   typedef logic [TIME_W-1:0] stamp_t;
@@ -190,30 +209,153 @@ module stm_errmon_watchdog
     assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(spill_count) <= SPILL_DEPTH);
   end
 
-  assign init_ready = &stamp_ready && flag_ready;
+  // ---------------------------------------------------------------------------
+  // Queue-to-group map
+  // ---------------------------------------------------------------------------
+
+  // Notices and group changes write two RAMs, one writer each, as in the
+  // scheduler's own map. A bit per queue tells which one holds its latest group.
+  logic        [       MAPS-1:0] map_valid;
+  queue_addr_t                   map_addr        [MAPS];
+  logic        [    GROUP_W-1:0] map_group       [MAPS];
+  logic        [       MAPS-1:0] map_we;
+  queue_addr_t                   map_waddr       [MAPS];
+  logic        [    GROUP_W-1:0] map_wdata       [MAPS];
+  logic        [       MAPS-1:0] map_ready;
+  logic        [    GROUP_W-1:0] map_rd          [MAPS];
+  logic        [       MAPS-1:0] map_spill_push;
+  logic        [       MAPS-1:0] map_spill_pop;
+  logic        [       MAPS-1:0] map_spill_empty;
+  logic        [       MAPS-1:0] map_spill_full;
+  logic        [MAP_SPILL_W-1:0] map_spill_head  [MAPS];
+  logic        [     QUEUES-1:0] live_r;
+
+  assign map_valid[MAP_NOTICE]  = i_notice_valid;
+  assign map_addr[MAP_NOTICE]   = queue_addr(i_notice_queue);
+  assign map_group[MAP_NOTICE]  = i_notice_group;
+  assign map_valid[MAP_REGROUP] = i_regroup_valid;
+  assign map_addr[MAP_REGROUP]  = queue_addr(i_regroup_queue);
+  assign map_group[MAP_REGROUP] = i_regroup_group;
+
+  // A group change after a notice in one cycle is the newer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= '0;
+    end else begin
+      if (i_notice_valid) begin
+        live_r[map_addr[MAP_NOTICE]] <= 1'b0;
+      end
+      if (i_regroup_valid) begin
+        live_r[map_addr[MAP_REGROUP]] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar index = 0; index < MAPS; index++) begin : g_map
+    logic [$clog2(SPILL_DEPTH):0] spill_count;
+
+    always_comb begin
+      if (!init_done_r) begin
+        map_we[index]    = 1'b1;
+        map_waddr[index] = init_r;
+        map_wdata[index] = '0;
+      end else if (!map_spill_empty[index]) begin
+        map_we[index]    = 1'b1;
+        map_waddr[index] = map_spill_head[index][MAP_SPILL_W-1-:QUEUE_AW];
+        map_wdata[index] = map_spill_head[index][GROUP_W-1:0];
+      end else begin
+        map_we[index]    = map_valid[index];
+        map_waddr[index] = map_addr[index];
+        map_wdata[index] = map_group[index];
+      end
+      map_spill_pop[index] = init_done_r && !map_spill_empty[index] && map_ready[index];
+      map_spill_push[index] = init_done_r && map_valid[index]
+                            && !(map_spill_empty[index] && map_ready[index]);
+    end
+
+    stm_fifo #(
+        .WIDTH(MAP_SPILL_W),
+        .DEPTH(SPILL_DEPTH)
+    ) u_spill (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (map_spill_push[index]),
+        .i_data ({map_addr[index], map_group[index]}),
+        .i_pop  (map_spill_pop[index]),
+        .o_data (map_spill_head[index]),
+        .o_empty(map_spill_empty[index]),
+        .o_full (map_spill_full[index]),
+        .o_count(spill_count)
+    );
+
+    stm_ram_1r1w #(
+        .DEPTH(QUEUES),
+        .WIDTH(GROUP_W)
+    ) u_ram (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_rd_en(sweep_read),
+        .i_rd_addr(visit_r),
+        .o_rd_data(map_rd[index]),
+        .i_wr_en(map_we[index]),
+        .i_wr_addr(map_waddr[index]),
+        .i_wr_data(map_wdata[index]),
+        .o_wr_ready(map_ready[index])
+    );
+
+    map_spill_no_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        map_spill_push[index] |-> (!map_spill_full[index] || map_spill_pop[index]));
+
+    map_spill_count_bounded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(spill_count) <= SPILL_DEPTH);
+  end
+
+  assign init_ready = &stamp_ready && &map_ready && flag_ready;
 
   // ---------------------------------------------------------------------------
   // Sweep: read at S0, take the later start at S1, decide and flag at S2
   // ---------------------------------------------------------------------------
 
-  logic        advance;
-  logic        flag_we;
-  queue_addr_t flag_waddr;
-  flag_t       flag_wdata;
-  flag_t       flag_rd;
-  logic        s1_valid_r;
-  queue_addr_t s1_queue_r;
-  logic        s1_recent_r;
-  logic        s1_recent;
-  stamp_t      s1_start;
-  logic        s2_valid_r;
-  queue_addr_t s2_queue_r;
-  logic        s2_recent_r;
-  logic        s2_recent;
-  stamp_t      s2_start_r;
-  flag_t       s2_flag_r;
-  logic        s2_backlog_r;
-  logic        s2_stuck;
+  logic                       advance;
+  logic                       flag_we;
+  queue_addr_t                flag_waddr;
+  flag_t                      flag_wdata;
+  flag_t                      flag_rd;
+  logic                       s1_valid_r;
+  queue_addr_t                s1_queue_r;
+  logic                       s1_recent_r;
+  logic                       s1_recent;
+  stamp_t                     s1_start;
+  logic                       s2_valid_r;
+  queue_addr_t                s2_queue_r;
+  logic                       s2_recent_r;
+  logic                       s2_recent;
+  stamp_t                     s2_start_r;
+  flag_t                      s2_flag_r;
+  logic                       s2_backlog_r;
+  logic                       s2_stuck;
+  logic                       s1_fwd_r;
+  logic        [ GROUP_W-1:0] s1_fwd_group_r;
+  logic        [ GROUP_W-1:0] s1_group;
+  logic        [ GROUP_W-1:0] s1_group_now;
+  logic        [ GROUP_W-1:0] s2_group_r;
+  logic        [PINDEX_W-1:0] s2_port_r;
+  logic                       s2_parent_held;
+
+  // The newest group of a queue from the map writes of one cycle
+  function automatic logic map_hit(input queue_addr_t queue, input logic [MAPS-1:0] valid,
+                                   input queue_addr_t addr[MAPS]);
+    return (valid[MAP_NOTICE] && (addr[MAP_NOTICE] == queue))
+        || (valid[MAP_REGROUP] && (addr[MAP_REGROUP] == queue));
+  endfunction
+
+  function automatic logic [GROUP_W-1:0] map_newest(
+      input queue_addr_t queue, input logic [MAPS-1:0] valid, input queue_addr_t addr[MAPS],
+      input logic [GROUP_W-1:0] group[MAPS]);
+    return (valid[MAP_REGROUP] && (addr[MAP_REGROUP] == queue)) ? group[MAP_REGROUP]
+                                                                 : group[MAP_NOTICE];
+  endfunction
 
   // An event of the visited queue in a cycle between its read and its
   // decision is not in the words read, so it cancels the decision
@@ -228,7 +370,7 @@ module stm_errmon_watchdog
   endfunction
 
   assign advance = !(s2_stuck && !flag_ready);
-  assign sweep_read = init_done_r && advance && (&spill_empty);
+  assign sweep_read = init_done_r && advance && (&spill_empty) && (&map_spill_empty);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -242,6 +384,40 @@ module stm_errmon_watchdog
   assign s1_start  = (stamp_rd[EVENT_RISE] > stamp_rd[EVENT_PICK]) ? stamp_rd[EVENT_RISE]
                                                                   : stamp_rd[EVENT_PICK];
   assign s2_recent = s2_recent_r || touched(s2_queue_r, event_valid, event_addr);
+
+  // Take the group that a map write of the read's cycle or of this one brings,
+  // because the RAM read misses it
+  assign s1_group = s1_fwd_r ? s1_fwd_group_r
+                  : (live_r[s1_queue_r] ? map_rd[MAP_REGROUP] : map_rd[MAP_NOTICE]);
+  assign s1_group_now = map_hit(
+      s1_queue_r, map_valid, map_addr
+  ) ? map_newest(
+      s1_queue_r, map_valid, map_addr, map_group
+  ) : s1_group;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_fwd_r <= 1'b0;
+    end else if (advance) begin
+      s1_fwd_r <= map_hit(visit_r, map_valid, map_addr);
+    end else begin
+      s1_fwd_r <= s1_fwd_r || map_hit(s1_queue_r, map_valid, map_addr);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      s1_fwd_group_r <= map_newest(visit_r, map_valid, map_addr, map_group);
+      s2_group_r <= s1_group_now;
+      s2_port_r <= PINDEX_W'(i_group_port[GINDEX_W'(s1_group_now)]);
+    end else if (map_hit(s1_queue_r, map_valid, map_addr)) begin
+      s1_fwd_group_r <= map_newest(s1_queue_r, map_valid, map_addr, map_group);
+    end
+  end
+
+  // A parked group or port, or a port in a layout switch, holds the queue back
+  assign s2_parent_held = i_group_held[GINDEX_W'(s2_group_r)] || i_port_held[s2_port_r]
+                       || (i_switch_busy && i_switch_ports[s2_port_r]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -272,6 +448,7 @@ module stm_errmon_watchdog
 
   // Flag a backlogged queue that waited the interval, once per start
   assign s2_stuck = s2_valid_r && s2_backlog_r && !i_quarantined[s2_queue_r] && !i_held[s2_queue_r]
+                  && !s2_parent_held
                   && !s2_recent
                   && !(i_flush_active && (queue_addr(
       i_flush_queue

@@ -25,6 +25,9 @@ module stm_sched
     output logic                       o_walk_busy,
     // Queues held back by their shaper, for the watchdog
     output logic         [ QUEUES-1:0] o_queue_held,
+    output logic         [ GROUPS-1:0] o_group_held,
+    output logic         [  PORTS-1:0] o_port_held,
+    output stm_port_t    [ GROUPS-1:0] o_group_port,
     // Error monitor: block or release a queue, and lower its backlog without a pick
     input  logic                       i_block_valid,
     input  logic         [QUEUE_W-1:0] i_block_queue,
@@ -482,7 +485,10 @@ module stm_sched
 
   assign o_init_done = init_done_r;
   assign o_queue_held = queue_held;
-  assign pick_hold   = group_pick_hold || queue_pick_hold || (|hold_pick_hold);
+  assign o_group_held = group_held;
+  assign o_port_held = ~port_pickable;
+  assign o_group_port = group_port_r;
+  assign pick_hold = group_pick_hold || queue_pick_hold || (|hold_pick_hold);
 
   // ---------------------------------------------------------------------------
   // Notices and returned group picks

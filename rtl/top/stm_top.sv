@@ -149,6 +149,11 @@ module stm_top
   logic               regroup_ready;
   logic               walk_busy;
   logic [ QUEUES-1:0] queue_held;
+  logic [ GROUPS-1:0] group_held;
+  logic [  PORTS-1:0] port_held;
+
+  // Port of each group, for the watchdog
+  stm_port_t [GROUPS-1:0] group_port;
 
   // Blocks and unpicks of the error monitor
   logic               block_valid;
@@ -306,6 +311,8 @@ module stm_top
 
   stm_errmon #(
       .QUEUES(QUEUES),
+      .GROUPS(GROUPS),
+      .PORTS(PORTS),
       .DESCRIPTORS(DESCRIPTORS)
   ) u_errmon (
       .i_clk(i_clk),
@@ -329,6 +336,15 @@ module stm_top
       .o_quarantine_set_queue(quarantine_set_queue),
       .i_notice_valid(notice_valid),
       .i_notice_queue(notice_queue),
+      .i_notice_group(notice_group),
+      .i_regroup_valid(regroup_valid && regroup_ready),
+      .i_regroup_queue(regroup_queue),
+      .i_regroup_group(regroup_group),
+      .i_group_held(group_held),
+      .i_port_held(port_held),
+      .i_group_port(group_port),
+      .i_switch_busy(switch_busy),
+      .i_switch_ports(switch_ports),
       .i_deq_valid(deq_evt_valid),
       .i_deq_queue(deq_evt_queue),
       .i_deq_last(deq_evt_last),
@@ -394,6 +410,9 @@ module stm_top
       .o_regroup_ready(regroup_ready),
       .o_walk_busy(walk_busy),
       .o_queue_held(queue_held),
+      .o_group_held(group_held),
+      .o_port_held(port_held),
+      .o_group_port(group_port),
       .i_block_valid(block_valid),
       .i_block_queue(block_queue),
       .i_block_set(block_set),
