@@ -800,9 +800,9 @@ plus 16 cycles without a pick. ``WATCHDOG_INTERVAL`` = 0 disables the
 watchdog. A queue counts as parked while its own shaper, its group's shaper or
 its port's shaper holds it back, on the wheel or waiting for the charges of
 picks, and while its port takes part in a running layout switch. A queue
-behind a port without egress credits is not parked. A queue that returns from
-the wheel after more than the interval without a pick can be flagged before
-its next pick.
+behind a port without egress credits is not parked. A queue that is released
+after more than the interval without a pick, from the wheel or from its
+group's or port's hold, can be flagged before its next pick.
 
 Queue flush
 ~~~~~~~~~~~
