@@ -80,6 +80,10 @@ nothing while a write-back waits, and it skips the cycle in which the dequeue
 reports a correction, because a scrub read in that cycle could find the same
 word before its write-back. A dequeue that corrects a word whose write-back
 already waits reports no event, because the scrubber has counted that error.
+A write-back of an entry that the dequeue reads in the cycle, or holds in R1
+for its report, waits until the report has passed, because the RAM returns the
+old word when a read meets a write, and the report must still find the entry
+waiting.
 A dequeue's correction that finds all four places taken is not written back
 and is counted again by a later pass.
 

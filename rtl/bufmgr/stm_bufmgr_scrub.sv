@@ -21,6 +21,9 @@ module stm_bufmgr_scrub
     input  logic                           i_fix_valid,
     input  stm_entry_t                     i_fix_addr,
     output logic                           o_fix_waiting,
+    // Entries that the dequeue reads now or still holds for its report
+    input  logic         [            1:0] i_deq_valid,
+    input  stm_entry_t   [            1:0] i_deq_entry,
     // Writes of the datapath and the write-back
     input  logic                           i_desc_we,
     input  stm_entry_t                     i_desc_waddr,
@@ -52,6 +55,7 @@ module stm_bufmgr_scrub
   logic                    back_any;
   logic       [BACK_W-1:0] back_sel;
   logic                    back_write;
+  logic                    back_deq;
   logic                    load;
   logic                    load_scrub;
   logic                    load_room;
@@ -144,7 +148,12 @@ module stm_bufmgr_scrub
     end
   end
 
-  assign back_write = back_any && !i_desc_we;
+  // Hold back the write-back of an entry that the dequeue has read and not yet
+  // reported, because its word is older than the write-back and the report
+  // must find the entry still waiting to count nothing
+  assign back_deq = (i_deq_valid[0] && (i_deq_entry[0] == back_addr_r[back_sel]))
+                 || (i_deq_valid[1] && (i_deq_entry[1] == back_addr_r[back_sel]));
+  assign back_write = back_any && !back_deq && !i_desc_we;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

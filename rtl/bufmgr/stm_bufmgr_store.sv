@@ -340,6 +340,8 @@ module stm_bufmgr_store
       .i_fix_valid(r1_read_desc && desc_single),
       .i_fix_addr(r1_r.entry),
       .o_fix_waiting(desc_fix_waiting),
+      .i_deq_valid({r1_r.valid && r1_r.found, desc_rd_en}),
+      .i_deq_entry({r1_r.entry, i_read.entry}),
       .i_desc_we(i_advance && i_desc_we),
       .i_desc_waddr(o_free_entry),
       .o_wr_en(scrub_wr_en),
