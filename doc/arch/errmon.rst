@@ -76,9 +76,10 @@ The dequeue's corrections go the same way. The scrubber keeps up to four
 write-backs, each with its entry, its corrected word and whether the scrubber
 or the dequeue found it, and writes the lowest waiting one first. Only the
 scrubber's own write-backs count in ``CNT_SCRUB_FIXED``. The scrubber reads
-nothing while a write-back waits, and it skips the cycle in which the dequeue
-reports a correction, because a scrub read in that cycle could find the same
-word before its write-back. A dequeue that corrects a word whose write-back
+nothing while a write-back waits, nor while R1 holds a descriptor, because a
+correction reported in that cycle could meet a scrub read of the same word
+before its write-back. The decoder's flag comes too late in the cycle to gate
+the read enable. A dequeue that corrects a word whose write-back
 already waits reports no event, because the scrubber has counted that error.
 A write-back of an entry that the dequeue reads in the cycle, or holds in R1
 for its report, waits until the report has passed, because the RAM returns the

@@ -67,9 +67,11 @@ module stm_bufmgr_scrub
   // write-back waits or arrives
   // ---------------------------------------------------------------------------
 
-  // Skip the cycle of a dequeue's correction, because the scrub read could
-  // find the same word before its write-back
-  assign o_rd_en = i_slot_free && (back_valid_r == '0) && !i_fix_valid && !read_r && (i_used != '0);
+  // Skip every cycle in which R1 holds a descriptor, because a correction
+  // reported there could meet a scrub read of the same word before its
+  // write-back. The decoder's flag itself comes too late for the read enable.
+  assign o_rd_en = i_slot_free && (back_valid_r == '0) && !i_deq_valid[1] && !read_r
+                 && (i_used != '0);
   assign o_rd_addr = addr_r;
 
   always_ff @(posedge i_clk) begin
