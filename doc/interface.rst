@@ -731,12 +731,19 @@ entries takes at least 65,536 cycles and longer under traffic. The scrubber
 counts its write-backs in ``CNT_SCRUB_FIXED``.
 
 The scrubber reads every entry of the descriptor memory that has been handed
-out once since reset, free ones included. In the link copies it reads only the
-entries whose link word has been written once since reset, because a link word
-is written only when its element gets a successor, and a word never written
-holds whatever the memory came up with. It reads both copies of such an entry,
-free or not. A single-bit error that a dequeue corrected on the fly stays in
-its entry until the scrubber finds it, so it is counted once by each.
+out once since reset, free ones included. A single-bit error that a dequeue
+corrects on the fly is written back to its entry in the same way, so every
+single-bit error of the descriptor memory is counted once, whether the dequeue
+or the scrubber finds it. Up to four write-backs can wait for a cycle without
+an admission's write. A dequeue's correction that finds all four waiting is
+not written back, and the scrubber counts that error again.
+
+In the link copies the scrubber reads only the entries whose link word has been
+written once since reset, because a link word is written only when its element
+gets a successor, and a word never written holds whatever the memory came up
+with. It reads both copies of such an entry, free or not. A single-bit error
+that a dequeue corrected on the fly in a link word stays in its entry until the
+scrubber finds it, so it is counted once by each.
 
 =============================== =================================================
 Double-bit error in             Outcome
@@ -790,11 +797,12 @@ neither parked nor quarantined, and has not been picked for
 and ``IRQ_STATUS.STUCK`` is set. A queue is flagged at most once until it is
 picked again. A flagged queue is at most ``WATCHDOG_INTERVAL`` plus ``QUEUES``
 plus 16 cycles without a pick. ``WATCHDOG_INTERVAL`` = 0 disables the
-watchdog. A queue counts as parked while its own shaper holds it back, on the
-wheel or waiting for the charges of its picks. A queue whose group or port is
-parked, or whose port is held by a layout switch, is not parked itself and can
-be flagged. A queue that returns from the wheel after more than the interval
-without a pick can be flagged before its next pick.
+watchdog. A queue counts as parked while its own shaper, its group's shaper or
+its port's shaper holds it back, on the wheel or waiting for the charges of
+picks, and while its port takes part in a running layout switch. A queue
+behind a port without egress credits is not parked. A queue that is released
+after more than the interval without a pick, from the wheel or from its
+group's or port's hold, can be flagged before its next pick.
 
 Queue flush
 ~~~~~~~~~~~
@@ -877,7 +885,8 @@ The soft reset does the following:
 * Each flow's next-ticket counter and mode are kept. Its now-serving ticket is
   set equal to its next ticket, so completions of tickets issued before the
   soft reset are rejected as late. The hold table of timed-out tickets is
-  emptied.
+  emptied. No ordered ticket issued before the soft reset counts as
+  outstanding afterwards, so a boundary in force waits for none of them.
 * Each port's sent and consumed counts and its credit limit are kept, so the
   egress's running count stays valid.
 * Every configuration table, the drop counts of the queues and every event
@@ -894,8 +903,11 @@ reset waits until the sweep has ended.
 =================================== ============================================
 Case                                Outcome
 =================================== ============================================
-A ticket request waiting inside the Dropped without a response, and its ticket
-block (see Ticket requests)         number is not used
+A ticket request waiting inside the Kept, because it has been taken. It is
+block (see Ticket requests)         issued after the sweep, before any new
+                                    request, with the ticket it would have got
+                                    at once, and ``o_tkt_ready`` stays low
+                                    until the cycle before its response
 A flush running                     Ends at the restart. ``FLUSH`` bit 31
                                     clears, ``IRQ_STATUS.FLUSH_DONE`` is not
                                     set, and ``FLUSH_COUNT`` keeps the entries

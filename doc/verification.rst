@@ -997,6 +997,10 @@ ticket_wait      The request for ``B + 2048`` of a flow with an   Ticket request
                  old ordered ticket stuck and one request behind  the boundary
                  it wait, ready stays low, and both are answered
                  in order once the stuck ticket is released
+soft_ticket_wait As ``ticket_wait`` with a soft reset written     Soft reset, Ticket requests
+                 while both wait: both answered in order after
+                 the sweep with the tickets they would have got
+                 at once, and the stuck ticket's completion late
 rob_ecc          One bit flipped in every word of the ROB         Ordered completions (ECC),
                  descriptor RAM while eight descriptors wait: all Interrupts
                  delivered intact, ``CNT_ECC_SINGLE`` = 8 and
@@ -1035,6 +1039,9 @@ scrub            With the ports held, a single-bit error written  Memory errors 
                  logged by the scrubber, then the clean read, and
                  the drop, its count and its interrupt at the
                  dequeue
+scrub_once       Single-bit errors in 16 queue heads that the     Memory errors (scrubber)
+                 dequeue corrects: ``CNT_ECC_DESC_SINGLE`` = 16
+                 after two more scrub passes
 flush_block      A queue of 1,000 alone on its port flushed while Queue flush (row 20)
                  the other ports are served: no pick of it from 8
                  cycles after the start, the end within the
@@ -1068,6 +1075,11 @@ watchdog         Two queues behind a held port flagged once each, Stuck-queue wa
                  between the interval and the interval plus
                  ``QUEUES`` plus 16 cycles after their first
                  descriptor; no flag with the interval at 0
+watchdog_parent  Two queues under a group and two under a port    Stuck-queue watchdog
+                 shaped to 10 Mb/s with jumbo frames: none
+                 flagged in four intervals while they are held
+                 back; a queue behind a port without credits is
+                 flagged
 audit_plant      Bench ``top_audit``: the audit reads bit 1 and   Conservation audit
                  raises ``IRQ_STATUS.AUDIT`` on a copy of the
                  design that sends a notice for every drop
@@ -1123,10 +1135,11 @@ flagged through ``STUCK_LOG``. Its lower bound is taken from the descriptor's
 release into the buffer manager, a few cycles before the notice that starts
 the wait, so it is looser than the specification by those cycles.
 
-The scrubber also reads descriptor words that a dequeue corrected on the fly
-and finds them wrong again in their free entries. Tests with many flipped
-words therefore wait for two scrub passes and check the descriptor memory's
-counts between the number flipped and that number plus ``CNT_SCRUB_FIXED``.
+The link scrubber also reads link words that a dequeue corrected on the fly
+and finds them wrong again in their entries. Tests with many flipped words
+therefore wait for two scrub passes and check the link copies' counts between
+the number flipped and that number plus ``CNT_SCRUB_FIXED``. A descriptor word
+is counted once.
 
 The bench ``dv/top_audit`` builds from a copy of the RTL under
 ``build/top_audit`` that its ``prepare.sh`` writes before each run, with the

@@ -70,14 +70,27 @@ out on the descriptor memory's event port.
 
 A corrected word is written back in the first cycle without an admission's
 write. The write-back is dropped if an admission writes the entry in the cycle
-of the scrub read or any cycle until the write-back. The scrubber reads
-nothing while a write-back waits.
+of the scrub read or any cycle until the write-back.
+
+The dequeue's corrections go the same way. The scrubber keeps up to four
+write-backs, each with its entry, its corrected word and whether the scrubber
+or the dequeue found it, and writes the lowest waiting one first. Only the
+scrubber's own write-backs count in ``CNT_SCRUB_FIXED``. The scrubber reads
+nothing while a write-back waits, nor while R1 holds a descriptor, because a
+correction reported in that cycle could meet a scrub read of the same word
+before its write-back. The decoder's flag comes too late in the cycle to gate
+the read enable. A dequeue that corrects a word whose write-back
+already waits reports no event, because the scrubber has counted that error.
+A write-back of an entry that the dequeue reads in the cycle, or holds in R1
+for its report, waits until the report has passed, because the RAM returns the
+old word when a read meets a write, and the report must still find the entry
+waiting.
+A dequeue's correction that finds all four places taken is not written back
+and is counted again by a later pass.
 
 An uncorrectable word goes only to ``ECC_ADDR_DESC``, with no count and no
 interrupt, because the scrubber finds it again in every pass while it stays,
-and the dequeue counts it and drops the descriptor when it reads it. A word
-that a dequeue corrected on the fly stays wrong in its entry, which is free
-again, until the scrubber corrects it, so it is counted once by each.
+and the dequeue counts it and drops the descriptor when it reads it.
 
 ``stm_bufmgr_scrub_link`` scrubs both link copies. A link word is written only
 when its element gets a successor, so an entry handed out can hold a link word
@@ -151,15 +164,26 @@ practice.
 A queue is flagged at the first visit after its wait reaches the interval, so
 at most ``QUEUES`` cycles plus the two-cycle pipeline and any pause for a spill
 FIFO later. The sweep starts after an initialization pass that writes every
-word of the three RAMs, in parallel with the sweep of the buffer manager.
+word of the five RAMs (stamps, flags and the map), in parallel with the sweep of the buffer manager.
 
 A flush clears the backlog flag of its queue when it takes the queue's state,
-and the queue is not flagged while the flush runs. The scheduler's
-``o_queue_held`` has one bit per queue, set while the queue's own shaper holds
-it back, and the decision skips a queue whose bit is set. The scheduler has no
-such vector for groups and ports, so a queue under a parked group or port, or
-under a port held by a layout switch, is flagged once its wait reaches the
-interval.
+and the queue is not flagged while the flush runs. The decision also skips a
+queue that a shaper holds back. The scheduler gives one bit per queue
+(``o_queue_held``), per group (``o_group_held``) and per port
+(``o_port_held``), each set while that node's own shaper holds it back, and
+the port of every group (``o_group_port``). A port also counts while it takes
+part in a layout switch, which is while the scheduler's ``o_switch_ports``
+marks it and the pacer reports the switch busy.
+
+To find a queue's group, the watchdog keeps its own copy of the scheduler's
+queue-to-group map, built the same way. A RAM of ``QUEUES`` words written by
+every notice holds the group the notice carries, a second one written by
+every group change that the scheduler takes holds the new group, and a
+flip-flop per queue tells which of the two is newer. Each RAM has a spill
+FIFO like the stamp RAMs. The sweep reads both RAMs with the stamps, takes a
+map write of the read's cycle or the next one in place of the word read, and
+looks up the group's port a cycle before the decision. The held bits are
+sampled in the decision's cycle.
 
 Queue flush
 -----------
