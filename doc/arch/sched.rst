@@ -437,17 +437,30 @@ by the pick stage.
 =========================== ==================================================
 Event                       Grant
 =========================== ==================================================
-Landing                     Landed picks (this one included) + budget
+Landing                     Landed picks (this one included) + budget +
+                            gain
 Evaluation after a write    Landed picks + budget
 Return from the wheel       Landed picks + 1, because the due time covers one
                             frame
 =========================== ==================================================
 
-The grant - picks difference is therefore the budget less the picks whose
-charge has not landed yet, and a node is pickable while it is 1 or more.
-Picks are counted until their charge lands, which is ``SHAPER_LATENCY`` (9)
-cycles after the result, so the test errs on the safe side by the picks of
-those cycles.
+The budget of a landing counts the node's tokens after that charge in whole
+maximum frames. The node's picks whose results came back after that charge
+are still in the shaper, which lands them ``SHAPER_LATENCY`` (9) cycles after
+the result, and their lengths are not in those tokens. The gain counts them by
+their lengths. It is the number of those picks less their summed length in
+maximum frames, rounded up, and it is 0 for a node with no such picks. A
+charge FIFO of 16 entries (``stm_sched_charges``) keeps it for every charge
+until its landing. Each entry keeps the room left in the last frame of its
+node's later charges, and a new charge of the node adds one to the gain when
+it fits in that room.
+
+The grant - picks difference is therefore the budget less the frames that the
+charged picks fill and less one frame for every pick whose result has not
+come back. A node is pickable while it is 1 or more, which is the
+specification's rule with the tokens rounded down to whole frames. Results
+that come back between two landings of a node are counted as whole frames
+until the second landing.
 
 Queues and groups
 ~~~~~~~~~~~~~~~~~

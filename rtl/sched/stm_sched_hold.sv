@@ -21,6 +21,10 @@ module stm_sched_hold
     input  logic [ INDEX_W-1:0]              i_take_node,
     input  logic [         1:0]              i_pending_valid,
     input  logic [         1:0][INDEX_W-1:0] i_pending_node,
+    // Results of the level's picks, in pick order
+    input  logic                             i_charge_valid,
+    input  logic [ INDEX_W-1:0]              i_charge_node,
+    input  logic [   LEN_W-1:0]              i_charge_len,
     // Shaper answers
     input  logic                             i_land_valid,
     input  logic [ INDEX_W-1:0]              i_land_node,
@@ -55,6 +59,9 @@ module stm_sched_hold
   localparam int FLIGHT_W = $clog2(FLIGHT);
   localparam int PARK_DEPTH = 16;
   localparam int RECHECK_DEPTH = 16;
+  localparam int CHARGE_DEPTH = 16;
+  localparam int GAIN_W = $clog2(CHARGE_DEPTH + 1);
+  localparam int ALLOW_W = $clog2(BUDGET_MAX + CHARGE_DEPTH + FLIGHT + 1) + 1;
 
   // Picks pause when a FIFO holds this many, or a return waits this long behind landings
   localparam int HOLD_FILL = 8;
@@ -102,6 +109,7 @@ module stm_sched_hold
   logic   [     INDEX_W-1:0]              event_node;
   logic   [    BUDGET_W-1:0]              event_budget;
   logic   [WHEEL_TIME_W-1:0]              event_due;
+  logic   [      GAIN_W-1:0]              land_gain;
   logic                                   return_valid;
   logic   [     INDEX_W-1:0]              return_node;
   logic                                   return_ready;
@@ -118,6 +126,7 @@ module stm_sched_hold
   logic   [     INDEX_W-1:0]              s1_node_r;
   logic   [    BUDGET_W-1:0]              s1_budget_r;
   logic   [WHEEL_TIME_W-1:0]              s1_due_r;
+  logic   [      GAIN_W-1:0]              s1_gain_r;
   logic   [     COUNT_W-1:0]              landed_rd;
   logic   [     COUNT_W-1:0]              s1_landed;
   logic   [     COUNT_W-1:0]              landed_new;
@@ -128,7 +137,7 @@ module stm_sched_hold
   logic   [      FLIGHT_W:0]              s1_others;
   logic                                   s1_quiet;
   logic                                   s1_want;
-  logic   [      BUDGET_W:0]              s1_allow;
+  logic   [     ALLOW_W-1:0]              s1_allow;
   logic                                   s1_release;
   logic                                   s1_unhold;
   logic                                   s1_park;
@@ -230,6 +239,22 @@ module stm_sched_hold
     end
   end
 
+  // Count the picks charged after each landing by their lengths, which its budget leaves out
+  stm_sched_charges #(
+      .NODES  (NODES),
+      .DEPTH  (CHARGE_DEPTH),
+      .INDEX_W(INDEX_W)
+  ) u_charges (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_charge_valid(i_charge_valid),
+      .i_charge_node (i_charge_node),
+      .i_charge_len  (i_charge_len),
+      .i_land_valid  (i_land_valid),
+      .i_land_node   (i_land_node),
+      .o_land_gain   (land_gain)
+  );
+
   // ---------------------------------------------------------------------------
   // Stage 0: one event per cycle, landings first
 
@@ -291,6 +316,7 @@ module stm_sched_hold
     s1_node_r   <= event_node;
     s1_budget_r <= event_budget;
     s1_due_r    <= event_due;
+    s1_gain_r   <= i_land_valid ? land_gain : '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -312,12 +338,13 @@ module stm_sched_hold
   end
 
   // A landing grants its node's landed picks plus the budget, and the node may go on while
-  // the budget covers its picks still in flight. A wheel return grants one pick beyond the
+  // the budget covers its picks still in flight. Picks charged after the landing count by
+  // their lengths, which the gain gives back. A wheel return grants one pick beyond the
   // landed ones, because its due time covers one frame.
   always_comb begin
     s1_grant       = 1'b0;
-    s1_grant_value = landed_new + COUNT_W'(s1_budget_r);
-    s1_allow       = {1'b0, s1_budget_r} - (BUDGET_W + 1)'(s1_others);
+    s1_grant_value = landed_new + COUNT_W'(s1_budget_r) + COUNT_W'(s1_gain_r);
+    s1_allow       = ALLOW_W'(s1_budget_r) + ALLOW_W'(s1_gain_r) - ALLOW_W'(s1_others);
     s1_release     = 1'b0;
     s1_unhold      = 1'b0;
     s1_park        = 1'b0;
@@ -331,7 +358,7 @@ module stm_sched_hold
           s1_grant = 1'b1;
           last_wr  = 1'b1;
           if (held_r[s1_node_r]) begin
-            if (!s1_allow[BUDGET_W] && s1_allow != '0) begin
+            if ($signed(s1_allow) > 0) begin
               s1_unhold = 1'b1;
             end else if (s1_quiet) begin
               s1_park = 1'b1;

@@ -48,8 +48,10 @@ module stm_sched_shape
   // Wheel time, modulo its own width
   localparam int WHEEL_TIME_W = 32;
 
-  // Grants and picks modulo 2^COUNT_W, enough for BUDGET_MAX picks in flight
+  // Grants and picks modulo 2^GRANT_W, enough for the budget, the gain and the picks in flight
   localparam int GRANT_W = BUDGET_W + 2;
+  localparam int CHARGE_DEPTH = 16;
+  localparam int GAIN_W = $clog2(CHARGE_DEPTH + 1);
 
   logic                shaper_init_done;
   logic                land_valid;
@@ -148,9 +150,26 @@ module stm_sched_shape
     logic   [    NODES-1:0]                   unlink_want_r;
     logic   [    NODES-1:0]                   held_r;
     logic   [  INDEX_W-1:0]                   unlink_node_r;
+    logic   [   GAIN_W-1:0]                   land_gain;
 
     // Clear grants, picks and the wheel on a restart
     assign clear_n = i_rst_n && !i_restart;
+
+    // Count the picks charged after each landing by their lengths, which its budget leaves out
+    stm_sched_charges #(
+        .NODES  (NODES),
+        .DEPTH  (CHARGE_DEPTH),
+        .INDEX_W(INDEX_W)
+    ) u_charges (
+        .i_clk         (i_clk),
+        .i_rst_n       (clear_n),
+        .i_charge_valid(i_charge_valid),
+        .i_charge_node (i_charge_node),
+        .i_charge_len  (i_charge_len),
+        .i_land_valid  (land_valid),
+        .i_land_node   (land_node),
+        .o_land_gain   (land_gain)
+    );
 
     // Follow each look until its take
     always_ff @(posedge i_clk) begin
@@ -209,8 +228,8 @@ module stm_sched_shape
       end
     end
 
-    // Keep grants and picks. A landing grants the node's landed picks plus its budget, and a
-    // wheel return grants one pick beyond them, which its due time guarantees.
+    // Keep grants and picks. A landing grants the node's landed picks plus its budget and
+    // gain, and a wheel return grants one pick beyond them, which its due time guarantees.
     always_ff @(posedge i_clk) begin
       if (!clear_n) begin
         for (int node = 0; node < NODES; node++) grant_r[node] <= grant_t'(BUDGET_MAX);
@@ -242,7 +261,7 @@ module stm_sched_shape
           if (evaluation) begin
             grant_r[node] <= landed + grant_t'(eval_budget);
           end else if (landing) begin
-            grant_r[node] <= landed + grant_t'(land_budget);
+            grant_r[node] <= landed + grant_t'(land_budget) + grant_t'(land_gain);
           end else if (returning && !held_r[node]) begin
             grant_r[node] <= landed + 1'b1;
           end
