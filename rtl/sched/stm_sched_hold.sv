@@ -59,7 +59,8 @@ module stm_sched_hold
   localparam int FLIGHT_W = $clog2(FLIGHT);
   localparam int PARK_DEPTH = 16;
   localparam int RECHECK_DEPTH = 16;
-  localparam int CHARGE_DEPTH = 16;
+  // Charges from the shaper input to the landing, with room for the push of the landing cycle
+  localparam int CHARGE_DEPTH = 2 ** $clog2(SHAPER_LATENCY + 2);
   localparam int GAIN_W = $clog2(CHARGE_DEPTH + 1);
   localparam int ALLOW_W = $clog2(BUDGET_MAX + CHARGE_DEPTH + FLIGHT + 1) + 1;
 

@@ -50,7 +50,8 @@ module stm_sched_shape
 
   // Grants and picks modulo 2^GRANT_W, enough for the budget, the gain and the picks in flight
   localparam int GRANT_W = BUDGET_W + 2;
-  localparam int CHARGE_DEPTH = 16;
+  // Charges from the shaper input to the landing, with room for the push of the landing cycle
+  localparam int CHARGE_DEPTH = 2 ** $clog2(SHAPER_LATENCY + 2);
   localparam int GAIN_W = $clog2(CHARGE_DEPTH + 1);
 
   logic                shaper_init_done;
