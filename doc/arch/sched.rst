@@ -584,16 +584,19 @@ Test                         Result
 ``sched full_queue_crowd``   160 queues at 1 Gb/s due in the same cycle are
                              picked again 58 to 369 cycles after it
 ``top shape_400g``           A 400 Gb/s port shaper holds the port to its rate
+``top shape_every_cycle``    A 216 Gb/s queue of 64-byte frames makes 0.9931
+                             frames per cycle over the first 80% of the time to
+                             its first park, where 0.99 is wanted
 ============================ ====================================================
 
 Limits
 ------
 
-* A pick counts against its node's grant until its charge lands, 9 cycles
-  after its result. A fast node with short frames is therefore held back
-  earlier than a count up to the result would hold it (``top
-  shape_every_cycle``: a 216 Gb/s queue of 64-byte frames makes 0.9881
-  frames per cycle over the first 80% of the time to its first park).
+* The budget of a landing is rounded down to whole maximum frames and the
+  lengths of the picks charged after it are rounded up, so a node can be held
+  back by up to one maximum frame of tokens earlier than the specification's
+  rule holds it. The remainder of the shaper's level in bytes, passed with the
+  landing, would remove this.
 
 * A rotation pushes a node back into the class it came from, so a child of a
   shaped parent that turns red keeps class 0 until it leaves its list.
