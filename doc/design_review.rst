@@ -81,8 +81,7 @@ severity, the fix and the test or run that covers it. Test names refer to
      - ``shaper every_cycle`` and ``shaper full_every_cycle`` (one node
        charged every cycle, every landing checked against the model), and
        the shaper's synthesis alone (Synthesis in the shaper's design notes).
-       At the top level ``top shape_400g`` and ``top shape_every_cycle``,
-       listed as known failures until the shaper is in the top level
+       At the top level ``top shape_400g`` and ``top shape_every_cycle``
    * - 7
      - A queue with committed 1 Gb/s and peak 10 Gb/s runs at 10 Gb/s. Both
        buckets are charged, and the committed bucket stays negative for
