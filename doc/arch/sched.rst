@@ -437,7 +437,8 @@ by the pick stage.
 =========================== ==================================================
 Event                       Grant
 =========================== ==================================================
-Landing                     Landed picks (this one included) + budget
+Landing                     Landed picks (this one included) + budget +
+                            gain
 Evaluation after a write    Landed picks + budget
 Return from the wheel       Landed picks + 1, because the due time covers one
                             frame
@@ -446,11 +447,23 @@ Restart                     ``GRANT_RESTART`` (2), because every bucket that
                             is on is full and passes two frames at least
 =========================== ==================================================
 
-The grant - picks difference is therefore the budget less the picks whose
-charge has not landed yet, and a node is pickable while it is 1 or more.
-Picks are counted until their charge lands, which is ``SHAPER_LATENCY`` (9)
-cycles after the result, so the test errs on the safe side by the picks of
-those cycles.
+The budget of a landing counts the node's tokens after that charge in whole
+maximum frames. The node's picks whose results came back after that charge
+are still in the shaper, which lands them ``SHAPER_LATENCY`` (9) cycles after
+the result, and their lengths are not in those tokens. The gain counts them by
+their lengths. It is the number of those picks less their summed length in
+maximum frames, rounded up, and it is 0 for a node with no such picks. A
+charge FIFO of 16 entries (``stm_sched_charges``) keeps it for every charge
+until its landing. Each entry keeps the room left in the last frame of its
+node's later charges, and a new charge of the node adds one to the gain when
+it fits in that room.
+
+The grant - picks difference is therefore the budget less the frames that the
+charged picks fill and less one frame for every pick whose result has not
+come back. A node is pickable while it is 1 or more, which is the
+specification's rule with the tokens rounded down to whole frames. Results
+that come back between two landings of a node are counted as whole frames
+until the second landing.
 
 Queues and groups
 ~~~~~~~~~~~~~~~~~
@@ -574,16 +587,19 @@ Test                         Result
 ``sched full_queue_crowd``   160 queues at 1 Gb/s due in the same cycle are
                              picked again 58 to 369 cycles after it
 ``top shape_400g``           A 400 Gb/s port shaper holds the port to its rate
+``top shape_every_cycle``    A 216 Gb/s queue of 64-byte frames makes 0.9931
+                             frames per cycle over the first 80% of the time to
+                             its first park, where 0.99 is wanted
 ============================ ====================================================
 
 Limits
 ------
 
-* A pick counts against its node's grant until its charge lands, 9 cycles
-  after its result. A fast node with short frames is therefore held back
-  earlier than a count up to the result would hold it (``top
-  shape_every_cycle``: a 216 Gb/s queue of 64-byte frames makes 0.9881
-  frames per cycle over the first 80% of the time to its first park).
+* The budget of a landing is rounded down to whole maximum frames and the
+  lengths of the picks charged after it are rounded up, so a node can be held
+  back by up to one maximum frame of tokens earlier than the specification's
+  rule holds it. The remainder of the shaper's level in bytes, passed with the
+  landing, would remove this.
 
 * A rotation pushes a node back into the class it came from, so a child of a
   shaped parent that turns red keeps class 0 until it leaves its list.
