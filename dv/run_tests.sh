@@ -10,6 +10,7 @@ sim_run=${SIM_RUN:-$root/tools/sim_run.sh}
 dv_dir=${DV_DIR:-dv}
 test_list=${TEST_LIST:-$dv_dir/tests.list}
 known_list=${KNOWN_FAILURES:-$dv_dir/known_failures.list}
+times_table=${TEST_TIMES:-$dv_dir/test_times.tsv}
 simulators=${SIMULATORS:-"sim verilator"}
 bench_filter=${BENCH:-}
 test_timeout=${TEST_TIMEOUT:-900}
@@ -135,27 +136,7 @@ build_bench() {
   fi
 }
 
-# Build a bench in one of the build slots, one slot per pair of cores, so
-# that builds never take more cores than the tests would
-build_slots=$(((jobs + 1) / 2))
-build_in_slot() {
-  local bench=$1 slot lock
-  mkdir -p "$build/slots"
-  while true; do
-    for ((slot = 0; slot < build_slots; slot++)); do
-      exec {lock}>"$build/slots/$slot"
-      if flock -n "$lock"; then
-        build_bench "$bench"
-        exec {lock}>&-
-        return
-      fi
-      exec {lock}>&-
-    done
-    sleep 1
-  done
-}
-
-# Run one test and record its outcome
+# Run one test and record its outcome and its time
 run_one() {
   local simulator=$1 bench=$2 test=$3 seed=$4
   shift 4
@@ -203,37 +184,127 @@ run_one() {
     verdict=PASS reason=""
   fi
 
-  local key="$bench $test $seed"
+  local key="$bench $test $seed" seconds=$((SECONDS - start))
   if [[ $verdict == FAIL && -n ${known[$key]:-} ]]; then
     verdict=KNOWN
   fi
   printf '%-8s %-24s %-24s seed %-6s %-9s %4d s  %s\n' "$verdict" "$bench" \
-    "$test" "$seed" "$simulator" $((SECONDS - start)) "$reason"
+    "$test" "$seed" "$simulator" "$seconds" "$reason"
   echo "$verdict $simulator $key" >>"$results/$bench/outcomes_$simulator"
+  echo "$simulator $key $seconds" >>"$results/$bench/times_$simulator"
 }
 
-# Build a bench if its simulator needs it, then run its tests in list order
-run_bench() {
-  local simulator=$1 bench=$2 row
-  [[ $simulator == verilator ]] && build_in_slot "$bench"
-  for row in "${rows[@]}"; do
-    read -ra fields <<<"$row"
-    [[ ${fields[0]} == "$bench" ]] || continue
-    run_one "$simulator" "${fields[@]}"
-  done
-}
+# Read the expected test times
+declare -A expected=() longest=()
+if [[ -f $times_table ]]; then
+  while read -r simulator bench test seed seconds _; do
+    [[ -z ${simulator:-} || $simulator == \#* || ! ${seconds:-} =~ ^[0-9]+$ ]] && continue
+    expected["$simulator $bench $test $seed"]=$seconds
+    ((seconds > ${longest["$simulator $bench"]:-0})) && longest["$simulator $bench"]=$seconds
+  done <"$times_table"
+else
+  echo "no test times in $times_table, tests start in list order"
+fi
 
-# Run benches in parallel, each bench's tests in sequence, and start the
-# benches with the most tests first because they take longest
-mapfile -t bench_order < <(for row in "${rows[@]}"; do echo "${row%% *}"; done | sort | uniq -c |
-  sort -k1,1nr -k2 | awk '{ print $2 }')
+# Make a job of every test in every simulator. A test missing from the table
+# is expected to take as long as the longest test of its bench, so that a new
+# long test does not start last. The shortest test of a bench in the
+# simulator is its first job.
+declare -a job_list=()
+declare -A bench_work=() first_job=() first_time=()
 for simulator in $simulators; do
-  for bench in "${bench_order[@]}"; do
-    while (($(jobs -rp | wc -l) >= jobs)); do
-      wait -n
-    done
-    run_bench "$simulator" "$bench" &
+  for index in "${!rows[@]}"; do
+    read -r bench test seed _ <<<"${rows[index]}"
+    seconds=${expected["$simulator $bench $test $seed"]:-${longest["$simulator $bench"]:-0}}
+    job_list+=("$seconds $index $simulator")
+    bench_work["$simulator $bench"]=$((${bench_work["$simulator $bench"]:-0} + seconds))
+    [[ $simulator == verilator ]] && continue
+    if [[ -z ${first_job["$simulator $bench"]:-} ]] || ((seconds < first_time["$simulator $bench"])); then
+      first_job["$simulator $bench"]=$index
+      first_time["$simulator $bench"]=$seconds
+    fi
   done
+done
+mapfile -t queue < <(printf '%s\n' "${job_list[@]}" | sort -s -k1,1nr -k2,2n)
+
+# Build the benches with the most Verilator work first
+declare -a build_queue=()
+if [[ " $simulators " == *" verilator "* ]]; then
+  mapfile -t build_queue < <(for bench in "${!benches[@]}"; do
+    echo "${bench_work["verilator $bench"]:-0} $bench"
+  done | sort -k1,1nr -k2 | awk '{ print $2 }')
+fi
+
+# Run every job in one pool of slots. A build takes two slots, because it
+# compiles with two jobs, and at most half the pool builds at once. A
+# Verilator test waits for the build of its bench. In the simulator the first
+# test of a bench runs alone, because it compiles the bench into the bench's
+# cache folder, which the later tests then only read.
+declare -A cost=() building=() first_running=() built=() sim_ready=()
+used=0
+build_cost=$((jobs >= 2 ? 2 : 1))
+max_builds=$(((jobs + 1) / 2))
+builds=0
+while ((${#queue[@]} + ${#build_queue[@]} + ${#cost[@]} > 0)); do
+
+  # Start the builds
+  while ((${#build_queue[@]} > 0 && builds < max_builds && used + build_cost <= jobs)); do
+    bench=${build_queue[0]}
+    build_queue=("${build_queue[@]:1}")
+    build_bench "$bench" &
+    cost[$!]=$build_cost
+    building[$!]=$bench
+    used=$((used + build_cost))
+    builds=$((builds + 1))
+  done
+
+  # Start the tests that are ready, longest first, unless a build waits for
+  # slots, which it would never get while tests take each slot that frees
+  if ((${#build_queue[@]} == 0 || builds >= max_builds)); then
+    waiting=()
+    for entry in "${queue[@]}"; do
+      read -r seconds index simulator <<<"$entry"
+      read -r bench _ <<<"${rows[index]}"
+      ready=0
+      if [[ $simulator == verilator ]]; then
+        [[ -n ${built[$bench]:-} ]] && ready=1
+      elif [[ -n ${sim_ready["$simulator $bench"]:-} ]]; then
+        ready=1
+      elif [[ ${first_job["$simulator $bench"]:-} == "$index" ]]; then
+        ready=2
+      fi
+      if ((ready == 0 || used >= jobs)); then
+        waiting+=("$entry")
+        continue
+      fi
+      read -ra fields <<<"${rows[index]}"
+      run_one "$simulator" "${fields[@]}" &
+      cost[$!]=1
+      ((ready == 2)) && first_running[$!]="$simulator $bench"
+      used=$((used + 1))
+    done
+    queue=("${waiting[@]}")
+  fi
+
+  # Wait for a job to end and free its slots
+  if ((${#cost[@]} == 0)); then
+    echo "${#queue[@]} jobs can never start"
+    break
+  fi
+  finished=
+  wait -n -p finished
+  [[ -n $finished && -n ${cost[$finished]:-} ]] || continue
+  used=$((used - cost[$finished]))
+  unset "cost[$finished]"
+  if [[ -n ${building[$finished]:-} ]]; then
+    built[${building[$finished]}]=1
+    builds=$((builds - 1))
+    unset "building[$finished]"
+  fi
+  if [[ -n ${first_running[$finished]:-} ]]; then
+    sim_ready[${first_running[$finished]}]=1
+    unset "first_running[$finished]"
+  fi
 done
 wait
 build_failures=0
