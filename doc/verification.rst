@@ -27,6 +27,33 @@ test on the full-size instance of the unit (for example ``full_random``).
 Tests listed in ``dv/known_failures.list`` are reported but do not fail the
 run.
 
+``make test`` calls ``dv/run_tests.sh``, which builds each bench once in
+Verilator and runs every test of every bench as one job in a single pool of
+slots. A Verilator build takes two slots, because it compiles with two jobs,
+and its bench's tests start when it ends. A bench that fails to build fails
+each of its tests. The simulator runs of a bench share one cache folder, so
+the first test of a bench in the simulator runs alone and the others start
+once it has ended. Jobs start in order of their expected time, longest first, as given by
+``dv/test_times.tsv``. A test that the table lacks is expected to take as long
+as the longest test of its bench. After a full run you can rewrite the table
+from its results with ``dv/update_test_times.sh``. The runner reads these
+variables:
+
+================== ================================== ===========================
+Variable           Effect                             Default
+================== ================================== ===========================
+``JOBS``           Slots in the pool                  Number of cores
+``BENCH``          Run the tests of one bench only    Every bench
+``SIMULATORS``     ``sim``, ``verilator`` or both     ``sim verilator``
+``TEST_TIMEOUT``   Wall-clock limit of one test       900 s
+``TEST_LIST``      Test list                          ``dv/tests.list``
+``KNOWN_FAILURES`` Known failures                     ``dv/known_failures.list``
+``TEST_TIMES``     Expected test times                ``dv/test_times.tsv``
+================== ================================== ===========================
+
+For example, ``BENCH=sched JOBS=2 SIMULATORS=sim make test`` runs the
+scheduler bench in the simulator alone on two cores.
+
 Coverage
 --------
 

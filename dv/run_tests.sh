@@ -236,10 +236,10 @@ if [[ " $simulators " == *" verilator "* ]]; then
 fi
 
 # Run every job in one pool of slots. A build takes two slots, because it
-# compiles with two jobs, and at most half the pool builds at once. A
-# Verilator test waits for the build of its bench. In the simulator the first
-# test of a bench runs alone, because it compiles the bench into the bench's
-# cache folder, which the later tests then only read.
+# compiles with two jobs, and builds start ahead of tests. A Verilator test
+# waits for the build of its bench. In the simulator the first test of a
+# bench runs alone, so that runs sharing the bench's cache folder never start
+# on an empty one together.
 declare -A cost=() building=() first_running=() built=() sim_ready=()
 used=0
 build_cost=$((jobs >= 2 ? 2 : 1))
