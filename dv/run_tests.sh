@@ -211,80 +211,89 @@ fi
 # long test does not start last. The shortest test of a bench in the
 # simulator is its first job.
 declare -a job_list=()
-declare -A bench_work=() first_job=() first_time=()
+declare -A first_job=() first_time=() bench_longest=()
 for simulator in $simulators; do
   for index in "${!rows[@]}"; do
     read -r bench test seed _ <<<"${rows[index]}"
     seconds=${expected["$simulator $bench $test $seed"]:-${longest["$simulator $bench"]:-0}}
-    job_list+=("$seconds $index $simulator")
-    bench_work["$simulator $bench"]=$((${bench_work["$simulator $bench"]:-0} + seconds))
-    [[ $simulator == verilator ]] && continue
+    job_list+=("$seconds test $index $simulator")
+    if [[ $simulator == verilator ]]; then
+      ((seconds >= ${bench_longest[$bench]:-0})) && bench_longest[$bench]=$seconds
+      continue
+    fi
     if [[ -z ${first_job["$simulator $bench"]:-} ]] || ((seconds < first_time["$simulator $bench"])); then
       first_job["$simulator $bench"]=$index
       first_time["$simulator $bench"]=$seconds
     fi
   done
 done
-mapfile -t queue < <(printf '%s\n' "${job_list[@]}" | sort -s -k1,1nr -k2,2n)
 
-# Build the benches with the most Verilator work first
-declare -a build_queue=()
+# Make a job of every Verilator build, ranked just ahead of the longest test
+# of its bench, because that test cannot start before the build ends
 if [[ " $simulators " == *" verilator "* ]]; then
-  mapfile -t build_queue < <(for bench in "${!benches[@]}"; do
-    echo "${bench_work["verilator $bench"]:-0} $bench"
-  done | sort -k1,1nr -k2 | awk '{ print $2 }')
+  for bench in "${!benches[@]}"; do
+    job_list+=("$((${bench_longest[$bench]:-0} + 1)) build $bench")
+  done
 fi
+mapfile -t queue < <(printf '%s\n' "${job_list[@]}" | sort -s -k1,1nr -k2,2 -k3,3n)
 
-# Run every job in one pool of slots. A build takes two slots, because it
-# compiles with two jobs, and builds start ahead of tests. A Verilator test
-# waits for the build of its bench. In the simulator the first test of a
-# bench runs alone, so that runs sharing the bench's cache folder never start
-# on an empty one together.
+# Run every job in one pool of slots, highest rank first. A build takes two
+# slots, because it compiles with two jobs, but starts in one free slot so
+# that it never waits behind shorter tests. A Verilator test waits for the
+# build of its bench. In the simulator the first test of a bench runs alone,
+# so that runs sharing the bench's cache folder never start on an empty one
+# together.
 declare -A cost=() building=() first_running=() built=() sim_ready=()
 used=0
 build_cost=$((jobs >= 2 ? 2 : 1))
 max_builds=$(((jobs + 1) / 2))
 builds=0
-while ((${#queue[@]} + ${#build_queue[@]} + ${#cost[@]} > 0)); do
+while ((${#queue[@]} + ${#cost[@]} > 0)); do
 
-  # Start the builds
-  while ((${#build_queue[@]} > 0 && builds < max_builds && used + build_cost <= jobs)); do
-    bench=${build_queue[0]}
-    build_queue=("${build_queue[@]:1}")
-    build_bench "$bench" &
-    cost[$!]=$build_cost
-    building[$!]=$bench
-    used=$((used + build_cost))
-    builds=$((builds + 1))
-  done
+  # Start every job that is ready while slots are free
+  waiting=()
+  for entry in "${queue[@]}"; do
+    read -r _ kind name simulator <<<"$entry"
+    if ((used >= jobs)); then
+      waiting+=("$entry")
+      continue
+    fi
 
-  # Start the tests that are ready, longest first, unless a build waits for
-  # slots, which it would never get while tests take each slot that frees
-  if ((${#build_queue[@]} == 0 || builds >= max_builds)); then
-    waiting=()
-    for entry in "${queue[@]}"; do
-      read -r seconds index simulator <<<"$entry"
-      read -r bench _ <<<"${rows[index]}"
-      ready=0
-      if [[ $simulator == verilator ]]; then
-        [[ -n ${built[$bench]:-} ]] && ready=1
-      elif [[ -n ${sim_ready["$simulator $bench"]:-} ]]; then
-        ready=1
-      elif [[ ${first_job["$simulator $bench"]:-} == "$index" ]]; then
-        ready=2
-      fi
-      if ((ready == 0 || used >= jobs)); then
+    # Start a build
+    if [[ $kind == build ]]; then
+      if ((builds >= max_builds)); then
         waiting+=("$entry")
         continue
       fi
-      read -ra fields <<<"${rows[index]}"
-      run_one "$simulator" "${fields[@]}" &
-      cost[$!]=1
-      ((ready == 2)) && first_running[$!]="$simulator $bench"
-      used=$((used + 1))
-    done
-    queue=("${waiting[@]}")
-  fi
+      build_bench "$name" &
+      cost[$!]=$build_cost
+      building[$!]=$name
+      used=$((used + build_cost))
+      builds=$((builds + 1))
+      continue
+    fi
+
+    # Start a test whose bench is ready
+    read -r bench _ <<<"${rows[name]}"
+    ready=0
+    if [[ $simulator == verilator ]]; then
+      [[ -n ${built[$bench]:-} ]] && ready=1
+    elif [[ -n ${sim_ready["$simulator $bench"]:-} ]]; then
+      ready=1
+    elif [[ ${first_job["$simulator $bench"]:-} == "$name" ]]; then
+      ready=2
+    fi
+    if ((ready == 0)); then
+      waiting+=("$entry")
+      continue
+    fi
+    read -ra fields <<<"${rows[name]}"
+    run_one "$simulator" "${fields[@]}" &
+    cost[$!]=1
+    ((ready == 2)) && first_running[$!]="$simulator $bench"
+    used=$((used + 1))
+  done
+  queue=("${waiting[@]}")
 
   # Wait for a job to end and free its slots
   if ((${#cost[@]} == 0)); then
