@@ -29,15 +29,16 @@ run.
 
 ``make test`` calls ``dv/run_tests.sh``, which builds each bench once in
 Verilator and runs every test of every bench as one job in a single pool of
-slots. A Verilator build takes two slots, because it compiles with two jobs,
-and its bench's tests start when it ends. A bench that fails to build fails
-each of its tests. The simulator runs of a bench share one cache folder, so
-the first test of a bench in the simulator runs alone and the others start
-once it has ended. Jobs start in order of their expected time, longest first, as given by
-``dv/test_times.tsv``. A test that the table lacks is expected to take as long
-as the longest test of its bench. After a full run you can rewrite the table
-from its results with ``dv/update_test_times.sh``. The runner reads these
-variables:
+slots. Tests start in order of their expected time, longest first, as given
+by ``dv/test_times.tsv``. A test that the table lacks is expected to take as
+long as the longest test of its bench. A Verilator build takes two slots,
+because it compiles with two jobs, and is placed in the order just ahead of
+the longest test of its bench, whose tests start when it ends. A bench that
+fails to build fails each of its tests. The simulator runs of a bench share
+one cache folder, so the first test of a bench in the simulator runs alone
+and the others start once it has ended. After a full run you can rewrite the
+table from its results with ``dv/update_test_times.sh``. The runner reads
+these variables:
 
 ================== ================================== ===========================
 Variable           Effect                             Default
