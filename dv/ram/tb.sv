@@ -124,6 +124,12 @@ module tb;
     void'($urandom(seed));
     $display("ram test %s, seed %0d", test, seed);
 
+    // Refuse a test name that the bench does not know
+    if (!(test inside {"random", "collide", "hot", "reset"})) begin
+      $display("TEST FAILED: unknown test %s", test);
+      $finish;
+    end
+
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
