@@ -680,8 +680,15 @@ module tb;
   endtask
 
   initial begin
+    string test;
     errors = 0;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+
+    // Refuse a test name other than the bench's one test
+    if ($value$plusargs("TEST=%s", test) && test != "header") begin
+      $display("TEST FAILED: unknown test %s", test);
+      $finish;
+    end
     void'($urandom(seed));
     {awvalid, wvalid, bready, arvalid, rready} = '0;
     awaddr = '0;
