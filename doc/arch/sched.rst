@@ -445,7 +445,7 @@ Return from the wheel       Landed picks + 1, because the due time covers one
 
 The grant - picks difference is therefore the budget less the picks whose
 charge has not landed yet, and a node is pickable while it is 1 or more.
-Picks are counted until their charge lands, which is ``SHAPER_LATENCY`` (9)
+Picks are counted until their charge lands, which is ``SHAPER_LATENCY`` (10)
 cycles after the result, so the test errs on the safe side by the picks of
 those cycles.
 
@@ -576,7 +576,7 @@ Test                         Result
 Limits
 ------
 
-* A pick counts against its node's grant until its charge lands, 9 cycles
+* A pick counts against its node's grant until its charge lands, 10 cycles
   after its result. A fast node with short frames is therefore held back
   earlier than a count up to the result would hold it (``top
   shape_every_cycle``: a 216 Gb/s queue of 64-byte frames makes 0.9881

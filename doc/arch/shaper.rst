@@ -5,7 +5,7 @@ Shaper
 level. The scheduler has three instances, one each for queues, groups and
 ports. Every pick that the scheduler charges arrives on ``i_charge_*``, one per
 cycle with no backpressure, and lands on ``o_land_*`` exactly
-``SHAPER_LATENCY`` (9) cycles later with the node's budget, color and due
+``SHAPER_LATENCY`` (10) cycles later with the node's budget, color and due
 time. A table write changes a bucket's settings and is followed by an
 evaluation of the node on ``o_eval_*``.
 
@@ -20,7 +20,7 @@ Port               Dir    Meaning
 ``i_charge_node``  in     Node charged
 ``i_charge_len``   in     Frame length, 0 for a pick that found no frame
 ``i_charge_green`` in     The node was green at the pick
-``o_land_valid``   out    Landing of the charge of 9 cycles ago
+``o_land_valid``   out    Landing of the charge of 10 cycles ago
 ``o_land_node``    out    Node of the landing
 ``o_land_budget``  out    Whole frames the node may still start, 0 to 63
 ``o_land_green``   out    Committed bucket on and not in debt
@@ -90,34 +90,41 @@ Charge pipeline
 ===== =====================================================================
 Stage Work
 ===== =====================================================================
-0     The charge arrives and is registered.
-1     Read the settings and the state (from A0 or A1, by the node's live
-      flag). Match the node against the charges in flight.
-2     Take the settings from the last write if it was to this node in one
-      of the two previous cycles. Compare the two times and form both
-      elapsed times. Sum the lengths of the matched charges (pending bytes).
-3     Take the base (the state, or the settings write if it is newer) and
+0     The charge arrives and is registered. Its node's live flag is looked
+      up.
+1     Read the settings and the state (from A0 or A1, by the live flag).
+      Match the node against the charges in flight.
+2     Register the words as read, taking the settings from the last write
+      if it was to this node in one of the two previous cycles. Sum the
+      lengths of the matched charges (pending bytes) in an adder tree.
+3     Subtract the times in two parts: both elapsed times, and the state
+      time less the base time.
+4     Take the base (the state, or the settings write if it is newer) and
       cap the elapsed time. Form the tokens for the capped and the uncapped
-      outcome and the debt of both for the due time.
-4-6   Multiply rate by elapsed time for both buckets, and both debts by the
-      reciprocal. Each multiplier takes its operands from stage 3, forms
-      partial products of at most 16 by 16 bits, sums them by rows, then
-      sums the rows.
-7     Cap the refill at the burst and choose the tokens and due product.
-8     Floor and write back the state, count the budget, add the due time.
-9     Landing registers.
+      outcome in two parts and the debt of both for the due time.
+5-7   Join the two parts of the tokens. Multiply rate by elapsed time for
+      both buckets, and both debts by the reciprocal. Each multiplier takes
+      its operands from stage 4, forms partial products of 8 by 8 bits,
+      reduces them with full adders to two words and adds those in three
+      segments, then adds the segments' carries.
+8     Cap the refill at the burst and choose the tokens, in two parts, and
+      the due product. Shift both due products and add the low 20 bits of
+      both due times.
+9     Join the tokens, floor and write back the state, count the budget, add
+      the high bits of the due time.
+10    Landing registers.
 ===== =====================================================================
 
-A charge writes its state back in stage 8, 7 cycles after its read, so the
-charges of the same node read in the 7 cycles before it are not in the word
-that it reads. Their
-lengths, with its own, are its pending bytes. It refills the base to its own
-time, caps at the burst once, and subtracts the pending bytes together. A node
-charged every cycle therefore never waits for the result of the previous
-charge, and every landing reflects every charge of its node up to its own.
-Because the cap is applied once for the whole group, the result can be lower
-than charge-by-charge updates by at most the refill of 7 cycles, and never
-higher. The committed bucket sums only the lengths of green charges.
+A charge writes its state back in stage 9, 8 cycles after its read, so the
+charges of the same node read in the 8 cycles before it are not in the word
+that it reads. Their lengths, with its own, are its pending bytes. It refills
+the base to its own time, caps at the burst once, and subtracts the pending
+bytes together. A node charged every cycle therefore never waits for the
+result of the previous charge, and every landing reflects every charge of its
+node up to its own. Because the cap is applied once for the whole group, the
+result can be lower than charge-by-charge updates by at most the refill of 8
+cycles, and never higher. The committed bucket sums only the lengths of green
+charges.
 
 The due time is taken from the base, not from the new tokens, so the
 multiplier can start before the refill is known. When the refill is not
@@ -151,7 +158,7 @@ settings, clamps it, and commits ``COMMIT_STEP`` (11) cycles after the state
 read, once the reciprocal is ready. The commit writes the new settings and the
 node's new base into both settings copies one cycle later, and the pipeline
 forwards them to the two charges read meanwhile. The ack leaves 37 cycles
-after the request, and the evaluation of the node 7 cycles after the ack.
+after the request, and the evaluation of the node 8 cycles after the ack.
 
 The new base is formed as follows:
 
@@ -159,7 +166,7 @@ The new base is formed as follows:
   allowance of that bucket's own rate. The other bucket is only refilled.
 * Turning a bucket on (old rate 0) starts it full at the burst. Turning it
   off sets its tokens to 0.
-* The node's charges read from 7 cycles before the state read up to the cycle
+* The node's charges read from 8 cycles before the state read up to the cycle
   before the commit are spent from the clamped tokens, because the state read
   did not see them. The table engine matches each charge against the written
   node as it arrives and sums the lengths. A bucket turned on or off
@@ -178,12 +185,28 @@ Timing
 ------
 
 The charge is registered before it reads the RAMs, so no RAM address comes
-straight from a port and the live flag is looked up from a register. The node
-compares of the pending-bytes sum are made in stage 1, so stage 2 holds only
-the adder tree of eight 14-bit lengths. The budget of stage 8 compares a
-10-bit value with 63 constants. The table engine shares one multiplier for its
-three products, and the commit subtracts the registered sum of matched lengths
-from the clamped tokens.
+straight from a port. The live flag of the charged node is looked up as the
+charge arrives, with the state write of the same cycle forwarded, so the
+enables of copy A come from a register. The words read from the RAMs are
+registered before any arithmetic on them, and the node compares of the
+pending-bytes sum are made a cycle ahead, so the sum is a tree of nine
+lengths alone in its stage. The restart sweep reads settings copy B from a
+registered address that runs one node ahead of its writes, and reads the
+node again when a write is refused.
+
+Synthesis builds every adder as a ripple-carry chain of about 55 ps per bit at
+the slow corner, and it flattens a carry-select adder written in the RTL back
+into one chain. A sum of tokens or times is therefore added in two parts: the
+low part with its carry, and the high part for both values of that carry, and
+the next stage chooses the high part. The multipliers add their partial
+products as carry-save words and split the final add over two stages, and the
+due time of the landing is added in two parts over stages 8 and 9. The budget
+of stage 9 compares a 10-bit value with 63 constants. The table engine shares
+one multiplier for its three products. Its refill terms and the evaluation's
+level and debt are loaded in every cycle and read only at their step, so the
+step decode is not in their adders, and the evaluation's due time is
+registered before it is pushed. The commit subtracts the registered sum of
+matched lengths from the clamped tokens.
 
 Synthesis
 ~~~~~~~~~
@@ -203,21 +226,27 @@ repair, as in the design's own synthesis results.
 ========== ========== ======== ======= =========
 Unit       Slack (ps) Failing  Cells   Registers
 ========== ========== ======== ======= =========
-u_pipe     -189.9     94       21,927  4,762
-u_table    -193.6     60       12,829  2,701
-Total      -193.6     1,496    114,264 18,730
+u_pipe     -162.6     45       27,771  6,372
+u_table    -142.2     20       12,898  2,826
+Total      -162.6     533      124,809 21,663
 ========== ========== ======== ======= =========
 
 The five RAMs take 528 macros of 256 x 34 bits in 16 banks each, which are
-most of the area. The live flags with their read multiplexer and the RAM
-wrappers make up most of the cells outside the two units. Most failing
-endpoints are macro pins behind the wrappers' own write buffers (the worst
--153.6 ps in settings copy A). In ``u_pipe`` the worst paths end in the
-multipliers' partial products, and others in their final sums, stage 7 and
-the landing's due time. In ``u_table`` they run from the step register
-through the refill of a write. Synthesis builds these adders for area,
-because its estimate of the layout meets the clock with 52 ps to spare.
-Place and route were not run.
+most of the area. Most failing endpoints are macro address and enable pins,
+which the read address of a settings copy reaches from a register through
+the RAM wrapper with a fan-out of 144 macros. In ``u_pipe`` the worst paths
+end in the partial products of the due multipliers, whose shared reciprocal
+operand fans out to both of them, and in the base terms of stage 4. In
+``u_table`` they end in the segments of the multiplier and the refill of a
+write. Synthesis leaves nets of high fan-out unbuffered before placement. Its
+estimate of the layout, which buffers them, meets the clock with 14.7 ps to
+spare. Place and route were not run.
+
+Between runs of the same RTL the worst slack of each unit moved by up to
+100 ps. Before the timing changes described above, the same run gave
+-230.8 ps in ``u_pipe`` (the sum of pending bytes), -853.0 ps for the whole
+unit (the restart sweep's read address) and a layout estimate that met the
+clock with 81.8 ps to spare.
 
 Assertions
 ----------

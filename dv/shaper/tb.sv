@@ -12,7 +12,7 @@ module tb;
   localparam int RESET_CYCLES = 6;
 
   // Timing of the unit as its design notes give it
-  localparam int WRITE_BACK = 8;
+  localparam int WRITE_BACK = 9;
   localparam int FOLD_SPAN = WRITE_BACK - 1;
   localparam int COMMIT_AFTER_READ = 11;
   localparam int COMMIT_TO_ACK = 2;

@@ -43,7 +43,7 @@ package stm_pkg;
   localparam int RATE_W = 33;
   localparam int RATE_FRAC = 26;
   localparam int BURST_W = 24;
-  localparam int SHAPER_LATENCY = 9;
+  localparam int SHAPER_LATENCY = 10;
   localparam int BUDGET_W = 6;
   localparam int BUDGET_MAX = 63;
 

@@ -43,8 +43,11 @@ module stm_shaper
   logic                     clear_n;
   logic                     resweep_r;
   logic                     resweep_read_r;
-  logic                     sweep_rd_en;
-  logic        [NODE_W-1:0] sweep_rd_node;
+  logic                     sweep_rd_en_r;
+  logic        [NODE_W-1:0] sweep_rd_node_r;
+  logic        [NODE_W-1:0] sweep_node_next;
+  logic                     sweep_ahead;
+  logic        [NODE_W-1:0] resweep_node_r;
   node_state_t              full_state;
   logic        [       4:0] wr_ready;
 
@@ -63,6 +66,8 @@ module stm_shaper
   logic        [NODE_W-1:0] read_node;
   logic                     read_copy;
   logic                     read_copy_r;
+  logic                     copy_nxt;
+  logic                     copy_r;
   logic                     write_copy;
   node_state_t              state_b;
 
@@ -83,7 +88,8 @@ module stm_shaper
 
   // Clear every word after reset
   assign clear_n = i_rst_n && !i_restart;
-  assign sweep_write = !sweep_done_r && (&wr_ready) && (!resweep_r || resweep_read_r);
+  assign sweep_write = !sweep_done_r && (&wr_ready) &&
+      (!resweep_r || (resweep_read_r && resweep_node_r == sweep_node_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -102,17 +108,41 @@ module stm_shaper
   end
 
   // Fill each bucket that is on after a restart. The sweep reads the settings of the node
-  // it writes next, so each state write takes the word read in the cycle before.
-  assign sweep_rd_en = resweep_r && !sweep_done_r;
-  assign sweep_rd_node = (sweep_write && int'(sweep_node_r) != NODES - 1) ?
-      sweep_node_r + 1'b1 : sweep_node_r;
+  // it writes next from a registered address, so each state write takes the word read in
+  // the cycle before. The address runs one node ahead of the writes, and a write that
+  // the RAMs refuse makes the sweep read its node again.
+  assign sweep_node_next = sweep_write ? sweep_node_r + 1'b1 : sweep_node_r;
+  assign sweep_ahead = sweep_rd_en_r && sweep_rd_node_r == sweep_node_next &&
+      int'(sweep_node_next) != NODES - 1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_rd_en_r <= 1'b0;
+    end else if (i_restart) begin
+      sweep_rd_en_r <= 1'b1;
+    end else if (sweep_write && int'(sweep_node_r) == NODES - 1) begin
+      sweep_rd_en_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!clear_n) begin
+      sweep_rd_node_r <= '0;
+    end else begin
+      sweep_rd_node_r <= sweep_ahead ? sweep_node_next + 1'b1 : sweep_node_next;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!clear_n) begin
       resweep_read_r <= 1'b0;
     end else begin
-      resweep_read_r <= sweep_rd_en;
+      resweep_read_r <= sweep_rd_en_r;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    resweep_node_r <= sweep_rd_node_r;
   end
 
   assign full_state = '{
@@ -149,8 +179,22 @@ module stm_shaper
   // Copy A is two RAMs. A cycle's write goes to the one its read does not use,
   // and a flag per node names the RAM with its newest word, so that no RAM
   // sees a read and a write in one cycle and the banked macros never refuse
-  assign read_copy  = live_r[read_node];
+  assign read_copy = copy_r;
   assign write_copy = read_valid && !read_copy;
+
+  // Look the flag up as the charge arrives, a cycle before its read, so the
+  // macro enables come from a register. The state write of this cycle is
+  // forwarded, because the flag array takes it only at the next edge.
+  assign copy_nxt = (sweep_done_r && pipe_wr_en && pipe_wr_node == i_charge_node) ? write_copy :
+      live_r[i_charge_node];
+
+  always_ff @(posedge i_clk) begin
+    if (!clear_n) begin
+      copy_r <= 1'b0;
+    end else begin
+      copy_r <= copy_nxt;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!clear_n) begin
@@ -202,8 +246,8 @@ module stm_shaper
   ) u_state_b (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_rd_en   (table_rd_en || sweep_rd_en),
-      .i_rd_addr (sweep_rd_en ? sweep_rd_node : table_rd_node),
+      .i_rd_en   (table_rd_en),
+      .i_rd_addr (table_rd_node),
       .o_rd_data (state_b),
       .i_wr_en   (state_wr_en),
       .i_wr_addr (state_wr_node),
@@ -232,8 +276,8 @@ module stm_shaper
   ) u_cfg_b (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_rd_en   (table_rd_en || sweep_rd_en),
-      .i_rd_addr (sweep_rd_en ? sweep_rd_node : table_rd_node),
+      .i_rd_en   (table_rd_en || sweep_rd_en_r),
+      .i_rd_addr (sweep_rd_en_r ? sweep_rd_node_r : table_rd_node),
       .o_rd_data (cfg_b),
       .i_wr_en   (cfg_wr_en),
       .i_wr_addr (cfg_wr_node),
@@ -313,7 +357,10 @@ module stm_shaper
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_done_r |-> &wr_ready);
 
   sweep_reads_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_rd_en |-> !table_rd_en);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_rd_en_r |-> !table_rd_en);
+
+  live_flag_forwarded :
+  assert property (@(posedge i_clk) disable iff (!clear_n) read_valid |-> read_copy == live_r[read_node]);
 
   time_steps_by_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(

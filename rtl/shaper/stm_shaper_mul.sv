@@ -11,28 +11,45 @@ module stm_shaper_mul #(
     output logic [PRODUCT_W-1:0] o_product
 );
 
-  // Split both operands into parts of at most 16 bits
-  localparam int PART_MAX = 16;
-  localparam int A_PARTS = (A_W + PART_MAX - 1) / PART_MAX;
-  localparam int B_PARTS = (B_W + PART_MAX - 1) / PART_MAX;
-  localparam int A_PART_W = (A_W + A_PARTS - 1) / A_PARTS;
-  localparam int B_PART_W = (B_W + B_PARTS - 1) / B_PARTS;
-  localparam int A_FULL_W = A_PARTS * A_PART_W;
-  localparam int B_FULL_W = B_PARTS * B_PART_W;
-  localparam int PARTIAL_W = A_PART_W + B_PART_W;
-  localparam int ROW_W = A_FULL_W + B_PART_W;
+  // Split both operands into bytes
+  localparam int PART_W = 8;
+  localparam int A_PARTS = (A_W + PART_W - 1) / PART_W;
+  localparam int B_PARTS = (B_W + PART_W - 1) / PART_W;
+  localparam int A_FULL_W = A_PARTS * PART_W;
+  localparam int B_FULL_W = B_PARTS * PART_W;
+  localparam int PARTIAL_W = 2 * PART_W;
+
+  // Partial products of one B byte and every other A byte do not overlap, so
+  // each such set is one addend
+  localparam int ADDENDS = 2 * B_PARTS;
+
+  // The final add is split into three segments, whose carries are resolved a
+  // cycle later
+  localparam int SEGMENT = (PRODUCT_W + 2) / 3;
+  localparam int TOP_W = PRODUCT_W - 2 * SEGMENT;
 
   typedef logic [PARTIAL_W-1:0] partial_t;
-  typedef logic [ROW_W-1:0] row_t;
+  typedef logic [PRODUCT_W-1:0] addend_t;
 
-  logic     [ A_FULL_W-1:0] a_full;
-  logic     [ B_FULL_W-1:0] b_full;
-  logic     [ A_FULL_W-1:0] a_r;
-  logic     [ B_FULL_W-1:0] b_r;
-  partial_t                 partial_r[B_PARTS] [A_PARTS];
-  row_t                     row_r    [B_PARTS];
-  row_t                     row      [B_PARTS];
-  logic     [PRODUCT_W-1:0] total;
+  logic     [A_FULL_W-1:0] a_full;
+  logic     [B_FULL_W-1:0] b_full;
+  logic     [A_FULL_W-1:0] a_r;
+  logic     [B_FULL_W-1:0] b_r;
+  partial_t                partial_r      [B_PARTS] [A_PARTS];
+  addend_t                 addend         [ADDENDS];
+  addend_t                 level          [ADDENDS];
+  addend_t                 save_sum;
+  addend_t                 save_carry;
+  logic     [   SEGMENT:0] low_sum;
+  logic     [   SEGMENT:0] middle_sum;
+  logic     [   TOP_W-1:0] top_sum;
+  logic     [ SEGMENT-1:0] low_r;
+  logic     [ SEGMENT-1:0] middle_r;
+  logic     [   TOP_W-1:0] top_r;
+  logic                    low_carry_r;
+  logic                    middle_carry_r;
+  logic                    middle_full_r;
+  logic                    top_carry;
 
   assign a_full = A_FULL_W'(i_a);
   assign b_full = B_FULL_W'(i_b);
@@ -43,35 +60,77 @@ module stm_shaper_mul #(
     b_r <= b_full;
   end
 
-  // Form every partial product, each in a stage of its own
+  // Form every byte-by-byte partial product
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < B_PARTS; j++) begin
       for (int i = 0; i < A_PARTS; i++) begin
-        partial_r[j][i] <= PARTIAL_W'(a_r[i*A_PART_W+:A_PART_W]) * PARTIAL_W'(b_r[j*B_PART_W+:B_PART_W]);
+        partial_r[j][i] <= PARTIAL_W'(a_r[i*PART_W+:PART_W]) * PARTIAL_W'(b_r[j*PART_W+:PART_W]);
       end
     end
   end
 
-  // Sum each row of partial products, then the rows
+  // Place the partial products side by side in their addends
   always_comb begin
+    for (int n = 0; n < ADDENDS; n++) addend[n] = '0;
     for (int j = 0; j < B_PARTS; j++) begin
-      row[j] = '0;
-      for (int i = 0; i < A_PARTS; i++)
-      row[j] = row[j] + (row_t'(partial_r[j][i]) << (i * A_PART_W));
+      for (int i = 0; i < A_PARTS; i++) begin
+        addend[2*j+i%2] = addend[2*j+i%2] | (addend_t'(partial_r[j][i]) << ((i + j) * PART_W));
+      end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    row_r <= row;
-  end
-
+  // Reduce the addends to a sum and a carry word, three words into two at
+  // each level of full adders
   always_comb begin
-    total = '0;
-    for (int j = 0; j < B_PARTS; j++) total = total + (PRODUCT_W'(row_r[j]) << (j * B_PART_W));
+    int count;
+    int next_count;
+    level = addend;
+    count = ADDENDS;
+    while (count > 2) begin
+      next_count = 0;
+      for (int n = 0; n + 2 < count; n = n + 3) begin
+        addend_t x;
+        addend_t y;
+        addend_t z;
+        x = level[n];
+        y = level[n+1];
+        z = level[n+2];
+        level[next_count] = x ^ y ^ z;
+        level[next_count+1] = ((x & y) | (x & z) | (y & z)) << 1;
+        next_count = next_count + 2;
+      end
+      for (int n = count - count % 3; n < count; n++) begin
+        level[next_count] = level[n];
+        next_count = next_count + 1;
+      end
+      count = next_count;
+    end
+    save_sum   = level[0];
+    save_carry = level[1];
   end
 
+  // Add each segment on its own
+  assign low_sum = (SEGMENT + 1)'(save_sum[0+:SEGMENT]) + (SEGMENT + 1)'(save_carry[0+:SEGMENT]);
+  assign middle_sum = (SEGMENT + 1)'(save_sum[SEGMENT+:SEGMENT]) +
+      (SEGMENT + 1)'(save_carry[SEGMENT+:SEGMENT]);
+  assign top_sum = save_sum[PRODUCT_W-1-:TOP_W] + save_carry[PRODUCT_W-1-:TOP_W];
+
   always_ff @(posedge i_clk) begin
-    o_product <= total;
+    low_r          <= low_sum[SEGMENT-1:0];
+    low_carry_r    <= low_sum[SEGMENT];
+    middle_r       <= middle_sum[SEGMENT-1:0];
+    middle_carry_r <= middle_sum[SEGMENT];
+    middle_full_r  <= &(save_sum[SEGMENT+:SEGMENT] ^ save_carry[SEGMENT+:SEGMENT]);
+    top_r          <= top_sum;
+  end
+
+  // Carry into the top segment, from the middle one or through it. The middle
+  // sum is all ones exactly when its two words differ in every bit, which
+  // needs no carry chain.
+  assign top_carry = middle_carry_r || (low_carry_r && middle_full_r);
+
+  always_ff @(posedge i_clk) begin
+    o_product <= {top_r + TOP_W'(top_carry), middle_r + SEGMENT'(low_carry_r), low_r};
   end
 
 endmodule

@@ -37,6 +37,31 @@ module stm_shaper_pipe
 
   localparam int PEND_LEN_W = LEN_W + $clog2(FLIGHT);
 
+  // The due time is added in two parts, the low one in stage 7
+  localparam int DUE_LOW_W = 20;
+  localparam int DUE_HIGH_W = TIME_W - DUE_LOW_W;
+
+  // Sums split in two parts, whose high part is chosen by the carry of the low
+  // part in the next stage
+  localparam int TIME_LOW_W = TIME_W / 2;
+  localparam int TIME_HIGH_W = TIME_W - TIME_LOW_W;
+  localparam int TOKEN_LOW_W = TOKEN_FRAC + 1;
+  localparam int TOKEN_HIGH_W = TOKEN_W - TOKEN_LOW_W;
+
+  typedef struct packed {
+    logic [TIME_LOW_W-1:0] low;
+    logic                  low_carry;
+    logic [TIME_HIGH_W:0]  high;
+    logic [TIME_HIGH_W:0]  high_plus;
+  } time_split_t;
+
+  typedef struct packed {
+    logic [TOKEN_LOW_W-1:0] low;
+    logic                   low_carry;
+    logic [TOKEN_HIGH_W:0]  high;
+    logic [TOKEN_HIGH_W:0]  high_plus;
+  } token_split_t;
+
   // Charge carried along every stage
   typedef struct packed {
     logic              valid;
@@ -47,7 +72,15 @@ module stm_shaper_pipe
     logic [TIME_W-1:0] now;
   } tag_t;
 
-  // Stage 2: words of the node and the pending sums
+  // Node words as read, and the pending sums
+  typedef struct packed {
+    node_state_t       state;
+    node_cfg_t         cfg;
+    logic [PEND_W-1:0] pend_committed;
+    logic [PEND_W-1:0] pend_peak;
+  } read_t;
+
+  // Times compared and the settings' terms
   typedef struct packed {
     bucket_cfg_t        committed;
     bucket_cfg_t        peak;
@@ -59,16 +92,43 @@ module stm_shaper_pipe
     token_t             base_committed;
     token_t             base_peak;
     logic [TIME_W-1:0]  base_time;
-    logic               use_base;
-    logic [TIME_W-1:0]  elapsed_state;
-    logic [TIME_W-1:0]  elapsed_base;
+    logic               order_low_carry;
+    logic               order_high_carry;
+    logic               order_high_plus_carry;
+    time_split_t        elapsed_state;
+    time_split_t        elapsed_base;
     logic [PEND_W-1:0]  pend_committed;
     logic [PEND_W-1:0]  pend_peak;
     token_t             allow;
     debt_sum_t          debt_start;
   } stage2_t;
 
-  // Stage 3 to 6: candidates waiting for the products
+  // Terms of stage 4 that depend on the base, as split sums
+  typedef struct packed {
+    token_split_t headroom_committed;
+    token_split_t headroom_peak;
+    token_split_t spent_committed;
+    token_split_t spent_peak;
+    token_split_t level_spent;
+  } base_terms_t;
+
+  // Candidates of stage 4, for both bases where they depend on it
+  typedef struct packed {
+    logic               committed_on;
+    logic               peak_on;
+    logic [BURST_W-1:0] committed_burst;
+    logic [BURST_W-1:0] peak_burst;
+    logic [SHIFT_W-1:0] shift;
+    logic [TIME_W-1:0]  base_time;
+    logic               use_base;
+    base_terms_t        of_state;
+    base_terms_t        of_base;
+    token_split_t       full_committed;
+    token_split_t       full_peak;
+    token_split_t       level_full;
+  } split_wait_t;
+
+  // Candidates waiting for the products
   typedef struct packed {
     logic               committed_on;
     logic               peak_on;
@@ -86,56 +146,145 @@ module stm_shaper_pipe
     token_t             level_full;
   } wait_t;
 
-  // Stage 7: tokens after the charge
+  // Tokens after the charge
   typedef struct packed {
-    logic               committed_on;
-    logic               peak_on;
-    logic [BURST_W-1:0] committed_burst;
-    logic [BURST_W-1:0] peak_burst;
-    token_t             committed;
-    token_t             peak;
-    token_t             level;
-    logic [TIME_W-1:0]  due_base;
-    logic [TIME_W-1:0]  due_delta;
-    logic               due_round;
+    logic                  committed_on;
+    logic                  peak_on;
+    logic [BURST_W-1:0]    committed_burst;
+    logic [BURST_W-1:0]    peak_burst;
+    token_split_t          committed;
+    token_split_t          peak;
+    token_split_t          level;
+    logic [DUE_LOW_W:0]    due_low;
+    logic [DUE_HIGH_W-1:0] due_base_high;
+    logic [DUE_HIGH_W-1:0] due_delta_high;
   } stage7_t;
 
-  tag_t                          tag_r             [1:FLIGHT];
-  tag_t                          tag_in;
-  logic                          commit_hit;
-  logic                          bypass_valid_r;
-  logic                          bypass_late_r;
-  logic      [       NODE_W-1:0] bypass_node_r;
-  node_cfg_t                     bypass_cfg_r;
-  node_cfg_t                     cfg1;
-  logic      [   PEND_LEN_W-1:0] pend1_committed;
-  logic      [         FLIGHT:2] match_in;
-  logic      [         FLIGHT:2] match1_r;
-  logic      [   PEND_LEN_W-1:0] pend1_peak;
-  stage2_t                       s2_r;
-  stage2_t                       s2_in;
-  token_t                        base2_committed;
-  token_t                        base2_peak;
-  logic      [       TIME_W-1:0] time2;
-  logic      [       TIME_W-1:0] elapsed2;
-  logic      [    ELAPSED_W-1:0] elapsed_cap;
-  token_t                        burst2_committed;
-  token_t                        burst2_peak;
-  logic      [       DEBT_W-1:0] debt2_spent;
-  logic      [       DEBT_W-1:0] debt2_full;
-  wait_t                         wait_r            [     3:6];
-  wait_t                         wait_in;
-  logic      [     REFILL_W-1:0] refill_committed;
-  logic      [     REFILL_W-1:0] refill_peak;
-  logic      [DUE_PRODUCT_W-1:0] due_spent;
-  logic      [DUE_PRODUCT_W-1:0] due_full;
-  logic                          capped_committed;
-  logic                          capped_peak;
-  stage7_t                       s7_r;
-  stage7_t                       s7_in;
-  token_t                        written_committed;
-  token_t                        written_peak;
-  logic      [     BUDGET_W-1:0] budget7;
+  function automatic logic [TIME_W-1:0] time_join(input time_split_t sum);
+    return {sum.low_carry ? sum.high_plus[TIME_HIGH_W-1:0] : sum.high[TIME_HIGH_W-1:0], sum.low};
+  endfunction
+
+  function automatic token_t token_join(input token_split_t sum);
+    return {sum.low_carry ? sum.high_plus[TOKEN_HIGH_W-1:0] : sum.high[TOKEN_HIGH_W-1:0], sum.low};
+  endfunction
+
+  // Add in two parts, with the carry in folded in as a low bit of both operands
+  function automatic time_split_t time_add(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b,
+                                           input logic carry);
+    time_split_t sum;
+    logic [TIME_LOW_W+1:0] low;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [TIME_HIGH_W+1:0] high_plus;
+    /* verilator lint_on UNUSEDSIGNAL */
+    low = (TIME_LOW_W + 2)'({a[TIME_LOW_W-1:0], carry}) +
+        (TIME_LOW_W + 2)'({b[TIME_LOW_W-1:0], carry});
+    high_plus = (TIME_HIGH_W + 2)'({a[TIME_W-1-:TIME_HIGH_W], 1'b1}) +
+        (TIME_HIGH_W + 2)'({b[TIME_W-1-:TIME_HIGH_W], 1'b1});
+    sum.low = low[TIME_LOW_W:1];
+    sum.low_carry = low[TIME_LOW_W+1];
+    sum.high = (TIME_HIGH_W + 1)'(a[TIME_W-1-:TIME_HIGH_W]) +
+        (TIME_HIGH_W + 1)'(b[TIME_W-1-:TIME_HIGH_W]);
+    sum.high_plus = high_plus[TIME_HIGH_W+1:1];
+    return sum;
+  endfunction
+
+  function automatic token_split_t token_add(input token_t a, input token_t b, input logic carry);
+    token_split_t sum;
+    logic [TOKEN_LOW_W+1:0] low;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [TOKEN_HIGH_W+1:0] high_plus;
+    /* verilator lint_on UNUSEDSIGNAL */
+    low = (TOKEN_LOW_W + 2)'({a[TOKEN_LOW_W-1:0], carry}) +
+        (TOKEN_LOW_W + 2)'({b[TOKEN_LOW_W-1:0], carry});
+    high_plus = (TOKEN_HIGH_W + 2)'({a[TOKEN_W-1-:TOKEN_HIGH_W], 1'b1}) +
+        (TOKEN_HIGH_W + 2)'({b[TOKEN_W-1-:TOKEN_HIGH_W], 1'b1});
+    sum.low = low[TOKEN_LOW_W:1];
+    sum.low_carry = low[TOKEN_LOW_W+1];
+    sum.high = (TOKEN_HIGH_W + 1)'(a[TOKEN_W-1-:TOKEN_HIGH_W]) +
+        (TOKEN_HIGH_W + 1)'(b[TOKEN_W-1-:TOKEN_HIGH_W]);
+    sum.high_plus = high_plus[TOKEN_HIGH_W+1:1];
+    return sum;
+  endfunction
+
+  // Three terms, reduced to two with full adders before the add
+  function automatic token_split_t token_add3(input token_t a, input token_t b, input token_t c,
+                                              input logic carry);
+    return token_add(a ^ b ^ c, ((a & b) | (a & c) | (b & c)) << 1, carry);
+  endfunction
+
+  // A value that needs no add, in the split form
+  function automatic token_split_t token_split(input token_t value);
+    token_split_t sum;
+    sum.low = value[TOKEN_LOW_W-1:0];
+    sum.low_carry = 1'b0;
+    sum.high = {1'b0, value[TOKEN_W-1-:TOKEN_HIGH_W]};
+    sum.high_plus = '0;
+    return sum;
+  endfunction
+
+  tag_t                             tag_r             [1:FLIGHT];
+  tag_t                             tag_in;
+  logic                             commit_hit;
+  logic                             bypass_valid_r;
+  logic                             bypass_late_r;
+  logic         [       NODE_W-1:0] bypass_node_r;
+  node_cfg_t                        bypass_cfg_r;
+  logic         [         FLIGHT:2] match_in;
+  logic         [         FLIGHT:2] match1_r;
+  logic         [   PEND_LEN_W-1:0] pend_committed    [  FLIGHT];
+  logic         [   PEND_LEN_W-1:0] pend_peak         [  FLIGHT];
+  read_t                            read_r;
+  read_t                            read_in;
+  stage2_t                          s2_r;
+  stage2_t                          s2_in;
+  time_split_t                      elapsed_state;
+  time_split_t                      elapsed_base;
+  logic                             use_base;
+  /* verilator lint_off UNUSEDSIGNAL */
+  time_split_t                      base_order;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [       TIME_W-1:0] time3;
+  logic         [       TIME_W-1:0] elapsed3;
+  logic         [    ELAPSED_W-1:0] elapsed_cap;
+  token_t                           burst3_committed;
+  token_t                           burst3_peak;
+  logic         [       DEBT_W-1:0] debt3_spent;
+  logic         [       DEBT_W-1:0] debt3_full;
+  /* verilator lint_off UNUSEDSIGNAL */
+  split_wait_t                      split_r;
+  split_wait_t                      split_in;
+  base_terms_t                      terms4;
+  token_t                           pend3_committed;
+  token_t                           pend3_peak;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wait_t                            wait_r            [     5:7];
+  wait_t                            wait_in;
+  logic         [     REFILL_W-1:0] refill_committed;
+  logic         [     REFILL_W-1:0] refill_peak;
+  logic         [DUE_PRODUCT_W-1:0] due_spent;
+  logic         [DUE_PRODUCT_W-1:0] due_full;
+  logic                             capped_committed;
+  logic                             capped_peak;
+  stage7_t                          s7_r;
+  stage7_t                          s7_in;
+  /* verilator lint_off UNUSEDSIGNAL */
+  token_split_t                     sum_committed;
+  token_split_t                     sum_peak;
+  token_split_t                     sum_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+  token_t                           committed8;
+  token_t                           peak8;
+  token_t                           level8;
+  token_t                           written_committed;
+  token_t                           written_peak;
+  logic         [     BUDGET_W-1:0] budget8;
+  logic         [       TIME_W-1:0] delta_full;
+  logic         [       TIME_W-1:0] delta_spent;
+  logic                             round_full;
+  logic                             round_spent;
+  logic         [      DUE_LOW_W:0] due_low_full;
+  logic         [      DUE_LOW_W:0] due_low_spent;
+  logic         [       TIME_W-1:0] due8;
 
   // Register the charge, which then reads the node words
   always_ff @(posedge i_clk) begin
@@ -198,7 +347,6 @@ module stm_shaper_pipe
   end
 
   assign commit_hit = (bypass_valid_r || bypass_late_r) && bypass_node_r == tag_r[1].node;
-  assign cfg1 = commit_hit ? bypass_cfg_r : i_cfg;
 
   // Match the charge against those in flight as it arrives, leaving out those a
   // settings write of this cycle stales
@@ -214,81 +362,169 @@ module stm_shaper_pipe
     match1_r <= match_in;
   end
 
-  // Sum the lengths of this node's charges not yet written back
+  // Sum the lengths of this node's charges not yet written back, as a tree
   always_comb begin
-    pend1_peak      = PEND_LEN_W'(tag_r[1].len);
-    pend1_committed = tag_r[1].green ? PEND_LEN_W'(tag_r[1].len) : '0;
+    pend_peak[0]      = PEND_LEN_W'(tag_r[1].len);
+    pend_committed[0] = tag_r[1].green ? PEND_LEN_W'(tag_r[1].len) : '0;
     for (int k = 2; k <= FLIGHT; k++) begin
-      if (match1_r[k]) begin
-        pend1_peak = pend1_peak + PEND_LEN_W'(tag_r[k].len);
-        if (tag_r[k].green) pend1_committed = pend1_committed + PEND_LEN_W'(tag_r[k].len);
+      pend_peak[k-1]      = match1_r[k] ? PEND_LEN_W'(tag_r[k].len) : '0;
+      pend_committed[k-1] = (match1_r[k] && tag_r[k].green) ? PEND_LEN_W'(tag_r[k].len) : '0;
+    end
+    for (int span = 1; span < FLIGHT; span = span * 2) begin
+      for (int k = 0; k + span < FLIGHT; k = k + 2 * span) begin
+        pend_peak[k]      = pend_peak[k] + pend_peak[k+span];
+        pend_committed[k] = pend_committed[k] + pend_committed[k+span];
       end
     end
   end
 
+  // Register the node words before any arithmetic on them
   always_comb begin
-    s2_in.committed       = cfg1.committed;
-    s2_in.peak            = cfg1.peak;
-    s2_in.recip           = cfg1.recip;
-    s2_in.shift           = cfg1.shift;
-    s2_in.state_committed = i_state.committed;
-    s2_in.state_peak      = i_state.peak;
-    s2_in.state_last      = i_state.last;
-    s2_in.base_committed  = cfg1.base_committed;
-    s2_in.base_peak       = cfg1.base_peak;
-    s2_in.base_time       = cfg1.base_time;
-    s2_in.use_base        = i_state.last < cfg1.base_time;
-    s2_in.elapsed_state   = tag_r[1].now - i_state.last;
-    s2_in.elapsed_base    = tag_r[1].now - cfg1.base_time;
-    s2_in.pend_committed  = PEND_W'(pend1_committed);
-    s2_in.pend_peak       = PEND_W'(pend1_peak);
-    s2_in.allow           = allowance(cfg1.peak.rate);
-    s2_in.debt_start      = debt_start(cfg1.peak.rate);
+    read_in.state          = i_state;
+    read_in.cfg            = commit_hit ? bypass_cfg_r : i_cfg;
+    read_in.pend_committed = PEND_W'(pend_committed[0]);
+    read_in.pend_peak      = PEND_W'(pend_peak[0]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_r <= read_in;
+  end
+
+  // Stage 2: subtract the times, each in two parts
+  assign elapsed_state = time_add(tag_r[2].now, ~read_r.state.last, 1'b1);
+
+  assign elapsed_base = time_add(tag_r[2].now, ~read_r.cfg.base_time, 1'b1);
+
+  assign base_order = time_add(read_r.state.last, ~read_r.cfg.base_time, 1'b1);
+
+  always_comb begin
+    s2_in.committed             = read_r.cfg.committed;
+    s2_in.peak                  = read_r.cfg.peak;
+    s2_in.recip                 = read_r.cfg.recip;
+    s2_in.shift                 = read_r.cfg.shift;
+    s2_in.state_committed       = read_r.state.committed;
+    s2_in.state_peak            = read_r.state.peak;
+    s2_in.state_last            = read_r.state.last;
+    s2_in.base_committed        = read_r.cfg.base_committed;
+    s2_in.base_peak             = read_r.cfg.base_peak;
+    s2_in.base_time             = read_r.cfg.base_time;
+    s2_in.order_low_carry       = base_order.low_carry;
+    s2_in.order_high_carry      = base_order.high[TIME_HIGH_W];
+    s2_in.order_high_plus_carry = base_order.high_plus[TIME_HIGH_W];
+    s2_in.elapsed_state         = elapsed_state;
+    s2_in.elapsed_base          = elapsed_base;
+    s2_in.pend_committed        = read_r.pend_committed;
+    s2_in.pend_peak             = read_r.pend_peak;
+    s2_in.allow                 = allowance(read_r.cfg.peak.rate);
+    s2_in.debt_start            = debt_start(read_r.cfg.peak.rate);
   end
 
   always_ff @(posedge i_clk) begin
     s2_r <= s2_in;
   end
 
-  // Stage 2: take the base and prepare both outcomes of the refill cap
-  assign base2_committed = s2_r.use_base ? s2_r.base_committed : s2_r.state_committed;
-  assign base2_peak = s2_r.use_base ? s2_r.base_peak : s2_r.state_peak;
-  assign time2 = s2_r.use_base ? s2_r.base_time : s2_r.state_last;
-  assign elapsed2 = s2_r.use_base ? s2_r.elapsed_base : s2_r.elapsed_state;
-  assign elapsed_cap = (elapsed2[TIME_W-1:ELAPSED_W] != '0) ? '1 : elapsed2[ELAPSED_W-1:0];
-  assign burst2_committed = burst_tokens(s2_r.committed.burst);
-  assign burst2_peak = burst_tokens(s2_r.peak.burst);
+  // Stage 3: the base is newer while the state time minus the base time borrows
+  assign use_base = !(s2_r.order_low_carry ? s2_r.order_high_plus_carry : s2_r.order_high_carry);
+
+  // Take the base time and the elapsed time
+  assign time3 = use_base ? s2_r.base_time : s2_r.state_last;
+  assign elapsed3 = use_base ? time_join(s2_r.elapsed_base) : time_join(s2_r.elapsed_state);
+  assign elapsed_cap = (elapsed3[TIME_W-1:ELAPSED_W] != '0) ? '1 : elapsed3[ELAPSED_W-1:0];
+  assign burst3_committed = burst_tokens(s2_r.committed.burst);
+  assign burst3_peak = burst_tokens(s2_r.peak.burst);
+
+  // Prepare both outcomes of the refill cap from both bases, which stage 4 chooses
+  // between, because the choice is known too late to go ahead of the adders
+  function automatic base_terms_t terms_of(input token_t committed, input token_t peak,
+                                           input token_t burst_committed, input token_t burst_peak,
+                                           input token_t spend_committed, input token_t spend_peak,
+                                           input token_t allow);
+    base_terms_t terms;
+    terms.headroom_committed = token_add(burst_committed, ~committed, 1'b1);
+    terms.headroom_peak = token_add(burst_peak, ~peak, 1'b1);
+    terms.spent_committed = token_add(committed, ~spend_committed, 1'b1);
+    terms.spent_peak = token_add(peak, ~spend_peak, 1'b1);
+    terms.level_spent = token_add3(peak, ~spend_peak, allow, 1'b1);
+    return terms;
+  endfunction
+
+  assign pend3_committed = pend_tokens(s2_r.pend_committed);
+  assign pend3_peak = pend_tokens(s2_r.pend_peak);
 
   always_comb begin
-    wait_in.committed_on       = s2_r.committed.rate != '0;
-    wait_in.peak_on            = s2_r.peak.rate != '0;
-    wait_in.committed_burst    = s2_r.committed.burst;
-    wait_in.peak_burst         = s2_r.peak.burst;
-    wait_in.shift              = s2_r.shift;
-    wait_in.base_time          = time2;
-    wait_in.headroom_committed = burst2_committed - base2_committed;
-    wait_in.headroom_peak      = burst2_peak - base2_peak;
-    wait_in.spent_committed    = base2_committed - pend_tokens(s2_r.pend_committed);
-    wait_in.spent_peak         = base2_peak - pend_tokens(s2_r.pend_peak);
-    wait_in.full_committed     = burst2_committed - pend_tokens(s2_r.pend_committed);
-    wait_in.full_peak          = burst2_peak - pend_tokens(s2_r.pend_peak);
-    wait_in.level_spent        = base2_peak - pend_tokens(s2_r.pend_peak) + s2_r.allow;
-    wait_in.level_full         = burst2_peak - pend_tokens(s2_r.pend_peak) + s2_r.allow;
+    split_in.committed_on = s2_r.committed.rate != '0;
+    split_in.peak_on = s2_r.peak.rate != '0;
+    split_in.committed_burst = s2_r.committed.burst;
+    split_in.peak_burst = s2_r.peak.burst;
+    split_in.shift = s2_r.shift;
+    split_in.base_time = time3;
+    split_in.use_base = use_base;
+    split_in.of_state = terms_of(
+      s2_r.state_committed,
+      s2_r.state_peak,
+      burst3_committed,
+      burst3_peak,
+      pend3_committed,
+      pend3_peak,
+      s2_r.allow
+    );
+    split_in.of_base = terms_of(
+      s2_r.base_committed,
+      s2_r.base_peak,
+      burst3_committed,
+      burst3_peak,
+      pend3_committed,
+      pend3_peak,
+      s2_r.allow
+    );
+    split_in.full_committed = token_add(burst3_committed, ~pend3_committed, 1'b1);
+    split_in.full_peak = token_add(burst3_peak, ~pend3_peak, 1'b1);
+    split_in.level_full = token_add3(burst3_peak, ~pend3_peak, s2_r.allow, 1'b1);
   end
 
-  assign debt2_spent = debt_clip(
-      s2_r.debt_start - debt_of(base2_peak) + (debt_sum_t'({1'b0, s2_r.pend_peak}) <<< DEBT_FRAC)
+  // Form the debts of the due time, the spent one from both bases
+  function automatic logic [DEBT_W-1:0] debt_from(input debt_sum_t start, input token_t tokens,
+                                                  input logic [PEND_W-1:0] pend);
+    return debt_clip(start - debt_of(tokens) + (debt_sum_t'({1'b0, pend}) <<< DEBT_FRAC));
+  endfunction
+
+  assign debt3_spent = use_base ? debt_from(
+      s2_r.debt_start, s2_r.base_peak, s2_r.pend_peak
+  ) : debt_from(
+      s2_r.debt_start, s2_r.state_peak, s2_r.pend_peak
   );
-  assign debt2_full = debt_clip(
-      s2_r.debt_start - debt_of(burst2_peak) + (debt_sum_t'({1'b0, s2_r.pend_peak}) <<< DEBT_FRAC)
-  );
+  assign debt3_full = debt_from(s2_r.debt_start, burst3_peak, s2_r.pend_peak);
 
   always_ff @(posedge i_clk) begin
-    wait_r[3] <= wait_in;
-    for (int k = 4; k <= 6; k++) wait_r[k] <= wait_r[k-1];
+    split_r <= split_in;
   end
 
-  // Stages 2 to 5: refill products and debt times reciprocal, from the operands of stage 2
+  // Stage 4: choose the base and join the candidates
+  assign terms4 = split_r.use_base ? split_r.of_base : split_r.of_state;
+
+  always_comb begin
+    wait_in.committed_on       = split_r.committed_on;
+    wait_in.peak_on            = split_r.peak_on;
+    wait_in.committed_burst    = split_r.committed_burst;
+    wait_in.peak_burst         = split_r.peak_burst;
+    wait_in.shift              = split_r.shift;
+    wait_in.base_time          = split_r.base_time;
+    wait_in.headroom_committed = token_join(terms4.headroom_committed);
+    wait_in.headroom_peak      = token_join(terms4.headroom_peak);
+    wait_in.spent_committed    = token_join(terms4.spent_committed);
+    wait_in.spent_peak         = token_join(terms4.spent_peak);
+    wait_in.full_committed     = token_join(split_r.full_committed);
+    wait_in.full_peak          = token_join(split_r.full_peak);
+    wait_in.level_spent        = token_join(terms4.level_spent);
+    wait_in.level_full         = token_join(split_r.level_full);
+  end
+
+  always_ff @(posedge i_clk) begin
+    wait_r[5] <= wait_in;
+    for (int k = 6; k <= 7; k++) wait_r[k] <= wait_r[k-1];
+  end
+
+  // Stages 3 to 6: refill products and debt times reciprocal, from the operands of stage 3
   stm_shaper_mul #(
       .A_W(RATE_W),
       .B_W(ELAPSED_W)
@@ -314,7 +550,7 @@ module stm_shaper_pipe
       .B_W(RECIP_W)
   ) u_due_spent (
       .i_clk    (i_clk),
-      .i_a      (debt2_spent),
+      .i_a      (debt3_spent),
       .i_b      (s2_r.recip),
       .o_product(due_spent)
   );
@@ -324,84 +560,109 @@ module stm_shaper_pipe
       .B_W(RECIP_W)
   ) u_due_full (
       .i_clk    (i_clk),
-      .i_a      (debt2_full),
+      .i_a      (debt3_full),
       .i_b      (s2_r.recip),
       .o_product(due_full)
   );
 
-  // Stage 6: cap the refill at the burst and pick the due time that goes with it
-  assign capped_committed = refill_committed >= REFILL_W'(wait_r[6].headroom_committed);
-  assign capped_peak = refill_peak >= REFILL_W'(wait_r[6].headroom_peak);
+  // Stage 7: cap the refill at the burst and pick the due time that goes with it
+  assign capped_committed = refill_committed >= REFILL_W'(wait_r[7].headroom_committed);
+  assign capped_peak = refill_peak >= REFILL_W'(wait_r[7].headroom_peak);
+
+  // Add the refills in two parts
+  assign sum_committed = token_add(wait_r[7].spent_committed, token_t'(refill_committed), 1'b0);
+
+  assign sum_peak = token_add(wait_r[7].spent_peak, token_t'(refill_peak), 1'b0);
+
+  assign sum_level = token_add(wait_r[7].level_spent, token_t'(refill_peak), 1'b0);
+
+  // Shift both due products and add the low part of both due times
+  assign delta_full = TIME_W'(due_full >> wait_r[7].shift);
+  assign delta_spent = TIME_W'(due_spent >> wait_r[7].shift);
+  assign round_full = (due_full & below_mask(wait_r[7].shift)) != '0;
+  assign round_spent = (due_spent & below_mask(wait_r[7].shift)) != '0;
+  assign due_low_full = (DUE_LOW_W + 1)'(tag_r[7].now[DUE_LOW_W-1:0]) +
+      (DUE_LOW_W + 1)'(delta_full[DUE_LOW_W-1:0]) + (DUE_LOW_W + 1)'(round_full);
+  assign due_low_spent = (DUE_LOW_W + 1)'(wait_r[7].base_time[DUE_LOW_W-1:0]) +
+      (DUE_LOW_W + 1)'(delta_spent[DUE_LOW_W-1:0]) + (DUE_LOW_W + 1)'(round_spent);
 
   always_comb begin
-    s7_in.committed_on = wait_r[6].committed_on;
-    s7_in.peak_on = wait_r[6].peak_on;
-    s7_in.committed_burst = wait_r[6].committed_burst;
-    s7_in.peak_burst = wait_r[6].peak_burst;
-    s7_in.committed       = capped_committed ? wait_r[6].full_committed :
-        wait_r[6].spent_committed + token_t'(refill_committed);
-    s7_in.peak = capped_peak ? wait_r[6].full_peak : wait_r[6].spent_peak + token_t'(refill_peak);
-    s7_in.level = capped_peak ? wait_r[6].level_full : wait_r[6].level_spent + token_t'(refill_peak);
-    s7_in.due_base = capped_peak ? tag_r[6].now : wait_r[6].base_time;
-    s7_in.due_delta = capped_peak ? TIME_W'(due_full >> wait_r[6].shift) :
-        TIME_W'(due_spent >> wait_r[6].shift);
-    s7_in.due_round = capped_peak ? (due_full & below_mask(wait_r[6].shift)) !=
-        '0 : (due_spent & below_mask(wait_r[6].shift)) != '0;
+    s7_in.committed_on = wait_r[7].committed_on;
+    s7_in.peak_on = wait_r[7].peak_on;
+    s7_in.committed_burst = wait_r[7].committed_burst;
+    s7_in.peak_burst = wait_r[7].peak_burst;
+    s7_in.committed = capped_committed ? token_split(wait_r[7].full_committed) : sum_committed;
+    s7_in.peak = capped_peak ? token_split(wait_r[7].full_peak) : sum_peak;
+    s7_in.level = capped_peak ? token_split(wait_r[7].level_full) : sum_level;
+    s7_in.due_low = capped_peak ? due_low_full : due_low_spent;
+    s7_in.due_base_high = capped_peak ? tag_r[7].now[TIME_W-1-:DUE_HIGH_W] :
+        wait_r[7].base_time[TIME_W-1-:DUE_HIGH_W];
+    s7_in.due_delta_high = capped_peak ? delta_full[TIME_W-1-:DUE_HIGH_W] :
+        delta_spent[TIME_W-1-:DUE_HIGH_W];
   end
 
   always_ff @(posedge i_clk) begin
     s7_r <= s7_in;
   end
 
-  // Stage 7: floor the debt, write back and form the landing
+  // Stage 8: join the sums, floor the debt, write back and form the landing
+  assign committed8 = token_join(s7_r.committed);
+  assign peak8 = token_join(s7_r.peak);
+  assign level8 = token_join(s7_r.level);
   assign written_committed = !s7_r.committed_on ? '0 :
-      (s7_r.committed < TOKEN_FLOOR) ? TOKEN_FLOOR : s7_r.committed;
-  assign written_peak = !s7_r.peak_on ? '0 : (s7_r.peak < TOKEN_FLOOR) ? TOKEN_FLOOR : s7_r.peak;
-  assign budget7 = s7_r.peak_on ? budget_of(s7_r.level) : BUDGET_W'(BUDGET_MAX);
+      (committed8 < TOKEN_FLOOR) ? TOKEN_FLOOR : committed8;
+  assign written_peak = !s7_r.peak_on ? '0 : (peak8 < TOKEN_FLOOR) ? TOKEN_FLOOR : peak8;
+  assign budget8 = s7_r.peak_on ? budget_of(level8) : BUDGET_W'(BUDGET_MAX);
 
-  assign o_state_wr_en = tag_r[7].valid;
-  assign o_state_wr_node = tag_r[7].node;
+  assign o_state_wr_en = tag_r[8].valid;
+  assign o_state_wr_node = tag_r[8].node;
   assign o_state_wr_data = '{
           committed: written_committed,
           peak: written_peak,
-          last: tag_r[7].now
+          last: tag_r[8].now
       };
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_land_valid <= 1'b0;
     end else begin
-      o_land_valid <= tag_r[7].valid;
+      o_land_valid <= tag_r[8].valid;
     end
   end
 
+  // Add the high part of the due time with the carry of the low part
+  assign due8 = {
+    s7_r.due_base_high + s7_r.due_delta_high + DUE_HIGH_W'(s7_r.due_low[DUE_LOW_W]),
+    s7_r.due_low[DUE_LOW_W-1:0]
+  };
+
   always_ff @(posedge i_clk) begin
-    o_land_node   <= tag_r[7].node;
-    o_land_budget <= budget7;
-    o_land_green  <= s7_r.committed_on && !s7_r.committed[TOKEN_W-1];
-    o_land_due    <= s7_r.due_base + s7_r.due_delta + TIME_W'(s7_r.due_round);
+    o_land_node   <= tag_r[8].node;
+    o_land_budget <= budget8;
+    o_land_green  <= s7_r.committed_on && !committed8[TOKEN_W-1];
+    o_land_due    <= due8;
   end
 
   // Assertions
   committed_within_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tag_r[7].valid |-> written_committed <= burst_tokens(
+      tag_r[8].valid |-> written_committed <= burst_tokens(
       s7_r.committed_burst
   ));
 
   peak_within_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tag_r[7].valid |-> written_peak <= burst_tokens(
+      tag_r[8].valid |-> written_peak <= burst_tokens(
       s7_r.peak_burst
   ));
 
   base_within_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tag_r[6].valid |-> !wait_r[6].headroom_committed[TOKEN_W-1] &&
-      !wait_r[6].headroom_peak[TOKEN_W-1]);
+      tag_r[7].valid |-> !wait_r[7].headroom_committed[TOKEN_W-1] &&
+      !wait_r[7].headroom_peak[TOKEN_W-1]);
 
   time_moves_forward :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tag_r[2].valid |-> !(time2 > tag_r[2].now));
+      tag_r[3].valid |-> !(time3 > tag_r[3].now));
 
 endmodule

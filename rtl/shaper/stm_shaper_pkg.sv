@@ -31,7 +31,7 @@ package stm_shaper_pkg;
   localparam int PEND_W = 20;
 
   // Stages from the state read to the landing register, all of them in flight
-  localparam int FLIGHT = 8;
+  localparam int FLIGHT = 9;
 
   // Settings write: cycles from the state read to the commit
   localparam int COMMIT_STEP = 11;

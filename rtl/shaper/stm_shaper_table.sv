@@ -44,9 +44,8 @@ module stm_shaper_table
 
   // Steps of a write, counted from its start; the divider is done at step 33
   localparam int STEP_READ = 23;
-  localparam int STEP_GATHER = STEP_READ - 7;
+  localparam int STEP_GATHER = STEP_READ - (FLIGHT - 1);
   localparam int STEP_WORDS = STEP_READ + 1;
-  localparam int STEP_COMPARE = STEP_READ + 2;
   localparam int STEP_BASE = STEP_READ + 3;
   localparam int STEP_MUL_COMMITTED = STEP_READ + 4;
   localparam int STEP_MUL_PEAK = STEP_READ + 5;
@@ -54,10 +53,9 @@ module stm_shaper_table
   localparam int STEP_REFILL_PEAK = STEP_MUL_PEAK + 4;
   localparam int STEP_CLAMP = STEP_READ + 10;
   localparam int STEP_COMMIT = STEP_READ + COMMIT_STEP;
-  localparam int STEP_LEVEL = STEP_COMMIT + 1;
   localparam int STEP_MUL_DUE = STEP_COMMIT + 2;
   localparam int STEP_SHIFT = STEP_MUL_DUE + 4;
-  localparam int STEP_PUSH = STEP_SHIFT + 1;
+  localparam int STEP_PUSH = STEP_SHIFT + 2;
 
   localparam int MUL_A_W = DEBT_W;
   localparam int MUL_B_W = ELAPSED_W;
@@ -149,6 +147,7 @@ module stm_shaper_table
   logic         [ BUDGET_W-1:0] eval_budget_r;
   logic                         eval_green_r;
   logic         [   TIME_W-1:0] eval_delta_r;
+  logic         [   TIME_W-1:0] eval_due_r;
   logic                         eval_round_r;
   logic                         eval_push;
   eval_t                        eval_in;
@@ -284,15 +283,17 @@ module stm_shaper_table
       state_peak_r      <= i_state.peak;
       state_last_r      <= i_state.last;
     end
-    if (at_step(write_step, STEP_COMPARE)) begin
-      use_base_r             <= state_last_r < old_r.base_time;
-      elapsed_state_r        <= write_time_r - state_last_r;
-      elapsed_base_r         <= write_time_r - old_r.base_time;
-      room_state_committed_r <= burst_tokens(old_r.committed.burst) - state_committed_r;
-      room_state_peak_r      <= burst_tokens(old_r.peak.burst) - state_peak_r;
-      room_base_committed_r  <= burst_tokens(old_r.committed.burst) - old_r.base_committed;
-      room_base_peak_r       <= burst_tokens(old_r.peak.burst) - old_r.base_peak;
-    end
+
+    // These registers are loaded in every cycle and read only at STEP_BASE,
+    // which keeps the step decode out of their adders
+    use_base_r             <= state_last_r < old_r.base_time;
+    elapsed_state_r        <= write_time_r - state_last_r;
+    elapsed_base_r         <= write_time_r - old_r.base_time;
+    room_state_committed_r <= burst_tokens(old_r.committed.burst) - state_committed_r;
+    room_state_peak_r      <= burst_tokens(old_r.peak.burst) - state_peak_r;
+    room_base_committed_r  <= burst_tokens(old_r.committed.burst) - old_r.base_committed;
+    room_base_peak_r       <= burst_tokens(old_r.peak.burst) - old_r.base_peak;
+
     if (at_step(write_step, STEP_BASE)) begin
       if (use_base_r) begin
         elapsed_cap_r <= (elapsed_base_r[TIME_W-1:ELAPSED_W] != '0) ? '1 :
@@ -410,8 +411,8 @@ module stm_shaper_table
   end
 
   // Match each charge as it arrives, a cycle before its state read, and sum
-  // those read from seven cycles before the state read up to the cycle before
-  // the commit
+  // those read from FLIGHT - 1 cycles before the state read up to the cycle
+  // before the commit
   always_ff @(posedge i_clk) begin
     match_r       <= i_charge_valid && i_charge_node == node_r;
     match_green_r <= i_charge_green;
@@ -453,11 +454,12 @@ module stm_shaper_table
       eval_committed_r <= final_committed;
       eval_peak_r      <= final_peak;
     end
-    if (at_step(write_step, STEP_LEVEL)) begin
-      eval_level_r <= eval_peak_r + allowance(new_cfg_r.peak.rate);
-      eval_debt_r  <= debt_clip(debt_start(new_cfg_r.peak.rate) - debt_of(eval_peak_r));
-      eval_green_r <= new_cfg_r.committed.rate != '0 && !eval_committed_r[TOKEN_W-1];
-    end
+
+    // Loaded in every cycle like the base terms, and read from STEP_MUL_DUE on
+    eval_level_r <= eval_peak_r + allowance(new_cfg_r.peak.rate);
+    eval_debt_r  <= debt_clip(debt_start(new_cfg_r.peak.rate) - debt_of(eval_peak_r));
+    eval_green_r <= new_cfg_r.committed.rate != '0 && !eval_committed_r[TOKEN_W-1];
+
     if (at_step(write_step, STEP_MUL_DUE)) begin
       eval_budget_r <= (new_cfg_r.peak.rate == '0) ? BUDGET_W'(BUDGET_MAX) :
           budget_of(eval_level_r);
@@ -466,16 +468,12 @@ module stm_shaper_table
       eval_delta_r <= TIME_W'(DUE_PRODUCT_W'(product) >> new_cfg_r.shift);
       eval_round_r <= (DUE_PRODUCT_W'(product) & below_mask(new_cfg_r.shift)) != '0;
     end
+    eval_due_r <= write_time_r + eval_delta_r + TIME_W'(eval_round_r);
   end
 
   assign eval_push = at_step(write_step, STEP_PUSH);
-  assign eval_in = '{
-          node: node_r,
-          budget: eval_budget_r,
-          green: eval_green_r,
-          due: write_time_r + eval_delta_r + TIME_W'(eval_round_r)
-      };
-  assign eval_pop = o_eval_valid && i_eval_ready;
+  assign eval_in   = '{node: node_r, budget: eval_budget_r, green: eval_green_r, due: eval_due_r};
+  assign eval_pop  = o_eval_valid && i_eval_ready;
 
   stm_fifo #(
       .WIDTH(EVAL_W),
