@@ -93,9 +93,6 @@ M036 ``stm_pacer_switch`` full, 4-bit table index     A request reaches the swit
                                                       table, and none of its tables
                                                       has more than 16 entries, so
                                                       ``< 16`` and ``<= 16`` agree
-M042 ``stm_shaper_pipe``  16 nodes, multipliers black At the floor both compares
-                          boxes                       choose the floor, which is
-                                                      the value itself
 ==== ==================== =========================== ==============================
 
 The proofs of M004 and M005 run at reduced sizes, because at full size the
@@ -179,7 +176,6 @@ are those of the draw.
    M039,wheel,rtl/wheel/stm_wheel_cursor.sv:56,"``next_state_e [1:0]             state_r;``","``next_state_e [1:1]             state_r;``",``wheel:random:1``
    M040,shaper,rtl/shaper/stm_shaper_table.sv:455,"``if (at_step(write_step, STEP_SHIFT)) begin``","``if (!(at_step(write_step, STEP_SHIFT))) begin``",``shaper:random:1``
    M041,shaper,rtl/shaper/stm_shaper_table.sv:251,"``if (state_r == STATE_REPLY) begin``","``if (!(state_r == STATE_REPLY)) begin``",``shaper:random:1``
-   M042,shaper,rtl/shaper/stm_shaper_pipe.sv:358,"``(s7_r.committed < TOKEN_FLOOR) ? TOKEN_FLOOR : s7_r.committed;``","``(s7_r.committed <= TOKEN_FLOOR) ? TOKEN_FLOOR : s7_r.committed;``",proof M042
    M043,shaper,rtl/shaper/stm_shaper.sv:119,"``assign write_copy = read_valid && !read_copy;``","``assign write_copy = read_valid && read_copy;``",``shaper_macros:full_bank:1``
    M044,regs,rtl/regs/stm_regs_table.sv:94,"``if (!known_table || !index_in_range || (write_r && read_only_table)) begin``","``if (!known_table || index_in_range || (write_r && read_only_table)) begin``",``regs:ack_timeout:1``
    M045,regs,rtl/regs/stm_regs.sv:191,"``assign o_axil_awready = i_rst_n && aw_ready_r;``","``assign o_axil_awready = i_rst_n || aw_ready_r;``",``regs:first_cycle:1``
@@ -193,6 +189,7 @@ are those of the draw.
    M054,errmon,rtl/errmon/stm_errmon_watchdog.sv:148,"``spill_pop[index] = init_done_r && !spill_empty[index] && stamp_ready[index];``","``spill_pop[index] = init_done_r && spill_empty[index] && stamp_ready[index];``",``top:watchdog:1``
    M055,errmon,rtl/errmon/stm_errmon_flush.sv:90,"``assign walk_over = (state_r == FLUSH_WALK) && (next_r == len_r) && !w1_valid_r;``","``assign walk_over = (state_r == FLUSH_WALK) || (next_r == len_r) && !w1_valid_r;``",``top:flush_cases:1``
    M056,errmon,rtl/errmon/stm_errmon.sv:75,"``return queue[QUEUE_AW-1:0];``","``return queue[QUEUE_AW-1:1];``",``top:ecc_link_double:1``
+   M057,shaper,rtl/shaper/stm_shaper.sv:183,"``assign write_copy = read_valid && !read_copy;``","``assign write_copy = read_valid || !read_copy;``",``shaper:random:1``
 
 Rows that left the table
 ------------------------
@@ -230,4 +227,7 @@ M028 ``stm_sched.sv``, config write address ``stm_ram_queued``
 M029 ``stm_sched.sv``, notice read address
 M049 ``stm_order_rob.sv``, timeout pick     The release step moved into               None
                                             ``stm_order_list.sv``
+M042 ``stm_shaper_pipe.sv``, floor of the   The committed tokens are now added in two M057,
+     committed tokens                       parts and joined in stage 9               other,
+                                                                                      seed 6
 ==== ====================================== ========================================= ===========
