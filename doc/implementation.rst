@@ -252,6 +252,82 @@ addresses the group RAMs in the same cycle (stage B of ``stm_bufmgr``). That
 path meets the clock in the full run, but it is the worst one when the buffer
 manager is synthesized alone.
 
+Shapers, hold units and wheels
+------------------------------
+
+Synthesis builds every adder as a ripple-carry chain of about 55 ps per bit at
+the slow corner, and it flattened a carry-select adder written in the RTL back
+into one chain. Only a register reliably ends a carry chain. The shaper was
+changed as follows (``doc/arch/shaper.rst`` gives the stages):
+
+* The state and settings words are registered as read, before any arithmetic,
+  and the settings bypass of a commit is applied on the way into that
+  register. The landing therefore comes 10 cycles after the charge
+  (``SHAPER_LATENCY``), and a charge's pending bytes cover the 8 charges of
+  its node read before it.
+* The live flag of the charged node is looked up as the charge arrives, with
+  the state write of the same cycle forwarded, so the enables of the state
+  macros come from a register.
+* The node compares of the pending-bytes sum are made a cycle ahead, and the
+  sum is a tree of nine lengths alone in its stage.
+* Token and time sums are added in two parts, the high part for both values of
+  the low part's carry, and joined by a multiplexer in the next stage. The
+  terms that depend on the choice between the state and the settings base are
+  formed for both and chosen in the next stage, because the choice itself
+  fans out to several hundred multiplexers.
+* The multipliers form partial products of 8 by 8 bits, reduce them with full
+  adders to two words, add those in three segments and resolve the segments'
+  carries in the next stage. Their latency is unchanged.
+* The restart sweep reads settings copy B from a registered address.
+* The table engine loads its refill terms and the evaluation's level and debt
+  in every cycle, so the step decode is not in their adders. Its base terms
+  and refills are added in two parts over two cycles, so its state read moved
+  from 23 to 21 cycles after the start of a write and ``COMMIT_STEP`` from 11
+  to 13. The ack and the evaluation keep their timing. The evaluation's due
+  time is added in two parts, at the shift of the product and at the push.
+
+The result latency budget of the scheduler (a pick's result at most 24 cycles
+after the pick) is not affected. The hold units count a pick from the pick to
+its landing, which is now at most 24 + 10 cycles plus the registers between,
+and their pick FIFO holds 64.
+
+The hold unit (``stm_sched_hold``) with its wheel was synthesized alone at
+4,096 nodes with ``make synth TOP=stm_sched_hold`` and a file list of
+``rtl/common.f``, ``rtl/wheel.f``, ``stm_sched_pkg.sv`` and
+``stm_sched_hold.sv``. Its worst paths are these:
+
+================================== =========== ================================
+Path                               Slack (ps)  Where it lies
+================================== =========== ================================
+Stage 1 to ``o_release_valid``     -576.3      The count of the node's picks in
+(layout estimate)                              flight compares all 64 entries of
+                                               the pick FIFO and this cycle's
+                                               pick, and the release, grant and
+                                               park decisions that follow leave
+                                               the unit unregistered
+``i_take_node`` to                 -371.0      The same count, from the pick
+``o_release_valid``                            port of this cycle
+``i_land_valid`` to the read hit   -249.5      The event choice of stage 0
+registers of ``u_landed``,                     addresses the three node RAMs
+``u_last`` and ``u_list``                      and their write-queue search
+Stage 1 to ``parked_r``            -229.1      The park decision writes one of
+                                               4,096 flags
+Wheel: ``u_lists`` read to the     -282.1      A list word read addresses the
+read hit of ``u_prev`` (layout                 previous-node RAM through the
+estimate)                                      operation pipeline in one cycle
+Wheel: drain cursor to the         -203.9      The drain cursor's read request
+enables of ``u_next_drain``                    passes the queued RAM's bank
+                                               arbitration to the macro enables
+================================== =========== ================================
+
+The hold unit was being changed for function while this was measured, so it
+was not changed for timing. The plan for it is to register its outputs
+(grant, release and held flags) and let the level take a grant one cycle later
+with its forwarding of missed grant writes extended by that cycle, and to
+keep the count of each node's picks in flight in a counter per node that the
+pick increments and the landing decrements, instead of comparing the 64
+entries of the pick FIFO in stage 1. The wheel's two paths were not changed.
+
 Arrays of the ordered release unit
 ----------------------------------
 

@@ -153,12 +153,12 @@ writes to be acked.
 
 A write starts the reciprocal divider, a restoring division of one bit per
 cycle that takes 34 cycles, and meanwhile reads the B copies (the state read)
-23 cycles after its start. It refills the base to the commit time with the old
-settings, clamps it, and commits ``COMMIT_STEP`` (11) cycles after the state
+21 cycles after its start. It refills the base to the commit time with the old
+settings, clamps it, and commits ``COMMIT_STEP`` (13) cycles after the state
 read, once the reciprocal is ready. The commit writes the new settings and the
 node's new base into both settings copies one cycle later, and the pipeline
 forwards them to the two charges read meanwhile. The ack leaves 37 cycles
-after the request, and the evaluation of the node 8 cycles after the ack.
+after the request, and the evaluation of the node 7 cycles after the ack.
 
 The new base is formed as follows:
 
@@ -204,9 +204,12 @@ due time of the landing is added in two parts over stages 8 and 9. The budget
 of stage 9 compares a 10-bit value with 63 constants. The table engine shares
 one multiplier for its three products. Its refill terms and the evaluation's
 level and debt are loaded in every cycle and read only at their step, so the
-step decode is not in their adders, and the evaluation's due time is
-registered before it is pushed. The commit subtracts the registered sum of
-matched lengths from the clamped tokens.
+step decode is not in their adders. The table engine adds its base terms and
+refills in two parts like the pipeline, which is why its state read comes two
+cycles ahead of what the refill alone would need. The evaluation's due time is
+added in two parts, the low part at the shift of the product and the high part
+at the push. The commit subtracts the registered sum of matched lengths from
+the clamped tokens.
 
 Synthesis
 ~~~~~~~~~

@@ -14,7 +14,7 @@ module tb;
   // Timing of the unit as its design notes give it
   localparam int WRITE_BACK = 9;
   localparam int FOLD_SPAN = WRITE_BACK - 1;
-  localparam int COMMIT_AFTER_READ = 11;
+  localparam int COMMIT_AFTER_READ = 13;
   localparam int COMMIT_TO_ACK = 2;
 
   // Sizes under test

@@ -41,27 +41,6 @@ module stm_shaper_pipe
   localparam int DUE_LOW_W = 20;
   localparam int DUE_HIGH_W = TIME_W - DUE_LOW_W;
 
-  // Sums split in two parts, whose high part is chosen by the carry of the low
-  // part in the next stage
-  localparam int TIME_LOW_W = TIME_W / 2;
-  localparam int TIME_HIGH_W = TIME_W - TIME_LOW_W;
-  localparam int TOKEN_LOW_W = TOKEN_FRAC + 1;
-  localparam int TOKEN_HIGH_W = TOKEN_W - TOKEN_LOW_W;
-
-  typedef struct packed {
-    logic [TIME_LOW_W-1:0] low;
-    logic                  low_carry;
-    logic [TIME_HIGH_W:0]  high;
-    logic [TIME_HIGH_W:0]  high_plus;
-  } time_split_t;
-
-  typedef struct packed {
-    logic [TOKEN_LOW_W-1:0] low;
-    logic                   low_carry;
-    logic [TOKEN_HIGH_W:0]  high;
-    logic [TOKEN_HIGH_W:0]  high_plus;
-  } token_split_t;
-
   // Charge carried along every stage
   typedef struct packed {
     logic              valid;
@@ -160,68 +139,6 @@ module stm_shaper_pipe
     logic [DUE_HIGH_W-1:0] due_delta_high;
   } stage7_t;
 
-  function automatic logic [TIME_W-1:0] time_join(input time_split_t sum);
-    return {sum.low_carry ? sum.high_plus[TIME_HIGH_W-1:0] : sum.high[TIME_HIGH_W-1:0], sum.low};
-  endfunction
-
-  function automatic token_t token_join(input token_split_t sum);
-    return {sum.low_carry ? sum.high_plus[TOKEN_HIGH_W-1:0] : sum.high[TOKEN_HIGH_W-1:0], sum.low};
-  endfunction
-
-  // Add in two parts, with the carry in folded in as a low bit of both operands
-  function automatic time_split_t time_add(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b,
-                                           input logic carry);
-    time_split_t sum;
-    logic [TIME_LOW_W+1:0] low;
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [TIME_HIGH_W+1:0] high_plus;
-    /* verilator lint_on UNUSEDSIGNAL */
-    low = (TIME_LOW_W + 2)'({a[TIME_LOW_W-1:0], carry}) +
-        (TIME_LOW_W + 2)'({b[TIME_LOW_W-1:0], carry});
-    high_plus = (TIME_HIGH_W + 2)'({a[TIME_W-1-:TIME_HIGH_W], 1'b1}) +
-        (TIME_HIGH_W + 2)'({b[TIME_W-1-:TIME_HIGH_W], 1'b1});
-    sum.low = low[TIME_LOW_W:1];
-    sum.low_carry = low[TIME_LOW_W+1];
-    sum.high = (TIME_HIGH_W + 1)'(a[TIME_W-1-:TIME_HIGH_W]) +
-        (TIME_HIGH_W + 1)'(b[TIME_W-1-:TIME_HIGH_W]);
-    sum.high_plus = high_plus[TIME_HIGH_W+1:1];
-    return sum;
-  endfunction
-
-  function automatic token_split_t token_add(input token_t a, input token_t b, input logic carry);
-    token_split_t sum;
-    logic [TOKEN_LOW_W+1:0] low;
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [TOKEN_HIGH_W+1:0] high_plus;
-    /* verilator lint_on UNUSEDSIGNAL */
-    low = (TOKEN_LOW_W + 2)'({a[TOKEN_LOW_W-1:0], carry}) +
-        (TOKEN_LOW_W + 2)'({b[TOKEN_LOW_W-1:0], carry});
-    high_plus = (TOKEN_HIGH_W + 2)'({a[TOKEN_W-1-:TOKEN_HIGH_W], 1'b1}) +
-        (TOKEN_HIGH_W + 2)'({b[TOKEN_W-1-:TOKEN_HIGH_W], 1'b1});
-    sum.low = low[TOKEN_LOW_W:1];
-    sum.low_carry = low[TOKEN_LOW_W+1];
-    sum.high = (TOKEN_HIGH_W + 1)'(a[TOKEN_W-1-:TOKEN_HIGH_W]) +
-        (TOKEN_HIGH_W + 1)'(b[TOKEN_W-1-:TOKEN_HIGH_W]);
-    sum.high_plus = high_plus[TOKEN_HIGH_W+1:1];
-    return sum;
-  endfunction
-
-  // Three terms, reduced to two with full adders before the add
-  function automatic token_split_t token_add3(input token_t a, input token_t b, input token_t c,
-                                              input logic carry);
-    return token_add(a ^ b ^ c, ((a & b) | (a & c) | (b & c)) << 1, carry);
-  endfunction
-
-  // A value that needs no add, in the split form
-  function automatic token_split_t token_split(input token_t value);
-    token_split_t sum;
-    sum.low = value[TOKEN_LOW_W-1:0];
-    sum.low_carry = 1'b0;
-    sum.high = {1'b0, value[TOKEN_W-1-:TOKEN_HIGH_W]};
-    sum.high_plus = '0;
-    return sum;
-  endfunction
-
   tag_t                             tag_r             [1:FLIGHT];
   tag_t                             tag_in;
   logic                             commit_hit;
@@ -254,9 +171,9 @@ module stm_shaper_pipe
   split_wait_t                      split_r;
   split_wait_t                      split_in;
   base_terms_t                      terms4;
+  /* verilator lint_on UNUSEDSIGNAL */
   token_t                           pend3_committed;
   token_t                           pend3_peak;
-  /* verilator lint_on UNUSEDSIGNAL */
   wait_t                            wait_r            [     5:7];
   wait_t                            wait_in;
   logic         [     REFILL_W-1:0] refill_committed;

@@ -34,7 +34,7 @@ package stm_shaper_pkg;
   localparam int FLIGHT = 9;
 
   // Settings write: cycles from the state read to the commit
-  localparam int COMMIT_STEP = 11;
+  localparam int COMMIT_STEP = 13;
 
   localparam int ALLOWANCE_SHIFT = 13;
   localparam int KILO_PER_FRAME = LEN_MAX / 1024;
@@ -120,6 +120,96 @@ package stm_shaper_pkg;
       if (kilo >= 10'(k * KILO_PER_FRAME)) count = count + 1'b1;
     end
     return count;
+  endfunction
+
+  // Sums split in two parts, whose high part is chosen by the carry of the low
+  // part in the next stage
+  localparam int TIME_LOW_W = TIME_W / 2;
+  localparam int TIME_HIGH_W = TIME_W - TIME_LOW_W;
+  localparam int TOKEN_LOW_W = TOKEN_FRAC + 1;
+  localparam int TOKEN_HIGH_W = TOKEN_W - TOKEN_LOW_W;
+
+  typedef struct packed {
+    logic [TIME_LOW_W-1:0] low;
+    logic                  low_carry;
+    logic [TIME_HIGH_W:0]  high;
+    logic [TIME_HIGH_W:0]  high_plus;
+  } time_split_t;
+
+  typedef struct packed {
+    logic [TOKEN_LOW_W-1:0] low;
+    logic                   low_carry;
+    logic [TOKEN_HIGH_W:0]  high;
+    logic [TOKEN_HIGH_W:0]  high_plus;
+  } token_split_t;
+
+  function automatic logic [TIME_W-1:0] time_join(input time_split_t sum);
+    return {sum.low_carry ? sum.high_plus[TIME_HIGH_W-1:0] : sum.high[TIME_HIGH_W-1:0], sum.low};
+  endfunction
+
+  function automatic token_t token_join(input token_split_t sum);
+    return {sum.low_carry ? sum.high_plus[TOKEN_HIGH_W-1:0] : sum.high[TOKEN_HIGH_W-1:0], sum.low};
+  endfunction
+
+  // Add in two parts, with the carry in folded in as a low bit of both operands
+  function automatic time_split_t time_add(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b,
+                                           input logic carry);
+    time_split_t sum;
+    logic [TIME_LOW_W+1:0] low;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [TIME_HIGH_W+1:0] high_plus;
+    /* verilator lint_on UNUSEDSIGNAL */
+    low = (TIME_LOW_W + 2)'({a[TIME_LOW_W-1:0], carry}) +
+        (TIME_LOW_W + 2)'({b[TIME_LOW_W-1:0], carry});
+    high_plus = (TIME_HIGH_W + 2)'({a[TIME_W-1-:TIME_HIGH_W], 1'b1}) +
+        (TIME_HIGH_W + 2)'({b[TIME_W-1-:TIME_HIGH_W], 1'b1});
+    sum.low = low[TIME_LOW_W:1];
+    sum.low_carry = low[TIME_LOW_W+1];
+    sum.high = (TIME_HIGH_W + 1)'(a[TIME_W-1-:TIME_HIGH_W]) +
+        (TIME_HIGH_W + 1)'(b[TIME_W-1-:TIME_HIGH_W]);
+    sum.high_plus = high_plus[TIME_HIGH_W+1:1];
+    return sum;
+  endfunction
+
+  function automatic token_split_t token_add(input token_t a, input token_t b, input logic carry);
+    token_split_t sum;
+    logic [TOKEN_LOW_W+1:0] low;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [TOKEN_HIGH_W+1:0] high_plus;
+    /* verilator lint_on UNUSEDSIGNAL */
+    low = (TOKEN_LOW_W + 2)'({a[TOKEN_LOW_W-1:0], carry}) +
+        (TOKEN_LOW_W + 2)'({b[TOKEN_LOW_W-1:0], carry});
+    high_plus = (TOKEN_HIGH_W + 2)'({a[TOKEN_W-1-:TOKEN_HIGH_W], 1'b1}) +
+        (TOKEN_HIGH_W + 2)'({b[TOKEN_W-1-:TOKEN_HIGH_W], 1'b1});
+    sum.low = low[TOKEN_LOW_W:1];
+    sum.low_carry = low[TOKEN_LOW_W+1];
+    sum.high = (TOKEN_HIGH_W + 1)'(a[TOKEN_W-1-:TOKEN_HIGH_W]) +
+        (TOKEN_HIGH_W + 1)'(b[TOKEN_W-1-:TOKEN_HIGH_W]);
+    sum.high_plus = high_plus[TOKEN_HIGH_W+1:1];
+    return sum;
+  endfunction
+
+  // Three terms, reduced to two with full adders before the add
+  function automatic token_split_t token_add3(input token_t a, input token_t b, input token_t c,
+                                              input logic carry);
+    return token_add(a ^ b ^ c, ((a & b) | (a & c) | (b & c)) << 1, carry);
+  endfunction
+
+  // Carry out of a split time sum
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic time_carry(input time_split_t sum);
+    return sum.low_carry ? sum.high_plus[TIME_HIGH_W] : sum.high[TIME_HIGH_W];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A value that needs no add, in the split form
+  function automatic token_split_t token_split(input token_t value);
+    token_split_t sum;
+    sum.low = value[TOKEN_LOW_W-1:0];
+    sum.low_carry = 1'b0;
+    sum.high = {1'b0, value[TOKEN_W-1-:TOKEN_HIGH_W]};
+    sum.high_plus = '0;
+    return sum;
   endfunction
 
   // Mask of the bits below a right shift

@@ -43,19 +43,23 @@ module stm_shaper_table
   localparam int EVAL_W = NODE_W + BUDGET_W + 1 + TIME_W;
 
   // Steps of a write, counted from its start; the divider is done at step 33
-  localparam int STEP_READ = 23;
+  localparam int STEP_READ = 21;
   localparam int STEP_GATHER = STEP_READ - (FLIGHT - 1);
   localparam int STEP_WORDS = STEP_READ + 1;
-  localparam int STEP_BASE = STEP_READ + 3;
-  localparam int STEP_MUL_COMMITTED = STEP_READ + 4;
-  localparam int STEP_MUL_PEAK = STEP_READ + 5;
-  localparam int STEP_REFILL_COMMITTED = STEP_MUL_COMMITTED + 4;
-  localparam int STEP_REFILL_PEAK = STEP_MUL_PEAK + 4;
-  localparam int STEP_CLAMP = STEP_READ + 10;
+  localparam int STEP_BASE = STEP_READ + 4;
+  localparam int STEP_MUL_COMMITTED = STEP_READ + 5;
+  localparam int STEP_MUL_PEAK = STEP_READ + 6;
+  localparam int STEP_REFILL_COMMITTED = STEP_MUL_COMMITTED + 5;
+  localparam int STEP_REFILL_PEAK = STEP_MUL_PEAK + 5;
+  localparam int STEP_CLAMP = STEP_READ + 12;
   localparam int STEP_COMMIT = STEP_READ + COMMIT_STEP;
   localparam int STEP_MUL_DUE = STEP_COMMIT + 2;
   localparam int STEP_SHIFT = STEP_MUL_DUE + 4;
-  localparam int STEP_PUSH = STEP_SHIFT + 2;
+  localparam int STEP_PUSH = STEP_SHIFT + 1;
+
+  // The due time is added in two parts, the low one at STEP_SHIFT
+  localparam int DUE_LOW_W = 20;
+  localparam int DUE_HIGH_W = TIME_W - DUE_LOW_W;
 
   localparam int MUL_A_W = DEBT_W;
   localparam int MUL_B_W = ELAPSED_W;
@@ -68,6 +72,14 @@ module stm_shaper_table
     STATE_WRITE = 2'd2
   } state_e;
 
+  // Parts of the compare of a refill with the room in its bucket
+  typedef struct packed {
+    logic above;
+    logic high_greater;
+    logic high_equal;
+    logic low_at_least;
+  } cap_t;
+
   typedef struct packed {
     logic [NODE_W-1:0]   node;
     logic [BUDGET_W-1:0] budget;
@@ -76,87 +88,102 @@ module stm_shaper_table
   } eval_t;
 
   // Request
-  logic                         pending_r;
-  logic                         request_write_r;
-  logic         [         15:0] request_index_r;
-  logic         [   RATE_W-1:0] request_rate_r;
-  logic         [  BURST_W-1:0] request_burst_r;
-  logic                         peak_r;
-  logic         [   NODE_W-1:0] node_r;
-  logic         [   RATE_W-1:0] rate_r;
-  logic         [  BURST_W-1:0] burst_r;
-  logic                         index_ok;
-  logic                         refused;
-  state_e                       state_r;
-  logic         [   STEP_W-1:0] step_r;
-  logic         [   STEP_W-1:0] write_step;
-  logic                         rd_en_r;
-  logic                         start;
-  logic                         divide_start;
-  logic                         divide_done;
-  logic         [  RECIP_W-1:0] divide_recip;
-  logic         [  SHIFT_W-1:0] divide_shift;
-  logic         [   TIME_W-1:0] now_r;
+  logic                          pending_r;
+  logic                          request_write_r;
+  logic         [          15:0] request_index_r;
+  logic         [    RATE_W-1:0] request_rate_r;
+  logic         [   BURST_W-1:0] request_burst_r;
+  logic                          peak_r;
+  logic         [    NODE_W-1:0] node_r;
+  logic         [    RATE_W-1:0] rate_r;
+  logic         [   BURST_W-1:0] burst_r;
+  logic                          index_ok;
+  logic                          refused;
+  state_e                        state_r;
+  logic         [    STEP_W-1:0] step_r;
+  logic         [    STEP_W-1:0] write_step;
+  logic                          rd_en_r;
+  logic                          start;
+  logic                          divide_start;
+  logic                          divide_done;
+  logic         [   RECIP_W-1:0] divide_recip;
+  logic         [   SHIFT_W-1:0] divide_shift;
+  logic         [    TIME_W-1:0] now_r;
 
   // Node words and the refill
-  node_cfg_t                    old_r;
-  token_t                       state_committed_r;
-  token_t                       state_peak_r;
-  logic         [   TIME_W-1:0] state_last_r;
-  logic         [   TIME_W-1:0] write_time_r;
-  logic                         use_base_r;
-  logic         [   TIME_W-1:0] elapsed_state_r;
-  logic         [   TIME_W-1:0] elapsed_base_r;
-  token_t                       room_state_committed_r;
-  token_t                       room_state_peak_r;
-  token_t                       room_base_committed_r;
-  token_t                       room_base_peak_r;
-  logic         [ELAPSED_W-1:0] elapsed_cap_r;
-  token_t                       base_committed_r;
-  token_t                       base_peak_r;
-  token_t                       room_committed_r;
-  token_t                       room_peak_r;
-  logic         [  MUL_A_W-1:0] mul_a;
-  logic         [  MUL_B_W-1:0] mul_b;
-  logic         [    MUL_W-1:0] product;
-  token_t                       refill_committed_r;
-  token_t                       refill_peak_r;
-  token_t                       clamped_committed_r;
-  token_t                       clamped_peak_r;
-  logic                         spend_committed_r;
-  logic                         spend_peak_r;
-  bucket_cfg_t                  new_bucket;
-  node_cfg_t                    new_cfg_r;
+  node_cfg_t                     old_r;
+  token_t                        state_committed_r;
+  token_t                        state_peak_r;
+  logic         [    TIME_W-1:0] state_last_r;
+  logic         [    TIME_W-1:0] write_time_r;
+  logic                          use_base_r;
+  logic         [    TIME_W-1:0] elapsed_state_r;
+  logic         [    TIME_W-1:0] elapsed_base_r;
+  token_t                        room_state_committed_r;
+  token_t                        room_state_peak_r;
+  token_t                        room_base_committed_r;
+  token_t                        room_base_peak_r;
+  logic         [ ELAPSED_W-1:0] elapsed_cap_r;
+  token_t                        base_committed_r;
+  token_t                        base_peak_r;
+  token_t                        room_committed_r;
+  token_t                        room_peak_r;
+  logic         [   MUL_A_W-1:0] mul_a;
+  logic         [   MUL_B_W-1:0] mul_b;
+  logic         [     MUL_W-1:0] product;
+  /* verilator lint_off UNUSEDSIGNAL */
+  time_split_t                   order_part_r;
+  time_split_t                   elapsed_state_part_r;
+  time_split_t                   elapsed_base_part_r;
+  token_split_t                  room_state_committed_part_r;
+  token_split_t                  room_state_peak_part_r;
+  token_split_t                  room_base_committed_part_r;
+  token_split_t                  room_base_peak_part_r;
+  token_split_t                  sum_committed_r;
+  token_split_t                  sum_peak_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cap_t                          cap_committed_r;
+  cap_t                          cap_peak_r;
+  token_t                        refill_committed_r;
+  token_t                        refill_peak_r;
+  token_t                        clamped_committed_r;
+  token_t                        clamped_peak_r;
+  logic                          spend_committed_r;
+  logic                          spend_peak_r;
+  bucket_cfg_t                   new_bucket;
+  node_cfg_t                     new_cfg_r;
 
   // Charges of the node that the state read misses, matched as they arrive
-  logic                         match_r;
-  logic                         match_green_r;
-  logic         [    LEN_W-1:0] match_len_r;
-  logic         [   PEND_W-1:0] pend_committed_r;
-  logic         [   PEND_W-1:0] pend_peak_r;
-  logic         [   PEND_W-1:0] last_committed;
-  logic         [   PEND_W-1:0] last_peak;
-  token_t                       final_committed;
-  token_t                       final_peak;
+  logic                          match_r;
+  logic                          match_green_r;
+  logic         [     LEN_W-1:0] match_len_r;
+  logic         [    PEND_W-1:0] pend_committed_r;
+  logic         [    PEND_W-1:0] pend_peak_r;
+  logic         [    PEND_W-1:0] last_committed;
+  logic         [    PEND_W-1:0] last_peak;
+  token_t                        final_committed;
+  token_t                        final_peak;
 
   // Evaluation
-  token_t                       eval_committed_r;
-  token_t                       eval_peak_r;
-  token_t                       eval_level_r;
-  logic         [   DEBT_W-1:0] eval_debt_r;
-  logic         [ BUDGET_W-1:0] eval_budget_r;
-  logic                         eval_green_r;
-  logic         [   TIME_W-1:0] eval_delta_r;
-  logic         [   TIME_W-1:0] eval_due_r;
-  logic                         eval_round_r;
-  logic                         eval_push;
-  eval_t                        eval_in;
-  eval_t                        eval_out;
-  logic                         eval_empty;
-  logic                         eval_full;
-  logic                         eval_pop;
-  logic         [          1:0] eval_count;
-  stm_cfg_rsp_t                 rsp_nxt;
+  token_t                        eval_committed_r;
+  token_t                        eval_peak_r;
+  token_t                        eval_level_r;
+  logic         [    DEBT_W-1:0] eval_debt_r;
+  logic         [  BUDGET_W-1:0] eval_budget_r;
+  logic                          eval_green_r;
+  logic         [    TIME_W-1:0] eval_delta;
+  logic                          eval_round;
+  logic         [DUE_HIGH_W-1:0] eval_delta_high_r;
+  logic         [   DUE_LOW_W:0] eval_due_low_r;
+  logic         [    TIME_W-1:0] eval_due;
+  logic                          eval_push;
+  eval_t                         eval_in;
+  eval_t                         eval_out;
+  logic                          eval_empty;
+  logic                          eval_full;
+  logic                          eval_pop;
+  logic         [           1:0] eval_count;
+  stm_cfg_rsp_t                  rsp_nxt;
 
   // Latch a request for this table
   always_ff @(posedge i_clk) begin
@@ -284,15 +311,28 @@ module stm_shaper_table
       state_last_r      <= i_state.last;
     end
 
-    // These registers are loaded in every cycle and read only at STEP_BASE,
-    // which keeps the step decode out of their adders
-    use_base_r             <= state_last_r < old_r.base_time;
-    elapsed_state_r        <= write_time_r - state_last_r;
-    elapsed_base_r         <= write_time_r - old_r.base_time;
-    room_state_committed_r <= burst_tokens(old_r.committed.burst) - state_committed_r;
-    room_state_peak_r      <= burst_tokens(old_r.peak.burst) - state_peak_r;
-    room_base_committed_r  <= burst_tokens(old_r.committed.burst) - old_r.base_committed;
-    room_base_peak_r       <= burst_tokens(old_r.peak.burst) - old_r.base_peak;
+    // These registers are loaded in every cycle and read only at STEP_BASE, which
+    // keeps the step decode out of their adders. Each sum is added in two parts and
+    // joined a cycle later.
+    order_part_r <= time_add(state_last_r, ~old_r.base_time, 1'b1);
+    elapsed_state_part_r <= time_add(write_time_r, ~state_last_r, 1'b1);
+    elapsed_base_part_r <= time_add(write_time_r, ~old_r.base_time, 1'b1);
+    room_state_committed_part_r <= token_add(
+        burst_tokens(old_r.committed.burst), ~state_committed_r, 1'b1
+    );
+    room_state_peak_part_r <= token_add(burst_tokens(old_r.peak.burst), ~state_peak_r, 1'b1);
+    room_base_committed_part_r <= token_add(
+        burst_tokens(old_r.committed.burst), ~old_r.base_committed, 1'b1
+    );
+    room_base_peak_part_r <= token_add(burst_tokens(old_r.peak.burst), ~old_r.base_peak, 1'b1);
+
+    use_base_r <= !time_carry(order_part_r);
+    elapsed_state_r <= time_join(elapsed_state_part_r);
+    elapsed_base_r <= time_join(elapsed_base_part_r);
+    room_state_committed_r <= token_join(room_state_committed_part_r);
+    room_state_peak_r <= token_join(room_state_peak_part_r);
+    room_base_committed_r <= token_join(room_base_committed_part_r);
+    room_base_peak_r <= token_join(room_base_peak_part_r);
 
     if (at_step(write_step, STEP_BASE)) begin
       if (use_base_r) begin
@@ -341,23 +381,45 @@ module stm_shaper_table
       .o_product(product)
   );
 
+  // Compare and add the product of each cycle for both buckets, in parts that are
+  // joined a cycle later, at the refill step of the bucket whose product it was
+  function automatic cap_t cap_of(input logic [MUL_W-1:0] value, input token_t room);
+    cap_t cap;
+    cap.above = value[MUL_W-1:TOKEN_W] != '0;
+    cap.high_greater = value[TOKEN_W-1:TOKEN_LOW_W] > room[TOKEN_W-1:TOKEN_LOW_W];
+    cap.high_equal = value[TOKEN_W-1:TOKEN_LOW_W] == room[TOKEN_W-1:TOKEN_LOW_W];
+    cap.low_at_least = value[TOKEN_LOW_W-1:0] >= room[TOKEN_LOW_W-1:0];
+    return cap;
+  endfunction
+
+  function automatic logic capped(input cap_t cap);
+    return cap.above || cap.high_greater || (cap.high_equal && cap.low_at_least);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    cap_committed_r <= cap_of(product, room_committed_r);
+    cap_peak_r      <= cap_of(product, room_peak_r);
+    sum_committed_r <= token_add(base_committed_r, token_t'(product), 1'b0);
+    sum_peak_r      <= token_add(base_peak_r, token_t'(product), 1'b0);
+  end
+
   always_ff @(posedge i_clk) begin
     if (at_step(write_step, STEP_REFILL_COMMITTED)) begin
       if (old_r.committed.rate == '0) begin
         refill_committed_r <= '0;
-      end else if (product >= MUL_W'(room_committed_r)) begin
+      end else if (capped(cap_committed_r)) begin
         refill_committed_r <= burst_tokens(old_r.committed.burst);
       end else begin
-        refill_committed_r <= base_committed_r + token_t'(product);
+        refill_committed_r <= token_join(sum_committed_r);
       end
     end
     if (at_step(write_step, STEP_REFILL_PEAK)) begin
       if (old_r.peak.rate == '0) begin
         refill_peak_r <= '0;
-      end else if (product >= MUL_W'(room_peak_r)) begin
+      end else if (capped(cap_peak_r)) begin
         refill_peak_r <= burst_tokens(old_r.peak.burst);
       end else begin
-        refill_peak_r <= base_peak_r + token_t'(product);
+        refill_peak_r <= token_join(sum_peak_r);
       end
     end
   end
@@ -465,15 +527,24 @@ module stm_shaper_table
           budget_of(eval_level_r);
     end
     if (at_step(write_step, STEP_SHIFT)) begin
-      eval_delta_r <= TIME_W'(DUE_PRODUCT_W'(product) >> new_cfg_r.shift);
-      eval_round_r <= (DUE_PRODUCT_W'(product) & below_mask(new_cfg_r.shift)) != '0;
+      eval_delta_high_r <= eval_delta[TIME_W-1-:DUE_HIGH_W];
+      eval_due_low_r <= (DUE_LOW_W + 1)'(write_time_r[DUE_LOW_W-1:0]) +
+          (DUE_LOW_W + 1)'(eval_delta[DUE_LOW_W-1:0]) + (DUE_LOW_W + 1)'(eval_round);
     end
-    eval_due_r <= write_time_r + eval_delta_r + TIME_W'(eval_round_r);
   end
 
+  assign eval_delta = TIME_W'(DUE_PRODUCT_W'(product) >> new_cfg_r.shift);
+  assign eval_round = (DUE_PRODUCT_W'(product) & below_mask(new_cfg_r.shift)) != '0;
+
+  // Add the high part of the due time with the carry of the low part
+  assign eval_due = {
+    write_time_r[TIME_W-1-:DUE_HIGH_W] + eval_delta_high_r + DUE_HIGH_W'(eval_due_low_r[DUE_LOW_W]),
+    eval_due_low_r[DUE_LOW_W-1:0]
+  };
+
   assign eval_push = at_step(write_step, STEP_PUSH);
-  assign eval_in   = '{node: node_r, budget: eval_budget_r, green: eval_green_r, due: eval_due_r};
-  assign eval_pop  = o_eval_valid && i_eval_ready;
+  assign eval_in = '{node: node_r, budget: eval_budget_r, green: eval_green_r, due: eval_due};
+  assign eval_pop = o_eval_valid && i_eval_ready;
 
   stm_fifo #(
       .WIDTH(EVAL_W),
