@@ -98,10 +98,60 @@ logic of this block. Such paths must be avoided in the RTL.
 Results
 -------
 
-The last ``make synth`` of this release ran after the queue and group holds,
-the scheduler hooks of the error monitor and the soft reset were merged. It
-misses the clock far, so synthesis reports the clock out of reach and aims at
-what it can reach, and every unit then misses:
+The last ``make synth`` of this release ran on commit 321da62, after the
+timing changes of the shapers described below. It still misses the clock far,
+so synthesis reports the clock out of reach and aims at what it can reach,
+and every unit misses:
+
+========== ============ ========= =========== ========== ========
+Unit       Slack (ps)   Failing   Cells       Registers  Macros
+========== ============ ========= =========== ========== ========
+u_order    -646.9       1,140     414,774     66,938     112
+u_bufmgr   -576.5       901       89,611      10,793     544
+u_errmon   -1,138.4     1,772     65,055      11,775     96
+u_sched    -835.4       43,717    1,388,409   230,841    2,636
+u_pacer    -682.9       553       16,930      2,935      0
+u_regs     -3.5         1         5,754       1,336      0
+Other                             25,829      0          0
+Total      -1,138.4     48,084    2,006,362   324,618    3,388
+========== ============ ========= =========== ========== ========
+
+============ ================================== ==========================================
+Unit         Worst path                         Where it lies in the RTL
+============ ================================== ==========================================
+u_errmon     ``u_watchdog.now_r`` to the        The watchdog's time stamp addresses its
+             address of a stamp RAM macro       stamp RAMs (also the worst path of the
+             (-1,138.4 ps)                      layout estimate, -808.0 ps, from
+                                                ``s2_start_r`` to the flag RAM)
+u_sched      ``u_queue_hold.s1_node_r`` to      Stage 1 of the queue level's hold unit
+             ``u_queues.pending_r`` (-835.4 ps) decides a release or grant and the level
+                                                takes it in the same cycle (see Shapers,
+                                                hold units and wheels)
+u_sched      ``u_queues.list_busy_r`` to the    The queue level's list state into the
+             group level's release FIFO         group level's release queue
+             (-829.1 ps)
+u_pacer      ``u_regs.w_data_r`` to             A register write into the pacer's
+             ``reserved_r`` (-682.9 ps)         reserved counts
+u_order      ``u_rob.take_skip_r`` to the       The release step's skip into the list
+             ready list's count (-646.9 ps)     counts
+u_bufmgr     ``m_enq_r`` to the read hit of the The admission into the link scrubber's
+             scrubber's map (-576.5 ps)         written map
+============ ================================== ==========================================
+
+The failing endpoints of ``u_sched`` are led by paths that start in the queue
+level's hold unit (17,732 endpoints), the queue level's lists (5,516), the
+group level (4,315), the queue level (3,913) and the group level's hold unit
+(3,234). The paths that end in the three shapers fail at 2,209 endpoints, the
+worst by -781.6 ps (stage 8 of the queue level's shaper, the cap compare of
+the refill), then the table engine's evaluation debt (-730.3 ps) and the due
+multiplier's operand of stage 4 (-687.7 ps). Paths that end in the hold units
+and their wheels fail at 18,836 endpoints.
+
+The run before the table engine's sums were split (commit a90fa4b) missed by
+1,025.8 ps, with 57,603 failing endpoints and the worst path in the table
+engine of the port level's shaper (the refill, -1,025.8 ps, and -861.9 ps in
+the layout estimate for its elapsed time). The run before any of the shaper's
+timing changes missed by 1,192.9 ps, with 65,855 failing endpoints:
 
 ========== ============ ========= =========== ========== ========
 Unit       Slack (ps)   Failing   Cells       Registers  Macros
@@ -113,25 +163,27 @@ u_sched    -1,192.9     58,647    1,333,081   223,487    2,636
 u_pacer    -368.2       95        16,384      2,935      0
 u_regs     -119.0       3         8,075       1,336      0
 Other                             22,706      0          0
-Total      -1,192.9     65,855    1,954,686   317,264    2,748
+Total      -1,192.9     65,855    1,954,686   317,264    3,388
 ========== ============ ========= =========== ========== ========
 
-The worst path runs through the due-time multiplier of the group level's
-shaper (``u_pipe.u_due_spent``), and the worst paths of the layout estimate
-(-917.3 ps) run from the read of a shaper's state RAM into its pipeline. The
-merges added about 500,000 cells and 78,000 registers to ``u_sched``, which
-was not broken down further. Neither the shapers nor the hold units have had a timing round in the
-full design, so the figures of the other units in this run say little about
-their own paths.
+Its worst path ran through the due-time multiplier of the group level's
+shaper (``u_pipe.u_due_spent``), and the worst paths of its layout estimate
+(-917.3 ps) from the read of a shaper's state RAM into its pipeline. In the
+full design, synthesis builds every adder as a plain ripple-carry chain once
+the clock is out of reach, so a 48-bit subtraction that met the clock when the
+shaper was synthesized alone took 2.6 ns there. The figures of the units that
+no change touched moved by up to 400 ps between these runs for the same
+reason.
 
-The table and the paths that follow come from the run before those merges.
-
-The figures below were measured with ``make synth`` on this release, with the
-units named in ``syn/synth.mk``. The shapers and the wheels are part of
+In every table of this chapter the units are those named in
+``syn/synth.mk``, and the shapers, hold units and wheels are part of
 ``u_sched``. Slack is the worst setup slack of the paths that end in the unit,
 with estimated wires and an ideal clock before any repair. The failing column
 counts the endpoints with negative slack. The registers column counts
 flip-flops and leaves out the macros.
+
+The table and the paths that follow come from the run before the queue and
+group holds and the soft reset were merged.
 
 ========== ============ ========= =========== ========== ========
 Unit       Slack (ps)   Failing   Cells       Registers  Macros

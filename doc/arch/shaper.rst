@@ -229,27 +229,27 @@ repair, as in the design's own synthesis results.
 ========== ========== ======== ======= =========
 Unit       Slack (ps) Failing  Cells   Registers
 ========== ========== ======== ======= =========
-u_pipe     -162.6     45       27,771  6,372
-u_table    -142.2     20       12,898  2,826
-Total      -162.6     533      124,809 21,663
+u_pipe     -68.3      10       27,509  6,367
+u_table    -108.1     7        14,241  3,406
+Total      -108.1     138      129,386 22,238
 ========== ========== ======== ======= =========
 
 The five RAMs take 528 macros of 256 x 34 bits in 16 banks each, which are
-most of the area. Most failing endpoints are macro address and enable pins,
-which the read address of a settings copy reaches from a register through
-the RAM wrapper with a fan-out of 144 macros. In ``u_pipe`` the worst paths
-end in the partial products of the due multipliers, whose shared reciprocal
-operand fans out to both of them, and in the base terms of stage 4. In
-``u_table`` they end in the segments of the multiplier and the refill of a
-write. Synthesis leaves nets of high fan-out unbuffered before placement. Its
-estimate of the layout, which buffers them, meets the clock with 14.7 ps to
-spare. Place and route were not run.
+most of the area. The worst paths end in the top segment of the table
+engine's multiplier and in the base terms of the pipeline's stage 4, and most
+of the other failing endpoints are macro address and enable pins, which the
+read address of a settings copy reaches from a register through the RAM
+wrapper with a fan-out of 144 macros. Synthesis leaves nets of high fan-out
+unbuffered before placement. Its estimate of the layout, which buffers them,
+meets the clock with 43.4 ps to spare. Place and route were not run.
 
-Between runs of the same RTL the worst slack of each unit moved by up to
-100 ps. Before the timing changes described above, the same run gave
+Between runs of nearly the same RTL the worst slack of each unit moved by up
+to 100 ps. Before the timing changes described above, the same run gave
 -230.8 ps in ``u_pipe`` (the sum of pending bytes), -853.0 ps for the whole
-unit (the restart sweep's read address) and a layout estimate that met the
-clock with 81.8 ps to spare.
+unit (the restart sweep's read address, 1,496 failing endpoints) and a layout
+estimate that met the clock with 81.8 ps to spare. In the full design the
+same adders are built far slower, because synthesis aims lower once any path
+is out of reach (see the implementation chapter).
 
 Assertions
 ----------
