@@ -579,7 +579,7 @@ Limits
 * A pick counts against its node's grant until its charge lands, 10 cycles
   after its result. A fast node with short frames is therefore held back
   earlier than a count up to the result would hold it (``top
-  shape_every_cycle``: a 216 Gb/s queue of 64-byte frames makes 0.9881
+  shape_every_cycle``: a 216 Gb/s queue of 64-byte frames makes 0.9867
   frames per cycle over the first 80% of the time to its first park).
 
 * A rotation pushes a node back into the class it came from, so a child of a
