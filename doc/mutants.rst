@@ -123,9 +123,9 @@ Results
 the eight units of ``dv/mutants/units_in_ci.txt`` listed. It took 324 s and
 ended with ``35 killed, 7 proved, 0 survived, 0 waived, 0 not run``.
 
-Three rows name a test other than the one first tried. M043 survived the
-shaper's random test and names ``shaper_macros full_bank``, which puts a read
-and a write into one bank of the macro RAMs in every cycle. M045 lets the
+Four rows name a test other than the one first tried. M043 and M057 survived
+the shaper's random test and name ``shaper_macros full_bank``, which puts a
+read and a write into one bank of the macro RAMs in every cycle. M045 lets the
 write address ready through in reset and names ``regs:first_cycle:1``. M050
 widens the ``GROUP_SHAPE`` table in the register unit and names
 ``regs:window:1``, which checks that an index beyond each table never reaches
@@ -189,7 +189,7 @@ are those of the draw.
    M054,errmon,rtl/errmon/stm_errmon_watchdog.sv:148,"``spill_pop[index] = init_done_r && !spill_empty[index] && stamp_ready[index];``","``spill_pop[index] = init_done_r && spill_empty[index] && stamp_ready[index];``",``top:watchdog:1``
    M055,errmon,rtl/errmon/stm_errmon_flush.sv:90,"``assign walk_over = (state_r == FLUSH_WALK) && (next_r == len_r) && !w1_valid_r;``","``assign walk_over = (state_r == FLUSH_WALK) || (next_r == len_r) && !w1_valid_r;``",``top:flush_cases:1``
    M056,errmon,rtl/errmon/stm_errmon.sv:75,"``return queue[QUEUE_AW-1:0];``","``return queue[QUEUE_AW-1:1];``",``top:ecc_link_double:1``
-   M057,shaper,rtl/shaper/stm_shaper.sv:183,"``assign write_copy = read_valid && !read_copy;``","``assign write_copy = read_valid || !read_copy;``",``shaper:random:1``
+   M057,shaper,rtl/shaper/stm_shaper.sv:183,"``assign write_copy = read_valid && !read_copy;``","``assign write_copy = read_valid || !read_copy;``",``shaper_macros:full_bank:1``
 
 Rows that left the table
 ------------------------
