@@ -98,10 +98,60 @@ logic of this block. Such paths must be avoided in the RTL.
 Results
 -------
 
-The last ``make synth`` of this release ran after the queue and group holds,
-the scheduler hooks of the error monitor and the soft reset were merged. It
-misses the clock far, so synthesis reports the clock out of reach and aims at
-what it can reach, and every unit then misses:
+The last ``make synth`` of this release ran on commit 321da62, after the
+timing changes of the shapers described below. It still misses the clock far,
+so synthesis reports the clock out of reach and aims at what it can reach,
+and every unit misses:
+
+========== ============ ========= =========== ========== ========
+Unit       Slack (ps)   Failing   Cells       Registers  Macros
+========== ============ ========= =========== ========== ========
+u_order    -646.9       1,140     414,774     66,938     112
+u_bufmgr   -576.5       901       89,611      10,793     544
+u_errmon   -1,138.4     1,772     65,055      11,775     96
+u_sched    -835.4       43,717    1,388,409   230,841    2,636
+u_pacer    -682.9       553       16,930      2,935      0
+u_regs     -3.5         1         5,754       1,336      0
+Other                             25,829      0          0
+Total      -1,138.4     48,084    2,006,362   324,618    3,388
+========== ============ ========= =========== ========== ========
+
+============ ================================== ==========================================
+Unit         Worst path                         Where it lies in the RTL
+============ ================================== ==========================================
+u_errmon     ``u_watchdog.now_r`` to the        The watchdog's time stamp addresses its
+             address of a stamp RAM macro       stamp RAMs (also the worst path of the
+             (-1,138.4 ps)                      layout estimate, -808.0 ps, from
+                                                ``s2_start_r`` to the flag RAM)
+u_sched      ``u_queue_hold.s1_node_r`` to      Stage 1 of the queue level's hold unit
+             ``u_queues.pending_r`` (-835.4 ps) decides a release or grant and the level
+                                                takes it in the same cycle (see Shapers,
+                                                hold units and wheels)
+u_sched      ``u_queues.list_busy_r`` to the    The queue level's list state into the
+             group level's release FIFO         group level's release queue
+             (-829.1 ps)
+u_pacer      ``u_regs.w_data_r`` to             A register write into the pacer's
+             ``reserved_r`` (-682.9 ps)         reserved counts
+u_order      ``u_rob.take_skip_r`` to the       The release step's skip into the list
+             ready list's count (-646.9 ps)     counts
+u_bufmgr     ``m_enq_r`` to the read hit of the The admission into the link scrubber's
+             scrubber's map (-576.5 ps)         written map
+============ ================================== ==========================================
+
+The failing endpoints of ``u_sched`` are led by paths that start in the queue
+level's hold unit (17,732 endpoints), the queue level's lists (5,516), the
+group level (4,315), the queue level (3,913) and the group level's hold unit
+(3,234). The paths that end in the three shapers fail at 2,209 endpoints, the
+worst by -781.6 ps (stage 8 of the queue level's shaper, the cap compare of
+the refill), then the table engine's evaluation debt (-730.3 ps) and the due
+multiplier's operand of stage 4 (-687.7 ps). Paths that end in the hold units
+and their wheels fail at 18,836 endpoints.
+
+The run before the table engine's sums were split (commit a90fa4b) missed by
+1,025.8 ps, with 57,603 failing endpoints and the worst path in the table
+engine of the port level's shaper (the refill, -1,025.8 ps, and -861.9 ps in
+the layout estimate for its elapsed time). The run before any of the shaper's
+timing changes missed by 1,192.9 ps, with 65,855 failing endpoints:
 
 ========== ============ ========= =========== ========== ========
 Unit       Slack (ps)   Failing   Cells       Registers  Macros
@@ -113,25 +163,27 @@ u_sched    -1,192.9     58,647    1,333,081   223,487    2,636
 u_pacer    -368.2       95        16,384      2,935      0
 u_regs     -119.0       3         8,075       1,336      0
 Other                             22,706      0          0
-Total      -1,192.9     65,855    1,954,686   317,264    2,748
+Total      -1,192.9     65,855    1,954,686   317,264    3,388
 ========== ============ ========= =========== ========== ========
 
-The worst path runs through the due-time multiplier of the group level's
-shaper (``u_pipe.u_due_spent``), and the worst paths of the layout estimate
-(-917.3 ps) run from the read of a shaper's state RAM into its pipeline. The
-merges added about 500,000 cells and 78,000 registers to ``u_sched``, which
-was not broken down further. Neither the shapers nor the hold units have had a timing round in the
-full design, so the figures of the other units in this run say little about
-their own paths.
+Its worst path ran through the due-time multiplier of the group level's
+shaper (``u_pipe.u_due_spent``), and the worst paths of its layout estimate
+(-917.3 ps) from the read of a shaper's state RAM into its pipeline. In the
+full design, synthesis builds every adder as a plain ripple-carry chain once
+the clock is out of reach, so a 48-bit subtraction that met the clock when the
+shaper was synthesized alone took 2.6 ns there. The figures of the units that
+no change touched moved by up to 400 ps between these runs for the same
+reason.
 
-The table and the paths that follow come from the run before those merges.
-
-The figures below were measured with ``make synth`` on this release, with the
-units named in ``syn/synth.mk``. The shapers and the wheels are part of
+In every table of this chapter the units are those named in
+``syn/synth.mk``, and the shapers, hold units and wheels are part of
 ``u_sched``. Slack is the worst setup slack of the paths that end in the unit,
 with estimated wires and an ideal clock before any repair. The failing column
 counts the endpoints with negative slack. The registers column counts
 flip-flops and leaves out the macros.
+
+The table and the paths that follow come from the run before the queue and
+group holds and the soft reset were merged.
 
 ========== ============ ========= =========== ========== ========
 Unit       Slack (ps)   Failing   Cells       Registers  Macros
@@ -251,6 +303,82 @@ Note also that the queue's group, read from the queue configuration RAM,
 addresses the group RAMs in the same cycle (stage B of ``stm_bufmgr``). That
 path meets the clock in the full run, but it is the worst one when the buffer
 manager is synthesized alone.
+
+Shapers, hold units and wheels
+------------------------------
+
+Synthesis builds every adder as a ripple-carry chain of about 55 ps per bit at
+the slow corner, and it flattened a carry-select adder written in the RTL back
+into one chain. Only a register reliably ends a carry chain. The shaper was
+changed as follows (``doc/arch/shaper.rst`` gives the stages):
+
+* The state and settings words are registered as read, before any arithmetic,
+  and the settings bypass of a commit is applied on the way into that
+  register. The landing therefore comes 10 cycles after the charge
+  (``SHAPER_LATENCY``), and a charge's pending bytes cover the 8 charges of
+  its node read before it.
+* The live flag of the charged node is looked up as the charge arrives, with
+  the state write of the same cycle forwarded, so the enables of the state
+  macros come from a register.
+* The node compares of the pending-bytes sum are made a cycle ahead, and the
+  sum is a tree of nine lengths alone in its stage.
+* Token and time sums are added in two parts, the high part for both values of
+  the low part's carry, and joined by a multiplexer in the next stage. The
+  terms that depend on the choice between the state and the settings base are
+  formed for both and chosen in the next stage, because the choice itself
+  fans out to several hundred multiplexers.
+* The multipliers form partial products of 8 by 8 bits, reduce them with full
+  adders to two words, add those in three segments and resolve the segments'
+  carries in the next stage. Their latency is unchanged.
+* The restart sweep reads settings copy B from a registered address.
+* The table engine loads its refill terms and the evaluation's level and debt
+  in every cycle, so the step decode is not in their adders. Its base terms
+  and refills are added in two parts over two cycles, so its state read moved
+  from 23 to 21 cycles after the start of a write and ``COMMIT_STEP`` from 11
+  to 13. The ack and the evaluation keep their timing. The evaluation's due
+  time is added in two parts, at the shift of the product and at the push.
+
+The result latency budget of the scheduler (a pick's result at most 24 cycles
+after the pick) is not affected. The hold units count a pick from the pick to
+its landing, which is now at most 24 + 10 cycles plus the registers between,
+and their pick FIFO holds 64.
+
+The hold unit (``stm_sched_hold``) with its wheel was synthesized alone at
+4,096 nodes with ``make synth TOP=stm_sched_hold`` and a file list of
+``rtl/common.f``, ``rtl/wheel.f``, ``stm_sched_pkg.sv`` and
+``stm_sched_hold.sv``. Its worst paths are these:
+
+================================== =========== ================================
+Path                               Slack (ps)  Where it lies
+================================== =========== ================================
+Stage 1 to ``o_release_valid``     -576.3      The count of the node's picks in
+(layout estimate)                              flight compares all 64 entries of
+                                               the pick FIFO and this cycle's
+                                               pick, and the release, grant and
+                                               park decisions that follow leave
+                                               the unit unregistered
+``i_take_node`` to                 -371.0      The same count, from the pick
+``o_release_valid``                            port of this cycle
+``i_land_valid`` to the read hit   -249.5      The event choice of stage 0
+registers of ``u_landed``,                     addresses the three node RAMs
+``u_last`` and ``u_list``                      and their write-queue search
+Stage 1 to ``parked_r``            -229.1      The park decision writes one of
+                                               4,096 flags
+Wheel: ``u_lists`` read to the     -282.1      A list word read addresses the
+read hit of ``u_prev`` (layout                 previous-node RAM through the
+estimate)                                      operation pipeline in one cycle
+Wheel: drain cursor to the         -203.9      The drain cursor's read request
+enables of ``u_next_drain``                    passes the queued RAM's bank
+                                               arbitration to the macro enables
+================================== =========== ================================
+
+The hold unit was being changed for function while this was measured, so it
+was not changed for timing. The plan for it is to register its outputs
+(grant, release and held flags) and let the level take a grant one cycle later
+with its forwarding of missed grant writes extended by that cycle, and to
+keep the count of each node's picks in flight in a counter per node that the
+pick increments and the landing decrements, instead of comparing the 64
+entries of the pick FIFO in stage 1. The wheel's two paths were not changed.
 
 Arrays of the ordered release unit
 ----------------------------------

@@ -449,7 +449,7 @@ Restart                     ``GRANT_RESTART`` (2), because every bucket that
 
 The budget of a landing counts the node's tokens after that charge in whole
 maximum frames. The node's picks whose results came back after that charge
-are still in the shaper, which lands them ``SHAPER_LATENCY`` (9) cycles after
+are still in the shaper, which lands them ``SHAPER_LATENCY`` (10) cycles after
 the result, and their lengths are not in those tokens. The gain counts them by
 their lengths. It is the number of those picks less their summed length in
 maximum frames, rounded up, and it is 0 for a node with no such picks. A
