@@ -123,6 +123,8 @@ module stm_sched
   logic         [        GROUPS-1:0][          1:0] group_mode_r;
   logic         [        GROUPS-1:0][   PORT_W-1:0] group_port_r;
   logic         [         PORTS-1:0][          1:0] port_mode_r;
+  logic         [        GROUPS-1:0]                group_shaped;
+  logic         [         PORTS-1:0]                port_shaped;
 
   // Level interfaces
   logic         [GROUP_ARRIVALS-1:0]                group_arrive_valid;
@@ -745,6 +747,7 @@ module stm_sched
       .i_block_holds(1'b1),
       .o_listed(group_listed),
       .i_green(group_green_all),
+      .i_shaped(port_shaped),
       .i_held(group_held | group_dormant_r),
       .i_grant_valid(group_grant_valid),
       .i_grant_node(group_grant_node),
@@ -946,6 +949,7 @@ module stm_sched
       .i_block_holds(1'b0),
       .o_listed(queue_listed),
       .i_green(queue_green_all),
+      .i_shaped(group_shaped),
       .i_held(queue_held),
       .i_grant_valid(queue_grant_valid),
       .i_grant_node(queue_grant_node),
@@ -1727,6 +1731,16 @@ module stm_sched
       port_mode_r <= {PORTS{2'(ARB_DWRR)}};
     end else if (cfg_write_port) begin
       port_mode_r[cfg_port] <= cfg_r.data[1:0];
+    end
+  end
+
+  // Parents in shaped mode, whose rotated children change class with their color
+  always_comb begin
+    for (int group = 0; group < GROUPS; group++) begin
+      group_shaped[group] = (group_mode_r[group] == 2'(ARB_SHAPED));
+    end
+    for (int port = 0; port < PORTS; port++) begin
+      port_shaped[port] = (port_mode_r[port] == 2'(ARB_SHAPED));
     end
   end
 

@@ -86,6 +86,7 @@ module stm_sched_level
     output logic [    NODES-1:0]               o_listed,
     // Colors for shaped parents, and the shaper grants of the pick decision
     input  logic [    NODES-1:0]               i_green,
+    input  logic [  PARENTS-1:0]               i_shaped,
     input  logic [    NODES-1:0]               i_held,
     input  logic                               i_grant_valid,
     input  logic [  INDEX_W-1:0]               i_grant_node,
@@ -118,6 +119,10 @@ module stm_sched_level
 
   // Releases come at most one per cycle from the hold unit
   localparam int RELEASE_DEPTH = 16;
+
+  // Moves wait behind every other push, and picks pause while four or more wait
+  localparam int MOVE_DEPTH = 16;
+  localparam int MOVE_HOLD_LEVEL = 4;
 
   // RAMs without the arrival counts
   localparam int RAM_QSTATE = 0;
@@ -283,6 +288,10 @@ module stm_sched_level
   logic                                           pick_leave;
   logic                                           pick_drop;
   logic                                           pick_rotate;
+  logic                                           pick_move;
+  logic                                           pick_push;
+  logic            [   CLASS_W-1:0]               rotate_class;
+  logic                                           rotate_away;
   qstate_t                                        pick_qstate_new;
   logic                                           qstate_wr_last_r;
   logic            [    NODE_W-1:0]               qstate_wr_node_r;
@@ -322,6 +331,15 @@ module stm_sched_level
   /* verilator lint_off UNUSEDSIGNAL */
   logic            [           4:0]               release_count;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Rotations into the other class list of a shaped parent
+  activation_t                                    move_in;
+  activation_t                                    move_head;
+  logic                                           move_empty;
+  logic                                           move_full;
+  logic                                           move_taken;
+  logic            [           4:0]               move_count;
+  logic                                           move_hold;
 
   // Walk
   logic                                           walk_busy;
@@ -374,7 +392,7 @@ module stm_sched_level
       pick_hold_r <= 1'b0;
     end else begin
       pick_hold_r <= ram_hold[RAM_QSTATE] || ram_hold[RAM_REFUND_RESULT] ||
-          ram_hold[RAM_REFUND_PICK];
+          ram_hold[RAM_REFUND_PICK] || move_hold;
     end
   end
 
@@ -554,15 +572,18 @@ module stm_sched_level
   // ---------------------------------------------------------------------------
   // Activations
 
-  // Serve the walk's pushes first, then the activation FIFOs in turn
+  // Serve the walk's pushes first, then relists, releases, the activation FIFOs in turn, and
+  // moves last. Moves are the only source that can pause, through the pick hold, so the
+  // others never wait behind them.
   always_comb begin
     act_fifo_pop = '0;
     walk_push_taken = 1'b0;
     act_head = act_fifo_head[0];
     relist_taken = 1'b0;
     release_taken = 1'b0;
-    act_pop = (walk_push_valid || !relist_empty || !release_empty || !(&act_fifo_empty)) &&
-        (!act_stage_valid_r || act_take);
+    move_taken = 1'b0;
+    act_pop = (walk_push_valid || !relist_empty || !release_empty || !(&act_fifo_empty) ||
+               !move_empty) && (!act_stage_valid_r || act_take);
     if (walk_push_valid) begin
       walk_push_taken = act_pop;
       act_head.node   = walk_push_node;
@@ -573,9 +594,12 @@ module stm_sched_level
     end else if (!release_empty) begin
       release_taken = act_pop;
       act_head = release_head;
-    end else begin
+    end else if (!(&act_fifo_empty)) begin
       act_fifo_pop[act_pick] = act_pop;
       act_head = act_fifo_head[act_pick];
+    end else begin
+      move_taken = act_pop;
+      act_head   = move_head;
     end
   end
 
@@ -755,7 +779,7 @@ module stm_sched_level
     // An activation merged into a list that its last node just left becomes the head, which
     // was not read, so this look makes no pick
     head_pickable = head_any && (head_state.count != '0) &&
-        !(head_same && pick_leave && decide_state_r.count == LIST_COUNT_W'(1));
+        !(head_same && (pick_leave || pick_move) && decide_state_r.count == LIST_COUNT_W'(1));
   end
 
   assign o_miss = (head_live && !head_pickable) || (head_dropped_r && !i_look_cancel);
@@ -777,7 +801,7 @@ module stm_sched_level
       .i_pick_list(decide_list_r),
       .i_pick_state(decide_state_r),
       .i_pick_pop(1'b1),
-      .i_pick_push(pick_rotate),
+      .i_pick_push(pick_push),
       .i_pick_node(decide_node_r),
       .i_act_look(act_take),
       .i_act_look_list(act_stage_r.list),
@@ -931,6 +955,11 @@ module stm_sched_level
     pick_drop = pick_remove || pick_stale || pick_spent;
     pick_leave = pick_drop || decide_walk_r;
 
+    // A rotated child of a shaped parent goes to the list of its color of now. The push into
+    // another list takes the activation port, so the pick only pops.
+    pick_move = pick_rotate && rotate_away;
+    pick_push = pick_rotate && !rotate_away;
+
     pick_qstate_new.picks = pick_qstate.picks + 1'b1;
     pick_qstate_new.credit = pick_qstate.credit - DEFICIT_W'(UNKNOWN_LEN);
     if (pick_turn || pick_remove) begin
@@ -942,7 +971,14 @@ module stm_sched_level
     end
   end
 
-  assign o_take          = pick_take;
+  assign o_take = pick_take;
+
+  // Class of a rotation, decided off the loop from registers only
+  always_comb begin
+    rotate_class = i_green[decide_node_r[INDEX_W-1:0]] ? CLASS_W'(0) : CLASS_W'(1);
+    rotate_away = i_shaped[PARENT_W'(decide_list_r >> CLASS_W)] &&
+        (decide_list_r[CLASS_W-1:0] != rotate_class);
+  end
 
   // Report a node that leaves for want of grant, with whether backlog stays behind
   assign o_hold_valid    = pick_spent || (pick_nogrant && !i_head_block);
@@ -1018,6 +1054,31 @@ module stm_sched_level
       .o_full (release_full),
       .o_count(release_count)
   );
+
+  // ---------------------------------------------------------------------------
+  // Rotations into the other class list
+
+  // Keep the moved node listed and push it like an activation. Its parent counts it as a push
+  // on its way until its new list is busy.
+  assign move_in.node = decide_node_r;
+  assign move_in.list = LIST_W'({PARENT_W'(decide_list_r >> CLASS_W), rotate_class});
+
+  stm_fifo #(
+      .WIDTH(ACTIVATION_W),
+      .DEPTH(MOVE_DEPTH)
+  ) u_moves (
+      .i_clk  (i_clk),
+      .i_rst_n(clear_n),
+      .i_push (pick_move),
+      .i_data (move_in),
+      .i_pop  (move_taken),
+      .o_data (move_head),
+      .o_empty(move_empty),
+      .o_full (move_full),
+      .o_count(move_count)
+  );
+
+  assign move_hold = (int'(move_count) >= MOVE_HOLD_LEVEL);
 
   if (GATE) begin : g_grant
     logic               grant_wr_last_r;
@@ -1143,6 +1204,7 @@ module stm_sched_level
             count = count + 1'b1;
           end
           if (decide_walk_r && i_walk_pop_parent == PARENT_W'(parent)) count = count + 1'b1;
+          if (pick_move && parent_of(decide_list_r) == PARENT_W'(parent)) count = count + 1'b1;
           if (act2_valid_r && parent_of(act2_list_r) == PARENT_W'(parent)) begin
             count = count - 1'b1;
           end
@@ -1169,11 +1231,14 @@ module stm_sched_level
   // Walk
 
 
-  // Start the walk once earlier activations are in their lists, because their classes were
-  // chosen under the old settings
+  // Start the walk once earlier activations and moves are in their lists, because their
+  // classes were chosen under the old settings. A pick of the walked parent still in the
+  // head or decide stage can make a move, so wait for it too.
   always_comb begin
-    walk_quiet = (&act_fifo_empty) && relist_empty && (arrive1_valid_r == '0) &&
-        !act_stage_valid_r && !act1_valid_r;
+    walk_quiet = (&act_fifo_empty) && relist_empty && move_empty && (arrive1_valid_r == '0) &&
+        !act_stage_valid_r && !act1_valid_r &&
+        !(head_live_r && PARENT_W'(head_list_r >> CLASS_W) == walk_parent) &&
+        !(decide_live_r && PARENT_W'(decide_list_r >> CLASS_W) == walk_parent);
   end
 
   stm_sched_walk #(
@@ -1293,6 +1358,13 @@ module stm_sched_level
   releases_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release_valid |-> !release_full);
 
+  moves_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_move |-> !move_full);
+
+  move_stays_listed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      move_taken |-> listed_r[move_head.node[INDEX_W-1:0]]);
+
   release_of_unlisted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_release_valid |-> !listed_r[i_release_node[INDEX_W-1:0]]);
@@ -1321,7 +1393,7 @@ module stm_sched_level
     if (!clear_n) begin
       in_list_r <= '0;
     end else begin
-      if (pick_leave) in_list_r[decide_node_r[INDEX_W-1:0]] <= 1'b0;
+      if (pick_leave || pick_move) in_list_r[decide_node_r[INDEX_W-1:0]] <= 1'b0;
       if (act1_valid_r) in_list_r[act1_r.node[INDEX_W-1:0]] <= 1'b1;
     end
   end
