@@ -1422,44 +1422,6 @@ module tb;
     end
   endtask
 
-  // A shaped port is held to its peak rate while its queues stay backlogged
-  task automatic test_port_rate(input int window);
-    int members_list[] = '{0, 1};
-    real gbps = 40.0;
-    longint rate = shape_rate_of(gbps);
-    longint burst = 2 * LEN_MAX;
-    longint start_bytes;
-    longint seen;
-    real expected;
-    real tolerance;
-    set_group(0, int'(ARB_DWRR), 0);
-    set_port_peak(0, rate, burst);
-
-    // Offer far more often than the rate allows, and measure after the burst and allowance
-    // are spent
-    offer_mode = OFFER_FIXED;
-    offer_fixed_port = 0;
-    offer_percent = 50;
-    keep_backlog_for(members_list, 0, 3 * int'(shape_allowance(rate) / rate) + 5000);
-    start_bytes = bytes[0] + bytes[1];
-    keep_backlog_for(members_list, 0, window);
-    seen = bytes[0] + bytes[1] - start_bytes;
-    expected = real'(rate) / real'(SHAPE_ONE) * real'(window);
-    tolerance = 2.0 * LEN_MAX + 0.005 * expected;
-    $display("port_rate: %0d bytes in %0d cycles at %.1f Gb/s, expected %.0f (tolerance %.0f)",
-             seen, window, gbps, expected, tolerance);
-    if (real'(seen) > expected + tolerance || real'(seen) < expected - tolerance) begin
-      fail($sformatf("port_rate: %0d bytes in %0d cycles, expected %.0f +- %.0f", seen, window,
-                     expected, tolerance));
-    end
-
-    // Turn the shaper off and drain
-    offer_mode = OFFER_OFF;
-    set_port_peak(0, 0, 0);
-    drain("port rate");
-    check_port_backlog();
-  endtask
-
   // A port parked far ahead is taken off the wheel when its rate is rewritten
   task automatic test_port_rewrite();
     int members_list[] = '{0};
@@ -1647,12 +1609,14 @@ module tb;
     return sum;
   endfunction
 
-  // A shaped queue, or the two queues of a shaped group, are held to the peak rate while they
-  // stay backlogged. An unshaped queue of the shaped queue's group takes the rest.
-  task automatic test_node_rate(input logic [7:0] table_id, input int window);
+  // A shaped port, group or queue is held to its peak rate while queues 0 and 1 of group 0 stay
+  // backlogged. The port and the group carry both queues, the shaped queue only itself, and
+  // the unshaped queue 1 then takes the rest.
+  task automatic test_rate(input logic [7:0] table_id, input int window);
+    int members_list[] = '{0, 1};
     int shaped_list[] = (table_id == TBL_QUEUE_SHAPE) ? '{0} : '{0, 1};
-    int members_list[] = (table_id == TBL_QUEUE_SHAPE) ? '{0, 1} : '{0, 1};
-    string label = (table_id == TBL_QUEUE_SHAPE) ? "queue_rate" : "group_rate";
+    string label = (table_id == TBL_PORT_SHAPE) ? "port_rate" :
+        (table_id == TBL_GROUP_SHAPE) ? "group_rate" : "queue_rate";
     real gbps = 40.0;
     longint rate = shape_rate_of(gbps);
     longint burst = 2 * LEN_MAX;
@@ -1663,6 +1627,8 @@ module tb;
     set_group(0, int'(ARB_DWRR), 0);
     set_node_bucket(table_id, 0, 1'b1, rate, burst);
 
+    // Offer far more often than the rate allows, and measure after the burst and allowance
+    // are spent
     offer_mode = OFFER_FIXED;
     offer_fixed_port = 0;
     offer_percent = 50;
@@ -1679,6 +1645,7 @@ module tb;
                      expected, tolerance));
     end
 
+    // Turn the shaper off and drain
     offer_mode = OFFER_OFF;
     set_node_bucket(table_id, 0, 1'b1, 0, 0);
     drain(label);
@@ -1779,6 +1746,133 @@ module tb;
     set_node_bucket(TBL_QUEUE_SHAPE, 0, 1'b0, 0, 0);
     set_group(0, int'(ARB_DWRR), 0);
     drain("shaped green");
+    check_port_backlog();
+  endtask
+
+  // Bytes of a queue, or of a group at the group level
+  function automatic longint node_bytes(input bit group_level, input int node);
+    return group_level ? group_bytes[node] : bytes[node];
+  endfunction
+
+  // A child of a shaped parent turns red while it rotates, and its next rotation takes it to
+  // class 1, so its green sibling gets its committed rate. Port 0 is held to 40 Gb/s by its
+  // peak bucket. The children are queues 0 and 1 of shaped group 0, or at the group level
+  // groups 0 and 4 of shaped port 0 with one queue each. The red child is listed first, and
+  // both start green.
+  task automatic test_shaped_rotate(input bit group_level, input int window);
+    int red = 0;
+    int green = group_level ? 4 : 1;
+    int members_list[] = group_level ? '{0, 32} : '{0, 1};
+    logic [7:0] table_id = group_level ? TBL_GROUP_SHAPE : TBL_QUEUE_SHAPE;
+    string label = group_level ? "port_shaped_rotate" : "shaped_rotate";
+    longint capacity = shape_rate_of(40.0);
+    longint red_committed = shape_rate_of(1.0);
+    longint green_committed = shape_rate_of(30.0);
+    longint red_burst = 2 * LEN_MAX;
+    longint green_burst = 4 * LEN_MAX;
+    ref_hier expected = new(queues, groups, ports);
+    longint red_start;
+    longint green_start;
+    real red_seen;
+    real green_seen;
+    real total_expected;
+    real total_tolerance;
+    real floor;
+    real floor_tolerance;
+    real ceiling;
+    real model_green;
+    real share_limit;
+
+    // Set the modes, the port's peak and both committed buckets
+    if (group_level) begin
+      set_group(0, int'(ARB_DWRR), 0);
+      set_group(4, int'(ARB_DWRR), 0);
+      set_port(0, int'(ARB_SHAPED));
+    end else begin
+      set_group(0, int'(ARB_SHAPED), 0);
+    end
+    wait_walk();
+    set_node_bucket(TBL_PORT_SHAPE, 0, 1'b1, capacity, 2 * LEN_MAX);
+    set_node_bucket(table_id, red, 1'b0, red_committed, red_burst);
+    set_node_bucket(table_id, green, 1'b0, green_committed, green_burst);
+    step(100);
+
+    // Expect the shares of the reference model
+    expected.port_peak[0] = real'(capacity) / real'(SHAPE_ONE);
+    expected.port_descriptor_cap[0] = 0.5;
+    if (group_level) begin
+      expected.port_mode[0] = ARB_SHAPED;
+      expected.group_port[4] = 0;
+      expected.group_committed[red] = real'(red_committed) / real'(SHAPE_ONE);
+      expected.group_committed[green] = real'(green_committed) / real'(SHAPE_ONE);
+    end else begin
+      expected.group_mode[0] = ARB_SHAPED;
+      expected.queue_committed[red] = real'(red_committed) / real'(SHAPE_ONE);
+      expected.queue_committed[green] = real'(green_committed) / real'(SHAPE_ONE);
+    end
+    foreach (members_list[index]) expected.backlog(members_list[index], real'(LEN_MAX));
+    expected.compute();
+
+    // Run past the port's burst and allowance, then measure
+    $display("cycle %0d: %s, both children backlogged", cycle, label);
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = 0;
+    offer_percent = 50;
+    keep_backlog_for(members_list, LEN_MAX, 3 * int'(shape_allowance(capacity) / capacity) + 5000);
+    red_start = node_bytes(group_level, red);
+    green_start = node_bytes(group_level, green);
+    keep_backlog_for(members_list, LEN_MAX, window);
+    red_seen = real'(node_bytes(group_level, red) - red_start);
+    green_seen = real'(node_bytes(group_level, green) - green_start);
+
+    // The port runs at its peak, the green sibling gets at least its committed rate and its
+    // share in the model, and the red child at most what the committed rate leaves. The
+    // committed bucket can hold up to its burst at either end of the window.
+    total_expected = expected.port_rate[0] * real'(window);
+    total_tolerance = shape_tolerance(expected.port_rate[0], window);
+    floor = real'(green_committed) / real'(SHAPE_ONE) * real'(window);
+    floor_tolerance = shape_tolerance(real'(green_committed) / real'(SHAPE_ONE), window) +
+        real'(green_burst);
+    ceiling = total_expected - floor;
+    $display("MEASURE %s red %0.0f bytes, green %0.0f bytes in %0d cycles, port expected %0.0f",
+             label, red_seen, green_seen, window, total_expected);
+    model_green = (group_level ? expected.group_rate[green] : expected.queue_rate[green]) *
+        real'(window);
+    share_limit = share_tolerance(model_green / real'(window), window, QUANTUM_MIN);
+    $display("MEASURE %s model green %0.0f bytes (tolerance %0.0f), green floor %0.0f", label,
+             model_green, share_limit, floor);
+    if (!expected.port_at_peak(0)) begin
+      fail($sformatf("%s: the model holds port 0 below its peak", label));
+    end
+    if (red_seen + green_seen > total_expected + total_tolerance ||
+        red_seen + green_seen < total_expected - total_tolerance) begin
+      fail($sformatf("%s: port 0 sent %0.0f bytes, expected %0.0f +- %0.0f", label,
+                     red_seen + green_seen, total_expected, total_tolerance));
+    end
+    if (green_seen < floor - floor_tolerance) begin
+      fail($sformatf("%s: green %s %0d sent %0.0f bytes, below its committed %0.0f less %0.0f",
+                     label, group_level ? "group" : "queue", green, green_seen, floor,
+                     floor_tolerance));
+    end
+    if (green_seen > model_green + share_limit || green_seen < model_green - share_limit) begin
+      fail($sformatf("%s: green %s %0d sent %0.0f bytes, the model expects %0.0f +- %0.0f",
+                     label, group_level ? "group" : "queue", green, green_seen, model_green,
+                     share_limit));
+    end
+    if (red_seen > ceiling + total_tolerance + floor_tolerance) begin
+      fail($sformatf("%s: red %s %0d sent %0.0f bytes, more than the %0.0f left by the green",
+                     label, group_level ? "group" : "queue", red, red_seen, ceiling));
+    end
+
+    // Turn the shapers off and drain
+    offer_mode = OFFER_OFF;
+    set_node_bucket(table_id, red, 1'b0, 0, 0);
+    set_node_bucket(table_id, green, 1'b0, 0, 0);
+    set_node_bucket(TBL_PORT_SHAPE, 0, 1'b1, 0, 0);
+    if (group_level) set_port(0, int'(ARB_DWRR));
+    else set_group(0, int'(ARB_DWRR), 0);
+    wait_walk();
+    drain(label);
     check_port_backlog();
   endtask
 
@@ -2537,15 +2631,17 @@ module tb;
       "port_dwrr": test_port_mode(ARB_DWRR, 12000);
       "port_shaped": test_port_mode(ARB_SHAPED, 12000);
       "tables": test_tables();
-      "port_rate": test_port_rate(100000);
+      "port_rate": test_rate(TBL_PORT_SHAPE, 100000);
       "port_rewrite": test_port_rewrite();
       "port_unpickable": test_port_unpickable();
       "port_unlink_race": test_port_unlink_race(160);
-      "queue_rate": test_node_rate(TBL_QUEUE_SHAPE, 100000);
-      "group_rate": test_node_rate(TBL_GROUP_SHAPE, 100000);
+      "queue_rate": test_rate(TBL_QUEUE_SHAPE, 100000);
+      "group_rate": test_rate(TBL_GROUP_SHAPE, 100000);
       "queue_rewrite": test_node_rewrite(TBL_QUEUE_SHAPE);
       "group_rewrite": test_node_rewrite(TBL_GROUP_SHAPE);
       "shaped_green": test_shaped_green();
+      "shaped_rotate": test_shaped_rotate(1'b0, 200000);
+      "port_shaped_rotate": test_shaped_rotate(1'b1, 200000);
       "queue_crowd": test_queue_crowd();
       "random": test_random(full ? 20000 : 30000);
       "restart": test_restart();
