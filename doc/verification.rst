@@ -571,52 +571,61 @@ writes through a probe bound into every ``stm_ram_1r1w`` and sends notices at a
 quarter of the rate, because notices cannot be paused. Such a test prints the
 picks per offer without a bound.
 
-============ =================================================== ===================================
-Test         What it checks                                      Specification rule
-============ =================================================== ===================================
-smoke        Three notices in each of 16 queues, drained over    Scheduling
-             every port, ``o_port_backlog``, table reset values
-one_queue    One port, group and queue: a pick for every offer   Scheduling
-             and no gap between picks
-rotate       Every queue in group 0, each pick rotating: every   Scheduling (DWRR), design review
-             round serves every queue once in the order of the   row 4
-             first, picks per offer (4,096 queues at full size)
-port_groups  Every group under port 0: every turn serves every   Scheduling (groups of one port)
-             group once in the same order, picks per offer
-list_push    16 busy queues rotate while a new queue is          Design review row 4 (queue level)
-             activated in every cycle, so the class list takes
-             a pop, a rotation push and an activation push per
-             cycle. Fairness and picks per offer
-dwrr_share   Four queues of a DWRR group with quanta 1:2:3:5,     Scheduling (DWRR)
-             different priorities and random lengths keep their
-             byte shares within 2 %
-dwrr_fixed   As dwrr_share with 1,024-byte frames                Scheduling (DWRR)
-priority     Strict order of eight priorities, a priority-0      Scheduling (SP)
-             queue taking over from a priority-7 queue, three
-             priority-1 queues sharing by quantum within 2 %
-             while a priority-5 queue gets nothing
-row16        Equal quanta of 9,216 bytes, 9,000-byte frames      Design review row 16
-             against 100-byte frames: equal byte shares within
-             4 % over 150 rounds
-tables       Reset values, quanta below 9,216, indices beyond    Table window (refused writes)
-             the tables, modes 2 and 3, a port beyond
-             ``PORTS``, priority, mode and port changes of
-             backlogged queues and groups, a port change while
-             the emptied group is still listed, no answer for
-             tables of other units, and that an accepted port,
-             priority and mode change takes effect
-restart      A restart with backlog on every queue from the      Soft reset
-             third group up, a blocked queue, a DWRR group in
-             mid-round and a spent shaped queue. No pick before
-             a new notice, the sweep within 4,100 cycles (4,099
-             at full size), tables and DWRR shares kept, and
-             the spent peak bucket full again: 7 picks before
-             its first hold
-random       Random notices, offers to random ports, result      Scheduling, Table window
-             latencies from 2 to 24 cycles, table writes of
-             random values and queues moved between groups
-             while idle
-============ =================================================== ===================================
+================== =================================================== ===================================
+Test               What it checks                                      Specification rule
+================== =================================================== ===================================
+smoke              Three notices in each of 16 queues, drained over    Scheduling
+                   every port, ``o_port_backlog``, table reset values
+one_queue          One port, group and queue: a pick for every offer   Scheduling
+                   and no gap between picks
+rotate             Every queue in group 0, each pick rotating: every   Scheduling (DWRR), design review
+                   round serves every queue once in the order of the   row 4
+                   first, picks per offer (4,096 queues at full size)
+port_groups        Every group under port 0: every turn serves every   Scheduling (groups of one port)
+                   group once in the same order, picks per offer
+list_push          16 busy queues rotate while a new queue is          Design review row 4 (queue level)
+                   activated in every cycle, so the class list takes
+                   a pop, a rotation push and an activation push per
+                   cycle. Fairness and picks per offer
+dwrr_share         Four queues of a DWRR group with quanta 1:2:3:5,     Scheduling (DWRR)
+                   different priorities and random lengths keep their
+                   byte shares within 2 %
+dwrr_fixed         As dwrr_share with 1,024-byte frames                Scheduling (DWRR)
+priority           Strict order of eight priorities, a priority-0      Scheduling (SP)
+                   queue taking over from a priority-7 queue, three
+                   priority-1 queues sharing by quantum within 2 %
+                   while a priority-5 queue gets nothing
+row16              Equal quanta of 9,216 bytes, 9,000-byte frames      Design review row 16
+                   against 100-byte frames: equal byte shares within
+                   4 % over 150 rounds
+tables             Reset values, quanta below 9,216, indices beyond    Table window (refused writes)
+                   the tables, modes 2 and 3, a port beyond
+                   ``PORTS``, priority, mode and port changes of
+                   backlogged queues and groups, a port change while
+                   the emptied group is still listed, no answer for
+                   tables of other units, and that an accepted port,
+                   priority and mode change takes effect
+restart            A restart with backlog on every queue from the      Soft reset
+                   third group up, a blocked queue, a DWRR group in
+                   mid-round and a spent shaped queue. No pick before
+                   a new notice, the sweep within 4,100 cycles (4,099
+                   at full size), tables and DWRR shares kept, and
+                   the spent peak bucket full again: 7 picks before
+                   its first hold
+random             Random notices, offers to random ports, result      Scheduling, Table window
+                   latencies from 2 to 24 cycles, table writes of
+                   random values and queues moved between groups
+                   while idle
+shaped_rotate      Under a 40 Gb/s port, a queue with a committed      Scheduling (class at every push),
+                   30 Gb/s beside one that turns red while it rotates: Shaping
+                   the port at its peak within 1% or one maximum
+                   frame, the green queue at least at its committed
+                   rate less its burst and within its share in
+                   ``ref_hier``, the red one at most what the
+                   committed rate leaves
+port_shaped_rotate As shaped_rotate for two groups of a shaped port    Scheduling (class at every push),
+                                                                       Shaping
+================== =================================================== ===================================
 
 Calendar wheel
 ~~~~~~~~~~~~~~

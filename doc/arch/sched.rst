@@ -32,8 +32,8 @@ Mode       Class of a child
 SP         The child's priority
 DWRR       0
 Shaped     0 while the child is green, 1 while it is red, after the color of
-           the child's last landing or evaluation when it is pushed. A
-           rotation pushes the child back into the list it came from.
+           the child's last landing or evaluation when it is pushed. A DWRR
+           rotation is a push too (see Class moves).
 ========== ====================================================================
 
 Lists
@@ -56,7 +56,8 @@ and readers take the two newest writes of each writer from pipeline registers.
 
 The activation port is fed through a staging register, so that its list read
 starts from a register, from FIFOs in this order: pushes of a walk, relists of
-released queues, then the activation FIFO of each arrival path in turn.
+probed queues, releases of the hold unit, the activation FIFO of each arrival
+path in turn, and class moves last.
 
 Pick pipeline
 -------------
@@ -172,6 +173,29 @@ An arrival reads and adds to its count, and if the node is not listed it marks
 it listed and queues an activation with its list: the parent it names and the
 class under the parent's mode. Activations are pushed from 16-entry FIFOs at
 one per cycle.
+
+Class moves
+-----------
+
+Under a shaped parent a rotated child goes to the tail of the list of its
+color at the rotation: class 0 while green, class 1 while red. When that is
+the list it came from, the pick pops and pushes it back in one list operation,
+as in the other modes. Otherwise the rotation needs a pop of one list and a
+push to another in the same cycle. The list unit's second writer belongs to
+the activation port, whose list state is read a cycle ahead, so the push
+cannot share it with the pick. The pick therefore only pops the child, and
+the push goes through a 16-entry move FIFO to the activation port, which
+serves moves after every other source.
+
+The class of a rotation comes from the child's color flag and the parent's
+mode flag, both read at registered addresses, so the one-cycle loop gains
+only the gate that turns off the rotation's push. A moved child stays
+listed, so its arrivals do not activate it again. At the queue level its
+group counts it as a push on its way until its new list is busy, so the group
+is not taken for empty. The push lands at least four cycles after the pick,
+and new picks pause while four or more moves wait. A walk waits until the
+move FIFO is empty and no pick of the walked parent is in the head or decide
+stage, because such a pick can make a move with the class of the old mode.
 
 Walks
 -----
@@ -570,6 +594,11 @@ Test                         Result
                              the green one has committed tokens left
 ``sched full_queue_crowd``   160 queues at 1 Gb/s due in the same cycle are
                              picked again 58 to 369 cycles after it
+``sched shaped_rotate``,     Under a 40 Gb/s port a queue (or group) with a
+``sched port_shaped_rotate`` committed 30 Gb/s sends 1,935,360 bytes in
+                             200,000 cycles beside a sibling that turns red
+                             (committed floor 1,666,667, model 1,916,667),
+                             and the red sibling sends 285,696
 ``top shape_400g``           A 400 Gb/s port shaper holds the port to its rate
 ============================ ====================================================
 
@@ -582,8 +611,10 @@ Limits
   shape_every_cycle``: a 216 Gb/s queue of 64-byte frames makes 0.9881
   frames per cycle over the first 80% of the time to its first park).
 
-* A rotation pushes a node back into the class it came from, so a child of a
-  shaped parent that turns red keeps class 0 until it leaves its list.
+* A group that moves to its other class list is in no list of its port until
+  the push lands. A port whose only listed group moves therefore drops out
+  of ``o_port_backlog`` for a few cycles, and an offer in that time is
+  answered not taken.
 
 * A node released from a hold goes back into the class it left (or the class
   of its color under a shaped parent), so a priority change while it is held
