@@ -625,6 +625,11 @@ shaped_rotate      Under a 40 Gb/s port, a queue with a committed      Schedulin
                    committed rate leaves
 port_shaped_rotate As shaped_rotate for two groups of a shaped port    Scheduling (class at every push),
                                                                        Shaping
+random_shaped      As random, with every group and port shaped and     Scheduling (class at every push),
+                   committed buckets of 5 to 200 Gb/s on every group   Walks
+                   and on the 16 busy queues, so that colors change
+                   while nodes rotate. At least one rotation must
+                   change class
 ================== =================================================== ===================================
 
 Calendar wheel

@@ -1836,6 +1836,7 @@ module tb;
     ceiling = total_expected - floor;
     $display("MEASURE %s red %0.0f bytes, green %0.0f bytes in %0d cycles, port expected %0.0f",
              label, red_seen, green_seen, window, total_expected);
+    $display("MEASURE %s class_moves %0d", label, class_moves);
     model_green = (group_level ? expected.group_rate[green] : expected.queue_rate[green]) *
         real'(window);
     share_limit = share_tolerance(model_green / real'(window), window, QUANTUM_MIN);
@@ -2490,8 +2491,35 @@ module tb;
   endtask
 
   // Random notices, offers, result latencies and table writes
-  task automatic test_random(input int cycles);
+  // Rotations that change class at the small size, counted to show that a test reaches them
+  int class_moves = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) class_moves <= class_moves + int'(u_small.u_queues.pick_move) +
+        int'(u_small.u_groups.pick_move);
+  end
+
+  // Committed buckets of random rates on every group and on the busy queues, and every parent
+  // shaped, so that colors change while nodes rotate
+  task automatic shape_for_random();
+    longint rates[4] = '{shape_rate_of(5.0), shape_rate_of(20.0), shape_rate_of(80.0),
+                         shape_rate_of(200.0)};
+    for (int queue = 0; queue < 16; queue++) begin
+      set_node_bucket(TBL_QUEUE_SHAPE, queue, 1'b0, rates[$urandom_range(3, 0)],
+                      $urandom_range(4, 1) * LEN_MAX);
+    end
+    for (int group = 0; group < groups; group++) begin
+      set_node_bucket(TBL_GROUP_SHAPE, group, 1'b0, rates[$urandom_range(3, 0)],
+                      $urandom_range(4, 1) * LEN_MAX);
+      set_group(group, int'(ARB_SHAPED), group % ports);
+    end
+    for (int port = 0; port < ports; port++) set_port(port, int'(ARB_SHAPED));
+    wait_walk();
+  endtask
+
+  task automatic test_random(input int cycles, input bit shaped = 1'b0);
     int start = cycle;
+    if (shaped) shape_for_random();
     result_latency_min = 2;
     result_latency_max = 24;
     offer_mode = OFFER_BACKLOG;
@@ -2553,6 +2581,10 @@ module tb;
     for (int queue = 0; queue < queues; queue += (full ? 97 : 1)) table_check(TBL_QUEUE_SCHED, queue);
     for (int group = 0; group < groups; group += (full ? 13 : 1)) table_check(TBL_GROUP_SCHED, group);
     for (int port = 0; port < ports; port++) table_check(TBL_PORT_SCHED, port);
+    if (shaped) begin
+      $display("MEASURE random_shaped class_moves %0d", class_moves);
+      if (class_moves == 0) fail("random_shaped: no rotation changed class");
+    end
   endtask
 
   task automatic wait_init();
@@ -2644,6 +2676,7 @@ module tb;
       "port_shaped_rotate": test_shaped_rotate(1'b1, 200000);
       "queue_crowd": test_queue_crowd();
       "random": test_random(full ? 20000 : 30000);
+      "random_shaped": test_random(30000, 1'b1);
       "restart": test_restart();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
