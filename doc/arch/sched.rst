@@ -192,8 +192,8 @@ mode flag, both read at registered addresses, so the one-cycle loop gains
 only the gate that turns off the rotation's push. A moved child stays
 listed, so its arrivals do not activate it again. At the queue level its
 group counts it as a push on its way until its new list is busy, so the group
-is not taken for empty. The push lands at least four cycles after the pick,
-and new picks pause while four or more moves wait. A walk waits until the
+is not taken for empty. The push is made three or more cycles after the
+pick, and new picks pause while four or more moves wait. A walk waits until the
 move FIFO is empty and no pick of the walked parent is in the head or decide
 stage, because such a pick can make a move with the class of the old mode.
 
