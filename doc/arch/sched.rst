@@ -214,6 +214,11 @@ Queue group (``i_regroup_*``)        Queue lists of the old group
 Layout switch install                Group lists of every port a group left
 ==================================== ===========================================
 
+A walk starts only if the parent has listed children. For a group mode change
+this includes a group that is not listed yet while a notice of one of its
+queues is on its way to the group level, because the queue is listed up to
+four cycles before its group.
+
 The write takes effect at once. The walk then waits until the level's
 activation FIFOs are empty, because their classes were chosen under the old
 settings. For each class in turn it looks up the list, reads its count, and

@@ -439,6 +439,7 @@ module stm_sched
   logic         [      PINDEX_W-1:0]                cfg_port;
   logic                                             cfg_queue_in_flight;
   logic                                             cfg_group_in_flight;
+  logic                                             cfg_group_queues_in_flight;
   logic                                             cfg_port_in_flight;
   logic                                             cfg_queue_walk;
   logic                                             cfg_group_queue_walk;
@@ -1214,6 +1215,16 @@ module stm_sched
       end
     end
 
+    // A queue can be listed while its notice is still on its way to the group level, so a
+    // mode change must walk the group's queue lists although the group is not listed yet
+    cfg_group_queues_in_flight = cfg_group_in_flight ||
+        (notice_valid_r && notice_group_r[GINDEX_W-1:0] == cfg_group);
+    for (int stage = 0; stage < NOTICE_DELAY; stage++) begin
+      if (notice_delay_valid_r[stage] && notice_delay_group_r[stage] == cfg_group) begin
+        cfg_group_queues_in_flight = 1'b1;
+      end
+    end
+
     // Take the group of the queue from the latest notice still on its way to the map
     cfg_queue_group = stage4_map_r;
     if (notice1_valid_r && notice1_queue_r[QINDEX_W-1:0] == cfg_queue) begin
@@ -1227,7 +1238,7 @@ module stm_sched
     // Walk the lists that hold children whose class or parent changes
     cfg_queue_walk = cfg_queue_table && cfg_prio != queue_cfg_prio && cfg_queue_in_flight;
     cfg_group_queue_walk = cfg_group_table && cfg_r.data[1:0] != group_mode_r[cfg_group] &&
-        cfg_group_in_flight;
+        cfg_group_queues_in_flight;
     cfg_group_group_walk = cfg_group_table && cfg_group_in_flight &&
         (cfg_prio != stage4_gprio_r || cfg_r.data[8+:PORT_W] != group_port_r[cfg_group]);
     cfg_port_walk = cfg_port_table && cfg_r.data[1:0] != port_mode_r[cfg_port] &&
