@@ -126,6 +126,8 @@ module stm_sched
   logic         [        GROUPS-1:0][          1:0] group_mode_r;
   logic         [        GROUPS-1:0][   PORT_W-1:0] group_port_r;
   logic         [         PORTS-1:0][          1:0] port_mode_r;
+  logic         [        GROUPS-1:0]                group_shaped;
+  logic         [         PORTS-1:0]                port_shaped;
 
   // Level interfaces
   logic         [GROUP_ARRIVALS-1:0]                group_arrive_valid;
@@ -440,6 +442,7 @@ module stm_sched
   logic         [      PINDEX_W-1:0]                cfg_port;
   logic                                             cfg_queue_in_flight;
   logic                                             cfg_group_in_flight;
+  logic                                             cfg_group_queues_in_flight;
   logic                                             cfg_port_in_flight;
   logic                                             cfg_queue_walk;
   logic                                             cfg_group_queue_walk;
@@ -751,6 +754,7 @@ module stm_sched
       .i_block_holds(1'b1),
       .o_listed(group_listed),
       .i_green(group_green_all),
+      .i_shaped(port_shaped),
       .i_held(group_held | group_dormant_r),
       .i_grant_valid(group_grant_valid),
       .i_grant_node(group_grant_node),
@@ -955,6 +959,7 @@ module stm_sched
       .i_block_holds(1'b0),
       .o_listed(queue_listed),
       .i_green(queue_green_all),
+      .i_shaped(group_shaped),
       .i_held(queue_held),
       .i_grant_valid(queue_grant_valid),
       .i_grant_node(queue_grant_node),
@@ -1222,6 +1227,16 @@ module stm_sched
       end
     end
 
+    // A queue can be listed while its notice is still on its way to the group level, so a
+    // mode change must walk the group's queue lists although the group is not listed yet
+    cfg_group_queues_in_flight = cfg_group_in_flight ||
+        (notice_valid_r && notice_group_r[GINDEX_W-1:0] == cfg_group);
+    for (int stage = 0; stage < NOTICE_DELAY; stage++) begin
+      if (notice_delay_valid_r[stage] && notice_delay_group_r[stage] == cfg_group) begin
+        cfg_group_queues_in_flight = 1'b1;
+      end
+    end
+
     // Take the group of the queue from the latest notice still on its way to the map
     cfg_queue_group = stage4_map_r;
     if (notice1_valid_r && notice1_queue_r[QINDEX_W-1:0] == cfg_queue) begin
@@ -1235,7 +1250,7 @@ module stm_sched
     // Walk the lists that hold children whose class or parent changes
     cfg_queue_walk = cfg_queue_table && cfg_prio != queue_cfg_prio && cfg_queue_in_flight;
     cfg_group_queue_walk = cfg_group_table && cfg_r.data[1:0] != group_mode_r[cfg_group] &&
-        cfg_group_in_flight;
+        cfg_group_queues_in_flight;
     cfg_group_group_walk = cfg_group_table && cfg_group_in_flight &&
         (cfg_prio != stage4_gprio_r || cfg_r.data[8+:PORT_W] != group_port_r[cfg_group]);
     cfg_port_walk = cfg_port_table && cfg_r.data[1:0] != port_mode_r[cfg_port] &&
@@ -1739,6 +1754,16 @@ module stm_sched
       port_mode_r <= {PORTS{2'(ARB_DWRR)}};
     end else if (cfg_write_port) begin
       port_mode_r[cfg_port] <= cfg_r.data[1:0];
+    end
+  end
+
+  // Parents in shaped mode, whose rotated children change class with their color
+  always_comb begin
+    for (int group = 0; group < GROUPS; group++) begin
+      group_shaped[group] = (group_mode_r[group] == 2'(ARB_SHAPED));
+    end
+    for (int port = 0; port < PORTS; port++) begin
+      port_shaped[port] = (port_mode_r[port] == 2'(ARB_SHAPED));
     end
   end
 
