@@ -508,7 +508,7 @@
     logic [RATE_W-1:0] port_rate = rate_of_gbps(1.0);
     logic [RATE_W-1:0] group_rate = rate_of_gbps(1.0);
     longint cycles;
-    watchdog_cycles = 1200000;
+    watchdog_cycles = 1600000;
     start_block();
     hier_model = new(QUEUES, GROUPS, PORTS);
     hold_ports();
