@@ -980,10 +980,11 @@ A node is pickable while its peak tokens, less 9,216 bytes for each of its
 picks whose length is not yet known and 9,216 bytes for the candidate pick
 itself, stay at or above minus its debt allowance. The allowance is the
 larger of 9,216 bytes and what the node's peak rate earns in 8,192 cycles.
-A slow node therefore goes at most one maximum frame into debt, and a fast
-node is never held back by the picks in flight. The tokens used here are those
-last refilled when a charge of the node was applied, so the test can err only
-on the safe side.
+A slow node therefore goes at most one maximum frame into debt. A fast node
+is held back by its picks in flight only once its debt comes within 9,216
+bytes for each of them of its allowance, so it still reaches its rate. The
+tokens used here are those last refilled when a charge of the node was
+applied, so the test can err only on the safe side.
 
 A node that is no longer pickable leaves its parent's lists. Once the charges
 of its picks have been applied, it either rejoins its parent at once or, if it
