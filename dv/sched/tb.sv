@@ -2405,6 +2405,17 @@ module tb;
     end
   endtask
 
+  // Pulse the restart and empty the model and the bench's own queues
+  task automatic restart_bench();
+    restart = 1'b1;
+    step();
+    restart = 1'b0;
+    model.restart();
+    foreach (lengths[queue]) lengths[queue].delete();
+    foreach (notice_cycles[queue]) notice_cycles[queue].delete();
+    foreach (members[group]) members[group].delete();
+  endtask
+
   // A soft reset empties every queue and releases every block, and keeps the settings
   task automatic test_restart();
     int members_list[] = '{0, 1, 2, 3};
@@ -2457,13 +2468,7 @@ module tb;
     $display("cycle %0d: restart with %0d notices, %0d picks", cycle, model.notices, model.picks);
 
     // Restart, and offer every port in every cycle once the sweep has ended
-    restart = 1'b1;
-    step();
-    restart = 1'b0;
-    model.restart();
-    foreach (lengths[queue]) lengths[queue].delete();
-    foreach (notice_cycles[queue]) notice_cycles[queue].delete();
-    foreach (members[group]) members[group].delete();
+    restart_bench();
     start = cycle;
     taken_before = offers_taken;
     offer_mode = OFFER_RANDOM;
@@ -2523,13 +2528,7 @@ module tb;
     set_node_bucket(TBL_GROUP_SHAPE, model.queue_group[third_queue], 1'b1, rate, burst);
     while (result_fifo.size() > 0 || offers_open.size() > 0 || hook_fifo.size() > 0) step();
     step(RESTART_PICK_GAP);
-    restart = 1'b1;
-    step();
-    restart = 1'b0;
-    model.restart();
-    foreach (lengths[queue]) lengths[queue].delete();
-    foreach (notice_cycles[queue]) notice_cycles[queue].delete();
-    foreach (members[group]) members[group].delete();
+    restart_bench();
     start = cycle;
     step();
     while (dut.init_done !== 1'b1 && cycle - start < 2 * RESTART_SWEEP_MAX) step();
