@@ -376,7 +376,9 @@ Shaped (2)  0 while the child is green (committed rate not used up), 1 while
 A child's class is decided when it joins its parent's class, which happens
 when it becomes backlogged, when it returns from the wheel, and at each DWRR
 rotation. A change of color therefore takes effect at the child's next
-rotation.
+rotation. Note that a child in class 1 is served, and so rotates, only while
+class 0 is empty, so a child that was red at a rotation stays in class 1
+after it is green again until class 0 empties.
 
 In DWRR, a backlogged child is served until it has used its quantum plus any
 carried-over deficit, and then goes behind the other children of its class.

@@ -1454,10 +1454,11 @@ wheel_crowd       Corner case (c) at both wheel levels: 256        Eligibility a
 shape_tiers_group Group 44 in shaped mode with four queues of      Scheduling (shaped mode), Shaping
                   quanta 1:2:1:2. First the group is held to 200   (committed rate), target (b)
                   Gb/s by its own shaper while queues 704 and 705
-                  are committed 120 and 160 Gb/s, so both stay
-                  green. Over 250,000 cycles the red queues 706
-                  and 707 send nothing and the green ones share
-                  by quanta. Then the
+                  are committed 120 and 160 Gb/s, with bursts
+                  that hold the group's burst and debt allowance,
+                  so both stay green. Over 250,000 cycles the red
+                  queues 706 and 707 send nothing and the green
+                  ones share by quanta. Then the
                   group's peak is turned off, port 12 is held to
                   200 Gb/s, and the committed rates are lowered to
                   100 and 20 Gb/s under backlog: both floors are

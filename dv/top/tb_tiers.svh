@@ -135,6 +135,7 @@
     logic [RATE_W-1:0] rate;
     int committed_burst = 20000;
     int parent_burst = 60000;
+    int green_burst;
     longint cycles;
     real committed[];
     int quantum_list[];
@@ -146,7 +147,13 @@
     hold_ports();
     calendar_to_model();
 
-    note("group 44 in shaped mode at 200 Gb/s, queues committed 120 and 160 Gb/s, and two red queues");
+    // Give the green queues room for the group's burst and debt allowance, which the group
+    // can send at the port's rate when the port opens. A green queue that is red at a rotation
+    // waits in class 1 until class 0 is empty, so one red moment there lasts the whole phase.
+    green_burst = parent_burst + int'(debt_allowance_bytes(parent_rate)) + committed_burst;
+
+    note($sformatf("group 44 shaped at 200 Gb/s, queues committed 120 and 160 Gb/s, %0d-byte bursts, two red queues",
+                   green_burst));
     set_group(group, ARB_SHAPED, port, 0, QUANTUM_MIN);
     hier_model.group_mode[group] = ARB_SHAPED;
     set_shape(LEVEL_GROUP, group, 1'b1, parent_rate, parent_burst);
@@ -157,7 +164,7 @@
       hier_model.queue_quantum[queues[index]] = quanta[index];
       if (green_gbps[index] > 0.0) begin
         rate = rate_of_gbps(green_gbps[index]);
-        set_shape(LEVEL_QUEUE, queues[index], 1'b0, rate, committed_burst);
+        set_shape(LEVEL_QUEUE, queues[index], 1'b0, rate, green_burst);
         hier_model.queue_committed[queues[index]] = rate_bytes(rate);
       end
       hier_model.backlog(queues[index], real'(SMALL_MEAN));
@@ -171,7 +178,7 @@
                    "QUEUE_SCHED");
       if (green_gbps[index] > 0.0)
         table_expect(TBL_QUEUE_SHAPE, 2 * queues[index],
-                     pack_shape(rate_of_gbps(green_gbps[index]), BURST_W'(committed_burst)), '1, "QUEUE_SHAPE");
+                     pack_shape(rate_of_gbps(green_gbps[index]), BURST_W'(green_burst)), '1, "QUEUE_SHAPE");
     end
 
     // Fill every queue before the port opens, so the green class is never empty
