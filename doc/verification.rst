@@ -1467,6 +1467,12 @@ shape_tiers_group Group 44 in shaped mode with four queues of      Scheduling (s
                   least its turns in the red rounds, and queue 704
                   meets its floor only by moving between the
                   classes
+shape_tiers_start As shape_tiers_group with committed bursts of     Scheduling (shaped mode), Shaping
+                  20,000 bytes, which the group's start at its     (committed rate)
+                  burst and debt allowance can use up. The same
+                  checks. A known failure, because the specified
+                  class rule keeps a child that was red at a
+                  rotation in class 1 until class 0 is empty
 sp_share          Port 13 in SP over group 29 (priority 0) and     Changes under backlog, Scheduling
                   group 45 (priority 6), group 29 in SP over
                   queues of priority 0, 4 and 7 (quanta 2:1:3),

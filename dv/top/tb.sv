@@ -457,6 +457,7 @@ module tb;
   `include "tb_tiers.svh"
 
   `TOP_TEST(shape_tiers_group)
+  `TOP_TEST(shape_tiers_start)
   `TOP_TEST(sp_share)
   `TOP_TEST(sp_shaped)
   `TOP_TEST(shape_slow_levels)

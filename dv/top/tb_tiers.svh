@@ -121,6 +121,16 @@
   // the classes while it stays backlogged, and every committed rate is met.
 
   task automatic test_shape_tiers_group();
+    run_shape_tiers_group(1'b1);
+  endtask
+
+  // The same with the green queues' committed bursts at 20,000 bytes, so that the group's
+  // start can turn them red
+  task automatic test_shape_tiers_start();
+    run_shape_tiers_group(1'b0);
+  endtask
+
+  task automatic run_shape_tiers_group(input bit start_room);
     int group = 44;
     int port = 12;
     int queues[4] = '{704, 705, 706, 707};
@@ -150,7 +160,8 @@
     // Give the green queues room for the group's burst and debt allowance, which the group
     // can send at the port's rate when the port opens. A green queue that is red at a rotation
     // waits in class 1 until class 0 is empty, so one red moment there lasts the whole phase.
-    green_burst = parent_burst + int'(debt_allowance_bytes(parent_rate)) + committed_burst;
+    green_burst = committed_burst;
+    if (start_room) green_burst += parent_burst + int'(debt_allowance_bytes(parent_rate));
 
     note($sformatf("group 44 shaped at 200 Gb/s, queues committed 120 and 160 Gb/s, %0d-byte bursts, two red queues",
                    green_burst));
