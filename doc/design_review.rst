@@ -51,8 +51,7 @@ severity, the fix and the test or run that covers it. Test names refer to
        maximum frame and 8,192 cycles of its peak rate.
      - ``shaper rate_400g`` at the unit level: a 400 Gb/s node with a
        9,216-byte burst and 128-byte frames, charged only while pickable,
-       sends its rate within 0.01%. At the top level ``top shape_400g``,
-       listed as a known failure until the shaper is in the top level
+       sends its rate within 0.01%. At the top level ``top shape_400g``
    * - 4
      - A queue returns from the wheel with almost no tokens and blocks its
        list head for the round trip. Passing over such a head needs two pops
@@ -62,8 +61,7 @@ severity, the fix and the test or run that covers it. Test names refer to
        unpickable is taken off at once and parked or relisted when its
        charges land. One pop and two pushes per list memory per cycle.
      - ``sched list_push`` and ``sched full_list_push`` at the queue level,
-       and ``top shape_rates`` with the wheel, listed as a known failure
-       until the shaper and the wheel are in the top level
+       and ``top shape_rates`` with the wheel
    * - 5
      - In 1x400G with one credit left, offers in three consecutive cycles all
        see the credit, and three descriptors overrun the egress.
@@ -90,8 +88,7 @@ severity, the fix and the test or run that covers it. Test names refer to
      - The committed bucket is charged only for frames picked while the
        node is green.
      - ``shaper green`` at the unit level (red picks leave the committed
-       bucket alone). At the top level ``top shape_phases``, listed as a
-       known failure until shaped mode is in the top level
+       bucket alone). At the top level ``top shape_phases``
    * - 8
      - A queue of 20,000 descriptors is flushed under full traffic. With the
        flush in the dequeue slot nothing leaves any port for 44 us.
@@ -184,7 +181,7 @@ severity, the fix and the test or run that covers it. Test names refer to
      - A shaper write also clamps the debt to the new rate's allowance.
      - ``top shape_phases`` rewrites a 100 Gb/s queue in deep debt to
        1 Gb/s and expects its next send within one maximum frame at the new
-       rate. Listed as a known failure until the shaper is in the top level
+       rate
    * - 18
      - A 1 Gb/s node at 9,200 bytes of debt is still pickable and takes a
        9,216-byte frame, ending one maximum frame beyond target (b).
@@ -194,8 +191,7 @@ severity, the fix and the test or run that covers it. Test names refer to
        allowance.
      - The burst watch of ``top shape_rates`` and ``top shape_phases``, which
        fails any interval with more than burst, allowance and rate, on 1 Gb/s
-       queues with 9,216-byte frames. Listed as known failures until the
-       shaper is in the top level
+       queues with 9,216-byte frames
    * - 19
      - A shaped queue in deep debt has its peak rate lowered while it is listed. The
        evaluation gives budget 0, the queue is popped as pending at its head,
