@@ -46,7 +46,7 @@ Variable           Effect                             Default
 ``JOBS``           Slots in the pool                  Number of cores
 ``BENCH``          Run the tests of one bench only    Every bench
 ``SIMULATORS``     ``sim``, ``verilator`` or both     ``sim verilator``
-``TEST_TIMEOUT``   Wall-clock limit of one test       900 s
+``TEST_TIMEOUT``   Wall-clock limit of one test       1,800 s
 ``TEST_LIST``      Test list                          ``dv/tests.list``
 ``KNOWN_FAILURES`` Known failures                     ``dv/known_failures.list``
 ``TEST_TIMES``     Expected test times                ``dv/test_times.tsv``
