@@ -120,8 +120,8 @@ Results
 -------
 
 ``make mutants`` was run by ``.ci/run`` on a fresh clone of this release, with
-the eight units of ``dv/mutants/units_in_ci.txt`` listed. It took 324 s and
-ended with ``35 killed, 7 proved, 0 survived, 0 waived, 0 not run``.
+the eight units of ``dv/mutants/units_in_ci.txt`` listed. It took 434 s and
+ended with ``36 killed, 6 proved, 0 survived, 0 waived, 0 not run``.
 
 Four rows name a test other than the one first tried. M043 and M057 survived
 the shaper's random test and name ``shaper_macros full_bank``, which puts a
