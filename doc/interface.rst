@@ -98,7 +98,12 @@ The AXI4-Lite slave answers from the first cycle after reset ends. Register
 reads and writes complete during the sweep. A table command issued during the
 sweep stays busy until the sweep has ended and then completes.
 
-``CTRL.SOFT_RESET`` is the datapath reset described under Soft reset.
+After ``i_rst_n`` every flow issues from ticket 0 and every port's sent and
+consumed counts are 0, so the parser, the engines and the egress must be reset
+with the block: the egress restarts its counts at 0, and no completion of a
+ticket issued before the reset arrives after it. To restart the datapath while
+they keep their counts, use ``CTRL.SOFT_RESET``, the datapath reset described
+under Soft reset.
 
 Ticket requests
 ---------------
@@ -117,7 +122,7 @@ tickets.
 A ticket of an ordered flow reserves a reorder-buffer (ROB) entry when it is
 issued. ``o_tkt_ready`` is low during initialization, while fewer than four
 ROB entries are free and unclaimed by requests still in the issue pipeline,
-and while a request waits. It depends on internal state only, never on
+while a request waits, and for one cycle of each ``FLOW`` table command. It depends on internal state only, never on
 ``i_tkt_valid`` or ``i_tkt_flow``. At most ``ROB_ENTRIES`` ordered tickets are
 outstanding at any time.
 
@@ -126,9 +131,9 @@ still remembers as timed out (see Timeout), or a ticket 2,048 or more past a
 boundary that is still in force (see Release mode and the boundary). The
 request is transferred as usual and waits inside the block. The request
 transferred in the next cycle, if any, waits behind it. ``o_tkt_ready`` is
-low from the second cycle after the transfer of the first waiting request
-until the cycle before the response of the last one, so no request is
-transferred meanwhile. The response of a waiting request comes later than
+low from the second cycle after the transfer of the first waiting request,
+and high again in the cycle before the response of the last one, so no
+request is transferred meanwhile. The response of a waiting request comes later than
 ``TICKET_LATENCY``, and the responses stay in request order. A waiting
 request is issued once its reason has gone, and the ticket it gets is the
 same number it would have got at once.
@@ -140,8 +145,9 @@ An engine returns each ticket with a completion: flow, ticket, skip bit and
 descriptor. A skip means the packet was dropped, and its descriptor bits are
 ignored.
 
-``o_cpl_ready`` is low during initialization and in cycles in which the
-enqueue path cannot take a descriptor. It is never low because the ROB lacks
+``o_cpl_ready`` is low during initialization, in cycles in which the
+enqueue path cannot take a descriptor, and for one cycle of each ``FLOW``
+table command. It is never low because the ROB lacks
 space. It does not depend on the completion's own fields.
 
 Release mode and the boundary
@@ -237,7 +243,8 @@ ticket 0 is an ordinary step.
 Unordered completions
 ~~~~~~~~~~~~~~~~~~~~~
 
-A completion of an unordered ticket goes straight to admission, counted in
+A completion of an unordered ticket goes straight to admission, in the
+order in which the completions were taken, counted in
 ``CNT_UNORDERED``, or is dropped and counted in ``CNT_SKIPS`` if it is a skip.
 Unordered tickets are not checked for duplicates or windows.
 
@@ -794,8 +801,8 @@ Stuck-queue watchdog
 ~~~~~~~~~~~~~~~~~~~~
 
 The watchdog visits one queue per cycle. It flags a queue that has backlog, is
-neither parked nor quarantined, and has not been picked for
-``WATCHDOG_INTERVAL`` cycles. The queue's number is pushed into ``STUCK_LOG``
+neither parked nor quarantined, and has had backlog for
+``WATCHDOG_INTERVAL`` cycles without a dequeue. The queue's number is pushed into ``STUCK_LOG``
 and ``IRQ_STATUS.STUCK`` is set. A queue is flagged at most once until it is
 picked again. A flagged queue is at most ``WATCHDOG_INTERVAL`` plus ``QUEUES``
 plus 16 cycles without a pick. ``WATCHDOG_INTERVAL`` = 0 disables the

@@ -182,8 +182,7 @@ ID   Table             Entries        Type  Owner
 A shaping table holds two entries per node. Entry ``2n`` is the committed
 bucket of node ``n`` and entry ``2n + 1`` its peak bucket.
 
-A command to a table id that no unit owns ends with ``ERROR`` after the
-64-cycle time-out.
+A command to a table id that no unit owns ends at once with ``ERROR``.
 
 Table fields
 ------------
@@ -195,7 +194,8 @@ RO are returned by a read and ignored on write. Fields not listed read 0.
 Table           Bits      Field          Type Reset and meaning
 =============== ========= ============== ==== ===========================================
 ``FLOW``        [0]       mode           RW   0 ordered, 1 unordered (reset 0)
-``FLOW``        [1]       pending        RO   Ordered tickets before the last boundary remain
+``FLOW``        [1]       pending        RO   1 while the last boundary is in force or
+                                              the flow has timed-out tickets remembered
 ``FLOW``        [27:16]   next ticket    RO   Next ticket to issue
 ``FLOW``        [43:32]   now serving    RO   Oldest outstanding ordered ticket
 ``FLOW``        [59:48]   boundary       RO   Next ticket at the last mode write
@@ -246,8 +246,7 @@ The owners refuse these writes with ``ERROR`` and change nothing:
 * ``PORT_SCHED`` with mode 3, or with a new mode while another walk runs.
 * ``QUEUE_SHAPE``, ``GROUP_SHAPE`` and ``PORT_SHAPE`` with a rate that is not
   0 and below 18,641, or with a rate that is not 0 and a burst below 9,216.
-* ``FLOW`` with a new mode while ``pending`` is 1 or the flow has timed-out
-  tickets remembered.
+* ``FLOW`` with a new mode while ``pending`` is 1.
 * ``CALENDAR``, ``PORT`` with a new limit, the layout tables, and ``LAYOUT``
   with bit 0 set, while a layout switch is busy.
 
