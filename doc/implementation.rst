@@ -78,7 +78,12 @@ Reset input delay  444 ps (20%)          The reset synchronizer of the system dr
                                          reset's buffer tree in this block
 Output delay, max  889 ps (40%)          As for the inputs
 Input delay, min   20 ps                 Clock-to-output of a register with no logic
-Output delay, min  20 ps                 As for the inputs
+Output delay, min  -30 ps                A register right at the port captures
+                                         the output. Its hold check needs the
+                                         shortest wire delay (taken as zero)
+                                         less its hold time, at most 28.6 ps
+                                         in the PDK's smallest flip-flop at
+                                         slews up to 40 ps
 Drive              ``BUFx4_ASAP7_75t_R`` A buffer of medium strength at every input
 Load               2 fF                  A few gate inputs and a short wire
 ================== ===================== ===============================================
@@ -92,8 +97,9 @@ RTL. Its far side is therefore given half of the usual input delay, which you
 must keep when you connect the block: ``i_rst_n`` must come straight from a
 register.
 
-Note that a path from an input port to an output port has 444 ps left for the
-logic of this block. Such paths must be avoided in the RTL.
+Note that a path from an input port to an output port has 394 ps left for the
+logic of this block, after both port delays and the 50 ps of clock
+uncertainty. Such paths must be avoided in the RTL.
 
 Results
 -------
