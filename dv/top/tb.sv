@@ -463,4 +463,9 @@ module tb;
   `TOP_TEST(shape_slow_levels)
   `TOP_TEST(shape_switch)
 
+  `include "tb_cfgwrite.svh"
+
+  `TOP_TEST(shape_write_traffic)
+  `TOP_TEST(regroup_walk)
+
 endmodule
