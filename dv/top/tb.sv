@@ -468,4 +468,12 @@ module tb;
   `TOP_TEST(shape_write_traffic)
   `TOP_TEST(regroup_walk)
 
+  `include "tb_rejoin.svh"
+
+  `TOP_TEST(rejoin_group)
+  `TOP_TEST(rejoin_priority)
+  `TOP_TEST(rejoin_port)
+  `TOP_TEST(rejoin_group_priority)
+  `TOP_TEST(rejoin_mode)
+
 endmodule
