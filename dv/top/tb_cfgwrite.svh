@@ -14,6 +14,32 @@
   localparam int CFG_LATE_MIN = 100;
   localparam int CFG_LATE_MAX = 300;
 
+  // Write a shaper entry and check it: the new value when taken, the old one
+  // when it ends with ERROR
+  task automatic cfg_shape_write(input int level, input int index, input logic [63:0] word,
+                                 input logic [63:0] previous, input string what, output bit error,
+                                 output logic [63:0] seen);
+    logic [63:0] unused;
+    table_access(cfg_table(level), index, 1'b1, word, unused, error);
+    cfg_expect_entry(cfg_table(level), index, error ? previous : word,
+                     $sformatf("%s, %s", what, error ? "ended with ERROR" : "taken"), seen);
+  endtask
+
+  // Retry a write that ends with ERROR, as a refused write may be
+  task automatic cfg_shape_settle(input int level, input int index, input logic [63:0] word, inout logic [63:0] held,
+                                  input string what);
+    bit error;
+    int attempts = 0;
+    do begin
+      logic [63:0] seen;
+      if (attempts != 0) wait_cycles(200);
+      cfg_shape_write(level, index, word, held, what, error, seen);
+      held = seen;
+      attempts++;
+    end while (error && attempts < 40);
+    if (error) fail($sformatf("%s: ended with ERROR %0d times", what, attempts));
+  endtask
+
   // Read a table entry and compare it with the value it must hold
   task automatic cfg_expect_entry(input stm_table_e table_id, input int index, input logic [63:0] expected,
                                   input string what, output logic [63:0] seen);
@@ -21,6 +47,14 @@
     if (seen !== expected)
       fail($sformatf("%s: table 0x%02h index %0d reads %h, expected %h", what, table_id, index, seen, expected));
   endtask
+
+  function automatic stm_table_e cfg_table(input int level);
+    case (level)
+      LEVEL_QUEUE: return TBL_QUEUE_SHAPE;
+      LEVEL_GROUP: return TBL_GROUP_SHAPE;
+      default: return TBL_PORT_SHAPE;
+    endcase
+  endfunction
 
   function automatic logic [RATE_W-1:0] cfg_random_rate();
     longint span = CFG_RATE_TOP - longint'(RATE_MIN) + 1;
@@ -47,17 +81,38 @@
     watchdog_cycles = 400000;
     start_block();
 
-    note("24 queues on 24 groups over every port, 12 ordered flows completed after 4 cycles");
+    note("24 queues on 24 groups over every port, 64-byte frames on 12 ordered flows completed after 4 cycles");
     traffic_defaults();
     pick_flows(CFG_FLOWS);
     latency_fixed = 4;
     engine_by_flow = 1'b1;
+    fixed_len = LEN_MIN;
     for (int index = 0; index < CFG_QUEUES; index++) begin
       int group = index + GROUPS / 2 * $urandom_range(1, 0);
       groups.push_back(group);
       queues.push_back(group * (QUEUES / GROUPS) + $urandom_range(QUEUES / GROUPS - 1, 0));
     end
     traffic_queues = queues;
+
+    // Give every bucket in use a setting of its own, so that a read that takes
+    // another command's answer cannot match by chance. The rates stay above
+    // what 64-byte frames need for one send per cycle.
+    note("every bucket in use set to 400 Gb/s or more");
+    for (int level = LEVEL_QUEUE; level <= LEVEL_PORT; level++) begin
+      int count = (level == LEVEL_PORT) ? PORTS : CFG_QUEUES;
+      for (int item = 0; item < count; item++) begin
+        int node = (level == LEVEL_QUEUE) ? queues[item] : (level == LEVEL_GROUP) ? groups[item] : item;
+        for (int bucket = 0; bucket < 2; bucket++) begin
+          int index = 2 * node + bucket;
+          logic [RATE_W-1:0] rate = rate_of_gbps(400.0 + real'($urandom_range(60, 0)));
+          logic [63:0] word = pack_shape(rate, BURST_W'($urandom_range(CFG_BURST_MAX, LEN_MAX)));
+          logic [63:0] held = '0;
+          cfg_shape_settle(level, index, word, held, $sformatf("%s %0d bucket %0d", level_name(level), node,
+                                                               bucket));
+          written[level * CFG_ENTRIES + index] = held;
+        end
+      end
+    end
 
     // Back the queues up first, so that the dequeue stream can send in every cycle
     hold_ports();
@@ -90,21 +145,13 @@
 
       // Pick a node that carries traffic
       case (level)
-        LEVEL_QUEUE: begin
-          table_id = TBL_QUEUE_SHAPE;
-          node = queues[$urandom_range(CFG_QUEUES - 1, 0)];
-        end
-        LEVEL_GROUP: begin
-          table_id = TBL_GROUP_SHAPE;
-          node = groups[$urandom_range(CFG_QUEUES - 1, 0)];
-        end
-        default: begin
-          table_id = TBL_PORT_SHAPE;
-          node = $urandom_range(PORTS - 1, 0);
-        end
+        LEVEL_QUEUE: node = queues[$urandom_range(CFG_QUEUES - 1, 0)];
+        LEVEL_GROUP: node = groups[$urandom_range(CFG_QUEUES - 1, 0)];
+        default: node = $urandom_range(PORTS - 1, 0);
       endcase
+      table_id = cfg_table(level);
       index = 2 * node + bucket;
-      previous = written.exists(level * CFG_ENTRIES + index) ? written[level * CFG_ENTRIES + index] : '0;
+      previous = written[level * CFG_ENTRIES + index];
       what = $sformatf("write %0d, %s %0d %s bucket rate %0d burst %0d", number, level_name(level), node,
                        bucket ? "peak" : "committed", rate, burst);
 
@@ -142,8 +189,7 @@
     foreach (written[key]) begin
       int level = key / CFG_ENTRIES;
       int index = key % CFG_ENTRIES;
-      stm_table_e table_id = (level == LEVEL_QUEUE) ? TBL_QUEUE_SHAPE :
-          (level == LEVEL_GROUP) ? TBL_GROUP_SHAPE : TBL_PORT_SHAPE;
+      stm_table_e table_id = cfg_table(level);
       logic [63:0] seen;
       cfg_expect_entry(table_id, index, written[key], $sformatf("%s shaper entry %0d after the writes",
                                                                 level_name(level), index), seen);
@@ -154,11 +200,9 @@
     foreach (written[key]) begin
       int level = key / CFG_ENTRIES;
       int index = key % CFG_ENTRIES;
-      stm_table_e table_id = (level == LEVEL_QUEUE) ? TBL_QUEUE_SHAPE :
-          (level == LEVEL_GROUP) ? TBL_GROUP_SHAPE : TBL_PORT_SHAPE;
-      logic [63:0] seen;
-      table_write(table_id, index, '0, 1'b0, $sformatf("%s shaper entry %0d off", level_name(level), index));
-      cfg_expect_entry(table_id, index, '0, $sformatf("%s shaper entry %0d off", level_name(level), index), seen);
+      stm_table_e table_id = cfg_table(level);
+      logic [63:0] held = written[key];
+      cfg_shape_settle(level, index, '0, held, $sformatf("%s shaper entry %0d off", level_name(level), index));
     end
     drain("shaper writes under traffic");
     check_counters();
