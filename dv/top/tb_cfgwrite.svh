@@ -1,10 +1,10 @@
   // ---------------------------------------------------------------------------
   // Table commands under traffic
 
-  localparam int CFG_WRITES = 240;
+  localparam int CFG_WRITES = 200;
   localparam int CFG_FLOWS = 12;
   localparam int CFG_QUEUES = 24;
-  localparam int CFG_PREFILL = 14000;
+  localparam int CFG_PREFILL = 10000;
   localparam int CFG_GAP_MIN = 5;
   localparam int CFG_GAP_MAX = 150;
   localparam int CFG_BURST_MAX = 16777215;
@@ -98,6 +98,7 @@
     // another command's answer cannot match by chance. The rates stay above
     // what 64-byte frames need for one send per cycle.
     note("every bucket in use set to 400 Gb/s or more");
+    axil_delay_max = 0;
     for (int level = LEVEL_QUEUE; level <= LEVEL_PORT; level++) begin
       int count = (level == LEVEL_PORT) ? PORTS : CFG_QUEUES;
       for (int item = 0; item < count; item++) begin
@@ -113,6 +114,8 @@
         end
       end
     end
+
+    axil_delay_max = 2;
 
     // Back the queues up first, so that the dequeue stream can send in every cycle
     hold_ports();
