@@ -1509,6 +1509,76 @@ shape_switch      Corner case (e) with shapers: 16x25G to 4x100G,  Layout switch
                   bound plus the port's tolerance
 ================= ================================================ ===================================
 
+Configuration under traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests write the tables while the datapath is busy or while a node is
+parked on the wheel, and are found in ``tb_cfgwrite.svh`` and
+``tb_rejoin.svh``. A command may end with ``ERROR`` after the register
+block's 64-cycle time-out, and the tests then require that it changed
+nothing. Every entry they check has a known value that no other command's
+answer can carry by chance.
+
+The rejoin tests shape one node at 10 Gb/s with a 9,216-byte burst and give
+its queue 9,216-byte frames, so it sends three frames and is parked about
+1,760 cycles. The change is written 800 cycles after the third send. The due
+time of frame n is the cycle at which ``shape_due`` finds the node pickable
+with its burst, its rate since the first send and n - 1 frames charged, and a
+frame is on time from 64 cycles before to 320 cycles after it. The sibling
+that competes with the node is kept backlogged with 64-byte frames while the
+egress consumes at half rate, which the backlog watch confirms.
+
+===================== ============================================ ===================================
+Test                  What it checks                               Specification rule
+===================== ============================================ ===================================
+shape_write_traffic   Both buckets of 24 queues, their 24 groups   Table window, Shaping
+                      and every port set to 400 Gb/s or more, the
+                      queues backed up, then 64-byte frames on 12
+                      ordered flows completed after 4 cycles, so
+                      one completion and about one dequeue per
+                      cycle, while 200 random legal shaper writes
+                      at every level and bucket come 5 to 150
+                      cycles apart. A write that ends without
+                      ``ERROR`` reads back as written and one that
+                      ends with ``ERROR`` reads back unchanged, at
+                      once or 100 to 300 cycles later, and every
+                      entry reads back so at the end
+regroup_walk          Port p holds 64 backlogged groups of         Admission and queues, Changes under
+                      priorities 1 to 7 with its credit limit at   backlog, Table window
+                      0. In each of four rounds a ``PORT_SCHED``
+                      write switches it between SP and DWRR, and
+                      the next command, a ``QUEUE`` write, moves a
+                      backlogged queue of another port between
+                      groups on two further ports. A write that
+                      ends without ``ERROR`` is in force and one
+                      that ends with ``ERROR`` changed nothing, as
+                      the following read of the queue's entry,
+                      both groups' occupancies and the port that
+                      the queue's six frames then leave on show
+rejoin_group          A parked queue moved by a ``QUEUE`` write to Scheduling, Changes under backlog,
+                      a group on another port. Its five later      Eligibility and the wheel
+                      frames leave on the new port, each on time
+rejoin_priority       A parked queue of priority 5 in an SP group  Scheduling (SP), Changes under
+                      raised to priority 0 while a sibling of      backlog, Eligibility and the wheel
+                      priority 3 is backlogged. Its three later
+                      frames leave on time, ahead of the sibling
+rejoin_port           A parked group of priority 5 on an SP port   Scheduling (SP), Changes under
+                      moved by one ``GROUP_SCHED`` write to        backlog, Eligibility and the wheel
+                      another SP port, where a group of priority 3
+                      is backlogged, and raised to priority 0. Its
+                      five later frames leave on the new port,
+                      each on time
+rejoin_group_priority As rejoin_priority one level up, with a      Scheduling (SP), Changes under
+                      parked group of priority 5 and a backlogged  backlog, Eligibility and the wheel
+                      group of priority 3 on an SP port
+rejoin_mode           A parked queue of priority 5 in a DWRR group Scheduling, Changes under backlog,
+                      whose sibling of priority 3 is backlogged.   Eligibility and the wheel
+                      The group is switched to SP, and the queue
+                      sends nothing until 320 cycles after the due
+                      time of its last frame. Once the sibling has
+                      run dry it sends the rest
+===================== ============================================ ===================================
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -1601,7 +1671,7 @@ mapping with the same thresholds as ``top queue_rate``.
 ================= ===================================================================
 Bench             Tests
 ================= ===================================================================
-``top_macros``    ``queue_rate``, ``random_mixed``
+``top_macros``    ``queue_rate``, ``random_mixed``, ``shape_write_traffic``
 ``bufmgr_macros`` ``random``, ``same_queue``, ``full_rate``, ``notice``,
                   ``regroup_churn``, ``full_regroup_traffic``
 ================= ===================================================================

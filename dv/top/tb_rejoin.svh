@@ -67,14 +67,21 @@
                      rejoin_queue, rejoin_at.size(), cycle, REJOIN_FIRST_SENDS));
   endtask
 
+  // The change must be in place while the node is still parked
+  task automatic rejoin_written(input string name);
+    longint due = rejoin_due(rate_of_gbps(REJOIN_GBPS), rejoin_at[0], REJOIN_FIRST_SENDS + 1);
+    note($sformatf("%s: write done, queue %0d due at cycle %0d", name, rejoin_queue, due));
+    if (cycle >= due - RETURN_EARLY || rejoin_at.size() != REJOIN_FIRST_SENDS)
+      fail($sformatf("%s: the write ended at cycle %0d after %0d frames, not while the node was parked until %0d",
+                     name, cycle, rejoin_at.size(), due));
+  endtask
+
   // Check the frames after the park against their due times and, if given, their port
   task automatic rejoin_check_returns(input string name, input int frames, input int port);
     logic [RATE_W-1:0] peak = rate_of_gbps(REJOIN_GBPS);
     longint first = rejoin_at[0];
-    longint last_due = rejoin_due(peak, first, frames);
-    longint limit = last_due + RETURN_LATE - cycle;
-    `WAIT_FOR(rejoin_at.size() >= frames, limit, $sformatf(
-              "%s: frame %0d of queue %0d, due at cycle %0d", name, frames, rejoin_queue, last_due))
+    longint deadline = rejoin_due(peak, first, frames) + RETURN_LATE;
+    while (rejoin_at.size() < frames && cycle <= deadline) @(posedge clk);
     for (int frame = REJOIN_FIRST_SENDS + 1; frame <= frames; frame++) begin
       longint due = rejoin_due(peak, first, frame);
       if (frame > rejoin_at.size()) begin
@@ -127,6 +134,7 @@
 
     note($sformatf("queue %0d moved to group %0d while parked", queue, group_next));
     move_queue(queue, group_next);
+    rejoin_written("rejoin_group");
     table_expect(TBL_QUEUE, queue, buf_model.table_read(TBL_QUEUE, queue), '1, "QUEUE after the move");
     rejoin_check_returns("rejoin_group", REJOIN_FRAMES, port_next);
     rejoin_finish("parked queue moved");
@@ -163,6 +171,7 @@
 
     note($sformatf("queue %0d raised to priority 0 while parked", queue));
     set_queue_class(queue, 0, QUANTUM_MIN);
+    rejoin_written("rejoin_priority");
     rejoin_check_returns("rejoin_priority", frames, port);
     backlog_expect("rejoin_priority", rival, 1);
     backlog_watch_on = 1'b0;
@@ -205,6 +214,7 @@
     note($sformatf("group %0d moved to port %0d at priority 0 while parked, beside group %0d at priority 3", group,
                    port_next, sibling));
     set_group(group, ARB_DWRR, port_next, 0, QUANTUM_MIN);
+    rejoin_written("rejoin_port");
     table_expect(TBL_GROUP_SCHED, group, pack_group_sched(ARB_DWRR, PORT_W'(port_next)), '1,
                  "GROUP_SCHED after the move");
     rejoin_check_returns("rejoin_port", REJOIN_FRAMES, port_next);
@@ -244,6 +254,7 @@
 
     note($sformatf("group %0d raised to priority 0 while parked", group));
     set_group(group, ARB_DWRR, port, 0, QUANTUM_MIN);
+    rejoin_written("rejoin_group_priority");
     rejoin_check_returns("rejoin_group_priority", frames, port);
     backlog_expect("rejoin_group_priority", rival, 1);
     backlog_watch_on = 1'b0;
@@ -285,6 +296,7 @@
     note($sformatf("group %0d switched to SP while queue %0d is parked", group, queue));
     set_group(group, ARB_SP, port, 0, QUANTUM_MIN);
     switched = cycle;
+    rejoin_written("rejoin_mode");
 
     // Past the due time of every frame the queue would send, it must still wait
     quiet_until = rejoin_due(peak, rejoin_at[0], frames) + RETURN_LATE;
