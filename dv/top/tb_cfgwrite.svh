@@ -25,7 +25,7 @@
                      $sformatf("%s, %s", what, error ? "ended with ERROR" : "taken"), seen);
   endtask
 
-  // Retry a write that ends with ERROR, as a refused write may be
+  // Retry a write until it is taken, because its owner may refuse it under traffic
   task automatic cfg_shape_settle(input int level, input int index, input logic [63:0] word, inout logic [63:0] held,
                                   input string what);
     bit error;
@@ -192,9 +192,8 @@
     foreach (written[key]) begin
       int level = key / CFG_ENTRIES;
       int index = key % CFG_ENTRIES;
-      stm_table_e table_id = cfg_table(level);
       logic [63:0] seen;
-      cfg_expect_entry(table_id, index, written[key], $sformatf("%s shaper entry %0d after the writes",
+      cfg_expect_entry(cfg_table(level), index, written[key], $sformatf("%s shaper entry %0d after the writes",
                                                                 level_name(level), index), seen);
     end
 
@@ -203,7 +202,6 @@
     foreach (written[key]) begin
       int level = key / CFG_ENTRIES;
       int index = key % CFG_ENTRIES;
-      stm_table_e table_id = cfg_table(level);
       logic [63:0] held = written[key];
       cfg_shape_settle(level, index, '0, held, $sformatf("%s shaper entry %0d off", level_name(level), index));
     end
@@ -252,7 +250,6 @@
     // Two other ports for the moving queue, each with a group of its own
     sides[0] = (port + $urandom_range(7, 1)) % PORTS;
     sides[1] = (sides[0] + $urandom_range(7, 1)) % PORTS;
-    if (sides[1] == port) sides[1] = (sides[1] + 1) % PORTS;
     foreach (sides[side]) groups[side] = sides[side] + PORTS * $urandom_range(GROUPS / PORTS - 1, 0);
     queue = groups[0] * (QUEUES / GROUPS) + $urandom_range(QUEUES / GROUPS - 1, 0);
     current = 0;
