@@ -222,7 +222,10 @@
   int walk_sends_on[PORTS];
 
   always @(posedge clk) begin
-    if (rst_n && deq_valid && int'(stm_desc_t'(deq_desc).queue) == walk_queue) walk_sends_on[int'(deq_port)]++;
+    if (rst_n && deq_valid) begin
+      automatic stm_desc_t desc = stm_desc_t'(deq_desc);
+      if (int'(desc.queue) == walk_queue) walk_sends_on[int'(deq_port)]++;
+    end
   end
 
   task automatic walk_fill(input int queue, input int frames);

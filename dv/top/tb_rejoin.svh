@@ -17,7 +17,8 @@
 
   always @(posedge clk) begin
     if (rst_n && deq_valid) begin
-      automatic int queue = int'(stm_desc_t'(deq_desc).queue);
+      automatic stm_desc_t desc = stm_desc_t'(deq_desc);
+      automatic int queue = int'(desc.queue);
       if (queue == rejoin_queue) begin
         rejoin_at.push_back(cycle);
         rejoin_port_of.push_back(int'(deq_port));
