@@ -250,7 +250,7 @@
     latency_fixed = 4;
     engine_by_flow = 1'b1;
 
-    // Two other ports for the moving queue, each with a group of its own
+    // Choose two other ports for the moving queue, each with a group of its own
     sides[0] = (port + $urandom_range(7, 1)) % PORTS;
     sides[1] = (sides[0] + $urandom_range(7, 1)) % PORTS;
     foreach (sides[side]) groups[side] = sides[side] + PORTS * $urandom_range(GROUPS / PORTS - 1, 0);
@@ -298,7 +298,7 @@
         current = target;
       end
 
-      // The next command reads the queue's own entry
+      // Read the queue's own entry with the next command
       expected = buf_model.table_read(TBL_QUEUE, queue);
       table_read(TBL_QUEUE, queue, seen);
       if (seen !== expected)

@@ -68,7 +68,7 @@
                      rejoin_queue, rejoin_at.size(), cycle, REJOIN_FIRST_SENDS));
   endtask
 
-  // The change must be in place while the node is still parked
+  // Check that the change was made while the node is still parked
   task automatic rejoin_written(input string name);
     longint due = rejoin_due(rate_of_gbps(REJOIN_GBPS), rejoin_at[0], REJOIN_FIRST_SENDS + 1);
     note($sformatf("%s: write done, queue %0d due at cycle %0d", name, rejoin_queue, due));
@@ -299,7 +299,7 @@
     switched = cycle;
     rejoin_written("rejoin_mode");
 
-    // Past the due time of every frame the queue would send, it must still wait
+    // Watch past the due time of the last frame, as the queue must wait behind its sibling
     quiet_until = rejoin_due(peak, rejoin_at[0], frames) + RETURN_LATE;
     note($sformatf("queue %0d due at cycle %0d, watched until cycle %0d", queue,
                    rejoin_due(peak, rejoin_at[0], REJOIN_FIRST_SENDS + 1), quiet_until));
@@ -311,7 +311,7 @@
       fail($sformatf("rejoin_mode: queue %0d of priority 5 sent %0d frames from cycle %0d (first at %0d) while queue %0d of priority 3 had backlog",
                      queue, rejoin_at.size() - REJOIN_FIRST_SENDS, switched, rejoin_at[REJOIN_FIRST_SENDS], rival));
 
-    // Once the sibling has run dry the queue sends the rest
+    // Let the sibling run dry, then wait for the rest
     note("sibling stopped");
     feed_stop();
     quiet_until = frames * shape_rewrite_wait(peak);
