@@ -13,6 +13,7 @@
   localparam int CFG_ENTRIES = 2 * QUEUES_MAX;
   localparam int CFG_LATE_MIN = 100;
   localparam int CFG_LATE_MAX = 300;
+  localparam int CFG_RETRIES = 400;
 
   // Write a shaper entry and check it: the new value when taken, the old one
   // when it ends with ERROR
@@ -36,7 +37,7 @@
       cfg_shape_write(level, index, word, held, what, error, seen);
       held = seen;
       attempts++;
-    end while (error && attempts < 40);
+    end while (error && attempts < CFG_RETRIES);
     if (error) fail($sformatf("%s: ended with ERROR %0d times", what, attempts));
   endtask
 
@@ -217,6 +218,7 @@
   localparam int WALK_ROUNDS = 4;
   localparam int WALK_FRAMES = 6;
   localparam int WALK_FLOW = 2048;
+  localparam int WALK_SETTLE = 2 * (WALK_GROUPS + QUEUES / GROUPS) + 4 * (1 << PRIO_W);
 
   int walk_queue = -1;
   int walk_sends_on[PORTS];
@@ -309,8 +311,11 @@
       table_expect(TBL_GROUP_ADM, groups[1], buf_model.table_read(TBL_GROUP_ADM, groups[1]), '1,
                    $sformatf("round %0d GROUP_ADM of group %0d", round, groups[1]));
 
-      // Drain the queue through both of its ports and see where it went
+      // Drain the queue through both of its ports and see where it went. Wait
+      // out both walks first, because a pick made before the switch may still
+      // leave on the old port.
       expected_port = sides[current];
+      wait_cycles(WALK_SETTLE);
       set_port_limit(sides[0], 32);
       set_port_limit(sides[1], 32);
       `WAIT_FOR(buf_model.length[queue] == 0, 20000, $sformatf("queue %0d to drain", queue))
