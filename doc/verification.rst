@@ -921,6 +921,11 @@ a duplicate or late depends on release timing that the top level does not
 see. ``FREE_COUNT`` plus the model's queued descriptors must equal
 ``DESCRIPTORS`` at every quiet point.
 
+A rate check counts transfers over a window that starts after the measured
+queues are full and ends before they empty. It requires at least 0.998 per
+cycle, which is one per cycle less two transfers at each edge of a window of
+2,000 cycles.
+
 You run one test by hand as for the unit benches, for example:
 
 .. code-block:: sh
@@ -996,7 +1001,8 @@ credit_resync    Lost returns healed by sync requests at          Dequeue stream
                  ``RESYNC_INTERVAL`` = 150, then no sync request
                  at all with the interval at 0
 queue_rate       Every queue holds two descriptors, then at       Admission and queues (target a)
-                 least 0.98 enqueues and 0.98 dequeues per cycle
+                 least 0.998 enqueues and 0.998 dequeues per
+                 cycle over 3,000 cycles
 sched_share      Strict priority order, DWRR share of three       Scheduling
                  queues with quanta 1:2:3 and 1,024-byte frames
                  over 14,400 frames, and groups of one port in
@@ -1098,7 +1104,7 @@ rob_ecc          One bit flipped in every word of the ROB         Ordered comple
                  ``IRQ_STATUS.ECC_SINGLE`` set
 ecc_single       One flipped bit in every descriptor of 1,024     Memory errors (target d)
                  queues of 8 and in every link a dequeue reads,
-                 then at least 0.98 dequeues per cycle with a
+                 then at least 0.998 dequeues per cycle with a
                  correction in nearly every one; every
                  descriptor intact, counts and last addresses
 ecc_desc_double  Two flipped bits in 40 descriptors queued on     Memory errors (review rows 3, 20)
@@ -1113,7 +1119,10 @@ ecc_link_double  Two flipped bits in the next pointer of element  Memory errors,
 flush_rate       A queue of 2,000 flushed while every other       Queue flush (target d, row 8)
                  queue is served: the end within the length
                  plus 64 cycles after the write and at least
-                 0.98 dequeues per cycle of the other queues
+                 0.998 dequeues per cycle of the other queues,
+                 counted from 24 cycles after the write, when
+                 the flushed queue's picks are out, to the
+                 interrupt
 flush_race       48 flushes of a queue holding one descriptor,    Queue flush (corner case d)
                  started 0 to 94 cycles after its port opens:
                  the descriptor either sent or counted in
@@ -1340,9 +1349,9 @@ rate_layouts      Every one of the 4,096 queues holds two          Target (a), T
                   traffic runs over all queues and groups in
                   16x25G, 4x100G and 1x400G, set through
                   ``CALENDAR`` and ``GROUP_SCHED``. Each layout
-                  keeps at least 0.98 enqueues and 0.98 dequeues
-                  per cycle over 4,000 cycles, and every port in
-                  use sends
+                  keeps at least 0.998 enqueues and 0.998
+                  dequeues per cycle over 4,000 cycles, and every
+                  port in use sends
 shape_400g        1x400G with port 0 shaped at 400 Gb/s and an     Target (b), Shaping, design review
                   18,432-byte burst, 32 queues in 8 groups         rows 3 and 6
                   carrying 128-byte frames. The port sends at

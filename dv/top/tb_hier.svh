@@ -347,10 +347,10 @@
       parser_on = 1'b0;
       measure($sformatf("layout_%s_enqueues_per_cycle", names[layout]), enqueue_rate);
       measure($sformatf("layout_%s_dequeues_per_cycle", names[layout]), dequeue_rate);
-      if (enqueue_rate < 0.98)
-        fail($sformatf("%s: enqueue rate %0.3f per cycle with every queue active", names[layout], enqueue_rate));
-      if (dequeue_rate < 0.98)
-        fail($sformatf("%s: dequeue rate %0.3f per cycle with every queue active", names[layout], dequeue_rate));
+      if (enqueue_rate < FULL_RATE_MIN)
+        fail($sformatf("%s: enqueue rate %0.4f per cycle with every queue active", names[layout], enqueue_rate));
+      if (dequeue_rate < FULL_RATE_MIN)
+        fail($sformatf("%s: dequeue rate %0.4f per cycle with every queue active", names[layout], dequeue_rate));
       for (int port = 0; port < widths[layout]; port++) begin
         if (port_frames[port] == port_start[port])
           fail($sformatf("%s: port %0d sent nothing in the window", names[layout], port));

@@ -832,6 +832,9 @@
     check_counters();
   endtask
 
+  // One per cycle less two transfers at each edge of a 2,000-cycle window
+  localparam real FULL_RATE_MIN = 0.998;
+
   // Target (a) at the queue level
   task automatic test_queue_rate();
     int order[$];
@@ -868,8 +871,10 @@
     parser_on = 1'b0;
     measure("queue_enqueues_per_cycle", enqueue_rate);
     measure("queue_dequeues_per_cycle", dequeue_rate);
-    if (enqueue_rate < 0.98) fail($sformatf("enqueue rate %0.3f per cycle with every queue active", enqueue_rate));
-    if (dequeue_rate < 0.98) fail($sformatf("dequeue rate %0.3f per cycle with every queue active", dequeue_rate));
+    if (enqueue_rate < FULL_RATE_MIN)
+      fail($sformatf("enqueue rate %0.4f per cycle with every queue active", enqueue_rate));
+    if (dequeue_rate < FULL_RATE_MIN)
+      fail($sformatf("dequeue rate %0.4f per cycle with every queue active", dequeue_rate));
     drain("queue rate");
     check_counters();
   endtask
