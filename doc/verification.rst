@@ -948,7 +948,11 @@ File              Contents
                   watches and switch monitor, included after the test list so
                   that their processes come last
 ``tb_tiers.svh``  The tests of shaped classes and strict priority, with the
-                  backlog watch and the share windows, included last
+                  backlog watch and the share windows, included after the
+                  hierarchy tests
+``tb_offer.svh``  The rate and readiness tests, with the light port's
+                  arrivals and the ticket ready watch
+``tb_hold.svh``   The soft reset test of timed-out tickets, included last
 ================= ==============================================================
 
 A test is a task ``test_<name>`` in ``tb_tests.svh`` with a line
@@ -1277,6 +1281,73 @@ lost head is not skipped in the model while the model's ranges and expired
 lost heads could leave fewer than two free ranges in the block, and the
 timeouts that waited for a range are logged in an order that the
 specification leaves free, so that log is compared as a set.
+
+Rate and readiness tests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests check the cycles that the specification promises, where a port
+qualifies beside a light or empty one, where a child of a shaped parent
+changes class, and where the ticket port sees flows time out. They are in
+``tb_offer.svh``. ``soft_hold`` in ``tb_hold.svh`` checks that a timed-out
+ticket stays held through a soft reset.
+
+``ticket_dead_flows`` runs on ``top_macros`` with seeds 1 to 5 and 11. It
+bounds the ROB's occupancy from above by the requests taken, less the live
+flow's releases and the timeouts that the model is sure of. A skip of the live
+flow counts as held until a later ticket of the flow is released, and both
+counts are taken four cycles late. A low ``o_tkt_ready`` with no request
+waiting and at least four entries free by that bound fails the test.
+``soft_hold`` also runs on ``top_macros``.
+
+================== ================================================ ===================================
+Test               What it checks                                   Specification rule
+================== ================================================ ===================================
+offer_light_port   Port 0 in the even calendar slots and port 1 in  The port calendar (target a)
+                   the odd ones, both with limits of 64. Port 1's
+                   queue holds 3,000 descriptors of 64 bytes, and
+                   port 0's queue gets one every 4, 3, 6 or 12
+                   cycles from an ordered flow completed 3 cycles
+                   after its response. Each spacing keeps at least
+                   0.998 sends per cycle over 2,000 cycles
+offer_mixed_layout 2x100G and 8x25G, with ports 0 and 1 in          The port calendar, Scheduling
+                   alternate even slots, ports 2 to 9 in the odd    (target a)
+                   slots, the 256 groups spread over the ten ports
+                   and limits of 64. 8,000 descriptors of random
+                   queues and lengths are queued, then one arrives
+                   per cycle. At least 0.998 sends per cycle over
+                   10,000 cycles
+offer_shaped_port  Port 0 in shaped mode with one busy group, whose Scheduling, Shaping (target a)
+                   committed bucket is 32 bytes per cycle (rate
+                   2,147,483,648, burst 20,000), and 4,000
+                   descriptors of 64 bytes with a limit of 64. From
+                   700 cycles after the port opens, when the group
+                   turns red and green in turn, at least 0.998
+                   sends per cycle over 2,500 cycles
+offer_shaped_group As ``offer_shaped_port``, with group 0 in shaped Scheduling, Shaping (target a)
+                   mode and the committed bucket on its one busy
+                   queue
+ticket_dead_flows  ``TIMEOUT`` = 64 and ``ENGINE_LIFETIME`` drawn   Ticket requests, Timeout
+                   from 300 to 3,000. Requests come every cycle for
+                   6,000 cycles, one in eight for one of 40 dead
+                   flows whose tickets all time out, and the rest
+                   for one live flow completed 4 cycles after its
+                   response, half as skips. The flows are drawn at
+                   random. ``o_tkt_ready`` may be low only while a
+                   request waits or while fewer than four ROB
+                   entries can be free, and at least 0.998 requests
+                   per cycle are taken
+soft_hold          ``TIMEOUT`` = 64 and ``ENGINE_LIFETIME`` =       Timeout, Soft reset
+                   24,000. Ticket 5 of flow 300 times out, a soft
+                   reset follows, and 4,095 tickets of the flow are
+                   completed 2 cycles after their responses. The
+                   next request, for ticket 5 again, is not
+                   answered until 24,064 cycles after the old
+                   ticket's issue. The old completion, sent 5
+                   cycles after that request, is counted in
+                   ``CNT_LATE``, logged and dropped, and ticket 5
+                   releases the new descriptor only, in ticket
+                   order
+================== ================================================ ===================================
 
 Hierarchy tests
 ~~~~~~~~~~~~~~~
@@ -1610,7 +1681,7 @@ mapping with the same thresholds as ``top queue_rate``.
 ================= ===================================================================
 Bench             Tests
 ================= ===================================================================
-``top_macros``    ``queue_rate``, ``random_mixed``
+``top_macros``    ``queue_rate``, ``random_mixed``, ``ticket_dead_flows``, ``soft_hold``
 ``bufmgr_macros`` ``random``, ``same_queue``, ``full_rate``, ``notice``,
                   ``regroup_churn``, ``full_regroup_traffic``
 ================= ===================================================================

@@ -463,4 +463,15 @@ module tb;
   `TOP_TEST(shape_slow_levels)
   `TOP_TEST(shape_switch)
 
+  // Tests of lost offers, ticket readiness and holds across a soft reset, after every other process
+  `include "tb_offer.svh"
+  `include "tb_hold.svh"
+
+  `TOP_TEST(offer_light_port)
+  `TOP_TEST(offer_mixed_layout)
+  `TOP_TEST(offer_shaped_port)
+  `TOP_TEST(offer_shaped_group)
+  `TOP_TEST(ticket_dead_flows)
+  `TOP_TEST(soft_hold)
+
 endmodule
