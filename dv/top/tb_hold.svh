@@ -38,6 +38,7 @@
     longint next_report;
     longint request_cycle;
     bit found = 1'b0;
+    watchdog_cycles = 100000;
     start_block();
     traffic_defaults();
 

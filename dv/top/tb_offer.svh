@@ -53,6 +53,7 @@
     int light_queue = 0;
     int heavy_queue = 16;
     int gaps[$] = '{4, 3, 6, 12};
+    watchdog_cycles = 120000;
     start_block();
 
     note("port 0 in the even slots, port 1 in the odd slots");
@@ -87,6 +88,7 @@
   // 2x100G and 8x25G, with the 25G ports backlogged and the 100G ports nearly empty
   task automatic test_offer_mixed_layout();
     real rate;
+    watchdog_cycles = 120000;
     start_block();
     traffic_defaults();
     hold_ports();
@@ -119,6 +121,7 @@
   task automatic offer_shaped(input bit group_level);
     real rate;
     string name = group_level ? "shaped_group" : "shaped_port";
+    watchdog_cycles = 60000;
     start_block();
     if (group_level) begin
       note("group 0 shaped with queue 0 at a committed 32 bytes per cycle");
@@ -218,6 +221,7 @@
     longint start_cycle;
     longint start_tickets;
     real rate;
+    watchdog_cycles = 80000;
     start_block();
     traffic_defaults();
 
