@@ -7,7 +7,7 @@
   localparam logic [RATE_W-1:0] OFFER_COMMITTED = RATE_W'(64'd2147483648);
   localparam int OFFER_BURST = 20000;
 
-  // Light port's arrivals, one request of its flow every offer_gap cycles
+  // Arrivals of the light port, one request of its flow every offer_gap cycles
   int offer_gap = 0;
   int offer_flow = 0;
 
@@ -157,8 +157,8 @@
   localparam int DEAD_FLOWS = 40;
   localparam int READY_RELEASE_LAG = 4;
 
-  // Ready watch: an upper bound of the ROB's occupancy from the requests taken, the live
-  // flow's releases and the timeouts that the model has surely seen. A skip of the live
+  // The ready watch bounds the ROB's occupancy from above by the requests taken, less the
+  // live flow's releases and the timeouts that the model is sure of. A skip of the live
   // flow counts as held until a later ticket of the flow is released, and both counts are
   // taken a few cycles late.
   bit ready_watch = 1'b0;
@@ -206,7 +206,8 @@
           ready_low_run++;
           if (ready_low_run > ready_low_worst) ready_low_worst = ready_low_run;
           if (ready_low_run == 1)
-            fail($sformatf("o_tkt_ready low with at most %0d ROB entries in use and no request waiting", bound));
+            fail($sformatf("o_tkt_ready low with no request waiting and at most %0d of %0d ROB entries in use, expected high",
+                           bound, ROB_ENTRIES));
         end
       end else begin
         ready_low_run = 0;
@@ -248,7 +249,7 @@
       int flow = $urandom_range(FLOWS - 1, 0);
       if (flow != live_flow && !listed(flow, dead_flows)) dead_flows.push_back(flow);
     end
-    note($sformatf("live flow %0d, dead flows %0d to %0d of the list", live_flow, dead_flows[0], dead_flows[$]));
+    note($sformatf("live flow %0d, %0d dead flows", live_flow, DEAD_FLOWS));
     repeat (7 * DEAD_FLOWS) parser_flows.push_back(live_flow);
     foreach (dead_flows[index]) begin
       parser_flows.push_back(dead_flows[index]);
