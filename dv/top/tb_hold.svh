@@ -51,7 +51,8 @@
     timeout_model.hold_slack = HOLD_TIMEOUT / 16 + 16;
     reg_write(REG_TIMEOUT, HOLD_TIMEOUT);
     reg_write(REG_ENGINE_LIFETIME, HOLD_LIFETIME);
-    latency_fixed = 2;
+    // Complete every ticket 2 cycles after its response, which the engines' wheel adds
+    latency_fixed = 0;
     engine_by_flow = 1'b1;
     fixed_len = 64;
 
@@ -95,6 +96,7 @@
     `WAIT_FOR(direct_items.size() == 0 && !cpl_valid, 100, "the old completion")
     wait_cycles(40);
     reg_expect(REG_CNT_LATE, 1, "CNT_LATE after the old completion");
+    reg_expect(REG_CNT_COMPLETIONS, order_model.cnt.completions, "CNT_COMPLETIONS after the old completion");
     check_log(REG_LATE_LOG, timeout_model.late_log, "LATE_LOG");
     if (hold_released.size() != 0)
       fail($sformatf("ticket %0d released pointer %0d before its reissue was answered", hold_ticket, hold_released[0]));

@@ -66,8 +66,9 @@
       string name = $sformatf("light_gap%0d", gaps[phase]);
       offer_fill(heavy_queue, 3000);
 
-      // Arrivals of the light port complete 3 cycles after their response
-      latency_fixed = 3;
+      // Complete the light port's arrivals 3 cycles after their response, because the
+      // engines' wheel adds 2 cycles to the delay
+      latency_fixed = 1;
       traffic_queues.delete();
       traffic_queues.push_back(light_queue);
       set_port_limit(heavy_port, OFFER_LIMIT);
@@ -237,7 +238,8 @@
     reg_write(REG_TIMEOUT, 64);
     reg_write(REG_ENGINE_LIFETIME, lifetime);
 
-    latency_fixed = 4;
+    // Complete the live flow 4 cycles after each response, with the wheel's 2 cycles
+    latency_fixed = 2;
     engine_by_flow = 1'b1;
     skip_percent = 50;
     fixed_len = OFFER_LEN;
