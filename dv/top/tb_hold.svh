@@ -51,7 +51,9 @@
     timeout_model.hold_slack = HOLD_TIMEOUT / 16 + 16;
     reg_write(REG_TIMEOUT, HOLD_TIMEOUT);
     reg_write(REG_ENGINE_LIFETIME, HOLD_LIFETIME);
-    // Complete every ticket 2 cycles after its response, which the engines' wheel adds
+
+    // Use no delay of its own, because the engines' wheel alone completes a ticket 2
+    // cycles after its response
     latency_fixed = 0;
     engine_by_flow = 1'b1;
     fixed_len = 64;

@@ -238,7 +238,7 @@
     reg_write(REG_TIMEOUT, 64);
     reg_write(REG_ENGINE_LIFETIME, lifetime);
 
-    // Complete the live flow 4 cycles after each response, with the wheel's 2 cycles
+    // Complete the live flow 4 cycles after each response, 2 of them in the engines' wheel
     latency_fixed = 2;
     engine_by_flow = 1'b1;
     skip_percent = 50;
