@@ -17,9 +17,16 @@
     if (rst_n && hold_watch) begin
       if (tkt_rsp_valid && int'(tkt_rsp_flow) == HOLD_FLOW && tkt_rsp_ticket == hold_ticket && hold_answer < 0) begin
         hold_answer = cycle;
-        if (cycle < hold_earliest)
+        if (cycle < hold_earliest) begin
           fail($sformatf("flow %0d reissued ticket %0d at cycle %0d, expected no earlier than cycle %0d", HOLD_FLOW,
                          hold_ticket, cycle, hold_earliest));
+        end else begin
+          // Drop the range from the model at the answer, which shows that the hold has ended.
+          // The model would otherwise wait for the latest end, and the new ticket would reach
+          // its engine after TIMEOUT and time out.
+          automatic int index = timeout_model.find_range(HOLD_FLOW, hold_ticket);
+          if (index >= 0) timeout_model.ranges.delete(index);
+        end
       end
       if (enq_valid && enq_ready && packet.exists(enq_desc.ptr) && packet[enq_desc.ptr].flow == HOLD_FLOW &&
           TICKET_W'(packet[enq_desc.ptr].ticket) == hold_ticket)
