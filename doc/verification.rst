@@ -1285,11 +1285,12 @@ specification leaves free, so that log is compared as a set.
 Rate and readiness tests
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-These tests check the cycles that the specification promises, where a port
-qualifies beside a light or empty one, where a child of a shaped parent
-changes class, and where the ticket port sees flows time out. They are in
-``tb_offer.svh``. ``soft_hold`` in ``tb_hold.svh`` checks that a timed-out
-ticket stays held through a soft reset.
+The tests of ``tb_offer.svh`` check that no cycle is lost where the
+specification promises one transfer per cycle. They cover a backlogged port
+beside a light one, a mixed layout, a lone child of a shaped parent that
+changes class, and the ticket port while flows time out. ``soft_hold`` in
+``tb_hold.svh`` checks that a timed-out ticket stays held through a soft
+reset.
 
 ``ticket_dead_flows`` runs on ``top_macros`` with seeds 1 to 5 and 11. It
 bounds the ROB's occupancy from above by the requests taken, less the live
@@ -1297,7 +1298,12 @@ flow's releases and the timeouts that the model is sure of. A skip of the live
 flow counts as held until a later ticket of the flow is released, and both
 counts are taken four cycles late. A low ``o_tkt_ready`` with no request
 waiting and at least four entries free by that bound fails the test.
-``soft_hold`` also runs on ``top_macros``.
+
+``soft_hold`` also runs on ``top_macros``. Once the reissued ticket is
+answered, the bench drops its range from the model, because the answer shows
+that the hold has ended. The model would otherwise wait for the latest end
+that the specification allows, and the new ticket would time out in the
+engine.
 
 ================== ================================================ ===================================
 Test               What it checks                                   Specification rule
