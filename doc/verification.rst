@@ -921,10 +921,11 @@ a duplicate or late depends on release timing that the top level does not
 see. ``FREE_COUNT`` plus the model's queued descriptors must equal
 ``DESCRIPTORS`` at every quiet point.
 
-A rate check counts transfers over a window that starts after the measured
-queues are full and ends before they empty. It requires at least 0.998 per
-cycle, which is one per cycle less two transfers at each edge of a window of
-2,000 cycles.
+The throughput checks of ``queue_rate``, ``rate_layouts``, ``ecc_single``,
+``flush_rate`` and the rate and readiness tests count transfers over a window
+that starts after the measured queues are full and ends before they empty.
+They require at least 0.998 per cycle, which is one per cycle less two
+transfers at each edge of a window of 2,000 cycles.
 
 You run one test by hand as for the unit benches, for example:
 
@@ -1292,7 +1293,8 @@ changes class, and the ticket port while flows time out. ``soft_hold`` in
 ``tb_hold.svh`` checks that a timed-out ticket stays held through a soft
 reset.
 
-``ticket_dead_flows`` runs on ``top_macros`` with seeds 1 to 5 and 11. It
+``ticket_dead_flows`` runs on ``top_macros`` with seeds 1 to 5 and 11. The
+simulator and Verilator draw different flows and lifetimes from one seed. It
 bounds the ROB's occupancy from above by the requests taken, less the live
 flow's releases and the timeouts that the model is sure of. A skip of the live
 flow counts as held until a later ticket of the flow is released, and both
