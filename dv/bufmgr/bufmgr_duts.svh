@@ -64,6 +64,7 @@
         .o_regroup_queue(size_out[size].regroup_queue),
         .o_regroup_group(size_out[size].regroup_group),
         .i_regroup_ready(regroup_ready),
+        .i_walk_running(walk_running),
         .i_pick_valid(pick_valid),
         .i_pick_queue(pick_queue),
         .i_pick_port(pick_port),

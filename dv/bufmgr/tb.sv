@@ -51,6 +51,7 @@ module tb;
   stm_cfg_req_t cfg_req = '0;
   logic notice_ready = 1'b1;
   logic regroup_ready = 1'b1;
+  logic walk_running = 1'b0;
   stm_gcfg_t gcfg;
   logic [COUNT_W-1:0] shared_max = COUNT_W'(65536);
 
@@ -795,6 +796,68 @@ module tb;
     regroup_low_percent = 0;
   endtask
 
+  // Expect a write to be refused, and leave the model as it is
+  task automatic table_write_refused(input logic [7:0] table_id, input int index,
+                                     input logic [63:0] data);
+    bit error;
+    logic [63:0] read_data;
+    cfg_access(1'b1, table_id, index, data, error, read_data);
+    if (!error) begin
+      fail($sformatf("table %0d index %0d write %h was taken, expected a refusal", table_id, index,
+                     data));
+    end
+  endtask
+
+  // Group changes are refused while the scheduler walks, other QUEUE writes are taken
+  task automatic test_regroup_walk();
+    int queue = 6;
+    int old_group = model.group_of[queue];
+    int new_group = (old_group + 5) % groups;
+    int events_before;
+    enq_gap_percent = 10;
+    pick_percent = 50;
+    pick_blocked[queue] = 1'b1;
+
+    // Fill the queue under traffic, then let the traffic settle
+    enqueue(queue, 20);
+    background_traffic(300, new_group, queue);
+    wait_quiet();
+    $display("cycle %0d: queue %0d holds %0d in group %0d", cycle, queue, model.length[queue],
+             old_group);
+
+    // Refuse the change while a walk runs, and take a write that keeps the group
+    walk_running <= 1'b1;
+    @(posedge clk);
+    events_before = regroup_events;
+    table_write_refused(TBL_QUEUE, queue, pack_queue(1'b1, GROUP_W'(new_group), COUNT_W'(30),
+                                                     COUNT_W'(4)));
+    repeat (10) @(posedge clk);
+    if (regroup_events != events_before) fail("a refused group change sent a regroup event");
+    table_check(TBL_QUEUE, queue);
+    table_check(TBL_GROUP_ADM, old_group);
+    table_check(TBL_GROUP_ADM, new_group);
+    table_write(TBL_QUEUE, queue, pack_queue(1'b1, GROUP_W'(old_group), COUNT_W'(60),
+                                             COUNT_W'(2)));
+    table_check(TBL_QUEUE, queue);
+    $display("cycle %0d: group change refused while walking, group %0d holds %0d", cycle,
+             old_group, model.occupancy[old_group]);
+
+    // Take the change once the walk has ended
+    walk_running <= 1'b0;
+    @(posedge clk);
+    table_write(TBL_QUEUE, queue, pack_queue(1'b1, GROUP_W'(new_group), COUNT_W'(65536), '0));
+    wait_quiet();
+    check_quiet_state();
+    table_check(TBL_QUEUE, queue);
+    table_check(TBL_GROUP_ADM, old_group);
+    table_check(TBL_GROUP_ADM, new_group);
+    $display("cycle %0d: group change taken, group %0d holds %0d", cycle, new_group,
+             model.occupancy[new_group]);
+    pick_blocked[queue] = 1'b0;
+    drain();
+    check_quiet_state();
+  endtask
+
   // Move one queue back and forth while it is enqueued and dequeued every cycle
   task automatic test_regroup_churn(input int moves);
     int queue = 9;
@@ -890,6 +953,7 @@ module tb;
       "regroup": test_regroup();
       "regroup_traffic": test_regroup_traffic();
       "regroup_churn": test_regroup_churn(full ? 20 : 40);
+      "regroup_walk": test_regroup_walk();
       "notice": test_random(full ? 6000 : 5000, 0, 5);
       default: fail($sformatf("unknown test %s", test_name));
     endcase

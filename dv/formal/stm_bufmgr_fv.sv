@@ -72,6 +72,7 @@ module stm_bufmgr_fv
       .o_regroup_queue(),
       .o_regroup_group(),
       .i_regroup_ready(1'b1),
+      .i_walk_running(1'b0),
       .i_pick_valid(i_pick_valid),
       .i_pick_queue(i_pick_queue),
       .i_pick_port('0),

@@ -25,6 +25,7 @@ module stm_bufmgr
     output logic         [QUEUE_W-1:0] o_regroup_queue,
     output logic         [GROUP_W-1:0] o_regroup_group,
     input  logic                       i_regroup_ready,
+    input  logic                       i_walk_running,
     // Picks and their outcome
     input  logic                       i_pick_valid,
     input  logic         [QUEUE_W-1:0] i_pick_queue,
@@ -469,6 +470,7 @@ module stm_bufmgr
       .o_regroup_queue(o_regroup_queue),
       .o_regroup_group(o_regroup_group),
       .i_regroup_ready(i_regroup_ready),
+      .i_walk_running(i_walk_running),
       .o_drop_evt(o_drop_evt),
       .o_cfg_rsp(o_cfg_rsp),
       .o_accepted(o_cnt.accepted),

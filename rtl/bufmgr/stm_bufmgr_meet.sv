@@ -74,6 +74,7 @@ module stm_bufmgr_meet
     output logic            [     QUEUE_W-1:0]       o_regroup_queue,
     output logic            [     GROUP_W-1:0]       o_regroup_group,
     input  logic                                     i_regroup_ready,
+    input  logic                                     i_walk_running,
     output logic                                     o_drop_evt,
     output stm_cfg_rsp_t                             o_cfg_rsp,
     // Counters
@@ -96,6 +97,8 @@ module stm_bufmgr_meet
   localparam int DEQ_W = $bits(stm_bm_deq_t);
   localparam int GENQ_W = $bits(stm_bm_genq_t);
   localparam int DROP_W = 32;
+  // Longest wait of a group change for the scheduler, well inside CFG_ACK_TIMEOUT
+  localparam int REGROUP_WAIT = 32;
 
   typedef logic [QUEUE_AW-1:0] queue_addr_t;
   typedef logic [GROUP_AW-1:0] group_addr_t;
@@ -471,7 +474,9 @@ module stm_bufmgr_meet
   logic         [       63:0] cfg_rdata;
   logic         [COUNT_W-1:0] len_after;
   stm_bm_qcfg_t               cfg_new;
+  logic                       queue_request;
   logic                       queue_write;
+  logic                       regroup_refused;
   logic                       regroup;
   logic                       reserve_write;
   logic         [COUNT_W-1:0] shared_gain;
@@ -488,8 +493,13 @@ module stm_bufmgr_meet
 
     // A QUEUE write brings its old group along in the dequeue slot, so no
     // dequeue meets it, and it reads the counts of its new group
-    queue_write = cfg_op && i_enq.in_range && (i_enq.table_id == TBL_QUEUE) && i_enq.write
+    queue_request = cfg_op && i_enq.in_range && (i_enq.table_id == TBL_QUEUE) && i_enq.write
         && (int'(cfg_new.group) < GROUPS);
+
+    // Refuse a group change while the scheduler walks, which would hold its event past the
+    // table access time-out
+    regroup_refused = queue_request && (cfg_new.group != qcfg.group) && i_walk_running;
+    queue_write = queue_request && !regroup_refused;
     regroup = queue_write && (cfg_new.group != qcfg.group);
 
     cfg_error = !i_enq.in_range;
@@ -506,7 +516,7 @@ module stm_bufmgr_meet
       unique case (i_enq.table_id)
         TBL_QUEUE: begin
           if (i_enq.write) begin
-            if (int'(cfg_new.group) >= GROUPS) begin
+            if (int'(cfg_new.group) >= GROUPS || regroup_refused) begin
               cfg_error = 1'b1;
             end else begin
               o_qcfg_we = 1'b1;
@@ -786,6 +796,12 @@ module stm_bufmgr_meet
   ) && $stable(
       o_regroup_group
   )));
+
+  // The scheduler takes a group change within a few cycles once no walk runs, so the
+  // acknowledge comes well inside the table access time-out
+  regroup_taken_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)
+      $rose(regroup_valid_r) |-> ##[0:REGROUP_WAIT] i_regroup_ready);
 
   queue_within_pool :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(queued) <= DESCRIPTORS);

@@ -23,6 +23,7 @@ module stm_sched
     input  logic         [GROUP_W-1:0] i_regroup_group,
     output logic                       o_regroup_ready,
     output logic                       o_walk_busy,
+    output logic                       o_walk_running,
     // Queues held back by their shaper, for the watchdog
     output logic         [ QUEUES-1:0] o_queue_held,
     output logic         [ GROUPS-1:0] o_group_held,
@@ -1574,6 +1575,16 @@ module stm_sched
       o_walk_busy <= 1'b0;
     end else begin
       o_walk_busy <= walk_any || (hook_valid_r != '0) || hook_move_valid_r;
+    end
+  end
+
+  // Tell the buffer manager while a group change would wait for a walk. A layout switch
+  // counts from its start, because it installs and walks later without a table access.
+  always_ff @(posedge i_clk) begin
+    if (!clear_n) begin
+      o_walk_running <= 1'b0;
+    end else begin
+      o_walk_running <= walk_any || i_switch_busy;
     end
   end
 

@@ -148,6 +148,7 @@ module stm_top
   logic [GROUP_W-1:0] regroup_group;
   logic               regroup_ready;
   logic               walk_busy;
+  logic               walk_running;
   logic [ QUEUES-1:0] queue_held;
   logic [ GROUPS-1:0] group_held;
   logic [  PORTS-1:0] port_held;
@@ -254,6 +255,7 @@ module stm_top
       .o_regroup_queue(regroup_queue),
       .o_regroup_group(regroup_group),
       .i_regroup_ready(regroup_ready),
+      .i_walk_running(walk_running),
       .i_pick_valid(pick_valid),
       .i_pick_queue(pick_queue),
       .i_pick_port(pick_port),
@@ -409,6 +411,7 @@ module stm_top
       .i_regroup_group(regroup_group),
       .o_regroup_ready(regroup_ready),
       .o_walk_busy(walk_busy),
+      .o_walk_running(walk_running),
       .o_queue_held(queue_held),
       .o_group_held(group_held),
       .o_port_held(port_held),
