@@ -612,6 +612,7 @@ module stm_bufmgr_meet
   logic                          count_accept_r;
   logic [DROP_REASONS-1:0]       count_drop_r;
   logic                          regroup_valid_r;
+  logic [$clog2(REGROUP_WAIT):0] regroup_wait_r;
   logic [     COUNT_W-1:0]       shared_kept;
   logic [     COUNT_W-1:0]       shared_if_inc;
   logic [     COUNT_W-1:0]       queued;
@@ -723,6 +724,17 @@ module stm_bufmgr_meet
 
   assign o_regroup_valid = regroup_valid_r;
 
+  // Count the cycles that a group change waits for the scheduler
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      regroup_wait_r <= '0;
+    end else if (regroup_valid_r && !i_regroup_ready) begin
+      regroup_wait_r <= regroup_wait_r + 1'b1;
+    end else begin
+      regroup_wait_r <= '0;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
@@ -800,8 +812,7 @@ module stm_bufmgr_meet
   // The scheduler takes a group change within a few cycles once no walk runs, so the
   // acknowledge comes well inside the table access time-out
   regroup_taken_in_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)
-      $rose(regroup_valid_r) |-> ##[0:REGROUP_WAIT] i_regroup_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(regroup_wait_r) < REGROUP_WAIT);
 
   queue_within_pool :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(queued) <= DESCRIPTORS);

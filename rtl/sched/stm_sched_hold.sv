@@ -64,9 +64,14 @@ module stm_sched_hold
   localparam int GAIN_W = $clog2(CHARGE_DEPTH + 1);
   localparam int ALLOW_W = $clog2(BUDGET_MAX + CHARGE_DEPTH + FLIGHT + 1) + 1;
 
-  // Picks pause when a FIFO holds this many, or a return waits this long behind landings
+  // Picks pause when a FIFO holds this many, or a return or evaluation waits this long
   localparam int HOLD_FILL = 8;
   localparam int RETURN_WAIT = 16;
+  localparam int EVAL_WAIT = 4;
+  // A shaper write starts only with room for its evaluation, and its evaluation is pushed 42
+  // cycles after its start. An evaluation taken within 40 cycles therefore never holds up a
+  // write, which then answers well inside the table access time-out.
+  localparam int EVAL_LIMIT = 40;
 
   // Events of the answer pipeline
   typedef enum logic [2:0] {
@@ -188,6 +193,7 @@ module stm_sched_hold
   logic   [             4:0]              park_count;
   logic   [             4:0]              recheck_count;
   logic   [             4:0]              return_wait_r;
+  logic   [             5:0]              eval_wait_r;
   logic   [      TIME_W-1:0]              unused_due;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -482,11 +488,12 @@ module stm_sched_hold
       .o_count(recheck_count)
   );
 
-  // Pause picks, and so their landings, while rechecks or parks pile up or a return waits
-  // behind landings
+  // Pause picks, and so their landings, while rechecks or parks pile up or a return or an
+  // evaluation waits behind landings
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       return_wait_r <= '0;
+      eval_wait_r   <= '0;
       o_pick_hold   <= 1'b0;
     end else begin
       if (return_valid && !return_ready) begin
@@ -494,8 +501,13 @@ module stm_sched_hold
       end else begin
         return_wait_r <= '0;
       end
+      if (i_eval_valid && !o_eval_ready) begin
+        if (eval_wait_r != '1) eval_wait_r <= eval_wait_r + 1'b1;
+      end else begin
+        eval_wait_r <= '0;
+      end
       o_pick_hold <= (int'(recheck_count) >= HOLD_FILL) || (int'(park_count) >= HOLD_FILL) ||
-          (return_wait_r == 5'(RETURN_WAIT));
+          (return_wait_r == 5'(RETURN_WAIT)) || (int'(eval_wait_r) >= EVAL_WAIT);
     end
   end
 
@@ -681,6 +693,9 @@ module stm_sched_hold
 
   rechecks_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) recheck_push |-> !recheck_full);
+
+  eval_taken_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(eval_wait_r) < EVAL_LIMIT);
 
   ram_writes_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &ram_ready);
