@@ -698,7 +698,9 @@ ID   Table            Index   Type  Fields
 
 Table writes that are refused:
 
-* ``QUEUE`` with a group at or beyond ``GROUPS``. The whole write is refused.
+* ``QUEUE`` with a group at or beyond ``GROUPS``, or with a new group while a
+  walk or a layout switch runs (see Changes under backlog). The whole write is
+  refused.
 * ``QUEUE_SCHED`` with a quantum below 9,216, or with a new priority while a
   walk of another parent runs (see Changes under backlog).
 * ``GROUP_SCHED`` with mode 3, with a port at or beyond ``PORTS``, with a

@@ -237,7 +237,8 @@ that is on needs a burst of 9,216 bytes or more.
 
 The owners refuse these writes with ``ERROR`` and change nothing:
 
-* ``QUEUE`` with a group at or beyond ``GROUPS``.
+* ``QUEUE`` with a group at or beyond ``GROUPS``, or with a new group while a
+  walk or a layout switch runs.
 * ``QUEUE_SCHED`` with a quantum below 9,216, or with a new priority while a
   walk of another parent runs.
 * ``GROUP_SCHED`` with mode 3, with a port at or beyond ``PORTS``, with a

@@ -192,6 +192,15 @@ after the event is taken. The scheduler must raise ``i_regroup_ready`` without
 waiting for a result, a notice or a table response of this unit, because none
 of them moves while the event waits.
 
+The scheduler holds a group change for the whole of a walk, which can outlast
+the table access time-out. A write that changes the group while
+``i_walk_running`` is high is therefore refused at M with ``ERROR``, and
+nothing of it is written. A write that keeps the group is taken as usual.
+Because walks and layout switches start only from table commands, which come
+one at a time, no walk starts between the check at M and the take of the
+event. The assertion ``regroup_taken_in_time`` checks that the event is taken
+within 32 cycles.
+
 Hazards
 -------
 
@@ -266,6 +275,7 @@ Assertion                          Checks
                                    reads the words of its new group
 ``regroup_in_order``               No notice is sent while a regroup event waits
 ``regroup_held_until_taken``       A regroup event stays valid and stable until taken
+``regroup_taken_in_time``          A regroup event is taken within 32 cycles
 ``notices_within_skid``            At most ``NOTICE_SKID`` notices follow a fall of
                                    ``i_notice_ready``
 ``fence_over_before_next_write``   A ``QUEUE`` write never finds the hold of an earlier one

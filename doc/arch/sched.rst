@@ -230,8 +230,10 @@ it takes at most two cycles per child plus two per class, and the other
 parents keep at least half of the level's looks. Looks of the walked parent
 are answered not taken until the walk ends. Notices are paused while a walk
 runs. Only one walk runs at a time, and a write that needs a walk while
-another runs is refused. ``o_walk_busy`` tells the buffer manager while a
-walk, a group change or a block keeps a new group change waiting.
+another runs is refused. ``o_walk_busy`` tells the error monitor while a
+walk, a group change or a block keeps a new block waiting. ``o_walk_running``
+tells the buffer manager while a walk, a group change or a layout switch runs,
+and the buffer manager then refuses a group change.
 
 Group changes
 -------------
@@ -415,6 +417,7 @@ park_of_held             The hold unit parks only held nodes that are not
                          parked
 landing_in_order         Landings come in pick order
 landing_not_parked       No landing of a parked node
+eval_taken_in_time       No shaper evaluation waits 40 cycles
 return_of_parked         The wheel returns only parked nodes
 releases_fit             No release finds its FIFO full
 pending_never_below_zero No parent's count of pushes on their way goes below 0
@@ -557,8 +560,13 @@ per cycle and after the hold unit's releases. A port whose groups are all
 held or set aside in this way drops out of ``o_port_backlog``.
 
 The hold unit pauses new picks while 8 or more rechecks or parks are queued,
-or once a wheel return has waited 16 cycles behind landings, so that the
-landings stop and the waiting events are taken.
+or once a wheel return has waited 16 cycles or a shaper evaluation 4 cycles
+behind other events, so that the landings stop and the waiting events are
+taken. An evaluation must be taken within 40 cycles, because the shaper table
+starts a write only with room in its two-entry evaluation FIFO, and the
+assertion ``eval_taken_in_time`` checks this. Under one pick per cycle, each
+shaper write of a level therefore pauses picks until the picks in flight have
+landed or a gap in the landings comes.
 
 Ports
 ~~~~~
@@ -651,7 +659,9 @@ Limits
 
 * The hold unit takes one event per cycle with landings first. A wheel return,
   recheck or evaluation waits behind a run of landings, and picks pause once a
-  return has waited 16 cycles or 8 rechecks or parks are queued.
+  return has waited 16 cycles, an evaluation 4 cycles, or 8 rechecks or parks
+  are queued. The 40-cycle bound of an evaluation has been measured, not
+  proven, because rechecks, returns and parks also go ahead of it.
 
 * An evaluation reaches the scheduler a few cycles after the shaper
   acknowledges the write, so a pick in those cycles still uses the old grant.

@@ -149,7 +149,8 @@ refused, as is an index of ``2 * NODES`` or more. A read returns the rate and
 burst written last. One request is served at a time. A request that arrives
 while another is served waits, and a write also waits while the evaluation
 FIFO (two entries) is full, so the scheduler must take evaluations for the
-writes to be acked.
+writes to be acked. The hold units of the scheduler take every evaluation
+within 40 cycles, and a write is then never held up.
 
 A write starts the reciprocal divider, a restoring division of one bit per
 cycle that takes 34 cycles, and meanwhile reads the B copies (the state read)
