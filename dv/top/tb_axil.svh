@@ -284,8 +284,12 @@
 
   task automatic set_queue(input int queue, input bit enable, input int group, input int maximum, input int reserved);
     logic [63:0] word = pack_queue(enable, GROUP_W'(group), COUNT_W'(maximum), COUNT_W'(reserved));
+    bit regroup = group < GROUPS && group != buf_model.group_of[queue];
     bit accepted = buf_model.table_write(TBL_QUEUE, queue, word);
-    table_write(TBL_QUEUE, queue, word, !accepted, "QUEUE");
+
+    // Retry a group change, which is refused while a walk or a layout switch runs
+    if (accepted && regroup) write_walk(TBL_QUEUE, queue, word, "QUEUE group change");
+    else table_write(TBL_QUEUE, queue, word, !accepted, "QUEUE");
   endtask
 
   task automatic set_group_max(input int group, input int maximum);
