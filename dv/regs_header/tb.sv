@@ -136,6 +136,8 @@ module tb;
       .i_offer_done(1'b0),
       .i_offer_taken(1'b0),
       .i_offer_port('0),
+      .i_offer_counted(1'b0),
+      .i_offer_left('0),
       .i_port_backlog('0),
       .i_pick_ready(1'b0),
       .i_deq_valid(1'b0),

@@ -37,6 +37,7 @@ package stm_pkg;
   localparam int PICK_SKID = 8;
   localparam int NOTICE_SKID = 8;
   localparam int CFG_ACK_TIMEOUT = 64;
+  localparam int OFFER_LEFT_W = 4;
 
   // Time and shaping
   localparam int TIME_W = 48;

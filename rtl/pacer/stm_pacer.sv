@@ -15,6 +15,8 @@ module stm_pacer
     input  logic                          i_offer_done,
     input  logic                          i_offer_taken,
     input  logic           [  PORT_W-1:0] i_offer_port,
+    input  logic                          i_offer_counted,
+    input  logic     [OFFER_LEFT_W-1:0]   i_offer_left,
     input  logic           [   PORTS-1:0] i_port_backlog,
     input  logic                          i_pick_ready,
     // Pick outcomes from the buffer manager
@@ -91,11 +93,16 @@ module stm_pacer
 
   // Offer loop
   logic         [     PORTS_MAX-1:0]               port_qualifies;
+  logic         [     PORTS_MAX-1:0]               port_unclaimed;
   logic         [CALENDAR_SLOTS-1:0]               slot_qualifies;
+  logic         [CALENDAR_SLOTS-1:0]               slot_unclaimed;
   logic         [        SLOT_W-1:0]               offer_slot;
   logic                                            offer_valid_nxt;
   logic         [        PORT_W-1:0]               offer_port_nxt;
   logic         [         PORTS-1:0]               offer_hit;
+  logic         [         PORTS-1:0]               answer_hit;
+  logic         [  OFFER_LEFT_W-1:0]               unanswered_r      [PORTS];
+  logic         [  OFFER_LEFT_W-1:0]               left_r            [PORTS];
   logic                                            offer_valid_r;
   logic         [        PORT_W-1:0]               offer_port_r;
 
@@ -180,23 +187,32 @@ module stm_pacer
   assign calendar_write = cfg_calendar_hit && i_cfg_req.write && cfg_slot_in_range && !switch_busy;
 
   // Qualify ports from their own credit balance
+  // The backlog flag does not yet show the picks of offers still unanswered, so a port with
+  // such offers counts as unclaimed only while the descriptors left after its last answered
+  // pick outnumber them.
   always_comb begin
     port_qualifies = '0;
+    port_unclaimed = '0;
     for (int port = 0; port < PORTS; port++) begin
       port_qualifies[port] = i_port_backlog[port] && (balance_r[port] > balance_t'(0))
           && !switch_stop[port];
+      port_unclaimed[port] = port_qualifies[port]
+          && ((unanswered_r[port] == '0) || (left_r[port] > unanswered_r[port]));
     end
     if (!i_datapath_ready || !i_pick_ready) begin
       port_qualifies = '0;
+      port_unclaimed = '0;
     end
   end
 
-  // Find the first qualifying slot from the pointer
+  // Find the first unclaimed slot from the pointer, or else the first qualifying one
   always_comb begin
     for (int slot = 0; slot < CALENDAR_SLOTS; slot++) begin
       slot_qualifies[slot] = port_qualifies[calendar_r[slot]];
+      slot_unclaimed[slot] = port_unclaimed[calendar_r[slot]];
     end
-    offer_slot      = first_from(slot_qualifies, slot_r);
+    offer_slot = (slot_unclaimed != '0) ? first_from(slot_unclaimed, slot_r) :
+        first_from(slot_qualifies, slot_r);
     offer_valid_nxt = (slot_qualifies != '0);
     offer_port_nxt  = calendar_r[offer_slot];
   end
@@ -206,6 +222,7 @@ module stm_pacer
     for (int port = 0; port < PORTS; port++) begin
       offer_hit[port]  = offer_valid_nxt && (int'(offer_port_nxt) == port);
       refuse_hit[port] = i_offer_done && !i_offer_taken && (int'(i_offer_port) == port);
+      answer_hit[port] = i_offer_done && (int'(i_offer_port) == port);
       empty_hit[port]  = i_deq_valid && i_deq_empty && (int'(i_deq_port) == port);
       send_hit[port]   = i_deq_valid && !i_deq_empty && (int'(i_deq_port) == port);
       crd_seen[port]   = crd_valid_r && (int'(crd_port_r) == port);
@@ -222,6 +239,28 @@ module stm_pacer
       slot_r        <= slot_r + 1'b1;
       offer_valid_r <= offer_valid_nxt;
       offer_port_r  <= offer_port_nxt;
+    end
+  end
+
+  // Count unanswered offers and keep what the last answer left
+  // A port without backlog has nothing left, which also clears a count that descriptors
+  // leaving without a pick (a walk, a block) have made too high.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int port = 0; port < PORTS; port++) begin
+        unanswered_r[port] <= '0;
+        left_r[port]       <= '0;
+      end
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        unanswered_r[port] <= unanswered_r[port] + OFFER_LEFT_W'(offer_hit[port])
+            - OFFER_LEFT_W'(answer_hit[port]);
+        if (!i_port_backlog[port]) begin
+          left_r[port] <= '0;
+        end else if (answer_hit[port] && i_offer_counted) begin
+          left_r[port] <= i_offer_left;
+        end
+      end
     end
   end
 
@@ -542,6 +581,10 @@ module stm_pacer
 
     release_has_reservation :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) release_in_flight[port]);
+
+    answer_has_offer :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        answer_hit[port] |-> (unanswered_r[port] != '0));
   end
 
   // Offer rules

@@ -40,6 +40,8 @@ module stm_sched
     output logic                       o_offer_done,
     output logic                       o_offer_taken,
     output logic         [ PORT_W-1:0] o_offer_port,
+    output logic                       o_offer_counted,
+    output logic  [OFFER_LEFT_W-1:0]   o_offer_left,
     output logic         [  PORTS-1:0] o_port_backlog,
     // Picks and their results
     output logic                       o_pick_valid,
@@ -244,6 +246,9 @@ module stm_sched
   logic         [       COUNT_W-1:0]                group_walk_backlog;
   logic                                             group_remove;
   logic                                             queue_remove;
+  logic                                             queue_keep;
+  logic         [       COUNT_W-1:0]                queue_backlog;
+  logic         [  LIST_COUNT_W-1:0]                queue_list_count;
   logic                                             queue_decide_live;
   logic                                             group_probe_done;
   logic         [        NODE_W-1:0]                group_probe_node;
@@ -253,6 +258,9 @@ module stm_sched
   logic         [QUEUE_ARRIVALS-1:0][   NODE_W-1:0] queue_arriving_node;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                             group_take;
+  logic                                             group_keep;
+  logic         [       COUNT_W-1:0]                group_backlog;
+  logic         [  LIST_COUNT_W-1:0]                group_list_count;
   logic                                             group_decide_live;
   logic                                             stage3_cancel_r;
   logic         [        NODE_W-1:0]                group_node;
@@ -425,6 +433,12 @@ module stm_sched
   logic         [        PRIO_W-1:0]                stage4_gprio_r;
   logic         [     QUANTUM_W-1:0]                stage4_gquantum_r;
   logic         [       GROUP_W-1:0]                stage4_map_r;
+  logic                                             stage3_counted_r;
+  logic                                             stage3_keep_r;
+  logic         [       COUNT_W-1:0]                stage3_backlog_r;
+  logic         [  LIST_COUNT_W-1:0]                stage3_list_count_r;
+  logic                                             stage4_counted_r;
+  logic         [  OFFER_LEFT_W-1:0]                stage4_left_r;
 
   // Config decision
   logic                                             cfg_queue_table;
@@ -687,6 +701,46 @@ module stm_sched
         notice1_group_r : map_group;
   end
 
+  // Count the port's descriptors that later offers can still pick, at least. These are the
+  // picked group's backlog after its pick, if it stays listed, and one for each other group
+  // of its list.
+  function automatic logic [OFFER_LEFT_W-1:0] offer_left(input logic keep,
+                                                         input logic [COUNT_W-1:0] backlog,
+                                                         input logic [LIST_COUNT_W-1:0] count);
+    logic [OFFER_LEFT_W:0] own;
+    logic [OFFER_LEFT_W:0] others;
+    logic [OFFER_LEFT_W+1:0] total;
+    own = '0;
+    if (keep) begin
+      own = (backlog > COUNT_W'({OFFER_LEFT_W{1'b1}})) ? {1'b0, {OFFER_LEFT_W{1'b1}}} :
+          (OFFER_LEFT_W + 1)'(backlog - 1'b1);
+    end
+    others = '0;
+    if (count != '0) begin
+      others = (count > LIST_COUNT_W'({OFFER_LEFT_W{1'b1}})) ? {1'b0, {OFFER_LEFT_W{1'b1}}} :
+          (OFFER_LEFT_W + 1)'(count - 1'b1);
+    end
+    total = (OFFER_LEFT_W + 2)'(own) + (OFFER_LEFT_W + 2)'(others);
+    return (total > (OFFER_LEFT_W + 2)'({OFFER_LEFT_W{1'b1}})) ? '1 : OFFER_LEFT_W'(total);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage3_counted_r <= 1'b0;
+      stage4_counted_r <= 1'b0;
+    end else begin
+      stage3_counted_r <= group_decide_live;
+      stage4_counted_r <= stage3_counted_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stage3_keep_r       <= group_keep;
+    stage3_backlog_r    <= group_backlog;
+    stage3_list_count_r <= group_list_count;
+    stage4_left_r       <= offer_left(stage3_keep_r, stage3_backlog_r, stage3_list_count_r);
+  end
+
   // ---------------------------------------------------------------------------
   // Stages 1 and 2: the port's group
 
@@ -718,6 +772,9 @@ module stm_sched
       .o_take(group_take),
       .o_take_node(group_node),
       .o_take_remove(group_remove),
+      .o_take_keep(group_keep),
+      .o_take_backlog(group_backlog),
+      .o_take_count(group_list_count),
       .i_walk_start(group_walk_start_r),
       .i_walk_parent(group_walk_parent_r),
       .o_walk_busy(group_walk_busy),
@@ -923,6 +980,9 @@ module stm_sched
       .o_take(queue_take),
       .o_take_node(queue_node),
       .o_take_remove(queue_remove),
+      .o_take_keep(queue_keep),
+      .o_take_backlog(queue_backlog),
+      .o_take_count(queue_list_count),
       .i_walk_start(queue_walk_start_r),
       .i_walk_parent(queue_walk_parent_r),
       .o_walk_busy(queue_walk_busy),
@@ -1034,18 +1094,21 @@ module stm_sched
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_offer_done  <= 1'b0;
-      o_offer_taken <= 1'b0;
-      o_pick_valid  <= 1'b0;
+      o_offer_done    <= 1'b0;
+      o_offer_taken   <= 1'b0;
+      o_offer_counted <= 1'b0;
+      o_pick_valid    <= 1'b0;
     end else begin
-      o_offer_done  <= stage4_offer_r;
-      o_offer_taken <= stage4_offer_r && queue_take;
-      o_pick_valid  <= queue_take;
+      o_offer_done    <= stage4_offer_r;
+      o_offer_taken   <= stage4_offer_r && queue_take;
+      o_offer_counted <= stage4_offer_r && stage4_counted_r;
+      o_pick_valid    <= queue_take;
     end
   end
 
   always_ff @(posedge i_clk) begin
     o_offer_port <= stage4_port_r;
+    o_offer_left <= stage4_left_r;
     o_pick_queue <= queue_node;
     o_pick_port  <= stage4_port_r;
   end

@@ -42,6 +42,9 @@ module stm_sched_level
     output logic                               o_take,
     output logic [   NODE_W-1:0]               o_take_node,
     output logic                               o_take_remove,
+    output logic                               o_take_keep,
+    output logic [  COUNT_W-1:0]               o_take_backlog,
+    output logic [LIST_COUNT_W-1:0]            o_take_count,
     // Walk of one parent's lists after a change of its mode, a child's class or a parent
     input  logic                               i_walk_start,
     input  logic [ PARENT_W-1:0]               i_walk_parent,
@@ -292,6 +295,8 @@ module stm_sched_level
   logic                                           pick_push;
   logic            [   CLASS_W-1:0]               rotate_class;
   logic                                           rotate_away;
+  logic                                           rotate_alone;
+  logic            [           1:0]               decide_shaped_busy_r;
   qstate_t                                        pick_qstate_new;
   logic                                           qstate_wr_last_r;
   logic            [    NODE_W-1:0]               qstate_wr_node_r;
@@ -896,6 +901,12 @@ module stm_sched_level
     decide_node_r  <= head_probe_r ? probe_node_r : head_node;
   end
 
+  // Note whether the parent's green and red lists hold children
+  always_ff @(posedge i_clk) begin
+    decide_shaped_busy_r[0] <= list_busy_r[LIST_W'({PARENT_W'(head_list_r >> CLASS_W), CLASS_W'(0)})];
+    decide_shaped_busy_r[1] <= list_busy_r[LIST_W'({PARENT_W'(head_list_r >> CLASS_W), CLASS_W'(1)})];
+  end
+
   // Add the arrivals that the RAM reads missed. Each is added as its delta rather than taken
   // as its new count, so that the backlog is one sum and not a chain of adds.
   always_comb begin
@@ -974,10 +985,13 @@ module stm_sched_level
   assign o_take = pick_take;
 
   // Class of a rotation, decided off the loop from registers only
+  // A child alone under its parent stays in the list it is in. A move would leave the
+  // parent without a listed child until the push lands, and every offer meanwhile is lost.
   always_comb begin
     rotate_class = i_green[decide_node_r[INDEX_W-1:0]] ? CLASS_W'(0) : CLASS_W'(1);
+    rotate_alone = (decide_state_r.count == LIST_COUNT_W'(1)) && !decide_shaped_busy_r[rotate_class[0]];
     rotate_away = i_shaped[PARENT_W'(decide_list_r >> CLASS_W)] &&
-        (decide_list_r[CLASS_W-1:0] != rotate_class);
+        (decide_list_r[CLASS_W-1:0] != rotate_class) && !rotate_alone;
   end
 
   // Report a node that leaves for want of grant, with whether backlog stays behind
@@ -992,6 +1006,9 @@ module stm_sched_level
   assign o_probe_prio    = pick_qcfg.prio;
   assign o_take_node     = decide_node_r;
   assign o_take_remove   = pick_remove;
+  assign o_take_keep     = pick_take && !pick_drop && !pick_move;
+  assign o_take_backlog  = pick_backlog;
+  assign o_take_count    = decide_state_r.count;
 
   always_ff @(posedge i_clk) begin
     if (!clear_n) begin

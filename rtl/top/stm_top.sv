@@ -168,6 +168,8 @@ module stm_top
   logic               offer_done;
   logic               offer_taken;
   logic [ PORT_W-1:0] offer_done_port;
+  logic               offer_counted;
+  logic [OFFER_LEFT_W-1:0] offer_left;
   logic [  PORTS-1:0] port_backlog;
   logic               pick_valid;
   logic [QUEUE_W-1:0] pick_queue;
@@ -423,6 +425,8 @@ module stm_top
       .o_offer_done(offer_done),
       .o_offer_taken(offer_taken),
       .o_offer_port(offer_done_port),
+      .o_offer_counted(offer_counted),
+      .o_offer_left(offer_left),
       .o_port_backlog(port_backlog),
       .o_pick_valid(pick_valid),
       .o_pick_queue(pick_queue),
@@ -453,6 +457,8 @@ module stm_top
       .i_offer_done(offer_done),
       .i_offer_taken(offer_taken),
       .i_offer_port(offer_done_port),
+      .i_offer_counted(offer_counted),
+      .i_offer_left(offer_left),
       .i_port_backlog(port_backlog),
       .i_pick_ready(pick_ready),
       .i_deq_valid(deq_valid),
