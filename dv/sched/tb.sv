@@ -1110,7 +1110,7 @@ module tb;
              label, rate, offers_taken - taken_at_start, offers,
              ram_stall_percent);
     if (ram_stall_percent == 0 && rate < minimum) begin
-      fail($sformatf("%s: %.4f picks per offer, expected at least %.2f", label, rate, minimum));
+      fail($sformatf("%s: %.4f picks per offer, expected at least %.3f", label, rate, minimum));
     end
   endtask
 
@@ -1874,6 +1874,63 @@ module tb;
     set_node_bucket(table_id, red, 1'b0, 0, 0);
     set_node_bucket(table_id, green, 1'b0, 0, 0);
     set_node_bucket(TBL_PORT_SHAPE, 0, 1'b1, 0, 0);
+    if (group_level) set_port(0, int'(ARB_DWRR));
+    else set_group(0, int'(ARB_DWRR), 0);
+    wait_walk();
+    drain(label);
+    check_port_backlog();
+  endtask
+
+  // A lone child of a shaped parent turns green and red in turn, and every offer is taken
+  task automatic test_shaped_alone(input bit group_level);
+    string label = group_level ? "port_shaped_alone" : "shaped_alone";
+    logic [7:0] table_id = group_level ? TBL_GROUP_SHAPE : TBL_QUEUE_SHAPE;
+    longint committed = longint'(32) * SHAPE_ONE;
+    int count = 4000;
+    int offers_at_start;
+    int taken_at_start;
+    int color_changes = 0;
+    bit last_green;
+    int end_cycle;
+
+    // Shape the parent and give its only child a committed 32 bytes per cycle
+    if (group_level) begin
+      set_group(0, int'(ARB_DWRR), 0);
+      set_port(0, int'(ARB_SHAPED));
+    end else begin
+      set_group(0, int'(ARB_SHAPED), 0);
+    end
+    wait_walk();
+    set_node_bucket(table_id, 0, 1'b0, committed, 20000);
+    step(100);
+
+    // Offer port 0 in every cycle while 64-byte frames keep the queue backlogged
+    $display("cycle %0d: %s, %0d frames of 64 bytes", cycle, label, count);
+    notice(0, 64, LEN_MIN);
+    wait_notices();
+    notice(0, count - 64, LEN_MIN);
+    offers_at_start = offers_answered;
+    taken_at_start = offers_taken;
+    last_green = group_level ? u_small.group_green_all[0] : u_small.queue_green_all[0];
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = 0;
+    offer_percent = 100;
+    end_cycle = cycle + 4 * count;
+    while (model.picks < count && cycle < end_cycle) begin
+      bit green = group_level ? u_small.group_green_all[0] : u_small.queue_green_all[0];
+      if (green != last_green) color_changes++;
+      last_green = green;
+      step();
+    end
+    offer_mode = OFFER_OFF;
+    step(ANSWER_LIMIT);
+    $display("MEASURE %s color_changes %0d", label, color_changes);
+    if (color_changes < 4) fail($sformatf("%s: the child changed color only %0d times", label,
+                                          color_changes));
+    measure_rate(label, offers_at_start, taken_at_start, 0.998);
+
+    // Turn the shaper off and drain
+    set_node_bucket(table_id, 0, 1'b0, 0, 0);
     if (group_level) set_port(0, int'(ARB_DWRR));
     else set_group(0, int'(ARB_DWRR), 0);
     wait_walk();
@@ -2734,6 +2791,8 @@ module tb;
       "shaped_green": test_shaped_green();
       "shaped_rotate": test_shaped_rotate(1'b0, 200000);
       "port_shaped_rotate": test_shaped_rotate(1'b1, 200000);
+      "shaped_alone": test_shaped_alone(1'b0);
+      "port_shaped_alone": test_shaped_alone(1'b1);
       "queue_crowd": test_queue_crowd();
       "random": test_random(full ? 20000 : 30000);
       "random_shaped": test_random(30000, 1'b1);
