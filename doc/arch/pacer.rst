@@ -15,6 +15,14 @@ lost only when no port qualifies at all. A port qualifies when it has backlog
 it, ``i_pick_ready`` is high and the datapath has finished its initialization
 sweep.
 
+The backlog flag shows a pick only about six cycles after its offer, so a
+qualifying port may have nothing left that its unanswered offers have not
+already claimed. The search therefore looks for unclaimed ports first, and
+takes the first qualifying slot only when no slot names an unclaimed port. A
+qualifying port is unclaimed when it has no unanswered offer, or when the
+descriptors that its last answer left (``i_offer_left``) outnumber its
+unanswered offers.
+
 Pipeline
 --------
 
@@ -29,9 +37,13 @@ way in or out.
      - Work
      - Latency
    * - Offer
-     - Qualify ports, search the calendar from the pointer, reserve a credit,
-       register the offer
+     - Qualify ports, search the calendar from the pointer for an unclaimed
+       port and for any qualifying port, reserve a credit, register the offer
      - 1 cycle to ``o_offer_valid``
+   * - Answer
+     - Count the answer off the port's unanswered offers, and keep
+       ``i_offer_left`` when ``i_offer_counted`` is high
+     - Seen by the next offer
    * - Release
      - Add one credit per refused offer (``i_offer_done`` with
        ``!i_offer_taken``) and per empty pick (``i_deq_empty``)
@@ -75,6 +87,9 @@ Sent             PORTS x 16     Descriptors sent, wrapping
 Consumed         PORTS x 16     Last count returned by the egress
 Reserved         PORTS x 16     Offers made whose pick has not been sent, refused or found empty
 Balance          PORTS x 18     Signed credits left for new offers
+Unanswered       PORTS x 4      Offers not yet answered on ``i_offer_done``
+Left             PORTS x 4      Descriptors left after the last counted answer, at least,
+                                cleared while the port has no backlog
 Idle time        PORTS x 32     Cycles since the last return or sync, saturating
 Expired          PORTS x 1      Idle time has reached the interval
 Interval         1 x 33         Copy of ``RESYNC_INTERVAL`` and whether it is non-zero
@@ -106,6 +121,32 @@ negative. The port then makes no offer until returns bring it above zero.
 
 Note that picks already in flight when a limit is lowered are still sent,
 because the buffer manager has already taken them from their queue.
+
+Unclaimed backlog
+-----------------
+
+The scheduler answers every offer six cycles after it, in offer order, and
+the answer carries a count of what the offer left behind.
+
+======================= ========= ==================================================
+Signal                  Direction Meaning
+======================= ========= ==================================================
+``i_offer_counted``     in        With ``i_offer_done``: the offer reached a group
+                                  decision, and ``i_offer_left`` holds its count
+``i_offer_left``        in        Descriptors of the port that later offers can still
+                                  pick, at least, saturating at 15
+======================= ========= ==================================================
+
+An answer without a count leaves the kept value as it is, because such an offer
+claimed nothing. Between two answers a port gains descriptors and loses only
+those that its offers pick, unless a walk or a block takes some away, so the
+kept value stays a lower bound. It is cleared while the port has no backlog,
+which also removes a value made too high by such a removal.
+
+A light port is therefore offered once and then passed over until its answer
+comes back, while a port with deeper backlog takes its slots. When every
+qualifying port has unclaimed descriptors, or none has, the search follows the
+calendar order alone.
 
 Resynchronization
 -----------------
@@ -140,6 +181,9 @@ Case                                         Resolution
 ============================================ ============================================================
 Offers in consecutive cycles for one port    The credit is reserved at the offer, inside the one-cycle
 with one credit left                         loop, so the second offer sees a zero balance.
+Offer for a port whose last descriptors are  The port is not unclaimed, so it is passed over while another
+claimed by unanswered offers                 qualifying port is unclaimed. The count of unanswered offers
+                                             is updated inside the loop, like the balance.
 Credit return and offer for one port in a    The return adds its step and the offer subtracts one in the
 cycle                                        same update.
 Two credit returns of one port back to back  The consumed count is written in the stage that computes
@@ -161,6 +205,7 @@ Assertion                       Checks
 ``send_within_limit``           Every send leaves the outstanding count below the limit, except
                                 for picks in flight when the limit was lowered.
 ``release_has_reservation``     A release or send never takes a credit that was not reserved.
+``answer_has_offer``            Every answer finds an unanswered offer of its port.
 ``one_offer_per_cycle``         At most one port is offered in a cycle.
 ``offer_qualified``             An offer goes only to a port with backlog and a positive
                                 balance that no switch stops, while ``i_pick_ready`` and the

@@ -97,6 +97,14 @@ rotates alone in its list       (not used)            pick, forwarded
 Yes, and the head leaves        Next lane's head      RAM data
 =============================== ===================== ======================
 
+Every answer tells the pacer what the offer left for later offers of its port.
+``o_offer_counted`` is high when the offer reached a group decision, and
+``o_offer_left`` then counts the picked group's backlog after its pick, if the
+group stays in its list, plus one for every other group of that list,
+saturating at 15. Groups in the port's other classes are not counted, so the
+count is a lower bound. The pacer uses it to pass over a port whose backlog is
+all claimed by offers in flight (see the pacer's design notes).
+
 Backlog
 -------
 
@@ -186,6 +194,12 @@ the activation port, whose list state is read a cycle ahead, so the push
 cannot share it with the pick. The pick therefore only pops the child, and
 the push goes through a 16-entry move FIFO to the activation port, which
 serves moves after every other source.
+
+A child alone under its parent, that is, alone in its list while the list of
+its color is empty, stays in the list it is in, because a move would leave the
+parent with nothing to serve until the push lands. It takes the class of its
+color at its first rotation after a sibling is listed in that class. The list
+flags used for this are read at the head stage and are two cycles old.
 
 The class of a rotation comes from the child's color flag and the parent's
 mode flag, both read at registered addresses, so the one-cycle loop gains
@@ -295,7 +309,9 @@ Hazards
   still on their way leaves its port's list and rejoins when they arrive, so a
   lower class of the port can be served in between.
 * A port's class choice is up to two cycles old, so an offer that follows the
-  pick that empties a class finds that list empty and is not taken.
+  pick that empties a class finds that list empty and is not taken. Such a
+  pick answers with nothing left, so the pacer offers the port again before
+  that answer only when no other port qualifies.
 * A group whose backlog moved away with a queue that changed group can stay in
   its port's list with a count of zero. It leaves the list when its port is
   next offered, which costs that offer.
@@ -624,6 +640,10 @@ Test                         Result
 ``top shape_every_cycle``    A 216 Gb/s queue of 64-byte frames makes 0.9931
                              frames per cycle over the first 80% of the time to
                              its first park, where 0.99 is wanted
+``sched shaped_alone``,      A lone queue (or group) with a committed 32 bytes
+``sched port_shaped_alone``  per cycle under a shaped parent changes color 84
+                             times in 4,000 frames of 64 bytes, and every offer
+                             is taken (1.0000 picks per offer, 0.998 wanted)
 ============================ ====================================================
 
 Limits
@@ -635,10 +655,16 @@ Limits
   rule holds it. The remainder of the shaper's level in bytes, passed with the
   landing, would remove this.
 
-* A group that moves to its other class list is in no list of its port until
-  the push lands. A port whose only listed group moves therefore drops out
-  of ``o_port_backlog`` for a few cycles, and an offer in that time is
-  answered not taken.
+* A child alone under a shaped parent keeps its class at a rotation, so it
+  can sit in the class of its former color. A green child left in class 1 in
+  this way waits while class 0 holds a sibling, as a red child does. A red
+  child left in class 0 shares class 0 with a green sibling that joins it
+  until its own turn ends.
+
+* A child that moves while a sibling sits in the other class is in no list
+  until its push lands, three or more cycles after the pick. When it leaves
+  its class empty, the parent's class choice is stale for up to two cycles,
+  and offers meanwhile can find the emptied list and are not taken.
 
 * A node released from a hold goes back into the class it left (or the class
   of its color under a shaped parent), so a priority change while it is held
