@@ -15,7 +15,7 @@ lost only when no port qualifies at all. A port qualifies when it has backlog
 it, ``i_pick_ready`` is high and the datapath has finished its initialization
 sweep.
 
-The backlog flag shows a pick only about six cycles after its offer, so a
+The backlog flag shows a pick only several cycles after its offer, so a
 qualifying port may have nothing left that its unanswered offers have not
 already claimed. The search therefore looks for unclaimed ports first, and
 takes the first qualifying slot only when no slot names an unclaimed port. A
@@ -181,7 +181,7 @@ Case                                         Resolution
 ============================================ ============================================================
 Offers in consecutive cycles for one port    The credit is reserved at the offer, inside the one-cycle
 with one credit left                         loop, so the second offer sees a zero balance.
-Offer for a port whose last descriptors are  The port is not unclaimed, so it is passed over while another
+Offer for a port whose last descriptors are  The port counts as claimed and is passed over while another
 claimed by unanswered offers                 qualifying port is unclaimed. The count of unanswered offers
                                              is updated inside the loop, like the balance.
 Credit return and offer for one port in a    The return adds its step and the offer subtracts one in the

@@ -195,8 +195,8 @@ cannot share it with the pick. The pick therefore only pops the child, and
 the push goes through a 16-entry move FIFO to the activation port, which
 serves moves after every other source.
 
-A child alone under its parent, that is, alone in its list while the list of
-its color is empty, stays in the list it is in, because a move would leave the
+A child that is alone in its list while the list of its color is empty has no
+listed sibling. It stays in the list it is in, because a move would leave the
 parent with nothing to serve until the push lands. It takes the class of its
 color at its first rotation after a sibling is listed in that class. The list
 flags used for this are read at the head stage and are two cycles old.
