@@ -196,9 +196,11 @@ the push goes through a 16-entry move FIFO to the activation port, which
 serves moves after every other source.
 
 A child that is alone in its list while the list of its color is empty has no
-listed sibling. It stays in the list it is in, because a move would leave the
-parent with nothing to serve until the push lands. It takes the class of its
-color at its first rotation after a sibling is listed in that class. The list
+listed sibling. When the look in the head stage is for the same parent, such a
+child stays in the list it is in, because a move would leave the parent with
+nothing to serve until the push lands, and that look and the ones behind it
+would be lost. It takes the class of its color at a later rotation, once a
+sibling is listed or the parent is not looked at in the next cycle. The list
 flags used for this are read at the head stage and are two cycles old.
 
 The class of a rotation comes from the child's color flag and the parent's
@@ -655,16 +657,20 @@ Limits
   rule holds it. The remainder of the shaper's level in bytes, passed with the
   landing, would remove this.
 
-* A child alone under a shaped parent keeps its class at a rotation, so it
-  can sit in the class of its former color. A green child left in class 1 in
-  this way waits while class 0 holds a sibling, as a red child does. A red
-  child left in class 0 shares class 0 with a green sibling that joins it
-  until its own turn ends.
+* A child alone under a shaped parent that is looked at in every cycle keeps
+  its class at a rotation, so it can sit in the class of its former color. A
+  green child left in class 1 in this way waits while class 0 holds a
+  sibling, as a red child does. A red child left in class 0 shares class 0
+  with a green sibling that joins it until its own turn ends.
 
-* A child that moves while a sibling sits in the other class is in no list
-  until its push lands, three or more cycles after the pick. When it leaves
-  its class empty, the parent's class choice is stale for up to two cycles,
-  and offers meanwhile can find the emptied list and are not taken.
+* A moved child is in no list until its push lands, three or more cycles
+  after the pick. A lone child whose parent is not looked at in the next
+  cycle still moves, so a look of that parent two to six cycles later finds
+  nothing. When the child is a group, its pick answers with nothing left, so
+  the pacer offers the port again before that answer only when no other port
+  qualifies. When a move
+  leaves its class empty, the parent's class choice is stale for up to two
+  cycles, and offers meanwhile can find the emptied list and are not taken.
 
 * A node released from a hold goes back into the class it left (or the class
   of its color under a shaped parent), so a priority change while it is held

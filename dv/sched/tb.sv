@@ -2618,20 +2618,12 @@ module tb;
 
   // Committed buckets of random rates on every group and on the busy queues, and every parent
   // shaped, so that colors change while nodes rotate
-  // Queues of the two busy groups kept backlogged at the slowest committed rate in the
-  // shaped run. A child that turns red moves only when a sibling is listed in class 1, and a
-  // lone child keeps its list.
-  localparam int RED_HOLDERS[2] = '{7, 15};
-
   task automatic shape_for_random();
     longint rates[4] = '{shape_rate_of(5.0), shape_rate_of(20.0), shape_rate_of(80.0),
                          shape_rate_of(200.0)};
     for (int queue = 0; queue < 16; queue++) begin
       set_node_bucket(TBL_QUEUE_SHAPE, queue, 1'b0, rates[$urandom_range(3, 0)],
                       $urandom_range(4, 1) * LEN_MAX);
-    end
-    foreach (RED_HOLDERS[index]) begin
-      set_node_bucket(TBL_QUEUE_SHAPE, RED_HOLDERS[index], 1'b0, rates[0], LEN_MAX);
     end
     for (int group = 0; group < groups; group++) begin
       set_node_bucket(TBL_GROUP_SHAPE, group, 1'b0, rates[$urandom_range(3, 0)],
@@ -2663,14 +2655,6 @@ module tb;
           group = $urandom_range(groups - 1, 0);
         end
         notice(queue, $urandom_range(3, 1), 0, group);
-      end
-      if (shaped && notice_fifo.size() < 4) begin
-        foreach (RED_HOLDERS[index]) begin
-          int queue = RED_HOLDERS[index];
-          if (model.backlog[queue] + pending_notices[queue] < 8) begin
-            notice(queue, 1, LEN_MIN, next_group[queue]);
-          end
-        end
       end
       if (choice < 4) begin
         int queue = $urandom_range(queues - 1, 0);

@@ -295,7 +295,7 @@ module stm_sched_level
   logic                                           pick_push;
   logic            [   CLASS_W-1:0]               rotate_class;
   logic                                           rotate_away;
-  logic                                           rotate_alone;
+  logic                                           rotate_keep;
   logic            [           1:0]               decide_shaped_busy_r;
   qstate_t                                        pick_qstate_new;
   logic                                           qstate_wr_last_r;
@@ -985,13 +985,16 @@ module stm_sched_level
   assign o_take = pick_take;
 
   // Class of a rotation, decided off the loop from registers only
-  // A child alone under its parent stays in the list it is in. A move would leave the
-  // parent without a listed child until the push lands, and every offer meanwhile is lost.
+  // A child alone under its parent stays in the list it is in while the next look of the
+  // head stage is for the same parent. A move would leave the parent without a listed child
+  // until the push lands, and that look and the ones behind it would find nothing.
   always_comb begin
     rotate_class = i_green[decide_node_r[INDEX_W-1:0]] ? CLASS_W'(0) : CLASS_W'(1);
-    rotate_alone = (decide_state_r.count == LIST_COUNT_W'(1)) && !decide_shaped_busy_r[rotate_class[0]];
+    rotate_keep = (decide_state_r.count == LIST_COUNT_W'(1)) &&
+        !decide_shaped_busy_r[rotate_class[0]] && head_live_r &&
+        (PARENT_W'(head_list_r >> CLASS_W) == PARENT_W'(decide_list_r >> CLASS_W));
     rotate_away = i_shaped[PARENT_W'(decide_list_r >> CLASS_W)] &&
-        (decide_list_r[CLASS_W-1:0] != rotate_class) && !rotate_alone;
+        (decide_list_r[CLASS_W-1:0] != rotate_class) && !rotate_keep;
   end
 
   // Report a node that leaves for want of grant, with whether backlog stays behind
