@@ -1,7 +1,12 @@
 // Ordered release at both sizes
 
+  // Soft reset, driven by the timeout bench. The drain closes both ports first.
+  logic restart = 1'b0;
+  logic drain = 1'b0;
+
   // Outputs of both sizes
   logic small_init_done, full_init_done;
+  logic small_quiet, full_quiet;
   logic small_tkt_ready, full_tkt_ready;
   logic small_rsp_valid, full_rsp_valid;
   logic [FLOW_W-1:0] small_rsp_flow, full_rsp_flow;
@@ -27,10 +32,10 @@
   ) u_small (
       .i_clk(clk_small),
       .i_rst_n(rst_n),
-      .i_datapath_ready(small_init_done),
-      .i_restart(1'b0),
+      .i_datapath_ready(small_init_done && !drain),
+      .i_restart(restart),
       .o_init_done(small_init_done),
-      .o_quiet(),
+      .o_quiet(small_quiet),
       .i_tkt_valid(tkt_valid),
       .i_tkt_flow(tkt_flow),
       .o_tkt_ready(small_tkt_ready),
@@ -66,10 +71,10 @@
   ) u_full (
       .i_clk(clk_full),
       .i_rst_n(rst_n),
-      .i_datapath_ready(full_init_done),
-      .i_restart(1'b0),
+      .i_datapath_ready(full_init_done && !drain),
+      .i_restart(restart),
       .o_init_done(full_init_done),
-      .o_quiet(),
+      .o_quiet(full_quiet),
       .i_tkt_valid(tkt_valid),
       .i_tkt_flow(tkt_flow),
       .o_tkt_ready(full_tkt_ready),

@@ -143,6 +143,7 @@ module tb;
 
   // Selected outputs
   logic init_done;
+  logic quiet;
   logic tkt_ready;
   logic rsp_valid;
   logic [FLOW_W-1:0] rsp_flow;
@@ -161,6 +162,7 @@ module tb;
   logic [TICKET_W-1:0] late_ticket;
 
   assign init_done = full ? full_init_done : small_init_done;
+  assign quiet = full ? full_quiet : small_quiet;
   assign tkt_ready = full ? full_tkt_ready : small_tkt_ready;
   assign rsp_valid = full ? full_rsp_valid : small_rsp_valid;
   assign rsp_flow = full ? full_rsp_flow : small_rsp_flow;
@@ -1004,6 +1006,33 @@ module tb;
     end
   endtask
 
+  // Close the ports, restart the unit once it is quiet and wait for its sweep. The
+  // now-serving tickets follow the next tickets, and the remembered tickets stay.
+  task automatic soft_reset();
+    longint start = cycle;
+    int quiet_cycles = 0;
+    if (model.total_outstanding() != 0) fail("soft reset with ordered tickets outstanding");
+    drain <= 1'b1;
+    while (quiet_cycles < 2) begin
+      @(posedge clk);
+      quiet_cycles = (quiet === 1'b1 && !tkt_valid && !cpl_valid) ? quiet_cycles + 1 : 0;
+      if (cycle - start > 1000) begin
+        fail("unit not quiet for the soft reset");
+        break;
+      end
+    end
+    restart <= 1'b1;
+    @(posedge clk);
+    restart <= 1'b0;
+    drain <= 1'b0;
+    @(posedge clk);
+    foreach (model.flow_state[flow]) begin
+      model.flow_state[flow].serving = model.flow_state[flow].next_ticket;
+    end
+    $display("cycle %0d: soft reset after a drain of %0d cycles", cycle, cycle - start - 2);
+    wait_init();
+  endtask
+
   // Wait for a number of cycles
   task automatic idle(input int cycles);
     repeat (cycles) @(posedge clk);
@@ -1587,6 +1616,68 @@ module tb;
     end
   endtask
 
+  // A timed-out ticket stays remembered through soft resets. Its flow wraps after the
+  // first one, the request for the number waits, and a second soft reset comes meanwhile.
+  task automatic test_soft_hold();
+    int flow = 3;
+    int target;
+    longint timed_out_at;
+    longint asked_at;
+    longint released;
+    logic [TICKET_W-1:0] lost;
+    set_lifetime(32'd24000);
+    lose_one(flow);
+    lost = ticket_add(model.get(flow).next_ticket, -1);
+    timed_out_at = timeout_report[key_of(flow, lost)];
+
+    // Restart and check the pending bit of the flow
+    soft_reset();
+    check_flow_entry(flow);
+    run_flow_to(flow, lost);
+    check_others_pass(8);
+    $display("cycle %0d: flow %0d asks for ticket %0d again, %0d cycles after its timeout", cycle,
+             flow, lost, cycle - timed_out_at);
+    if (cycle > timed_out_at + lifetime_cycles - 2000) fail("wrap took longer than the lifetime");
+
+    // Ask for the number and send the old completion five cycles after the transfer
+    target = responses_done + 1;
+    request(flow, 1);
+    while (requests_done < target) @(posedge clk);
+    asked_at = cycle;
+    idle(5);
+    complete_now(flow, lost, 1'b0, 1'b1);
+    while (!late_report.exists(key_of(flow, lost)) && cycle - asked_at < 100) @(posedge clk);
+    if (!late_report.exists(key_of(flow, lost))) begin
+      fail($sformatf("old completion of flow %0d ticket %0d not reported late", flow, lost));
+    end
+    if (responses_done >= target) fail($sformatf("flow %0d reissued ticket %0d at once", flow, lost));
+
+    // Restart again while the request waits
+    idle(20);
+    soft_reset();
+    check_flow_entry(flow);
+    while (responses_done < target) begin
+      @(posedge clk);
+      if (cycle > timed_out_at + (17 * longint'(lifetime_cycles)) / 16 + HOLD_SLACK) begin
+        fail($sformatf("flow %0d still held at cycle %0d", flow, cycle));
+        break;
+      end
+    end
+    released = cycle - TICKET_LATENCY - 1;
+    $display("MEASURE hold: flow %0d reissued ticket %0d %0d cycles after its timeout, across two soft resets (ENGINE_LIFETIME %0d)",
+             flow, lost, released - timed_out_at, lifetime_cycles);
+    if (released - timed_out_at < lifetime_cycles - HOLD_SLACK) begin
+      fail($sformatf("flow %0d reissued ticket %0d %0d cycles after its timeout, before the lifetime",
+                     flow, lost, released - timed_out_at));
+    end
+    wait_drained();
+    if (!release_cycle.exists(key_of(flow, lost))) begin
+      fail($sformatf("reissued ticket %0d of flow %0d did not release its descriptor", lost, flow));
+    end
+    check_counts();
+    check_flow_entry(flow);
+  endtask
+
   // Timeout and late logs of the register block: 16 entries, then lost counts
   task automatic test_logs();
     logic [31:0] status;
@@ -2106,6 +2197,7 @@ module tb;
       "late_twice": test_late_twice();
       "cpl_timeout": test_cpl_timeout();
       "reuse": test_reuse();
+      "soft_hold": test_soft_hold();
       "two_timeouts": test_two_timeouts();
       "range_mode": test_range_mode();
       "lost_random": test_random(full ? 3000 : 2500, full ? 64 : 6);

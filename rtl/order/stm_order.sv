@@ -802,13 +802,15 @@ module stm_order
   assign o_late_flow      = FLOW_W'(late_flow_r);
   assign o_late_ticket    = late_ticket_r;
 
-  // Remember timed-out tickets until their late completions come
+  // Remember timed-out tickets until their late completions come. The table takes the
+  // hard reset only, so a soft reset keeps every range to the end of its lifetime.
   stm_order_hold #(
       .FLOW_IDX_W(FLOW_IDX_W),
       .RANGES(HOLD_RANGES)
   ) u_hold (
       .i_clk(i_clk),
-      .i_rst_n(clear_n),
+      .i_rst_n(i_rst_n),
+      .i_restart(i_restart),
       .i_tick(lifetime_tick),
       .i_marks(rob_marks),
       .i_report(timeout_valid_r),

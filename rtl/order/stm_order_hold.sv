@@ -11,6 +11,7 @@ module stm_order_hold
 ) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
+    input  logic                  i_restart,
     input  logic                  i_tick,
     // Timeouts marked in the ROB, and their reports after release
     input  logic [           1:0] i_marks,
@@ -202,7 +203,9 @@ module stm_order_hold
   // range, two more included. A full table makes the timeout wait instead of forgetting.
   // The free ranges are counted before this cycle's record and ageing, and the record is
   // taken to need a range of its own, so the merge choice stays off this path.
-  assign pending_nxt  = pending_r + PENDING_W'(i_marks) - PENDING_W'(i_report);
+  // A restart clears the ROB, so the marks not yet reported are dropped with it. The
+  // ranges stay, because a late completion can still come after a soft reset.
+  assign pending_nxt = i_restart ? '0 : pending_r + PENDING_W'(i_marks) - PENDING_W'(i_report);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
