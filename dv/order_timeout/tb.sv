@@ -272,6 +272,7 @@ module tb;
   bit engine_on = 1'b1;
   int engines = 4;
   int dead_engine = -1;
+  bit dead_flows[int];
   int lost_percent = 0;
   int late_percent = 0;
   int skip_percent = 0;
@@ -461,7 +462,7 @@ module tb;
       delay = plan[key];
       item.exact = plan_exact;
       plan.delete(key);
-    end else if (dead_engine >= 0 && flow % engines == dead_engine) begin
+    end else if (dead_flows.exists(flow) || (dead_engine >= 0 && flow % engines == dead_engine)) begin
       delay = LOST;
     end else if ($urandom_range(99, 0) < lost_percent) begin
       delay = LOST;
@@ -1240,6 +1241,68 @@ module tb;
       end
     end
     check_counts();
+  endtask
+
+  // One live flow and forty dead ones, back to back. No request waits and the ROB stays
+  // far from full, so the ticket port never closes.
+  task automatic test_dead_flows(input int count, input bit same_bank);
+    int live_flow = $urandom_range(flows - 1, 0);
+    int dead_list[$];
+    int taken = 0;
+    longint first_transfer;
+    longint last_transfer;
+    real rate;
+    set_timeout(32'd64);
+    set_lifetime(32'($urandom_range(3000, 300)));
+    delay_min = TICKET_LATENCY + 4;
+    delay_max = TICKET_LATENCY + 4;
+    skip_percent = 50;
+    enq_ready_percent = 100;
+
+    // Pick the dead flows. With same_bank they differ from the live flow by the same value
+    // in two of the three nibbles of the flow id, so all share its bank where a RAM of
+    // 4,096 words is split into 16 banks by the XOR of the nibbles.
+    while (dead_list.size() < 40) begin
+      int flow = $urandom_range(flows - 1, 0);
+      if (same_bank) begin
+        int step = $urandom_range(15, 1);
+        int pair = $urandom_range(2, 0);
+        flow = live_flow ^ ((pair == 0) ? (step * 'h011) : (pair == 1) ? (step * 'h101) : (step * 'h110));
+      end
+      if (flow != live_flow && !dead_flows.exists(flow)) begin
+        dead_flows[flow] = 1'b1;
+        dead_list.push_back(flow);
+      end
+    end
+    $display("cycle %0d: live flow %0d, 40 dead flows%s, ENGINE_LIFETIME %0d", cycle, live_flow,
+             same_bank ? " in its bank" : "", lifetime_cycles);
+
+    // Queue the requests, one in eight for a dead flow
+    for (int index = 0; index < count; index++) begin
+      if ($urandom_range(7, 0) == 0) request(dead_list[$urandom_range(39, 0)]);
+      else request(live_flow);
+    end
+    tkt_ready_drops = 0;
+    tkt_ready_watch = 1'b1;
+    first_transfer = cycle;
+    while (request_queue.size() > 0 && cycle - first_transfer < 4 * count) begin
+      @(posedge clk);
+      if (tkt_valid && tkt_ready) begin
+        if (taken == 0) first_transfer = cycle;
+        last_transfer = cycle;
+        taken++;
+      end
+    end
+    tkt_ready_watch = 1'b0;
+    wait_requests();
+    rate = real'(taken) / real'(last_transfer - first_transfer + 1);
+    $display("MEASURE dead flows: %0d requests in %0d cycles (%.4f per cycle), ticket ready low in %0d request cycles",
+             taken, last_transfer - first_transfer + 1, rate, tkt_ready_drops);
+    if (tkt_ready_drops != 0) fail($sformatf("ticket ready fell in %0d request cycles", tkt_ready_drops));
+    if (rate < 0.998) fail($sformatf("%.4f requests per cycle", rate));
+    wait_drained(40, 20000);
+    check_counts();
+    dead_flows.delete();
   endtask
 
   // A dead engine's flow at full rate next to live flows
@@ -2198,6 +2261,8 @@ module tb;
       "cpl_timeout": test_cpl_timeout();
       "reuse": test_reuse();
       "soft_hold": test_soft_hold();
+      "dead_flows": test_dead_flows(6000, 1'b0);
+      "dead_flows_bank": test_dead_flows(6000, 1'b1);
       "two_timeouts": test_two_timeouts();
       "range_mode": test_range_mode();
       "lost_random": test_random(full ? 3000 : 2500, full ? 64 : 6);

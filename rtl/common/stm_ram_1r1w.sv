@@ -3,7 +3,8 @@
 module stm_ram_1r1w #(
     parameter int DEPTH = 1024,
     parameter int WIDTH = 72,
-    parameter int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter bit READ_MODIFY_WRITE = 1'b0
 ) (
     input  logic              i_clk,
     input  logic              i_rst_n,
@@ -20,9 +21,10 @@ module stm_ram_1r1w #(
   // Map arrays over 4,096 bits onto the PDK's single-port macros
   if (DEPTH * WIDTH > 4096) begin : g_banked
     stm_ram_banked #(
-        .DEPTH (DEPTH),
-        .WIDTH (WIDTH),
-        .ADDR_W(ADDR_W)
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH),
+        .ADDR_W(ADDR_W),
+        .READ_MODIFY_WRITE(READ_MODIFY_WRITE)
     ) u_banked (
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),

@@ -142,6 +142,9 @@ module stm_order
   logic            [ FLOW_IDX_W-1:0] issue_wr_addr;
   logic            [    ISSUE_W-1:0] issue_wr_data;
   logic                              issue_wr_ready;
+  logic                              issue_queued;
+  logic                              issue_read_skip;
+  logic                              i1_read_skipped_r;
   logic                              wq_wr_en;
   logic            [ FLOW_IDX_W-1:0] wq_wr_addr;
   logic            [    ISSUE_W-1:0] wq_wr_data;
@@ -414,18 +417,35 @@ module stm_order
 
   assign wait_oldest   = wait_flow_r[wait_head_r];
 
+  // Leave out the RAM read of a record that I1 will take from the write queue, because
+  // on the macro mapping the read would hold its bank against the queued writes. The
+  // ticket in I1 queues the record of its flow unless it waits, and then the request
+  // in I0 is parked and reads again at its retry.
+  assign issue_read_skip = issue_queued || (tkt_fire && i1_valid_r && !i1_cfg_r && (i1_index == issue_addr));
+
+  always_ff @(posedge i_clk) begin
+    if (!clear_n) begin
+      i1_read_skipped_r <= 1'b0;
+    end else begin
+      i1_read_skipped_r <= issue_fire && issue_read_skip;
+    end
+  end
+
   // Issue RAM with its write queue
   assign issue_wr_en   = sweep_done_r ? wq_wr_en : !resweep_r;
   assign issue_wr_addr = sweep_done_r ? wq_wr_addr : sweep_addr_r;
   assign issue_wr_data = sweep_done_r ? wq_wr_data : '0;
 
+  // Requests of one flow in a row read the record that their own writes still hold in the
+  // RAM's write buffer. Such a read must leave the bank free, or the write waits behind it.
   stm_ram_1r1w #(
       .DEPTH(FLOWS),
-      .WIDTH(ISSUE_W)
+      .WIDTH(ISSUE_W),
+      .READ_MODIFY_WRITE(1'b1)
   ) u_issue_ram (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_rd_en(issue_fire || copy_read),
+      .i_rd_en((issue_fire && !issue_read_skip) || copy_read),
       .i_rd_addr(copy_read ? sweep_addr_r : issue_addr),
       .o_rd_data(issue_ram_data),
       .i_wr_en(issue_wr_en),
@@ -454,7 +474,9 @@ module stm_order
       .i_wr_ready(issue_wr_ready && sweep_done_r),
       .i_lookup_addr(i1_index),
       .o_lookup_hit(issue_fwd_hit),
-      .o_lookup_data(issue_fwd_data)
+      .o_lookup_data(issue_fwd_data),
+      .i_queued_addr(issue_addr),
+      .o_queued(issue_queued)
   );
 
   // Take the newest flow record, then issue the ticket or apply the mode write
@@ -575,7 +597,9 @@ module stm_order
       .i_wr_ready(mode_wr_ready && sweep_done_r),
       .i_lookup_addr(c1_flow_r),
       .o_lookup_hit(mode_fwd_hit),
-      .o_lookup_data(mode_fwd_data)
+      .o_lookup_data(mode_fwd_data),
+      .i_queued_addr(c1_flow_r),
+      .o_queued()
   );
 
   assign mode_wr_en   = sweep_done_r ? mq_wr_en : !resweep_r;
@@ -584,7 +608,8 @@ module stm_order
 
   stm_ram_1r1w #(
       .DEPTH(FLOWS),
-      .WIDTH(MODE_W)
+      .WIDTH(MODE_W),
+      .READ_MODIFY_WRITE(1'b1)
   ) u_mode_ram (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -620,7 +645,8 @@ module stm_order
 
   stm_ram_1r1w #(
       .DEPTH(FLOWS),
-      .WIDTH(TICKET_W)
+      .WIDTH(TICKET_W),
+      .READ_MODIFY_WRITE(1'b1)
   ) u_serving_ram (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -1061,6 +1087,10 @@ module stm_order
   one_config_request :
   assert property (@(posedge i_clk) disable iff (!clear_n)
       cfg_request |-> (cfg_state_r == CFG_IDLE));
+
+  // A record whose RAM read was left out comes from the write queue
+  skipped_read_forwarded :
+  assert property (@(posedge i_clk) disable iff (!clear_n) i1_valid_r && i1_read_skipped_r |-> issue_fwd_hit);
 
   issue_write_queue_room :
   assert property (@(posedge i_clk) disable iff (!clear_n) int'(wq_count) <= WQ_DEPTH);

@@ -725,7 +725,9 @@ module stm_order_rob
       .i_wr_ready(desc_wr_ready),
       .i_lookup_addr(release_entry),
       .o_lookup_hit(desc_fwd_hit),
-      .o_lookup_data(desc_fwd_data)
+      .o_lookup_data(desc_fwd_data),
+      .i_queued_addr(release_entry),
+      .o_queued()
   );
 
   stm_ram_1r1w #(

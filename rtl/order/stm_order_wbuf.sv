@@ -19,7 +19,9 @@ module stm_order_wbuf #(
     input  logic               i_wr_ready,
     input  logic [ ADDR_W-1:0] i_lookup_addr,
     output logic               o_lookup_hit,
-    output logic [ DATA_W-1:0] o_lookup_data
+    output logic [ DATA_W-1:0] o_lookup_data,
+    input  logic [ ADDR_W-1:0] i_queued_addr,
+    output logic               o_queued
 );
 
   logic [ ADDR_W-1:0] addr_r       [DEPTH];
@@ -91,6 +93,16 @@ module stm_order_wbuf #(
       if ((j < int'(count_r)) && (addr_r[j] == i_lookup_addr)) begin
         o_lookup_hit  = 1'b1;
         o_lookup_data = data_r[j];
+      end
+    end
+  end
+
+  // Find a queued write to an address, which the lookup still sees in the next cycle
+  always_comb begin
+    o_queued = 1'b0;
+    for (int j = 0; j < DEPTH; j++) begin
+      if ((j < int'(count_r)) && (addr_r[j] == i_queued_addr)) begin
+        o_queued = 1'b1;
       end
     end
   end
