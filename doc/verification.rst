@@ -921,6 +921,11 @@ a duplicate or late depends on release timing that the top level does not
 see. ``FREE_COUNT`` plus the model's queued descriptors must equal
 ``DESCRIPTORS`` at every quiet point.
 
+A rate check counts transfers over a window that starts after the measured
+queues are full and ends before they empty. It requires at least 0.998 per
+cycle, which is one per cycle less two transfers at each edge of a window of
+2,000 cycles.
+
 You run one test by hand as for the unit benches, for example:
 
 .. code-block:: sh
@@ -943,7 +948,11 @@ File              Contents
                   watches and switch monitor, included after the test list so
                   that their processes come last
 ``tb_tiers.svh``  The tests of shaped classes and strict priority, with the
-                  backlog watch and the share windows, included last
+                  backlog watch and the share windows, included after the
+                  hierarchy tests
+``tb_offer.svh``  The rate and readiness tests, with the light port's
+                  arrivals and the ticket ready watch
+``tb_hold.svh``   The soft reset test of timed-out tickets, included last
 ================= ==============================================================
 
 A test is a task ``test_<name>`` in ``tb_tests.svh`` with a line
@@ -996,7 +1005,8 @@ credit_resync    Lost returns healed by sync requests at          Dequeue stream
                  ``RESYNC_INTERVAL`` = 150, then no sync request
                  at all with the interval at 0
 queue_rate       Every queue holds two descriptors, then at       Admission and queues (target a)
-                 least 0.98 enqueues and 0.98 dequeues per cycle
+                 least 0.998 enqueues and 0.998 dequeues per
+                 cycle over 3,000 cycles
 sched_share      Strict priority order, DWRR share of three       Scheduling
                  queues with quanta 1:2:3 and 1,024-byte frames
                  over 14,400 frames, and groups of one port in
@@ -1098,7 +1108,7 @@ rob_ecc          One bit flipped in every word of the ROB         Ordered comple
                  ``IRQ_STATUS.ECC_SINGLE`` set
 ecc_single       One flipped bit in every descriptor of 1,024     Memory errors (target d)
                  queues of 8 and in every link a dequeue reads,
-                 then at least 0.98 dequeues per cycle with a
+                 then at least 0.998 dequeues per cycle with a
                  correction in nearly every one; every
                  descriptor intact, counts and last addresses
 ecc_desc_double  Two flipped bits in 40 descriptors queued on     Memory errors (review rows 3, 20)
@@ -1113,7 +1123,10 @@ ecc_link_double  Two flipped bits in the next pointer of element  Memory errors,
 flush_rate       A queue of 2,000 flushed while every other       Queue flush (target d, row 8)
                  queue is served: the end within the length
                  plus 64 cycles after the write and at least
-                 0.98 dequeues per cycle of the other queues
+                 0.998 dequeues per cycle of the other queues,
+                 counted from 24 cycles after the write, when
+                 the flushed queue's picks are out, to the
+                 interrupt
 flush_race       48 flushes of a queue holding one descriptor,    Queue flush (corner case d)
                  started 0 to 94 cycles after its port opens:
                  the descriptor either sent or counted in
@@ -1269,6 +1282,73 @@ lost heads could leave fewer than two free ranges in the block, and the
 timeouts that waited for a range are logged in an order that the
 specification leaves free, so that log is compared as a set.
 
+Rate and readiness tests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests check the cycles that the specification promises, where a port
+qualifies beside a light or empty one, where a child of a shaped parent
+changes class, and where the ticket port sees flows time out. They are in
+``tb_offer.svh``. ``soft_hold`` in ``tb_hold.svh`` checks that a timed-out
+ticket stays held through a soft reset.
+
+``ticket_dead_flows`` runs on ``top_macros`` with seeds 1 to 5 and 11. It
+bounds the ROB's occupancy from above by the requests taken, less the live
+flow's releases and the timeouts that the model is sure of. A skip of the live
+flow counts as held until a later ticket of the flow is released, and both
+counts are taken four cycles late. A low ``o_tkt_ready`` with no request
+waiting and at least four entries free by that bound fails the test.
+``soft_hold`` also runs on ``top_macros``.
+
+================== ================================================ ===================================
+Test               What it checks                                   Specification rule
+================== ================================================ ===================================
+offer_light_port   Port 0 in the even calendar slots and port 1 in  The port calendar (target a)
+                   the odd ones, both with limits of 64. Port 1's
+                   queue holds 3,000 descriptors of 64 bytes, and
+                   port 0's queue gets one every 4, 3, 6 or 12
+                   cycles from an ordered flow completed 3 cycles
+                   after its response. Each spacing keeps at least
+                   0.998 sends per cycle over 2,000 cycles
+offer_mixed_layout 2x100G and 8x25G, with ports 0 and 1 in          The port calendar, Scheduling
+                   alternate even slots, ports 2 to 9 in the odd    (target a)
+                   slots, the 256 groups spread over the ten ports
+                   and limits of 64. 8,000 descriptors of random
+                   queues and lengths are queued, then one arrives
+                   per cycle. At least 0.998 sends per cycle over
+                   10,000 cycles
+offer_shaped_port  Port 0 in shaped mode with one busy group, whose Scheduling, Shaping (target a)
+                   committed bucket is 32 bytes per cycle (rate
+                   2,147,483,648, burst 20,000), and 4,000
+                   descriptors of 64 bytes with a limit of 64. From
+                   700 cycles after the port opens, when the group
+                   turns red and green in turn, at least 0.998
+                   sends per cycle over 2,500 cycles
+offer_shaped_group As ``offer_shaped_port``, with group 0 in shaped Scheduling, Shaping (target a)
+                   mode and the committed bucket on its one busy
+                   queue
+ticket_dead_flows  ``TIMEOUT`` = 64 and ``ENGINE_LIFETIME`` drawn   Ticket requests, Timeout
+                   from 300 to 3,000. Requests come every cycle for
+                   6,000 cycles, one in eight for one of 40 dead
+                   flows whose tickets all time out, and the rest
+                   for one live flow completed 4 cycles after its
+                   response, half as skips. The flows are drawn at
+                   random. ``o_tkt_ready`` may be low only while a
+                   request waits or while fewer than four ROB
+                   entries can be free, and at least 0.998 requests
+                   per cycle are taken
+soft_hold          ``TIMEOUT`` = 64 and ``ENGINE_LIFETIME`` =       Timeout, Soft reset
+                   24,000. Ticket 5 of flow 300 times out, a soft
+                   reset follows, and 4,095 tickets of the flow are
+                   completed 2 cycles after their responses. The
+                   next request, for ticket 5 again, is not
+                   answered until 24,064 cycles after the old
+                   ticket's issue. The old completion, sent 5
+                   cycles after that request, is counted in
+                   ``CNT_LATE``, logged and dropped, and ticket 5
+                   releases the new descriptor only, in ticket
+                   order
+================== ================================================ ===================================
+
 Hierarchy tests
 ~~~~~~~~~~~~~~~
 
@@ -1340,9 +1420,9 @@ rate_layouts      Every one of the 4,096 queues holds two          Target (a), T
                   traffic runs over all queues and groups in
                   16x25G, 4x100G and 1x400G, set through
                   ``CALENDAR`` and ``GROUP_SCHED``. Each layout
-                  keeps at least 0.98 enqueues and 0.98 dequeues
-                  per cycle over 4,000 cycles, and every port in
-                  use sends
+                  keeps at least 0.998 enqueues and 0.998
+                  dequeues per cycle over 4,000 cycles, and every
+                  port in use sends
 shape_400g        1x400G with port 0 shaped at 400 Gb/s and an     Target (b), Shaping, design review
                   18,432-byte burst, 32 queues in 8 groups         rows 3 and 6
                   carrying 128-byte frames. The port sends at
@@ -1601,7 +1681,7 @@ mapping with the same thresholds as ``top queue_rate``.
 ================= ===================================================================
 Bench             Tests
 ================= ===================================================================
-``top_macros``    ``queue_rate``, ``random_mixed``
+``top_macros``    ``queue_rate``, ``random_mixed``, ``ticket_dead_flows``, ``soft_hold``
 ``bufmgr_macros`` ``random``, ``same_queue``, ``full_rate``, ``notice``,
                   ``regroup_churn``, ``full_regroup_traffic``
 ================= ===================================================================
