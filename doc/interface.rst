@@ -886,9 +886,10 @@ The soft reset does the following:
   from the counts at the end of the sweep.
 * Each flow's next-ticket counter and mode are kept. Its now-serving ticket is
   set equal to its next ticket, so completions of tickets issued before the
-  soft reset are rejected as late. The hold table of timed-out tickets is
-  emptied. No ordered ticket issued before the soft reset counts as
-  outstanding afterwards, so a boundary in force waits for none of them.
+  soft reset are rejected as late. The timed-out tickets that the block
+  remembers are kept for their full lifetime, and a request for a remembered
+  number waits as usual. No ordered ticket issued before the soft reset counts
+  as outstanding afterwards, so a boundary in force waits for none of them.
 * Each port's sent and consumed counts and its credit limit are kept, so the
   egress's running count stays valid.
 * Every configuration table, the drop counts of the queues and every event
@@ -906,9 +907,10 @@ reset waits until the sweep has ended.
 Case                                Outcome
 =================================== ============================================
 A ticket request waiting inside the Kept, because it has been taken. It is
-block (see Ticket requests)         issued after the sweep, before any new
-                                    request, with the ticket it would have got
-                                    at once, and ``o_tkt_ready`` stays low
+block (see Ticket requests)         issued after the sweep, once its number is
+                                    no longer remembered, before any new
+                                    request and with the ticket it would have
+                                    got at once. ``o_tkt_ready`` stays low
                                     until the cycle before its response
 A flush running                     Ends at the restart. ``FLUSH`` bit 31
                                     clears, ``IRQ_STATUS.FLUSH_DONE`` is not

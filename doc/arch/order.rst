@@ -103,6 +103,15 @@ All RAMs are ``stm_ram_1r1w`` instances. The skip bit is kept in a flip-flop
 rather than in the descriptor word, so a skip never touches the RAM and the
 word stays at 72 bits.
 
+The three per-flow RAMs set ``READ_MODIFY_WRITE``, because one flow's record is
+read and written back in nearly every cycle while that flow is busy. On the
+macro mapping the banked wrapper then serves a read that hits its stage or
+write buffer without enabling the bank, so the bank is free for the waiting
+writes, and it starts each search for the writes to drain from a slot that
+advances every cycle. A record rewritten every cycle drains and takes a slot
+again at once, and from a fixed start it would keep the older writes to its
+bank waiting. Without the macro mapping the option has no effect.
+
 The sweep writes zero to every flow of the three per-flow RAMs, one flow per
 cycle (``FLOWS`` cycles at most). It then raises ``o_init_done``. The ROB
 flip-flops are cleared by ``i_rst_n`` directly. Both readies stay low until
@@ -133,6 +142,13 @@ In I2 the new entry is marked valid with tag {flow, ticket}. If the flow's
 last entry is still valid and holds {flow, ticket - 1}, the new entry is
 linked behind it. Otherwise the predecessor has been released (or was
 unordered), and the new entry starts as the flow's head.
+
+The issue RAM is not read in I0 when I1 will take the record from the write
+queue. That is the case when the queue holds a write of the flow, or when the
+request follows a ticket of the same flow in I1. That ticket either queues
+the flow's record or waits, and then the new request is parked and reads the
+RAM again at its retry. On the macro mapping such a read would take the bank
+of the writes that wait for it.
 
 ``o_tkt_ready`` is low while fewer than four entries are free after the
 claims of requests in I1 and I2, while the issue or mode write queue could
@@ -551,12 +567,17 @@ Soft reset
 ----------
 
 The restart input (``i_restart``) clears the issue and completion
-pipelines, the ROB, the hold table and the output queues in one cycle. The
-buffer of waiting requests is kept, because those requests have been taken
-and each must be answered. Their retries start once the sweep has ended,
-ahead of new requests. By then the hold table is empty and the ROB holds no
-ordered ticket of the flow, so each retry issues the ticket it would have got
-at once and retires a boundary that has run 2,048 tickets. Then a sweep reads each flow's next ticket from the issue
+pipelines, the ROB and the output queues in one cycle. The hold table takes
+only ``i_rst_n``. Its ranges, their next-ticket copies and the lifetime tick
+carry on through the restart, so every range lasts its full lifetime and a
+late completion that arrives after the soft reset is still found. The count
+of marks not yet reported is cleared at the restart, because those marks
+leave with the ROB entries. The buffer of waiting requests is kept as well,
+because those requests have been taken and each must be answered. Their
+retries start once the sweep has ended, ahead of new requests. By then the
+ROB holds no ordered ticket of the flow, so a retry that waited for a
+boundary retires it, and a retry whose number is still remembered waits
+until its range ends. The sweep after the restart reads each flow's next ticket from the issue
 RAM and writes it into the now-serving RAM one step later, one flow per cycle.
 The issue and mode RAMs are not written, so the next tickets and the modes are
 kept. ``o_quiet`` tells the register block that no ticket is left in the
@@ -621,6 +642,8 @@ Assertion                                Checks
 ``output_queues_never_overflow``,        No queue is pushed when full.
 ``issue_write_queue_room``,
 ``no_overflow``
+``skipped_read_forwarded``               A record whose issue RAM read was left out is
+                                         taken from the write queue in I1.
 ``one_config_request``                   A FLOW request arrives only when the unit is idle.
 ``serving_write_ready``                  A release happens only when its now-serving write
                                          is taken.
