@@ -4,7 +4,10 @@ module stm_ram_1r1w #(
     parameter int DEPTH = 1024,
     parameter int WIDTH = 72,
     parameter int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    // Read by the macro mapping only
+    /* verilator lint_off UNUSEDPARAM */
     parameter bit READ_MODIFY_WRITE = 1'b0
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic              i_clk,
     input  logic              i_rst_n,

@@ -187,6 +187,7 @@ module stm_order
   logic            [ FLOW_IDX_W-1:0] mq_wr_addr;
   logic            [     MODE_W-1:0] mq_wr_data;
   logic                              mode_fwd_hit;
+  logic                              unused_mode_queued;
   logic            [     MODE_W-1:0] mode_fwd_data;
   logic                              mode_wr_ready;
   logic            [     MODE_W-1:0] mode_rd_data;
@@ -599,7 +600,7 @@ module stm_order
       .o_lookup_hit(mode_fwd_hit),
       .o_lookup_data(mode_fwd_data),
       .i_queued_addr(c1_flow_r),
-      .o_queued()
+      .o_queued(unused_mode_queued)
   );
 
   assign mode_wr_en   = sweep_done_r ? mq_wr_en : !resweep_r;

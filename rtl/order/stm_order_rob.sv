@@ -707,6 +707,8 @@ module stm_order_rob
   // Queue descriptor writes in front of the RAM
   assign desc_push = accept && !c2_skip_r;
 
+  logic unused_desc_queued;
+
   stm_order_wbuf #(
       .DEPTH(DQ_DEPTH),
       .ADDR_W(ENTRY_W),
@@ -727,7 +729,7 @@ module stm_order_rob
       .o_lookup_hit(desc_fwd_hit),
       .o_lookup_data(desc_fwd_data),
       .i_queued_addr(release_entry),
-      .o_queued()
+      .o_queued(unused_desc_queued)
   );
 
   stm_ram_1r1w #(
