@@ -499,6 +499,10 @@ module stm_ram_banked #(
     end
   end
 
+  if (READ_MODIFY_WRITE && ((1 << ENTRY_W) != BUFFER_DEPTH)) begin : g_bad_rotation
+    $error("stm_ram_banked: the drain start rotates over a power-of-two buffer, not %0d entries", BUFFER_DEPTH);
+  end
+
   if (ROW_W > MACRO_ADDR_W) begin : g_bad_size
     $error("stm_ram_banked: %0d words do not fit %0d banks of %0d", DEPTH, BANKS, MACRO_DEPTH);
   end
