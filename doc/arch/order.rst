@@ -103,14 +103,18 @@ All RAMs are ``stm_ram_1r1w`` instances. The skip bit is kept in a flip-flop
 rather than in the descriptor word, so a skip never touches the RAM and the
 word stays at 72 bits.
 
-The three per-flow RAMs set ``READ_MODIFY_WRITE``, because one flow's record is
-read and written back in nearly every cycle while that flow is busy. On the
-macro mapping the banked wrapper then serves a read that hits its stage or
-write buffer without enabling the bank, so the bank is free for the waiting
-writes, and it starts each search for the writes to drain from a slot that
-advances every cycle. A record rewritten every cycle drains and takes a slot
-again at once, and from a fixed start it would keep the older writes to its
-bank waiting. Without the macro mapping the option has no effect.
+A busy flow's record in the three per-flow RAMs is read and written back in
+nearly every cycle, so on the macro mapping these RAMs set two options of the
+banked wrapper. With ``ROTATE_DRAIN`` the wrapper starts each search for the
+writes to drain from a slot that advances every cycle. A record rewritten
+every cycle drains and takes a slot again at once, and from a fixed start it
+would keep the older writes to its bank waiting. With ``HIT_FREES_BANK``,
+which only the issue RAM sets, a read that hits the wrapper's stage or write
+buffer does not enable its bank, so the bank is free for the waiting writes.
+The option puts an address compare on the path from ``i_tkt_flow`` to the
+macro enables, and the completion port's RAMs go without it because their
+paths from ``i_cpl_flow`` have less slack. Without the macro mapping neither
+option has an effect.
 
 The sweep writes zero to every flow of the three per-flow RAMs, one flow per
 cycle (``FLOWS`` cycles at most). It then raises ``o_init_done``. The ROB

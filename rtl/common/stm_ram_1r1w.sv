@@ -6,7 +6,8 @@ module stm_ram_1r1w #(
     parameter int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     // Read by the macro mapping only
     /* verilator lint_off UNUSEDPARAM */
-    parameter bit READ_MODIFY_WRITE = 1'b0
+    parameter bit HIT_FREES_BANK = 1'b0,
+    parameter bit ROTATE_DRAIN = 1'b0
     /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic              i_clk,
@@ -27,7 +28,8 @@ module stm_ram_1r1w #(
         .DEPTH(DEPTH),
         .WIDTH(WIDTH),
         .ADDR_W(ADDR_W),
-        .READ_MODIFY_WRITE(READ_MODIFY_WRITE)
+        .HIT_FREES_BANK(HIT_FREES_BANK),
+        .ROTATE_DRAIN(ROTATE_DRAIN)
     ) u_banked (
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),

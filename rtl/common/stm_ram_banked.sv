@@ -7,7 +7,8 @@ module stm_ram_banked #(
     parameter int MACRO_DEPTH = (DEPTH >= 8192) ? 2048 : (DEPTH >= 1024) ? 256 : 64,
     parameter int MACRO_WIDTH = (DEPTH >= 8192) ? 39 : (DEPTH >= 1024) ? 34 : 28,
     parameter int BUFFER_DEPTH = 4,
-    parameter bit READ_MODIFY_WRITE = 1'b0
+    parameter bit HIT_FREES_BANK = 1'b0,
+    parameter bit ROTATE_DRAIN = 1'b0
 ) (
     input  logic              i_clk,
     input  logic              i_rst_n,
@@ -236,7 +237,7 @@ module stm_ram_banked #(
 
   // Leave the bank of a read served from the buffer or the stage to the writes. A record
   // read and rewritten every cycle would otherwise keep its own write out of the macro.
-  assign rd_macro = i_rd_en && !(READ_MODIFY_WRITE && rd_hit);
+  assign rd_macro = i_rd_en && !(HIT_FREES_BANK && rd_hit);
 
   // Drain the first buffered write whose bank is not being read. That is the
   // first entry, or else the first entry of another bank, so the read only
@@ -370,7 +371,7 @@ module stm_ram_banked #(
   // Rotate the slot that the drain search starts from. A record rewritten every cycle
   // drains and takes a free slot again at once, and from a fixed start it would always
   // be found first and keep older writes to its bank in the buffer.
-  assign start_nxt = READ_MODIFY_WRITE ? start_r + 1'b1 : '0;
+  assign start_nxt = ROTATE_DRAIN ? start_r + 1'b1 : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -499,7 +500,7 @@ module stm_ram_banked #(
     end
   end
 
-  if (READ_MODIFY_WRITE && ((1 << ENTRY_W) != BUFFER_DEPTH)) begin : g_bad_rotation
+  if (ROTATE_DRAIN && ((1 << ENTRY_W) != BUFFER_DEPTH)) begin : g_bad_rotation
     $error("stm_ram_banked: the drain start rotates over a power-of-two buffer, not %0d entries", BUFFER_DEPTH);
   end
 

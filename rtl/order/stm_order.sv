@@ -142,6 +142,7 @@ module stm_order
   logic            [ FLOW_IDX_W-1:0] issue_wr_addr;
   logic            [    ISSUE_W-1:0] issue_wr_data;
   logic                              issue_wr_ready;
+  logic            [ FLOW_IDX_W-1:0] request_flow;
   logic                              issue_queued;
   logic                              issue_read_skip;
   logic                              i1_read_skipped_r;
@@ -346,11 +347,14 @@ module stm_order
                     && (wait_count_r != '0) && !i1_replay_r;
   assign issue_fire = tkt_fire || cfg_issue_fire || replay_fire;
 
+  // Select the I0 address from registers alone, to keep the ports off the RAM address.
+  // The FLOW table slot and a waiting request each exclude the request port, so the
+  // select differs from the source that fires only in cycles where none fires.
   always_comb begin
     issue_addr = i_tkt_flow[FLOW_IDX_W-1:0];
-    if (cfg_issue_fire) begin
+    if (cfg_issue_slot) begin
       issue_addr = cfg_flow_r;
-    end else if (replay_fire) begin
+    end else if (wait_count_r != '0) begin
       issue_addr = wait_oldest[FLOW_IDX_W-1:0];
     end
   end
@@ -418,11 +422,14 @@ module stm_order
 
   assign wait_oldest   = wait_flow_r[wait_head_r];
 
-  // Leave out the RAM read of a record that I1 will take from the write queue, because
-  // on the macro mapping the read would hold its bank against the queued writes. The
-  // ticket in I1 queues the record of its flow unless it waits, and then the request
-  // in I0 is parked and reads again at its retry.
-  assign issue_read_skip = issue_queued || (tkt_fire && i1_valid_r && !i1_cfg_r && (i1_index == issue_addr));
+  // Leave out the RAM read of a ticket request whose record I1 will take from the write
+  // queue, because on the macro mapping the read would hold its bank against the queued
+  // writes. The ticket in I1 queues the record of its flow unless it waits, and then the
+  // request in I0 is parked and reads again at its retry. The compares take the request
+  // port straight, and registers alone tell that the port owns the I0 slot.
+  assign request_flow = i_tkt_flow[FLOW_IDX_W-1:0];
+  assign issue_read_skip = !cfg_issue_slot && (wait_count_r == '0)
+                        && (issue_queued || (i1_valid_r && !i1_cfg_r && (i1_index == request_flow)));
 
   always_ff @(posedge i_clk) begin
     if (!clear_n) begin
@@ -442,7 +449,8 @@ module stm_order
   stm_ram_1r1w #(
       .DEPTH(FLOWS),
       .WIDTH(ISSUE_W),
-      .READ_MODIFY_WRITE(1'b1)
+      .HIT_FREES_BANK(1'b1),
+      .ROTATE_DRAIN(1'b1)
   ) u_issue_ram (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -476,7 +484,7 @@ module stm_order
       .i_lookup_addr(i1_index),
       .o_lookup_hit(issue_fwd_hit),
       .o_lookup_data(issue_fwd_data),
-      .i_queued_addr(issue_addr),
+      .i_queued_addr(request_flow),
       .o_queued(issue_queued)
   );
 
@@ -610,7 +618,7 @@ module stm_order
   stm_ram_1r1w #(
       .DEPTH(FLOWS),
       .WIDTH(MODE_W),
-      .READ_MODIFY_WRITE(1'b1)
+      .ROTATE_DRAIN(1'b1)
   ) u_mode_ram (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -647,7 +655,7 @@ module stm_order
   stm_ram_1r1w #(
       .DEPTH(FLOWS),
       .WIDTH(TICKET_W),
-      .READ_MODIFY_WRITE(1'b1)
+      .ROTATE_DRAIN(1'b1)
   ) u_serving_ram (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
