@@ -112,9 +112,9 @@ would keep the older writes to its bank waiting. With ``HIT_FREES_BANK``,
 which only the issue RAM sets, a read that hits the wrapper's stage or write
 buffer does not enable its bank, so the bank is free for the waiting writes.
 The option puts an address compare on the path from ``i_tkt_flow`` to the
-macro enables, and the completion port's RAMs go without it because their
-paths from ``i_cpl_flow`` have less slack. Without the macro mapping neither
-option has an effect.
+macro enables. The completion port's RAMs go without it, because the compare
+would lie on their paths from ``i_cpl_flow`` to the macro enables, which have
+little slack. Without the macro mapping neither option has an effect.
 
 The sweep writes zero to every flow of the three per-flow RAMs, one flow per
 cycle (``FLOWS`` cycles at most). It then raises ``o_init_done``. The ROB
@@ -581,8 +581,9 @@ because those requests have been taken and each must be answered. Their
 retries start once the sweep has ended, ahead of new requests. By then the
 ROB holds no ordered ticket of the flow, so a retry that waited for a
 boundary retires it, and a retry whose number is still remembered waits
-until its range ends. The sweep after the restart reads each flow's next ticket from the issue
-RAM and writes it into the now-serving RAM one step later, one flow per cycle.
+until its range ends. The sweep after the restart reads each flow's next
+ticket from the issue RAM and writes it into the now-serving RAM one step
+later, one flow per cycle.
 The issue and mode RAMs are not written, so the next tickets and the modes are
 kept. ``o_quiet`` tells the register block that no ticket is left in the
 issue pipeline or its write queues, no entry of the ROB can be released and
