@@ -522,16 +522,19 @@ Issue registered, both next-ticket copies kept  +111.6    +180.1    ``take_skip_
 Push slot of the write queue and the wait       +58.4     +77.3     ``i_cpl_flow`` (port budget) to the
 buffer loaded in every cycle                                        now-serving RAM enables (-43.1 ps,
                                                                     outside both)
+Issue RAM read left out when I1 forwards,       -12.2     -118.3    Issue RAM read register through the
+rotating drain of the per-flow RAMs                                 next ticket to the range compares
 =============================================== ========= ========= =======================================
 
-The figures move by tens of picoseconds between runs of nearly the same RTL.
-In the last run every path that starts and ends inside the unit meets the
-clock. The worst paths start at input ports, which the run gives the port
-budget of 889 ps: ``i_cpl_flow`` misses by 43.1 ps at the enables of the
-now-serving RAM's macros, and ``i_datapath_ready`` misses at the issue RAM.
-At the top level ``i_datapath_ready`` is an AND of three registered init
-flags. In the layout estimate the worst path has 36.7 ps to spare
-(``i1_flow_r`` to the wait buffer count).
+The figures move by tens of picoseconds between runs of nearly the same RTL,
+and ``u_hold`` by more. Synthesized again with the same tools, the RTL of
+the row before gave -152.5 ps for ``u_rob`` and +103.3 ps for ``u_hold``. In the
+last run the worst path of the unit is the one in the table's last row. The
+input ports have the port budget of 889 ps: ``i_tkt_flow`` reaches the issue
+RAM's macro enables with -18.7 ps and ``i_cpl_flow`` those of the now-serving
+RAM with +21.7 ps. At the top level ``i_datapath_ready`` is an AND of three
+registered init flags. In the layout estimate the worst path misses by 41.6 ps
+(``take_skip_r`` to ``o_quiet``).
 
 The issue path and the request hold are checked with ``make synth`` on the
 whole chip. The free entry was first found in I1 by a priority search over the
