@@ -1693,8 +1693,10 @@ module tb;
     lost = ticket_add(model.get(flow).next_ticket, -1);
     timed_out_at = timeout_report[key_of(flow, lost)];
 
-    // Restart and check the pending bit of the flow
+    // Restart, then check the pending bit and a mode change of the flow, which is refused
     soft_reset();
+    check_flow_entry(flow);
+    write_mode(flow, MODE_UNORDERED);
     check_flow_entry(flow);
     run_flow_to(flow, lost);
     check_others_pass(8);
