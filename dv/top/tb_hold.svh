@@ -17,9 +17,16 @@
     if (rst_n && hold_watch) begin
       if (tkt_rsp_valid && int'(tkt_rsp_flow) == HOLD_FLOW && tkt_rsp_ticket == hold_ticket && hold_answer < 0) begin
         hold_answer = cycle;
-        if (cycle < hold_earliest)
+        if (cycle < hold_earliest) begin
           fail($sformatf("flow %0d reissued ticket %0d at cycle %0d, expected no earlier than cycle %0d", HOLD_FLOW,
                          hold_ticket, cycle, hold_earliest));
+        end else begin
+          // Drop the range from the model at the answer, which shows that the hold has ended.
+          // The model would otherwise wait for the latest end, and the new ticket would reach
+          // its engine after TIMEOUT and time out.
+          automatic int index = timeout_model.find_range(HOLD_FLOW, hold_ticket);
+          if (index >= 0) timeout_model.ranges.delete(index);
+        end
       end
       if (enq_valid && enq_ready && packet.exists(enq_desc.ptr) && packet[enq_desc.ptr].flow == HOLD_FLOW &&
           TICKET_W'(packet[enq_desc.ptr].ticket) == hold_ticket)
@@ -38,6 +45,7 @@
     longint next_report;
     longint request_cycle;
     bit found = 1'b0;
+    watchdog_cycles = 100000;
     start_block();
     traffic_defaults();
 
@@ -50,7 +58,10 @@
     timeout_model.hold_slack = HOLD_TIMEOUT / 16 + 16;
     reg_write(REG_TIMEOUT, HOLD_TIMEOUT);
     reg_write(REG_ENGINE_LIFETIME, HOLD_LIFETIME);
-    latency_fixed = 2;
+
+    // Use no delay of its own, because the engines' wheel alone completes a ticket 2
+    // cycles after its response
+    latency_fixed = 0;
     engine_by_flow = 1'b1;
     fixed_len = 64;
 
@@ -94,6 +105,7 @@
     `WAIT_FOR(direct_items.size() == 0 && !cpl_valid, 100, "the old completion")
     wait_cycles(40);
     reg_expect(REG_CNT_LATE, 1, "CNT_LATE after the old completion");
+    reg_expect(REG_CNT_COMPLETIONS, order_model.cnt.completions, "CNT_COMPLETIONS after the old completion");
     check_log(REG_LATE_LOG, timeout_model.late_log, "LATE_LOG");
     if (hold_released.size() != 0)
       fail($sformatf("ticket %0d released pointer %0d before its reissue was answered", hold_ticket, hold_released[0]));

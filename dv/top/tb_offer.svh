@@ -7,7 +7,7 @@
   localparam logic [RATE_W-1:0] OFFER_COMMITTED = RATE_W'(64'd2147483648);
   localparam int OFFER_BURST = 20000;
 
-  // Light port's arrivals, one request of its flow every offer_gap cycles
+  // Arrivals of the light port, one request of its flow every offer_gap cycles
   int offer_gap = 0;
   int offer_flow = 0;
 
@@ -53,6 +53,7 @@
     int light_queue = 0;
     int heavy_queue = 16;
     int gaps[$] = '{4, 3, 6, 12};
+    watchdog_cycles = 120000;
     start_block();
 
     note("port 0 in the even slots, port 1 in the odd slots");
@@ -65,8 +66,9 @@
       string name = $sformatf("light_gap%0d", gaps[phase]);
       offer_fill(heavy_queue, 3000);
 
-      // Arrivals of the light port complete 3 cycles after their response
-      latency_fixed = 3;
+      // Complete the light port's arrivals 3 cycles after their response, because the
+      // engines' wheel adds 2 cycles to the delay
+      latency_fixed = 1;
       traffic_queues.delete();
       traffic_queues.push_back(light_queue);
       set_port_limit(heavy_port, OFFER_LIMIT);
@@ -87,6 +89,7 @@
   // 2x100G and 8x25G, with the 25G ports backlogged and the 100G ports nearly empty
   task automatic test_offer_mixed_layout();
     real rate;
+    watchdog_cycles = 120000;
     start_block();
     traffic_defaults();
     hold_ports();
@@ -119,6 +122,7 @@
   task automatic offer_shaped(input bit group_level);
     real rate;
     string name = group_level ? "shaped_group" : "shaped_port";
+    watchdog_cycles = 60000;
     start_block();
     if (group_level) begin
       note("group 0 shaped with queue 0 at a committed 32 bytes per cycle");
@@ -154,8 +158,8 @@
   localparam int DEAD_FLOWS = 40;
   localparam int READY_RELEASE_LAG = 4;
 
-  // Ready watch: an upper bound of the ROB's occupancy from the requests taken, the live
-  // flow's releases and the timeouts that the model has surely seen. A skip of the live
+  // The ready watch bounds the ROB's occupancy from above by the requests taken, less the
+  // live flow's releases and the timeouts that the model is sure of. A skip of the live
   // flow counts as held until a later ticket of the flow is released, and both counts are
   // taken a few cycles late.
   bit ready_watch = 1'b0;
@@ -203,7 +207,8 @@
           ready_low_run++;
           if (ready_low_run > ready_low_worst) ready_low_worst = ready_low_run;
           if (ready_low_run == 1)
-            fail($sformatf("o_tkt_ready low with at most %0d ROB entries in use and no request waiting", bound));
+            fail($sformatf("o_tkt_ready low with no request waiting and at most %0d of %0d ROB entries in use, expected high",
+                           bound, ROB_ENTRIES));
         end
       end else begin
         ready_low_run = 0;
@@ -218,6 +223,7 @@
     longint start_cycle;
     longint start_tickets;
     real rate;
+    watchdog_cycles = 80000;
     start_block();
     traffic_defaults();
 
@@ -232,7 +238,8 @@
     reg_write(REG_TIMEOUT, 64);
     reg_write(REG_ENGINE_LIFETIME, lifetime);
 
-    latency_fixed = 4;
+    // Complete the live flow 4 cycles after each response, 2 of them in the engines' wheel
+    latency_fixed = 2;
     engine_by_flow = 1'b1;
     skip_percent = 50;
     fixed_len = OFFER_LEN;
@@ -244,7 +251,7 @@
       int flow = $urandom_range(FLOWS - 1, 0);
       if (flow != live_flow && !listed(flow, dead_flows)) dead_flows.push_back(flow);
     end
-    note($sformatf("live flow %0d, dead flows %0d to %0d of the list", live_flow, dead_flows[0], dead_flows[$]));
+    note($sformatf("live flow %0d, %0d dead flows", live_flow, DEAD_FLOWS));
     repeat (7 * DEAD_FLOWS) parser_flows.push_back(live_flow);
     foreach (dead_flows[index]) begin
       parser_flows.push_back(dead_flows[index]);
