@@ -103,6 +103,19 @@ All RAMs are ``stm_ram_1r1w`` instances. The skip bit is kept in a flip-flop
 rather than in the descriptor word, so a skip never touches the RAM and the
 word stays at 72 bits.
 
+A busy flow's record in the three per-flow RAMs is read and written back in
+nearly every cycle, so on the macro mapping these RAMs set two options of the
+banked wrapper. With ``ROTATE_DRAIN`` the wrapper starts each search for the
+writes to drain from a slot that advances every cycle. A record rewritten
+every cycle drains and takes a slot again at once, and from a fixed start it
+would keep the older writes to its bank waiting. With ``HIT_FREES_BANK``,
+which only the issue RAM sets, a read that hits the wrapper's stage or write
+buffer does not enable its bank, so the bank is free for the waiting writes.
+The option puts an address compare on the path from ``i_tkt_flow`` to the
+macro enables. The completion port's RAMs go without it, because the compare
+would lie on their paths from ``i_cpl_flow`` to the macro enables, which have
+little slack. Without the macro mapping neither option has an effect.
+
 The sweep writes zero to every flow of the three per-flow RAMs, one flow per
 cycle (``FLOWS`` cycles at most). It then raises ``o_init_done``. The ROB
 flip-flops are cleared by ``i_rst_n`` directly. Both readies stay low until
@@ -133,6 +146,13 @@ In I2 the new entry is marked valid with tag {flow, ticket}. If the flow's
 last entry is still valid and holds {flow, ticket - 1}, the new entry is
 linked behind it. Otherwise the predecessor has been released (or was
 unordered), and the new entry starts as the flow's head.
+
+The issue RAM is not read in I0 when I1 will take the record from the write
+queue. That is the case when the queue holds a write of the flow, or when the
+request follows a ticket of the same flow in I1. That ticket either queues
+the flow's record or waits, and then the new request is parked and reads the
+RAM again at its retry. On the macro mapping such a read would take the bank
+of the writes that wait for it.
 
 ``o_tkt_ready`` is low while fewer than four entries are free after the
 claims of requests in I1 and I2, while the issue or mode write queue could
@@ -502,16 +522,19 @@ Issue registered, both next-ticket copies kept  +111.6    +180.1    ``take_skip_
 Push slot of the write queue and the wait       +58.4     +77.3     ``i_cpl_flow`` (port budget) to the
 buffer loaded in every cycle                                        now-serving RAM enables (-43.1 ps,
                                                                     outside both)
+Issue RAM read left out when I1 forwards,       -12.2     -118.3    Issue RAM read register through the
+rotating drain of the per-flow RAMs                                 next ticket to the range compares
 =============================================== ========= ========= =======================================
 
-The figures move by tens of picoseconds between runs of nearly the same RTL.
-In the last run every path that starts and ends inside the unit meets the
-clock. The worst paths start at input ports, which the run gives the port
-budget of 889 ps: ``i_cpl_flow`` misses by 43.1 ps at the enables of the
-now-serving RAM's macros, and ``i_datapath_ready`` misses at the issue RAM.
-At the top level ``i_datapath_ready`` is an AND of three registered init
-flags. In the layout estimate the worst path has 36.7 ps to spare
-(``i1_flow_r`` to the wait buffer count).
+The figures move by tens of picoseconds between runs of nearly the same RTL,
+and ``u_hold`` by more. Synthesized again with the same tools, the RTL of
+the row before gave -152.5 ps for ``u_rob`` and +103.3 ps for ``u_hold``. In the
+last run the worst path of the unit is the one in the table's last row. The
+input ports have the port budget of 889 ps: ``i_tkt_flow`` reaches the issue
+RAM's macro enables with -18.7 ps and ``i_cpl_flow`` those of the now-serving
+RAM with +21.7 ps. At the top level ``i_datapath_ready`` is an AND of three
+registered init flags. In the layout estimate the worst path misses by 41.6 ps
+(``take_skip_r`` to ``o_quiet``).
 
 The issue path and the request hold are checked with ``make synth`` on the
 whole chip. The free entry was first found in I1 by a priority search over the
@@ -551,13 +574,19 @@ Soft reset
 ----------
 
 The restart input (``i_restart``) clears the issue and completion
-pipelines, the ROB, the hold table and the output queues in one cycle. The
-buffer of waiting requests is kept, because those requests have been taken
-and each must be answered. Their retries start once the sweep has ended,
-ahead of new requests. By then the hold table is empty and the ROB holds no
-ordered ticket of the flow, so each retry issues the ticket it would have got
-at once and retires a boundary that has run 2,048 tickets. Then a sweep reads each flow's next ticket from the issue
-RAM and writes it into the now-serving RAM one step later, one flow per cycle.
+pipelines, the ROB and the output queues in one cycle. The hold table takes
+only ``i_rst_n``. Its ranges, their next-ticket copies and the lifetime tick
+carry on through the restart, so every range lasts its full lifetime and a
+late completion that arrives after the soft reset is still found. The count
+of marks not yet reported is cleared at the restart, because those marks
+leave with the ROB entries. The buffer of waiting requests is kept as well,
+because those requests have been taken and each must be answered. Their
+retries start once the sweep has ended, ahead of new requests. By then the
+ROB holds no ordered ticket of the flow, so a retry that waited for a
+boundary retires it, and a retry whose number is still remembered waits
+until its range ends. The sweep after the restart reads each flow's next
+ticket from the issue RAM and writes it into the now-serving RAM one step
+later, one flow per cycle.
 The issue and mode RAMs are not written, so the next tickets and the modes are
 kept. ``o_quiet`` tells the register block that no ticket is left in the
 issue pipeline or its write queues, no entry of the ROB can be released and
@@ -621,6 +650,8 @@ Assertion                                Checks
 ``output_queues_never_overflow``,        No queue is pushed when full.
 ``issue_write_queue_room``,
 ``no_overflow``
+``skipped_read_forwarded``               A record whose issue RAM read was left out is
+                                         taken from the write queue in I1.
 ``one_config_request``                   A FLOW request arrives only when the unit is idle.
 ``serving_write_ready``                  A release happens only when its now-serving write
                                          is taken.

@@ -143,6 +143,7 @@ module tb;
 
   // Selected outputs
   logic init_done;
+  logic quiet;
   logic tkt_ready;
   logic rsp_valid;
   logic [FLOW_W-1:0] rsp_flow;
@@ -161,6 +162,7 @@ module tb;
   logic [TICKET_W-1:0] late_ticket;
 
   assign init_done = full ? full_init_done : small_init_done;
+  assign quiet = full ? full_quiet : small_quiet;
   assign tkt_ready = full ? full_tkt_ready : small_tkt_ready;
   assign rsp_valid = full ? full_rsp_valid : small_rsp_valid;
   assign rsp_flow = full ? full_rsp_flow : small_rsp_flow;
@@ -270,6 +272,7 @@ module tb;
   bit engine_on = 1'b1;
   int engines = 4;
   int dead_engine = -1;
+  bit dead_flows[int];
   int lost_percent = 0;
   int late_percent = 0;
   int skip_percent = 0;
@@ -459,7 +462,7 @@ module tb;
       delay = plan[key];
       item.exact = plan_exact;
       plan.delete(key);
-    end else if (dead_engine >= 0 && flow % engines == dead_engine) begin
+    end else if (dead_flows.exists(flow) || (dead_engine >= 0 && flow % engines == dead_engine)) begin
       delay = LOST;
     end else if ($urandom_range(99, 0) < lost_percent) begin
       delay = LOST;
@@ -1004,6 +1007,33 @@ module tb;
     end
   endtask
 
+  // Close the ports, restart the unit once it is quiet and wait for its sweep. The
+  // now-serving tickets follow the next tickets, and the remembered tickets stay.
+  task automatic soft_reset();
+    longint start = cycle;
+    int quiet_cycles = 0;
+    if (model.total_outstanding() != 0) fail("soft reset with ordered tickets outstanding");
+    drain <= 1'b1;
+    while (quiet_cycles < 2) begin
+      @(posedge clk);
+      quiet_cycles = (quiet === 1'b1 && !tkt_valid && !cpl_valid) ? quiet_cycles + 1 : 0;
+      if (cycle - start > 1000) begin
+        fail("unit not quiet for the soft reset");
+        break;
+      end
+    end
+    restart <= 1'b1;
+    @(posedge clk);
+    restart <= 1'b0;
+    drain <= 1'b0;
+    @(posedge clk);
+    foreach (model.flow_state[flow]) begin
+      model.flow_state[flow].serving = model.flow_state[flow].next_ticket;
+    end
+    $display("cycle %0d: soft reset after a drain of %0d cycles", cycle, cycle - start - 2);
+    wait_init();
+  endtask
+
   // Wait for a number of cycles
   task automatic idle(input int cycles);
     repeat (cycles) @(posedge clk);
@@ -1211,6 +1241,68 @@ module tb;
       end
     end
     check_counts();
+  endtask
+
+  // One live flow and forty dead ones, back to back. No request waits and the ROB stays
+  // far from full, so the ticket port never closes.
+  task automatic test_dead_flows(input int count, input bit same_bank);
+    int live_flow = $urandom_range(flows - 1, 0);
+    int dead_list[$];
+    int taken = 0;
+    longint first_transfer;
+    longint last_transfer;
+    real rate;
+    set_timeout(32'd64);
+    set_lifetime(32'($urandom_range(3000, 300)));
+    delay_min = TICKET_LATENCY + 4;
+    delay_max = TICKET_LATENCY + 4;
+    skip_percent = 50;
+    enq_ready_percent = 100;
+
+    // Pick the dead flows. With same_bank they differ from the live flow by the same value
+    // in two of the three nibbles of the flow id, so all share its bank where a RAM of
+    // 4,096 words is split into 16 banks by the XOR of the nibbles.
+    while (dead_list.size() < 40) begin
+      int flow = $urandom_range(flows - 1, 0);
+      if (same_bank) begin
+        int step = $urandom_range(15, 1);
+        int pair = $urandom_range(2, 0);
+        flow = live_flow ^ ((pair == 0) ? (step * 'h011) : (pair == 1) ? (step * 'h101) : (step * 'h110));
+      end
+      if (flow != live_flow && !dead_flows.exists(flow)) begin
+        dead_flows[flow] = 1'b1;
+        dead_list.push_back(flow);
+      end
+    end
+    $display("cycle %0d: live flow %0d, 40 dead flows%s, ENGINE_LIFETIME %0d", cycle, live_flow,
+             same_bank ? " in its bank" : "", lifetime_cycles);
+
+    // Queue the requests, one in eight for a dead flow
+    for (int index = 0; index < count; index++) begin
+      if ($urandom_range(7, 0) == 0) request(dead_list[$urandom_range(39, 0)]);
+      else request(live_flow);
+    end
+    tkt_ready_drops = 0;
+    tkt_ready_watch = 1'b1;
+    first_transfer = cycle;
+    while (request_queue.size() > 0 && cycle - first_transfer < 4 * count) begin
+      @(posedge clk);
+      if (tkt_valid && tkt_ready) begin
+        if (taken == 0) first_transfer = cycle;
+        last_transfer = cycle;
+        taken++;
+      end
+    end
+    tkt_ready_watch = 1'b0;
+    wait_requests();
+    rate = real'(taken) / real'(last_transfer - first_transfer + 1);
+    $display("MEASURE dead flows: %0d requests in %0d cycles (%.4f per cycle), ticket ready low in %0d request cycles",
+             taken, last_transfer - first_transfer + 1, rate, tkt_ready_drops);
+    if (tkt_ready_drops != 0) fail($sformatf("ticket ready fell in %0d request cycles", tkt_ready_drops));
+    if (rate < 0.998) fail($sformatf("%.4f requests per cycle", rate));
+    wait_drained(40, 20000);
+    check_counts();
+    dead_flows.delete();
   endtask
 
   // A dead engine's flow at full rate next to live flows
@@ -1585,6 +1677,70 @@ module tb;
     if (!release_cycle.exists(key_of(flow, lost))) begin
       fail($sformatf("reissued ticket %0d of flow %0d did not release its descriptor", lost, flow));
     end
+  endtask
+
+  // A timed-out ticket stays remembered through soft resets. Its flow wraps after the
+  // first one, the request for the number waits, and a second soft reset comes meanwhile.
+  task automatic test_soft_hold();
+    int flow = 3;
+    int target;
+    longint timed_out_at;
+    longint asked_at;
+    longint released;
+    logic [TICKET_W-1:0] lost;
+    set_lifetime(32'd24000);
+    lose_one(flow);
+    lost = ticket_add(model.get(flow).next_ticket, -1);
+    timed_out_at = timeout_report[key_of(flow, lost)];
+
+    // Restart, then check the pending bit and a mode change of the flow, which is refused
+    soft_reset();
+    check_flow_entry(flow);
+    write_mode(flow, MODE_UNORDERED);
+    check_flow_entry(flow);
+    run_flow_to(flow, lost);
+    check_others_pass(8);
+    $display("cycle %0d: flow %0d asks for ticket %0d again, %0d cycles after its timeout", cycle,
+             flow, lost, cycle - timed_out_at);
+    if (cycle > timed_out_at + lifetime_cycles - 2000) fail("wrap took longer than the lifetime");
+
+    // Ask for the number and send the old completion five cycles after the transfer
+    target = responses_done + 1;
+    request(flow, 1);
+    while (requests_done < target) @(posedge clk);
+    asked_at = cycle;
+    idle(5);
+    complete_now(flow, lost, 1'b0, 1'b1);
+    while (!late_report.exists(key_of(flow, lost)) && cycle - asked_at < 100) @(posedge clk);
+    if (!late_report.exists(key_of(flow, lost))) begin
+      fail($sformatf("old completion of flow %0d ticket %0d not reported late", flow, lost));
+    end
+    if (responses_done >= target) fail($sformatf("flow %0d reissued ticket %0d at once", flow, lost));
+
+    // Restart again while the request waits
+    idle(20);
+    soft_reset();
+    check_flow_entry(flow);
+    while (responses_done < target) begin
+      @(posedge clk);
+      if (cycle > timed_out_at + (17 * longint'(lifetime_cycles)) / 16 + HOLD_SLACK) begin
+        fail($sformatf("flow %0d still held at cycle %0d", flow, cycle));
+        break;
+      end
+    end
+    released = cycle - TICKET_LATENCY - 1;
+    $display("MEASURE hold: flow %0d reissued ticket %0d %0d cycles after its timeout, across two soft resets (ENGINE_LIFETIME %0d)",
+             flow, lost, released - timed_out_at, lifetime_cycles);
+    if (released - timed_out_at < lifetime_cycles - HOLD_SLACK) begin
+      fail($sformatf("flow %0d reissued ticket %0d %0d cycles after its timeout, before the lifetime",
+                     flow, lost, released - timed_out_at));
+    end
+    wait_drained();
+    if (!release_cycle.exists(key_of(flow, lost))) begin
+      fail($sformatf("reissued ticket %0d of flow %0d did not release its descriptor", lost, flow));
+    end
+    check_counts();
+    check_flow_entry(flow);
   endtask
 
   // Timeout and late logs of the register block: 16 entries, then lost counts
@@ -2106,6 +2262,9 @@ module tb;
       "late_twice": test_late_twice();
       "cpl_timeout": test_cpl_timeout();
       "reuse": test_reuse();
+      "soft_hold": test_soft_hold();
+      "dead_flows": test_dead_flows(6000, 1'b0);
+      "dead_flows_bank": test_dead_flows(6000, 1'b1);
       "two_timeouts": test_two_timeouts();
       "range_mode": test_range_mode();
       "lost_random": test_random(full ? 3000 : 2500, full ? 64 : 6);

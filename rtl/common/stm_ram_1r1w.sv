@@ -3,7 +3,12 @@
 module stm_ram_1r1w #(
     parameter int DEPTH = 1024,
     parameter int WIDTH = 72,
-    parameter int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    // Read by the macro mapping only
+    /* verilator lint_off UNUSEDPARAM */
+    parameter bit HIT_FREES_BANK = 1'b0,
+    parameter bit ROTATE_DRAIN = 1'b0
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic              i_clk,
     input  logic              i_rst_n,
@@ -20,9 +25,11 @@ module stm_ram_1r1w #(
   // Map arrays over 4,096 bits onto the PDK's single-port macros
   if (DEPTH * WIDTH > 4096) begin : g_banked
     stm_ram_banked #(
-        .DEPTH (DEPTH),
-        .WIDTH (WIDTH),
-        .ADDR_W(ADDR_W)
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH),
+        .ADDR_W(ADDR_W),
+        .HIT_FREES_BANK(HIT_FREES_BANK),
+        .ROTATE_DRAIN(ROTATE_DRAIN)
     ) u_banked (
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),

@@ -142,6 +142,10 @@ module stm_order
   logic            [ FLOW_IDX_W-1:0] issue_wr_addr;
   logic            [    ISSUE_W-1:0] issue_wr_data;
   logic                              issue_wr_ready;
+  logic            [ FLOW_IDX_W-1:0] request_flow;
+  logic                              issue_queued;
+  logic                              issue_read_skip;
+  logic                              i1_read_skipped_r;
   logic                              wq_wr_en;
   logic            [ FLOW_IDX_W-1:0] wq_wr_addr;
   logic            [    ISSUE_W-1:0] wq_wr_data;
@@ -184,6 +188,7 @@ module stm_order
   logic            [ FLOW_IDX_W-1:0] mq_wr_addr;
   logic            [     MODE_W-1:0] mq_wr_data;
   logic                              mode_fwd_hit;
+  logic                              unused_mode_queued;
   logic            [     MODE_W-1:0] mode_fwd_data;
   logic                              mode_wr_ready;
   logic            [     MODE_W-1:0] mode_rd_data;
@@ -342,11 +347,14 @@ module stm_order
                     && (wait_count_r != '0) && !i1_replay_r;
   assign issue_fire = tkt_fire || cfg_issue_fire || replay_fire;
 
+  // Select the I0 address from registers alone, to keep the ports off the RAM address.
+  // The FLOW table slot and a waiting request each exclude the request port, so the
+  // select differs from the source that fires only in cycles where none fires.
   always_comb begin
     issue_addr = i_tkt_flow[FLOW_IDX_W-1:0];
-    if (cfg_issue_fire) begin
+    if (cfg_issue_slot) begin
       issue_addr = cfg_flow_r;
-    end else if (replay_fire) begin
+    end else if (wait_count_r != '0) begin
       issue_addr = wait_oldest[FLOW_IDX_W-1:0];
     end
   end
@@ -414,18 +422,39 @@ module stm_order
 
   assign wait_oldest   = wait_flow_r[wait_head_r];
 
+  // Leave out the RAM read of a ticket request whose record I1 will take from the write
+  // queue, because on the macro mapping the read would hold its bank against the queued
+  // writes. The ticket in I1 queues the record of its flow unless it waits, and then the
+  // request in I0 is parked and reads again at its retry. The compares take the request
+  // port straight, and registers alone tell that the port owns the I0 slot.
+  assign request_flow = i_tkt_flow[FLOW_IDX_W-1:0];
+  assign issue_read_skip = !cfg_issue_slot && (wait_count_r == '0)
+                        && (issue_queued || (i1_valid_r && !i1_cfg_r && (i1_index == request_flow)));
+
+  always_ff @(posedge i_clk) begin
+    if (!clear_n) begin
+      i1_read_skipped_r <= 1'b0;
+    end else begin
+      i1_read_skipped_r <= issue_fire && issue_read_skip;
+    end
+  end
+
   // Issue RAM with its write queue
   assign issue_wr_en   = sweep_done_r ? wq_wr_en : !resweep_r;
   assign issue_wr_addr = sweep_done_r ? wq_wr_addr : sweep_addr_r;
   assign issue_wr_data = sweep_done_r ? wq_wr_data : '0;
 
+  // Requests of one flow in a row read the record that their own writes still hold in the
+  // RAM's write buffer. Such a read must leave the bank free, or the write waits behind it.
   stm_ram_1r1w #(
       .DEPTH(FLOWS),
-      .WIDTH(ISSUE_W)
+      .WIDTH(ISSUE_W),
+      .HIT_FREES_BANK(1'b1),
+      .ROTATE_DRAIN(1'b1)
   ) u_issue_ram (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_rd_en(issue_fire || copy_read),
+      .i_rd_en((issue_fire && !issue_read_skip) || copy_read),
       .i_rd_addr(copy_read ? sweep_addr_r : issue_addr),
       .o_rd_data(issue_ram_data),
       .i_wr_en(issue_wr_en),
@@ -454,7 +483,9 @@ module stm_order
       .i_wr_ready(issue_wr_ready && sweep_done_r),
       .i_lookup_addr(i1_index),
       .o_lookup_hit(issue_fwd_hit),
-      .o_lookup_data(issue_fwd_data)
+      .o_lookup_data(issue_fwd_data),
+      .i_queued_addr(request_flow),
+      .o_queued(issue_queued)
   );
 
   // Take the newest flow record, then issue the ticket or apply the mode write
@@ -575,7 +606,9 @@ module stm_order
       .i_wr_ready(mode_wr_ready && sweep_done_r),
       .i_lookup_addr(c1_flow_r),
       .o_lookup_hit(mode_fwd_hit),
-      .o_lookup_data(mode_fwd_data)
+      .o_lookup_data(mode_fwd_data),
+      .i_queued_addr(c1_flow_r),
+      .o_queued(unused_mode_queued)
   );
 
   assign mode_wr_en   = sweep_done_r ? mq_wr_en : !resweep_r;
@@ -584,7 +617,8 @@ module stm_order
 
   stm_ram_1r1w #(
       .DEPTH(FLOWS),
-      .WIDTH(MODE_W)
+      .WIDTH(MODE_W),
+      .ROTATE_DRAIN(1'b1)
   ) u_mode_ram (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -620,7 +654,8 @@ module stm_order
 
   stm_ram_1r1w #(
       .DEPTH(FLOWS),
-      .WIDTH(TICKET_W)
+      .WIDTH(TICKET_W),
+      .ROTATE_DRAIN(1'b1)
   ) u_serving_ram (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -802,13 +837,15 @@ module stm_order
   assign o_late_flow      = FLOW_W'(late_flow_r);
   assign o_late_ticket    = late_ticket_r;
 
-  // Remember timed-out tickets until their late completions come
+  // Remember timed-out tickets until their late completions come. The table takes the
+  // hard reset only, so a soft reset keeps every range to the end of its lifetime.
   stm_order_hold #(
       .FLOW_IDX_W(FLOW_IDX_W),
       .RANGES(HOLD_RANGES)
   ) u_hold (
       .i_clk(i_clk),
-      .i_rst_n(clear_n),
+      .i_rst_n(i_rst_n),
+      .i_restart(i_restart),
       .i_tick(lifetime_tick),
       .i_marks(rob_marks),
       .i_report(timeout_valid_r),
@@ -1059,6 +1096,10 @@ module stm_order
   one_config_request :
   assert property (@(posedge i_clk) disable iff (!clear_n)
       cfg_request |-> (cfg_state_r == CFG_IDLE));
+
+  // A record whose RAM read was left out comes from the write queue
+  skipped_read_forwarded :
+  assert property (@(posedge i_clk) disable iff (!clear_n) i1_valid_r && i1_read_skipped_r |-> issue_fwd_hit);
 
   issue_write_queue_room :
   assert property (@(posedge i_clk) disable iff (!clear_n) int'(wq_count) <= WQ_DEPTH);

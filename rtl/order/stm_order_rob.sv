@@ -707,6 +707,8 @@ module stm_order_rob
   // Queue descriptor writes in front of the RAM
   assign desc_push = accept && !c2_skip_r;
 
+  logic unused_desc_queued;
+
   stm_order_wbuf #(
       .DEPTH(DQ_DEPTH),
       .ADDR_W(ENTRY_W),
@@ -725,7 +727,9 @@ module stm_order_rob
       .i_wr_ready(desc_wr_ready),
       .i_lookup_addr(release_entry),
       .o_lookup_hit(desc_fwd_hit),
-      .o_lookup_data(desc_fwd_data)
+      .o_lookup_data(desc_fwd_data),
+      .i_queued_addr(release_entry),
+      .o_queued(unused_desc_queued)
   );
 
   stm_ram_1r1w #(
