@@ -64,14 +64,17 @@ module stm_sched_hold
   localparam int GAIN_W = $clog2(CHARGE_DEPTH + 1);
   localparam int ALLOW_W = $clog2(BUDGET_MAX + CHARGE_DEPTH + FLIGHT + 1) + 1;
 
-  // Picks pause when a FIFO holds this many, or a return or evaluation waits this long
+  // Picks pause when a FIFO holds this many, or a return waits this long
   localparam int HOLD_FILL = 8;
   localparam int RETURN_WAIT = 16;
-  localparam int EVAL_WAIT = 4;
+  // A waiting evaluation pauses one pick, and pauses another if no gap in the charges follows
+  // within this many cycles
+  localparam int EVAL_RETRY = 16;
   // A shaper write starts only with room for its evaluation, and its evaluation is pushed 42
-  // cycles after its start. An evaluation taken within 40 cycles therefore never holds up a
-  // write, which then answers well inside the table access time-out.
-  localparam int EVAL_LIMIT = 40;
+  // cycles after its start, so an evaluation taken within 42 cycles never holds up a write.
+  // The pause brings its landing gap within EVAL_RETRY + SHAPER_LATENCY cycles, one more
+  // counting the cycle that registers it.
+  localparam int EVAL_LIMIT = EVAL_RETRY + SHAPER_LATENCY + 1;
 
   // Events of the answer pipeline
   typedef enum logic [2:0] {
@@ -125,6 +128,9 @@ module stm_sched_hold
   logic                                   resolve_take;
   logic                                   recheck_take;
   logic                                   eval_take;
+  logic   [SHAPER_LATENCY-1:0]            charge_line_r;
+  logic                                   landing_gap_ahead;
+  logic                                   eval_pause;
 
   // Stage 1
   logic                                   s1_valid_r;
@@ -194,6 +200,7 @@ module stm_sched_hold
   logic   [             4:0]              recheck_count;
   logic   [             4:0]              return_wait_r;
   logic   [             5:0]              eval_wait_r;
+  logic   [             4:0]              eval_retry_r;
   logic   [      TIME_W-1:0]              unused_due;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -208,6 +215,21 @@ module stm_sched_hold
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign unused_due = i_land_due ^ i_eval_due;
+
+  // ---------------------------------------------------------------------------
+  // Charges on their way to the landing
+
+  // Every landing comes exactly SHAPER_LATENCY cycles after its charge, so a cycle without a
+  // charge shows a landing gap that far ahead. The oldest bit is the landing of this cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      charge_line_r <= '0;
+    end else begin
+      charge_line_r <= {charge_line_r[SHAPER_LATENCY-2:0], i_charge_valid};
+    end
+  end
+
+  assign landing_gap_ahead = !(&charge_line_r[SHAPER_LATENCY-2:0]) || !i_charge_valid;
 
   // ---------------------------------------------------------------------------
   // Picks in flight
@@ -270,16 +292,21 @@ module stm_sched_hold
       ((unlink_answered_r && unlink_found_r) ||
        (unlink_returned_r && (unlink_answered_r || !unlink_sent_r)));
   assign resolve_take = resolve_now && !i_land_valid;
-  assign return_ready = !i_land_valid && !resolve_now;
+
+  // Take an evaluation in the first cycle without a landing, ahead of returns and rechecks. It
+  // waits out an unlink and the evaluation before it, which may start one, and needs room for a
+  // park behind the one that stage 1 may push.
+  assign o_eval_ready = !i_land_valid && !unlink_busy_r &&
+      !(s1_valid_r && s1_kind_r == EVENT_EVAL) && int'(park_count) < PARK_DEPTH - 1;
+  assign eval_take = i_eval_valid && o_eval_ready;
+
+  assign return_ready = !i_land_valid && !resolve_now && !eval_take;
   assign return_take = return_valid && return_ready;
   // A return in the cycle that starts the unlink belongs to it too
   assign return_of_unlink = (unlink_busy_r && return_node == unlink_node_r) ||
       (s1_unlink && return_node == s1_node_r);
-  assign recheck_take = !i_land_valid && !resolve_now &&
+  assign recheck_take = !i_land_valid && !resolve_now && !eval_take &&
       !(return_valid && !return_of_unlink) && !recheck_empty;
-  assign o_eval_ready = !i_land_valid && !resolve_now && !return_valid && recheck_empty &&
-      !unlink_busy_r && !s1_unlink && park_empty && !park_full;
-  assign eval_take = i_eval_valid && o_eval_ready;
 
   always_comb begin
     event_valid  = 1'b1;
@@ -294,17 +321,17 @@ module stm_sched_hold
       event_node   = unlink_node_r;
       event_budget = unlink_budget_r;
       event_due    = unlink_due_r;
+    end else if (eval_take) begin
+      event_kind   = EVENT_EVAL;
+      event_node   = i_eval_node;
+      event_budget = i_eval_budget;
+      event_due    = i_eval_due[WHEEL_TIME_W-1:0];
     end else if (return_take && !return_of_unlink) begin
       event_kind = EVENT_RETURN;
       event_node = return_node;
     end else if (recheck_take) begin
       event_kind = EVENT_RECHECK;
       event_node = recheck_head;
-    end else if (eval_take) begin
-      event_kind   = EVENT_EVAL;
-      event_node   = i_eval_node;
-      event_budget = i_eval_budget;
-      event_due    = i_eval_due[WHEEL_TIME_W-1:0];
     end else begin
       event_valid = 1'b0;
     end
@@ -488,12 +515,33 @@ module stm_sched_hold
       .o_count(recheck_count)
   );
 
-  // Pause picks, and so their landings, while rechecks or parks pile up or a return or an
-  // evaluation waits behind landings
+  // Pause one pick for a waiting evaluation when no landing gap is in sight. The missing
+  // charge then shows up in the charge line and the evaluation takes its landing gap.
+  assign eval_pause = i_eval_valid && !eval_take && !landing_gap_ahead && eval_retry_r == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      eval_wait_r  <= '0;
+      eval_retry_r <= '0;
+    end else begin
+      if (i_eval_valid && !eval_take) begin
+        if (eval_wait_r != '1) eval_wait_r <= eval_wait_r + 1'b1;
+      end else begin
+        eval_wait_r <= '0;
+      end
+      if (eval_pause) begin
+        eval_retry_r <= 5'(EVAL_RETRY);
+      end else if (eval_retry_r != '0) begin
+        eval_retry_r <= eval_retry_r - 1'b1;
+      end
+    end
+  end
+
+  // Pause picks, and so their landings, while rechecks or parks pile up or a return waits
+  // behind landings
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       return_wait_r <= '0;
-      eval_wait_r   <= '0;
       o_pick_hold   <= 1'b0;
     end else begin
       if (return_valid && !return_ready) begin
@@ -501,13 +549,8 @@ module stm_sched_hold
       end else begin
         return_wait_r <= '0;
       end
-      if (i_eval_valid && !o_eval_ready) begin
-        if (eval_wait_r != '1) eval_wait_r <= eval_wait_r + 1'b1;
-      end else begin
-        eval_wait_r <= '0;
-      end
       o_pick_hold <= (int'(recheck_count) >= HOLD_FILL) || (int'(park_count) >= HOLD_FILL) ||
-          (return_wait_r == 5'(RETURN_WAIT)) || (int'(eval_wait_r) >= EVAL_WAIT);
+          (return_wait_r == 5'(RETURN_WAIT)) || eval_pause;
     end
   end
 
@@ -693,6 +736,10 @@ module stm_sched_hold
 
   rechecks_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) recheck_push |-> !recheck_full);
+
+  landing_follows_charge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_land_valid |-> charge_line_r[SHAPER_LATENCY-1]);
 
   eval_taken_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(eval_wait_r) < EVAL_LIMIT);
