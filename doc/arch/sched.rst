@@ -417,7 +417,9 @@ park_of_held             The hold unit parks only held nodes that are not
                          parked
 landing_in_order         Landings come in pick order
 landing_not_parked       No landing of a parked node
-eval_taken_in_time       No shaper evaluation waits 40 cycles
+eval_taken_in_time       No shaper evaluation waits 27 cycles
+landing_follows_charge   Every landing comes SHAPER_LATENCY cycles after a
+                         charge
 return_of_parked         The wheel returns only parked nodes
 releases_fit             No release finds its FIFO full
 pending_never_below_zero No parent's count of pushes on their way goes below 0
@@ -510,8 +512,8 @@ which marks the node held. An arrival at a held node does not activate it,
 and the hold unit notes that the node has backlog.
 
 The hold unit takes one event per cycle, in this order: a landing, the end of
-an unlink, a wheel return, a recheck, and an evaluation. The evaluation and
-the wheel return wait while an event ahead of them is taken. Each event reads
+an unlink, an evaluation, a wheel return, and a recheck. The wheel return and
+the recheck wait while an event ahead of them is taken. Each event reads
 the node's landed count, the budget and due time of its last landing or
 evaluation, and the list it left, and writes the grant one cycle later. Picks
 in flight are kept in a 64-entry FIFO in pick order, which the landings pop,
@@ -560,13 +562,29 @@ per cycle and after the hold unit's releases. A port whose groups are all
 held or set aside in this way drops out of ``o_port_backlog``.
 
 The hold unit pauses new picks while 8 or more rechecks or parks are queued,
-or once a wheel return has waited 16 cycles or a shaper evaluation 4 cycles
-behind other events, so that the landings stop and the waiting events are
-taken. An evaluation must be taken within 40 cycles, because the shaper table
-starts a write only with room in its two-entry evaluation FIFO, and the
-assertion ``eval_taken_in_time`` checks this. Under one pick per cycle, each
-shaper write of a level therefore pauses picks until the picks in flight have
-landed or a gap in the landings comes.
+or once a wheel return has waited 16 cycles behind other events, so that the
+landings stop and the waiting events are taken.
+
+A shaper evaluation is taken in the first cycle without a landing, unless an
+unlink is in progress, the evaluation before it is in stage 1, or the park
+FIFO has fewer than two free entries. Every landing comes exactly
+``SHAPER_LATENCY`` cycles after its charge, so the unit keeps a line of the
+charges on their way and knows the landings of the next 10 cycles. When an
+evaluation waits and the line shows no gap, the unit pauses exactly one pick.
+The pick's missing result enters the line as a gap, and the evaluation takes
+the landing gap that follows. If no gap enters the line within 16 cycles of
+the pause (``EVAL_RETRY``), the unit pauses one more pick.
+
+An evaluation therefore waits fewer than 27 cycles
+(``EVAL_RETRY + SHAPER_LATENCY + 1``) when the datapath returns a result
+within 16 cycles of its pick and no unlink is in progress, and the assertion
+``eval_taken_in_time`` checks this limit. The shaper table starts a write only
+with room in its two-entry evaluation FIFO and pushes the evaluation 42 cycles
+after the start, so an evaluation taken within this limit never holds up the
+next write. In the top testbench the landing gap of the paused pick comes 23
+cycles after the evaluation arrives. A queue or group shaper write under one
+pick per cycle therefore costs at most one pick, and none when the line
+already shows a gap.
 
 Ports
 ~~~~~
@@ -657,11 +675,13 @@ Limits
   pick next reaches it, which costs that offer, and an arrival of a held queue
   can list its group again for one such offer.
 
-* The hold unit takes one event per cycle with landings first. A wheel return,
-  recheck or evaluation waits behind a run of landings, and picks pause once a
-  return has waited 16 cycles, an evaluation 4 cycles, or 8 rechecks or parks
-  are queued. The 40-cycle bound of an evaluation has been measured, not
-  proven, because rechecks, returns and parks also go ahead of it.
+* The hold unit takes one event per cycle with landings first. A wheel return
+  or recheck waits behind a run of landings, and picks pause once a return has
+  waited 16 cycles or 8 rechecks or parks are queued.
+
+* The 27-cycle limit of an evaluation's wait holds only while the datapath
+  returns a paused pick's result gap within 16 cycles and no unlink is in
+  progress. A longer wait is caught by ``eval_taken_in_time``, not prevented.
 
 * An evaluation reaches the scheduler a few cycles after the shaper
   acknowledges the write, so a pick in those cycles still uses the old grant.
