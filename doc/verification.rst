@@ -510,6 +510,21 @@ boundary_duplicate Counterexample 10: both copies of ordered ticket 0  Release m
                    released and the second sent after 2,047 further
                    tickets, counted late with ``CNT_UNORDERED``
                    unchanged
+soft_hold          ``order_timeout``: a ticket times out, then a soft  Timeout, Soft reset
+                   reset. ``pending`` stays 1 and a mode write is
+                   refused, the flow wraps, the request for the
+                   remembered number waits through a second soft reset
+                   until its range ends, the old completion 5 cycles
+                   after the reissue is late, and the new ticket
+                   releases its own descriptor (both sizes)
+dead_flows         ``order_timeout`` and ``order_timeout_macros`` at   Ticket requests, Timeout
+                   full size: back-to-back requests for 6,000 cycles,
+                   one in eight for one of 40 dead flows, the rest for
+                   a live flow completed 4 cycles after its response.
+                   Ticket ready stays high and at least 0.998 requests
+                   per cycle
+dead_flows_bank    As dead_flows on the macro mapping with every dead  Ticket requests, Timeout
+                   flow in the live flow's bank of the per-flow RAMs
 ================== =================================================== ===================================
 
 Buffer manager
@@ -571,6 +586,10 @@ regroup_churn    Queue 9 moves between two groups 40 times (20 at    Admission a
 notice           As random, with ``i_notice_ready`` low in random    Notice flow control of the buffer
                  runs: no more than ``NOTICE_SKID`` notices after a  manager's design notes
                  fall, and no descriptor lost
+regroup_walk     A ``QUEUE`` write with a new group while the        Table window (refused writes)
+                 scheduler reports a walk ends with ``ERROR`` and
+                 changes neither the map, the occupancies nor the
+                 notices, and the same write is taken after the walk
 ================ =================================================== ===================================
 
 Scheduler
@@ -603,55 +622,6 @@ writes through a probe bound into every ``stm_ram_1r1w`` and sends notices at a
 quarter of the rate, because notices cannot be paused. Such a test prints the
 picks per offer without a bound.
 
-Test         What it checks                                      Specification rule
-============ =================================================== ===================================
-smoke        Three notices in each of 16 queues, drained over    Scheduling
-             every port, ``o_port_backlog``, table reset values
-one_queue    One port, group and queue: a pick for every offer   Scheduling
-             and no gap between picks
-rotate       Every queue in group 0, each pick rotating: every   Scheduling (DWRR), design review
-             round serves every queue once in the order of the   row 4
-             first, picks per offer (4,096 queues at full size)
-port_groups  Every group under port 0: every turn serves every   Scheduling (groups of one port)
-             group once in the same order, picks per offer
-list_push    16 busy queues rotate while a new queue is          Design review row 4 (queue level)
-             activated in every cycle, so the class list takes
-             a pop, a rotation push and an activation push per
-             cycle. Fairness and picks per offer
-dwrr_share   Four queues of a DWRR group with quanta 1:2:3:5,     Scheduling (DWRR)
-             different priorities and random lengths keep their
-             byte shares within 2 %
-dwrr_fixed   As dwrr_share with 1,024-byte frames                Scheduling (DWRR)
-priority     Strict order of eight priorities, a priority-0      Scheduling (SP)
-             queue taking over from a priority-7 queue, three
-             priority-1 queues sharing by quantum within 2 %
-             while a priority-5 queue gets nothing
-row16        Equal quanta of 9,216 bytes, 9,000-byte frames      Design review row 16
-             against 100-byte frames: equal byte shares within
-             4 % over 150 rounds
-tables       Reset values, quanta below 9,216, indices beyond    Table window (refused writes)
-             the tables, modes 2 and 3, a port beyond
-             ``PORTS``, priority, mode and port changes of
-             backlogged queues and groups, a port change while
-             the emptied group is still listed, no answer for
-             tables of other units, and that an accepted port,
-             priority and mode change takes effect
-restart      A restart with backlog on every queue from the      Soft reset
-             third group up, a blocked queue, a DWRR group in
-             mid-round and a spent shaped queue. No pick before
-             a new notice, the sweep within 4,100 cycles (4,099
-             at full size), tables and DWRR shares kept, and
-             the spent peak bucket full again: 7 picks before
-             its first hold. After a second restart, offered
-             in every cycle, the queue's bucket, a port's and
-             a group's each pass exactly 7 picks before their
-             first hold
-random       Random notices, offers to random ports, result      Scheduling, Table window
-             latencies from 2 to 24 cycles, table writes of
-             random values and queues moved between groups
-             while idle
-============ =================================================== ===================================
-=======
 ================== =================================================== ===================================
 Test               What it checks                                      Specification rule
 ================== =================================================== ===================================
@@ -714,6 +684,11 @@ random_shaped      As random, with every group and port shaped and     Schedulin
                    and on the 16 busy queues, so that colors change
                    while nodes rotate. At least one rotation must
                    change class
+shaped_alone       One queue alone under a shaped group, with a        Scheduling (one pick per cycle)
+                   committed bucket that turns it green and red while
+                   it is offered in every cycle: one pick per offer
+port_shaped_alone  As shaped_alone for one group alone under a shaped  Scheduling (one pick per cycle)
+                   port
 ================== =================================================== ===================================
 
 Calendar wheel
@@ -1748,22 +1723,25 @@ Name                        Cover point                  Test                   
 On the RAM macro mapping
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The benches ``top_macros`` and ``bufmgr_macros`` build the sources of ``dv/top``
-and ``dv/bufmgr`` with ``STM_RAM_MACROS``, so every RAM over 4,096 bits runs on
+The benches ``top_macros``, ``bufmgr_macros`` and ``order_timeout_macros``
+build the sources of ``dv/top``, ``dv/bufmgr`` and ``dv/order_timeout`` with
+``STM_RAM_MACROS``, so every RAM over 4,096 bits runs on
 the banked wrapper and the simulation models of the macros, as in synthesis.
 The wrapper then refuses writes on bank conflicts of its own, and the bit-flip
 and refusal hooks of the plain model are absent, so only tests that need
 neither are listed. ``top_macros queue_rate`` measures target (a) on this
 mapping with the same thresholds as ``top queue_rate``.
 
-================= ===================================================================
-Bench             Tests
-================= ===================================================================
-``top_macros``    ``queue_rate``, ``random_mixed``, ``shape_write_traffic``,
-                  ``ticket_dead_flows``, ``soft_hold``
-``bufmgr_macros`` ``random``, ``same_queue``, ``full_rate``, ``notice``,
-                  ``regroup_churn``, ``full_regroup_traffic``
-================= ===================================================================
+======================== ===========================================================
+Bench                    Tests
+======================== ===========================================================
+``top_macros``           ``queue_rate``, ``random_mixed``, ``shape_write_traffic``,
+                         ``regroup_walk``, ``ticket_dead_flows``, ``soft_hold``
+``bufmgr_macros``        ``random``, ``same_queue``, ``full_rate``, ``notice``,
+                         ``regroup_churn``, ``full_regroup_traffic``
+``order_timeout_macros`` ``full_soft_hold``, ``full_dead_flows``,
+                         ``full_dead_flows_bank``
+======================== ===========================================================
 
 Planned tests
 ~~~~~~~~~~~~~
