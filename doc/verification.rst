@@ -1530,7 +1530,7 @@ shape_tiers_group Group 44 in shaped mode with four queues of      Scheduling (s
                   least its turns in the red rounds, and queue 704
                   meets its floor only by moving between the
                   classes
-shape_tiers_start As shape_tiers_group with committed bursts of     Scheduling (shaped mode), Shaping
+shape_tiers_start As shape_tiers_group with committed bursts of    Scheduling (shaped mode), Shaping
                   20,000 bytes, which the group's start at its     (committed rate)
                   burst and debt allowance can use up. The same
                   checks. A known failure, because the specified
