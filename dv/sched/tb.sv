@@ -1719,6 +1719,177 @@ module tb;
     check_port_backlog();
   endtask
 
+  // Offer port 0 until the shaped node stops being picked, which leaves it parked
+  task automatic run_until_parked(input int queue, input string label, output int picks);
+    int last_pick = cycle;
+    int seen = picks_of[queue];
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = 0;
+    offer_percent = 100;
+    while (cycle - last_pick < 400) begin
+      step();
+      if (picks_of[queue] != seen) begin
+        seen = picks_of[queue];
+        last_pick = cycle;
+      end
+    end
+    offer_mode = OFFER_OFF;
+    step(ANSWER_LIMIT);
+    picks = picks_of[queue];
+    $display("cycle %0d: %s queue %0d parked after %0d picks", cycle, label, queue, picks);
+  endtask
+
+  // Keep a queue deep in 64-byte frames, so that its group's count never runs out
+  task automatic keep_deep_backlog(input int queue, input int cycles);
+    int end_cycle = cycle + cycles;
+    while (cycle < end_cycle) begin
+      if (notice_fifo.size() < 4 && model.backlog[queue] + pending_notices[queue] < 64) begin
+        notice(queue, 1, LEN_MIN);
+      end
+      step();
+    end
+  endtask
+
+  // A node parked by its shaper rejoins its parent of now, in the class of that parent's mode:
+  // a queue that changed group is picked only on its new group's port, and a group that
+  // changed port only on its new port. The new parent is in SP mode with a sibling of a
+  // higher class, so the node waits while the sibling has backlog and goes once it has none.
+  task automatic test_rejoin_parent(input bit group_level);
+    string label = group_level ? "rejoin_port" : "rejoin_group";
+    logic [7:0] table_id = group_level ? TBL_GROUP_SHAPE : TBL_QUEUE_SHAPE;
+    int sibling = queues / groups;
+    longint rate = shape_rate_of(10.0);
+    int frames = 8;
+    int frame_cycles = int'(SHAPE_FRAME / rate);
+    int picks;
+    int window;
+    int start;
+    if (group_level) begin
+      set_port(1, int'(ARB_SP));
+      set_group(0, int'(ARB_DWRR), 0, 5);
+      set_group(1, int'(ARB_DWRR), 1, 3);
+    end else begin
+      set_group(0, int'(ARB_DWRR), 0);
+      set_group(1, int'(ARB_SP), 1);
+      set_queue(0, 5, LEN_MAX);
+      set_queue(sibling, 3, LEN_MAX);
+    end
+    set_node_bucket(table_id, 0, 1'b1, rate, LEN_MAX);
+
+    // Spend the burst and allowance so that the node is parked with backlog
+    notice(0, frames, LEN_MAX);
+    wait_notices();
+    run_until_parked(0, label, picks);
+    if (picks == 0 || picks >= frames) begin
+      fail($sformatf("%s: %0d of %0d frames before the park", label, picks, frames));
+    end
+
+    // Move the parked node to port 1 and offer every port while the sibling is busy
+    if (group_level) set_group(0, int'(ARB_DWRR), 1, 5);
+    else regroup(0, 1);
+    wait_notices();
+    offer_mode = OFFER_RANDOM;
+    offer_percent = 50;
+    keep_deep_backlog(sibling, 2 * frame_cycles);
+    $display("MEASURE %s %0d frames while the sibling of a higher class was busy", label,
+             picks_of[0] - picks);
+    if (picks_of[0] != picks) begin
+      fail($sformatf("%s: %0d frames picked ahead of a busy sibling of a higher class", label,
+                     picks_of[0] - picks));
+    end
+
+    // Let the sibling drain, then the node goes on its new port
+    window = (frames - picks + 2) * frame_cycles + 2000;
+    start = cycle;
+    while (cycle - start < window && model.backlog[0] > 0) step();
+    offer_mode = OFFER_OFF;
+    step(ANSWER_LIMIT);
+    $display("MEASURE %s %0d frames after the move in %0d cycles, %0d left (window %0d)", label,
+             picks_of[0] - picks, cycle - start, model.backlog[0], window);
+    if (model.backlog[0] != 0) begin
+      fail($sformatf("%s: queue 0 keeps %0d of %0d frames %0d cycles after the sibling ran dry",
+                     label, model.backlog[0], frames - picks, window));
+    end
+
+    set_node_bucket(table_id, 0, 1'b1, 0, 0);
+    drain(label);
+    check_port_backlog();
+    for (int group = 0; group < groups; group++) begin
+      if (model.group_backlog[group] != 0) begin
+        fail($sformatf("%s: group %0d keeps backlog %0d", label, group,
+                       model.group_backlog[group]));
+      end
+    end
+  endtask
+
+  // A node parked by its shaper rejoins the class of its priority of now. Its parent is in SP
+  // mode and a sibling of a higher class is kept backlogged, so the node is served after its
+  // park only if it rejoins the class that it was raised to while parked.
+  task automatic test_rejoin_priority(input bit group_level);
+    string label = group_level ? "rejoin_group_priority" : "rejoin_priority";
+    logic [7:0] table_id = group_level ? TBL_GROUP_SHAPE : TBL_QUEUE_SHAPE;
+    int sibling = group_level ? 4 * (queues / groups) : 1;
+    longint rate = shape_rate_of(10.0);
+    int frames = 6;
+    int frame_cycles = int'(SHAPE_FRAME / rate);
+    int picks;
+    int window;
+    int start;
+    int first_pick = -1;
+    int sibling_picks;
+    if (group_level) begin
+      set_port(0, int'(ARB_SP));
+      set_group(0, int'(ARB_DWRR), 0, 5);
+      set_group(4, int'(ARB_DWRR), 0, 3);
+    end else begin
+      set_group(0, int'(ARB_SP), 0);
+      set_queue(0, 5, LEN_MAX);
+      set_queue(1, 3, LEN_MAX);
+    end
+    set_node_bucket(table_id, 0, 1'b1, rate, LEN_MAX);
+
+    notice(0, frames, LEN_MAX);
+    wait_notices();
+    run_until_parked(0, label, picks);
+    if (picks == 0 || picks >= frames) begin
+      fail($sformatf("%s: %0d of %0d frames before the park", label, picks, frames));
+    end
+
+    // Keep the sibling's higher class busy, then raise the parked node above it
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = 0;
+    offer_percent = 50;
+    keep_deep_backlog(sibling, 200);
+    if (group_level) set_group(0, int'(ARB_DWRR), 0, 0);
+    else set_queue(0, 0, LEN_MAX);
+
+    // The parked node is passed over until its due time, which the bench's own strict
+    // priority checks do not model, so the test checks the class order itself
+    window = (frames - picks + 2) * frame_cycles + 2000;
+    if (group_level) port_mode_since[0] = cycle + window;
+    else mode_since[0] = cycle + window;
+    start = cycle;
+    sibling_picks = picks_of[sibling];
+    while (cycle - start < window && model.backlog[0] > 0) begin
+      keep_deep_backlog(sibling, 1);
+      if (first_pick < 0 && picks_of[0] != picks) first_pick = cycle;
+    end
+    offer_mode = OFFER_OFF;
+    step(ANSWER_LIMIT);
+    $display("MEASURE %s first pick %0d cycles after the write, %0d frames left, sibling %0d picks (window %0d)",
+             label, (first_pick < 0) ? -1 : first_pick - start, model.backlog[0],
+             picks_of[sibling] - sibling_picks, window);
+    if (picks_of[sibling] == sibling_picks) fail($sformatf("%s: sibling not served", label));
+    if (model.backlog[0] != 0) begin
+      fail($sformatf("%s: node 0 keeps %0d of %0d frames %0d cycles after its priority was raised",
+                     label, model.backlog[0], frames - picks, window));
+    end
+
+    set_node_bucket(table_id, 0, 1'b1, 0, 0);
+    drain(label);
+    check_port_backlog();
+  endtask
+
   // A shaped group serves a green queue before a red one: while the committed bucket of
   // queue 0 is not used up, queue 1 (committed bucket off, so red) gets no pick
   task automatic test_shaped_green();
@@ -2727,6 +2898,10 @@ module tb;
       "group_rate": test_rate(TBL_GROUP_SHAPE, 100000);
       "queue_rewrite": test_node_rewrite(TBL_QUEUE_SHAPE);
       "group_rewrite": test_node_rewrite(TBL_GROUP_SHAPE);
+      "rejoin_group": test_rejoin_parent(1'b0);
+      "rejoin_port": test_rejoin_parent(1'b1);
+      "rejoin_priority": test_rejoin_priority(1'b0);
+      "rejoin_group_priority": test_rejoin_priority(1'b1);
       "shaped_green": test_shaped_green();
       "shaped_rotate": test_shaped_rotate(1'b0, 200000);
       "port_shaped_rotate": test_shaped_rotate(1'b1, 200000);
