@@ -231,6 +231,13 @@ module stm_sched
   logic                                             regroup_active_r;
   logic         [       COUNT_W-1:0]                regroup_post_r;
   logic                                             regroup_listed;
+  logic                                             regroup_held;
+  logic                                             regroup_probe_wait_r;
+  logic                                             regroup_probe_sent_r;
+  logic                                             regroup_probe;
+  logic                                             regroup_probe_done;
+  logic         [       COUNT_W-1:0]                regroup_picks_r;
+  logic                                             hook_probe_done;
   logic                                             move_old_r;
   logic                                             move_new_r;
   logic         [       COUNT_W-1:0]                move_count_r;
@@ -321,9 +328,13 @@ module stm_sched
   logic         [QUEUE_ARRIVALS-1:0]                queue_arrive_held;
   logic                                             queue_release_valid;
   logic         [      QINDEX_W-1:0]                queue_release_node;
+  // The hold unit keeps a held queue's group, and its class is chosen again at the release
+  /* verilator lint_off UNUSEDSIGNAL */
   logic         [       QLIST_W-1:0]                queue_release_saved;
-  logic         [       QLIST_W-1:0]                queue_release_list;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [      GINDEX_W-1:0]                queue_release_group;
+  logic                                             queue_move_valid;
+  logic                                             queue_move_busy;
   logic                                             group_land_valid;
   logic         [      GINDEX_W-1:0]                group_land_node;
   logic         [      BUDGET_W-1:0]                group_land_budget;
@@ -346,23 +357,19 @@ module stm_sched
   logic         [        GROUPS-1:0]                queue_parent_pending;
   logic         [        GROUPS-1:0]                group_eligible;
   logic         [        GROUPS-1:0]                group_dormant_r;
-  logic         [        GROUPS-1:0][  CLASS_W-1:0] group_dormant_class_r;
   logic                                             group_dormant_set;
   logic                                             group_wake_valid;
   logic         [      GINDEX_W-1:0]                group_wake_node;
-  logic         [       GLIST_W-1:0]                group_wake_list;
-  logic         [      PINDEX_W-1:0]                group_wake_port;
   logic                                             group_push_valid;
   logic         [      GINDEX_W-1:0]                group_push_node;
-  logic         [       GLIST_W-1:0]                group_push_list;
+  logic         [      PINDEX_W-1:0]                group_push_port;
   logic         [      GINDEX_W-1:0]                group_release_node;
-  logic         [       GLIST_W-1:0]                group_release_list;
-  logic         [      PINDEX_W-1:0]                group_release_port;
   // A group node is narrower than the level's node field, and a released group goes under its
   // port of now, not the one it left
   /* verilator lint_off UNUSEDSIGNAL */
   logic         [        NODE_W-1:0]                group_hold_node;
   logic         [       GLIST_W-1:0]                group_release_saved;
+  logic                                             group_move_busy;
   /* verilator lint_on UNUSEDSIGNAL */
   // Queues and groups are charged and colored, and the group and port shapers answer here
   // only with colors and the port's grants
@@ -766,7 +773,8 @@ module stm_sched
       .o_arrive_held(group_arrive_held),
       .i_release_valid(group_push_valid),
       .i_release_node(NODE_W'(group_push_node)),
-      .i_release_list(group_push_list),
+      .i_release_parent(GPARENT_W'(group_push_port)),
+      .i_release_mode(port_mode_r[group_push_port]),
       .o_parent_pending(group_parent_pending)
   );
 
@@ -805,6 +813,10 @@ module stm_sched
       .i_hold_list    (group_hold_list),
       .i_want_valid   (group_arrive_held),
       .i_want_node    (group_arriving_node),
+      .i_move_valid   (1'b0),
+      .i_move_node    ('0),
+      .i_move_list    ('0),
+      .o_move_busy    (group_move_busy),
       .o_grant_valid  (group_grant_valid),
       .o_grant_node   (group_grant_node),
       .o_grant_value  (group_grant_value),
@@ -846,18 +858,12 @@ module stm_sched
         group_wake_node  = GINDEX_W'(group);
       end
     end
-    group_wake_port = group_port_r[group_wake_node][PINDEX_W-1:0];
-    group_wake_list = GLIST_W'({group_wake_port, group_dormant_class_r[group_wake_node]});
-    if (port_mode_r[group_wake_port] == 2'(ARB_SHAPED)) begin
-      group_wake_list = GLIST_W'({
-        group_wake_port, class_of(2'(ARB_SHAPED), '0, group_green_all[group_wake_node])
-      });
-    end
 
-    // Releases of the hold unit go first, because they cannot wait
+    // Release or wake a group under its port of now. Releases of the hold unit go first,
+    // because they cannot wait.
     group_push_valid = group_release_valid || group_wake_valid;
     group_push_node  = group_release_valid ? group_release_node : group_wake_node;
-    group_push_list  = group_release_valid ? group_release_list : group_wake_list;
+    group_push_port  = group_port_r[group_push_node][PINDEX_W-1:0];
   end
 
   always_ff @(posedge i_clk) begin
@@ -866,23 +872,6 @@ module stm_sched
     end else begin
       if (group_push_valid) group_dormant_r[group_push_node] <= 1'b0;
       if (group_dormant_set) group_dormant_r[group_node[GINDEX_W-1:0]] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (group_dormant_set) begin
-      group_dormant_class_r[group_node[GINDEX_W-1:0]] <= group_hold_list[CLASS_W-1:0];
-    end
-  end
-
-  // Release a group under its port of now, in the class of its color under a shaped port
-  always_comb begin
-    group_release_port = group_port_r[group_release_node][PINDEX_W-1:0];
-    group_release_list = GLIST_W'({group_release_port, group_release_saved[CLASS_W-1:0]});
-    if (port_mode_r[group_release_port] == 2'(ARB_SHAPED)) begin
-      group_release_list = GLIST_W'({
-        group_release_port, class_of(2'(ARB_SHAPED), '0, group_green_all[group_release_node])
-      });
     end
   end
 
@@ -946,8 +935,8 @@ module stm_sched
       .o_list_busy(queue_list_busy),
       .o_arriving_valid(queue_arriving_valid),
       .o_arriving_node(queue_arriving_node),
-      .i_probe_valid(hook_probe),
-      .i_probe_node(NODE_W'(hook_queue_r[0])),
+      .i_probe_valid(hook_probe || regroup_probe),
+      .i_probe_node(NODE_W'(regroup_probe_wait_r ? regroup_queue_r : hook_queue_r[0])),
       .o_probe_done(queue_probe_done),
       .o_probe_node(queue_probe_node),
       .o_probe_backlog(queue_probe_backlog),
@@ -971,7 +960,8 @@ module stm_sched
       .o_arrive_held(queue_arrive_held),
       .i_release_valid(queue_release_valid),
       .i_release_node(NODE_W'(queue_release_node)),
-      .i_release_list(queue_release_list),
+      .i_release_parent(QPARENT_W'(queue_release_group)),
+      .i_release_mode(group_mode_r[queue_release_group]),
       .o_parent_pending(queue_parent_pending)
   );
 
@@ -1008,6 +998,10 @@ module stm_sched
       .i_hold_list    (queue_hold_list),
       .i_want_valid   (queue_arrive_held),
       .i_want_node    (queue_arriving_node),
+      .i_move_valid   (queue_move_valid),
+      .i_move_node    (regroup_queue_r),
+      .i_move_list    (QLIST_W'({regroup_group_r[GINDEX_W-1:0], CLASS_W'(0)})),
+      .o_move_busy    (queue_move_busy),
       .o_grant_valid  (queue_grant_valid),
       .o_grant_node   (queue_grant_node),
       .o_grant_value  (queue_grant_value),
@@ -1018,16 +1012,9 @@ module stm_sched
       .o_release_list (queue_release_saved)
   );
 
-  // Release a queue into the list it left, in the class of its color under a shaped group
-  always_comb begin
-    queue_release_group = queue_release_saved[QLIST_W-1:CLASS_W];
-    queue_release_list  = queue_release_saved;
-    if (group_mode_r[queue_release_group] == 2'(ARB_SHAPED)) begin
-      queue_release_list = QLIST_W'({
-        queue_release_group, class_of(2'(ARB_SHAPED), '0, queue_green_all[queue_release_node])
-      });
-    end
-  end
+  // Release a queue under its group of now, which the hold unit keeps. The queue level
+  // chooses the class from the group's mode and the queue's priority of now.
+  assign queue_release_group = queue_release_saved[QLIST_W-1:CLASS_W];
 
   // ---------------------------------------------------------------------------
   // Stage 5: the pick
@@ -1210,8 +1197,11 @@ module stm_sched
         (notice_valid_r && notice_queue_r[QINDEX_W-1:0] == cfg_queue);
     // Compare each arrival with the written node, which is shallower than marking the
     // arriving groups in a vector
-    cfg_group_in_flight = group_listed[cfg_group];
-    cfg_port_in_flight = 1'b0;
+    // A group released or woken in this cycle is listed from the next one on, and took the
+    // settings of this cycle
+    cfg_group_in_flight = group_listed[cfg_group] ||
+        (group_push_valid && group_push_node == cfg_group);
+    cfg_port_in_flight = group_push_valid && group_push_port == cfg_port;
     for (int group = 0; group < GROUPS; group++) begin
       if (group_port_r[group][PINDEX_W-1:0] == cfg_port && group_listed[group]) begin
         cfg_port_in_flight = 1'b1;
@@ -1227,9 +1217,11 @@ module stm_sched
       end
     end
 
-    // A queue can be listed while its notice is still on its way to the group level, so a
-    // mode change must walk the group's queue lists although the group is not listed yet
-    cfg_group_queues_in_flight = cfg_group_in_flight ||
+    // A group's queue lists can hold queues while the group is not listed, because a notice
+    // is still on its way to the group level, the group is held, or a released queue is on its
+    // way into the lists. A mode change walks them then too.
+    cfg_group_queues_in_flight = cfg_group_in_flight || group_eligible[cfg_group] ||
+        (queue_release_valid && queue_release_group == cfg_group) ||
         (notice_valid_r && notice_group_r[GINDEX_W-1:0] == cfg_group);
     for (int stage = 0; stage < NOTICE_DELAY; stage++) begin
       if (notice_delay_valid_r[stage] && notice_delay_group_r[stage] == cfg_group) begin
@@ -1500,7 +1492,8 @@ module stm_sched
 
   // Take a change only while no walk runs and no config access is under way
   assign o_regroup_ready = init_done_r && !walk_any && !cfg_busy && !cfg_pending_r &&
-      !move_old_r && !move_new_r && (hook_valid_r == '0) && !hook_move_valid_r;
+      !move_old_r && !move_new_r && (hook_valid_r == '0) && !hook_move_valid_r &&
+      !queue_move_busy;
   assign regroup_take = i_regroup_valid && o_regroup_ready;
 
   always_ff @(posedge i_clk) begin
@@ -1521,9 +1514,17 @@ module stm_sched
     if (regroup1_valid_r) regroup_old_r <= map_group;
   end
 
-  // A notice of the cycle of the change counts under the old group
+  // A notice of the cycle of the change counts under the old group. A release of this cycle
+  // went out under the old group, so the walk moves it.
   assign regroup_listed = queue_listed[regroup_queue_r] ||
-      (notice1_valid_r && notice1_queue_r[QINDEX_W-1:0] == regroup_queue_r);
+      (notice1_valid_r && notice1_queue_r[QINDEX_W-1:0] == regroup_queue_r) ||
+      (queue_release_valid && queue_release_node == regroup_queue_r);
+
+  // Give a held queue its new group in the hold unit, which releases it there, and probe its
+  // backlog to move it between the group counts
+  assign regroup_held = regroup1_valid_r && !regroup_listed && map_group != regroup_group_r &&
+      queue_held[regroup_queue_r];
+  assign queue_move_valid = regroup_held;
 
   // Count the queue's notices after the change, which its new group has already counted
   always_ff @(posedge i_clk) begin
@@ -1535,8 +1536,7 @@ module stm_sched
         regroup_active_r <= 1'b1;
         regroup_post_r   <= '0;
       end else if (regroup_active_r && !regroup0_valid_r && !regroup1_valid_r &&
-                   !queue_walk_start_r &&
-                   !queue_walk_busy) begin
+                   !queue_walk_start_r && !queue_walk_busy && !regroup_probe_wait_r) begin
         regroup_active_r <= 1'b0;
       end
       if (regroup_active_r && !regroup0_valid_r && notice_valid_r &&
@@ -1546,13 +1546,47 @@ module stm_sched
     end
   end
 
+  // Probe a held queue in a look slot that no walk and no config access takes. The queue can
+  // be released into its new group before the probe and picked there, and those picks are
+  // counted, because the new group's pick count has them.
+  assign regroup_probe = regroup_probe_wait_r && !regroup_probe_sent_r && !stage2_cfg_r &&
+      !queue_walk_busy && !queue_walk_start_r;
+  assign regroup_probe_done = queue_probe_done && regroup_probe_sent_r;
+  assign hook_probe_done = queue_probe_done && !regroup_probe_sent_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!clear_n) begin
+      regroup_probe_wait_r <= 1'b0;
+      regroup_probe_sent_r <= 1'b0;
+      regroup_picks_r      <= '0;
+    end else begin
+      if (regroup_held) begin
+        regroup_probe_wait_r <= 1'b1;
+      end else if (regroup_probe_done) begin
+        regroup_probe_wait_r <= 1'b0;
+      end
+      if (regroup_probe) begin
+        regroup_probe_sent_r <= 1'b1;
+      end else if (regroup_probe_done) begin
+        regroup_probe_sent_r <= 1'b0;
+      end
+      if (regroup_held) begin
+        regroup_picks_r <= '0;
+      end else if (queue_take && queue_node[QINDEX_W-1:0] == regroup_queue_r) begin
+        regroup_picks_r <= regroup_picks_r + 1'b1;
+      end
+    end
+  end
+
   // Move the queue's backlog from its old group to the new one when the walk moves the queue
+  // or the probe reads a held one
   always_ff @(posedge i_clk) begin
     if (!clear_n) begin
       move_old_r <= 1'b0;
       move_new_r <= 1'b0;
     end else begin
-      if (queue_walk_moved && queue_walk_backlog != regroup_post_r &&
+      if (((queue_walk_moved && queue_walk_backlog != regroup_post_r) ||
+           (regroup_probe_done && queue_probe_backlog + regroup_picks_r != regroup_post_r)) &&
           !excluded_r[regroup_queue_r]) begin
         move_old_r <= 1'b1;
       end else if (move_old_r) begin
@@ -1566,6 +1600,9 @@ module stm_sched
 
   always_ff @(posedge i_clk) begin
     if (queue_walk_moved) move_count_r <= queue_walk_backlog - regroup_post_r;
+    if (regroup_probe_done) begin
+      move_count_r <= queue_probe_backlog + regroup_picks_r - regroup_post_r;
+    end
   end
 
   // Tell the buffer manager while a group change would wait for a walk or a block
@@ -1600,7 +1637,7 @@ module stm_sched
   // reads it, less the notices that came after the block and plus the descriptors that
   // left without a pick meanwhile, which the group's count did not follow.
   assign hook_push = i_block_valid;
-  assign hook_pop = queue_probe_done;
+  assign hook_pop = hook_probe_done;
   assign hook_fill = (HOOK_W + 1)'($countones(hook_valid_r));
 
   always_ff @(posedge i_clk) begin
@@ -1671,7 +1708,7 @@ module stm_sched
 
   // Release the queue, give its group its backlog back, and list it again unless its shaper
   // holds it, which lists it when the hold ends
-  assign release_now = queue_probe_done && !hook_set_r[0];
+  assign release_now = hook_probe_done && !hook_set_r[0];
   assign relist_valid = release_now && (queue_probe_backlog != '0) &&
       !queue_listed[queue_probe_node[QINDEX_W-1:0]] &&
       !queue_held[queue_probe_node[QINDEX_W-1:0]] &&
@@ -1709,7 +1746,7 @@ module stm_sched
     if (!clear_n) begin
       hook_move_valid_r <= 1'b0;
     end else begin
-      hook_move_valid_r <= queue_probe_done &&
+      hook_move_valid_r <= hook_probe_done &&
           (hook_set_r[0] ? (queue_probe_backlog + hook_unpicks_r[0] != hook_notices_r[0]) :
                            (queue_probe_backlog != '0));
     end
@@ -1839,7 +1876,10 @@ module stm_sched
 
   probe_is_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      queue_probe_done |-> hook_valid_r[0] && queue_probe_node[QINDEX_W-1:0] == hook_queue_r[0]);
+      hook_probe_done |-> hook_valid_r[0] && queue_probe_node[QINDEX_W-1:0] == hook_queue_r[0]);
+
+  probes_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(regroup_probe && hook_probe));
 
   moves_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -43,6 +43,11 @@ module stm_sched_hold
     // Backlog that reached a held node
     input  logic [ARRIVALS-1:0]              i_want_valid,
     input  logic [ARRIVALS-1:0][ NODE_W-1:0] i_want_node,
+    // New list of a held node whose parent changed
+    input  logic                             i_move_valid,
+    input  logic [ INDEX_W-1:0]              i_move_node,
+    input  logic [  LIST_W-1:0]              i_move_list,
+    output logic                             o_move_busy,
     // Grants, held flags and releases for the level
     output logic                             o_grant_valid,
     output logic [ INDEX_W-1:0]              o_grant_node,
@@ -157,6 +162,13 @@ module stm_sched_hold
   logic                                   hold_wr_r;
   logic   [     INDEX_W-1:0]              hold_wr_node_r;
   logic   [      LIST_W-1:0]              hold_wr_list_r;
+
+  // List change of a held node, written in a cycle without a hold
+  logic                                   move_pending_r;
+  logic   [     INDEX_W-1:0]              move_node_r;
+  logic   [      LIST_W-1:0]              move_list_r;
+  logic                                   move_wr;
+  logic                                   move_wr_r;
 
   // Unlink of a parked node after an evaluation, one at a time
   logic                                   unlink_busy_r;
@@ -331,6 +343,7 @@ module stm_sched_hold
     if (last_wr_r && last_wr_node_r == s1_node_r) s1_last = last_wr_value_r;
     s1_list = list_rd;
     if (hold_wr_r && hold_wr_node_r == s1_node_r) s1_list = hold_wr_list_r;
+    if ((move_pending_r || move_wr_r) && move_node_r == s1_node_r) s1_list = move_list_r;
     s1_want = want_r[s1_node_r];
     for (int path = 0; path < ARRIVALS; path++) begin
       if (i_want_valid[path] && i_want_node[path][INDEX_W-1:0] == s1_node_r) s1_want = 1'b1;
@@ -435,6 +448,28 @@ module stm_sched_hold
     last_wr_value_r <= last_wr_value;
     hold_wr_node_r  <= i_hold_node;
     hold_wr_list_r  <= i_hold_list;
+  end
+
+  // Keep a held node's new list until the list RAM's write port is free. The list that it is
+  // released into comes from this register until the RAM holds it.
+  assign move_wr = move_pending_r && !i_hold_valid;
+  assign o_move_busy = move_pending_r || move_wr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      move_pending_r <= 1'b0;
+      move_wr_r      <= 1'b0;
+    end else begin
+      move_pending_r <= i_move_valid || (move_pending_r && !move_wr);
+      move_wr_r      <= move_wr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_move_valid) begin
+      move_node_r <= i_move_node;
+      move_list_r <= i_move_list;
+    end
   end
 
   // Keep the node flags. A held node is in no list until it is released.
@@ -640,9 +675,9 @@ module stm_sched_hold
       .i_rd_en(event_valid),
       .i_rd_addr(event_node),
       .o_rd_data(list_rd),
-      .i_wr_en(i_hold_valid),
-      .i_wr_addr(i_hold_node),
-      .i_wr_data(i_hold_list),
+      .i_wr_en(i_hold_valid || move_wr),
+      .i_wr_addr(i_hold_valid ? i_hold_node : move_node_r),
+      .i_wr_data(i_hold_valid ? i_hold_list : move_list_r),
       .o_wr_ready(ram_ready[2]),
       .o_level(ram_level[2]),
       .o_hold(ram_hold[2])
@@ -681,6 +716,10 @@ module stm_sched_hold
 
   rechecks_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) recheck_push |-> !recheck_full);
+
+  move_of_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_move_valid |-> held_r[i_move_node] && !o_move_busy);
 
   ram_writes_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &ram_ready);

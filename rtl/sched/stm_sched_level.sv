@@ -98,7 +98,8 @@ module stm_sched_level
     output logic [ ARRIVALS-1:0]               o_arrive_held,
     input  logic                               i_release_valid,
     input  logic [   NODE_W-1:0]               i_release_node,
-    input  logic [   LIST_W-1:0]               i_release_list,
+    input  logic [ PARENT_W-1:0]               i_release_parent,
+    input  logic [          1:0]               i_release_mode,
     // Parents with a push on its way into their lists
     output logic [  PARENTS-1:0]               o_parent_pending
 );
@@ -322,6 +323,19 @@ module stm_sched_level
   logic                                           pick_spent;
   logic                                           pick_turn;
   logic            [  ARRIVALS-1:0]               arrive_held;
+  logic                                           release1_valid_r;
+  logic            [    NODE_W-1:0]               release1_node_r;
+  logic            [  PARENT_W-1:0]               release1_parent_r;
+  logic            [           1:0]               release1_mode_r;
+  logic            [    PRIO_W-1:0]               release_prio_rd;
+  logic            [    PRIO_W-1:0]               release_prio;
+  logic                                           prio_wr_last_r;
+  logic            [   INDEX_W-1:0]               prio_wr_node_r;
+  logic            [    PRIO_W-1:0]               prio_wr_value_r;
+  logic                                           release_prio_init_done;
+  logic                                           release_prio_hold;
+  logic                                           release_prio_ready;
+  logic            [   LEVEL_W-1:0]               release_prio_level;
   activation_t                                    release_in;
   activation_t                                    release_head;
   logic                                           release_empty;
@@ -379,7 +393,7 @@ module stm_sched_level
       init_done_r <= 1'b0;
     end else begin
       init_done_r <= (&ram_init_done) && (&arrive_init_done) && (&count_init_done) &&
-          (&prio_init_done) && list_init_done && grant_init_done;
+          (&prio_init_done) && release_prio_init_done && list_init_done && grant_init_done;
     end
   end
 
@@ -397,7 +411,7 @@ module stm_sched_level
   end
 
   assign o_pick_hold = pick_hold_r || list_hold;
-  assign o_cfg_hold  = ram_hold[RAM_QCFG] || (|prio_hold);
+  assign o_cfg_hold  = ram_hold[RAM_QCFG] || (|prio_hold) || release_prio_hold;
 
   // Ask for a pause of the arrivals while their count queues fill or a walk waits for them
   always_ff @(posedge i_clk) begin
@@ -1036,9 +1050,60 @@ module stm_sched_level
   // ---------------------------------------------------------------------------
   // Shaper grants
 
-  // Push released nodes like relists
-  assign release_in.node = i_release_node;
-  assign release_in.list = i_release_list;
+  // Read the released node's priority, so that it joins the class of its settings of now
+  always_ff @(posedge i_clk) begin
+    if (!clear_n) begin
+      release1_valid_r <= 1'b0;
+      prio_wr_last_r   <= 1'b0;
+    end else begin
+      release1_valid_r <= i_release_valid;
+      prio_wr_last_r   <= i_cfg_write;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    release1_node_r   <= i_release_node;
+    release1_parent_r <= i_release_parent;
+    release1_mode_r   <= i_release_mode;
+    prio_wr_node_r    <= i_cfg_write_node;
+    prio_wr_value_r   <= i_cfg_write_prio;
+  end
+
+  stm_ram_queued #(
+      .LEVEL_W    (LEVEL_W),
+      .DEPTH      (NODES),
+      .WIDTH      (PRIO_W),
+      .QUEUE_DEPTH(WRITE_QUEUE_DEPTH),
+      .HOLD_LEVEL (4)
+  ) u_release_prio (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init_done(release_prio_init_done),
+      .i_rd_en(i_release_valid),
+      .i_rd_addr(i_release_node[INDEX_W-1:0]),
+      .o_rd_data(release_prio_rd),
+      .i_wr_en(i_cfg_write),
+      .i_wr_addr(i_cfg_write_node),
+      .i_wr_data(i_cfg_write_prio),
+      .o_wr_ready(release_prio_ready),
+      .o_level(release_prio_level),
+      .o_hold(release_prio_hold)
+  );
+
+  // Take a priority write of the read's own cycle, which the RAM read misses. A later write
+  // finds the node listed and walks it.
+  always_comb begin
+    release_prio = release_prio_rd;
+    if (prio_wr_last_r && prio_wr_node_r == release1_node_r[INDEX_W-1:0]) begin
+      release_prio = prio_wr_value_r;
+    end
+  end
+
+  assign release_in.node = release1_node_r;
+  assign release_in.list = LIST_W'({
+    release1_parent_r,
+    class_of(release1_mode_r, release_prio, i_green[release1_node_r[INDEX_W-1:0]])
+  });
 
   stm_fifo #(
       .WIDTH(ACTIVATION_W),
@@ -1046,7 +1111,7 @@ module stm_sched_level
   ) u_releases (
       .i_clk  (i_clk),
       .i_rst_n(clear_n),
-      .i_push (i_release_valid),
+      .i_push (release1_valid_r),
       .i_data (release_in),
       .i_pop  (release_taken),
       .o_data (release_head),
@@ -1215,7 +1280,7 @@ module stm_sched_level
               count = count + 1'b1;
             end
           end
-          if (i_release_valid && parent_of(i_release_list) == PARENT_W'(parent)) begin
+          if (i_release_valid && i_release_parent == PARENT_W'(parent)) begin
             count = count + 1'b1;
           end
           if (i_relist_valid && parent_of(i_relist_list) == PARENT_W'(parent)) begin
@@ -1253,8 +1318,8 @@ module stm_sched_level
   // classes were chosen under the old settings. A pick of the walked parent still in the
   // head or decide stage can make a move, so wait for it too.
   always_comb begin
-    walk_quiet = (&act_fifo_empty) && relist_empty && move_empty && (arrive1_valid_r == '0) &&
-        !act_stage_valid_r && !act1_valid_r &&
+    walk_quiet = (&act_fifo_empty) && relist_empty && release_empty && !release1_valid_r &&
+        move_empty && (arrive1_valid_r == '0) && !act_stage_valid_r && !act1_valid_r &&
         !(head_live_r && PARENT_W'(head_list_r >> CLASS_W) == walk_parent) &&
         !(decide_live_r && PARENT_W'(decide_list_r >> CLASS_W) == walk_parent);
   end
@@ -1374,7 +1439,7 @@ module stm_sched_level
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_relist_valid |-> !relist_full);
 
   releases_fit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release_valid |-> !release_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) release1_valid_r |-> !release_full);
 
   moves_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_move |-> !move_full);
@@ -1431,7 +1496,8 @@ module stm_sched_level
 
   // Write queues
   always_comb begin
-    queues_taken = (&ram_ready) && (&arrive_ready) && (&count_ready) && (&prio_ready);
+    queues_taken = (&ram_ready) && (&arrive_ready) && (&count_ready) && (&prio_ready) &&
+        release_prio_ready;
     queues_room  = 1'b1;
     for (int ram = 0; ram < RAMS; ram++) begin
       if (int'(ram_level[ram]) >= ((ram == RAM_QCFG) ? 8 : 16)) begin
@@ -1443,6 +1509,7 @@ module stm_sched_level
       if (int'(count_level[path]) >= ARRIVE_QUEUE_DEPTH) queues_room = 1'b0;
       if (int'(prio_level[path]) >= WRITE_QUEUE_DEPTH) queues_room = 1'b0;
     end
+    if (int'(release_prio_level) >= WRITE_QUEUE_DEPTH) queues_room = 1'b0;
   end
 
   writes_never_refused :
