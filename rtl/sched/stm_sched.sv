@@ -236,6 +236,7 @@ module stm_sched
   logic                                             regroup_probe_sent_r;
   logic                                             regroup_probe;
   logic                                             regroup_probe_done;
+  logic                                             regroup_late_walk;
   logic         [       COUNT_W-1:0]                regroup_picks_r;
   logic                                             hook_probe_done;
   logic                                             move_old_r;
@@ -333,6 +334,9 @@ module stm_sched
   logic         [       QLIST_W-1:0]                queue_release_saved;
   /* verilator lint_on UNUSEDSIGNAL */
   logic         [      GINDEX_W-1:0]                queue_release_group;
+  logic                                             queue_release1_valid_r;
+  logic         [      QINDEX_W-1:0]                queue_release1_node_r;
+  logic         [      GINDEX_W-1:0]                queue_release1_group_r;
   logic                                             queue_move_valid;
   logic                                             queue_move_busy;
   logic                                             group_land_valid;
@@ -362,7 +366,8 @@ module stm_sched
   logic         [      GINDEX_W-1:0]                group_wake_node;
   logic                                             group_push_valid;
   logic         [      GINDEX_W-1:0]                group_push_node;
-  logic         [      PINDEX_W-1:0]                group_push_port;
+  logic         [      GINDEX_W-1:0]                group_push1_node_r;
+  logic         [      PINDEX_W-1:0]                group_push1_port;
   logic         [      GINDEX_W-1:0]                group_release_node;
   // A group node is narrower than the level's node field, and a released group goes under its
   // port of now, not the one it left
@@ -773,8 +778,8 @@ module stm_sched
       .o_arrive_held(group_arrive_held),
       .i_release_valid(group_push_valid),
       .i_release_node(NODE_W'(group_push_node)),
-      .i_release_parent(GPARENT_W'(group_push_port)),
-      .i_release_mode(port_mode_r[group_push_port]),
+      .i_release_parent(GPARENT_W'(group_push1_port)),
+      .i_release_mode(port_mode_r[group_push1_port]),
       .o_parent_pending(group_parent_pending)
   );
 
@@ -859,12 +864,19 @@ module stm_sched
       end
     end
 
-    // Release or wake a group under its port of now. Releases of the hold unit go first,
-    // because they cannot wait.
+    // Releases of the hold unit go first, because they cannot wait
     group_push_valid = group_release_valid || group_wake_valid;
     group_push_node  = group_release_valid ? group_release_node : group_wake_node;
-    group_push_port  = group_port_r[group_push_node][PINDEX_W-1:0];
   end
+
+  // Push a released or woken group under its port of now. The port is taken a cycle after
+  // the release, when the group is listed, so a port change of the release's own cycle is
+  // seen here and a later one walks the group.
+  always_ff @(posedge i_clk) begin
+    group_push1_node_r <= group_push_node;
+  end
+
+  assign group_push1_port = group_port_r[group_push1_node_r][PINDEX_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!clear_n) begin
@@ -960,8 +972,8 @@ module stm_sched
       .o_arrive_held(queue_arrive_held),
       .i_release_valid(queue_release_valid),
       .i_release_node(NODE_W'(queue_release_node)),
-      .i_release_parent(QPARENT_W'(queue_release_group)),
-      .i_release_mode(group_mode_r[queue_release_group]),
+      .i_release_parent(QPARENT_W'(queue_release1_group_r)),
+      .i_release_mode(group_mode_r[queue_release1_group_r]),
       .o_parent_pending(queue_parent_pending)
   );
 
@@ -1013,8 +1025,22 @@ module stm_sched
   );
 
   // Release a queue under its group of now, which the hold unit keeps. The queue level
-  // chooses the class from the group's mode and the queue's priority of now.
+  // chooses the class from the group's mode and the queue's priority of now, and takes the
+  // mode a cycle after the release, from when the queue counts as on its way.
   assign queue_release_group = queue_release_saved[QLIST_W-1:CLASS_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!clear_n) begin
+      queue_release1_valid_r <= 1'b0;
+    end else begin
+      queue_release1_valid_r <= queue_release_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    queue_release1_node_r  <= queue_release_node;
+    queue_release1_group_r <= queue_release_group;
+  end
 
   // ---------------------------------------------------------------------------
   // Stage 5: the pick
@@ -1197,11 +1223,8 @@ module stm_sched
         (notice_valid_r && notice_queue_r[QINDEX_W-1:0] == cfg_queue);
     // Compare each arrival with the written node, which is shallower than marking the
     // arriving groups in a vector
-    // A group released or woken in this cycle is listed from the next one on, and took the
-    // settings of this cycle
-    cfg_group_in_flight = group_listed[cfg_group] ||
-        (group_push_valid && group_push_node == cfg_group);
-    cfg_port_in_flight = group_push_valid && group_push_port == cfg_port;
+    cfg_group_in_flight = group_listed[cfg_group];
+    cfg_port_in_flight = 1'b0;
     for (int group = 0; group < GROUPS; group++) begin
       if (group_port_r[group][PINDEX_W-1:0] == cfg_port && group_listed[group]) begin
         cfg_port_in_flight = 1'b1;
@@ -1221,7 +1244,7 @@ module stm_sched
     // is still on its way to the group level, the group is held, or a released queue is on its
     // way into the lists. A mode change walks them then too.
     cfg_group_queues_in_flight = cfg_group_in_flight || group_eligible[cfg_group] ||
-        (queue_release_valid && queue_release_group == cfg_group) ||
+        (queue_release1_valid_r && queue_release1_group_r == cfg_group) ||
         (notice_valid_r && notice_group_r[GINDEX_W-1:0] == cfg_group);
     for (int stage = 0; stage < NOTICE_DELAY; stage++) begin
       if (notice_delay_valid_r[stage] && notice_delay_group_r[stage] == cfg_group) begin
@@ -1315,7 +1338,8 @@ module stm_sched
     end else begin
       queue_walk_start_r <= (cfg_write_queue && cfg_queue_walk) ||
           (cfg_write_group && cfg_group_queue_walk) ||
-          (regroup1_valid_r && regroup_listed && map_group != regroup_group_r);
+          (regroup1_valid_r && regroup_listed && map_group != regroup_group_r) ||
+          regroup_late_walk;
       group_walk_start_r <= (cfg_write_group && cfg_group_group_walk) ||
           (cfg_write_port && cfg_port_walk) || switch_walk;
     end
@@ -1514,17 +1538,18 @@ module stm_sched
     if (regroup1_valid_r) regroup_old_r <= map_group;
   end
 
-  // A notice of the cycle of the change counts under the old group. A release of this cycle
-  // went out under the old group, so the walk moves it.
+  // A notice of the cycle of the change counts under the old group
   assign regroup_listed = queue_listed[regroup_queue_r] ||
-      (notice1_valid_r && notice1_queue_r[QINDEX_W-1:0] == regroup_queue_r) ||
-      (queue_release_valid && queue_release_node == regroup_queue_r);
+      (notice1_valid_r && notice1_queue_r[QINDEX_W-1:0] == regroup_queue_r);
 
   // Give a held queue its new group in the hold unit, which releases it there, and probe its
-  // backlog to move it between the group counts
+  // backlog to move it between the group counts. A release of the change's own cycle went out
+  // under the old group, so that queue is walked instead, a cycle late.
   assign regroup_held = regroup1_valid_r && !regroup_listed && map_group != regroup_group_r &&
       queue_held[regroup_queue_r];
   assign queue_move_valid = regroup_held;
+  assign regroup_late_walk = regroup_probe_wait_r && !regroup_probe_sent_r &&
+      queue_release1_valid_r && queue_release1_node_r == regroup_queue_r;
 
   // Count the queue's notices after the change, which its new group has already counted
   always_ff @(posedge i_clk) begin
@@ -1549,8 +1574,8 @@ module stm_sched
   // Probe a held queue in a look slot that no walk and no config access takes. The queue can
   // be released into its new group before the probe and picked there, and those picks are
   // counted, because the new group's pick count has them.
-  assign regroup_probe = regroup_probe_wait_r && !regroup_probe_sent_r && !stage2_cfg_r &&
-      !queue_walk_busy && !queue_walk_start_r;
+  assign regroup_probe = regroup_probe_wait_r && !regroup_probe_sent_r && !regroup_late_walk &&
+      !stage2_cfg_r && !queue_walk_busy && !queue_walk_start_r;
   assign regroup_probe_done = queue_probe_done && regroup_probe_sent_r;
   assign hook_probe_done = queue_probe_done && !regroup_probe_sent_r;
 
@@ -1562,7 +1587,7 @@ module stm_sched
     end else begin
       if (regroup_held) begin
         regroup_probe_wait_r <= 1'b1;
-      end else if (regroup_probe_done) begin
+      end else if (regroup_probe_done || regroup_late_walk) begin
         regroup_probe_wait_r <= 1'b0;
       end
       if (regroup_probe) begin

@@ -96,6 +96,7 @@ module stm_sched_level
     output logic                               o_hold_want,
     output logic [   LIST_W-1:0]               o_hold_list,
     output logic [ ARRIVALS-1:0]               o_arrive_held,
+    // Released nodes, with their parent and its mode a cycle later
     input  logic                               i_release_valid,
     input  logic [   NODE_W-1:0]               i_release_node,
     input  logic [ PARENT_W-1:0]               i_release_parent,
@@ -325,8 +326,6 @@ module stm_sched_level
   logic            [  ARRIVALS-1:0]               arrive_held;
   logic                                           release1_valid_r;
   logic            [    NODE_W-1:0]               release1_node_r;
-  logic            [  PARENT_W-1:0]               release1_parent_r;
-  logic            [           1:0]               release1_mode_r;
   logic            [    PRIO_W-1:0]               release_prio_rd;
   logic            [    PRIO_W-1:0]               release_prio;
   logic                                           prio_wr_last_r;
@@ -1062,11 +1061,9 @@ module stm_sched_level
   end
 
   always_ff @(posedge i_clk) begin
-    release1_node_r   <= i_release_node;
-    release1_parent_r <= i_release_parent;
-    release1_mode_r   <= i_release_mode;
-    prio_wr_node_r    <= i_cfg_write_node;
-    prio_wr_value_r   <= i_cfg_write_prio;
+    release1_node_r <= i_release_node;
+    prio_wr_node_r  <= i_cfg_write_node;
+    prio_wr_value_r <= i_cfg_write_prio;
   end
 
   stm_ram_queued #(
@@ -1101,8 +1098,8 @@ module stm_sched_level
 
   assign release_in.node = release1_node_r;
   assign release_in.list = LIST_W'({
-    release1_parent_r,
-    class_of(release1_mode_r, release_prio, i_green[release1_node_r[INDEX_W-1:0]])
+    i_release_parent,
+    class_of(i_release_mode, release_prio, i_green[release1_node_r[INDEX_W-1:0]])
   });
 
   stm_fifo #(
@@ -1280,7 +1277,7 @@ module stm_sched_level
               count = count + 1'b1;
             end
           end
-          if (i_release_valid && i_release_parent == PARENT_W'(parent)) begin
+          if (release1_valid_r && i_release_parent == PARENT_W'(parent)) begin
             count = count + 1'b1;
           end
           if (i_relist_valid && parent_of(i_relist_list) == PARENT_W'(parent)) begin
