@@ -215,14 +215,16 @@ Layout switch install                Group lists of every port a group left
 ==================================== ===========================================
 
 A walk starts only if the parent has listed children. For a group mode change
-this includes a group that is not listed yet while a notice of one of its
-queues is on its way to the group level, because the queue is listed up to
-four cycles before its group.
+this includes a group that is not listed itself but whose queue lists hold a
+queue or have one on its way. This happens while a notice is on its way to
+the group level (the queue is listed up to four cycles before its group),
+while the group is held by its shaper, and while a released queue waits to be
+pushed.
 
 The write takes effect at once. The walk then waits until the level's
-activation FIFOs are empty, because their classes were chosen under the old
-settings. For each class in turn it looks up the list, reads its count, and
-pops that many nodes through the pick pipeline. Every popped node is pushed
+activation and release FIFOs are empty, because their classes were chosen
+under the old settings. For each class in turn it looks up the list, reads its
+count, and pops that many nodes through the pick pipeline. Every popped node is pushed
 into its class under its parent of now, which is its new group or port for the
 node that moved. The walk takes its level's look slot in every cycle in which
 no pick of another parent wants it, and every second slot when one does, so
@@ -244,6 +246,16 @@ group's lists, and when the walk pops it, its backlog less the notices that
 came after the change (which the new group has already counted) moves from the
 old group's count to the new one's. Picks made before the change are charged
 to the old group.
+
+A queue that its shaper holds is in no list, so no walk moves it. The hold
+unit is given its new group instead, and releases it there. The change then
+probes the queue's backlog through the queue level's look slot, like a block
+does, which costs one offer, and moves the backlog between the group counts as
+the walk would. Picks that the new group makes of the queue before the probe
+are added back, because the new group has counted them. A release in
+the same cycle as the change went out under the old group, and that queue is
+walked instead. Group changes wait until the hold unit has stored the new
+group.
 
 Blocked queues
 --------------
@@ -318,6 +330,7 @@ List state banks         L x 111                  4      8           level
 Links                    N x 12                   2      8           level
 Arrival count            N x 17                   2      16          path
 Priority                 N x 3                    1      8           path
+Priority for releases    N x 3                    1      16          level
 Pick count, credit       N x 41                   1      8           level
 Refund                   N x 24                   2      16          level
 Priority, quantum        N x 23                   1      8           level
@@ -389,6 +402,9 @@ pick_has_offer           A queue pick belongs to an offer
 hooks_fit                No block or release finds the queue of four full
 unpick_of_blocked        An unpick names a blocked queue
 probe_is_head            A probe answers the oldest block or release
+probes_apart             A group change and a block never probe in one cycle
+move_of_held             The hold unit is given a new group only for a held
+                         queue, one at a time
 read_is_head             The head of stage 2 or 4 is the node whose RAM words
                          it read, or the node that the decision forwards
 look_or_config           A config slot and a look never share a stage
@@ -535,11 +551,16 @@ Unlinking    Parked, and an evaluation arrived. The node leaves the wheel at a
              time.
 ============ ===================================================================
 
-A released node with backlog is pushed into the list it left, through a FIFO
-of its own that the activation port serves after relists. A queue under a
-shaped group and a group under a shaped port are pushed into class 0 or 1 by
-their color, and a group goes under its port of now. A released node without
-backlog becomes idle with its grant, and its next notice activates it.
+A released node with backlog is pushed through a FIFO of its own that the
+activation port serves after relists. It joins its parent of now in the class
+of its settings of now, as an arrival does: a queue under the group that the
+queue-to-group map gives, a group under its port, and both in the class that
+the parent's mode and the node's priority or color choose. The level reads
+the priority from a copy of the priority RAM of its own, and takes the parent
+and the mode one cycle after the release, when the node already counts as
+listed, so a write of the release's own cycle is seen and a later one walks
+the node. A released node without backlog becomes idle with its grant, and
+its next notice activates it.
 
 A head that leaves for want of grant with nothing in flight, which happens
 after an evaluation lowered its grant, gets no landing. The hold unit then
@@ -552,7 +573,7 @@ group's lists, from their FIFO entry until the list's busy flag is set. A
 group decision that finds no busy list and no push on its way for the group
 takes the group off its port's list without a pick, which costs that offer,
 and the group's arrivals then do not list it. Once a queue of the group is
-listed or on its way, the group is pushed under its port of now, at most one
+listed or on its way, the group is pushed like a released group, at most one
 per cycle and after the hold unit's releases. A port whose groups are all
 held or set aside in this way drops out of ``o_port_backlog``.
 
@@ -620,6 +641,16 @@ Test                         Result
                              200,000 cycles beside a sibling that turns red
                              (committed floor 1,666,667, model 1,916,667),
                              and the red sibling sends 285,696
+``sched rejoin_group``,      A queue parked at 10 Gb/s after 3 of 8 frames moves
+``sched rejoin_port``        to a group on port 1 (or its group moves to port 1)
+                             under an SP parent. It gets no pick while a sibling
+                             of a higher class is busy, and its other 5 frames
+                             leave on port 1 once the sibling is empty
+``sched rejoin_priority``,   A node parked under an SP parent after 3 of 6 frames
+``rejoin_group_priority``    is raised from priority 5 to 0, above a busy
+                             sibling of priority 3, and is picked again 1,221
+                             (group 1,220) cycles after the write. Its other 3
+                             frames leave while the sibling stays busy
 ``top shape_400g``           A 400 Gb/s port shaper holds the port to its rate
 ``top shape_every_cycle``    A 216 Gb/s queue of 64-byte frames makes 0.9931
                              frames per cycle over the first 80% of the time to
@@ -639,11 +670,6 @@ Limits
   the push lands. A port whose only listed group moves therefore drops out
   of ``o_port_backlog`` for a few cycles, and an offer in that time is
   answered not taken.
-
-* A node released from a hold goes back into the class it left (or the class
-  of its color under a shaped parent), so a priority change while it is held
-  takes effect at its next activation. A queue that changes group while it is
-  held goes back under its old group.
 
 * A group whose queues are all held or parked leaves its port's lists when a
   pick next reaches it, which costs that offer, and an arrival of a held queue
