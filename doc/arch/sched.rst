@@ -255,7 +255,9 @@ the walk would. Picks that the new group makes of the queue before the probe
 are added back, because the new group has counted them. A release in
 the same cycle as the change went out under the old group, and that queue is
 walked instead. Group changes wait until the hold unit has stored the new
-group.
+group. A held queue learns its new group only from ``i_regroup_valid``, not
+from a notice that names another group, so the buffer manager must send a
+group change for every change of a queue's group, also for an empty queue.
 
 Blocked queues
 --------------
@@ -651,6 +653,10 @@ Test                         Result
                              sibling of priority 3, and is picked again 1,221
                              (group 1,220) cycles after the write. Its other 3
                              frames leave while the sibling stays busy
+``sched random_held``        Random traffic, table writes and group changes for
+                             30,000 cycles with peak buckets on 16 queues and
+                             every group. In seeds 1 to 8, 3 to 16 group changes
+                             found their queue held
 ``top shape_400g``           A 400 Gb/s port shaper holds the port to its rate
 ``top shape_every_cycle``    A 216 Gb/s queue of 64-byte frames makes 0.9931
                              frames per cycle over the first 80% of the time to

@@ -284,6 +284,7 @@ module tb;
   int answer_latency_max = 0;
   int results_sent = 0;
   int sp_checks = 0;
+  bit sp_checks_on = 1'b1;
   int last_activity_cycle = 0;
   int pick_sequence[$];
   int pick_cycles[$];
@@ -481,6 +482,7 @@ module tb;
   // No group of a higher class may wait in an SP port once its notice has settled
   function automatic void port_sp_check(input int group);
     int port = model.group_port[group];
+    if (!sp_checks_on) return;
     if (model.port_mode[port] != int'(ARB_SP) || cycle - port_mode_since[port] < SETTLE_CYCLES) return;
 
     // A group pick that found its queue's class just emptied is answered not taken, and the
@@ -506,6 +508,7 @@ module tb;
   function automatic void sp_check(input int queue);
     int group = model.queue_group[queue];
     bit waiting[int];
+    if (!sp_checks_on) return;
     if (model.group_mode[group] != int'(ARB_SP) || cycle - mode_since[group] < SETTLE_CYCLES) return;
     waiting = members[group];
     foreach (waiting[other]) begin
@@ -2744,9 +2747,41 @@ module tb;
     wait_walk();
   endtask
 
-  task automatic test_random(input int cycles, input bit shaped = 1'b0);
+  // Hold queues and groups with peak buckets, so that they are held and parked while their
+  // priorities, modes, groups and ports change. The strict-priority checks do not model a
+  // node passed over for want of grant, so they are off.
+  task automatic hold_for_random();
+    longint rates[4] = '{shape_rate_of(5.0), shape_rate_of(20.0), shape_rate_of(80.0),
+                         shape_rate_of(200.0)};
+    for (int queue = 0; queue < 16; queue++) begin
+      set_node_bucket(TBL_QUEUE_SHAPE, queue, 1'b1, rates[$urandom_range(3, 0)],
+                      $urandom_range(2, 1) * LEN_MAX);
+    end
+    for (int group = 0; group < groups; group++) begin
+      set_node_bucket(TBL_GROUP_SHAPE, group, 1'b1, rates[$urandom_range(3, 1)],
+                      $urandom_range(2, 1) * LEN_MAX);
+    end
+    sp_checks_on = 1'b0;
+  endtask
+
+  // Group changes that found their queue held, and those that met its release
+  int held_regroups = 0;
+  int late_walks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && (full ? u_full.regroup_held : u_small.regroup_held)) held_regroups++;
+    if (rst_n && (full ? u_full.regroup_late_walk : u_small.regroup_late_walk)) late_walks++;
+  end
+
+  task automatic unhold_for_random();
+    for (int queue = 0; queue < 16; queue++) set_node_bucket(TBL_QUEUE_SHAPE, queue, 1'b1, 0, 0);
+    for (int group = 0; group < groups; group++) set_node_bucket(TBL_GROUP_SHAPE, group, 1'b1, 0, 0);
+  endtask
+
+  task automatic test_random(input int cycles, input bit shaped = 1'b0, input bit held = 1'b0);
     int start = cycle;
     if (shaped) shape_for_random();
+    if (held) hold_for_random();
     result_latency_min = 2;
     result_latency_max = 24;
     offer_mode = OFFER_BACKLOG;
@@ -2759,10 +2794,13 @@ module tb;
             $urandom_range(15, 0);
         int group = next_group[queue];
 
-        // Move an idle queue to another group now and then
+        // Move an idle queue to another group now and then. An idle queue can still be held by
+        // its shaper, so with holds the move is sent as a group change first, as the buffer
+        // manager does for every change of a queue's group.
         if (model.backlog[queue] == 0 && pending_notices[queue] == 0 && in_flight[queue] == 0 &&
             $urandom_range(19, 0) == 0) begin
           group = $urandom_range(groups - 1, 0);
+          if (held && group != next_group[queue]) regroup(queue, group);
         end
         notice(queue, $urandom_range(3, 1), 0, group);
       end
@@ -2803,6 +2841,7 @@ module tb;
                  model.notices, model.picks, offers_taken, offers_made);
       end
     end
+    if (held) unhold_for_random();
     drain("random");
     check_port_backlog();
     for (int queue = 0; queue < queues; queue += (full ? 97 : 1)) table_check(TBL_QUEUE_SCHED, queue);
@@ -2811,6 +2850,10 @@ module tb;
     if (shaped) begin
       $display("MEASURE random_shaped class_moves %0d", class_moves);
       if (class_moves == 0) fail("random_shaped: no rotation changed class");
+    end
+    if (held) begin
+      $display("MEASURE random_held held_regroups %0d late_walks %0d", held_regroups, late_walks);
+      if (held_regroups == 0) fail("random_held: no group change found its queue held");
     end
   endtask
 
@@ -2908,6 +2951,7 @@ module tb;
       "queue_crowd": test_queue_crowd();
       "random": test_random(full ? 20000 : 30000);
       "random_shaped": test_random(30000, 1'b1);
+      "random_held": test_random(30000, 1'b0, 1'b1);
       "restart": test_restart();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
