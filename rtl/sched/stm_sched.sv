@@ -778,8 +778,9 @@ module stm_sched
       .o_arrive_held(group_arrive_held),
       .i_release_valid(group_push_valid),
       .i_release_node(NODE_W'(group_push_node)),
-      .i_release_parent(GPARENT_W'(group_push1_port)),
-      .i_release_mode(port_mode_r[group_push1_port]),
+      .i_release_parent('0),
+      .i_release1_parent(GPARENT_W'(group_push1_port)),
+      .i_release1_mode(port_mode_r[group_push1_port]),
       .o_parent_pending(group_parent_pending)
   );
 
@@ -972,8 +973,9 @@ module stm_sched
       .o_arrive_held(queue_arrive_held),
       .i_release_valid(queue_release_valid),
       .i_release_node(NODE_W'(queue_release_node)),
-      .i_release_parent(QPARENT_W'(queue_release1_group_r)),
-      .i_release_mode(group_mode_r[queue_release1_group_r]),
+      .i_release_parent(QPARENT_W'(queue_release_group)),
+      .i_release1_parent(QPARENT_W'(queue_release1_group_r)),
+      .i_release1_mode(group_mode_r[queue_release1_group_r]),
       .o_parent_pending(queue_parent_pending)
   );
 
@@ -1026,7 +1028,7 @@ module stm_sched
 
   // Release a queue under its group of now, which the hold unit keeps. The queue level
   // chooses the class from the group's mode and the queue's priority of now, and takes the
-  // mode a cycle after the release, from when the queue counts as on its way.
+  // mode a cycle after the release, once the queue counts as on its way.
   assign queue_release_group = queue_release_saved[QLIST_W-1:CLASS_W];
 
   always_ff @(posedge i_clk) begin

@@ -96,11 +96,13 @@ module stm_sched_level
     output logic                               o_hold_want,
     output logic [   LIST_W-1:0]               o_hold_list,
     output logic [ ARRIVALS-1:0]               o_arrive_held,
-    // Released nodes, with their parent and its mode a cycle later
+    // Released nodes with the parent they name, and the parent and mode of their push a
+    // cycle later
     input  logic                               i_release_valid,
     input  logic [   NODE_W-1:0]               i_release_node,
     input  logic [ PARENT_W-1:0]               i_release_parent,
-    input  logic [          1:0]               i_release_mode,
+    input  logic [ PARENT_W-1:0]               i_release1_parent,
+    input  logic [          1:0]               i_release1_mode,
     // Parents with a push on its way into their lists
     output logic [  PARENTS-1:0]               o_parent_pending
 );
@@ -340,6 +342,7 @@ module stm_sched_level
   logic                                           release_empty;
   logic                                           release_full;
   logic                                           release_taken;
+  logic                                           release_direct;
   // The release FIFO fill is checked by its own assertions
   /* verilator lint_off UNUSEDSIGNAL */
   logic            [           4:0]               release_count;
@@ -587,16 +590,18 @@ module stm_sched_level
 
   // Serve the walk's pushes first, then relists, releases, the activation FIFOs in turn, and
   // moves last. Moves are the only source that can pause, through the pick hold, so the
-  // others never wait behind them.
+  // others never wait behind them. A release passes its FIFO when the FIFO is empty, so that
+  // its priority read adds no cycle to a node that is released in every few cycles.
   always_comb begin
     act_fifo_pop = '0;
     walk_push_taken = 1'b0;
     act_head = act_fifo_head[0];
     relist_taken = 1'b0;
     release_taken = 1'b0;
+    release_direct = 1'b0;
     move_taken = 1'b0;
-    act_pop = (walk_push_valid || !relist_empty || !release_empty || !(&act_fifo_empty) ||
-               !move_empty) && (!act_stage_valid_r || act_take);
+    act_pop = (walk_push_valid || !relist_empty || !release_empty || release1_valid_r ||
+               !(&act_fifo_empty) || !move_empty) && (!act_stage_valid_r || act_take);
     if (walk_push_valid) begin
       walk_push_taken = act_pop;
       act_head.node   = walk_push_node;
@@ -607,6 +612,9 @@ module stm_sched_level
     end else if (!release_empty) begin
       release_taken = act_pop;
       act_head = release_head;
+    end else if (release1_valid_r) begin
+      release_direct = act_pop;
+      act_head = release_in;
     end else if (!(&act_fifo_empty)) begin
       act_fifo_pop[act_pick] = act_pop;
       act_head = act_fifo_head[act_pick];
@@ -1098,8 +1106,8 @@ module stm_sched_level
 
   assign release_in.node = release1_node_r;
   assign release_in.list = LIST_W'({
-    i_release_parent,
-    class_of(i_release_mode, release_prio, i_green[release1_node_r[INDEX_W-1:0]])
+    i_release1_parent,
+    class_of(i_release1_mode, release_prio, i_green[release1_node_r[INDEX_W-1:0]])
   });
 
   stm_fifo #(
@@ -1108,7 +1116,7 @@ module stm_sched_level
   ) u_releases (
       .i_clk  (i_clk),
       .i_rst_n(clear_n),
-      .i_push (release1_valid_r),
+      .i_push (release1_valid_r && !release_direct),
       .i_data (release_in),
       .i_pop  (release_taken),
       .o_data (release_head),
@@ -1277,7 +1285,7 @@ module stm_sched_level
               count = count + 1'b1;
             end
           end
-          if (release1_valid_r && i_release_parent == PARENT_W'(parent)) begin
+          if (i_release_valid && i_release_parent == PARENT_W'(parent)) begin
             count = count + 1'b1;
           end
           if (i_relist_valid && parent_of(i_relist_list) == PARENT_W'(parent)) begin
@@ -1304,6 +1312,12 @@ module stm_sched_level
         act2_list_r
     )] != '0);
   end else begin : g_no_pending
+    // Only the pushes on their way use the parent that a release names
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_parent;
+    assign unused_parent = ^i_release_parent;
+    /* verilator lint_on UNUSEDSIGNAL */
+
     assign o_parent_pending = '0;
   end
 
@@ -1436,7 +1450,8 @@ module stm_sched_level
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_relist_valid |-> !relist_full);
 
   releases_fit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) release1_valid_r |-> !release_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      release1_valid_r && !release_direct |-> !release_full);
 
   moves_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_move |-> !move_full);
