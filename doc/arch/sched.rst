@@ -554,7 +554,8 @@ Unlinking    Parked, and an evaluation arrived. The node leaves the wheel at a
 ============ ===================================================================
 
 A released node with backlog is pushed through a FIFO of its own that the
-activation port serves after relists. It joins its parent of now in the class
+activation port serves after relists, or straight to the port's staging
+register when that FIFO is empty and no relist or walk push waits. It joins its parent of now in the class
 of its settings of now, as an arrival does: a queue under the group that the
 queue-to-group map gives, a group under its port, and both in the class that
 the parent's mode and the node's priority or color choose. The level reads
@@ -658,7 +659,7 @@ Test                         Result
                              every group. In seeds 1 to 8, 3 to 16 group changes
                              found their queue held
 ``top shape_400g``           A 400 Gb/s port shaper holds the port to its rate
-``top shape_every_cycle``    A 216 Gb/s queue of 64-byte frames makes 0.9931
+``top shape_every_cycle``    A 216 Gb/s queue of 64-byte frames makes 0.9915
                              frames per cycle over the first 80% of the time to
                              its first park, where 0.99 is wanted
 ============================ ====================================================
