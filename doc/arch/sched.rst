@@ -651,13 +651,14 @@ Test                         Result
                              leave on port 1 once the sibling is empty
 ``sched rejoin_priority``,   A node parked under an SP parent after 3 of 6 frames
 ``rejoin_group_priority``    is raised from priority 5 to 0, above a busy
-                             sibling of priority 3, and is picked again 1,221
-                             (group 1,220) cycles after the write. Its other 3
+                             sibling of priority 3, and is picked again 1,220
+                             (group 1,219) cycles after the write. Its other 3
                              frames leave while the sibling stays busy
 ``sched random_held``        Random traffic, table writes and group changes for
                              30,000 cycles with peak buckets on 16 queues and
-                             every group. In seeds 1 to 8, 3 to 16 group changes
-                             found their queue held
+                             every group. 2 group changes found their queue
+                             held in seed 1, and 9 in seed 2 with 10% of RAM
+                             writes refused
 ``top shape_400g``           A 400 Gb/s port shaper holds the port to its rate
 ``top shape_every_cycle``    A 216 Gb/s queue of 64-byte frames makes 0.9915
                              frames per cycle over the first 80% of the time to
