@@ -237,6 +237,10 @@ module stm_sched
   logic                                             regroup_probe;
   logic                                             regroup_probe_done;
   logic                                             regroup_late_walk;
+  logic                                             regroup_walk_wait_r;
+  logic                                             regroup_walk_wait;
+  logic                                             regroup_late_hold;
+  logic         [       QLIST_W-1:0]                queue_hold_to;
   logic         [       COUNT_W-1:0]                regroup_picks_r;
   logic                                             hook_probe_done;
   logic                                             move_old_r;
@@ -1009,7 +1013,7 @@ module stm_sched
       .i_hold_valid   (queue_hold_valid),
       .i_hold_node    (queue_hold_node[QINDEX_W-1:0]),
       .i_hold_want    (queue_hold_want),
-      .i_hold_list    (queue_hold_list),
+      .i_hold_list    (queue_hold_to),
       .i_want_valid   (queue_arrive_held),
       .i_want_node    (queue_arriving_node),
       .i_move_valid   (queue_move_valid),
@@ -1553,6 +1557,25 @@ module stm_sched
   assign regroup_late_walk = regroup_probe_wait_r && !regroup_probe_sent_r &&
       queue_release1_valid_r && queue_release1_node_r == regroup_queue_r;
 
+  // A listed queue can leave its list for want of grant before the walk reaches it. Hold it
+  // under its new group then, and probe it once the walk has ended.
+  assign regroup_walk_wait = regroup_walk_wait_r ||
+      (regroup1_valid_r && regroup_listed && map_group != regroup_group_r);
+  assign regroup_late_hold = regroup_walk_wait && queue_hold_valid &&
+      queue_hold_node[QINDEX_W-1:0] == regroup_queue_r;
+  assign queue_hold_to = regroup_late_hold ?
+      QLIST_W'({regroup_group_r[GINDEX_W-1:0], queue_hold_list[CLASS_W-1:0]}) : queue_hold_list;
+
+  always_ff @(posedge i_clk) begin
+    if (!clear_n) begin
+      regroup_walk_wait_r <= 1'b0;
+    end else if (regroup_walk_wait && !queue_walk_moved && !regroup_late_hold && regroup_active_r) begin
+      regroup_walk_wait_r <= 1'b1;
+    end else begin
+      regroup_walk_wait_r <= regroup_late_walk;
+    end
+  end
+
   // Count the queue's notices after the change, which its new group has already counted
   always_ff @(posedge i_clk) begin
     if (!clear_n) begin
@@ -1587,7 +1610,7 @@ module stm_sched
       regroup_probe_sent_r <= 1'b0;
       regroup_picks_r      <= '0;
     end else begin
-      if (regroup_held) begin
+      if (regroup_held || regroup_late_hold) begin
         regroup_probe_wait_r <= 1'b1;
       end else if (regroup_probe_done || regroup_late_walk) begin
         regroup_probe_wait_r <= 1'b0;
@@ -1597,7 +1620,7 @@ module stm_sched
       end else if (regroup_probe_done) begin
         regroup_probe_sent_r <= 1'b0;
       end
-      if (regroup_held) begin
+      if (regroup_held || regroup_late_hold) begin
         regroup_picks_r <= '0;
       end else if (queue_take && queue_node[QINDEX_W-1:0] == regroup_queue_r) begin
         regroup_picks_r <= regroup_picks_r + 1'b1;
