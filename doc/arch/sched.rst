@@ -254,8 +254,10 @@ does, which costs one offer, and moves the backlog between the group counts as
 the walk would. Picks that the new group makes of the queue before the probe
 are added back, because the new group has counted them. A release in
 the same cycle as the change went out under the old group, and that queue is
-walked instead. Group changes wait until the hold unit has stored the new
-group. A held queue learns its new group only from ``i_regroup_valid``, not
+walked instead. A listed queue that leaves its list for want of grant before
+the walk reaches it is held under its new group, and its backlog is probed
+and moved once the walk has ended. Group changes wait until the hold unit has
+stored the new group. A held queue learns its new group only from ``i_regroup_valid``, not
 from a notice that names another group, so the buffer manager must send a
 group change for every change of a queue's group, also for an empty queue.
 
