@@ -290,6 +290,7 @@ module tb;
   int answer_latency_max = 0;
   int results_sent = 0;
   int sp_checks = 0;
+  bit sp_checks_on = 1'b1;
   int last_activity_cycle = 0;
   int pick_sequence[$];
   int pick_cycles[$];
@@ -487,6 +488,7 @@ module tb;
   // No group of a higher class may wait in an SP port once its notice has settled
   function automatic void port_sp_check(input int group);
     int port = model.group_port[group];
+    if (!sp_checks_on) return;
     if (model.port_mode[port] != int'(ARB_SP) || cycle - port_mode_since[port] < SETTLE_CYCLES) return;
 
     // A group pick that found its queue's class just emptied is answered not taken, and the
@@ -512,6 +514,7 @@ module tb;
   function automatic void sp_check(input int queue);
     int group = model.queue_group[queue];
     bit waiting[int];
+    if (!sp_checks_on) return;
     if (model.group_mode[group] != int'(ARB_SP) || cycle - mode_since[group] < SETTLE_CYCLES) return;
     waiting = members[group];
     foreach (waiting[other]) begin
@@ -1725,6 +1728,177 @@ module tb;
     check_port_backlog();
   endtask
 
+  // Offer port 0 until the shaped node stops being picked, which leaves it parked
+  task automatic run_until_parked(input int queue, input string label, output int picks);
+    int last_pick = cycle;
+    int seen = picks_of[queue];
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = 0;
+    offer_percent = 100;
+    while (cycle - last_pick < 400) begin
+      step();
+      if (picks_of[queue] != seen) begin
+        seen = picks_of[queue];
+        last_pick = cycle;
+      end
+    end
+    offer_mode = OFFER_OFF;
+    step(ANSWER_LIMIT);
+    picks = picks_of[queue];
+    $display("cycle %0d: %s queue %0d parked after %0d picks", cycle, label, queue, picks);
+  endtask
+
+  // Keep a queue deep in 64-byte frames, so that its group's count never runs out
+  task automatic keep_deep_backlog(input int queue, input int cycles);
+    int end_cycle = cycle + cycles;
+    while (cycle < end_cycle) begin
+      if (notice_fifo.size() < 4 && model.backlog[queue] + pending_notices[queue] < 64) begin
+        notice(queue, 1, LEN_MIN);
+      end
+      step();
+    end
+  endtask
+
+  // A node parked by its shaper rejoins its parent of now, in the class of that parent's mode:
+  // a queue that changed group is picked only on its new group's port, and a group that
+  // changed port only on its new port. The new parent is in SP mode with a sibling of a
+  // higher class, so the node waits while the sibling has backlog and goes once it has none.
+  task automatic test_rejoin_parent(input bit group_level);
+    string label = group_level ? "rejoin_port" : "rejoin_group";
+    logic [7:0] table_id = group_level ? TBL_GROUP_SHAPE : TBL_QUEUE_SHAPE;
+    int sibling = queues / groups;
+    longint rate = shape_rate_of(10.0);
+    int frames = 8;
+    int frame_cycles = int'(SHAPE_FRAME / rate);
+    int picks;
+    int window;
+    int start;
+    if (group_level) begin
+      set_port(1, int'(ARB_SP));
+      set_group(0, int'(ARB_DWRR), 0, 5);
+      set_group(1, int'(ARB_DWRR), 1, 3);
+    end else begin
+      set_group(0, int'(ARB_DWRR), 0);
+      set_group(1, int'(ARB_SP), 1);
+      set_queue(0, 5, LEN_MAX);
+      set_queue(sibling, 3, LEN_MAX);
+    end
+    set_node_bucket(table_id, 0, 1'b1, rate, LEN_MAX);
+
+    // Spend the burst and allowance so that the node is parked with backlog
+    notice(0, frames, LEN_MAX);
+    wait_notices();
+    run_until_parked(0, label, picks);
+    if (picks == 0 || picks >= frames) begin
+      fail($sformatf("%s: %0d of %0d frames before the park", label, picks, frames));
+    end
+
+    // Move the parked node to port 1 and offer every port while the sibling is busy
+    if (group_level) set_group(0, int'(ARB_DWRR), 1, 5);
+    else regroup(0, 1);
+    wait_notices();
+    offer_mode = OFFER_RANDOM;
+    offer_percent = 50;
+    keep_deep_backlog(sibling, 2 * frame_cycles);
+    $display("MEASURE %s %0d frames while the sibling of a higher class was busy", label,
+             picks_of[0] - picks);
+    if (picks_of[0] != picks) begin
+      fail($sformatf("%s: %0d frames picked ahead of a busy sibling of a higher class", label,
+                     picks_of[0] - picks));
+    end
+
+    // Let the sibling drain, then the node goes on its new port
+    window = (frames - picks + 2) * frame_cycles + 2000;
+    start = cycle;
+    while (cycle - start < window && model.backlog[0] > 0) step();
+    offer_mode = OFFER_OFF;
+    step(ANSWER_LIMIT);
+    $display("MEASURE %s %0d frames after the move in %0d cycles, %0d left (window %0d)", label,
+             picks_of[0] - picks, cycle - start, model.backlog[0], window);
+    if (model.backlog[0] != 0) begin
+      fail($sformatf("%s: queue 0 keeps %0d of %0d frames %0d cycles after the sibling ran dry",
+                     label, model.backlog[0], frames - picks, window));
+    end
+
+    set_node_bucket(table_id, 0, 1'b1, 0, 0);
+    drain(label);
+    check_port_backlog();
+    for (int group = 0; group < groups; group++) begin
+      if (model.group_backlog[group] != 0) begin
+        fail($sformatf("%s: group %0d keeps backlog %0d", label, group,
+                       model.group_backlog[group]));
+      end
+    end
+  endtask
+
+  // A node parked by its shaper rejoins the class of its priority of now. Its parent is in SP
+  // mode and a sibling of a higher class is kept backlogged, so the node is served after its
+  // park only if it rejoins the class that it was raised to while parked.
+  task automatic test_rejoin_priority(input bit group_level);
+    string label = group_level ? "rejoin_group_priority" : "rejoin_priority";
+    logic [7:0] table_id = group_level ? TBL_GROUP_SHAPE : TBL_QUEUE_SHAPE;
+    int sibling = group_level ? 4 * (queues / groups) : 1;
+    longint rate = shape_rate_of(10.0);
+    int frames = 6;
+    int frame_cycles = int'(SHAPE_FRAME / rate);
+    int picks;
+    int window;
+    int start;
+    int first_pick = -1;
+    int sibling_picks;
+    if (group_level) begin
+      set_port(0, int'(ARB_SP));
+      set_group(0, int'(ARB_DWRR), 0, 5);
+      set_group(4, int'(ARB_DWRR), 0, 3);
+    end else begin
+      set_group(0, int'(ARB_SP), 0);
+      set_queue(0, 5, LEN_MAX);
+      set_queue(1, 3, LEN_MAX);
+    end
+    set_node_bucket(table_id, 0, 1'b1, rate, LEN_MAX);
+
+    notice(0, frames, LEN_MAX);
+    wait_notices();
+    run_until_parked(0, label, picks);
+    if (picks == 0 || picks >= frames) begin
+      fail($sformatf("%s: %0d of %0d frames before the park", label, picks, frames));
+    end
+
+    // Keep the sibling's higher class busy, then raise the parked node above it
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = 0;
+    offer_percent = 50;
+    keep_deep_backlog(sibling, 200);
+    if (group_level) set_group(0, int'(ARB_DWRR), 0, 0);
+    else set_queue(0, 0, LEN_MAX);
+
+    // The parked node is passed over until its due time, which the bench's own strict
+    // priority checks do not model, so the test checks the class order itself
+    window = (frames - picks + 2) * frame_cycles + 2000;
+    if (group_level) port_mode_since[0] = cycle + window;
+    else mode_since[0] = cycle + window;
+    start = cycle;
+    sibling_picks = picks_of[sibling];
+    while (cycle - start < window && model.backlog[0] > 0) begin
+      keep_deep_backlog(sibling, 1);
+      if (first_pick < 0 && picks_of[0] != picks) first_pick = cycle;
+    end
+    offer_mode = OFFER_OFF;
+    step(ANSWER_LIMIT);
+    $display("MEASURE %s first pick %0d cycles after the write, %0d frames left, sibling %0d picks (window %0d)",
+             label, (first_pick < 0) ? -1 : first_pick - start, model.backlog[0],
+             picks_of[sibling] - sibling_picks, window);
+    if (picks_of[sibling] == sibling_picks) fail($sformatf("%s: sibling not served", label));
+    if (model.backlog[0] != 0) begin
+      fail($sformatf("%s: node 0 keeps %0d of %0d frames %0d cycles after its priority was raised",
+                     label, model.backlog[0], frames - picks, window));
+    end
+
+    set_node_bucket(table_id, 0, 1'b1, 0, 0);
+    drain(label);
+    check_port_backlog();
+  endtask
+
   // A shaped group serves a green queue before a red one: while the committed bucket of
   // queue 0 is not used up, queue 1 (committed bucket off, so red) gets no pick
   task automatic test_shaped_green();
@@ -2636,9 +2810,41 @@ module tb;
     wait_walk();
   endtask
 
-  task automatic test_random(input int cycles, input bit shaped = 1'b0);
+  // Hold queues and groups with peak buckets, so that they are held and parked while their
+  // priorities, modes, groups and ports change. The strict-priority checks do not model a
+  // node passed over for want of grant, so they are off.
+  task automatic hold_for_random();
+    longint rates[4] = '{shape_rate_of(5.0), shape_rate_of(20.0), shape_rate_of(80.0),
+                         shape_rate_of(200.0)};
+    for (int queue = 0; queue < 16; queue++) begin
+      set_node_bucket(TBL_QUEUE_SHAPE, queue, 1'b1, rates[$urandom_range(3, 0)],
+                      $urandom_range(2, 1) * LEN_MAX);
+    end
+    for (int group = 0; group < groups; group++) begin
+      set_node_bucket(TBL_GROUP_SHAPE, group, 1'b1, rates[$urandom_range(3, 1)],
+                      $urandom_range(2, 1) * LEN_MAX);
+    end
+    sp_checks_on = 1'b0;
+  endtask
+
+  // Group changes that found their queue held, and those that met its release
+  int held_regroups = 0;
+  int late_walks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && (full ? u_full.regroup_held : u_small.regroup_held)) held_regroups++;
+    if (rst_n && (full ? u_full.regroup_late_walk : u_small.regroup_late_walk)) late_walks++;
+  end
+
+  task automatic unhold_for_random();
+    for (int queue = 0; queue < 16; queue++) set_node_bucket(TBL_QUEUE_SHAPE, queue, 1'b1, 0, 0);
+    for (int group = 0; group < groups; group++) set_node_bucket(TBL_GROUP_SHAPE, group, 1'b1, 0, 0);
+  endtask
+
+  task automatic test_random(input int cycles, input bit shaped = 1'b0, input bit held = 1'b0);
     int start = cycle;
     if (shaped) shape_for_random();
+    if (held) hold_for_random();
     result_latency_min = 2;
     result_latency_max = 24;
     offer_mode = OFFER_BACKLOG;
@@ -2651,10 +2857,13 @@ module tb;
             $urandom_range(15, 0);
         int group = next_group[queue];
 
-        // Move an idle queue to another group now and then
+        // Move an idle queue to another group now and then. An idle queue can still be held by
+        // its shaper, so with holds the move is sent as a group change first, as the buffer
+        // manager does for every change of a queue's group.
         if (model.backlog[queue] == 0 && pending_notices[queue] == 0 && in_flight[queue] == 0 &&
             $urandom_range(19, 0) == 0) begin
           group = $urandom_range(groups - 1, 0);
+          if (held && group != next_group[queue]) regroup(queue, group);
         end
         notice(queue, $urandom_range(3, 1), 0, group);
       end
@@ -2695,6 +2904,7 @@ module tb;
                  model.notices, model.picks, offers_taken, offers_made);
       end
     end
+    if (held) unhold_for_random();
     drain("random");
     check_port_backlog();
     for (int queue = 0; queue < queues; queue += (full ? 97 : 1)) table_check(TBL_QUEUE_SCHED, queue);
@@ -2703,6 +2913,10 @@ module tb;
     if (shaped) begin
       $display("MEASURE random_shaped class_moves %0d", class_moves);
       if (class_moves == 0) fail("random_shaped: no rotation changed class");
+    end
+    if (held) begin
+      $display("MEASURE random_held held_regroups %0d late_walks %0d", held_regroups, late_walks);
+      if (held_regroups == 0) fail("random_held: no group change found its queue held");
     end
   endtask
 
@@ -2790,6 +3004,10 @@ module tb;
       "group_rate": test_rate(TBL_GROUP_SHAPE, 100000);
       "queue_rewrite": test_node_rewrite(TBL_QUEUE_SHAPE);
       "group_rewrite": test_node_rewrite(TBL_GROUP_SHAPE);
+      "rejoin_group": test_rejoin_parent(1'b0);
+      "rejoin_port": test_rejoin_parent(1'b1);
+      "rejoin_priority": test_rejoin_priority(1'b0);
+      "rejoin_group_priority": test_rejoin_priority(1'b1);
       "shaped_green": test_shaped_green();
       "shaped_rotate": test_shaped_rotate(1'b0, 200000);
       "port_shaped_rotate": test_shaped_rotate(1'b1, 200000);
@@ -2798,6 +3016,7 @@ module tb;
       "queue_crowd": test_queue_crowd();
       "random": test_random(full ? 20000 : 30000);
       "random_shaped": test_random(30000, 1'b1);
+      "random_held": test_random(30000, 1'b0, 1'b1);
       "restart": test_restart();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

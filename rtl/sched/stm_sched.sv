@@ -234,6 +234,18 @@ module stm_sched
   logic                                             regroup_active_r;
   logic         [       COUNT_W-1:0]                regroup_post_r;
   logic                                             regroup_listed;
+  logic                                             regroup_held;
+  logic                                             regroup_probe_wait_r;
+  logic                                             regroup_probe_sent_r;
+  logic                                             regroup_probe;
+  logic                                             regroup_probe_done;
+  logic                                             regroup_late_walk;
+  logic                                             regroup_walk_wait_r;
+  logic                                             regroup_walk_wait;
+  logic                                             regroup_late_hold;
+  logic         [       QLIST_W-1:0]                queue_hold_to;
+  logic         [       COUNT_W-1:0]                regroup_picks_r;
+  logic                                             hook_probe_done;
   logic                                             move_old_r;
   logic                                             move_new_r;
   logic         [       COUNT_W-1:0]                move_count_r;
@@ -330,9 +342,16 @@ module stm_sched
   logic         [QUEUE_ARRIVALS-1:0]                queue_arrive_held;
   logic                                             queue_release_valid;
   logic         [      QINDEX_W-1:0]                queue_release_node;
+  // The hold unit keeps a held queue's group, and its class is chosen again at the release
+  /* verilator lint_off UNUSEDSIGNAL */
   logic         [       QLIST_W-1:0]                queue_release_saved;
-  logic         [       QLIST_W-1:0]                queue_release_list;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [      GINDEX_W-1:0]                queue_release_group;
+  logic                                             queue_release1_valid_r;
+  logic         [      QINDEX_W-1:0]                queue_release1_node_r;
+  logic         [      GINDEX_W-1:0]                queue_release1_group_r;
+  logic                                             queue_move_valid;
+  logic                                             queue_move_busy;
   logic                                             group_land_valid;
   logic         [      GINDEX_W-1:0]                group_land_node;
   logic         [      BUDGET_W-1:0]                group_land_budget;
@@ -355,23 +374,20 @@ module stm_sched
   logic         [        GROUPS-1:0]                queue_parent_pending;
   logic         [        GROUPS-1:0]                group_eligible;
   logic         [        GROUPS-1:0]                group_dormant_r;
-  logic         [        GROUPS-1:0][  CLASS_W-1:0] group_dormant_class_r;
   logic                                             group_dormant_set;
   logic                                             group_wake_valid;
   logic         [      GINDEX_W-1:0]                group_wake_node;
-  logic         [       GLIST_W-1:0]                group_wake_list;
-  logic         [      PINDEX_W-1:0]                group_wake_port;
   logic                                             group_push_valid;
   logic         [      GINDEX_W-1:0]                group_push_node;
-  logic         [       GLIST_W-1:0]                group_push_list;
+  logic         [      GINDEX_W-1:0]                group_push1_node_r;
+  logic         [      PINDEX_W-1:0]                group_push1_port;
   logic         [      GINDEX_W-1:0]                group_release_node;
-  logic         [       GLIST_W-1:0]                group_release_list;
-  logic         [      PINDEX_W-1:0]                group_release_port;
   // A group node is narrower than the level's node field, and a released group goes under its
   // port of now, not the one it left
   /* verilator lint_off UNUSEDSIGNAL */
   logic         [        NODE_W-1:0]                group_hold_node;
   logic         [       GLIST_W-1:0]                group_release_saved;
+  logic                                             group_move_busy;
   /* verilator lint_on UNUSEDSIGNAL */
   // Queues and groups are charged and colored, and the group and port shapers answer here
   // only with colors and the port's grants
@@ -824,7 +840,9 @@ module stm_sched
       .o_arrive_held(group_arrive_held),
       .i_release_valid(group_push_valid),
       .i_release_node(NODE_W'(group_push_node)),
-      .i_release_list(group_push_list),
+      .i_release_parent('0),
+      .i_release1_parent(GPARENT_W'(group_push1_port)),
+      .i_release1_mode(port_mode_r[group_push1_port]),
       .o_parent_pending(group_parent_pending)
   );
 
@@ -863,6 +881,10 @@ module stm_sched
       .i_hold_list    (group_hold_list),
       .i_want_valid   (group_arrive_held),
       .i_want_node    (group_arriving_node),
+      .i_move_valid   (1'b0),
+      .i_move_node    ('0),
+      .i_move_list    ('0),
+      .o_move_busy    (group_move_busy),
       .o_grant_valid  (group_grant_valid),
       .o_grant_node   (group_grant_node),
       .o_grant_value  (group_grant_value),
@@ -904,19 +926,20 @@ module stm_sched
         group_wake_node  = GINDEX_W'(group);
       end
     end
-    group_wake_port = group_port_r[group_wake_node][PINDEX_W-1:0];
-    group_wake_list = GLIST_W'({group_wake_port, group_dormant_class_r[group_wake_node]});
-    if (port_mode_r[group_wake_port] == 2'(ARB_SHAPED)) begin
-      group_wake_list = GLIST_W'({
-        group_wake_port, class_of(2'(ARB_SHAPED), '0, group_green_all[group_wake_node])
-      });
-    end
 
     // Releases of the hold unit go first, because they cannot wait
     group_push_valid = group_release_valid || group_wake_valid;
     group_push_node  = group_release_valid ? group_release_node : group_wake_node;
-    group_push_list  = group_release_valid ? group_release_list : group_wake_list;
   end
+
+  // Push a released or woken group under its port of now. The port is taken a cycle after
+  // the release, when the group is listed, so a port change of the release's own cycle is
+  // seen here and a later one walks the group.
+  always_ff @(posedge i_clk) begin
+    group_push1_node_r <= group_push_node;
+  end
+
+  assign group_push1_port = group_port_r[group_push1_node_r][PINDEX_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!clear_n) begin
@@ -924,23 +947,6 @@ module stm_sched
     end else begin
       if (group_push_valid) group_dormant_r[group_push_node] <= 1'b0;
       if (group_dormant_set) group_dormant_r[group_node[GINDEX_W-1:0]] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (group_dormant_set) begin
-      group_dormant_class_r[group_node[GINDEX_W-1:0]] <= group_hold_list[CLASS_W-1:0];
-    end
-  end
-
-  // Release a group under its port of now, in the class of its color under a shaped port
-  always_comb begin
-    group_release_port = group_port_r[group_release_node][PINDEX_W-1:0];
-    group_release_list = GLIST_W'({group_release_port, group_release_saved[CLASS_W-1:0]});
-    if (port_mode_r[group_release_port] == 2'(ARB_SHAPED)) begin
-      group_release_list = GLIST_W'({
-        group_release_port, class_of(2'(ARB_SHAPED), '0, group_green_all[group_release_node])
-      });
     end
   end
 
@@ -1007,8 +1013,8 @@ module stm_sched
       .o_list_busy(queue_list_busy),
       .o_arriving_valid(queue_arriving_valid),
       .o_arriving_node(queue_arriving_node),
-      .i_probe_valid(hook_probe),
-      .i_probe_node(NODE_W'(hook_queue_r[0])),
+      .i_probe_valid(hook_probe || regroup_probe),
+      .i_probe_node(NODE_W'(regroup_probe_wait_r ? regroup_queue_r : hook_queue_r[0])),
       .o_probe_done(queue_probe_done),
       .o_probe_node(queue_probe_node),
       .o_probe_backlog(queue_probe_backlog),
@@ -1032,7 +1038,9 @@ module stm_sched
       .o_arrive_held(queue_arrive_held),
       .i_release_valid(queue_release_valid),
       .i_release_node(NODE_W'(queue_release_node)),
-      .i_release_list(queue_release_list),
+      .i_release_parent(QPARENT_W'(queue_release_group)),
+      .i_release1_parent(QPARENT_W'(queue_release1_group_r)),
+      .i_release1_mode(group_mode_r[queue_release1_group_r]),
       .o_parent_pending(queue_parent_pending)
   );
 
@@ -1066,9 +1074,13 @@ module stm_sched
       .i_hold_valid   (queue_hold_valid),
       .i_hold_node    (queue_hold_node[QINDEX_W-1:0]),
       .i_hold_want    (queue_hold_want),
-      .i_hold_list    (queue_hold_list),
+      .i_hold_list    (queue_hold_to),
       .i_want_valid   (queue_arrive_held),
       .i_want_node    (queue_arriving_node),
+      .i_move_valid   (queue_move_valid),
+      .i_move_node    (regroup_queue_r),
+      .i_move_list    (QLIST_W'({regroup_group_r[GINDEX_W-1:0], CLASS_W'(0)})),
+      .o_move_busy    (queue_move_busy),
       .o_grant_valid  (queue_grant_valid),
       .o_grant_node   (queue_grant_node),
       .o_grant_value  (queue_grant_value),
@@ -1079,15 +1091,22 @@ module stm_sched
       .o_release_list (queue_release_saved)
   );
 
-  // Release a queue into the list it left, in the class of its color under a shaped group
-  always_comb begin
-    queue_release_group = queue_release_saved[QLIST_W-1:CLASS_W];
-    queue_release_list  = queue_release_saved;
-    if (group_mode_r[queue_release_group] == 2'(ARB_SHAPED)) begin
-      queue_release_list = QLIST_W'({
-        queue_release_group, class_of(2'(ARB_SHAPED), '0, queue_green_all[queue_release_node])
-      });
+  // Release a queue under its group of now, which the hold unit keeps. The queue level
+  // chooses the class from the group's mode and the queue's priority of now, and takes the
+  // mode a cycle after the release, once the queue counts as on its way.
+  assign queue_release_group = queue_release_saved[QLIST_W-1:CLASS_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!clear_n) begin
+      queue_release1_valid_r <= 1'b0;
+    end else begin
+      queue_release1_valid_r <= queue_release_valid;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    queue_release1_node_r  <= queue_release_node;
+    queue_release1_group_r <= queue_release_group;
   end
 
   // ---------------------------------------------------------------------------
@@ -1291,9 +1310,11 @@ module stm_sched
       end
     end
 
-    // A queue can be listed while its notice is still on its way to the group level, so a
-    // mode change must walk the group's queue lists although the group is not listed yet
-    cfg_group_queues_in_flight = cfg_group_in_flight ||
+    // A group's queue lists can hold queues while the group is not listed, because a notice
+    // is still on its way to the group level, the group is held, or a released queue is on its
+    // way into the lists. A mode change walks them then too.
+    cfg_group_queues_in_flight = cfg_group_in_flight || group_eligible[cfg_group] ||
+        (queue_release1_valid_r && queue_release1_group_r == cfg_group) ||
         (notice_valid_r && notice_group_r[GINDEX_W-1:0] == cfg_group);
     for (int stage = 0; stage < NOTICE_DELAY; stage++) begin
       if (notice_delay_valid_r[stage] && notice_delay_group_r[stage] == cfg_group) begin
@@ -1387,7 +1408,8 @@ module stm_sched
     end else begin
       queue_walk_start_r <= (cfg_write_queue && cfg_queue_walk) ||
           (cfg_write_group && cfg_group_queue_walk) ||
-          (regroup1_valid_r && regroup_listed && map_group != regroup_group_r);
+          (regroup1_valid_r && regroup_listed && map_group != regroup_group_r) ||
+          regroup_late_walk;
       group_walk_start_r <= (cfg_write_group && cfg_group_group_walk) ||
           (cfg_write_port && cfg_port_walk) || switch_walk;
     end
@@ -1564,7 +1586,8 @@ module stm_sched
 
   // Take a change only while no walk runs and no config access is under way
   assign o_regroup_ready = init_done_r && !walk_any && !cfg_busy && !cfg_pending_r &&
-      !move_old_r && !move_new_r && (hook_valid_r == '0) && !hook_move_valid_r;
+      !move_old_r && !move_new_r && (hook_valid_r == '0) && !hook_move_valid_r &&
+      !queue_move_busy;
   assign regroup_take = i_regroup_valid && o_regroup_ready;
 
   always_ff @(posedge i_clk) begin
@@ -1589,6 +1612,34 @@ module stm_sched
   assign regroup_listed = queue_listed[regroup_queue_r] ||
       (notice1_valid_r && notice1_queue_r[QINDEX_W-1:0] == regroup_queue_r);
 
+  // Give a held queue its new group in the hold unit, which releases it there, and probe its
+  // backlog to move it between the group counts. A release of the change's own cycle went out
+  // under the old group, so that queue is walked instead, a cycle late.
+  assign regroup_held = regroup1_valid_r && !regroup_listed && map_group != regroup_group_r &&
+      queue_held[regroup_queue_r];
+  assign queue_move_valid = regroup_held;
+  assign regroup_late_walk = regroup_probe_wait_r && !regroup_probe_sent_r &&
+      queue_release1_valid_r && queue_release1_node_r == regroup_queue_r;
+
+  // A listed queue can leave its list for want of grant before the walk reaches it. Hold it
+  // under its new group then, and probe it once the walk has ended.
+  assign regroup_walk_wait = regroup_walk_wait_r ||
+      (regroup1_valid_r && regroup_listed && map_group != regroup_group_r);
+  assign regroup_late_hold = regroup_walk_wait && queue_hold_valid &&
+      queue_hold_node[QINDEX_W-1:0] == regroup_queue_r;
+  assign queue_hold_to = regroup_late_hold ?
+      QLIST_W'({regroup_group_r[GINDEX_W-1:0], queue_hold_list[CLASS_W-1:0]}) : queue_hold_list;
+
+  always_ff @(posedge i_clk) begin
+    if (!clear_n) begin
+      regroup_walk_wait_r <= 1'b0;
+    end else if (regroup_walk_wait && !queue_walk_moved && !regroup_late_hold && regroup_active_r) begin
+      regroup_walk_wait_r <= 1'b1;
+    end else begin
+      regroup_walk_wait_r <= regroup_late_walk;
+    end
+  end
+
   // Count the queue's notices after the change, which its new group has already counted
   always_ff @(posedge i_clk) begin
     if (!clear_n) begin
@@ -1599,8 +1650,7 @@ module stm_sched
         regroup_active_r <= 1'b1;
         regroup_post_r   <= '0;
       end else if (regroup_active_r && !regroup0_valid_r && !regroup1_valid_r &&
-                   !queue_walk_start_r &&
-                   !queue_walk_busy) begin
+                   !queue_walk_start_r && !queue_walk_busy && !regroup_probe_wait_r) begin
         regroup_active_r <= 1'b0;
       end
       if (regroup_active_r && !regroup0_valid_r && notice_valid_r &&
@@ -1610,13 +1660,47 @@ module stm_sched
     end
   end
 
+  // Probe a held queue in a look slot that no walk and no config access takes. The queue can
+  // be released into its new group before the probe and picked there, and those picks are
+  // counted, because the new group's pick count has them.
+  assign regroup_probe = regroup_probe_wait_r && !regroup_probe_sent_r && !regroup_late_walk &&
+      !stage2_cfg_r && !queue_walk_busy && !queue_walk_start_r;
+  assign regroup_probe_done = queue_probe_done && regroup_probe_sent_r;
+  assign hook_probe_done = queue_probe_done && !regroup_probe_sent_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!clear_n) begin
+      regroup_probe_wait_r <= 1'b0;
+      regroup_probe_sent_r <= 1'b0;
+      regroup_picks_r      <= '0;
+    end else begin
+      if (regroup_held || regroup_late_hold) begin
+        regroup_probe_wait_r <= 1'b1;
+      end else if (regroup_probe_done || regroup_late_walk) begin
+        regroup_probe_wait_r <= 1'b0;
+      end
+      if (regroup_probe) begin
+        regroup_probe_sent_r <= 1'b1;
+      end else if (regroup_probe_done) begin
+        regroup_probe_sent_r <= 1'b0;
+      end
+      if (regroup_held || regroup_late_hold) begin
+        regroup_picks_r <= '0;
+      end else if (queue_take && queue_node[QINDEX_W-1:0] == regroup_queue_r) begin
+        regroup_picks_r <= regroup_picks_r + 1'b1;
+      end
+    end
+  end
+
   // Move the queue's backlog from its old group to the new one when the walk moves the queue
+  // or the probe reads a held one
   always_ff @(posedge i_clk) begin
     if (!clear_n) begin
       move_old_r <= 1'b0;
       move_new_r <= 1'b0;
     end else begin
-      if (queue_walk_moved && queue_walk_backlog != regroup_post_r &&
+      if (((queue_walk_moved && queue_walk_backlog != regroup_post_r) ||
+           (regroup_probe_done && queue_probe_backlog + regroup_picks_r != regroup_post_r)) &&
           !excluded_r[regroup_queue_r]) begin
         move_old_r <= 1'b1;
       end else if (move_old_r) begin
@@ -1630,6 +1714,9 @@ module stm_sched
 
   always_ff @(posedge i_clk) begin
     if (queue_walk_moved) move_count_r <= queue_walk_backlog - regroup_post_r;
+    if (regroup_probe_done) begin
+      move_count_r <= queue_probe_backlog + regroup_picks_r - regroup_post_r;
+    end
   end
 
   // Tell the buffer manager while a group change would wait for a walk or a block
@@ -1674,7 +1761,7 @@ module stm_sched
   // reads it, less the notices that came after the block and plus the descriptors that
   // left without a pick meanwhile, which the group's count did not follow.
   assign hook_push = i_block_valid;
-  assign hook_pop = queue_probe_done;
+  assign hook_pop = hook_probe_done;
   assign hook_fill = (HOOK_W + 1)'($countones(hook_valid_r));
 
   always_ff @(posedge i_clk) begin
@@ -1745,7 +1832,7 @@ module stm_sched
 
   // Release the queue, give its group its backlog back, and list it again unless its shaper
   // holds it, which lists it when the hold ends
-  assign release_now = queue_probe_done && !hook_set_r[0];
+  assign release_now = hook_probe_done && !hook_set_r[0];
   assign relist_valid = release_now && (queue_probe_backlog != '0) &&
       !queue_listed[queue_probe_node[QINDEX_W-1:0]] &&
       !queue_held[queue_probe_node[QINDEX_W-1:0]] &&
@@ -1783,7 +1870,7 @@ module stm_sched
     if (!clear_n) begin
       hook_move_valid_r <= 1'b0;
     end else begin
-      hook_move_valid_r <= queue_probe_done &&
+      hook_move_valid_r <= hook_probe_done &&
           (hook_set_r[0] ? (queue_probe_backlog + hook_unpicks_r[0] != hook_notices_r[0]) :
                            (queue_probe_backlog != '0));
     end
@@ -1913,7 +2000,10 @@ module stm_sched
 
   probe_is_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      queue_probe_done |-> hook_valid_r[0] && queue_probe_node[QINDEX_W-1:0] == hook_queue_r[0]);
+      hook_probe_done |-> hook_valid_r[0] && queue_probe_node[QINDEX_W-1:0] == hook_queue_r[0]);
+
+  probes_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(regroup_probe && hook_probe));
 
   moves_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
