@@ -52,7 +52,11 @@ cycle in a stage register, where its bank is computed, so that the late write
 enables of the units do not pass through the bank selection. From the stage a
 write goes to its macro, or waits in a four-entry write buffer while its bank
 is being read or holds one of the two buffered writes that may drain in that
-cycle. Reads search the stage and the buffer, so a read still returns
+cycle. Two options serve RAMs whose record is read and rewritten in every cycle
+(the per-flow RAMs of the ordered release): ``ROTATE_DRAIN`` starts the drain
+search from a slot that rotates every cycle, so that no buffered write waits
+behind a newer one, and ``HIT_FREES_BANK`` leaves the bank of a read that the
+stage or the buffer serves to the writes. Reads search the stage and the buffer, so a read still returns
 the newest word. ``o_wr_ready`` is a register, and it falls while the stage
 holds a write that the full buffer cannot take. Writes still waiting in the
 stage or the buffer are lost in a reset, which is harmless because every unit sweeps its
@@ -112,6 +116,10 @@ Signal            Direction  Meaning
 ``regroup_queue`` bufmgr out The queue
 ``regroup_group`` bufmgr out Its new group
 ``regroup_ready`` sched out  Taken when valid and ready
+``walk_running``  sched out  A walk, a group change or a layout switch runs. The
+                             buffer manager refuses a ``QUEUE`` group change
+                             meanwhile, so a group change is taken within 32
+                             cycles
 ================= ========== ===================================================
 
 Scheduler to buffer manager
@@ -143,6 +151,12 @@ Signal                Direction  Meaning
 ``offer_done``        sched out  One per offer, in offer order
 ``offer_taken``       sched out  The offer produced a pick
 ``offer_port``        sched out  Port of the offer that is done
+``offer_counted``     sched out  The answer carries a count in ``offer_left``
+``offer_left``        sched out  What the port has left after this pick, at least:
+                                 the picked group's backlog if it stays listed and
+                                 one for each other group of its list, up to 15.
+                                 The pacer prefers ports whose count exceeds their
+                                 unanswered offers
 ``port_backlog``      sched out  One bit per port: it has a queue the scheduler can
                                  pick. It may be stale by a few cycles.
 ``switch_busy``       pacer out  A layout switch runs
