@@ -1667,8 +1667,15 @@ module tb;
     if (cycle > timed_out_at + lifetime_cycles - 200) fail("wrap took longer than the lifetime");
     watch_hold(flow, timed_out_at + (17 * longint'(lifetime_cycles)) / 16 + HOLD_SLACK,
                timed_out_at + 3 * lifetime_cycles, released);
-    $display("MEASURE hold: flow %0d reissued ticket %0d %0d cycles after its timeout (ENGINE_LIFETIME %0d)",
-             flow, lost, released - timed_out_at, lifetime_cycles);
+    check_reissue(flow, lost, timed_out_at, released, "");
+  endtask
+
+  // Check that a remembered ticket was reissued no earlier than its lifetime and released
+  task automatic check_reissue(input int flow, input logic [TICKET_W-1:0] lost,
+                               input longint timed_out_at, input longint released,
+                               input string context_text);
+    $display("MEASURE hold: flow %0d reissued ticket %0d %0d cycles after its timeout%s (ENGINE_LIFETIME %0d)",
+             flow, lost, released - timed_out_at, context_text, lifetime_cycles);
     if (released - timed_out_at < lifetime_cycles - HOLD_SLACK) begin
       fail($sformatf("flow %0d reissued ticket %0d %0d cycles after its timeout, before the lifetime",
                      flow, lost, released - timed_out_at));
@@ -1729,16 +1736,7 @@ module tb;
       end
     end
     released = cycle - TICKET_LATENCY - 1;
-    $display("MEASURE hold: flow %0d reissued ticket %0d %0d cycles after its timeout, across two soft resets (ENGINE_LIFETIME %0d)",
-             flow, lost, released - timed_out_at, lifetime_cycles);
-    if (released - timed_out_at < lifetime_cycles - HOLD_SLACK) begin
-      fail($sformatf("flow %0d reissued ticket %0d %0d cycles after its timeout, before the lifetime",
-                     flow, lost, released - timed_out_at));
-    end
-    wait_drained();
-    if (!release_cycle.exists(key_of(flow, lost))) begin
-      fail($sformatf("reissued ticket %0d of flow %0d did not release its descriptor", lost, flow));
-    end
+    check_reissue(flow, lost, timed_out_at, released, ", across two soft resets");
     check_counts();
     check_flow_entry(flow);
   endtask
