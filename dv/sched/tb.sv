@@ -1759,6 +1759,18 @@ module tb;
     end
   endtask
 
+  // Spend the burst and allowance of node 0 so that it is parked with backlog
+  task automatic park_with_backlog(input logic [7:0] table_id, input longint rate,
+                                   input int frames, input string label, output int picks);
+    set_node_bucket(table_id, 0, 1'b1, rate, LEN_MAX);
+    notice(0, frames, LEN_MAX);
+    wait_notices();
+    run_until_parked(0, label, picks);
+    if (picks == 0 || picks >= frames) begin
+      fail($sformatf("%s: %0d of %0d frames before the park", label, picks, frames));
+    end
+  endtask
+
   // A node parked by its shaper rejoins its parent of now, in the class of that parent's mode:
   // a queue that changed group is picked only on its new group's port, and a group that
   // changed port only on its new port. The new parent is in SP mode with a sibling of a
@@ -1783,15 +1795,7 @@ module tb;
       set_queue(0, 5, LEN_MAX);
       set_queue(sibling, 3, LEN_MAX);
     end
-    set_node_bucket(table_id, 0, 1'b1, rate, LEN_MAX);
-
-    // Spend the burst and allowance so that the node is parked with backlog
-    notice(0, frames, LEN_MAX);
-    wait_notices();
-    run_until_parked(0, label, picks);
-    if (picks == 0 || picks >= frames) begin
-      fail($sformatf("%s: %0d of %0d frames before the park", label, picks, frames));
-    end
+    park_with_backlog(table_id, rate, frames, label, picks);
 
     // Move the parked node to port 1 and offer every port while the sibling is busy
     if (group_level) set_group(0, int'(ARB_DWRR), 1, 5);
@@ -1855,14 +1859,7 @@ module tb;
       set_queue(0, 5, LEN_MAX);
       set_queue(1, 3, LEN_MAX);
     end
-    set_node_bucket(table_id, 0, 1'b1, rate, LEN_MAX);
-
-    notice(0, frames, LEN_MAX);
-    wait_notices();
-    run_until_parked(0, label, picks);
-    if (picks == 0 || picks >= frames) begin
-      fail($sformatf("%s: %0d of %0d frames before the park", label, picks, frames));
-    end
+    park_with_backlog(table_id, rate, frames, label, picks);
 
     // Keep the sibling's higher class busy, then raise the parked node above it
     offer_mode = OFFER_FIXED;
