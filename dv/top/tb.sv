@@ -487,4 +487,15 @@ module tb;
   `TOP_TEST(ticket_dead_flows)
   `TOP_TEST(soft_hold)
 
+  // Tests of an SP port's offers, lone shaped children and hold unit events under traffic
+  `include "tb_events.svh"
+
+  `TOP_TEST(offer_sp_port)
+  `TOP_TEST(shape_lone_green)
+  `TOP_TEST(shape_lone_green_port)
+  `TOP_TEST(parked_rewrite_queue)
+  `TOP_TEST(parked_rewrite_group)
+  `TOP_TEST(eval_traffic_group)
+  `TOP_TEST(eval_traffic_random)
+
 endmodule
