@@ -402,6 +402,16 @@
     return pack_shape(cfg_random_rate(), BURST_W'($urandom_range(CFG_BURST_MAX, LEN_MAX)));
   endfunction
 
+  // Spread the rates evenly over the decades from 1 Mb/s to 400 Gb/s, so that
+  // many writes meet a node parked on the wheel
+  function automatic logic [63:0] decade_shape_word();
+    real gbps = 0.001 * $pow(10.0, $log10(400000.0) * real'($urandom_range(1000000, 0)) / 1.0e6);
+    logic [RATE_W-1:0] rate = rate_of_gbps(gbps);
+    if (rate < RATE_MIN) rate = RATE_MIN;
+    if ($urandom_range(99, 0) < CFG_ZERO_RATE_PERCENT) rate = '0;
+    return pack_shape(rate, BURST_W'($urandom_range(CFG_BURST_MAX, LEN_MAX)));
+  endfunction
+
   function automatic int table_size(input stm_table_e table_id);
     case (table_id)
       TBL_FLOW: return FLOWS;
@@ -488,7 +498,7 @@
     for (int number = 0; number < EVAL_WRITES; number++) begin
       int group = groups[$urandom_range(CFG_QUEUES - 1, 0)];
       int index = 2 * group + 1;
-      logic [63:0] word = random_shape_word();
+      logic [63:0] word = decade_shape_word();
       logic [63:0] unused;
       string what = $sformatf("write %0d, group %0d peak bucket rate %0d burst %0d", number, group,
                               word[RATE_W-1:0], word[40+:BURST_W]);
