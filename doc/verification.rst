@@ -1332,6 +1332,76 @@ soft_hold          ``TIMEOUT`` = 64 and ``ENGINE_LIFETIME`` =       Timeout, Sof
                    order
 ================== ================================================ ===================================
 
+SP offers, lone children and hold unit events
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests in ``tb_events.svh`` check an SP port beside a backlogged port, a
+child alone under a shaped parent that turns green, a parked node whose peak
+bucket is turned off while its sibling is picked in every cycle, and table
+commands under one completion and one send per cycle. The table commands go
+through the window with no bus delay, and each is timed from the reply to its
+``TBL_CMD`` write to the status read that finds it done. A status read that
+still finds it busy 64 cycles or more after that reply, or an ``ERROR`` for a
+legal command, fails the test, and so does any assertion of the design.
+
+The share bound of ``shape_lone_green`` comes from DWRR with equal quanta of
+9,216 bytes: each child's bytes lie within one quantum plus 24 maximum frames
+(230,400 bytes) of half the window's bytes. The send bound of the parked
+rewrite tests is one turn of the sibling, which is one quantum of 64-byte
+frames (144 picks), plus 24 picks in flight and 32 cycles of the pick and
+send pipeline, 200 cycles in all.
+
+===================== ============================================= ===================================
+Test                  What it checks                                Specification rule
+===================== ============================================= ===================================
+offer_sp_port         Port 0 in the even slots and in SP mode, with The port calendar, Scheduling
+                      group 0 at priority 0 and group 16 at         (target a)
+                      priority 1, and port 1 in the odd slots, both
+                      with limits of 64. Group 16 and port 1 each
+                      hold 3,000 descriptors of 64 bytes, and group
+                      0 gets one every 3 to 8 cycles from an
+                      ordered flow. Each port sends at least 0.49
+                      and both together at least 0.998 per cycle
+                      over 2,000 cycles
+shape_lone_green      Group 0 in shaped mode on port 0 with queue 0 Scheduling, Shaping
+                      unshaped and 4,000 descriptors of 64 bytes.
+                      200 cycles after the port opens, queue 0's
+                      committed bucket is set to 400 Gb/s with a
+                      burst of 20,000. 400 cycles later queue 1,
+                      green at 400 Gb/s with the largest burst,
+                      gets one 9,216-byte frame per cycle. Over
+                      1,000 cycles both keep backlog, each sends
+                      within 230,400 bytes of half of both, and
+                      queue 0 sends more than half the frames
+shape_lone_green_port As ``shape_lone_green`` one level up, with    Scheduling, Shaping
+                      port 0 in shaped mode and groups 0 and 16
+parked_rewrite_queue  Queue y with a peak bucket of 1 Mb/s and a    Eligibility and the wheel, Shaping
+                      burst of 9,216 and 80 jumbo frames, its
+                      unshaped sibling with 3,920 frames of 64
+                      bytes, limit 64. y sends at most two frames
+                      and is parked. Its peak bucket is then turned
+                      off, and y sends within 200 cycles of the
+                      end of that command
+parked_rewrite_group  As ``parked_rewrite_queue`` with the peak     Eligibility and the wheel, Shaping
+                      bucket on a group and the sibling in another
+                      group of the same port
+eval_traffic_group    24 queues on 24 groups over every port, 12    Table window, Shaping
+                      ordered flows of 64-byte frames completed 4
+                      cycles after the response, 10,000
+                      descriptors queued first. 200 writes of the
+                      groups' peak buckets, one every 5 to 150
+                      cycles, with rates spread evenly over the
+                      decades from 1 Mb/s to 400 Gb/s and 10% off,
+                      each read back
+eval_traffic_random   The traffic of ``eval_traffic_group`` with    Table window, Shaping
+                      240 random commands 0 to 20 cycles apart:
+                      shaper writes at every level and bucket,
+                      shaper, scheduling, calendar, credit limit
+                      and ``QUEUE`` entries written back with their
+                      own values, and reads of any table. Also on
+                      ``top_macros``
+===================== ============================================= ===================================
+
 Hierarchy tests
 ~~~~~~~~~~~~~~~
 
