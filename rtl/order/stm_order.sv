@@ -65,12 +65,15 @@ module stm_order
   localparam int AGE_W = 5;
   localparam int WAIT_DEPTH = 2;
   localparam int WAIT_W = $clog2(WAIT_DEPTH + 1);
+  localparam int CACHE_ENTRIES = 4;
+  localparam int CACHE_W = $clog2(CACHE_ENTRIES);
 
   typedef enum logic [2:0] {
     CFG_IDLE,
     CFG_ISSUE,
     CFG_LOOKUP,
     CFG_SERVE,
+    CFG_READ,
     CFG_REPLY
   } cfg_state_e;
 
@@ -161,13 +164,11 @@ module stm_order
   stm_flow_mode_t                    c1_mode_record;
   logic                              c1_ordered;
   logic                              c1_to_rob;
-  logic            [   TICKET_W-1:0] c1_serving;
   logic                              c2_valid_r;
   logic                              c2_ordered_r;
   logic                              c2_skip_r;
   logic            [ FLOW_IDX_W-1:0] c2_flow_r;
   logic            [     DESC_W-1:0] c2_desc_r;
-  logic            [   TICKET_W-1:0] c2_serving_r;
   logic            [   TICKET_W-1:0] c2_serving;
   logic                              unordered_pass;
   logic                              unordered_skip;
@@ -196,7 +197,28 @@ module stm_order
   logic            [ FLOW_IDX_W-1:0] serving_wr_addr;
   logic            [   TICKET_W-1:0] serving_wr_data;
   logic                              serving_wr_ready;
+  logic                              serving_wr_taken;
+  logic                              serving_lookup;
+  logic            [ FLOW_IDX_W-1:0] serving_rd_addr;
   logic            [   TICKET_W-1:0] serving_rd_data;
+  logic            [   TICKET_W-1:0] serving_read;
+  logic            [   TICKET_W-1:0] serving_now;
+
+  // Now-serving cache
+  logic            [CACHE_ENTRIES-1:0] cache_valid_r;
+  logic            [ FLOW_IDX_W-1:0] cache_flow_r       [CACHE_ENTRIES];
+  logic            [   TICKET_W-1:0] cache_serving_r    [CACHE_ENTRIES];
+  logic            [    CACHE_W-1:0] cache_victim_r;
+  logic            [CACHE_ENTRIES-1:0] cache_match;
+  logic            [CACHE_ENTRIES-1:0] cache_present;
+  logic                              cache_hit;
+  logic            [   TICKET_W-1:0] cache_data;
+  logic                              cache_fill;
+  logic            [   TICKET_W-1:0] cache_fill_data;
+  logic                              s2_valid_r;
+  logic                              s2_hit_r;
+  logic            [ FLOW_IDX_W-1:0] s2_flow_r;
+  logic            [   TICKET_W-1:0] s2_data_r;
   logic                              hist0_valid_r;
   logic            [ FLOW_IDX_W-1:0] hist0_flow_r;
   logic            [   TICKET_W-1:0] hist0_serving_r;
@@ -579,9 +601,9 @@ module stm_order
                     && (int'(dq_count) + int'(c1_valid_r) + int'(c2_valid_r) + 1 <= DQ_DEPTH);
   assign cpl_fire = i_cpl_valid && o_cpl_ready;
 
-  // Read mode and now-serving of the flow
-  assign flow_rd_en = cpl_fire || (cfg_state_r == CFG_SERVE);
-  assign flow_rd_addr = (cfg_state_r == CFG_SERVE) ? cfg_flow_r : i_cpl_flow[FLOW_IDX_W-1:0];
+  // Read the mode of the flow
+  assign flow_rd_en = cpl_fire;
+  assign flow_rd_addr = i_cpl_flow[FLOW_IDX_W-1:0];
 
   // Queue retirements and mode writes in front of the mode RAM
   assign mode_push = (i2_valid_r && i2_retire_r) || (cfg_serve_fire && cfg_apply_r);
@@ -652,6 +674,82 @@ module stm_order
     end
   end
 
+  // Look up now-serving in C1, and for a FLOW table read in the cycle after its
+  // C0 slot, when C1 is empty. The address comes from registers, so the cache
+  // compare in front of the RAM stays off the completion port.
+  assign serving_lookup  = c1_valid_r || (cfg_state_r == CFG_READ);
+  assign serving_rd_addr = (cfg_state_r == CFG_READ) ? cfg_flow_r : c1_flow_r;
+  assign serving_wr_taken = sweep_done_r && serving_wr_en && serving_wr_ready;
+
+  // Serve a flow read in the last few lookups from the cache, and leave the RAM bank
+  // to the writes. On the macro mapping a flow that completes every cycle would
+  // otherwise hold its bank against the skips of the flows that share it.
+  always_comb begin
+    cache_hit  = 1'b0;
+    cache_data = serving_now;
+    for (int e = 0; e < CACHE_ENTRIES; e++) begin
+      cache_match[e] = cache_valid_r[e] && (cache_flow_r[e] == serving_rd_addr);
+      if (cache_match[e]) begin
+        cache_hit  = 1'b1;
+        cache_data = cache_serving_r[e];
+      end
+    end
+    if (s2_valid_r && (s2_flow_r == serving_rd_addr)) begin
+      cache_hit  = 1'b1;
+      cache_data = serving_now;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!clear_n) begin
+      s2_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r <= serving_lookup;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s2_hit_r  <= cache_hit;
+    s2_flow_r <= serving_rd_addr;
+    s2_data_r <= cache_data;
+  end
+
+  // Take the word as of the lookup, then the write made in the lookup cycle
+  assign serving_read = s2_hit_r ? s2_data_r : serving_rd_data;
+  assign serving_now = (hist0_valid_r && (hist0_flow_r == s2_flow_r)) ? hist0_serving_r : serving_read;
+
+  // Fill the oldest entry after a lookup of a flow that is not cached
+  always_comb begin
+    for (int e = 0; e < CACHE_ENTRIES; e++) begin
+      cache_present[e] = cache_valid_r[e] && (cache_flow_r[e] == s2_flow_r);
+    end
+    cache_fill = s2_valid_r && !(|cache_present);
+    cache_fill_data = (serving_wr_taken && (serving_wr_addr == s2_flow_r)) ? serving_wr_data : serving_now;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!clear_n || !sweep_done_r) begin
+      cache_valid_r  <= '0;
+      cache_victim_r <= '0;
+    end else if (cache_fill) begin
+      cache_valid_r[cache_victim_r] <= 1'b1;
+      cache_victim_r <= cache_victim_r + 1'b1;
+    end
+  end
+
+  // Write every taken now-serving write through to the RAM and into its entry
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < CACHE_ENTRIES; e++) begin
+      if (serving_wr_taken && (cache_flow_r[e] == serving_wr_addr)) begin
+        cache_serving_r[e] <= serving_wr_data;
+      end
+    end
+    if (cache_fill) begin
+      cache_flow_r[cache_victim_r]    <= s2_flow_r;
+      cache_serving_r[cache_victim_r] <= cache_fill_data;
+    end
+  end
+
   stm_ram_1r1w #(
       .DEPTH(FLOWS),
       .WIDTH(TICKET_W),
@@ -659,8 +757,8 @@ module stm_order
   ) u_serving_ram (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_rd_en(flow_rd_en),
-      .i_rd_addr(flow_rd_addr),
+      .i_rd_en(serving_lookup && !cache_hit),
+      .i_rd_addr(serving_rd_addr),
       .o_rd_data(serving_rd_data),
       .i_wr_en(serving_wr_en),
       .i_wr_addr(serving_wr_addr),
@@ -708,29 +806,16 @@ module stm_order
   // Send a remembered ticket to the ROB whatever its mode, so it is judged late there
   assign c1_to_rob = c1_ordered || c1_remembered;
 
-  // Forward the now-serving writes made since the read
-  always_comb begin
-    c1_serving = serving_rd_data;
-    if (hist0_valid_r && (hist0_flow_r == c1_flow_r)) begin
-      c1_serving = hist0_serving_r;
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     c2_ordered_r <= c1_to_rob;
     c2_skip_r    <= c1_skip_r;
     c2_flow_r    <= c1_flow_r;
     c2_ticket_r  <= c1_ticket_r;
     c2_desc_r    <= c1_desc_r;
-    c2_serving_r <= c1_serving;
   end
 
-  always_comb begin
-    c2_serving = c2_serving_r;
-    if (hist0_valid_r && (hist0_flow_r == c2_flow_r)) begin
-      c2_serving = hist0_serving_r;
-    end
-  end
+  // The completion in C2 made the last lookup
+  assign c2_serving = serving_now;
 
   assign unordered_pass = c2_valid_r && !c2_ordered_r && !c2_skip_r;
   assign unordered_skip = c2_valid_r && !c2_ordered_r && c2_skip_r;
@@ -940,12 +1025,8 @@ module stm_order
                        && (!cfg_apply_r || (mq_room && !(i2_valid_r && i2_retire_r)))
                        && (!cfg_set_serving || serving_wr_ready);
 
-  always_comb begin
-    cfg_serving = serving_rd_data;
-    if (hist0_valid_r && (hist0_flow_r == cfg_flow_r)) begin
-      cfg_serving = hist0_serving_r;
-    end
-  end
+  // The lookup in CFG_READ sees every write up to the C0 slot
+  assign cfg_serving = serving_read;
 
   always_comb begin
     cfg_state_nxt = cfg_state_r;
@@ -969,8 +1050,11 @@ module stm_order
       end
       CFG_SERVE: begin
         if (cfg_serve_fire) begin
-          cfg_state_nxt = CFG_REPLY;
+          cfg_state_nxt = cfg_write_r ? CFG_REPLY : CFG_READ;
         end
+      end
+      CFG_READ: begin
+        cfg_state_nxt = CFG_REPLY;
       end
       CFG_REPLY: begin
         cfg_state_nxt     = CFG_IDLE;
@@ -1142,5 +1226,13 @@ module stm_order
   serving_write_ready :
   assert property (@(posedge i_clk) disable iff (!clear_n)
       release_fire |-> serving_wr_ready && !(cfg_serve_fire && cfg_set_serving));
+
+  // The FLOW table read takes the now-serving lookup only while C1 is empty
+  config_lookup_alone :
+  assert property (@(posedge i_clk) disable iff (!clear_n) (cfg_state_r == CFG_READ) |-> !c1_valid_r);
+
+  cache_entries_distinct :
+  assert property (@(posedge i_clk) disable iff (!clear_n)
+      $onehot0(cache_match) && $onehot0(cache_present));
 
 endmodule
