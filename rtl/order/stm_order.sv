@@ -136,6 +136,7 @@ module stm_order
   logic            [     FLOW_W-1:0] rsp_flow_r;
   logic            [   TICKET_W-1:0] rsp_ticket_r;
   logic            [ WQ_COUNT_W-1:0] wq_count;
+  logic                              issue_hot;
   logic                              wq_room;
   logic                              rob_room;
   logic            [      ENTRY_W:0] rob_claims;
@@ -190,6 +191,7 @@ module stm_order
   logic            [     MODE_W-1:0] mq_wr_data;
   logic                              mode_fwd_hit;
   logic                              unused_mode_queued;
+  logic                              unused_mode_hot;
   logic            [     MODE_W-1:0] mode_fwd_data;
   logic                              mode_wr_ready;
   logic            [     MODE_W-1:0] mode_rd_data;
@@ -491,7 +493,8 @@ module stm_order
       .DEPTH(WQ_DEPTH),
       .ADDR_W(FLOW_IDX_W),
       .DATA_W(ISSUE_W),
-      .KEEP_LAST(1'b1)
+      .KEEP_LAST(1'b1),
+      .KEEP_HOT(1'b1)
   ) u_issue_wbuf (
       .i_clk(i_clk),
       .i_rst_n(clear_n),
@@ -499,6 +502,7 @@ module stm_order
       .i_push_addr(i1_index),
       .i_push_data(issue_update),
       .o_count(wq_count),
+      .o_hot(issue_hot),
       .o_wr_en(wq_wr_en),
       .o_wr_addr(wq_wr_addr),
       .o_wr_data(wq_wr_data),
@@ -622,6 +626,7 @@ module stm_order
       .i_push_addr(mode_push_addr),
       .i_push_data(MODE_W'(mode_push_data)),
       .o_count(mq_count),
+      .o_hot(unused_mode_hot),
       .o_wr_en(mq_wr_en),
       .o_wr_addr(mq_wr_addr),
       .o_wr_data(mq_wr_data),
@@ -1141,7 +1146,7 @@ module stm_order
   assign o_reject_evt = reject_r;
 
   // Nothing of a ticket request, a taken completion or a release is left in flight
-  assign o_quiet = !i1_valid_r && !i2_valid_r && !rsp_valid_r && (wq_count == '0) && (mq_count == '0)
+  assign o_quiet = !i1_valid_r && !i2_valid_r && !rsp_valid_r && (wq_count == '0) && !issue_hot && (mq_count == '0)
                 && !c1_valid_r && !c2_valid_r && !releasable && (desc_inflight == '0) && ordered_empty
                 && unordered_empty && !enq_valid_r;
 

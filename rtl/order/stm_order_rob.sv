@@ -708,6 +708,7 @@ module stm_order_rob
   assign desc_push = accept && !c2_skip_r;
 
   logic unused_desc_queued;
+  logic unused_desc_hot;
 
   stm_order_wbuf #(
       .DEPTH(DQ_DEPTH),
@@ -721,6 +722,7 @@ module stm_order_rob
       .i_push_addr(c2_entry_r),
       .i_push_data(c2_code_r),
       .o_count(o_desc_queue_count),
+      .o_hot(unused_desc_hot),
       .o_wr_en(desc_wr_en),
       .o_wr_addr(desc_wr_addr),
       .o_wr_data(desc_wr_data),
