@@ -487,4 +487,11 @@ module tb;
   `TOP_TEST(ticket_dead_flows)
   `TOP_TEST(soft_hold)
 
+  // Tests of tickets outstanding at a soft reset and of dead flows in the live flow's bank
+  `include "tb_tickets.svh"
+
+  `TOP_TEST(soft_outstanding)
+  `TOP_TEST(soft_outstanding_flows)
+  `TOP_TEST(ticket_dead_bank)
+
 endmodule
