@@ -123,13 +123,16 @@ Results
 the eight units of ``dv/mutants/units_in_ci.txt`` listed. It took 434 s and
 ended with ``36 killed, 6 proved, 0 survived, 0 waived, 0 not run``.
 
-Four rows name a test other than the one first tried. M043 and M057 survived
+Five rows name a test other than the one first tried. M043 and M057 survived
 the shaper's random test and name ``shaper_macros full_bank``, which puts a
 read and a write into one bank of the macro RAMs in every cycle. M045 lets the
 write address ready through in reset and names ``regs:first_cycle:1``. M050
 widens the ``GROUP_SHAPE`` table in the register unit and names
 ``regs:window:1``, which checks that an index beyond each table never reaches
-the config bus.
+the config bus. M058 makes every ticket request read the issue RAM, which
+changes no result on the default mapping, so it survived the unit's random
+test and names ``order_timeout_macros:full_dead_flows_bank:1``, where the
+reads hold the live flow's bank and the ticket port closes.
 
 ========= =====
 Outcome   Rows
@@ -161,7 +164,6 @@ are those of the draw.
    M017,bufmgr,rtl/bufmgr/stm_bufmgr.sv:962,"``.i_wr_en(sweep_write || (advance && enq_we)),``","``.i_wr_en(sweep_write || (advance || enq_we)),``",``bufmgr:random:1``
    M019,sched,rtl/sched/stm_sched.sv:340,"``.i_wr_addr(notice1_queue_r[QINDEX_W-1:0]),``","``.i_wr_addr(notice1_queue_r[QINDEX_W-1:1]),``",``sched:random:1``
    M020,order,rtl/order/stm_order_rob.sv:346,"``assign pick_timeout = pick_valid_r && valid_r[pick_entry_r]``","``assign pick_timeout = pick_valid_r || valid_r[pick_entry_r]``",``order_timeout:lost_random:1``
-   M021,order,rtl/order/stm_order.sv:425,"``assign flow_rd_en = cpl_fire || (cfg_state_r == CFG_SERVE);``","``assign flow_rd_en = cpl_fire || (cfg_state_r != CFG_SERVE);``",``order:random:1``
    M022,order,rtl/order/stm_order_rob.sv:353,"``&& !(accept && (c2_entry_r == successor));``","``&& (accept && (c2_entry_r == successor));``",``order_timeout:cpl_timeout:1``
    M024,bufmgr,rtl/bufmgr/stm_bufmgr.sv:932,"``.i_wr_en(sweep_write || (advance && enq_we)),``","``.i_wr_en(sweep_write || (advance || enq_we)),``",``bufmgr:random:1``
    M026,order,rtl/order/stm_order.sv:271,"``assign rob_room = (free_count >= rob_claims + (ENTRY_W + 1)'(TICKET_RESERVE));``","``assign rob_room = (free_count > rob_claims + (ENTRY_W + 1)'(TICKET_RESERVE));``",``order:rob_full:1``
@@ -190,6 +192,7 @@ are those of the draw.
    M055,errmon,rtl/errmon/stm_errmon_flush.sv:90,"``assign walk_over = (state_r == FLUSH_WALK) && (next_r == len_r) && !w1_valid_r;``","``assign walk_over = (state_r == FLUSH_WALK) || (next_r == len_r) && !w1_valid_r;``",``top:flush_cases:1``
    M056,errmon,rtl/errmon/stm_errmon.sv:75,"``return queue[QUEUE_AW-1:0];``","``return queue[QUEUE_AW-1:1];``",``top:ecc_link_double:1``
    M057,shaper,rtl/shaper/stm_shaper.sv:183,"``assign write_copy = read_valid && !read_copy;``","``assign write_copy = read_valid || !read_copy;``",``shaper_macros:full_bank:1``
+   M058,order,rtl/order/stm_order.sv:455,"``assign issue_read_skip = !cfg_issue_slot && (wait_count_r == '0)``","``assign issue_read_skip = cfg_issue_slot && (wait_count_r == '0)``",``order_timeout_macros:full_dead_flows_bank:1``
 
 Rows that left the table
 ------------------------
@@ -230,4 +233,7 @@ M049 ``stm_order_rob.sv``, timeout pick     The release step moved into         
 M042 ``stm_shaper_pipe.sv``, floor of the   The committed tokens are now added in two M057,
      committed tokens                       parts and joined in stage 9               other,
                                                                                       seed 6
+M021 ``stm_order.sv``, read enable of the   Now-serving is looked up in C1, so a FLOW M058,
+     mode and now-serving RAMs              table read no longer reads the mode RAM   other,
+                                                                                      seed 7
 ==== ====================================== ========================================= ===========
