@@ -17,7 +17,8 @@ Module             Contents
 ``stm_order_rob``  Entry flip-flops, tag match, ordering stage, ready list,
                    release, descriptor RAM
 ``stm_order_wbuf`` Small write queue in front of a RAM write port, with a
-                   lookup of the newest queued write to an address
+                   lookup of the newest queued write to an address and, for
+                   the issue RAM, the hot record of a busy flow
 ``stm_order_tick`` Age tick of ``interval / 16`` cycles, at least one cycle
 ``stm_order_list`` Registered front of the ready list or the skip list: the
                    first three entries, the successors of the first two,
@@ -53,10 +54,11 @@ I1        Ticket issue          Forward from the write queue, park a request
 I2        Ticket issue          Allocate the entry and link it behind the
                                 flow's previous entry (ordering point)
 I3        Ticket issue          Ticket response on ``o_tkt_rsp_*``
-C0        Completion            Accept, read the mode RAM and now-serving RAM
-C1        Completion            Look up the hold table, route by ticket
-                                mode, match the tag {flow, ticket} against
-                                every entry, encode the descriptor (SECDED)
+C0        Completion            Accept, read the mode RAM
+C1        Completion            Look up now-serving and the hold table, route
+                                by ticket mode, match the tag {flow, ticket}
+                                against every entry, encode the descriptor
+                                (SECDED)
 C2        Completion            Classify and set ``complete`` (ordering
                                 point), queue the descriptor write, or push
                                 an unordered descriptor to its output queue
@@ -85,10 +87,13 @@ Array               Entries x bits               Contents
 =================== ============================ =========================================
 Issue RAM           ``FLOWS`` x 36               Next ticket (12), last entry (10),
                                                  switched (1), mode (1), boundary (12)
+Hot issue record    1 x 49                       valid, flow (12), record (36), in
+                                                 the issue write queue
 Mode RAM            ``FLOWS`` x 14               Copy of switched, mode and boundary for
                                                  the completion path, written through a
                                                  six-entry write queue
 Now-serving RAM     ``FLOWS`` x 12               Ticket after the last one released
+Now-serving cache   4 x 25                       valid, flow (12), now-serving (12)
 Descriptor RAM      ``ROB_ENTRIES`` x 72         Descriptor with SECDED (64 + 8)
 Entry flip-flops    ``ROB_ENTRIES`` x 55         valid, complete, head, skip, timed out,
                                                  link valid, link (10), flow (12),
@@ -115,6 +120,31 @@ The option puts an address compare on the path from ``i_tkt_flow`` to the
 macro enables. The completion port's RAMs go without it, because the compare
 would lie on their paths from ``i_cpl_flow`` to the macro enables, which have
 little slack. Without the macro mapping neither option has an effect.
+
+A bank of single-port macros takes one read or one write per cycle, and any
+flows can share a bank. Two small stores therefore keep the accesses of a busy
+flow off its bank, so that the other flows of the bank find it free for their
+requests and skips:
+
+* The issue write queue keeps the record of a flow that is pushed in two
+  consecutive cycles in a hot slot. Further pushes of that flow rewrite the
+  slot and queue nothing, and the I1 lookup and the I0 read skip find it
+  there. The record is queued when another flow pushed back to back takes the
+  slot, and written to the RAM once the queue is empty and a cycle has passed
+  without a push. A busy flow therefore neither reads nor writes the issue RAM
+  while it stays hot.
+* Now-serving is looked up in C1, where the flow comes from a register. A
+  four-entry cache serves the flows of recent lookups without a RAM read, and
+  takes every now-serving write to a cached flow, so it never holds a stale
+  word. The RAM is still written on every release. A lookup that misses fills
+  the oldest entry one cycle later, and a lookup of the flow being filled is
+  served from the fill.
+
+A request of a flow that is not hot still takes one read and one write of its
+bank of the issue RAM, and a completion of a flow that is not cached takes one
+read of its bank of the now-serving RAM besides the write of its release. Such
+accesses have only the room of the write buffers as slack, so a long run of
+them in one bank still fills the issue write queue.
 
 The sweep writes zero to every flow of the three per-flow RAMs, one flow per
 cycle (``FLOWS`` cycles at most). It then raises ``o_init_done``. The ROB
@@ -233,9 +263,9 @@ The rows are checked from the top, so a held ticket is late before the
 entry tags are considered.
 
 A completion is late when ``(S - t) mod 4096`` is from 1 to 2,048, where
-``S`` is the flow's now-serving ticket. ``S`` is read from the now-serving
-RAM in C0. A release that writes ``S`` in C0 or C1 is forwarded from a
-register that keeps the last write, so ``S`` in C2 is exact. A ticket that the
+``S`` is the flow's now-serving ticket. ``S`` is looked up in C1, in the
+now-serving cache or the RAM. A release that writes ``S`` in C1 is forwarded
+from a register that keeps the last write, so ``S`` in C2 is exact. A ticket that the
 hold table still covers is late whatever its mode and window, because it timed
 out and its number has not been issued again. Every rejection also pulses
 ``o_reject_evt``.
@@ -366,8 +396,11 @@ The command then takes one C0 slot, in which it writes the mode RAM copy and,
 for a flow that becomes ordered, writes ``S = B``. A completion accepted
 after that slot sees the new mode, and a ticket issued after the I0 slot has
 its response at least three cycles later, so no completion of a new-mode
-ticket can see the old mode. A read returns mode, pending, next ticket, the
-forwarded now-serving and the boundary. An index at or beyond ``FLOWS`` is
+ticket can see the old mode. A read returns mode, pending, next ticket,
+now-serving and the boundary. Because ``o_cpl_ready`` is low in the C0 slot,
+C1 is empty in the next cycle, and the read looks up now-serving there. The
+lookup sees every write up to the C0 slot, and the reply follows one cycle
+later. An index at or beyond ``FLOWS`` is
 answered at once with ``error``. A command that arrives during the sweep waits
 for it.
 
@@ -531,8 +564,8 @@ and ``u_hold`` by more. Synthesized again with the same tools, the RTL of
 the row before gave -152.5 ps for ``u_rob`` and +103.3 ps for ``u_hold``. In the
 last run the worst path of the unit is the one in the table's last row. The
 input ports have the port budget of 889 ps: ``i_tkt_flow`` reaches the issue
-RAM's macro enables with -18.7 ps and ``i_cpl_flow`` those of the now-serving
-RAM with +21.7 ps. At the top level ``i_datapath_ready`` is an AND of three
+RAM's macro enables with -18.7 ps. Since the now-serving lookup moved to C1,
+``i_cpl_flow`` reaches only the mode RAM's macro enables. At the top level ``i_datapath_ready`` is an AND of three
 registered init flags. In the layout estimate the worst path misses by 41.6 ps
 (``take_skip_r`` to ``o_quiet``).
 
@@ -652,6 +685,11 @@ Assertion                                Checks
 ``no_overflow``
 ``skipped_read_forwarded``               A record whose issue RAM read was left out is
                                          taken from the write queue in I1.
+``hot_one_record``                       A push that rewrites the hot record neither
+                                         promotes nor flushes it.
+``config_lookup_alone``                  The now-serving lookup of a FLOW table read
+                                         finds C1 empty.
+``cache_entries_distinct``               At most one cache entry holds a flow.
 ``one_config_request``                   A FLOW request arrives only when the unit is idle.
 ``serving_write_ready``                  A release happens only when its now-serving write
                                          is taken.
