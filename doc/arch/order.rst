@@ -557,17 +557,21 @@ buffer loaded in every cycle                                        now-serving 
                                                                     outside both)
 Issue RAM read left out when I1 forwards,       -12.2     -118.3    Issue RAM read register through the
 rotating drain of the per-flow RAMs                                 next ticket to the range compares
+Now-serving looked up in C1 through its cache,  +51.3     +56.0     ``take_skip_r`` to the descriptor
+hot issue record                                                    RAM's macro addresses
 =============================================== ========= ========= =======================================
 
 The figures move by tens of picoseconds between runs of nearly the same RTL,
 and ``u_hold`` by more. Synthesized again with the same tools, the RTL of
 the row before gave -152.5 ps for ``u_rob`` and +103.3 ps for ``u_hold``. In the
-last run the worst path of the unit is the one in the table's last row. The
-input ports have the port budget of 889 ps: ``i_tkt_flow`` reaches the issue
-RAM's macro enables with -18.7 ps. Since the now-serving lookup moved to C1,
-``i_cpl_flow`` reaches only the mode RAM's macro enables. At the top level ``i_datapath_ready`` is an AND of three
-registered init flags. In the layout estimate the worst path misses by 41.6 ps
-(``take_skip_r`` to ``o_quiet``).
+last run the unit meets the clock after mapping. Its worst path, with
++13.9 ps, starts at an input port, which has the port budget of 889 ps:
+``i_tkt_flow`` reaches the issue RAM's macro enables through the compares of
+the write queue and the hot record. ``i_cpl_flow`` reaches only the mode RAM's
+macro enables, because now-serving is looked up from a register. At the top
+level ``i_datapath_ready`` is an AND of three registered init flags. In the
+layout estimate the worst path misses by 10.9 ps (``pick_entry_r`` to
+``o_quiet``).
 
 The issue path and the request hold are checked with ``make synth`` on the
 whole chip. The free entry was first found in I1 by a priority search over the
