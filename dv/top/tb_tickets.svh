@@ -365,8 +365,13 @@
     most = bank_count_until(bank_issued, answered - BANK_TIMEOUT);
     least = bank_count_until(bank_skip_due, asked - BANK_COUNTER_TRAIL - 1);
     bank_counter_reads++;
-    if (int'(value) - least < bank_margin_late) bank_margin_late = int'(value) - least;
-    if (most - int'(value) < bank_margin_early) bank_margin_early = most - int'(value);
+
+    // Keep the closest approach in cycles to either limit
+    if (int'(value) < bank_skip_due.size() && bank_skip_due[value] - (asked - BANK_COUNTER_TRAIL - 1) < bank_margin_late)
+      bank_margin_late = int'(bank_skip_due[value] - (asked - BANK_COUNTER_TRAIL - 1));
+    if (value > 0 && int'(value) <= bank_issued.size() &&
+        answered - BANK_TIMEOUT - bank_issued[value - 1] < bank_margin_early)
+      bank_margin_early = int'(answered - BANK_TIMEOUT - bank_issued[value - 1]);
     if (int'(value) > most)
       fail($sformatf("CNT_TIMEOUTS counts %0d dead tickets by cycle %0d, but only %0d were requested %0d cycles before",
                      value, answered, most, BANK_TIMEOUT));
@@ -454,8 +459,8 @@
     wait_cycles(BANK_TIMEOUT * 17 / 16 + BANK_SKIP_WITHIN + BANK_COUNTER_TRAIL + 4 * DEAD_FLOWS);
     bank_check_timeouts(start_timeouts);
     measure("dead_bank_counter_reads", real'(bank_counter_reads));
-    measure("dead_bank_timeouts_above_least", real'(bank_margin_late));
-    measure("dead_bank_timeouts_below_most", real'(bank_margin_early));
+    measure("dead_bank_skip_deadline_margin_cycles", real'(bank_margin_late));
+    measure("dead_bank_timeout_earliest_margin_cycles", real'(bank_margin_early));
     bank_watch = 1'b0;
     while (held_items.size() != 0) begin
       item_t item = held_items.pop_front();
