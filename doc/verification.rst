@@ -1282,6 +1282,26 @@ that the hold has ended. The model would otherwise wait for the latest end
 that the specification allows, and the new ticket would time out in the
 engine.
 
+``tb_tickets.svh`` holds two more tests of this kind. In ``soft_outstanding``
+the model holds the numbers that were outstanding at the soft reset as a range
+that joined at their latest expiry, because their completions are late and an
+engine may send them until ``ENGINE_LIFETIME`` after that expiry. The test
+accepts either outcome that the specification leaves open: the old number is
+issued again at once and its old completion is still rejected, or the request
+waits and is answered no earlier than ``TIMEOUT`` plus ``ENGINE_LIFETIME``
+after the old issue.
+
+``ticket_dead_bank`` picks the 40 dead flows among the ids that differ from the
+live flow by one value in two of its three nibbles, so they share its bank of
+the per-flow RAMs on the macro mapping. The top level shows no timeout as it
+happens, so the test reads ``CNT_TIMEOUTS`` throughout the window. Each read
+may count no dead ticket requested less than ``TIMEOUT`` before the read, and
+must count every one whose skip was due 16 cycles before it. A skip is due
+17/16 ``TIMEOUT`` plus 8 cycles after the request, and at least 4 cycles after
+the previous one. With these times the ROB holds little more than the requests
+of the last hundred cycles, so ``o_tkt_ready`` must stay high unless a request
+waits, and the ROB bound of ``ticket_dead_flows`` must stay below 256.
+
 ================== ================================================ ===================================
 Test               What it checks                                   Specification rule
 ================== ================================================ ===================================
@@ -1330,6 +1350,24 @@ soft_hold          ``TIMEOUT`` = 64 and ``ENGINE_LIFETIME`` =       Timeout, Sof
                    ``CNT_LATE``, logged and dropped, and ticket 5
                    releases the new descriptor only, in ticket
                    order
+soft_outstanding   ``TIMEOUT`` = 4,096 and ``ENGINE_LIFETIME`` =    Timeout, Soft reset, Ticket
+                   24,000. A ticket of a flow is held back and a    requests
+                   soft reset follows within 300 cycles. The flow
+                   is issued 4,095 tickets, each completed 2 cycles
+                   after its response, and then requests the old
+                   number again. The old completion, sent 5 cycles
+                   after that request, adds 1 to ``CNT_LATE`` and
+                   nothing to ``CNT_COMPLETIONS``, and the number
+                   releases the new descriptor only, which reaches
+                   the egress
+soft_three_flows   As ``soft_outstanding`` with three flows, each   Timeout, Soft reset, Ticket
+                   holding one to three tickets at the soft reset,  requests
+                   brought round to their old numbers in turn
+ticket_dead_bank   As ``ticket_dead_flows`` with every descriptor   Ticket requests, Timeout
+                   in one queue and the 40 dead flows in the live
+                   flow's bank. Every dead ticket is counted in
+                   ``CNT_TIMEOUTS`` within its window, and
+                   ``o_tkt_ready`` stays high
 ================== ================================================ ===================================
 
 Hierarchy tests
@@ -1736,7 +1774,8 @@ mapping with the same thresholds as ``top queue_rate``.
 Bench                    Tests
 ======================== ===========================================================
 ``top_macros``           ``queue_rate``, ``random_mixed``, ``shape_write_traffic``,
-                         ``regroup_walk``, ``ticket_dead_flows``, ``soft_hold``
+                         ``regroup_walk``, ``ticket_dead_flows``, ``soft_hold``,
+                         ``soft_outstanding``, ``ticket_dead_bank``
 ``bufmgr_macros``        ``random``, ``same_queue``, ``full_rate``, ``notice``,
                          ``regroup_churn``, ``full_regroup_traffic``
 ``order_timeout_macros`` ``full_soft_hold``, ``full_dead_flows``,

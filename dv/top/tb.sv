@@ -491,7 +491,7 @@ module tb;
   `include "tb_tickets.svh"
 
   `TOP_TEST(soft_outstanding)
-  `TOP_TEST(soft_outstanding_flows)
+  `TOP_TEST(soft_three_flows)
   `TOP_TEST(ticket_dead_bank)
 
 endmodule

@@ -288,8 +288,8 @@
     soft_outstanding_run("soft_outstanding", 1, 1);
   endtask
 
-  task automatic test_soft_outstanding_flows();
-    soft_outstanding_run("soft_outstanding_flows", 3, 3);
+  task automatic test_soft_three_flows();
+    soft_outstanding_run("soft_three_flows", 3, 3);
   endtask
 
   // ---------------------------------------------------------------------------
