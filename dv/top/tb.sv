@@ -498,4 +498,11 @@ module tb;
   `TOP_TEST(eval_traffic_group)
   `TOP_TEST(eval_traffic_random)
 
+  // Tests of tickets outstanding at a soft reset and of dead flows in the live flow's bank
+  `include "tb_tickets.svh"
+
+  `TOP_TEST(soft_outstanding)
+  `TOP_TEST(soft_three_flows)
+  `TOP_TEST(ticket_dead_bank)
+
 endmodule
