@@ -17,6 +17,8 @@ module tb;
   localparam int FAIR_SLOTS = 1 << 15;
   localparam int REJOIN_CYCLES = 12;
   localparam int NOTICE_LAG = 8;
+  // Cycles from the acknowledge of a rewrite that frees a parked node to its next pick
+  localparam int REWRITE_PICK_LIMIT = 100;
 
   // Offer policies of the pacer model
   typedef enum int {
@@ -1896,6 +1898,69 @@ module tb;
     check_port_backlog();
   endtask
 
+  // A parked node whose peak bucket is turned off rejoins its parent at once, also while a
+  // sibling under the same parent is picked in every cycle and so lands in every cycle
+  task automatic test_rewrite_busy(input bit group_level);
+    string label = group_level ? "group_rewrite_busy" : "queue_rewrite_busy";
+    logic [7:0] table_id = group_level ? TBL_GROUP_SHAPE : TBL_QUEUE_SHAPE;
+    int sibling = group_level ? 4 * (queues / groups) : 1;
+    int frames = 8;
+    int window = 600;
+    int picks;
+    int start;
+    int first_pick = -1;
+    int sibling_picks;
+    int offers;
+    if (group_level) begin
+      set_port(0, int'(ARB_DWRR));
+      set_group(0, int'(ARB_DWRR), 0);
+      set_group(4, int'(ARB_DWRR), 0);
+    end else begin
+      set_group(0, int'(ARB_DWRR), 0);
+    end
+    park_with_backlog(table_id, longint'(RATE_MIN), frames, label, picks);
+
+    // Run the sibling at one pick per cycle, with notices queued for the whole window. Its
+    // frames are of the largest length, so that its DWRR turn ends after one or two picks.
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = 0;
+    offer_percent = 100;
+    notice(sibling, 64, LEN_MAX);
+    wait_notices();
+    notice(sibling, window + 200, LEN_MAX);
+    step(100);
+
+    // Turn the peak bucket off while parked
+    set_node_bucket(table_id, 0, 1'b1, 0, 0);
+    start = cycle;
+    sibling_picks = picks_of[sibling];
+    offers = offers_made;
+    while (cycle - start < window && first_pick < 0) begin
+      step();
+      if (picks_of[0] != picks) first_pick = cycle;
+    end
+    $display("MEASURE %s first pick %0d cycles after the write, sibling %0d picks in %0d offers",
+             label, (first_pick < 0) ? -1 : first_pick - start, picks_of[sibling] - sibling_picks,
+             offers_made - offers);
+    if (picks_of[sibling] - sibling_picks < (cycle - start) * 3 / 4) begin
+      fail($sformatf("%s: sibling picked %0d times in %0d cycles, not in nearly every cycle",
+                     label, picks_of[sibling] - sibling_picks, cycle - start));
+    end
+    if (first_pick < 0) begin
+      fail($sformatf("%s: node 0 not picked in the %0d cycles after its peak bucket was turned off",
+                     label, window));
+    end else if (first_pick - start > REWRITE_PICK_LIMIT) begin
+      fail($sformatf("%s: node 0 picked %0d cycles after its peak bucket was turned off, limit %0d",
+                     label, first_pick - start, REWRITE_PICK_LIMIT));
+    end
+
+    // Let the rest go
+    while (cycle - start < 4 * window && model.backlog[0] > 0) step();
+    offer_mode = OFFER_OFF;
+    drain(label);
+    check_port_backlog();
+  endtask
+
   // A shaped group serves a green queue before a red one: while the committed bucket of
   // queue 0 is not used up, queue 1 (committed bucket off, so red) gets no pick
   task automatic test_shaped_green();
@@ -3005,6 +3070,8 @@ module tb;
       "rejoin_port": test_rejoin_parent(1'b1);
       "rejoin_priority": test_rejoin_priority(1'b0);
       "rejoin_group_priority": test_rejoin_priority(1'b1);
+      "queue_rewrite_busy": test_rewrite_busy(1'b0);
+      "group_rewrite_busy": test_rewrite_busy(1'b1);
       "shaped_green": test_shaped_green();
       "shaped_rotate": test_shaped_rotate(1'b0, 200000);
       "port_shaped_rotate": test_shaped_rotate(1'b1, 200000);
