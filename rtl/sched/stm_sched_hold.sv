@@ -9,6 +9,8 @@ module stm_sched_hold
     parameter int ARRIVALS = 1,
     // Picks whose landings are outstanding: results, the shaper and the registers between
     parameter int FLIGHT   = 64,
+    // Cycles from a pick hold to the last pick or hold of the level that it lets through
+    parameter int PICK_DRAIN = 4,
     parameter int INDEX_W  = (NODES > 1) ? $clog2(NODES) : 1
 ) (
     input  logic                             i_clk,
@@ -69,17 +71,19 @@ module stm_sched_hold
   localparam int GAIN_W = $clog2(CHARGE_DEPTH + 1);
   localparam int ALLOW_W = $clog2(BUDGET_MAX + CHARGE_DEPTH + FLIGHT + 1) + 1;
 
-  // Picks pause when a FIFO holds this many, or a return waits this long
+  // Picks pause when a FIFO holds this many
   localparam int HOLD_FILL = 8;
-  localparam int RETURN_WAIT = 16;
-  // A waiting evaluation pauses one pick, and pauses another if no gap in the charges follows
-  // within this many cycles
-  localparam int EVAL_RETRY = 16;
-  // A shaper write starts only with room for its evaluation, and its evaluation is pushed 42
-  // cycles after its start, so an evaluation taken within 42 cycles never holds up a write.
-  // The pause brings its landing gap within EVAL_RETRY + SHAPER_LATENCY cycles, one more
-  // counting the cycle that registers it.
-  localparam int EVAL_LIMIT = EVAL_RETRY + SHAPER_LATENCY + 1;
+  // A waiting evaluation or unlink end pauses one pick, and pauses another if no gap in the
+  // charges follows within this many cycles
+  localparam int GAP_RETRY = 16;
+  // Picks stop once an event has lost this many cycles to landings (a move to holds), and
+  // stay stopped until it is taken
+  localparam int EVENT_WAIT = 16;
+  // Once picks stop, at most PICK_DRAIN more are made and at most FLIGHT picks are in flight,
+  // so no more than FLIGHT + PICK_DRAIN landings follow. One cycle registers the hold.
+  localparam int LAND_LIMIT = EVENT_WAIT + PICK_DRAIN + FLIGHT + 2;
+  localparam int MOVE_LIMIT = EVENT_WAIT + PICK_DRAIN + 2;
+  localparam int WAIT_W = $clog2(LAND_LIMIT + 1);
 
   // Events of the answer pipeline
   typedef enum logic [2:0] {
@@ -135,7 +139,9 @@ module stm_sched_hold
   logic                                   eval_take;
   logic   [SHAPER_LATENCY-1:0]            charge_line_r;
   logic                                   landing_gap_ahead;
-  logic                                   eval_pause;
+  logic                                   gap_wanted;
+  logic                                   gap_pause;
+  logic                                   event_stall;
 
   // Stage 1
   logic                                   s1_valid_r;
@@ -210,9 +216,13 @@ module stm_sched_hold
   /* verilator lint_off UNUSEDSIGNAL */
   logic   [             4:0]              park_count;
   logic   [             4:0]              recheck_count;
-  logic   [             4:0]              return_wait_r;
-  logic   [             5:0]              eval_wait_r;
-  logic   [             4:0]              eval_retry_r;
+  logic   [             4:0]              gap_retry_r;
+  logic   [        WAIT_W-1:0]            resolve_wait_r;
+  logic   [        WAIT_W-1:0]            eval_wait_r;
+  logic   [        WAIT_W-1:0]            return_wait_r;
+  logic   [        WAIT_W-1:0]            recheck_wait_r;
+  logic   [        WAIT_W-1:0]            move_wait_r;
+  logic   [        WAIT_W-1:0]            hold_run_r;
   logic   [      TIME_W-1:0]              unused_due;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -550,42 +560,65 @@ module stm_sched_hold
       .o_count(recheck_count)
   );
 
-  // Pause one pick for a waiting evaluation when no landing gap is in sight. The missing
-  // charge then shows up in the charge line and the evaluation takes its landing gap.
-  assign eval_pause = i_eval_valid && !eval_take && !landing_gap_ahead && eval_retry_r == '0;
+  // Pause one pick for a waiting evaluation or unlink end when no landing gap is in sight. The
+  // missing charge then shows up in the charge line and the event takes its landing gap.
+  assign gap_wanted = (i_eval_valid && !eval_take) || (resolve_now && !resolve_take);
+  assign gap_pause = gap_wanted && !landing_gap_ahead && gap_retry_r == '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      eval_wait_r  <= '0;
-      eval_retry_r <= '0;
-    end else begin
-      if (i_eval_valid && !eval_take) begin
-        if (eval_wait_r != '1) eval_wait_r <= eval_wait_r + 1'b1;
-      end else begin
-        eval_wait_r <= '0;
-      end
-      if (eval_pause) begin
-        eval_retry_r <= 5'(EVAL_RETRY);
-      end else if (eval_retry_r != '0) begin
-        eval_retry_r <= eval_retry_r - 1'b1;
-      end
+      gap_retry_r <= '0;
+    end else if (gap_pause) begin
+      gap_retry_r <= 5'(GAP_RETRY);
+    end else if (gap_retry_r != '0) begin
+      gap_retry_r <= gap_retry_r - 1'b1;
     end
   end
 
-  // Pause picks, and so their landings, while rechecks or parks pile up or a return waits
-  // behind landings
+  // Count the cycles that a waiting event loses to landings, or a move to holds. An evaluation
+  // that waits out an unlink loses its cycles to the unlink, whose end is counted itself.
+  function automatic logic [WAIT_W-1:0] wait_next(input logic waiting, input logic lost,
+                                                  input logic [WAIT_W-1:0] count);
+    if (!waiting) return '0;
+    if (lost && count != '1) return count + 1'b1;
+    return count;
+  endfunction
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      return_wait_r <= '0;
-      o_pick_hold   <= 1'b0;
+      resolve_wait_r <= '0;
+      eval_wait_r    <= '0;
+      return_wait_r  <= '0;
+      recheck_wait_r <= '0;
+      move_wait_r    <= '0;
     end else begin
-      if (return_valid && !return_ready) begin
-        if (return_wait_r != 5'(RETURN_WAIT)) return_wait_r <= return_wait_r + 1'b1;
-      end else begin
-        return_wait_r <= '0;
-      end
+      resolve_wait_r <= wait_next(resolve_now && !resolve_take, i_land_valid, resolve_wait_r);
+      eval_wait_r <= wait_next(i_eval_valid && !eval_take, i_land_valid && !unlink_busy_r,
+                               eval_wait_r);
+      return_wait_r <= wait_next(return_valid && !return_take, i_land_valid, return_wait_r);
+      recheck_wait_r <= wait_next(!recheck_empty && !recheck_take, i_land_valid, recheck_wait_r);
+      move_wait_r <= wait_next(move_pending_r && !move_wr, i_hold_valid, move_wait_r);
+    end
+  end
+
+  assign event_stall = int'(resolve_wait_r) >= EVENT_WAIT || int'(eval_wait_r) >= EVENT_WAIT ||
+      int'(return_wait_r) >= EVENT_WAIT || int'(recheck_wait_r) >= EVENT_WAIT ||
+      int'(move_wait_r) >= EVENT_WAIT;
+
+  // Pause picks, and so their landings, while rechecks or parks pile up or an event has
+  // waited too long
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_pick_hold <= 1'b0;
+      hold_run_r  <= '0;
+    end else begin
       o_pick_hold <= (int'(recheck_count) >= HOLD_FILL) || (int'(park_count) >= HOLD_FILL) ||
-          (return_wait_r == 5'(RETURN_WAIT)) || eval_pause;
+          event_stall || gap_pause;
+      if (!o_pick_hold) begin
+        hold_run_r <= '0;
+      end else if (hold_run_r != '1) begin
+        hold_run_r <= hold_run_r + 1'b1;
+      end
     end
   end
 
@@ -776,8 +809,24 @@ module stm_sched_hold
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_land_valid |-> charge_line_r[SHAPER_LATENCY-1]);
 
+  picks_stop_at_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_take_valid || i_hold_valid |-> int'(hold_run_r) < PICK_DRAIN);
+
+  resolve_taken_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(resolve_wait_r) < LAND_LIMIT);
+
   eval_taken_in_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(eval_wait_r) < EVAL_LIMIT);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(eval_wait_r) < LAND_LIMIT);
+
+  return_taken_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(return_wait_r) < LAND_LIMIT);
+
+  recheck_taken_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(recheck_wait_r) < LAND_LIMIT);
+
+  move_taken_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(move_wait_r) < MOVE_LIMIT);
 
   move_of_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
