@@ -455,7 +455,14 @@ park_of_held             The hold unit parks only held nodes that are not
                          parked
 landing_in_order         Landings come in pick order
 landing_not_parked       No landing of a parked node
-eval_taken_in_time       No shaper evaluation waits 27 cycles
+resolve_taken_in_time    No unlink end loses 86 cycles to landings
+eval_taken_in_time       No shaper evaluation loses 86 cycles to landings
+return_taken_in_time     No wheel return loses 86 cycles to landings
+recheck_taken_in_time    No recheck loses 86 cycles to landings
+move_taken_in_time       No group change of a held queue loses 22 cycles
+                         to holds
+picks_stop_at_hold       No pick or hold comes ``PICK_DRAIN`` cycles after
+                         the hold unit's pick hold
 landing_follows_charge   Every landing comes SHAPER_LATENCY cycles after a
                          charge
 return_of_parked         The wheel returns only parked nodes
@@ -605,30 +612,53 @@ listed or on its way, the group is pushed like a released group, at most one
 per cycle and after the hold unit's releases. A port whose groups are all
 held or set aside in this way drops out of ``o_port_backlog``.
 
-The hold unit pauses new picks while 8 or more rechecks or parks are queued,
-or once a wheel return has waited 16 cycles behind other events, so that the
-landings stop and the waiting events are taken.
+Every event other than a landing waits for a cycle without one, and under
+one pick per cycle such a cycle comes only when picks pause. The hold unit
+pauses new picks while 8 or more rechecks or parks are queued. Each waiting
+event also counts the cycles that it loses to landings, and a group change of
+a held queue counts the cycles that it loses to holds. Once a count reaches
+16 (``EVENT_WAIT``), picks stop until that event is taken. At most
+``PICK_DRAIN`` (4) picks or holds follow the registered stop, and at most
+``FLIGHT`` (64) picks are in flight, so no more than 68 landings follow the
+stop. The limits below are proved in this way and checked by assertions.
+An evaluation counts no cycles while it waits out an unlink, because the end
+of that unlink has a count of its own.
+
+============= ================================= =========================
+Event         Cycles lost at most               Assertion
+============= ================================= =========================
+Unlink end    85 to landings                    ``resolve_taken_in_time``
+Evaluation    85 to landings                    ``eval_taken_in_time``
+Wheel return  85 to landings                    ``return_taken_in_time``
+Recheck       85 to landings                    ``recheck_taken_in_time``
+Group change  21 to holds                       ``move_taken_in_time``
+============= ================================= =========================
+
+``picks_stop_at_hold`` checks ``PICK_DRAIN``. A park leaves its FIFO for the
+wheel whenever the wheel takes it and no unlink is being sent, so it never
+waits for landings.
 
 A shaper evaluation is taken in the first cycle without a landing, unless an
 unlink is in progress, the evaluation before it is in stage 1, or the park
 FIFO has fewer than two free entries. Every landing comes exactly
 ``SHAPER_LATENCY`` cycles after its charge, so the unit keeps a line of the
 charges on their way and knows the landings of the next 10 cycles. When an
-evaluation waits and the line shows no gap, the unit pauses exactly one pick.
-The pick's missing result enters the line as a gap, and the evaluation takes
-the landing gap that follows. If no gap enters the line within 16 cycles of
-the pause (``EVAL_RETRY``), the unit pauses one more pick.
+evaluation or the end of an unlink waits and the line shows no gap, the unit
+pauses exactly one pick. The pick's missing result enters the line as a gap,
+and the event takes the landing gap that follows unless an event ahead of it
+does. If no gap enters the line within 16 cycles of the pause
+(``GAP_RETRY``), the unit pauses one more pick. A datapath that keeps picks
+of its own can answer the paused pick without a gap, and the stop then brings
+the gap.
 
-An evaluation therefore waits fewer than 27 cycles
-(``EVAL_RETRY + SHAPER_LATENCY + 1``) when the datapath returns a result
-within 16 cycles of its pick and no unlink is in progress, and the assertion
-``eval_taken_in_time`` checks this limit. The shaper table starts a write only
-with room in its two-entry evaluation FIFO and pushes the evaluation 42 cycles
-after the start, so an evaluation taken within this limit never holds up the
-next write. In the top testbench the landing gap of the paused pick comes 23
-cycles after the evaluation arrives. A queue or group shaper write under one
-pick per cycle therefore costs at most one pick, and none when the line
-already shows a gap.
+In the scheduler testbench the landing gap of the paused pick comes 24 cycles
+after the evaluation arrives, so the stop of the sixteenth lost cycle costs
+about 9 picks more. A queue or group parked on the wheel whose peak bucket is
+turned off while a sibling is picked in every cycle is picked again 53 cycles
+(a group 55 cycles) after the acknowledge (``sched queue_rewrite_busy``,
+``sched group_rewrite_busy``). The shaper table starts a write only with room
+in its two-entry evaluation FIFO and pushes the evaluation 42 cycles after the
+start, so an evaluation taken within 42 cycles never holds up the next write.
 
 Ports
 ~~~~~
@@ -743,13 +773,12 @@ Limits
   pick next reaches it, which costs that offer, and an arrival of a held queue
   can list its group again for one such offer.
 
-* The hold unit takes one event per cycle with landings first. A wheel return
-  or recheck waits behind a run of landings, and picks pause once a return has
-  waited 16 cycles or 8 rechecks or parks are queued.
-
-* The 27-cycle limit of an evaluation's wait holds only while the datapath
-  returns a paused pick's result gap within 16 cycles and no unlink is in
-  progress. A longer wait is caught by ``eval_taken_in_time``, not prevented.
+* The hold unit takes one event per cycle with landings first, and stops the
+  picks of the whole scheduler once an event has lost 16 cycles to landings.
+  The stop lasts until the datapath has answered the picks in flight, up to
+  the next landing gap. An evaluation's wait beyond its lost cycles includes
+  an unlink in progress, whose answer the wheel gives without a bound of its
+  own while its RAMs refuse writes.
 
 * An evaluation reaches the scheduler a few cycles after the shaper
   acknowledges the write, so a pick in those cycles still uses the old grant.
