@@ -689,6 +689,12 @@ shaped_alone       One queue alone under a shaped group, with a        Schedulin
                    it is offered in every cycle: one pick per offer
 port_shaped_alone  As shaped_alone for one group alone under a shaped  Scheduling (one pick per cycle)
                    port
+queue_rewrite_busy A queue parked at 1 Mb/s in a DWRR group whose peak  Eligibility and the wheel, Shaping
+                   bucket is turned off while a sibling with frames of
+                   9,216 bytes is picked in every cycle: the queue is
+                   picked within 100 cycles of the acknowledge
+group_rewrite_busy As queue_rewrite_busy for a parked group beside a   Eligibility and the wheel, Shaping
+                   sibling group of the same DWRR port
 ================== =================================================== ===================================
 
 Calendar wheel
