@@ -620,7 +620,9 @@ a held queue counts the cycles that it loses to holds. Once a count reaches
 16 (``EVENT_WAIT``), picks stop until that event is taken. At most
 ``PICK_DRAIN`` (4) picks or holds follow the registered stop, and at most
 ``FLIGHT`` (64) picks are in flight, so no more than 68 landings follow the
-stop. The limits below are proved in this way and checked by assertions.
+stop. With the cycle that registers the stop, an event loses at most
+16 + 1 + 68 = 85 cycles. The limits below are proved in this way and checked
+by assertions.
 An evaluation counts no cycles while it waits out an unlink, because the end
 of that unlink has a count of its own.
 
@@ -659,6 +661,8 @@ turned off while a sibling is picked in every cycle is picked again 53 cycles
 ``sched group_rewrite_busy``). The shaper table starts a write only with room
 in its two-entry evaluation FIFO and pushes the evaluation 42 cycles after the
 start, so an evaluation taken within 42 cycles never holds up the next write.
+The limit of 85 cycles lies above that, so a write that closely follows
+another can still wait for room.
 
 Ports
 ~~~~~
