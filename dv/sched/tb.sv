@@ -1431,6 +1431,23 @@ module tb;
     end
   endtask
 
+  // Keep one queue backlogged with notices sent ahead of those already waiting
+  task automatic keep_backlog_ahead(input int queue, input int len, input int cycles);
+    int end_cycle = cycle + cycles;
+    while (cycle < end_cycle) begin
+      if (model.backlog[queue] + pending_notices[queue] < 16) begin
+        notice_t item;
+        item.queue = queue;
+        item.group = next_group[queue];
+        item.len = len;
+        item.regroup = 1'b0;
+        notice_fifo.push_front(item);
+        pending_notices[queue]++;
+      end
+      step();
+    end
+  endtask
+
   // A port parked far ahead is taken off the wheel when its rate is rewritten
   task automatic test_port_rewrite();
     int members_list[] = '{0};
@@ -2104,6 +2121,106 @@ module tb;
 
     // Turn the shaper off and drain
     set_node_bucket(table_id, 0, 1'b0, 0, 0);
+    if (group_level) set_port(0, int'(ARB_DWRR));
+    else set_group(0, int'(ARB_DWRR), 0);
+    wait_walk();
+    drain(label);
+    check_port_backlog();
+  endtask
+
+  // A red child alone under a shaped parent turns green, and a green sibling joins it later.
+  // The lone child takes class 0 at its first rotation after it turns green, so the two share
+  // class 0 by DWRR with equal quanta and the child with 64-byte frames gets most picks. The
+  // children are queues 0 and 1 of shaped group 0, or at the group level groups 0 and 4 of
+  // shaped port 0 with one queue each.
+  task automatic test_shaped_lone_green(input bit group_level);
+    string label = group_level ? "port_shaped_lone_green" : "shaped_lone_green";
+    logic [7:0] table_id = group_level ? TBL_GROUP_SHAPE : TBL_QUEUE_SHAPE;
+    int lone = 0;
+    int sibling = group_level ? 4 : 1;
+    int sibling_queue = group_level ? 32 : 1;
+    longint committed = shape_rate_of(400.0);
+    int count = 4000;
+    int window = 1000;
+    int offers_at_start;
+    int taken_at_start;
+    int moves_at_start;
+    int lone_picks;
+    int sibling_picks;
+    int lone_start;
+    int sibling_start;
+    longint lone_bytes;
+    longint sibling_bytes;
+
+    // Shape the parent and keep the sibling green throughout
+    if (group_level) begin
+      set_group(0, int'(ARB_DWRR), 0);
+      set_group(4, int'(ARB_DWRR), 0);
+      set_port(0, int'(ARB_SHAPED));
+    end else begin
+      set_group(0, int'(ARB_SHAPED), 0);
+    end
+    wait_walk();
+    set_node_bucket(table_id, sibling, 1'b0, committed, (longint'(1) << BURST_W) - 1);
+    step(100);
+
+    // Serve the lone child red, with its committed bucket off
+    $display("cycle %0d: %s, %0d frames of 64 bytes for the red lone child", cycle, label, count);
+    notice(0, 64, LEN_MIN);
+    wait_notices();
+    notice(0, count - 64, LEN_MIN);
+    offers_at_start = offers_answered;
+    taken_at_start = offers_taken;
+    moves_at_start = class_moves;
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = 0;
+    offer_percent = 100;
+    step(200);
+    if (group_level ? u_small.group_green_all[0] : u_small.queue_green_all[0]) begin
+      fail($sformatf("%s: the lone child is green with its committed bucket off", label));
+    end
+
+    // Turn it green and let it rotate alone about three times
+    set_node_bucket(table_id, lone, 1'b0, committed, 20000);
+    step(400);
+    if (!(group_level ? u_small.group_green_all[0] : u_small.queue_green_all[0])) begin
+      fail($sformatf("%s: the lone child is not green after its bucket was set", label));
+    end
+    $display("MEASURE %s class_moves_alone %0d", label, class_moves - moves_at_start);
+    if (class_moves == moves_at_start) begin
+      fail($sformatf("%s: no rotation of the lone child changed its class", label));
+    end
+
+    // Back the sibling with maximum frames and count the picks of both
+    $display("cycle %0d: %s, green sibling %0d backlogged", cycle, label, sibling);
+    keep_backlog_ahead(sibling_queue, LEN_MAX, 100);
+    lone_start = picks_of[0];
+    sibling_start = picks_of[sibling_queue];
+    lone_bytes = bytes[0];
+    sibling_bytes = bytes[sibling_queue];
+    keep_backlog_ahead(sibling_queue, LEN_MAX, window);
+    lone_picks = picks_of[0] - lone_start;
+    sibling_picks = picks_of[sibling_queue] - sibling_start;
+    lone_bytes = bytes[0] - lone_bytes;
+    sibling_bytes = bytes[sibling_queue] - sibling_bytes;
+    $display("MEASURE %s lone %0d picks %0d bytes, sibling %0d picks %0d bytes in %0d cycles",
+             label, lone_picks, lone_bytes, sibling_picks, sibling_bytes, window);
+
+    // Equal quanta in one class give each child a turn of 9,216 bytes in every round, so the
+    // lone child makes at least one pick for each of the sibling's and most picks overall
+    if (sibling_picks == 0) fail($sformatf("%s: the green sibling made no pick", label));
+    if (lone_picks < sibling_picks || lone_picks * 2 < window) begin
+      fail($sformatf("%s: the green lone child made %0d picks and its sibling %0d in %0d cycles",
+                     label, lone_picks, sibling_picks, window));
+    end
+    while (model.backlog[0] + pending_notices[0] > 0) keep_backlog_ahead(sibling_queue, LEN_MAX, 1);
+    offer_mode = OFFER_OFF;
+    step(ANSWER_LIMIT);
+    measure_rate(label, offers_at_start, taken_at_start, 0.998);
+
+    // Turn the shapers off and drain
+    set_node_bucket(table_id, lone, 1'b0, 0, 0);
+    set_node_bucket(table_id, sibling, 1'b0, 0, 0);
     if (group_level) set_port(0, int'(ARB_DWRR));
     else set_group(0, int'(ARB_DWRR), 0);
     wait_walk();
@@ -2785,6 +2902,7 @@ module tb;
   int class_moves = 0;
 
   always @(posedge clk) begin
+
     if (rst_n) class_moves <= class_moves + int'(u_small.u_queues.pick_move) +
         int'(u_small.u_groups.pick_move);
   end
@@ -3010,6 +3128,8 @@ module tb;
       "port_shaped_rotate": test_shaped_rotate(1'b1, 200000);
       "shaped_alone": test_shaped_alone(1'b0);
       "port_shaped_alone": test_shaped_alone(1'b1);
+      "shaped_lone_green": test_shaped_lone_green(1'b0);
+      "port_shaped_lone_green": test_shaped_lone_green(1'b1);
       "queue_crowd": test_queue_crowd();
       "random": test_random(full ? 20000 : 30000);
       "random_shaped": test_random(30000, 1'b1);
