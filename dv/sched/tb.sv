@@ -2080,6 +2080,7 @@ module tb;
     int offers_at_start;
     int taken_at_start;
     int color_changes = 0;
+    int moves_at_start;
     bit last_green;
     int end_cycle;
 
@@ -2101,6 +2102,7 @@ module tb;
     notice(0, count - 64, LEN_MIN);
     offers_at_start = offers_answered;
     taken_at_start = offers_taken;
+    moves_at_start = class_moves;
     last_green = group_level ? u_small.group_green_all[0] : u_small.queue_green_all[0];
     offer_mode = OFFER_FIXED;
     offer_fixed_port = 0;
@@ -2114,9 +2116,13 @@ module tb;
     end
     offer_mode = OFFER_OFF;
     step(ANSWER_LIMIT);
-    $display("MEASURE %s color_changes %0d", label, color_changes);
+    $display("MEASURE %s color_changes %0d class_moves %0d", label, color_changes,
+             class_moves - moves_at_start);
     if (color_changes < 4) fail($sformatf("%s: the child changed color only %0d times", label,
                                           color_changes));
+    if (class_moves == moves_at_start) begin
+      fail($sformatf("%s: no rotation of the child changed its class", label));
+    end
     measure_rate(label, offers_at_start, taken_at_start, 0.998);
 
     // Turn the shaper off and drain
@@ -2904,7 +2910,8 @@ module tb;
   always @(posedge clk) begin
 
     if (rst_n) class_moves <= class_moves + int'(u_small.u_queues.pick_move) +
-        int'(u_small.u_groups.pick_move);
+        int'(u_small.u_groups.pick_move) + int'(u_small.u_queues.pick_shift) +
+        int'(u_small.u_groups.pick_shift);
   end
 
   // Committed buckets of random rates on every group and on the busy queues, and every parent

@@ -131,6 +131,9 @@ module stm_sched_level
   localparam int MOVE_DEPTH = 16;
   localparam int MOVE_HOLD_LEVEL = 4;
 
+  // Looks of a parent that are issued before its class choice sees a shift
+  localparam int SHIFT_LOOKS = 3;
+
   // RAMs without the arrival counts
   localparam int RAM_QSTATE = 0;
   localparam int RAM_REFUND_RESULT = 1;
@@ -251,6 +254,9 @@ module stm_sched_level
   logic            [    LIST_W-1:0]               look_list;
   logic                                           head_cfg_r;
   logic            [    LIST_W-1:0]               head_list_r;
+  logic            [    LIST_W-1:0]               head_list;
+  logic                                           head_redirect;
+  stm_list_state_t                                head_look_base;
   stm_list_state_t                                look_state;
   stm_list_state_t                                head_base;
   stm_list_state_t                                head_state;
@@ -298,8 +304,11 @@ module stm_sched_level
   logic                                           pick_move;
   logic                                           pick_push;
   logic            [   CLASS_W-1:0]               rotate_class;
+  logic            [    LIST_W-1:0]               rotate_list;
   logic                                           rotate_away;
-  logic                                           rotate_keep;
+  logic                                           shift_ready;
+  logic                                           pick_shift;
+  logic            [           1:0]               head_shaped_busy;
   logic            [           1:0]               decide_shaped_busy_r;
   qstate_t                                        pick_qstate_new;
   logic                                           qstate_wr_last_r;
@@ -362,6 +371,14 @@ module stm_sched_level
   logic            [           4:0]               move_count;
   logic                                           move_hold;
 
+  // Shift of a lone child into its new list, followed by the looks of the list it left
+  logic                                           shift_last_r;
+  logic            [           1:0]               shift_looks_r;
+  logic                                           shift_open_r;
+  logic            [    LIST_W-1:0]               shift_from_r;
+  logic            [    LIST_W-1:0]               shift_to_r;
+  stm_list_state_t                                shift_state_r;
+
   // Walk
   logic                                           walk_busy;
   logic            [  PARENT_W-1:0]               walk_parent;
@@ -389,6 +406,7 @@ module stm_sched_level
   logic                                           busy_pick_set_r;
   logic                                           busy_act_r;
   logic            [    LIST_W-1:0]               busy_act_list_r;
+  logic                                           busy_act_set_r;
   logic            [     NODES-1:0]               listed_r;
 
   // Clear the datapath on a restart, and keep the priorities and quanta
@@ -778,12 +796,22 @@ module stm_sched_level
   assign head_read = head_any || head_probe_r;
   assign head_live = head_live_r && !i_look_cancel;
 
-  // Take the pick decided in this cycle, which closes the loop in one cycle
+  // Follow a shifted child into its new list while the class choice still names the list it
+  // left. That list is empty then, so the look would find nothing.
   always_comb begin
-    head_base = look_state;
-    if (new_act_valid && new_act_list == head_list_r) head_base = new_act_state;
+    head_redirect = head_live_r && (shift_looks_r != '0) && shift_open_r &&
+        (head_list_r == shift_from_r) && !(act1_valid_r && act1_r.list == shift_from_r);
+    head_list = head_redirect ? shift_to_r : head_list_r;
+    head_look_base = head_redirect ? shift_state_r : look_state;
+  end
+
+  // Take the pick decided in this cycle, which closes the loop in one cycle. A shifted child
+  // leaves with the state of the list it goes to.
+  always_comb begin
+    head_base = head_look_base;
+    if (new_act_valid && new_act_list == head_list) head_base = new_act_state;
     head_state = head_base;
-    if (new_pick_valid && new_pick_list == head_list_r) head_state = new_pick_state;
+    if (new_pick_valid && decide_list_r == head_list) head_state = new_pick_state;
     head_node = list_head(head_state.head, head_state.pop_lane);
   end
 
@@ -792,10 +820,10 @@ module stm_sched_level
   // lane's head, which is read here. Otherwise an activation changes the head only of an empty
   // list.
   always_comb begin
-    head_same = head_any && decide_any && (decide_list_r == head_list_r);
+    head_same = head_any && decide_any && (decide_list_r == head_list);
     decide_next = decide_state_r.head[decide_state_r.pop_lane+1'b1];
-    head_look_node = list_head(look_state.head, look_state.pop_lane);
-    if (act1_valid_r && new_act_list == head_list_r && look_state.count == '0) begin
+    head_look_node = list_head(head_look_base.head, head_look_base.pop_lane);
+    if (act1_valid_r && new_act_list == head_list && head_look_base.count == '0) begin
       head_look_node = act1_r.node;
     end
     head_read_node = head_probe_r ? probe_node_r : head_same ? decide_next : head_look_node;
@@ -829,6 +857,8 @@ module stm_sched_level
       .i_pick_pop(1'b1),
       .i_pick_push(pick_push),
       .i_pick_node(decide_node_r),
+      .i_pick_shift(pick_shift),
+      .i_pick_shift_list(rotate_list),
       .i_act_look(act_take),
       .i_act_look_list(act_stage_r.list),
       .i_act_valid(act1_valid_r),
@@ -917,15 +947,28 @@ module stm_sched_level
   end
 
   always_ff @(posedge i_clk) begin
-    decide_list_r  <= head_list_r;
+    decide_list_r  <= (pick_shift && head_same) ? rotate_list : head_list;
     decide_state_r <= head_state;
     decide_node_r  <= head_probe_r ? probe_node_r : head_node;
   end
 
-  // Note whether the parent's green and red lists hold children
+  // Note whether the parent's green and red lists may hold children. The flags take the list
+  // updates still on their way to them, and a push or pick of this cycle counts as busy.
+  always_comb begin
+    for (int class_id = 0; class_id < 2; class_id++) begin
+      logic [LIST_W-1:0] list;
+      list = LIST_W'({PARENT_W'(head_list_r >> CLASS_W), CLASS_W'(class_id)});
+      head_shaped_busy[class_id] = list_busy_r[list];
+      if (busy_pick_r && busy_pick_list_r == list) head_shaped_busy[class_id] = busy_pick_set_r;
+      if (busy_act_r && busy_act_list_r == list) head_shaped_busy[class_id] = busy_act_set_r;
+      if ((act1_valid_r && act1_r.list == list) || (decide_any && decide_list_r == list)) begin
+        head_shaped_busy[class_id] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    decide_shaped_busy_r[0] <= list_busy_r[LIST_W'({PARENT_W'(head_list_r >> CLASS_W), CLASS_W'(0)})];
-    decide_shaped_busy_r[1] <= list_busy_r[LIST_W'({PARENT_W'(head_list_r >> CLASS_W), CLASS_W'(1)})];
+    decide_shaped_busy_r <= head_shaped_busy;
   end
 
   // Add the arrivals that the RAM reads missed. Each is added as its delta rather than taken
@@ -987,10 +1030,12 @@ module stm_sched_level
     pick_drop = pick_remove || pick_stale || pick_spent;
     pick_leave = pick_drop || decide_walk_r;
 
-    // A rotated child of a shaped parent goes to the list of its color of now. The push into
-    // another list takes the activation port, so the pick only pops.
-    pick_move = pick_rotate && rotate_away;
-    pick_push = pick_rotate && !rotate_away;
+    // A rotated child of a shaped parent goes to the list of its color of now. A lone child
+    // shifts there in the pick's list operation. Otherwise the push into another list takes
+    // the activation port, so the pick only pops.
+    pick_shift = pick_rotate && rotate_away && shift_ready;
+    pick_move = pick_rotate && rotate_away && !shift_ready;
+    pick_push = pick_rotate && !pick_move;
 
     pick_qstate_new.picks = pick_qstate.picks + 1'b1;
     pick_qstate_new.credit = pick_qstate.credit - DEFICIT_W'(UNKNOWN_LEN);
@@ -1006,16 +1051,17 @@ module stm_sched_level
   assign o_take = pick_take;
 
   // Class of a rotation, decided off the loop from registers only
-  // A child alone under its parent stays in the list it is in while the next look of the
-  // head stage is for the same parent. A move would leave the parent without a listed child
-  // until the push lands, and that look and the ones behind it would find nothing.
+  // A child alone in its list shifts when its new list is empty and the activation writer is
+  // free. A look in the head stage of its new list would miss the shift, so it waits for the
+  // move FIFO, as does a child that shifted in the cycle before.
   always_comb begin
     rotate_class = i_green[decide_node_r[INDEX_W-1:0]] ? CLASS_W'(0) : CLASS_W'(1);
-    rotate_keep = (decide_state_r.count == LIST_COUNT_W'(1)) &&
-        !decide_shaped_busy_r[rotate_class[0]] && head_live_r &&
-        (PARENT_W'(head_list_r >> CLASS_W) == PARENT_W'(decide_list_r >> CLASS_W));
+    rotate_list = LIST_W'({PARENT_W'(decide_list_r >> CLASS_W), rotate_class});
     rotate_away = i_shaped[PARENT_W'(decide_list_r >> CLASS_W)] &&
-        (decide_list_r[CLASS_W-1:0] != rotate_class) && !rotate_keep;
+        (decide_list_r[CLASS_W-1:0] != rotate_class);
+    shift_ready = (decide_state_r.count == LIST_COUNT_W'(1)) &&
+        !decide_shaped_busy_r[rotate_class[0]] && !act1_valid_r && !shift_last_r &&
+        !(head_any && head_list == rotate_list);
   end
 
   // Report a node that leaves for want of grant, with whether backlog stays behind
@@ -1151,7 +1197,7 @@ module stm_sched_level
   // Keep the moved node listed and push it like an activation. Its parent counts it as a push
   // on its way until its new list is busy.
   assign move_in.node = decide_node_r;
-  assign move_in.list = LIST_W'({PARENT_W'(decide_list_r >> CLASS_W), rotate_class});
+  assign move_in.list = rotate_list;
 
   stm_fifo #(
       .WIDTH(ACTIVATION_W),
@@ -1169,6 +1215,42 @@ module stm_sched_level
   );
 
   assign move_hold = (int'(move_count) >= MOVE_HOLD_LEVEL);
+
+  // ---------------------------------------------------------------------------
+  // Shifts of lone children
+
+  // Keep the state of the shifted child's new list for the looks that still name the list it
+  // left, and stop following once that list takes a push or a walk starts
+  always_ff @(posedge i_clk) begin
+    if (!clear_n) begin
+      shift_last_r  <= 1'b0;
+      shift_looks_r <= '0;
+      shift_open_r  <= 1'b0;
+    end else begin
+      shift_last_r <= pick_shift;
+      if (pick_shift) begin
+        shift_looks_r <= 2'(SHIFT_LOOKS);
+        shift_open_r  <= 1'b1;
+      end else if (walk_busy) begin
+        shift_looks_r <= '0;
+      end else begin
+        if (shift_looks_r != '0) shift_looks_r <= shift_looks_r - 1'b1;
+        if (new_act_valid && new_act_list == shift_from_r) shift_open_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pick_shift) begin
+      shift_from_r  <= decide_list_r;
+      shift_to_r    <= rotate_list;
+      shift_state_r <= new_pick_state;
+    end else if (new_pick_valid && decide_list_r == shift_to_r) begin
+      shift_state_r <= new_pick_state;
+    end else if (new_act_valid && new_act_list == shift_to_r) begin
+      shift_state_r <= new_act_state;
+    end
+  end
 
   if (GATE) begin : g_grant
     logic               grant_wr_last_r;
@@ -1412,28 +1494,29 @@ module stm_sched_level
       list_busy_r <= '0;
     end else begin
       if (busy_pick_r) list_busy_r[busy_pick_list_r] <= busy_pick_set_r;
-      if (busy_act_r) list_busy_r[busy_act_list_r] <= 1'b1;
+      if (busy_act_r) list_busy_r[busy_act_list_r] <= busy_act_set_r;
     end
   end
 
   assign o_list_busy = list_busy_r;
 
   // Register the list updates before they reach the flags, to keep the flags out of the
-  // decision's loop
+  // decision's loop. A shift empties its old list on the activation writer.
   always_ff @(posedge i_clk) begin
     if (!clear_n) begin
       busy_pick_r <= 1'b0;
       busy_act_r  <= 1'b0;
     end else begin
       busy_pick_r <= new_pick_valid;
-      busy_act_r  <= new_act_valid;
+      busy_act_r  <= new_act_valid || pick_shift;
     end
   end
 
   always_ff @(posedge i_clk) begin
     busy_pick_list_r <= new_pick_list;
     busy_pick_set_r  <= (new_pick_state.count != '0);
-    busy_act_list_r  <= new_act_list;
+    busy_act_list_r  <= pick_shift ? decide_list_r : new_act_list;
+    busy_act_set_r   <= !pick_shift;
   end
   assign o_listed    = listed_r;
 
@@ -1475,6 +1558,10 @@ module stm_sched_level
 
   moves_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_move |-> !move_full);
+
+  shift_within_lanes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_redirect |-> shift_state_r.count <= LIST_COUNT_W'(LANES));
 
   move_stays_listed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -25,6 +25,9 @@ module stm_sched_list
     input  logic                         i_pick_pop,
     input  logic                         i_pick_push,
     input  logic            [NODE_W-1:0] i_pick_node,
+    // The pick's node goes to another list, which is empty, and its own list is left empty
+    input  logic                         i_pick_shift,
+    input  logic            [LIST_W-1:0] i_pick_shift_list,
     // Activation push, looked up one cycle ahead
     input  logic                         i_act_look,
     input  logic            [LIST_W-1:0] i_act_look_list,
@@ -108,6 +111,9 @@ module stm_sched_list
   stm_list_state_t                         pick_d1_patched;
   stm_list_state_t                         pick_in;
   stm_list_state_t                         pick_new;
+  stm_list_state_t                         pick_left;
+  logic            [      LIST_W-1:0]      pick_list;
+  logic                                    shift;
   stm_list_state_t                         act_in;
   stm_list_state_t                         act_new;
   stm_list_state_t                         look_ram;
@@ -207,6 +213,7 @@ module stm_sched_list
       pick_new.count    = pick_new.count - 1'b1;
       pick_new.pop_lane = pick_new.pop_lane + 1'b1;
     end
+    pick_left = pick_new;
 
     if (i_pick_valid && i_pick_push) begin
       push_node(pick_new, i_pick_node, link_push_en[PICK], link_push_addr[PICK]);
@@ -220,8 +227,13 @@ module stm_sched_list
     end
   end
 
+  // Write a shifted node's new list with the pick's writer and the emptied list with the
+  // activation writer, which the activation port leaves free in that cycle
+  assign shift     = i_pick_valid && i_pick_shift;
+  assign pick_list = shift ? i_pick_shift_list : i_pick_list;
+
   assign o_new_pick_valid = i_pick_valid;
-  assign o_new_pick_list  = i_pick_list;
+  assign o_new_pick_list  = pick_list;
   assign o_new_pick_state = pick_new;
   assign o_new_act_valid  = act_alone;
   assign o_new_act_list   = i_act_list;
@@ -236,19 +248,19 @@ module stm_sched_list
       act_d2_r.valid  <= 1'b0;
     end else begin
       pick_d1_r.valid <= i_pick_valid;
-      act_d1_r.valid  <= act_alone;
+      act_d1_r.valid  <= act_alone || shift;
       pick_d2_r.valid <= pick_d1_r.valid;
       act_d2_r.valid  <= act_d1_r.valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    pick_d1_r.list       <= i_pick_list;
+    pick_d1_r.list       <= pick_list;
     pick_d1_r.state      <= pick_new;
     pick_d1_patch_r      <= pick_patch;
     pick_d1_patch_lane_r <= pick_patch_lane;
-    act_d1_r.list        <= i_act_list;
-    act_d1_r.state       <= act_new;
+    act_d1_r.list        <= shift ? i_pick_list : i_act_list;
+    act_d1_r.state       <= shift ? pick_left : act_new;
     pick_d2_r.list       <= pick_d1_r.list;
     pick_d2_r.state      <= pick_d1_patched;
     act_d2_r.list        <= act_d1_r.list;
@@ -405,6 +417,10 @@ module stm_sched_list
   push_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_pick_valid && i_pick_push |-> int'(pick_in.count) - int'(i_pick_pop) < NODES);
+
+  shift_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      shift |-> !i_act_valid && i_pick_pop && i_pick_push && pick_in.count == LIST_COUNT_W'(1));
 
   act_push_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
