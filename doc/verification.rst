@@ -684,11 +684,19 @@ random_shaped      As random, with every group and port shaped and     Schedulin
                    and on the 16 busy queues, so that colors change
                    while nodes rotate. At least one rotation must
                    change class
-shaped_alone       One queue alone under a shaped group, with a        Scheduling (one pick per cycle)
-                   committed bucket that turns it green and red while
-                   it is offered in every cycle: one pick per offer
+shaped_alone       One queue alone under a shaped group, with a        Scheduling (one pick per cycle,
+                   committed bucket that turns it green and red while  class at every push)
+                   it is offered in every cycle: one pick per offer,
+                   and at least one rotation must change class
 port_shaped_alone  As shaped_alone for one group alone under a shaped  Scheduling (one pick per cycle)
                    port
+shaped_lone_green  A red queue alone under a shaped group turns green  Scheduling (class at every push,
+                   and must change class at a rotation. A green        one pick per cycle)
+                   sibling of 9,216-byte frames then joins, and the
+                   lone queue must make at least one pick for each of
+                   the sibling's and most picks of 1,000 cycles, with
+                   0.998 picks per offer. ``port_shaped_lone_green``
+                   runs it for two groups of a shaped port
 ================== =================================================== ===================================
 
 Calendar wheel

@@ -93,7 +93,8 @@ Decision on the list being read RAMs read at          Decision next cycle uses
 =============================== ===================== ======================
 No, or no pick                  Head of the list      RAM data
 Yes, and the head stays, or     Next lane's head      Values of the previous
-rotates alone in its list       (not used)            pick, forwarded
+rotates alone in its list or    (not used)            pick, forwarded
+shifts (see Class moves)
 Yes, and the head leaves        Next lane's head      RAM data
 =============================== ===================== ======================
 
@@ -195,18 +196,29 @@ cannot share it with the pick. The pick therefore only pops the child, and
 the push goes through a 16-entry move FIFO to the activation port, which
 serves moves after every other source.
 
-A child that is alone in its list while the list of its color is empty has no
-listed sibling. When the look in the head stage is for the same parent, such a
-child stays in the list it is in, because a move would leave the parent with
-nothing to serve until the push lands, and that look and the ones behind it
-would be lost. It takes the class of its color at a later rotation, once a
-sibling is listed or the parent is not looked at in the next cycle. The list
-flags used for this are read at the head stage and are two cycles old.
+A child that is alone in its list, whose new list is empty, shifts instead.
+Both lists are then known without a read: the new one holds only the child,
+with the state that a rotation in place would give, and the old one is empty.
+The pick's writer writes the new list and the activation writer writes the
+old one, so a shift needs a cycle in which no activation is pushed. The decide
+stage takes the head stage's look with it, so the next pick of the child
+follows in the next cycle as it does in place. The parent's class choice
+still names the old list for the looks issued in the cycle of the shift and
+the two after it. While the old list is empty and takes no push, such a look
+is served from the new list, whose state the level keeps for that time. The
+flags that tell whether the new list is empty are read at the head stage and
+take the list updates still on their way, and a push or a pick of that list
+in the head stage's cycle counts as busy. A lone child moves through the FIFO
+when an activation is pushed in the cycle of its rotation, when it shifted in
+the cycle before, or when a look of its new list is in the head stage.
 
 The class of a rotation comes from the child's color flag and the parent's
 mode flag, both read at registered addresses, so the one-cycle loop gains
-only the gate that turns off the rotation's push. A moved child stays
-listed, so its arrivals do not activate it again. At the queue level its
+only the gate that turns off the rotation's push. A shift chooses the list
+and writer of the pick's write only at flop inputs after the decision.
+Following a shifted child adds a multiplexer with a registered select
+between the list read and both the head state and the node read address. A
+moved child stays listed, so its arrivals do not activate it again. At the queue level its
 group counts it as a push on its way until its new list is busy, so the group
 is not taken for empty. The push is made three or more cycles after the
 pick, and new picks pause while four or more moves wait. A walk waits until the
@@ -711,8 +723,14 @@ Test                         Result
                              its first park, where 0.99 is wanted
 ``sched shaped_alone``,      A lone queue (or group) with a committed 32 bytes
 ``sched port_shaped_alone``  per cycle under a shaped parent changes color 84
-                             times in 4,000 frames of 64 bytes, and every offer
-                             is taken (1.0000 picks per offer, 0.998 wanted)
+                             times and class 11 times in 4,000 frames of 64
+                             bytes, and every offer is taken (1.0000 picks per
+                             offer, 0.998 wanted)
+``sched shaped_lone_green``, A red lone queue (or group) turns green and
+``port_shaped_lone_green``   shifts to class 0 at its next rotation. With a
+                             green sibling of 9,216-byte frames backlogged, it
+                             makes 994 (group 993) of the 1,000 picks of the
+                             window, and 0.9998 picks per offer
 ============================ ====================================================
 
 Limits
@@ -724,20 +742,14 @@ Limits
   rule holds it. The remainder of the shaper's level in bytes, passed with the
   landing, would remove this.
 
-* A child alone under a shaped parent that is looked at in every cycle keeps
-  its class at a rotation, so it can sit in the class of its former color. A
-  green child left in class 1 in this way waits while class 0 holds a
-  sibling, as a red child does. A red child left in class 0 shares class 0
-  with a green sibling that joins it until its own turn ends.
-
-* A moved child is in no list until its push lands, three or more cycles
-  after the pick. A lone child whose parent is not looked at in the next
-  cycle still moves, so a look of that parent two to six cycles later finds
-  nothing. When the child is a group, its pick answers with nothing left, so
-  the pacer offers the port again before that answer only when no other port
-  qualifies. When a move
-  leaves its class empty, the parent's class choice is stale for up to two
-  cycles, and offers meanwhile can find the emptied list and are not taken.
+* A child that moves through the FIFO is in no list until its push lands,
+  three or more cycles after the pick. A lone child moves in this way when an
+  activation is pushed in the cycle of its rotation, and a look of its parent
+  meanwhile finds nothing. When the child is a group, its pick answers with
+  nothing left, so the pacer offers the port again before that answer only
+  when no other port qualifies. When a move leaves its class empty, the
+  parent's class choice is stale for up to two cycles, and offers meanwhile
+  can find the emptied list and are not taken.
 
 * A group whose queues are all held or parked leaves its port's lists when a
   pick next reaches it, which costs that offer, and an arrival of a held queue
