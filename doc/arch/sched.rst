@@ -502,6 +502,10 @@ the path runs from one RAM's read data to another RAM's address. The decision
 loops close in the layout estimate, whose worst path over both levels has
 +64.9 ps. Runs of other states of this design gave between -109.8 ps and
 -601.9 ps for ``u_groups``, so small changes move the worst path by a lot.
+The figures predate the shift of lone children, which puts a multiplexer with
+a registered select on that worst path, between the list state that a look
+reads and the node read address. The scheduler has not been synthesized with
+it.
 
 Shaping
 -------
