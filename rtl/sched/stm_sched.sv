@@ -429,8 +429,23 @@ module stm_sched
   logic                                             offer_valid_r;
   logic         [        PORT_W-1:0]                offer_port_r;
   logic         [       CLASS_W-1:0]                offer_class;
+  logic         [       GLIST_W-1:0]                offer_list;
   logic         [         PORTS-1:0][  CLASS_W-1:0] port_class_r;
+  logic         [         PORTS-1:0][  CLASS_W-1:0] port_next_class_r;
   logic         [        GROUPS-1:0][  CLASS_W-1:0] group_class_r;
+  logic         [        GROUPS-1:0][  CLASS_W-1:0] group_next_class_r;
+  logic         [       CLASS_W-1:0]                queue_class;
+  logic         [       QLIST_W-1:0]                queue_class_list;
+
+  // Lists emptied by picks of this cycle and the two before, which the class choices miss
+  logic                                             group_emptied;
+  logic         [       GLIST_W-1:0]                group_emptied_list;
+  logic         [               1:0]                group_emptied_r;
+  logic         [               1:0][  GLIST_W-1:0] group_emptied_list_r;
+  logic                                             queue_emptied;
+  logic         [       QLIST_W-1:0]                queue_emptied_list;
+  logic         [               1:0]                queue_emptied_r;
+  logic         [               1:0][  QLIST_W-1:0] queue_emptied_list_r;
   logic                                             stage1_offer_r;
   logic                                             stage1_cfg_r;
   logic         [        PORT_W-1:0]                stage1_port_r;
@@ -492,6 +507,13 @@ module stm_sched
       classes[class_id] = busy[GLIST_W'({port[PINDEX_W-1:0], CLASS_W'(class_id)})];
     end
     return classes;
+  endfunction
+
+  // Lowest busy class above the lowest one, or the lowest when no other is busy
+  function automatic logic [CLASS_W-1:0] next_class(input logic [CLASSES-1:0] busy);
+    logic [CLASSES-1:0] rest;
+    rest = busy & (busy - 1'b1);
+    return (rest != '0) ? lowest_class(rest) : lowest_class(busy);
   endfunction
 
   function automatic logic [CLASSES-1:0] queue_classes(input logic [QLISTS-1:0] busy,
@@ -672,8 +694,15 @@ module stm_sched
   end
 
 
+  // Take the port's next class when a pick of the last three cycles emptied the chosen one
   always_comb begin
     offer_class = port_class_r[offer_port_r[PINDEX_W-1:0]];
+    offer_list = GLIST_W'({offer_port_r[PINDEX_W-1:0], offer_class});
+    if ((group_emptied && group_emptied_list == offer_list) ||
+        (group_emptied_r[0] && group_emptied_list_r[0] == offer_list) ||
+        (group_emptied_r[1] && group_emptied_list_r[1] == offer_list)) begin
+      offer_class = port_next_class_r[offer_port_r[PINDEX_W-1:0]];
+    end
     group_look_valid = offer_valid_r && !cfg_inject && !pick_hold &&
         port_pickable[offer_port_r[PINDEX_W-1:0]];
     group_look_list = GLIST_W'({offer_port_r[PINDEX_W-1:0], offer_class});
@@ -813,6 +842,8 @@ module stm_sched
       .i_cfg_write_prio(cfg_prio),
       .i_cfg_write_quantum(cfg_quantum),
       .o_list_busy(group_list_busy),
+      .o_list_emptied(group_emptied),
+      .o_emptied_list(group_emptied_list),
       .o_arriving_valid(group_arriving_valid),
       .o_arriving_node(group_arriving_node),
       .i_probe_valid(1'b0),
@@ -953,11 +984,19 @@ module stm_sched
   // ---------------------------------------------------------------------------
   // Stages 3 and 4: the group's queue
 
-  // Choose the class from the group of stage 2, which is a register. A class emptied by a pick
-  // still in flight makes the queue level miss, and the group pick is returned.
+  // Choose the class from the group of stage 2, which is a register, and take the group's next
+  // class as the port level does. A look one cycle behind the pick that empties its class makes
+  // the queue level miss, and the group pick is returned.
   always_comb begin
+    queue_class = group_class_r[group_node[GINDEX_W-1:0]];
+    queue_class_list = QLIST_W'({group_node[GINDEX_W-1:0], queue_class});
+    if ((queue_emptied && queue_emptied_list == queue_class_list) ||
+        (queue_emptied_r[0] && queue_emptied_list_r[0] == queue_class_list) ||
+        (queue_emptied_r[1] && queue_emptied_list_r[1] == queue_class_list)) begin
+      queue_class = group_next_class_r[group_node[GINDEX_W-1:0]];
+    end
     queue_look_valid = group_decide_live;
-    queue_look_list = QLIST_W'({group_node[GINDEX_W-1:0], group_class_r[group_node[GINDEX_W-1:0]]});
+    queue_look_list = QLIST_W'({group_node[GINDEX_W-1:0], queue_class});
   end
 
   stm_sched_level #(
@@ -1011,6 +1050,8 @@ module stm_sched
       .i_cfg_write_prio(cfg_prio),
       .i_cfg_write_quantum(cfg_quantum),
       .o_list_busy(queue_list_busy),
+      .o_list_emptied(queue_emptied),
+      .o_emptied_list(queue_emptied_list),
       .o_arriving_valid(queue_arriving_valid),
       .o_arriving_node(queue_arriving_node),
       .i_probe_valid(hook_probe || regroup_probe),
@@ -1934,12 +1975,14 @@ module stm_sched
     if (!clear_n) begin
       o_port_backlog <= '0;
       port_class_r   <= '0;
+      port_next_class_r <= '0;
     end else begin
       for (int port = 0; port < PORTS; port++) begin
         o_port_backlog[port] <= |group_classes(
             group_list_busy, PORT_W'(port)
         ) && port_pickable[port];
         port_class_r[port] <= lowest_class(group_classes(group_list_busy, PORT_W'(port)));
+        port_next_class_r[port] <= next_class(group_classes(group_list_busy, PORT_W'(port)));
       end
     end
   end
@@ -1948,11 +1991,30 @@ module stm_sched
   always_ff @(posedge i_clk) begin
     if (!clear_n) begin
       group_class_r <= '0;
+      group_next_class_r <= '0;
     end else begin
       for (int group = 0; group < GROUPS; group++) begin
         group_class_r[group] <= lowest_class(queue_classes(queue_list_busy, GINDEX_W'(group)));
+        group_next_class_r[group] <=
+            next_class(queue_classes(queue_list_busy, GINDEX_W'(group)));
       end
     end
+  end
+
+  // Follow the emptied lists until their busy flags reach the class choices
+  always_ff @(posedge i_clk) begin
+    if (!clear_n) begin
+      group_emptied_r <= '0;
+      queue_emptied_r <= '0;
+    end else begin
+      group_emptied_r <= {group_emptied_r[0], group_emptied};
+      queue_emptied_r <= {queue_emptied_r[0], queue_emptied};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    group_emptied_list_r <= {group_emptied_list_r[0], group_emptied_list};
+    queue_emptied_list_r <= {queue_emptied_list_r[0], queue_emptied_list};
   end
 
   // ---------------------------------------------------------------------------

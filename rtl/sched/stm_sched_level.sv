@@ -82,8 +82,11 @@ module stm_sched_level
     input  logic [  INDEX_W-1:0]               i_cfg_write_node,
     input  logic [   PRIO_W-1:0]               i_cfg_write_prio,
     input  logic [QUANTUM_W-1:0]               i_cfg_write_quantum,
-    // Lists that hold nodes, listed nodes, and arrivals about to list theirs
+    // Lists that hold nodes or that a pick empties now, listed nodes, and arrivals about to
+    // list theirs
     output logic [    LISTS-1:0]               o_list_busy,
+    output logic                               o_list_emptied,
+    output logic [   LIST_W-1:0]               o_emptied_list,
     output logic [ ARRIVALS-1:0]               o_arriving_valid,
     output logic [ ARRIVALS-1:0][  NODE_W-1:0] o_arriving_node,
     output logic [    NODES-1:0]               o_listed,
@@ -1417,6 +1420,10 @@ module stm_sched_level
   end
 
   assign o_list_busy = list_busy_r;
+
+  // Report the list that this cycle's pick leaves empty, ahead of its busy flag
+  assign o_list_emptied = new_pick_valid && (new_pick_state.count == '0);
+  assign o_emptied_list = new_pick_list;
 
   // Register the list updates before they reach the flags, to keep the flags out of the
   // decision's loop
