@@ -103,6 +103,10 @@ module stm_sched
   // Picks whose results are outstanding, beyond the 16 that the result latency allows
   localparam int CONTEXT_DEPTH = 32;
 
+  // Largest count of descriptors left that an answer carries
+  localparam logic signed [OFFER_LEFT_W+4:0] LEFT_FULL =
+      (OFFER_LEFT_W + 5)'(2 ** OFFER_LEFT_W - 1);
+
   // Group and port of a pick and the colors at the pick, to charge its result
   typedef struct packed {
     logic [GROUP_W-1:0] group;
@@ -269,6 +273,9 @@ module stm_sched
   logic         [        PRIO_W-1:0]                group_probe_prio;
   logic         [QUEUE_ARRIVALS-1:0]                queue_arriving_valid;
   logic         [QUEUE_ARRIVALS-1:0][   NODE_W-1:0] queue_arriving_node;
+  logic         [QUEUE_ARRIVALS-1:0]                queue_arriving_counted;
+  logic         [QUEUE_ARRIVALS-1:0][  QLIST_W-1:0] queue_arriving_list;
+  logic         [QUEUE_ARRIVALS-1:0][  COUNT_W-1:0] queue_arriving_delta;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                             group_take;
   logic                                             group_keep;
@@ -305,6 +312,9 @@ module stm_sched
   logic         [      ARRIVING-1:0][ GINDEX_W-1:0] arriving_group;
   logic         [GROUP_ARRIVALS-1:0]                group_arriving_valid;
   logic         [GROUP_ARRIVALS-1:0][   NODE_W-1:0] group_arriving_node;
+  logic         [GROUP_ARRIVALS-1:0]                group_arriving_counted;
+  logic         [GROUP_ARRIVALS-1:0][  GLIST_W-1:0] group_arriving_list;
+  logic         [GROUP_ARRIVALS-1:0][  COUNT_W-1:0] group_arriving_delta;
   logic                                             return1_valid_r;
   logic         [      GINDEX_W-1:0]                return1_group_r;
 
@@ -471,6 +481,16 @@ module stm_sched
   logic         [  LIST_COUNT_W-1:0]                stage3_list_count_r;
   logic                                             stage4_counted_r;
   logic         [  OFFER_LEFT_W-1:0]                stage4_left_r;
+
+  // Descriptors left per group list, and the class of each look
+  logic         [       CLASS_W-1:0]                stage1_class_r;
+  logic         [       CLASS_W-1:0]                stage2_class_r;
+  logic         [       CLASS_W-1:0]                stage3_class_r;
+  logic         [        GLISTS-1:0][OFFER_LEFT_W-1:0] list_left_r;
+  logic         [       GLIST_W-1:0]                stage3_list;
+  logic         [  OFFER_LEFT_W-1:0]                stage3_own_left;
+  logic         [  OFFER_LEFT_W-1:0]                stage3_port_left;
+  logic signed  [               6:0]                arriving_step     [GROUP_ARRIVALS];
 
   // Config decision
   logic                                             cfg_queue_table;
@@ -734,6 +754,9 @@ module stm_sched
 
   always_ff @(posedge i_clk) begin
     stage1_port_r <= offer_port_r;
+    stage1_class_r <= offer_class;
+    stage2_class_r <= stage1_class_r;
+    stage3_class_r <= stage2_class_r;
     stage2_port_r <= stage1_port_r;
     stage3_port_r <= stage2_port_r;
     stage3_group_r <= group_node[GINDEX_W-1:0];
@@ -747,9 +770,9 @@ module stm_sched
         notice1_group_r : map_group;
   end
 
-  // Count the port's descriptors that later offers can still pick, at least. These are the
-  // picked group's backlog after its pick, if it stays listed, and one for each other group
-  // of its list.
+  // Count the descriptors of the picked group's list that later offers can still pick, at
+  // least. These are the group's backlog after its pick, if it stays listed, and one for each
+  // other group of the list.
   function automatic logic [OFFER_LEFT_W-1:0] offer_left(input logic keep,
                                                          input logic [COUNT_W-1:0] backlog,
                                                          input logic [LIST_COUNT_W-1:0] count);
@@ -784,7 +807,64 @@ module stm_sched
     stage3_keep_r       <= group_keep;
     stage3_backlog_r    <= group_backlog;
     stage3_list_count_r <= group_list_count;
-    stage4_left_r       <= offer_left(stage3_keep_r, stage3_backlog_r, stage3_list_count_r);
+    stage4_left_r       <= stage3_port_left;
+  end
+
+  // Add the kept counts of the port's other busy lists, at least one each
+  always_comb begin
+    logic [OFFER_LEFT_W+3:0] total;
+    stage3_list = GLIST_W'({stage3_port_r[PINDEX_W-1:0], stage3_class_r});
+    stage3_own_left = offer_left(stage3_keep_r, stage3_backlog_r, stage3_list_count_r);
+    total = (OFFER_LEFT_W + 4)'(stage3_own_left);
+    for (int class_id = 0; class_id < CLASSES; class_id++) begin
+      logic [GLIST_W-1:0] list;
+      list = GLIST_W'({stage3_port_r[PINDEX_W-1:0], CLASS_W'(class_id)});
+      if (CLASS_W'(class_id) != stage3_class_r && group_list_busy[list]) begin
+        total = total + ((list_left_r[list] == '0) ? (OFFER_LEFT_W + 4)'(1) :
+            (OFFER_LEFT_W + 4)'(list_left_r[list]));
+      end
+    end
+    stage3_port_left = (total > (OFFER_LEFT_W + 4)'({OFFER_LEFT_W{1'b1}})) ? '1 :
+        OFFER_LEFT_W'(total);
+  end
+
+  // Bound each arrival's step to -32..31. A count of at most 15 comes out the same, because
+  // only the move path steps down and the two others add one each.
+  always_comb begin
+    for (int path = 0; path < GROUP_ARRIVALS; path++) begin
+      logic signed [COUNT_W-1:0] delta;
+      delta = $signed(group_arriving_delta[path]);
+      arriving_step[path] = (delta > COUNT_W'(31)) ? 7'sd31 :
+          (delta < -COUNT_W'(32)) ? -7'sd32 : 7'(delta);
+    end
+  end
+
+  // Keep each list's count from its last group decision, plus the arrivals since. The lists of
+  // a walked port are cleared, because the walk moves groups without decisions.
+  always_ff @(posedge i_clk) begin
+    if (!clear_n) begin
+      list_left_r <= '0;
+    end else begin
+      for (int list = 0; list < GLISTS; list++) begin
+        logic signed [OFFER_LEFT_W+4:0] value;
+        value = (OFFER_LEFT_W + 5)'(list_left_r[list]);
+        if (stage3_counted_r && stage3_list == GLIST_W'(list)) begin
+          value = (OFFER_LEFT_W + 5)'(stage3_own_left);
+        end
+        for (int path = 0; path < GROUP_ARRIVALS; path++) begin
+          if (group_arriving_counted[path] && group_arriving_list[path] == GLIST_W'(list)) begin
+            value = value + (OFFER_LEFT_W + 5)'(arriving_step[path]);
+          end
+        end
+        if (value < 0) value = '0;
+        if (value > LEFT_FULL) value = LEFT_FULL;
+        if (group_walk_busy &&
+            PINDEX_W'(list >> CLASS_W) == group_walk_parent_r[PINDEX_W-1:0]) begin
+          value = '0;
+        end
+        list_left_r[list] <= OFFER_LEFT_W'(value);
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -846,6 +926,9 @@ module stm_sched
       .o_emptied_list(group_emptied_list),
       .o_arriving_valid(group_arriving_valid),
       .o_arriving_node(group_arriving_node),
+      .o_arriving_counted(group_arriving_counted),
+      .o_arriving_list(group_arriving_list),
+      .o_arriving_delta(group_arriving_delta),
       .i_probe_valid(1'b0),
       .i_probe_node('0),
       .o_probe_done(group_probe_done),
@@ -1054,6 +1137,9 @@ module stm_sched
       .o_emptied_list(queue_emptied_list),
       .o_arriving_valid(queue_arriving_valid),
       .o_arriving_node(queue_arriving_node),
+      .o_arriving_counted(queue_arriving_counted),
+      .o_arriving_list(queue_arriving_list),
+      .o_arriving_delta(queue_arriving_delta),
       .i_probe_valid(hook_probe || regroup_probe),
       .i_probe_node(NODE_W'(regroup_probe_wait_r ? regroup_queue_r : hook_queue_r[0])),
       .o_probe_done(queue_probe_done),

@@ -89,6 +89,9 @@ module stm_sched_level
     output logic [   LIST_W-1:0]               o_emptied_list,
     output logic [ ARRIVALS-1:0]               o_arriving_valid,
     output logic [ ARRIVALS-1:0][  NODE_W-1:0] o_arriving_node,
+    output logic [ ARRIVALS-1:0]               o_arriving_counted,
+    output logic [ ARRIVALS-1:0][  LIST_W-1:0] o_arriving_list,
+    output logic [ ARRIVALS-1:0][ COUNT_W-1:0] o_arriving_delta,
     output logic [    NODES-1:0]               o_listed,
     // Colors for shaped parents, and the shaper grants of the pick decision
     input  logic [    NODES-1:0]               i_green,
@@ -1447,6 +1450,17 @@ module stm_sched_level
   assign o_arriving_valid = arrive1_valid_r;
   assign o_arrive_held    = arrive_held;
   assign o_arriving_node  = arrive1_node_r;
+
+  // Report the arrivals that add to a listed node's backlog, with the node's list. Children of
+  // a shaped parent are left out, because their color can change after their push.
+  always_comb begin
+    for (int path = 0; path < ARRIVALS; path++) begin
+      o_arriving_counted[path] = arrive1_valid_r[path] &&
+          (arrive1_listed_r[path] || activate[path]) && (arrive1_mode_r[path] != 2'(ARB_SHAPED));
+      o_arriving_list[path] = activation[path].list;
+      o_arriving_delta[path] = arrive1_delta_r[path];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
