@@ -152,10 +152,9 @@ Signal                Direction  Meaning
 ``offer_taken``       sched out  The offer produced a pick
 ``offer_port``        sched out  Port of the offer that is done
 ``offer_counted``     sched out  The answer carries a count in ``offer_left``
-``offer_left``        sched out  What the port has left after this pick, at least:
-                                 the picked group's backlog if it stays listed and
-                                 one for each other group of its list, up to 15.
-                                 The pacer prefers ports whose count exceeds their
+``offer_left``        sched out  What the port has left after this pick, at least,
+                                 in all of its classes, up to 15. The pacer
+                                 prefers ports whose count exceeds their
                                  unanswered offers
 ``port_backlog``      sched out  One bit per port: it has a queue the scheduler can
                                  pick. It may be stale by a few cycles.

@@ -440,6 +440,14 @@ credit and room for another pick. Otherwise the next slot in calendar order
 whose port qualifies is offered, so no cycle is wasted while any port
 qualifies. The pointer steps by one slot every cycle either way.
 
+An offer claims one descriptor of its port until the scheduler answers it. If
+every descriptor of the slot's port, in all of its classes, is claimed by
+offers not yet answered, the port is passed over, and the next slot in
+calendar order whose port qualifies and has an unclaimed descriptor is
+offered. If no qualifying port has one, the first qualifying slot is offered
+as above. A port with an unclaimed descriptor in any class is never passed
+over at its own slot.
+
 ============= ==================================================
 Layout        Calendar
 ============= ==================================================

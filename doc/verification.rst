@@ -689,6 +689,11 @@ shaped_alone       One queue alone under a shaped group, with a        Schedulin
                    it is offered in every cycle: one pick per offer
 port_shaped_alone  As shaped_alone for one group alone under a shaped  Scheduling (one pick per cycle)
                    port
+sp_sparse          An SP group offered in every second cycle, whose    Scheduling (one pick per cycle)
+                   priority-0 queue gets one 64-byte frame every 3 to
+                   8 cycles over a backlogged priority-1 queue: at
+                   least 0.998 picks per offer
+port_sp_sparse     As sp_sparse for two groups of an SP port           Scheduling (one pick per cycle)
 ================== =================================================== ===================================
 
 Calendar wheel

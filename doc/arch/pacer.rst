@@ -137,8 +137,10 @@ Signal                  Direction Meaning
                                   pick, at least, saturating at 15
 ======================= ========= ==================================================
 
-An answer without a count leaves the kept value as it is, because such an offer
-claimed nothing. Between two answers a port gains descriptors and loses only
+The count covers every class of the port (see the scheduler's design notes),
+so an SP port whose first class empties at a pick stays unclaimed while a
+later class holds backlog. An answer without a count leaves the kept value as
+it is, because such an offer claimed nothing. Between two answers a port gains descriptors and loses only
 those that its offers pick, unless a walk or a block takes some away, so the
 kept value stays a lower bound. It is cleared while the port has no backlog,
 which also removes a value made too high by such a removal.

@@ -67,12 +67,13 @@ Stage Level        Work
 ===== ============ ===========================================================
 0     --           Register the offer.
 1     groups       Take the port's lowest busy class, chosen in the cycle
-                   before, and look up that list.
+                   before, or its next busy class if a pick of this cycle or
+                   the two before emptied that list. Look up the list.
 2     groups       Apply the group decision of this cycle to the list state
                    and take the head group. Read the group's counts, deficit
                    and settings.
-3     groups       Decide the group pick. Take the group's lowest busy class,
-                   chosen in the cycle before, and look up that queue list.
+3     groups       Decide the group pick. Take the group's class in the same
+                   way, and look up that queue list.
 4     queues       Apply the queue decision and take the head queue. Read the
                    queue's counts, deficit and settings. A group pick of
                    stage 3 that left without a pick cancels this look.
@@ -97,13 +98,36 @@ rotates alone in its list       (not used)            pick, forwarded
 Yes, and the head leaves        Next lane's head      RAM data
 =============================== ===================== ======================
 
+The class choices come from the list flags, which show a pick's list update
+three cycles after its decision. The lists that the picks of those cycles
+emptied are kept in two registers and compared with the chosen list, and a
+hit takes the parent's next busy class, which is chosen along with the
+lowest one. The pick of the current cycle is compared too, so a look two
+cycles behind an emptying pick of its parent is served from the next class.
+A look one cycle behind it is made before that pick is decided. The compare
+with the current pick puts the decision's emptied list in front of the look
+address of the list state, a path that has not been synthesized.
+
 Every answer tells the pacer what the offer left for later offers of its port.
 ``o_offer_counted`` is high when the offer reached a group decision, and
-``o_offer_left`` then counts the picked group's backlog after its pick, if the
-group stays in its list, plus one for every other group of that list,
-saturating at 15. Groups in the port's other classes are not counted, so the
-count is a lower bound. The pacer uses it to pass over a port whose backlog is
-all claimed by offers in flight (see the pacer's design notes).
+``o_offer_left`` then counts the descriptors of every class of the port. Each
+group list (port x class) keeps a 4-bit count, saturating at 15:
+
+* A group decision writes its list's count: the group's backlog after its
+  pick, if the group stays in its list, plus one for every other group of
+  that list.
+* Every arrival of a listed or activated group adds its delta to the count of
+  the group's list, unless the port is shaped, because a shaped port's
+  groups can change color after their push. A move of backlog away from the
+  group, for a blocked queue or a queue that changed group, takes its delta
+  off.
+* A walk clears the counts of its port's lists, because it moves groups
+  without decisions.
+
+``o_offer_left`` is the count of the picked list plus the count of every
+other busy list of the port, at least one each, saturating at 15. The pacer
+uses it to pass over a port whose backlog is all claimed by offers in flight
+(see the pacer's design notes).
 
 Backlog
 -------
@@ -318,20 +342,18 @@ Hazards
 * A notice and the removal of the same node in one cycle: the removal sees the
   notice through forwarding, so the node is not removed, and the notice sees
   the node as listed.
-* A pick that finds its class emptied by an earlier pick in flight makes no
-  pick. The list flags follow a list update one cycle late and the class
-  choices are made a cycle ahead, so a group that is offered in every cycle
-  loses up to three offers each time its lowest class empties. The group pick
-  is returned, and if it had taken the group off its port's list, the group
-  rejoins it a few cycles later, so a lower class of the port can be served in
-  between.
+* A look one cycle behind a pick that empties the same list finds it empty
+  and makes no pick, because the list was chosen before that pick was
+  decided. A group pick that meets this at the queue level is returned, and
+  if it had taken the group off its port's list, the group rejoins it a few
+  cycles later, so a lower class of the port can be served in between. Looks
+  two or more cycles behind take the next busy class.
 * A group whose count reaches zero while the latest notices of its queues are
   still on their way leaves its port's list and rejoins when they arrive, so a
   lower class of the port can be served in between.
-* A port's class choice is up to two cycles old, so an offer that follows the
-  pick that empties a class finds that list empty and is not taken. Such a
-  pick answers with nothing left, so the pacer offers the port again before
-  that answer only when no other port qualifies.
+* A class that a pick empties and an activation fills again within two
+  cycles is passed over by the looks of those cycles, which take the next
+  busy class.
 * A group whose backlog moved away with a queue that changed group can stay in
   its port's list with a count of zero. It leaves the list when its port is
   next offered, which costs that offer.
@@ -735,9 +757,9 @@ Limits
   cycle still moves, so a look of that parent two to six cycles later finds
   nothing. When the child is a group, its pick answers with nothing left, so
   the pacer offers the port again before that answer only when no other port
-  qualifies. When a move
-  leaves its class empty, the parent's class choice is stale for up to two
-  cycles, and offers meanwhile can find the emptied list and are not taken.
+  qualifies. When a move leaves its class empty and no other class of the
+  parent holds a child, the looks until the push lands find nothing and are
+  not taken.
 
 * A group whose queues are all held or parked leaves its port's lists when a
   pick next reaches it, which costs that offer, and an arrival of a held queue
