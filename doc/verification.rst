@@ -646,6 +646,11 @@ priority           Strict order of eight priorities, a priority-0      Schedulin
                    queue taking over from a priority-7 queue, three
                    priority-1 queues sharing by quantum within 2 %
                    while a priority-5 queue gets nothing
+sp_sparse          An SP group offered in every second cycle, whose    Scheduling (one pick per cycle)
+                   priority-0 queue gets one 64-byte frame every 3 to
+                   8 cycles over a backlogged priority-1 queue: at
+                   least 0.998 picks per offer
+port_sp_sparse     As sp_sparse for two groups of an SP port           Scheduling (one pick per cycle)
 row16              Equal quanta of 9,216 bytes, 9,000-byte frames      Design review row 16
                    against 100-byte frames: equal byte shares within
                    4 % over 150 rounds
@@ -689,11 +694,6 @@ shaped_alone       One queue alone under a shaped group, with a        Schedulin
                    it is offered in every cycle: one pick per offer
 port_shaped_alone  As shaped_alone for one group alone under a shaped  Scheduling (one pick per cycle)
                    port
-sp_sparse          An SP group offered in every second cycle, whose    Scheduling (one pick per cycle)
-                   priority-0 queue gets one 64-byte frame every 3 to
-                   8 cycles over a backlogged priority-1 queue: at
-                   least 0.998 picks per offer
-port_sp_sparse     As sp_sparse for two groups of an SP port           Scheduling (one pick per cycle)
 ================== =================================================== ===================================
 
 Calendar wheel

@@ -2113,68 +2113,6 @@ module tb;
     check_port_backlog();
   endtask
 
-  // An SP parent whose first class gets one 64-byte frame every 3 to 8 cycles over a second
-  // class that stays backlogged, offered in every second cycle. The first class empties at
-  // most of its picks, and every offer must still be taken.
-  task automatic test_sp_sparse(input bit group_level);
-    string label = group_level ? "port_sp_sparse" : "sp_sparse";
-    int sparse_group = 0;
-    int deep_group = group_level ? 1 : 0;
-    int sparse_queue = 0;
-    int deep_queue = 1;
-    int count = 3000;
-    int window = 4000;
-    int offers_at_start;
-    int taken_at_start;
-    int end_cycle;
-    int next_notice;
-    int sparse_notices = 0;
-
-    // Classes 0 and 1 under one SP parent on port 0
-    if (group_level) begin
-      set_port(0, int'(ARB_SP));
-      set_group(sparse_group, int'(ARB_DWRR), 0, 0);
-      set_group(deep_group, int'(ARB_DWRR), 0, 1);
-    end else begin
-      set_group(sparse_group, int'(ARB_SP), 0);
-      set_queue(sparse_queue, 0, QUANTUM_MIN);
-      set_queue(deep_queue, 1, QUANTUM_MIN);
-    end
-    wait_walk();
-    step(SETTLE_CYCLES);
-
-    // Fill the second class, then offer port 0 in every second cycle
-    $display("cycle %0d: %s, %0d frames behind one frame every 3 to 8 cycles", cycle, label,
-             count);
-    notice(deep_queue, count, LEN_MIN, deep_group);
-    wait_notices();
-    offers_at_start = offers_answered;
-    taken_at_start = offers_taken;
-    offer_mode = OFFER_FIXED;
-    offer_fixed_port = 0;
-    offer_percent = 100;
-    offer_every = 2;
-    end_cycle = cycle + window;
-    next_notice = cycle;
-    while (cycle < end_cycle) begin
-      if (cycle >= next_notice) begin
-        notice(sparse_queue, 1, LEN_MIN, sparse_group);
-        sparse_notices++;
-        next_notice = cycle + $urandom_range(8, 3);
-      end
-      step();
-    end
-    offer_mode = OFFER_OFF;
-    offer_every = 1;
-    step(ANSWER_LIMIT);
-    $display("MEASURE %s sparse_frames %0d", label, sparse_notices);
-    if (model.backlog[deep_queue] == 0) fail($sformatf("%s: the second class ran empty", label));
-    measure_rate(label, offers_at_start, taken_at_start, 0.998);
-
-    drain(label);
-    check_port_backlog();
-  endtask
-
   // Whether a queue of the crowd has no pick time yet
   function automatic bit crowd_waiting(input int pick_times[]);
     foreach (pick_times[queue]) if (pick_times[queue] < 0) return 1'b1;
@@ -2257,6 +2195,68 @@ module tb;
     offer_mode = OFFER_OFF;
     foreach (crowd_list[queue]) set_node_bucket(TBL_QUEUE_SHAPE, queue, 1'b1, 0, 0);
     drain("queue crowd");
+    check_port_backlog();
+  endtask
+
+  // An SP parent whose first class gets one 64-byte frame every 3 to 8 cycles over a second
+  // class that stays backlogged, offered in every second cycle. The first class empties at
+  // most of its picks, and every offer must still be taken.
+  task automatic test_sp_sparse(input bit group_level);
+    string label = group_level ? "port_sp_sparse" : "sp_sparse";
+    int sparse_group = 0;
+    int deep_group = group_level ? 1 : 0;
+    int sparse_queue = 0;
+    int deep_queue = 1;
+    int count = 3000;
+    int window = 4000;
+    int offers_at_start;
+    int taken_at_start;
+    int end_cycle;
+    int next_notice;
+    int sparse_notices = 0;
+
+    // Classes 0 and 1 under one SP parent on port 0
+    if (group_level) begin
+      set_port(0, int'(ARB_SP));
+      set_group(sparse_group, int'(ARB_DWRR), 0, 0);
+      set_group(deep_group, int'(ARB_DWRR), 0, 1);
+    end else begin
+      set_group(sparse_group, int'(ARB_SP), 0);
+      set_queue(sparse_queue, 0, QUANTUM_MIN);
+      set_queue(deep_queue, 1, QUANTUM_MIN);
+    end
+    wait_walk();
+    step(SETTLE_CYCLES);
+
+    // Fill the second class, then offer port 0 in every second cycle
+    $display("cycle %0d: %s, %0d frames behind one frame every 3 to 8 cycles", cycle, label,
+             count);
+    notice(deep_queue, count, LEN_MIN, deep_group);
+    wait_notices();
+    offers_at_start = offers_answered;
+    taken_at_start = offers_taken;
+    offer_mode = OFFER_FIXED;
+    offer_fixed_port = 0;
+    offer_percent = 100;
+    offer_every = 2;
+    end_cycle = cycle + window;
+    next_notice = cycle;
+    while (cycle < end_cycle) begin
+      if (cycle >= next_notice) begin
+        notice(sparse_queue, 1, LEN_MIN, sparse_group);
+        sparse_notices++;
+        next_notice = cycle + $urandom_range(8, 3);
+      end
+      step();
+    end
+    offer_mode = OFFER_OFF;
+    offer_every = 1;
+    step(ANSWER_LIMIT);
+    $display("MEASURE %s sparse_frames %0d", label, sparse_notices);
+    if (model.backlog[deep_queue] == 0) fail($sformatf("%s: the second class ran empty", label));
+    measure_rate(label, offers_at_start, taken_at_start, 0.998);
+
+    drain(label);
     check_port_backlog();
   endtask
 
@@ -3049,6 +3049,8 @@ module tb;
       "priority": test_priority(8000);
       "row16": test_row16(150);
       "sp_to_dwrr": test_sp_to_dwrr(12000);
+      "sp_sparse": test_sp_sparse(1'b0);
+      "port_sp_sparse": test_sp_sparse(1'b1);
       "switch": test_switch(4);
       "block": test_block(6);
       "walk_share": test_walk_share();
@@ -3074,8 +3076,6 @@ module tb;
       "port_shaped_rotate": test_shaped_rotate(1'b1, 200000);
       "shaped_alone": test_shaped_alone(1'b0);
       "port_shaped_alone": test_shaped_alone(1'b1);
-      "sp_sparse": test_sp_sparse(1'b0);
-      "port_sp_sparse": test_sp_sparse(1'b1);
       "queue_crowd": test_queue_crowd();
       "random": test_random(full ? 20000 : 30000);
       "random_shaped": test_random(30000, 1'b1);
