@@ -655,11 +655,11 @@ one pick per cycle such a cycle comes only when picks pause. The hold unit
 pauses new picks while 8 or more rechecks or parks are queued. Each waiting
 event also counts the cycles that it loses to landings, and a group change of
 a held queue counts the cycles that it loses to holds. Once a count reaches
-16 (``EVENT_WAIT``), picks stop until that event is taken. At most
+32 (``EVENT_WAIT``), picks stop until that event is taken. At most
 ``PICK_DRAIN`` (4) picks or holds follow the registered stop, and at most
 ``FLIGHT`` (64) picks are in flight, so no more than 68 landings follow the
 stop. With the cycle that registers the stop, an event loses at most
-16 + 1 + 68 = 85 cycles. The limits below are proved in this way and checked
+32 + 1 + 68 = 101 cycles. The limits below are proved in this way and checked
 by assertions.
 An evaluation counts no cycles while it waits out an unlink, because the end
 of that unlink has a count of its own.
@@ -667,11 +667,11 @@ of that unlink has a count of its own.
 ============= ================================= =========================
 Event         Cycles lost at most               Assertion
 ============= ================================= =========================
-Unlink end    85 to landings                    ``resolve_taken_in_time``
-Evaluation    85 to landings                    ``eval_taken_in_time``
-Wheel return  85 to landings                    ``return_taken_in_time``
-Recheck       85 to landings                    ``recheck_taken_in_time``
-Group change  21 to holds                       ``move_taken_in_time``
+Unlink end    101 to landings                   ``resolve_taken_in_time``
+Evaluation    101 to landings                   ``eval_taken_in_time``
+Wheel return  101 to landings                   ``return_taken_in_time``
+Recheck       101 to landings                   ``recheck_taken_in_time``
+Group change  37 to holds                       ``move_taken_in_time``
 ============= ================================= =========================
 
 ``picks_stop_at_hold`` checks ``PICK_DRAIN``. A park leaves its FIFO for the
@@ -692,14 +692,14 @@ of its own can answer the paused pick without a gap, and the stop then brings
 the gap.
 
 In the scheduler testbench the landing gap of the paused pick comes 24 cycles
-after the evaluation arrives, so the stop of the sixteenth lost cycle costs
-about 9 picks more. A queue or group parked on the wheel whose peak bucket is
+after the evaluation arrives, before the stop of the 32nd lost cycle, so a
+shaper write under traffic costs one pick. A queue or group parked on the wheel whose peak bucket is
 turned off while a sibling is picked in every cycle is picked again 53 cycles
 (a group 55 cycles) after the acknowledge (``sched queue_rewrite_busy``,
 ``sched group_rewrite_busy``). The shaper table starts a write only with room
 in its two-entry evaluation FIFO and pushes the evaluation 42 cycles after the
 start, so an evaluation taken within 42 cycles never holds up the next write.
-The limit of 85 cycles lies above that, so a write that closely follows
+The limit of 101 cycles lies above that, so a write that closely follows
 another can still wait for room.
 
 Ports
@@ -816,7 +816,7 @@ Limits
   can list its group again for one such offer.
 
 * The hold unit takes one event per cycle with landings first, and stops the
-  picks of the whole scheduler once an event has lost 16 cycles to landings.
+  picks of the whole scheduler once an event has lost 32 cycles to landings.
   The stop lasts until the datapath has answered the picks in flight, up to
   the next landing gap. An evaluation's wait beyond its lost cycles includes
   an unlink in progress, whose answer the wheel gives without a bound of its

@@ -77,8 +77,9 @@ module stm_sched_hold
   // charges follows within this many cycles
   localparam int GAP_RETRY = 16;
   // Picks stop once an event has lost this many cycles to landings (a move to holds), and
-  // stay stopped until it is taken
-  localparam int EVENT_WAIT = 16;
+  // stay stopped until it is taken. The landing gap of a paused pick comes about 24 cycles
+  // after the pause, so a smaller value would stop the picks behind most shaper writes.
+  localparam int EVENT_WAIT = 32;
   // Once picks stop, at most PICK_DRAIN more are made and at most FLIGHT picks are in flight,
   // so no more than FLIGHT + PICK_DRAIN landings follow. One cycle registers the hold.
   localparam int LAND_LIMIT = EVENT_WAIT + PICK_DRAIN + FLIGHT + 2;
