@@ -51,6 +51,9 @@
     logic [TICKET_W-1:0] last;
     longint last_join;
 
+    // Cycles by which the latest end follows the earliest, beyond the lifetime's own spread
+    longint spread = 0;
+
     function new(input int flow, input logic [TICKET_W-1:0] ticket, input longint cycle);
       this.flow = flow;
       first = ticket;
@@ -84,6 +87,9 @@
 
     // Hold table and how sure the model is of it
     ref_hold_range ranges[$];
+
+    // Ordered tickets open at the last soft resets, held apart from the table
+    ref_hold_range open_ranges[$];
     int full_table_records = 0;
     bit exact = 1'b1;
     string inexact_reason = "";
@@ -121,13 +127,48 @@
     endfunction
 
     function automatic bit surely_gone(input ref_hold_range range, input longint cycle);
-      return cycle > range.last_join + hold_max() + hold_slack;
+      return cycle > range.last_join + range.spread + hold_max() + hold_slack;
     endfunction
 
     // Drop the ranges whose lifetime has certainly passed
     function automatic void forget(input longint cycle);
       for (int index = ranges.size() - 1; index >= 0; index--) begin
         if (surely_gone(ranges[index], cycle)) ranges.delete(index);
+      end
+      for (int index = open_ranges.size() - 1; index >= 0; index--) begin
+        if (surely_gone(open_ranges[index], cycle)) open_ranges.delete(index);
+      end
+    endfunction
+
+    // Soft reset: every flow's open ordered tickets are held from now for 17 timeout
+    // ticks and then 17 lifetime ticks. A range still held from a soft reset before is
+    // joined and held again.
+    function automatic void restart(input longint cycle);
+      longint tick = timeout_tick(timeout);
+      forget(cycle);
+      if (engine_lifetime == 0) open_ranges.delete();
+      foreach (order.flow_state[flow]) begin
+        ref_flow state = order.flow_state[flow];
+        int found = -1;
+        int open = state.outstanding();
+        ref_hold_range range;
+        foreach (open_ranges[index]) begin
+          if (open_ranges[index].flow == flow) found = index;
+        end
+        if (found < 0 && (open == 0 || engine_lifetime == 0)) continue;
+        if (found >= 0) begin
+          range = open_ranges[found];
+          if (!surely_held(range, cycle)) begin
+            lose_exactness($sformatf("flow %0d range of a soft reset may end at the next one",
+                                     flow));
+          end
+        end else begin
+          range = new(flow, state.serving, cycle);
+          open_ranges.push_back(range);
+        end
+        if (open > 0) range.last = ticket_add(order.ordered_limit(state), -1);
+        range.last_join = cycle + (TIMEOUT_TICKS - 1) * tick;
+        range.spread = tick;
       end
     endfunction
 
@@ -138,6 +179,16 @@
         if (found < 0 && ranges[index].covers(flow, ticket)) found = index;
       end
       return found;
+    endfunction
+
+    // Range of the table or of a soft reset that holds the ticket, or null
+    function automatic ref_hold_range covering(input int flow, input logic [TICKET_W-1:0] ticket);
+      int found = find_range(flow, ticket);
+      if (found >= 0) return ranges[found];
+      foreach (open_ranges[index]) begin
+        if (open_ranges[index].covers(flow, ticket)) return open_ranges[index];
+      end
+      return null;
     endfunction
 
     // The unit may hold back a timeout for lack of ranges: it marks a timeout only while
@@ -157,6 +208,9 @@
 
       // A reissued number shows that its range has ended in the unit
       if (found >= 0) ranges.delete(found);
+      for (int index = open_ranges.size() - 1; index >= 0; index--) begin
+        if (open_ranges[index].covers(flow, ticket)) open_ranges.delete(index);
+      end
       return ticket;
     endfunction
 
@@ -271,20 +325,20 @@
     function automatic bit remembers(input int flow, input logic [TICKET_W-1:0] ticket,
                                      input longint cycle);
       forget(cycle);
-      return find_range(flow, ticket) >= 0;
+      return covering(flow, ticket) != null;
     endfunction
 
     // A request of the flow is held for certain, or may be held
     function automatic bit surely_holds(input int flow, input longint cycle);
-      int found;
+      ref_hold_range range;
       forget(cycle);
-      found = find_range(flow, order.get(flow).next_ticket);
-      return found >= 0 && surely_held(ranges[found], cycle);
+      range = covering(flow, order.get(flow).next_ticket);
+      return range != null && surely_held(range, cycle);
     endfunction
 
     function automatic bit may_hold(input int flow, input longint cycle);
       forget(cycle);
-      return find_range(flow, order.get(flow).next_ticket) >= 0;
+      return covering(flow, order.get(flow).next_ticket) != null;
     endfunction
 
     // The flow has timed-out tickets remembered; doubt when that depends on a range's end
@@ -322,8 +376,7 @@
 
     // Range that holds the flow's next ticket, or null
     function automatic ref_hold_range holding(input int flow);
-      int found = find_range(flow, order.get(flow).next_ticket);
-      return (found >= 0) ? ranges[found] : null;
+      return covering(flow, order.get(flow).next_ticket);
     endfunction
 
     // Classify a completion; a remembered ticket is late whatever the window says
@@ -331,12 +384,11 @@
                                           input bit skip, input stm_desc_t desc,
                                           input longint cycle);
       ref_cpl_e outcome;
-      int found;
+      ref_hold_range range;
       forget(cycle);
       pass_timeouts(flow);
-      found = find_range(flow, ticket);
-      if (found >= 0) begin
-        ref_hold_range range = ranges[found];
+      range = covering(flow, ticket);
+      if (range != null) begin
         if (!surely_held(range, cycle) && classify(order.get(flow).serving,
                                                    order.ordered_limit(order.get(flow)), ticket,
                                                    1'b0) != CPL_LATE) begin

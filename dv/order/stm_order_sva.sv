@@ -10,6 +10,7 @@ module stm_order_sva
 ) (
     input logic                       i_clk,
     input logic                       i_rst_n,
+    input logic                       i_restart,
     input stm_gcfg_t                  i_gcfg,
     // Issue and mode writes
     input logic                       i_issue,
@@ -65,6 +66,12 @@ module stm_order_sva
         expected_r[f] <= '0;
       end
       held_r <= '0;
+    end else if (i_restart) begin
+      // A restart drops every open ticket and serves from the next one
+      for (int f = 0; f < FLOWS; f++) begin
+        expected_r[f] <= issued_r[f];
+      end
+      held_r <= '0;
     end else begin
       if (i_issue) begin
         issued_r[i_issue_flow] <= issued_r[i_issue_flow] + 1'b1;
@@ -105,7 +112,7 @@ module stm_order_sva
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_restart) begin
       stored.delete();
       reading.delete();
     end else begin
@@ -167,6 +174,9 @@ module stm_order_sva
       timeout_r  <= i_gcfg.timeout;
       if (i_gcfg.timeout != timeout_r) begin
         config_at <= cycle_r;
+      end
+      if (i_restart) begin
+        expire_at.delete();
       end
       if (i_alloc && (i_gcfg.timeout != 0)) begin
         expire_at[key(i_alloc_flow, i_alloc_ticket)] = cycle_r - 2 + 17 * tick;
@@ -252,6 +262,7 @@ bind stm_order stm_order_sva #(
 ) u_order_sva (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
+    .i_restart(i_restart),
     .i_gcfg(i_gcfg),
     .i_issue(i1_issue),
     .i_issue_flow(i1_index),

@@ -250,6 +250,7 @@ module tb;
   bit trace = 1'b0;
   bit plan_exact = 1'b0;
   bit stuck_flagged[int];
+  longint restart_cycle = 0;
 
   // Skip latency and spacing
   longint last_timeout_cycle = 0;
@@ -802,6 +803,10 @@ module tb;
         last_activity_cycle = cycle;
         release_cycle[key] = cycle;
         if (trace) $display("%0d: output flow %0d ticket %0d", cycle, flow, ticket);
+        if (enq_desc.ptr[7:0] == STRAY_TAG) begin
+          fail($sformatf("descriptor of a late completion released for flow %0d ticket %0d", flow,
+                         ticket));
+        end
         if (flow >= flows) begin
           fail($sformatf("released descriptor names flow %0d", flow));
         end else if (unordered_expected.exists(key)) begin
@@ -1008,11 +1013,14 @@ module tb;
   endtask
 
   // Close the ports, restart the unit once it is quiet and wait for its sweep. The
-  // now-serving tickets follow the next tickets, and the remembered tickets stay.
-  task automatic soft_reset();
+  // now-serving tickets follow the next tickets, and the remembered tickets stay. Ordered
+  // tickets left open are dropped and held as the interface specification asks.
+  task automatic soft_reset(input bit open_allowed = 1'b0);
     longint start = cycle;
     int quiet_cycles = 0;
-    if (model.total_outstanding() != 0) fail("soft reset with ordered tickets outstanding");
+    if (model.total_outstanding() != 0 && !open_allowed) begin
+      fail("soft reset with ordered tickets outstanding");
+    end
     drain <= 1'b1;
     while (quiet_cycles < 2) begin
       @(posedge clk);
@@ -1027,8 +1035,15 @@ module tb;
     restart <= 1'b0;
     drain <= 1'b0;
     @(posedge clk);
+    restart_cycle = cycle;
+    tmodel.restart(cycle);
     foreach (model.flow_state[flow]) begin
-      model.flow_state[flow].serving = model.flow_state[flow].next_ticket;
+      ref_flow state = model.flow_state[flow];
+      model.ordered_outstanding -= state.outstanding();
+      state.held.delete();
+      state.held_skip.delete();
+      state.held_desc.delete();
+      state.serving = state.next_ticket;
     end
     $display("cycle %0d: soft reset after a drain of %0d cycles", cycle, cycle - start - 2);
     wait_init();
@@ -1741,6 +1756,88 @@ module tb;
     check_flow_entry(flow);
   endtask
 
+  // An ordered ticket left open at a soft reset is held like a timed-out one. Its flow
+  // wraps after the restart, the request for the number waits, and the old completion that
+  // comes meanwhile is late. The reissued ticket then releases its own descriptor.
+  task automatic test_soft_open();
+    int flow = 5;
+    int target;
+    longint asked_at;
+    longint restart_at;
+    longint released;
+    longint tick;
+    longint hold_earliest;
+    longint hold_latest;
+    logic [TICKET_W-1:0] open;
+    set_timeout(32'd4096);
+    set_lifetime(32'd24000);
+    tick = timeout_tick(timeout_cycles);
+    hold_earliest = 16 * tick + 16 * timeout_tick(lifetime_cycles);
+    hold_latest = 17 * tick + 17 * timeout_tick(lifetime_cycles);
+    delay_min = 5;
+    delay_max = 5;
+    enq_ready_percent = 90;
+
+    // Issue a ticket that its engine has not completed yet, and restart soon after
+    open = model.get(flow).next_ticket;
+    plan_next(flow, 0, LOST);
+    request(flow, 1);
+    wait_requests();
+    asked_at = transfer_cycle[key_of(flow, open)];
+    idle(200);
+    if (model.total_outstanding() != 1) fail("no single ticket open before the soft reset");
+    soft_reset(1'b1);
+    restart_at = restart_cycle;
+    if (restart_at - asked_at > 300) fail("soft reset came too late");
+    $display("cycle %0d: flow %0d ticket %0d open across the soft reset, issued at cycle %0d",
+             cycle, flow, open, asked_at);
+
+    // Run the flow round to the open number, completing each ticket 2 cycles after its response
+    run_flow_to(flow, open);
+    check_others_pass(8);
+    $display("cycle %0d: flow %0d asks for ticket %0d again, %0d cycles after its first issue",
+             cycle, flow, open, cycle - asked_at);
+
+    // Ask for the number and send the old completion five cycles after the transfer. The
+    // new ticket's own completion follows it.
+    target = responses_done + 1;
+    plan_next(flow, 0, 20);
+    request(flow, 1);
+    while (requests_done < target) @(posedge clk);
+    idle(5);
+    complete_now(flow, open, 1'b0, 1'b1);
+    while (!late_report.exists(key_of(flow, open)) && cycle - restart_at < hold_latest) begin
+      @(posedge clk);
+    end
+    if (!late_report.exists(key_of(flow, open))) begin
+      fail($sformatf("old completion of flow %0d ticket %0d not reported late", flow, open));
+    end
+    if (responses_done >= target) fail($sformatf("flow %0d reissued ticket %0d at once", flow, open));
+
+    // The number comes back once the hold of the soft reset has ended
+    while (responses_done < target) begin
+      @(posedge clk);
+      if (cycle - restart_at > hold_latest + 2 * HOLD_SLACK) begin
+        fail($sformatf("flow %0d still held %0d cycles after the soft reset", flow,
+                       cycle - restart_at));
+        break;
+      end
+    end
+    released = cycle - TICKET_LATENCY - 1;
+    $display("MEASURE hold: flow %0d reissued ticket %0d %0d cycles after the soft reset (allowed %0d to %0d)",
+             flow, open, released - restart_at, hold_earliest, hold_latest);
+    if (released - restart_at < hold_earliest - HOLD_SLACK) begin
+      fail($sformatf("flow %0d reissued ticket %0d %0d cycles after the soft reset, before the hold ended",
+                     flow, open, released - restart_at));
+    end
+    wait_drained();
+    if (!release_cycle.exists(key_of(flow, open))) begin
+      fail($sformatf("reissued ticket %0d of flow %0d did not release its descriptor", open, flow));
+    end
+    check_counts();
+    check_flow_entry(flow);
+  endtask
+
   // Timeout and late logs of the register block: 16 entries, then lost counts
   task automatic test_logs();
     logic [31:0] status;
@@ -2261,6 +2358,7 @@ module tb;
       "cpl_timeout": test_cpl_timeout();
       "reuse": test_reuse();
       "soft_hold": test_soft_hold();
+      "soft_open": test_soft_open();
       "dead_flows": test_dead_flows(6000, 1'b0);
       "dead_flows_bank": test_dead_flows(6000, 1'b1);
       "two_timeouts": test_two_timeouts();
