@@ -388,6 +388,12 @@
       forget(cycle);
       pass_timeouts(flow);
       range = covering(flow, ticket);
+
+      // A ticket of a soft reset is held only while its flow's mode calls it ordered
+      if (range != null && find_range(flow, ticket) < 0 &&
+          order.get(flow).mode_of(ticket) != MODE_ORDERED) begin
+        range = null;
+      end
       if (range != null) begin
         if (!surely_held(range, cycle) && classify(order.get(flow).serving,
                                                    order.ordered_limit(order.get(flow)), ticket,

@@ -86,6 +86,8 @@ module stm_order
   logic                              copy_valid_r;
   logic            [ FLOW_IDX_W-1:0] copy_addr_r;
   logic                              reads_done_r;
+  logic                              copy_ready;
+  logic                              open_ready;
 
   // Issue pipeline
   logic                              tkt_fire;
@@ -112,6 +114,7 @@ module stm_order
   stm_flow_mode_t                    i2_mode_r;
   logic            [      AGE_W-1:0] i2_age_r;
   logic                              hold;
+  logic                              open_wait;
   logic                              boundary_stall;
   logic                              i1_wait;
   logic                              i1_issue;
@@ -176,6 +179,8 @@ module stm_order
   // Mode and now-serving RAM ports
   logic                              flow_rd_en;
   logic            [ FLOW_IDX_W-1:0] flow_rd_addr;
+  logic                              flow_rd_own;
+  logic            [ FLOW_IDX_W-1:0] flow_rd_own_addr;
   logic                              mode_wr_en;
   logic            [ FLOW_IDX_W-1:0] mode_wr_addr;
   logic            [     MODE_W-1:0] mode_wr_data;
@@ -224,6 +229,8 @@ module stm_order
   logic            [            1:0] rob_marks;
   logic                              mark_allow;
   logic                              c1_remembered;
+  logic                              c1_held;
+  logic                              c1_open;
   logic                              c2_remembered_r;
   logic                              config_held;
   logic                              timeout_valid_r;
@@ -287,9 +294,10 @@ module stm_order
   assign sweep_step = !sweep_done_r && !resweep_r && issue_wr_ready && mode_wr_ready
                    && serving_wr_ready;
 
-  // Copy each next ticket into now-serving after a restart. The issue and
-  // mode RAMs keep their contents, so only the now-serving write port works.
-  assign copy_read = resweep_r && !sweep_done_r && !reads_done_r && (!copy_valid_r || serving_wr_ready);
+  // Copy each next ticket into now-serving after a restart, and the open tickets into the
+  // restart ranges. The issue and mode RAMs keep their contents and are not written.
+  assign copy_ready = serving_wr_ready && open_ready;
+  assign copy_read = resweep_r && !sweep_done_r && !reads_done_r && (!copy_valid_r || copy_ready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -305,12 +313,12 @@ module stm_order
       reads_done_r <= 1'b0;
       copy_valid_r <= 1'b0;
     end else if (resweep_r) begin
-      copy_valid_r <= copy_read || (copy_valid_r && !serving_wr_ready);
+      copy_valid_r <= copy_read || (copy_valid_r && !copy_ready);
       if (copy_read) begin
         sweep_addr_r <= sweep_addr_r + 1'b1;
         reads_done_r <= (int'(sweep_addr_r) == FLOWS - 1);
       end
-      if (copy_valid_r && serving_wr_ready && (int'(copy_addr_r) == FLOWS - 1)) begin
+      if (copy_valid_r && copy_ready && (int'(copy_addr_r) == FLOWS - 1)) begin
         sweep_done_r <= 1'b1;
         resweep_r    <= 1'b0;
       end
@@ -505,7 +513,7 @@ module stm_order
           && !flow_pending;
     boundary_stall = !i1_cfg_r && issue_record.switched && (boundary_distance >= HALF_TICKETS)
                   && flow_pending;
-    i1_wait = i1_valid_r && !i1_cfg_r && (hold || boundary_stall);
+    i1_wait = i1_valid_r && !i1_cfg_r && (hold || open_wait || boundary_stall);
     i1_issue = i1_valid_r && !i1_cfg_r && !i1_wait;
     issue_ordered = (ticket_mode(
       mode_view(
@@ -579,9 +587,12 @@ module stm_order
                     && (int'(dq_count) + int'(c1_valid_r) + int'(c2_valid_r) + 1 <= DQ_DEPTH);
   assign cpl_fire = i_cpl_valid && o_cpl_ready;
 
-  // Read mode and now-serving of the flow
-  assign flow_rd_en = cpl_fire || (cfg_state_r == CFG_SERVE);
-  assign flow_rd_addr = (cfg_state_r == CFG_SERVE) ? cfg_flow_r : i_cpl_flow[FLOW_IDX_W-1:0];
+  // Read mode and now-serving of the flow. The restart sweep reads the old now-serving
+  // ticket on the same port while no completion is taken, selected from registers alone.
+  assign flow_rd_own = (cfg_state_r == CFG_SERVE) || resweep_r;
+  assign flow_rd_own_addr = resweep_r ? sweep_addr_r : cfg_flow_r;
+  assign flow_rd_en = cpl_fire || (cfg_state_r == CFG_SERVE) || copy_read;
+  assign flow_rd_addr = flow_rd_own ? flow_rd_own_addr : i_cpl_flow[FLOW_IDX_W-1:0];
 
   // Queue retirements and mode writes in front of the mode RAM
   assign mode_push = (i2_valid_r && i2_retire_r) || (cfg_serve_fire && cfg_apply_r);
@@ -855,7 +866,7 @@ module stm_order
       .i_record_ticket(timeout_ticket_r),
       .i_lookup_flow(c1_flow_r),
       .i_lookup_ticket(c1_ticket_r),
-      .o_lookup_hit(c1_remembered),
+      .o_lookup_hit(c1_held),
       .i_issue_valid(i1_issue),
       .i_issue_flow(i1_index),
       .i_issue_ticket(issue_ticket),
@@ -864,6 +875,41 @@ module stm_order
       .i_config_flow(cfg_flow_r),
       .o_config_held(config_held)
   );
+
+  // Remember the ordered tickets open at a restart, which the restart drops from the ROB
+  stm_order_restart #(
+      .FLOWS(FLOWS),
+      .FLOW_IDX_W(FLOW_IDX_W),
+      .AGE_W(AGE_W)
+  ) u_restart (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_restart(i_restart),
+      .i_lifetime_enable(lifetime_enable),
+      .i_timeout_tick(timeout_tick),
+      .i_lifetime_tick(lifetime_tick),
+      .i_copy_valid(copy_valid_r),
+      .i_copy_flow(copy_addr_r),
+      .i_copy_next(issue_ram_data.next_ticket),
+      .i_copy_mode(mode_view(issue_ram_data.switched, issue_ram_data.mode, issue_ram_data.boundary)),
+      .i_copy_serving(serving_rd_data),
+      .o_copy_ready(open_ready),
+      .i_issue_read(issue_fire),
+      .i_issue_flow(issue_addr),
+      .i_ram_ticket(issue_ram_data.next_ticket),
+      .i_fwd_ticket(issue_fwd_data.next_ticket),
+      .i_fwd_hit(issue_fwd_hit),
+      .o_issue_wait(open_wait),
+      .i_cpl_read(flow_rd_en),
+      .i_cpl_flow(flow_rd_addr),
+      .i_cpl_ticket(c1_ticket_r),
+      .o_cpl_held(c1_open)
+  );
+
+  // A restart range holds only completions that the mode still sends to the ROB. One that
+  // the retired boundary now calls unordered is admitted, like any completion past the
+  // 2,048 tickets an engine is given.
+  assign c1_remembered = c1_held || (c1_open && c1_ordered);
 
   // A remembered ticket is late whatever the window says
   always_ff @(posedge i_clk) begin
