@@ -127,9 +127,10 @@ while a request waits, and for one cycle of each ``FLOW`` table command. It depe
 outstanding at any time.
 
 A request waits when its flow would be issued a ticket number that the block
-still remembers as timed out (see Timeout), or a ticket 2,048 or more past a
-boundary that is still in force (see Release mode and the boundary). The
-request is transferred as usual and waits inside the block. The request
+still remembers as timed out (see Timeout) or as outstanding at a soft reset
+(see Soft reset), or a ticket 2,048 or more past a boundary that is still in
+force (see Release mode and the boundary). The request is transferred as
+usual and waits inside the block. The request
 transferred in the next cycle, if any, waits behind it. ``o_tkt_ready`` is
 low from the second cycle after the transfer of the first waiting request,
 and high again in the cycle before the response of the last one, so no
@@ -196,8 +197,9 @@ Ordered completions
 Every flow has a now-serving ticket ``S``. The flow's outstanding ordered
 tickets are exactly those from ``S`` up to, not including, its next ticket.
 A completion that matches a remembered timed-out ticket (see Timeout) is late,
-whatever the mode of its flow. Any other completion of an ordered ticket is
-classified as follows:
+whatever the mode of its flow, and so is a completion of an ordered ticket
+remembered from a soft reset (see Soft reset). Any other completion of an
+ordered ticket is classified as follows:
 
 * The ticket is outstanding and not yet completed. It is accepted and counted
   in ``CNT_COMPLETIONS``.
@@ -899,6 +901,22 @@ The soft reset does the following:
   remembers are kept for their full lifetime, and a request for a remembered
   number waits as usual. No ordered ticket issued before the soft reset counts
   as outstanding afterwards, so a boundary in force waits for none of them.
+* The ordered tickets that are outstanding at the soft reset are remembered,
+  for every flow, so that an engine can still return them. A flow's tickets run
+  from its now-serving ticket before the soft reset up to its next ticket, or
+  up to its boundary when the flow has left the ordered mode and the boundary
+  is in force. They are remembered until 17 ticks of ``TIMEOUT`` and then 17
+  ticks of ``ENGINE_LIFETIME`` (each counted as under Timeout) have passed
+  since the soft reset. That is at least ``TIMEOUT`` plus ``ENGINE_LIFETIME``
+  and at most 17/16 of both when they are multiples of 16, so the hold covers
+  the latest expiry of such a ticket and ``ENGINE_LIFETIME`` after it. A
+  completion of a remembered ticket is late while the flow's mode and
+  boundary make the ticket ordered, and a request that would be issued a
+  remembered number waits (see Ticket requests). A further soft reset
+  within that time starts the count again and keeps the tickets still
+  remembered, together with those outstanding at the new soft reset. With
+  ``ENGINE_LIFETIME`` = 0 nothing is remembered. These tickets do not take
+  ranges of the hold table and do not refuse a mode write.
 * Each port's sent and consumed counts and its credit limit are kept, so the
   egress's running count stays valid.
 * Every configuration table, the drop counts of the queues and every event

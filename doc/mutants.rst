@@ -161,7 +161,7 @@ are those of the draw.
    M017,bufmgr,rtl/bufmgr/stm_bufmgr.sv:962,"``.i_wr_en(sweep_write || (advance && enq_we)),``","``.i_wr_en(sweep_write || (advance || enq_we)),``",``bufmgr:random:1``
    M019,sched,rtl/sched/stm_sched.sv:340,"``.i_wr_addr(notice1_queue_r[QINDEX_W-1:0]),``","``.i_wr_addr(notice1_queue_r[QINDEX_W-1:1]),``",``sched:random:1``
    M020,order,rtl/order/stm_order_rob.sv:346,"``assign pick_timeout = pick_valid_r && valid_r[pick_entry_r]``","``assign pick_timeout = pick_valid_r || valid_r[pick_entry_r]``",``order_timeout:lost_random:1``
-   M021,order,rtl/order/stm_order.sv:425,"``assign flow_rd_en = cpl_fire || (cfg_state_r == CFG_SERVE);``","``assign flow_rd_en = cpl_fire || (cfg_state_r != CFG_SERVE);``",``order:random:1``
+   M021,order,rtl/order/stm_order.sv:594,"``assign flow_rd_en = cpl_fire || (cfg_state_r == CFG_SERVE) || copy_read;``","``assign flow_rd_en = cpl_fire || (cfg_state_r != CFG_SERVE) || copy_read;``",``order:random:1``
    M022,order,rtl/order/stm_order_rob.sv:353,"``&& !(accept && (c2_entry_r == successor));``","``&& (accept && (c2_entry_r == successor));``",``order_timeout:cpl_timeout:1``
    M024,bufmgr,rtl/bufmgr/stm_bufmgr.sv:932,"``.i_wr_en(sweep_write || (advance && enq_we)),``","``.i_wr_en(sweep_write || (advance || enq_we)),``",``bufmgr:random:1``
    M026,order,rtl/order/stm_order.sv:271,"``assign rob_room = (free_count >= rob_claims + (ENTRY_W + 1)'(TICKET_RESERVE));``","``assign rob_room = (free_count > rob_claims + (ENTRY_W + 1)'(TICKET_RESERVE));``",``order:rob_full:1``

@@ -517,6 +517,14 @@ soft_hold          ``order_timeout``: a ticket times out, then a soft  Timeout, 
                    until its range ends, the old completion 5 cycles
                    after the reissue is late, and the new ticket
                    releases its own descriptor (both sizes)
+soft_open          ``order_timeout``: ``TIMEOUT`` = 4,096 and          Soft reset, Timeout,
+                   ``ENGINE_LIFETIME`` = 24,000, one ticket left open  Ticket requests
+                   at a soft reset, the flow run round to its number,
+                   the request for it waits, the old completion 5
+                   cycles after the request is late, and the number is
+                   reissued once the hold of the soft reset has ended
+                   and releases its own descriptor (both sizes and
+                   ``order_timeout_macros``)
 dead_flows         ``order_timeout`` and ``order_timeout_macros`` at   Ticket requests, Timeout
                    full size: back-to-back requests for 6,000 cycles,
                    one in eight for one of 40 dead flows, the rest for
@@ -1739,8 +1747,8 @@ Bench                    Tests
                          ``regroup_walk``, ``ticket_dead_flows``, ``soft_hold``
 ``bufmgr_macros``        ``random``, ``same_queue``, ``full_rate``, ``notice``,
                          ``regroup_churn``, ``full_regroup_traffic``
-``order_timeout_macros`` ``full_soft_hold``, ``full_dead_flows``,
-                         ``full_dead_flows_bank``
+``order_timeout_macros`` ``full_soft_hold``, ``full_soft_open``,
+                         ``full_dead_flows``, ``full_dead_flows_bank``
 ======================== ===========================================================
 
 Planned tests

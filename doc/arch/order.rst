@@ -8,23 +8,25 @@ ROB and go straight to the enqueue output. An ordered ticket that is not
 completed in time is skipped by the stuck-ticket timeout. The unit is built
 from these modules:
 
-================== ==========================================================
-Module             Contents
-================== ==========================================================
-``stm_order``      Initialization sweep, ticket issue pipeline, completion
-                   tag stage, per-flow RAMs, FLOW table access, output
-                   queues, counters
-``stm_order_rob``  Entry flip-flops, tag match, ordering stage, ready list,
-                   release, descriptor RAM
-``stm_order_wbuf`` Small write queue in front of a RAM write port, with a
-                   lookup of the newest queued write to an address
-``stm_order_tick`` Age tick of ``interval / 16`` cycles, at least one cycle
-``stm_order_list`` Registered front of the ready list or the skip list: the
-                   first three entries, the successors of the first two,
-                   the count and its flags, and the list link writes
-``stm_order_hold`` Table of timed-out ticket ranges, the request hold and
-                   the room check for timeouts
-================== ==========================================================
+===================== ==========================================================
+Module                Contents
+===================== ==========================================================
+``stm_order``         Initialization sweep, ticket issue pipeline, completion
+                      tag stage, per-flow RAMs, FLOW table access, output
+                      queues, counters
+``stm_order_rob``     Entry flip-flops, tag match, ordering stage, ready list,
+                      release, descriptor RAM
+``stm_order_wbuf``    Small write queue in front of a RAM write port, with a
+                      lookup of the newest queued write to an address
+``stm_order_tick``    Age tick of ``interval / 16`` cycles, at least one cycle
+``stm_order_list``    Registered front of the ready list or the skip list: the
+                      first three entries, the successors of the first two,
+                      the count and its flags, and the list link writes
+``stm_order_hold``    Table of timed-out ticket ranges, the request hold and
+                      the room check for timeouts
+``stm_order_restart`` Ranges of the ordered tickets open at a restart, one per
+                      flow, with their lifetime count
+===================== ==========================================================
 
 ``stm_order_pkg`` holds the per-flow record types and the two window
 functions (ticket mode and late test).
@@ -54,7 +56,8 @@ I2        Ticket issue          Allocate the entry and link it behind the
                                 flow's previous entry (ordering point)
 I3        Ticket issue          Ticket response on ``o_tkt_rsp_*``
 C0        Completion            Accept, read the mode RAM and now-serving RAM
-C1        Completion            Look up the hold table, route by ticket
+C1        Completion            Look up the hold table and the restart
+                                range, route by ticket
                                 mode, match the tag {flow, ticket} against
                                 every entry, encode the descriptor (SECDED)
 C2        Completion            Classify and set ``complete`` (ordering
@@ -97,6 +100,11 @@ Wait buffer         2 x 12                       Flows of the parked requests
 Hold table          ``HOLD_RANGES`` x 66         valid, flow (12), first (12), last (12),
                                                  next ticket with and without an issue
                                                  (2 x 12), age (5)
+Restart range RAM   ``FLOWS`` x 25               valid, first (12), last (12) of the
+                                                 tickets open at the last restarts, read
+                                                 by the completion path
+Restart start RAM   ``FLOWS`` x 13               valid, first (12), read by the issue
+                                                 path
 =================== ============================ =========================================
 
 All RAMs are ``stm_ram_1r1w`` instances. The skip bit is kept in a flip-flop
@@ -164,7 +172,8 @@ Waiting requests
 ~~~~~~~~~~~~~~~~
 
 A request in I1 must wait when the hold table covers its ticket (see Hold of
-timed-out tickets), or when its flow's boundary is in force, the ticket is
+timed-out tickets), when its ticket is the first one held from a restart (see
+Soft reset), or when its flow's boundary is in force, the ticket is
 2,048 or more past it and an old ordered ticket is still outstanding (see
 Boundary retirement). The request is then not issued. It is parked in the
 two-entry wait buffer, and so is the request taken in I0 in the same cycle,
@@ -208,10 +217,10 @@ newest ordered ticket.
 Completions
 ~~~~~~~~~~~
 
-In C1 the completion is looked up in the hold table and its ticket's mode
-is computed from the mode RAM copy. A completion of an ordered ticket, or of a
-ticket that the hold table remembers, goes to the ROB whatever the mode says,
-so a late completion of a timed-out ticket never passes to admission as
+In C1 the completion is looked up in the hold table and in its flow's restart
+range, and its ticket's mode is computed from the mode RAM copy. A
+completion of an ordered ticket, or of a ticket that the hold table
+remembers, goes to the ROB whatever the mode says, so a late completion of a timed-out ticket never passes to admission as
 unordered. There it is compared with every entry tag. The match vector is registered,
 and in C2 it is masked with the current valid bits. An entry that matched in
 C1 cannot change its tag by C2, because a released entry stays free for at
@@ -230,7 +239,8 @@ No match, otherwise       Out of window: dropped, counted
 ========================= ===============================================
 
 The rows are checked from the top, so a held ticket is late before the
-entry tags are considered.
+entry tags are considered. An ordered ticket of a restart range counts as
+held.
 
 A completion is late when ``(S - t) mod 4096`` is from 1 to 2,048, where
 ``S`` is the flow's now-serving ticket. ``S`` is read from the now-serving
@@ -585,8 +595,8 @@ retries start once the sweep has ended, ahead of new requests. By then the
 ROB holds no ordered ticket of the flow, so a retry that waited for a
 boundary retires it, and a retry whose number is still remembered waits
 until its range ends. The sweep after the restart reads each flow's next
-ticket from the issue RAM and writes it into the now-serving RAM one step
-later, one flow per cycle.
+ticket from the issue RAM and its old now-serving ticket, and one step
+later writes the next ticket into the now-serving RAM, one flow per cycle.
 The issue and mode RAMs are not written, so the next tickets and the modes are
 kept. ``o_quiet`` tells the register block that no ticket is left in the
 issue pipeline or its write queues, no entry of the ROB can be released and
@@ -594,6 +604,40 @@ no completion or released descriptor is left on its way to the buffer
 manager. The restart waits for it, because a write still queued would be
 lost and the next ticket would go back, and because a release cut off
 halfway would leave the counts of releases, skips and admissions apart.
+
+The ROB entries that the restart clears may still be completed by their
+engines, so ``stm_order_restart`` keeps the ordered tickets that were open,
+one range per flow. In the same sweep step it writes the flow's range, from
+the old now-serving ticket to the ticket before the next ticket (or before
+the boundary, for an unordered flow whose boundary is in force), into two
+RAMs, the range RAM for the completion path and the start RAM for the issue
+path. A flow with no open ticket gets an invalid range. The step waits until
+the now-serving RAM and both restart RAMs take their writes, and a RAM that
+took its write while another refused is written again with the same word.
+The sweep reads the old now-serving ticket and the old range through the
+completion read port, which takes no completion until the sweep has ended.
+
+All ranges of a restart start together, so they share one lifetime count.
+It runs 17 timeout ticks from the restart, which covers the expiry of every
+ticket issued before it, and then 17 lifetime ticks. A restart while the
+count runs starts it again, and each flow's range is then joined with the old
+one, from the old first ticket to the end of the new open tickets. With
+``ENGINE_LIFETIME`` = 0 the count does not start, and after ``i_rst_n`` it
+does not run, so the initialization sweep leaves both RAMs alone. The ranges
+take no room in the hold table, so a restart never waits for ranges and
+loses none.
+
+A flow's tickets after the restart start at the ticket past its range and
+run towards it, so the first ticket of the range is the first one they can
+reach. I1 therefore compares only that ticket with the next ticket, for both
+sources of the record (the RAM word and the write queue) before the
+forwarding select, and a match makes the request wait. The completion path
+reads the range RAM in C0 beside the mode RAM, and in C1 a ticket within the
+range that the mode copy calls ordered is remembered and is late in the ROB,
+like a ticket of the hold table. A ticket that a retired boundary has made
+unordered is admitted instead. The interface specification has the engine
+return such a ticket before its flow is issued 2,048 further tickets, which
+is before the boundary can retire.
 
 The descriptor decoder flags single and double errors in R1. Both flags are
 registered with the entry number in R2 and leave on ``o_ecc_rob`` (an
