@@ -322,13 +322,14 @@ own ``conservation`` assertion.
 =========================== ===========================================================
 Assertion                   Checks
 =========================== ===========================================================
-``ticket_order``            A release is the flow's next ticket, counted from reset and
-                            from the boundary of each mode write, which the checker
-                            takes from its own count of issued tickets
+``ticket_order``            A release is the flow's next ticket, counted from reset, from
+                            each restart and from the boundary of each mode write,
+                            which the checker takes from its own count of issued
+                            tickets
 ``released_was_issued``     A released ticket lies within the last 2,048 plus
                             ``ROB_ENTRIES`` tickets issued to its flow
 ``rob_pool``                Free entries plus allocated and unreleased tickets equal
-                            ``ROB_ENTRIES``
+                            ``ROB_ENTRIES``, and a restart frees every entry
 ``accepted_once``           A descriptor is not accepted twice for one flow and ticket
 ``release_has_descriptor``  A release that is not a skip has an accepted descriptor
 ``skip_loses_nothing``      A skip release drops no accepted descriptor
