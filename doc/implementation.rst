@@ -428,7 +428,10 @@ one cycle.
 Ordered release alone
 ---------------------
 
-``make synth-order`` on this release gives the following figures.
+``make synth-order`` gave the following figures before the now-serving cache,
+the hot issue record and the soft reset's ranges of open tickets. With the cache
+and the hot record the unit meets the clock after mapping (+13.9 ps, see the
+ordered release's design notes). The ranges have not been synthesized.
 
 ========== ============ ========= ========= ==========
 Unit       Slack (ps)   Failing   Cells     Registers
