@@ -694,8 +694,8 @@ the gap.
 In the scheduler testbench the landing gap of the paused pick comes 24 cycles
 after the evaluation arrives, before the stop of the 32nd lost cycle, so a
 shaper write under traffic costs one pick. A queue or group parked on the wheel whose peak bucket is
-turned off while a sibling is picked in every cycle is picked again 53 cycles
-(a group 55 cycles) after the acknowledge (``sched queue_rewrite_busy``,
+turned off while a sibling is picked in every cycle is picked again 69 cycles
+(a group 71 cycles) after the write (``sched queue_rewrite_busy``,
 ``sched group_rewrite_busy``). The shaper table starts a write only with room
 in its two-entry evaluation FIFO and pushes the evaluation 42 cycles after the
 start, so an evaluation taken within 42 cycles never holds up the next write.
