@@ -660,6 +660,14 @@ sp_sparse          An SP group offered in every second cycle, whose    Schedulin
                    8 cycles over a backlogged priority-1 queue: at
                    least 0.998 picks per offer
 port_sp_sparse     As sp_sparse for two groups of an SP port           Scheduling (one pick per cycle)
+sp_dense           As sp_sparse with an offer in every cycle           Scheduling (one pick per cycle),
+                                                                       The port calendar
+port_sp_dense      As port_sp_sparse with an offer in every cycle      Scheduling (one pick per cycle),
+                                                                       The port calendar
+shaped_dense       As sp_dense under a shaped group, with a green      Scheduling (one pick per cycle),
+                   queue of sparse frames and a red backlogged queue   Shaping
+port_shaped_dense  As shaped_dense for two groups of a shaped port     Scheduling (one pick per cycle),
+                                                                       Shaping
 row16              Equal quanta of 9,216 bytes, 9,000-byte frames      Design review row 16
                    against 100-byte frames: equal byte shares within
                    4 % over 150 rounds

@@ -48,8 +48,9 @@ lane's next head has four pops to complete.
 Each list unit takes per cycle one pick operation (pop the head, optionally
 push it back at the tail) and one push from the activation port. A pick and
 a push on the same list are merged into one state update. The list state has
-two writers and two readers, so it is held in four banks with a live-value
-table that records per list which writer wrote last. Links have two banks and
+two writers and three readers (a look, the second list of the same look, and
+the activation port), so it is held in six banks with a live-value table that
+records per list which writer wrote last. Links have two banks and
 a live bit per node for the same reason. A popped lane's new head arrives from
 the link read one cycle after the pop, so each state is written one cycle late
 and readers take the two newest writes of each writer from pipeline registers.
@@ -66,17 +67,18 @@ Pick pipeline
 Stage Level        Work
 ===== ============ ===========================================================
 0     --           Register the offer.
-1     groups       Take the port's lowest busy class, chosen in the cycle
-                   before, or its next busy class if a pick of this cycle or
-                   the two before emptied that list. Look up the list.
-2     groups       Apply the group decision of this cycle to the list state
-                   and take the head group. Read the group's counts, deficit
+1     groups       Take the port's lowest and next busy classes, chosen in
+                   the cycle before. Look up both lists.
+2     groups       Apply the group decision of this cycle to both list
+                   states and take the head group of the first list, or of
+                   the second (see below). Read the group's counts, deficit
                    and settings.
-3     groups       Decide the group pick. Take the group's class in the same
-                   way, and look up that queue list.
-4     queues       Apply the queue decision and take the head queue. Read the
-                   queue's counts, deficit and settings. A group pick of
-                   stage 3 that left without a pick cancels this look.
+3     groups       Decide the group pick. Take the group's two classes in the
+                   same way, and look up both queue lists.
+4     queues       Apply the queue decision and take the head queue in the
+                   same way. Read the queue's counts, deficit and settings. A
+                   group pick of stage 3 that left without a pick cancels
+                   this look.
 5     queues       Decide the queue pick.
 6     --           Register the pick and the offer answer.
 ===== ============ ===========================================================
@@ -100,14 +102,17 @@ Yes, and the head leaves        Next lane's head      RAM data
 =============================== ===================== ======================
 
 The class choices come from the list flags, which show a pick's list update
-three cycles after its decision. The lists that the picks of those cycles
-emptied are kept in two registers and compared with the chosen list, and a
-hit takes the parent's next busy class, which is chosen along with the
-lowest one. The pick of the current cycle is compared too, so a look two
-cycles behind an emptying pick of its parent is served from the next class.
-A look one cycle behind it is made before that pick is decided. The compare
-with the current pick puts the decision's emptied list in front of the look
-address of the list state, a path that has not been synthesized.
+three cycles after its decision, so a look can name a class that a pick of
+its parent has just emptied, or that the pick decided in the look's head
+stage empties. Each look therefore reads two lists of its parent: the lowest
+busy class and the next busy class, both chosen from registers in the cycle
+before (the same list when only one class is busy). The head stage takes the
+second list when the first is empty after the list updates in flight, or when
+the decision of the same cycle takes the first list's last node out. The node
+RAMs are read at the second list's head whenever the first list is empty or
+holds only the node being decided, so their address does not depend on the
+decision, which chooses between the two lists only after the reads. The look
+addresses depend on no decision of their own cycle.
 
 Every answer tells the pacer what the offer left for later offers of its port.
 ``o_offer_counted`` is high when the offer reached a group decision, and
@@ -234,7 +239,8 @@ flags that tell whether the new list is empty are read at the head stage and
 take the list updates still on their way, and a push or a pick of that list
 in the head stage's cycle counts as busy. A lone child moves through the FIFO
 when an activation is pushed in the cycle of its rotation, when it shifted in
-the cycle before, or when a look of its new list is in the head stage.
+the cycle before, or when a look in the head stage reads its new list and may
+take it.
 
 The class of a rotation comes from the child's color flag and the parent's
 mode flag, both read at registered addresses, so the one-cycle loop gains
@@ -354,24 +360,17 @@ Hazards
 * A notice and the removal of the same node in one cycle: the removal sees the
   notice through forwarding, so the node is not removed, and the notice sees
   the node as listed.
-* A look one cycle behind a pick that empties the same list finds it empty
-  and makes no pick, because the list was chosen before that pick was
-  decided. A group pick that meets this at the queue level is returned, and
-  if it had taken the group off its port's list, the group rejoins it a few
-  cycles later, so a lower class of the port can be served in between. Looks
-  two or more cycles behind take the next busy class.
 * A group whose count reaches zero while the latest notices of its queues are
   still on their way leaves its port's list and rejoins when they arrive, so a
   lower class of the port can be served in between.
-* A class that a pick empties and an activation fills again within two
-  cycles is passed over by the looks of those cycles, which take the next
-  busy class.
 * A group whose backlog moved away with a queue that changed group can stay in
   its port's list with a count of zero. It leaves the list when its port is
   next offered, which costs that offer.
 * A pick that follows the last node of its list out while an activation enters
   the same list would find the activated node at the head, whose state was not
-  read. It makes no pick and the offer is answered not taken.
+  read. It takes the head of the parent's next busy class instead, so a lower
+  class is served once ahead of the activated node. When no other class is
+  busy it makes no pick and the offer is answered not taken.
 
 Memories
 --------
@@ -384,7 +383,7 @@ count.
 ======================== ======================== ====== =========== ==========
 Memory                   Entries x bits           Copies Write queue Per
 ======================== ======================== ====== =========== ==========
-List state banks         L x 111                  4      8           level
+List state banks         L x 111                  6      8           level
 Links                    N x 12                   2      8           level
 Arrival count            N x 17                   2      16          path
 Priority                 N x 3                    1      8           path

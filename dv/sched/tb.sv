@@ -2386,16 +2386,22 @@ module tb;
     check_port_backlog();
   endtask
 
-  // An SP parent whose first class gets one 64-byte frame every 3 to 8 cycles over a second
-  // class that stays backlogged, offered in every second cycle. The first class empties at
-  // most of its picks, and every offer must still be taken.
-  task automatic test_sp_sparse(input bit group_level);
-    string label = group_level ? "port_sp_sparse" : "sp_sparse";
+  // An SP or shaped parent whose first class gets one 64-byte frame every 3 to 8 cycles over a
+  // second class that stays backlogged, offered in every cycle or in every second cycle. The
+  // first class empties at most of its picks, and every offer must still be taken. Under a
+  // shaped parent the sparse child is green, with a committed rate well above its traffic,
+  // and the deep child is red, with its committed bucket off.
+  task automatic test_sp_sparse(input bit group_level, input int every = 2,
+                                input bit shaped = 1'b0);
+    string label = {group_level ? "port_" : "", shaped ? "shaped_" : "sp_",
+                    (every == 1) ? "dense" : "sparse"};
+    logic [7:0] table_id = group_level ? TBL_GROUP_SHAPE : TBL_QUEUE_SHAPE;
+    int parent_mode = shaped ? int'(ARB_SHAPED) : int'(ARB_SP);
     int sparse_group = 0;
     int deep_group = group_level ? 1 : 0;
     int sparse_queue = 0;
     int deep_queue = 1;
-    int count = 3000;
+    int count = (every == 1) ? 6000 : 3000;
     int window = 4000;
     int offers_at_start;
     int taken_at_start;
@@ -2403,20 +2409,24 @@ module tb;
     int next_notice;
     int sparse_notices = 0;
 
-    // Classes 0 and 1 under one SP parent on port 0
+    // Classes 0 and 1 under one SP or shaped parent on port 0
     if (group_level) begin
-      set_port(0, int'(ARB_SP));
+      set_port(0, parent_mode);
       set_group(sparse_group, int'(ARB_DWRR), 0, 0);
       set_group(deep_group, int'(ARB_DWRR), 0, 1);
     end else begin
-      set_group(sparse_group, int'(ARB_SP), 0);
+      set_group(sparse_group, parent_mode, 0);
       set_queue(sparse_queue, 0, QUANTUM_MIN);
       set_queue(deep_queue, 1, QUANTUM_MIN);
     end
     wait_walk();
+    if (shaped) begin
+      set_node_bucket(table_id, group_level ? sparse_group : sparse_queue, 1'b0,
+                      longint'(64) * SHAPE_ONE, 20000);
+    end
     step(SETTLE_CYCLES);
 
-    // Fill the second class, then offer port 0 in every second cycle
+    // Fill the second class, then offer port 0 in every cycle or every second cycle
     $display("cycle %0d: %s, %0d frames behind one frame every 3 to 8 cycles", cycle, label,
              count);
     notice(deep_queue, count, LEN_MIN, deep_group);
@@ -2426,7 +2436,7 @@ module tb;
     offer_mode = OFFER_FIXED;
     offer_fixed_port = 0;
     offer_percent = 100;
-    offer_every = 2;
+    offer_every = every;
     end_cycle = cycle + window;
     next_notice = cycle;
     while (cycle < end_cycle) begin
@@ -2444,6 +2454,9 @@ module tb;
     if (model.backlog[deep_queue] == 0) fail($sformatf("%s: the second class ran empty", label));
     measure_rate(label, offers_at_start, taken_at_start, 0.998);
 
+    if (shaped) begin
+      set_node_bucket(table_id, group_level ? sparse_group : sparse_queue, 1'b0, 0, 0);
+    end
     drain(label);
     check_port_backlog();
   endtask
@@ -3241,6 +3254,10 @@ module tb;
       "sp_to_dwrr": test_sp_to_dwrr(12000);
       "sp_sparse": test_sp_sparse(1'b0);
       "port_sp_sparse": test_sp_sparse(1'b1);
+      "sp_dense": test_sp_sparse(1'b0, 1);
+      "port_sp_dense": test_sp_sparse(1'b1, 1);
+      "shaped_dense": test_sp_sparse(1'b0, 1, 1'b1);
+      "port_shaped_dense": test_sp_sparse(1'b1, 1, 1'b1);
       "switch": test_switch(4);
       "block": test_block(6);
       "walk_share": test_walk_share();

@@ -256,8 +256,11 @@ module stm_sched
   logic                                             notice_ready_r;
   logic                                             group_look_valid;
   logic         [       GLIST_W-1:0]                group_look_list;
+  logic         [       GLIST_W-1:0]                group_look_second_list;
+  logic         [       GLIST_W-1:0]                group_take_list;
   // Removals show in the list flags, a group pick that finds no queue returns through the
-  // queue level's miss, and the queue level's arrivals are the notices themselves
+  // queue level's miss, the queue level's arrivals are the notices themselves, and only the
+  // group level's list counts are kept
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                             group_miss;
   logic         [       COUNT_W-1:0]                group_walk_backlog;
@@ -266,6 +269,7 @@ module stm_sched
   logic                                             queue_keep;
   logic         [       COUNT_W-1:0]                queue_backlog;
   logic         [  LIST_COUNT_W-1:0]                queue_list_count;
+  logic         [       QLIST_W-1:0]                queue_take_list;
   logic                                             queue_decide_live;
   logic                                             group_probe_done;
   logic         [        NODE_W-1:0]                group_probe_node;
@@ -291,6 +295,7 @@ module stm_sched
 
   logic                                             queue_look_valid;
   logic         [       QLIST_W-1:0]                queue_look_list;
+  logic         [       QLIST_W-1:0]                queue_look_second_list;
   logic                                             queue_miss;
   logic                                             queue_take;
   logic         [        NODE_W-1:0]                queue_node;
@@ -438,24 +443,10 @@ module stm_sched
   // Offer pipeline
   logic                                             offer_valid_r;
   logic         [        PORT_W-1:0]                offer_port_r;
-  logic         [       CLASS_W-1:0]                offer_class;
-  logic         [       GLIST_W-1:0]                offer_list;
   logic         [         PORTS-1:0][  CLASS_W-1:0] port_class_r;
   logic         [         PORTS-1:0][  CLASS_W-1:0] port_next_class_r;
   logic         [        GROUPS-1:0][  CLASS_W-1:0] group_class_r;
   logic         [        GROUPS-1:0][  CLASS_W-1:0] group_next_class_r;
-  logic         [       CLASS_W-1:0]                queue_class;
-  logic         [       QLIST_W-1:0]                queue_class_list;
-
-  // Lists emptied by picks of this cycle and the two before, which the class choices miss
-  logic                                             group_emptied;
-  logic         [       GLIST_W-1:0]                group_emptied_list;
-  logic         [               1:0]                group_emptied_r;
-  logic         [               1:0][  GLIST_W-1:0] group_emptied_list_r;
-  logic                                             queue_emptied;
-  logic         [       QLIST_W-1:0]                queue_emptied_list;
-  logic         [               1:0]                queue_emptied_r;
-  logic         [               1:0][  QLIST_W-1:0] queue_emptied_list_r;
   logic                                             stage1_offer_r;
   logic                                             stage1_cfg_r;
   logic         [        PORT_W-1:0]                stage1_port_r;
@@ -482,12 +473,9 @@ module stm_sched
   logic                                             stage4_counted_r;
   logic         [  OFFER_LEFT_W-1:0]                stage4_left_r;
 
-  // Descriptors left per group list, and the class of each look
-  logic         [       CLASS_W-1:0]                stage1_class_r;
-  logic         [       CLASS_W-1:0]                stage2_class_r;
-  logic         [       CLASS_W-1:0]                stage3_class_r;
+  // Descriptors left per group list, and the class of each group decision
+  logic         [       GLIST_W-1:0]                stage3_list_r;
   logic         [        GLISTS-1:0][OFFER_LEFT_W-1:0] list_left_r;
-  logic         [       GLIST_W-1:0]                stage3_list;
   logic         [  OFFER_LEFT_W-1:0]                stage3_own_left;
   logic         [  OFFER_LEFT_W-1:0]                stage3_port_left;
   logic signed  [               6:0]                arriving_step     [GROUP_ARRIVALS];
@@ -713,19 +701,17 @@ module stm_sched
     offer_port_r <= i_offer_port;
   end
 
-
-  // Take the port's next class when a pick of the last three cycles emptied the chosen one
+  // Look up the port's lowest busy class with its next one, which the group level takes when
+  // a recent pick has emptied the first
   always_comb begin
-    offer_class = port_class_r[offer_port_r[PINDEX_W-1:0]];
-    offer_list = GLIST_W'({offer_port_r[PINDEX_W-1:0], offer_class});
-    if ((group_emptied && group_emptied_list == offer_list) ||
-        (group_emptied_r[0] && group_emptied_list_r[0] == offer_list) ||
-        (group_emptied_r[1] && group_emptied_list_r[1] == offer_list)) begin
-      offer_class = port_next_class_r[offer_port_r[PINDEX_W-1:0]];
-    end
     group_look_valid = offer_valid_r && !cfg_inject && !pick_hold &&
         port_pickable[offer_port_r[PINDEX_W-1:0]];
-    group_look_list = GLIST_W'({offer_port_r[PINDEX_W-1:0], offer_class});
+    group_look_list = GLIST_W'({
+      offer_port_r[PINDEX_W-1:0], port_class_r[offer_port_r[PINDEX_W-1:0]]
+    });
+    group_look_second_list = GLIST_W'({
+      offer_port_r[PINDEX_W-1:0], port_next_class_r[offer_port_r[PINDEX_W-1:0]]
+    });
   end
 
   always_ff @(posedge i_clk) begin
@@ -754,9 +740,7 @@ module stm_sched
 
   always_ff @(posedge i_clk) begin
     stage1_port_r <= offer_port_r;
-    stage1_class_r <= offer_class;
-    stage2_class_r <= stage1_class_r;
-    stage3_class_r <= stage2_class_r;
+    stage3_list_r <= group_take_list;
     stage2_port_r <= stage1_port_r;
     stage3_port_r <= stage2_port_r;
     stage3_group_r <= group_node[GINDEX_W-1:0];
@@ -813,13 +797,12 @@ module stm_sched
   // Add the kept counts of the port's other busy lists, at least one each
   always_comb begin
     logic [OFFER_LEFT_W+3:0] total;
-    stage3_list = GLIST_W'({stage3_port_r[PINDEX_W-1:0], stage3_class_r});
     stage3_own_left = offer_left(stage3_keep_r, stage3_backlog_r, stage3_list_count_r);
     total = (OFFER_LEFT_W + 4)'(stage3_own_left);
     for (int class_id = 0; class_id < CLASSES; class_id++) begin
       logic [GLIST_W-1:0] list;
       list = GLIST_W'({stage3_port_r[PINDEX_W-1:0], CLASS_W'(class_id)});
-      if (CLASS_W'(class_id) != stage3_class_r && group_list_busy[list]) begin
+      if (list != stage3_list_r && group_list_busy[list]) begin
         total = total + ((list_left_r[list] == '0) ? (OFFER_LEFT_W + 4)'(1) :
             (OFFER_LEFT_W + 4)'(list_left_r[list]));
       end
@@ -848,7 +831,7 @@ module stm_sched
       for (int list = 0; list < GLISTS; list++) begin
         logic signed [OFFER_LEFT_W+4:0] value;
         value = (OFFER_LEFT_W + 5)'(list_left_r[list]);
-        if (stage3_counted_r && stage3_list == GLIST_W'(list)) begin
+        if (stage3_counted_r && stage3_list_r == GLIST_W'(list)) begin
           value = (OFFER_LEFT_W + 5)'(stage3_own_left);
         end
         for (int path = 0; path < GROUP_ARRIVALS; path++) begin
@@ -892,6 +875,7 @@ module stm_sched
       .i_arrive_delta(group_arrive_delta),
       .i_look_valid(group_look_valid),
       .i_look_list(group_look_list),
+      .i_look_second_list(group_look_second_list),
       .o_miss(group_miss),
       .i_look_cancel(1'b0),
       .o_decide_live(group_decide_live),
@@ -901,6 +885,7 @@ module stm_sched
       .o_take_keep(group_keep),
       .o_take_backlog(group_backlog),
       .o_take_count(group_list_count),
+      .o_take_list(group_take_list),
       .i_walk_start(group_walk_start_r),
       .i_walk_parent(group_walk_parent_r),
       .o_walk_busy(group_walk_busy),
@@ -922,8 +907,6 @@ module stm_sched
       .i_cfg_write_prio(cfg_prio),
       .i_cfg_write_quantum(cfg_quantum),
       .o_list_busy(group_list_busy),
-      .o_list_emptied(group_emptied),
-      .o_emptied_list(group_emptied_list),
       .o_arriving_valid(group_arriving_valid),
       .o_arriving_node(group_arriving_node),
       .o_arriving_counted(group_arriving_counted),
@@ -1067,19 +1050,15 @@ module stm_sched
   // ---------------------------------------------------------------------------
   // Stages 3 and 4: the group's queue
 
-  // Choose the class from the group of stage 2, which is a register, and take the group's next
-  // class as the port level does. A look one cycle behind the pick that empties its class makes
-  // the queue level miss, and the group pick is returned.
+  // Choose the classes from the group of stage 2, which is a register, as the port level does
   always_comb begin
-    queue_class = group_class_r[group_node[GINDEX_W-1:0]];
-    queue_class_list = QLIST_W'({group_node[GINDEX_W-1:0], queue_class});
-    if ((queue_emptied && queue_emptied_list == queue_class_list) ||
-        (queue_emptied_r[0] && queue_emptied_list_r[0] == queue_class_list) ||
-        (queue_emptied_r[1] && queue_emptied_list_r[1] == queue_class_list)) begin
-      queue_class = group_next_class_r[group_node[GINDEX_W-1:0]];
-    end
     queue_look_valid = group_decide_live;
-    queue_look_list = QLIST_W'({group_node[GINDEX_W-1:0], queue_class});
+    queue_look_list = QLIST_W'({
+      group_node[GINDEX_W-1:0], group_class_r[group_node[GINDEX_W-1:0]]
+    });
+    queue_look_second_list = QLIST_W'({
+      group_node[GINDEX_W-1:0], group_next_class_r[group_node[GINDEX_W-1:0]]
+    });
   end
 
   stm_sched_level #(
@@ -1103,6 +1082,7 @@ module stm_sched
       .i_arrive_delta(queue_arrive_delta),
       .i_look_valid(queue_look_valid),
       .i_look_list(queue_look_list),
+      .i_look_second_list(queue_look_second_list),
       .o_miss(queue_miss),
       .i_look_cancel(stage3_cancel_r),
       .o_decide_live(queue_decide_live),
@@ -1112,6 +1092,7 @@ module stm_sched
       .o_take_keep(queue_keep),
       .o_take_backlog(queue_backlog),
       .o_take_count(queue_list_count),
+      .o_take_list(queue_take_list),
       .i_walk_start(queue_walk_start_r),
       .i_walk_parent(queue_walk_parent_r),
       .o_walk_busy(queue_walk_busy),
@@ -1133,8 +1114,6 @@ module stm_sched
       .i_cfg_write_prio(cfg_prio),
       .i_cfg_write_quantum(cfg_quantum),
       .o_list_busy(queue_list_busy),
-      .o_list_emptied(queue_emptied),
-      .o_emptied_list(queue_emptied_list),
       .o_arriving_valid(queue_arriving_valid),
       .o_arriving_node(queue_arriving_node),
       .o_arriving_counted(queue_arriving_counted),
@@ -2085,22 +2064,6 @@ module stm_sched
             next_class(queue_classes(queue_list_busy, GINDEX_W'(group)));
       end
     end
-  end
-
-  // Follow the emptied lists until their busy flags reach the class choices
-  always_ff @(posedge i_clk) begin
-    if (!clear_n) begin
-      group_emptied_r <= '0;
-      queue_emptied_r <= '0;
-    end else begin
-      group_emptied_r <= {group_emptied_r[0], group_emptied};
-      queue_emptied_r <= {queue_emptied_r[0], queue_emptied};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    group_emptied_list_r <= {group_emptied_list_r[0], group_emptied_list};
-    queue_emptied_list_r <= {queue_emptied_list_r[0], queue_emptied_list};
   end
 
   // ---------------------------------------------------------------------------

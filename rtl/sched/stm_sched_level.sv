@@ -33,9 +33,11 @@ module stm_sched_level
     input  logic [ ARRIVALS-1:0][PARENT_W-1:0] i_arrive_parent,
     input  logic [ ARRIVALS-1:0][         1:0] i_arrive_mode,
     input  logic [ ARRIVALS-1:0][ COUNT_W-1:0] i_arrive_delta,
-    // Pick look, decided two cycles later
+    // Pick look, decided two cycles later, with the parent's list that it takes when its own
+    // list is empty
     input  logic                               i_look_valid,
     input  logic [   LIST_W-1:0]               i_look_list,
+    input  logic [   LIST_W-1:0]               i_look_second_list,
     input  logic                               i_look_cancel,
     output logic                               o_decide_live,
     output logic                               o_miss,
@@ -45,6 +47,7 @@ module stm_sched_level
     output logic                               o_take_keep,
     output logic [  COUNT_W-1:0]               o_take_backlog,
     output logic [LIST_COUNT_W-1:0]            o_take_count,
+    output logic [   LIST_W-1:0]               o_take_list,
     // Walk of one parent's lists after a change of its mode, a child's class or a parent
     input  logic                               i_walk_start,
     input  logic [ PARENT_W-1:0]               i_walk_parent,
@@ -82,11 +85,8 @@ module stm_sched_level
     input  logic [  INDEX_W-1:0]               i_cfg_write_node,
     input  logic [   PRIO_W-1:0]               i_cfg_write_prio,
     input  logic [QUANTUM_W-1:0]               i_cfg_write_quantum,
-    // Lists that hold nodes or that a pick empties now, listed nodes, and arrivals about to
-    // list theirs
+    // Lists that hold nodes, listed nodes, and arrivals about to list theirs
     output logic [    LISTS-1:0]               o_list_busy,
-    output logic                               o_list_emptied,
-    output logic [   LIST_W-1:0]               o_emptied_list,
     output logic [ ARRIVALS-1:0]               o_arriving_valid,
     output logic [ ARRIVALS-1:0][  NODE_W-1:0] o_arriving_node,
     output logic [ ARRIVALS-1:0]               o_arriving_counted,
@@ -139,6 +139,10 @@ module stm_sched_level
 
   // Looks of a parent that are issued before its class choice sees a shift
   localparam int SHIFT_LOOKS = 3;
+
+  // Lists of a look: its own and the parent's second
+  localparam int OWN = 0;
+  localparam int SECOND = 1;
 
   // RAMs without the arrival counts
   localparam int RAM_QSTATE = 0;
@@ -262,16 +266,24 @@ module stm_sched_level
   logic            [    LIST_W-1:0]               head_list_r;
   logic            [    LIST_W-1:0]               head_list;
   logic                                           head_redirect;
-  stm_list_state_t                                head_look_base;
   stm_list_state_t                                look_state;
-  stm_list_state_t                                head_base;
   stm_list_state_t                                head_state;
   logic            [    NODE_W-1:0]               head_node;
   logic            [    NODE_W-1:0]               head_read_node;
-  logic            [    NODE_W-1:0]               head_look_node;
   logic            [    NODE_W-1:0]               decide_next;
   logic                                           head_same;
   logic                                           head_follow;
+  logic                                           head_second_r;
+  logic            [    LIST_W-1:0]               head_second_list_r;
+  logic                                           head_second;
+  logic                                           head_second_taken;
+  stm_list_state_t                                second_state;
+  logic            [           1:0][LIST_W-1:0]   candidate_list;
+  stm_list_state_t [           1:0]               candidate_base;
+  stm_list_state_t [           1:0]               candidate_state;
+  logic            [           1:0]               candidate_same;
+  logic            [           1:0]               candidate_filled;
+  logic            [           1:0][NODE_W-1:0]   candidate_node;
   logic                                           head_pickable;
 
   // Decide stage
@@ -784,18 +796,21 @@ module stm_sched_level
       head_probe_r   <= 1'b0;
       head_dropped_r <= 1'b0;
       head_cfg_r     <= 1'b0;
+      head_second_r  <= 1'b0;
     end else begin
       head_live_r    <= look_live;
       head_walk_r    <= walk_look;
       head_probe_r   <= i_probe_valid;
       head_dropped_r <= i_look_valid && !look_live;
       head_cfg_r     <= i_cfg_look;
+      head_second_r  <= look_live && (i_look_second_list != i_look_list);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    head_list_r  <= look_list;
-    probe_node_r <= i_probe_node;
+    head_list_r        <= look_list;
+    head_second_list_r <= i_look_second_list;
+    probe_node_r       <= i_probe_node;
   end
 
   assign head_any  = head_live_r || head_walk_r;
@@ -807,18 +822,24 @@ module stm_sched_level
   always_comb begin
     head_redirect = head_live_r && (shift_looks_r != '0) && shift_open_r &&
         (head_list_r == shift_from_r) && !(act1_valid_r && act1_r.list == shift_from_r);
-    head_list = head_redirect ? shift_to_r : head_list_r;
-    head_look_base = head_redirect ? shift_state_r : look_state;
+    candidate_list[OWN] = head_redirect ? shift_to_r : head_list_r;
+    candidate_base[OWN] = head_redirect ? shift_state_r : look_state;
+    candidate_list[SECOND] = head_second_list_r;
+    candidate_base[SECOND] = second_state;
   end
 
   // Take the pick decided in this cycle, which closes the loop in one cycle. A shifted child
   // leaves with the state of the list it goes to.
   always_comb begin
-    head_base = head_look_base;
-    if (new_act_valid && new_act_list == head_list) head_base = new_act_state;
-    head_state = head_base;
-    if (new_pick_valid && decide_list_r == head_list) head_state = new_pick_state;
-    head_node = list_head(head_state.head, head_state.pop_lane);
+    for (int index = 0; index < 2; index++) begin
+      candidate_state[index] = candidate_base[index];
+      if (new_act_valid && new_act_list == candidate_list[index]) begin
+        candidate_state[index] = new_act_state;
+      end
+      if (new_pick_valid && decide_list_r == candidate_list[index]) begin
+        candidate_state[index] = new_pick_state;
+      end
+    end
   end
 
   // Read the node RAMs without waiting for the decision. Behind a pick of the same list the
@@ -826,13 +847,32 @@ module stm_sched_level
   // lane's head, which is read here. Otherwise an activation changes the head only of an empty
   // list.
   always_comb begin
-    head_same = head_any && decide_any && (decide_list_r == head_list);
     decide_next = decide_state_r.head[decide_state_r.pop_lane+1'b1];
-    head_look_node = list_head(head_look_base.head, head_look_base.pop_lane);
-    if (act1_valid_r && new_act_list == head_list && head_look_base.count == '0) begin
-      head_look_node = act1_r.node;
+    for (int index = 0; index < 2; index++) begin
+      candidate_same[index] = decide_any && (decide_list_r == candidate_list[index]);
+      candidate_filled[index] = act1_valid_r && (new_act_list == candidate_list[index]);
+      candidate_node[index] = list_head(candidate_base[index].head, candidate_base[index].pop_lane);
+      if (candidate_filled[index] && candidate_base[index].count == '0) begin
+        candidate_node[index] = act1_r.node;
+      end
+      if (candidate_same[index]) candidate_node[index] = decide_next;
     end
-    head_read_node = head_probe_r ? probe_node_r : head_same ? decide_next : head_look_node;
+  end
+
+  // Read the head of the parent's second list instead when the look's own list is empty or
+  // its last node is being picked, because the class was chosen before the picks of the last
+  // three cycles had reached the list flags. The decision of this cycle tells whether that
+  // node stays, so it chooses the list only after the reads.
+  always_comb begin
+    head_second = head_second_r && (candidate_same[OWN] ?
+        (decide_state_r.count == LIST_COUNT_W'(1)) :
+        (candidate_base[OWN].count == '0 && !candidate_filled[OWN]));
+    head_second_taken = head_second && !(candidate_same[OWN] && !(pick_leave || pick_move));
+    head_list = candidate_list[head_second_taken];
+    head_state = candidate_state[head_second_taken];
+    head_node = list_head(head_state.head, head_state.pop_lane);
+    head_same = head_any && candidate_same[head_second_taken];
+    head_read_node = head_probe_r ? probe_node_r : candidate_node[head_second];
     head_follow = head_same &&
         (!(pick_leave || pick_rotate) || decide_state_r.count == LIST_COUNT_W'(1));
 
@@ -856,6 +896,9 @@ module stm_sched_level
       .i_look_en(look_en),
       .i_look_list(look_list),
       .o_look_state(look_state),
+      .i_second_en(look_live),
+      .i_second_list(i_look_second_list),
+      .o_second_state(second_state),
       .i_pick_look(decide_any),
       .i_pick_valid(decide_any && (pick_leave || pick_rotate)),
       .i_pick_list(decide_list_r),
@@ -1067,7 +1110,8 @@ module stm_sched_level
         (decide_list_r[CLASS_W-1:0] != rotate_class);
     shift_ready = (decide_state_r.count == LIST_COUNT_W'(1)) &&
         !decide_shaped_busy_r[rotate_class[0]] && !act1_valid_r && !shift_last_r &&
-        !(head_any && head_list == rotate_list);
+        !(head_any && candidate_list[OWN] == rotate_list) &&
+        !(head_second && !candidate_same[OWN] && candidate_list[SECOND] == rotate_list);
   end
 
   // Report a node that leaves for want of grant, with whether backlog stays behind
@@ -1085,6 +1129,7 @@ module stm_sched_level
   assign o_take_keep     = pick_take && !pick_drop && !pick_move;
   assign o_take_backlog  = pick_backlog;
   assign o_take_count    = decide_state_r.count;
+  assign o_take_list     = decide_list_r;
 
   always_ff @(posedge i_clk) begin
     if (!clear_n) begin
@@ -1505,10 +1550,6 @@ module stm_sched_level
   end
 
   assign o_list_busy = list_busy_r;
-
-  // Report the list that this cycle's pick leaves empty, ahead of its busy flag
-  assign o_list_emptied = new_pick_valid && (new_pick_state.count == '0);
-  assign o_emptied_list = new_pick_list;
 
   // Register the list updates before they reach the flags, to keep the flags out of the
   // decision's loop. A shift empties its old list on the activation writer.

@@ -17,6 +17,10 @@ module stm_sched_list
     input  logic                         i_look_en,
     input  logic            [LIST_W-1:0] i_look_list,
     output stm_list_state_t              o_look_state,
+    // Second lookup of the same slot, for another list of the parent
+    input  logic                         i_second_en,
+    input  logic            [LIST_W-1:0] i_second_list,
+    output stm_list_state_t              o_second_state,
     // Pick operation on the head of a list
     input  logic                         i_pick_look,
     input  logic                         i_pick_valid,
@@ -46,6 +50,8 @@ module stm_sched_list
   localparam int PICK = 0;
   localparam int ACT = 1;
   localparam int WRITERS = 2;
+  localparam int SECOND = 2;
+  localparam int READERS = 3;
   // Write queues hold at 4 but keep room for the writes of picks, walks and relists already
   // in the pipeline, which a run of refused writes can push well past 8
   localparam int QUEUE_DEPTH = 16;
@@ -59,10 +65,10 @@ module stm_sched_list
   } pending_t;
 
   // Write queue levels
-  logic            [     WRITERS-1:0]      bank_hold            [WRITERS];
+  logic            [     READERS-1:0]      bank_hold            [WRITERS];
   logic            [     WRITERS-1:0]      link_hold;
-  logic            [     WRITERS-1:0]      bank_ready           [WRITERS];
-  logic            [     WRITERS-1:0][4:0] bank_level           [WRITERS];
+  logic            [     READERS-1:0]      bank_ready           [WRITERS];
+  logic            [     READERS-1:0][4:0] bank_level           [WRITERS];
   logic            [     WRITERS-1:0]      link_ready;
   logic                                    queues_taken;
   logic                                    queues_room;
@@ -71,18 +77,20 @@ module stm_sched_list
   logic                                    hold_r;
 
   // Initialization sweep
-  logic            [     WRITERS-1:0]      bank_init_done       [WRITERS];
+  logic            [     READERS-1:0]      bank_init_done       [WRITERS];
   logic                                    init_done_r;
 
   // Banks and live-value table
-  logic            [LIST_STATE_W-1:0]      bank_rd_data         [WRITERS] [WRITERS];
+  logic            [LIST_STATE_W-1:0]      bank_rd_data         [WRITERS] [READERS];
   logic                                    bank_wr_en           [WRITERS];
   logic            [      LIST_W-1:0]      bank_wr_addr         [WRITERS];
   stm_list_state_t                         bank_wr_data         [WRITERS];
   logic            [       LISTS-1:0]      live_r;
   logic                                    look_live_r;
   logic                                    act_live_r;
+  logic                                    second_live_r;
   logic            [      LIST_W-1:0]      look_list_r;
+  logic            [      LIST_W-1:0]      second_list_r;
 
   // Links
   logic            [      NODE_W-1:0]      link_rd_data         [WRITERS];
@@ -118,6 +126,7 @@ module stm_sched_list
   stm_list_state_t                         act_new;
   stm_list_state_t                         look_ram;
   stm_list_state_t                         act_ram;
+  stm_list_state_t                         second_ram;
   logic                                    merged;
   logic                                    act_alone;
   logic                                    pick_patch;
@@ -179,8 +188,12 @@ module stm_sched_list
   // Select the live bank of each reader
   assign look_ram = stm_list_state_t'(look_live_r ? bank_rd_data[ACT][0] : bank_rd_data[PICK][0]);
   assign act_ram = stm_list_state_t'(act_live_r ? bank_rd_data[ACT][1] : bank_rd_data[PICK][1]);
+  assign second_ram = stm_list_state_t'(second_live_r ? bank_rd_data[ACT][SECOND] :
+                                                         bank_rd_data[PICK][SECOND]);
 
   assign o_look_state = forward(look_ram, look_list_r, pick_d1_view, act_d1_r, pick_d2_r, act_d2_r);
+  assign o_second_state = forward(second_ram, second_list_r, pick_d1_view, act_d1_r, pick_d2_r,
+                                  act_d2_r);
 
   assign act_in = forward(act_ram, i_act_list, pick_d1_view, act_d1_r, pick_d2_r, act_d2_r);
 
@@ -289,13 +302,19 @@ module stm_sched_list
   // Sample the live bank with the read
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      look_live_r <= 1'b0;
-      act_live_r  <= 1'b0;
-      look_list_r <= '0;
+      look_live_r   <= 1'b0;
+      act_live_r    <= 1'b0;
+      second_live_r <= 1'b0;
+      look_list_r   <= '0;
+      second_list_r <= '0;
     end else begin
       if (i_look_en) begin
         look_live_r <= live_r[i_look_list];
         look_list_r <= i_look_list;
+      end
+      if (i_second_en) begin
+        second_live_r <= live_r[i_second_list];
+        second_list_r <= i_second_list;
       end
       if (i_act_look) begin
         act_live_r <= live_r[i_act_look_list];
@@ -304,7 +323,7 @@ module stm_sched_list
   end
 
   for (genvar writer = 0; writer < WRITERS; writer++) begin : g_writer
-    for (genvar reader = 0; reader < WRITERS; reader++) begin : g_reader
+    for (genvar reader = 0; reader < READERS; reader++) begin : g_reader
       stm_ram_queued #(
           .DEPTH(LISTS),
           .WIDTH(LIST_STATE_W),
@@ -315,8 +334,9 @@ module stm_sched_list
           .i_clk(i_clk),
           .i_rst_n(i_rst_n),
           .o_init_done(bank_init_done[writer][reader]),
-          .i_rd_en((reader == 0) ? i_look_en : i_act_look),
-          .i_rd_addr((reader == 0) ? i_look_list : i_act_look_list),
+          .i_rd_en((reader == 0) ? i_look_en : (reader == SECOND) ? i_second_en : i_act_look),
+          .i_rd_addr((reader == 0) ? i_look_list :
+                     (reader == SECOND) ? i_second_list : i_act_look_list),
           .o_rd_data(bank_rd_data[writer][reader]),
           .i_wr_en(bank_wr_en[writer]),
           .i_wr_addr(bank_wr_addr[writer]),
@@ -428,7 +448,7 @@ module stm_sched_list
 
   ops_after_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_pick_valid || i_act_valid || i_look_en || i_act_look) |-> init_done_r);
+      (i_pick_valid || i_act_valid || i_look_en || i_second_en || i_act_look) |-> init_done_r);
 
   links_disjoint :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -447,7 +467,7 @@ module stm_sched_list
       if (bank_wr_en[writer] && !(&bank_ready[writer])) queues_taken = 1'b0;
       if (link_wr_en_r[writer] && !link_ready[writer]) queues_taken = 1'b0;
       if (int'(link_level[writer]) >= QUEUE_DEPTH) queues_room = 1'b0;
-      for (int reader = 0; reader < WRITERS; reader++) begin
+      for (int reader = 0; reader < READERS; reader++) begin
         if (int'(bank_level[writer][reader]) >= QUEUE_DEPTH) queues_room = 1'b0;
       end
     end
