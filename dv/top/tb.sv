@@ -505,4 +505,10 @@ module tb;
   `TOP_TEST(soft_three_flows)
   `TOP_TEST(ticket_dead_bank)
 
+  // Tests of one port offered in every cycle under strict priority
+  `include "tb_splook.svh"
+
+  `TOP_TEST(sp_port_dense)
+  `TOP_TEST(sp_group_dense)
+
 endmodule
