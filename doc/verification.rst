@@ -1437,6 +1437,18 @@ offer_sp_port         Port 0 in the even slots and in SP mode, with The port cal
                       ordered flow. Each port sends at least 0.49
                       and both together at least 0.998 per cycle
                       over 2,000 cycles
+sp_port_dense         A random port in SP mode, alone with traffic  The port calendar, Scheduling
+                      under the reset calendar, so it is offered    (target a)
+                      in every cycle, with a priority-0 group fed
+                      one 64-byte descriptor every 3 to 8 cycles
+                      from an ordered flow and a priority-1 group
+                      holding 4,000. The port sends at least 0.998
+                      per cycle over 2,500 cycles, every sparse
+                      descriptor is sent, and each is passed by at
+                      most 40 sends of the backlogged group
+sp_group_dense        As ``sp_port_dense`` one level down, with the The port calendar, Scheduling
+                      port in DWRR mode and its group in SP mode    (target a)
+                      over a sparse and a backlogged queue
 shape_lone_green      Group 0 in shaped mode on port 0 with queue 0 Scheduling, Shaping
                       unshaped and 4,000 descriptors of 64 bytes.
                       200 cycles after the port opens, queue 0's
