@@ -717,6 +717,15 @@ shaped_lone_green  A red queue alone under a shaped group turns green  Schedulin
                    the sibling's and most picks of 1,000 cycles, with
                    0.998 picks per offer. ``port_shaped_lone_green``
                    runs it for two groups of a shaped port
+dense_activations  A notice in nearly every cycle, each to a random    Scheduling (eligibility, one pick
+                   queue of the next group, with result latencies of   per cycle)
+                   2 to 16 cycles, notices sent into the whole skid
+                   and 40 % of the list units' RAM writes refused, so
+                   that both levels activate a node in nearly every
+                   cycle while the list units hold. Every notice is
+                   picked once, no assertion fires, and the list units
+                   must have held. Prints the peak fill of both
+                   notice activation FIFOs
 ================== =================================================== ===================================
 
 Calendar wheel

@@ -40,8 +40,9 @@ module tb;
 
   `include "tb_common.svh"
 
-  // RAM write refusals
+  // RAM write refusals, and those of the list units alone
   int unsigned ram_stall_percent = 0;
+  int unsigned list_stall_percent = 0;
 
   bind stm_ram_1r1w stm_sched_stall_probe u_stall_probe (.i_clk(i_clk));
 
@@ -3171,6 +3172,64 @@ module tb;
     end
   endtask
 
+  // Send a notice in nearly every cycle, each to a queue of the next group, so that both levels
+  // activate a node in nearly every cycle while refused list writes make the list unit hold
+  task automatic test_dense_activations(input int count);
+    int start;
+    int notices_before = model.notices;
+    int list_holds = 0;
+    int group_fill_peak = 0;
+    int queue_fill_peak = 0;
+    int ready_low = 0;
+    int span;
+    int per_group = queues / groups;
+    result_latency_min = 2;
+    result_latency_max = 16;
+    offer_mode = OFFER_MODEL;
+    offer_percent = 100;
+    notice_gap_percent = 0;
+    skid_use_percent = 100;
+    list_stall_percent = 40;
+    start = cycle;
+    for (int index = 0; index < count; index++) begin
+      int group = index % groups;
+      while (notice_fifo.size() >= 4) step_dense(list_holds, group_fill_peak, queue_fill_peak, ready_low);
+      notice(group * per_group + $urandom_range(per_group - 1, 0), 1,
+             $urandom_range(256, 64), group);
+      if (index % 2000 == 0) $display("cycle %0d: %0d notices sent", cycle, index);
+    end
+    wait_notices();
+    span = cycle - start;
+    list_stall_percent = 0;
+    drain("dense_activations");
+    check_port_backlog();
+    $display("MEASURE dense_activations notices %0d cycles %0d list_hold_cycles %0d ready_low_cycles %0d",
+             model.notices - notices_before, span, list_holds, ready_low);
+    $display("MEASURE dense_activations peak_fill group %0d queue %0d", group_fill_peak,
+             queue_fill_peak);
+    if (list_holds == 0) fail("dense_activations: the list units never held");
+  endtask
+
+  // Step one cycle and record the list holds and activation FIFO fills of the notice paths
+  task automatic step_dense(inout int list_holds, inout int group_fill_peak,
+                            inout int queue_fill_peak, inout int ready_low);
+    step();
+    if (full) begin
+      if (u_full.u_groups.list_hold || u_full.u_queues.list_hold) list_holds++;
+      if (int'(u_full.u_groups.act_fifo_count[0]) > group_fill_peak)
+        group_fill_peak = int'(u_full.u_groups.act_fifo_count[0]);
+      if (int'(u_full.u_queues.act_fifo_count[0]) > queue_fill_peak)
+        queue_fill_peak = int'(u_full.u_queues.act_fifo_count[0]);
+    end else begin
+      if (u_small.u_groups.list_hold || u_small.u_queues.list_hold) list_holds++;
+      if (int'(u_small.u_groups.act_fifo_count[0]) > group_fill_peak)
+        group_fill_peak = int'(u_small.u_groups.act_fifo_count[0]);
+      if (int'(u_small.u_queues.act_fifo_count[0]) > queue_fill_peak)
+        queue_fill_peak = int'(u_small.u_queues.act_fifo_count[0]);
+    end
+    if (dut.notice_ready !== 1'b1) ready_low++;
+  endtask
+
   task automatic wait_init();
     int start = cycle;
     while (dut.init_done !== 1'b1) begin
@@ -3275,6 +3334,7 @@ module tb;
       "random_shaped": test_random(30000, 1'b1);
       "random_held": test_random(30000, 1'b0, 1'b1);
       "restart": test_restart();
+      "dense_activations": test_dense_activations(full ? 8000 : 6000);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     check_end();
