@@ -97,6 +97,16 @@ module stm_sched
   // pick finds the queue: four cycles from the notice to the activation push
   localparam int NOTICE_DELAY = 4;
 
+  // Notices that can still reach an activation FIFO after its hold rises: those already on
+  // their way, those sent during the hold and ready registers, the skid after the ready falls,
+  // and one more for a sender that counts its skid from the ready of the cycle before
+  localparam int QUEUE_ARRIVE_SKID = NOTICE_SKID + 5;
+  localparam int GROUP_ARRIVE_SKID = NOTICE_SKID + NOTICE_DELAY + 5;
+
+  // Group returns that can still reach their FIFO after the pick hold rises, one per look in
+  // flight
+  localparam int RETURN_SKID = 7;
+
   // Group arrivals that a config write must see
   localparam int ARRIVING = 2 * GROUP_ARRIVALS;
 
@@ -876,7 +886,9 @@ module stm_sched
       .ARRIVALS   (GROUP_ARRIVALS),
       .LATE_PATHS (GROUP_LATE_PATHS),
       .GATE       (1'b1),
-      .RETURN_PATH(RETURN)
+      .RETURN_PATH(RETURN),
+      .ARRIVE_SKID(GROUP_ARRIVE_SKID),
+      .RETURN_SKID(RETURN_SKID)
   ) u_groups (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -1086,8 +1098,9 @@ module stm_sched
       .LISTS   (QLISTS),
       .NODES   (QUEUES),
       .ARRIVALS(QUEUE_ARRIVALS),
-      .GATE    (1'b1),
-      .PENDING (1'b1)
+      .GATE       (1'b1),
+      .PENDING    (1'b1),
+      .ARRIVE_SKID(QUEUE_ARRIVE_SKID)
   ) u_queues (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),

@@ -15,6 +15,10 @@ module stm_sched_level
     parameter int RETURN_PATH = -1,
     // Count the pushes on their way into each parent's lists
     parameter bit PENDING = 1'b0,
+    // Activations that can still reach a FIFO after its fill reaches the hold level: arrivals
+    // after the arrival hold, and returns after the pick hold
+    parameter int ARRIVE_SKID = 12,
+    parameter int RETURN_SKID = 7,
     parameter int LIST_W   = (LISTS > 1) ? $clog2(LISTS) : 1,
     parameter int INDEX_W  = (NODES > 1) ? $clog2(NODES) : 1,
     parameter int PARENT_W = (LIST_W > CLASS_W) ? LIST_W - CLASS_W : 1,
@@ -118,7 +122,8 @@ module stm_sched_level
 
   localparam int QCFG_W = PRIO_W + QUANTUM_W;
   localparam int QSTATE_W = COUNT_W + DEFICIT_W;
-  localparam int ACTIVATION_DEPTH = 16;
+  localparam int ACTIVATION_DEPTH = 32;
+  localparam int ACT_FILL_W = $clog2(ACTIVATION_DEPTH) + 1;
 
   // Results keep arriving for the whole buffer manager pipeline after picks pause
   localparam int RESULT_QUEUE_DEPTH = 16;
@@ -218,10 +223,10 @@ module stm_sched_level
   logic            [  ARRIVALS-1:0]               act_fifo_empty;
   logic            [  ARRIVALS-1:0]               act_fifo_full;
   logic            [  ARRIVALS-1:0]               act_fifo_pop;
-  // The FIFO fill is checked by its own assertions
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic            [           4:0]               act_fifo_count     [ARRIVALS];
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [ACT_FILL_W-1:0]               act_fifo_count     [ARRIVALS];
+  logic            [  ARRIVALS-1:0]               act_fifo_high;
+  logic                                           act_arrive_hold;
+  logic                                           act_pick_hold;
   logic                                           act_turn_r;
   logic            [ACT_PICK_W-1:0]               act_pick;
   logic                                           act_pop;
@@ -437,19 +442,20 @@ module stm_sched_level
       pick_hold_r <= 1'b0;
     end else begin
       pick_hold_r <= ram_hold[RAM_QSTATE] || ram_hold[RAM_REFUND_RESULT] ||
-          ram_hold[RAM_REFUND_PICK] || move_hold;
+          ram_hold[RAM_REFUND_PICK] || move_hold || act_pick_hold;
     end
   end
 
   assign o_pick_hold = pick_hold_r || list_hold;
   assign o_cfg_hold  = ram_hold[RAM_QCFG] || (|prio_hold) || release_prio_hold;
 
-  // Ask for a pause of the arrivals while their count queues fill or a walk waits for them
+  // Ask for a pause of the arrivals while their count queues or activation FIFOs fill, or a
+  // walk waits for them
   always_ff @(posedge i_clk) begin
     if (!clear_n) begin
       o_arrive_hold <= 1'b0;
     end else begin
-      o_arrive_hold <= (|arrive_hold) || (|count_hold) || walk_busy;
+      o_arrive_hold <= (|arrive_hold) || (|count_hold) || act_arrive_hold || walk_busy;
     end
   end
 
@@ -584,6 +590,11 @@ module stm_sched_level
     );
   end
 
+  // Fill of an activation FIFO at which its source is held
+  function automatic int act_hold_level(input int path);
+    return ACTIVATION_DEPTH - ((path == RETURN_PATH) ? RETURN_SKID : ARRIVE_SKID);
+  endfunction
+
   // Arrivals of earlier paths in this cycle that name a node
   function automatic logic [ARRIVALS-1:0] arrive_match(input logic [NODE_W-1:0] node);
     logic [ARRIVALS-1:0] match;
@@ -650,6 +661,18 @@ module stm_sched_level
     end else begin
       move_taken = act_pop;
       act_head   = move_head;
+    end
+  end
+
+  // Hold the source of each activation FIFO while the FIFO keeps room only for the activations
+  // that can still come. Returns follow picks, so their FIFO pauses picks instead of arrivals.
+  always_comb begin
+    act_arrive_hold = 1'b0;
+    act_pick_hold   = 1'b0;
+    for (int path = 0; path < ARRIVALS; path++) begin
+      act_fifo_high[path] = int'(act_fifo_count[path]) >= act_hold_level(path);
+      if (path == RETURN_PATH) act_pick_hold = act_pick_hold || act_fifo_high[path];
+      else act_arrive_hold = act_arrive_hold || act_fifo_high[path];
     end
   end
 
@@ -1557,6 +1580,32 @@ module stm_sched_level
 
   activations_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (activate & act_fifo_full) == '0);
+
+`ifndef SYNTHESIS
+  // Count the pushes since each FIFO was last below its hold level, that cycle's included
+  logic [ARRIVALS-1:0][5:0] act_skid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!clear_n) begin
+      act_skid_r <= '0;
+    end else begin
+      for (int path = 0; path < ARRIVALS; path++) begin
+        if (!act_fifo_high[path]) begin
+          act_skid_r[path] <= 6'(activate[path]);
+        end else if (activate[path] && act_skid_r[path] != '1) begin
+          act_skid_r[path] <= act_skid_r[path] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar path = 0; path < ARRIVALS; path++) begin : g_skid
+    hold_leaves_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        activate[path] && act_fifo_high[path] |->
+        int'(act_skid_r[path]) <= ACTIVATION_DEPTH - act_hold_level(path));
+  end
+`endif
 
   arrivals_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
