@@ -505,4 +505,10 @@ module tb;
   `TOP_TEST(soft_three_flows)
   `TOP_TEST(ticket_dead_bank)
 
+  // Tests of activations in nearly every cycle
+  `include "tb_activate.svh"
+
+  `TOP_TEST(activate_spread)
+  `TOP_TEST(reset_spread)
+
 endmodule
