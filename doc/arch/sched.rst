@@ -204,8 +204,36 @@ Activations
 
 An arrival reads and adds to its count, and if the node is not listed it marks
 it listed and queues an activation with its list: the parent it names and the
-class under the parent's mode. Activations are pushed from 16-entry FIFOs at
-one per cycle.
+class under the parent's mode. Each arrival path has a 32-entry activation
+FIFO, and the activation port pushes from them at one per cycle in the cycles
+that the list unit does not hold and that no walk push, relist, release or
+earlier FIFO takes.
+
+A FIFO pauses its source once its fill reaches a hold level, which leaves room
+for every activation that can still come. The notice and move FIFOs raise
+``o_arrive_hold``, which lowers ``o_notice_ready`` two registers later. The
+room counts the notices already on their way (two cycles to the queue level's
+push and ``NOTICE_DELAY`` = 4 more to the group level's), the three cycles of
+the hold and ready registers, the ``NOTICE_SKID`` notices after the ready
+falls, and one more for a sender that counts its skid from the ready of the
+cycle before. The group level's return FIFO raises the pick hold instead,
+because returns follow group picks, and its room is one return per look in
+flight.
+
+============ ========== ============ ===========================
+FIFO         Level      Hold level   Held
+============ ========== ============ ===========================
+Notices      queues     19           Notices (13 still to come)
+Notices      groups     15           Notices (17 still to come)
+Moves        groups     15           Notices
+Returns      groups     25           Picks (7 still to come)
+============ ========== ============ ===========================
+
+The arrival hold does not pause moves. They come at most one per group change
+or block, each after a probe or a walk, so they stay far below the room of
+their FIFO. The assertion ``hold_leaves_room`` counts the pushes into each
+FIFO since its fill was last below the hold level and checks them against the
+room, moves included.
 
 Class moves
 -----------
@@ -467,6 +495,8 @@ read_is_head             The head of stage 2 or 4 is the node whose RAM words
                          it read, or the node that the decision forwards
 look_or_config           A config slot and a look never share a stage
 activations_fit          No activation is pushed into a full FIFO
+hold_leaves_room         No more activations reach a FIFO after its fill
+                         reaches the hold level than its room allows
 activated_once           An activated node is in no list
 picked_from_list         A picked node is in a list
 listed_has_backlog       A pushed node is listed
