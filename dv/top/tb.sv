@@ -511,4 +511,10 @@ module tb;
   `TOP_TEST(sp_port_dense)
   `TOP_TEST(sp_group_dense)
 
+  // Tests of activations in nearly every cycle
+  `include "tb_activate.svh"
+
+  `TOP_TEST(activate_spread)
+  `TOP_TEST(reset_spread)
+
 endmodule
