@@ -10,10 +10,10 @@
   localparam int RESET_SPREAD_TICKETS = 6000;
 
   // Every ticket is answered a fixed three cycles after its request and
-  // completed at most 50 cycles later, and the block releases one descriptor
-  // and makes one pick per cycle (Scheduling), so completions trail requests
-  // by at most 53 cycles and sends trail completions by the pipeline alone.
-  // Over the 11,000 cycles of the window these lags cost under 1%.
+  // completed at most 50 cycles later, and the block takes one enqueue and
+  // makes one pick per cycle (Scheduling), so completions trail requests by at
+  // most 53 cycles, and releases and sends trail completions by the pipeline
+  // alone. Over the 11,000 cycles of the window these lags cost under 1%.
   localparam real SPREAD_RATE_MIN = 0.99;
 
   // Completion driver that names the next group in turn
@@ -75,9 +75,12 @@
     longint start_cycle;
     longint start_tickets;
     longint start_completions;
+    longint start_releases;
+    longint start_stalls;
     longint start_sends;
     real ticket_rate;
     real completion_rate;
+    real release_rate;
     real send_rate;
     start_block();
     reg_write(REG_TIMEOUT, 32'h0);
@@ -96,6 +99,8 @@
     start_cycle = cycle;
     start_tickets = tickets_sent;
     start_completions = completions_sent;
+    start_releases = releases_seen;
+    start_stalls = enq_stall_cycles;
     start_sends = sends_seen;
     for (int step = 0; step < 4; step++) begin
       wait_cycles((SPREAD_CYCLES - SPREAD_WARMUP) / 4);
@@ -104,13 +109,18 @@
     end
     ticket_rate = real'(tickets_sent - start_tickets) / real'(cycle - start_cycle);
     completion_rate = real'(completions_sent - start_completions) / real'(cycle - start_cycle);
+    release_rate = real'(releases_seen - start_releases) / real'(cycle - start_cycle);
     send_rate = real'(sends_seen - start_sends) / real'(cycle - start_cycle);
     measure("activate_spread_latency_max", real'(latency));
     measure("activate_spread_tickets_per_cycle", ticket_rate);
     measure("activate_spread_completions_per_cycle", completion_rate);
+    measure("activate_spread_releases_per_cycle", release_rate);
+    measure("activate_spread_enqueue_stall_cycles", real'(enq_stall_cycles - start_stalls));
     measure("activate_spread_sends_per_cycle", send_rate);
     if (completion_rate < SPREAD_RATE_MIN)
       fail($sformatf("%0.4f completions per cycle, expected at least %0.2f", completion_rate, SPREAD_RATE_MIN));
+    if (release_rate < SPREAD_RATE_MIN)
+      fail($sformatf("%0.4f releases per cycle, expected at least %0.2f", release_rate, SPREAD_RATE_MIN));
     if (send_rate < SPREAD_RATE_MIN)
       fail($sformatf("%0.4f sends per cycle, expected at least %0.2f", send_rate, SPREAD_RATE_MIN));
 
