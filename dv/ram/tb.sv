@@ -7,8 +7,8 @@ module tb;
 
   logic clk;
   logic rst_n;
-  logic [6:0] done;
-  int errors[7];
+  logic [7:0] done;
+  int errors[8];
   string test;
   int seed;
   int reset_count;
@@ -104,6 +104,18 @@ module tb;
       .o_errors(errors[6])
   );
 
+  ram_twin_checker #(
+      .DEPTH (4096),
+      .WIDTH (36),
+      .CYCLES(CYCLES),
+      .NAME  ("twin")
+  ) u_twin (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_done  (done[7]),
+      .o_errors(errors[7])
+  );
+
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
@@ -171,6 +183,10 @@ module tb;
                  u_unswept.refused_writes == 0 || u_forward.forwarded_reads == 0 ||
                  u_buffered.full_cycles == 0 || u_buffered.forwarded_reads == 0) begin
       $display("TEST FAILED: no write queue filled up, or no read met a write of its cycle");
+    end else if (u_twin.checked_reads < 1000 || u_twin.stage_reads == 0) begin
+      $display("TEST FAILED: too few reads of the twin RAM checked, or none from its stage");
+    end else if (test != "random" && u_twin.same_bank_cycles < 1000) begin
+      $display("TEST FAILED: too few cycles with a read and a write in one bank of the twin RAM");
     end else if (test == "collide" && (u_large.refused_writes == 0 || u_large.buffer_reads == 0)) begin
       $display("TEST FAILED: no write was refused or no read came from the buffer");
     end else if (test == "hot" && u_small.merged_writes == 0) begin

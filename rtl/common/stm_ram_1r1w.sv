@@ -7,7 +7,8 @@ module stm_ram_1r1w #(
     // Read by the macro mapping only
     /* verilator lint_off UNUSEDPARAM */
     parameter bit HIT_FREES_BANK = 1'b0,
-    parameter bit ROTATE_DRAIN = 1'b0
+    parameter bit ROTATE_DRAIN = 1'b0,
+    parameter bit TWIN = 1'b0
     /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic              i_clk,
@@ -22,8 +23,26 @@ module stm_ram_1r1w #(
 );
 
 `ifdef STM_RAM_MACROS
-  // Map arrays over 4,096 bits onto the PDK's single-port macros
-  if (DEPTH * WIDTH > 4096) begin : g_banked
+  // Map arrays over 4,096 bits onto the PDK's single-port macros. A twin RAM
+  // takes a read and a write in every cycle whatever their banks, at twice the
+  // macros.
+  if (TWIN && (DEPTH * WIDTH > 4096)) begin : g_twin
+    stm_ram_twin #(
+        .DEPTH (DEPTH),
+        .WIDTH (WIDTH),
+        .ADDR_W(ADDR_W)
+    ) u_twin (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_rd_en   (i_rd_en),
+        .i_rd_addr (i_rd_addr),
+        .o_rd_data (o_rd_data),
+        .i_wr_en   (i_wr_en),
+        .i_wr_addr (i_wr_addr),
+        .i_wr_data (i_wr_data),
+        .o_wr_ready(o_wr_ready)
+    );
+  end else if (DEPTH * WIDTH > 4096) begin : g_banked
     stm_ram_banked #(
         .DEPTH(DEPTH),
         .WIDTH(WIDTH),

@@ -1,0 +1,205 @@
+// Twin banked RAM
+
+module stm_ram_twin #(
+    parameter int DEPTH = 4096,
+    parameter int WIDTH = 36,
+    parameter int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter int MACRO_DEPTH = (DEPTH >= 8192) ? 2048 : (DEPTH >= 1024) ? 256 : 64,
+    parameter int MACRO_WIDTH = (DEPTH >= 8192) ? 39 : (DEPTH >= 1024) ? 34 : 28
+) (
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_rd_en,
+    input  logic [ADDR_W-1:0] i_rd_addr,
+    output logic [ WIDTH-1:0] o_rd_data,
+    input  logic              i_wr_en,
+    input  logic [ADDR_W-1:0] i_wr_addr,
+    input  logic [ WIDTH-1:0] i_wr_data,
+    output logic              o_wr_ready
+);
+
+  localparam int MACRO_BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int BANK_W = (MACRO_BANKS > 2) ? $clog2(MACRO_BANKS) : 1;
+  localparam int BANKS = 1 << BANK_W;
+  localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+  localparam int ROW_W = ADDR_W - BANK_W;
+  localparam int ROWS = 1 << ROW_W;
+
+  typedef logic [BANK_W-1:0] bank_t;
+  typedef logic [ROW_W-1:0] row_t;
+  typedef logic [COLUMNS*MACRO_WIDTH-1:0] line_t;
+
+  // Fold the whole address into the bank number, as the banked RAM does
+  function automatic bank_t bank_of(input logic [ADDR_W-1:0] addr);
+    bank_t bank;
+    bank = '0;
+    for (int low = 0; low < ADDR_W; low += BANK_W) begin
+      for (int bit_index = 0; bit_index < BANK_W; bit_index++) begin
+        if (low + bit_index < ADDR_W) begin
+          bank[bit_index] ^= addr[low+bit_index];
+        end
+      end
+    end
+    return bank;
+  endfunction
+
+  // The row reads only the upper part of the address
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic row_t row_of(input logic [ADDR_W-1:0] addr);
+    return addr[ADDR_W-1:BANK_W];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Write stage
+  logic                    stage_valid_r;
+  logic [      ADDR_W-1:0] stage_addr_r;
+  bank_t                   stage_bank_r;
+  logic [       WIDTH-1:0] stage_data_r;
+
+  // Live copy of every word
+  logic [        ROWS-1:0] live_r        [BANKS];
+  logic [        ROWS-1:0] stage_live;
+  logic                    write_copy;
+
+  // Read side
+  bank_t                   read_bank;
+  row_t                    read_row;
+  logic                    rd_hit;
+  logic                    rd_pending_r;
+  logic                    rd_hit_r;
+  logic [       WIDTH-1:0] rd_hit_data_r;
+  bank_t                   rd_bank_r;
+  logic                    rd_live_r;
+  logic [       WIDTH-1:0] rd_hold_r;
+  line_t                   copy_rd_data  [2][BANKS];
+
+  // Macro controls
+  logic [       BANKS-1:0] bank_read;
+  logic [       BANKS-1:0] bank_write    [2];
+  logic [       BANKS-1:0] macro_enable  [2];
+  logic [MACRO_ADDR_W-1:0] macro_addr    [2][BANKS];
+
+  // Register every write, so that its enable and address reach the macros from
+  // registers. The stage writes in the next cycle whatever the read does.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= 1'b0;
+    end else begin
+      stage_valid_r <= i_wr_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stage_addr_r <= i_wr_addr;
+    stage_bank_r <= bank_of(i_wr_addr);
+    stage_data_r <= i_wr_data;
+  end
+
+  assign o_wr_ready = 1'b1;
+
+  // Write the copy that the read leaves alone. The read takes the live copy of
+  // its word, so the staged write goes to the other copy of the read row in the
+  // stage's bank. A read of another bank meets no write, and then either copy
+  // does. The stage's bank comes from a register, so the late read address
+  // only picks one row of its live bits.
+  always_comb begin
+    read_bank  = bank_of(i_rd_addr);
+    read_row   = row_of(i_rd_addr);
+    stage_live = live_r[stage_bank_r];
+    write_copy = i_rd_en && !stage_live[read_row];
+  end
+
+  // Mark the written copy live
+  always_ff @(posedge i_clk) begin
+    if (stage_valid_r) begin
+      live_r[stage_bank_r][row_of(stage_addr_r)] <= write_copy;
+    end
+  end
+
+  // Read the bank in both copies unless the write takes it. The write never
+  // takes the live copy of the read word.
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      bank_read[b] = i_rd_en && (read_bank == bank_t'(b));
+      for (int c = 0; c < 2; c++) begin
+        bank_write[c][b] = stage_valid_r && (stage_bank_r == bank_t'(b)) && (write_copy == 1'(c));
+        macro_enable[c][b] = bank_read[b] || bank_write[c][b];
+        macro_addr[c][b] = bank_write[c][b] ? MACRO_ADDR_W'(row_of(stage_addr_r))
+                                            : MACRO_ADDR_W'(read_row);
+      end
+    end
+  end
+
+  for (genvar c = 0; c < 2; c++) begin : g_copy
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank
+      for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+        stm_ram_macro #(
+            .DEPTH(MACRO_DEPTH),
+            .WIDTH(MACRO_WIDTH)
+        ) u_macro (
+            .i_clk    (i_clk),
+            .i_enable (macro_enable[c][b]),
+            .i_write  (bank_write[c][b]),
+            .i_addr   (macro_addr[c][b]),
+            .i_wr_data(MACRO_WIDTH'(line_t'(stage_data_r) >> (column * MACRO_WIDTH))),
+            .o_rd_data(copy_rd_data[c][b][column*MACRO_WIDTH+:MACRO_WIDTH])
+        );
+      end
+    end
+  end
+
+  // Take a read of the staged word from the stage, as its macro write lands
+  // in the same cycle
+  assign rd_hit = stage_valid_r && (stage_addr_r == i_rd_addr);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_pending_r <= 1'b0;
+    end else begin
+      rd_pending_r <= i_rd_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_en) begin
+      rd_hit_r      <= rd_hit;
+      rd_hit_data_r <= stage_data_r;
+      rd_bank_r     <= read_bank;
+      rd_live_r     <= live_r[read_bank][read_row];
+    end
+  end
+
+  // Hold the last word between reads, as a macro output is lost on its next write
+  always_ff @(posedge i_clk) begin
+    if (rd_pending_r) begin
+      rd_hold_r <= o_rd_data;
+    end
+  end
+
+  always_comb begin
+    if (!rd_pending_r) begin
+      o_rd_data = rd_hold_r;
+    end else if (rd_hit_r) begin
+      o_rd_data = rd_hit_data_r;
+    end else begin
+      o_rd_data = WIDTH'(copy_rd_data[rd_live_r][rd_bank_r]);
+    end
+  end
+
+  if (ROW_W > MACRO_ADDR_W) begin : g_bad_size
+    $error("stm_ram_twin: %0d words do not fit %0d banks of %0d", DEPTH, BANKS, MACRO_DEPTH);
+  end
+
+  read_keeps_live_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_en && stage_valid_r && (read_bank == stage_bank_r)
+      |-> (write_copy != live_r[read_bank][read_row]));
+
+  wr_addr_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> (int'(i_wr_addr) < DEPTH));
+
+  rd_addr_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> (int'(i_rd_addr) < DEPTH));
+
+endmodule
