@@ -453,8 +453,7 @@ module stm_order
   assign wait_oldest   = wait_flow_r[wait_head_r];
 
   // Leave out the RAM read of a ticket request whose record I1 will take from the write
-  // queue, because on the macro mapping the read would hold its bank against the queued
-  // writes. The ticket in I1 queues the record of its flow unless it waits, and then the
+  // queue. The ticket in I1 queues the record of its flow unless it waits, and then the
   // request in I0 is parked and reads again at its retry. The compares take the request
   // port straight, and registers alone tell that the port owns the I0 slot.
   assign request_flow = i_tkt_flow[FLOW_IDX_W-1:0];
@@ -474,13 +473,12 @@ module stm_order
   assign issue_wr_addr = sweep_done_r ? wq_wr_addr : sweep_addr_r;
   assign issue_wr_data = sweep_done_r ? wq_wr_data : '0;
 
-  // Requests of one flow in a row read the record that their own writes still hold in the
-  // RAM's write buffer. Such a read must leave the bank free, or the write waits behind it.
+  // Map the three RAMs that take a read and a write in one cycle onto twin macro RAMs,
+  // because any flows can share a bank of single-port macros
   stm_ram_1r1w #(
       .DEPTH(FLOWS),
       .WIDTH(ISSUE_W),
-      .HIT_FREES_BANK(1'b1),
-      .ROTATE_DRAIN(1'b1)
+      .TWIN (1'b1)
   ) u_issue_ram (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -652,7 +650,7 @@ module stm_order
   stm_ram_1r1w #(
       .DEPTH(FLOWS),
       .WIDTH(MODE_W),
-      .ROTATE_DRAIN(1'b1)
+      .TWIN (1'b1)
   ) u_mode_ram (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -695,9 +693,7 @@ module stm_order
   assign serving_rd_addr = resweep_r ? sweep_addr_r : (cfg_state_r == CFG_READ) ? cfg_flow_r : c1_flow_r;
   assign serving_wr_taken = sweep_done_r && serving_wr_en && serving_wr_ready;
 
-  // Serve a flow read in the last few lookups from the cache, and leave the RAM bank
-  // to the writes. On the macro mapping a flow that completes every cycle would
-  // otherwise hold its bank against the skips of the flows that share it.
+  // Serve a flow read in the last few lookups from the cache without a RAM read
   always_comb begin
     cache_hit  = 1'b0;
     cache_data = serving_now;
@@ -767,7 +763,7 @@ module stm_order
   stm_ram_1r1w #(
       .DEPTH(FLOWS),
       .WIDTH(TICKET_W),
-      .ROTATE_DRAIN(1'b1)
+      .TWIN (1'b1)
   ) u_serving_ram (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
