@@ -57,28 +57,35 @@ module stm_ram_twin #(
   bank_t                   stage_bank_r;
   logic [       WIDTH-1:0] stage_data_r;
 
-  // Live copy of every word
-  logic [        ROWS-1:0] live_r        [BANKS];
+  // Live copy of every word, marked a cycle after the macro write
+  logic [        ROWS-1:0] live_r          [BANKS];
+  logic                    mark_valid_r;
+  bank_t                   mark_bank_r;
+  row_t                    mark_row_r;
+  logic                    mark_copy_r;
   logic [        ROWS-1:0] stage_live;
   logic                    write_copy;
+  logic [             1:0] copy_written;
+  logic [MACRO_ADDR_W-1:0] stage_bank_addr [2];
 
   // Read side
   bank_t                   read_bank;
   row_t                    read_row;
+  logic                    read_live;
   logic                    rd_hit;
   logic                    rd_pending_r;
   logic                    rd_hit_r;
   logic [       WIDTH-1:0] rd_hit_data_r;
-  bank_t                   rd_bank_r;
-  logic                    rd_live_r;
+  logic [     2*BANKS-1:0] rd_select_r;
+  logic [       WIDTH-1:0] rd_macro_data;
   logic [       WIDTH-1:0] rd_hold_r;
-  line_t                   copy_rd_data  [2][BANKS];
+  line_t                   copy_rd_data    [2][BANKS];
 
   // Macro controls
   logic [       BANKS-1:0] bank_read;
-  logic [       BANKS-1:0] bank_write    [2];
-  logic [       BANKS-1:0] macro_enable  [2];
-  logic [MACRO_ADDR_W-1:0] macro_addr    [2][BANKS];
+  logic [       BANKS-1:0] bank_write      [2];
+  logic [       BANKS-1:0] macro_enable    [2];
+  logic [MACRO_ADDR_W-1:0] macro_addr      [2][BANKS];
 
   // Register every write, so that its enable and address reach the macros from
   // registers. The stage writes in the next cycle whatever the read does.
@@ -98,22 +105,50 @@ module stm_ram_twin #(
 
   assign o_wr_ready = 1'b1;
 
+  // Take the stage's bank of live bits with the mark still pending, from registers alone
+  always_comb begin
+    stage_live = live_r[stage_bank_r];
+    if (mark_valid_r && (mark_bank_r == stage_bank_r)) begin
+      stage_live[mark_row_r] = mark_copy_r;
+    end
+  end
+
   // Write the copy that the read leaves alone. The read takes the live copy of
   // its word, so the staged write goes to the other copy of the read row in the
-  // stage's bank. A read of another bank meets no write, and then either copy
-  // does. The stage's bank comes from a register, so the late read address
-  // only picks one row of its live bits.
+  // stage's bank. A read of another bank, or none, meets no write, and then
+  // either copy does. The late read address only picks one of the stage's
+  // live bits, and the read enable stays off the choice.
   always_comb begin
     read_bank  = bank_of(i_rd_addr);
     read_row   = row_of(i_rd_addr);
-    stage_live = live_r[stage_bank_r];
-    write_copy = i_rd_en && !stage_live[read_row];
+    write_copy = !stage_live[read_row];
+    copy_written[0] = !write_copy;
+    copy_written[1] = write_copy;
+    for (int c = 0; c < 2; c++) begin
+      stage_bank_addr[c] = copy_written[c] ? MACRO_ADDR_W'(row_of(stage_addr_r))
+                                           : MACRO_ADDR_W'(read_row);
+    end
   end
 
-  // Mark the written copy live
+  // Mark the written copy live a cycle later. The write would otherwise reach
+  // every bit of the table straight from the read address.
   always_ff @(posedge i_clk) begin
-    if (stage_valid_r) begin
-      live_r[stage_bank_r][row_of(stage_addr_r)] <= write_copy;
+    if (!i_rst_n) begin
+      mark_valid_r <= 1'b0;
+    end else begin
+      mark_valid_r <= stage_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mark_bank_r <= stage_bank_r;
+    mark_row_r  <= row_of(stage_addr_r);
+    mark_copy_r <= write_copy;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (mark_valid_r) begin
+      live_r[mark_bank_r][mark_row_r] <= mark_copy_r;
     end
   end
 
@@ -123,10 +158,10 @@ module stm_ram_twin #(
     for (int b = 0; b < BANKS; b++) begin
       bank_read[b] = i_rd_en && (read_bank == bank_t'(b));
       for (int c = 0; c < 2; c++) begin
-        bank_write[c][b] = stage_valid_r && (stage_bank_r == bank_t'(b)) && (write_copy == 1'(c));
+        bank_write[c][b] = stage_valid_r && (stage_bank_r == bank_t'(b)) && copy_written[c];
         macro_enable[c][b] = bank_read[b] || bank_write[c][b];
-        macro_addr[c][b] = bank_write[c][b] ? MACRO_ADDR_W'(row_of(stage_addr_r))
-                                            : MACRO_ADDR_W'(read_row);
+        macro_addr[c][b] = (stage_bank_r == bank_t'(b)) ? stage_bank_addr[c]
+                                                        : MACRO_ADDR_W'(read_row);
       end
     end
   end
@@ -153,6 +188,14 @@ module stm_ram_twin #(
   // in the same cycle
   assign rd_hit = stage_valid_r && (stage_addr_r == i_rd_addr);
 
+  // Find the live copy of the read word, with the mark still pending
+  always_comb begin
+    read_live = live_r[read_bank][read_row];
+    if (mark_valid_r && (mark_bank_r == read_bank) && (mark_row_r == read_row)) begin
+      read_live = mark_copy_r;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_pending_r <= 1'b0;
@@ -161,12 +204,25 @@ module stm_ram_twin #(
     end
   end
 
+  // Register a one-hot select of the macro that holds the read word
   always_ff @(posedge i_clk) begin
     if (i_rd_en) begin
       rd_hit_r      <= rd_hit;
       rd_hit_data_r <= stage_data_r;
-      rd_bank_r     <= read_bank;
-      rd_live_r     <= live_r[read_bank][read_row];
+      for (int c = 0; c < 2; c++) begin
+        for (int b = 0; b < BANKS; b++) begin
+          rd_select_r[c*BANKS+b] <= (read_live == 1'(c)) && (read_bank == bank_t'(b));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    rd_macro_data = '0;
+    for (int c = 0; c < 2; c++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        rd_macro_data |= {WIDTH{rd_select_r[c*BANKS+b]}} & WIDTH'(copy_rd_data[c][b]);
+      end
     end
   end
 
@@ -183,7 +239,7 @@ module stm_ram_twin #(
     end else if (rd_hit_r) begin
       o_rd_data = rd_hit_data_r;
     end else begin
-      o_rd_data = WIDTH'(copy_rd_data[rd_live_r][rd_bank_r]);
+      o_rd_data = rd_macro_data;
     end
   end
 
@@ -193,8 +249,7 @@ module stm_ram_twin #(
 
   read_keeps_live_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rd_en && stage_valid_r && (read_bank == stage_bank_r)
-      |-> (write_copy != live_r[read_bank][read_row]));
+      i_rd_en && stage_valid_r && (read_bank == stage_bank_r) |-> (write_copy != read_live));
 
   wr_addr_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> (int'(i_wr_addr) < DEPTH));
