@@ -1320,6 +1320,69 @@ module tb;
     dead_flows.delete();
   endtask
 
+  // Requests for 8 to 32 flows of one bank in turn, each ticket completed four cycles
+  // after its response. No request waits, no FLOW command runs and the ROB holds a few
+  // entries, so neither port may close.
+  task automatic test_bank_flows(input int count);
+    int bank = $urandom_range(15, 0);
+    int wanted = $urandom_range(32, 8);
+    int bank_list[$];
+    bit chosen[int];
+    int taken = 0;
+    int cpl_drops = 0;
+    int waited_before = waited_responses;
+    longint first_transfer;
+    longint last_transfer;
+    real rate;
+    set_timeout(32'd0);
+    delay_min = TICKET_LATENCY + 4;
+    delay_max = TICKET_LATENCY + 4;
+    skip_percent = 0;
+    enq_ready_percent = 100;
+
+    // Pick flows whose three nibbles XOR to the bank, which a RAM of 4,096 words in 16
+    // banks puts into one bank. The small unit takes any of its flows.
+    if (wanted > flows) wanted = flows;
+    while (bank_list.size() < wanted) begin
+      int flow = $urandom_range(flows - 1, 0);
+      if (flows >= 4096) begin
+        flow = flow & 'hFF0;
+        flow |= bank ^ ((flow >> 4) & 'hF) ^ ((flow >> 8) & 'hF);
+      end
+      if (!chosen.exists(flow)) begin
+        chosen[flow] = 1'b1;
+        bank_list.push_back(flow);
+      end
+    end
+    $display("cycle %0d: %0d flows of bank %0d, first %0d", cycle, wanted, bank, bank_list[0]);
+
+    // Offer one request per cycle, the flows in turn
+    for (int index = 0; index < count; index++) request(bank_list[index % wanted]);
+    tkt_ready_drops = 0;
+    tkt_ready_watch = 1'b1;
+    first_transfer = cycle;
+    while (request_queue.size() > 0 && cycle - first_transfer < 4 * count) begin
+      @(posedge clk);
+      if (cpl_valid && !cpl_ready) cpl_drops++;
+      if (tkt_valid && tkt_ready) begin
+        if (taken == 0) first_transfer = cycle;
+        last_transfer = cycle;
+        taken++;
+      end
+    end
+    tkt_ready_watch = 1'b0;
+    wait_requests();
+    rate = real'(taken) / real'(last_transfer - first_transfer + 1);
+    $display("MEASURE bank flows: %0d requests in %0d cycles (%.4f per cycle), ticket ready low in %0d request cycles, completion ready low in %0d completion cycles",
+             taken, last_transfer - first_transfer + 1, rate, tkt_ready_drops, cpl_drops);
+    if (tkt_ready_drops != 0) fail($sformatf("ticket ready fell in %0d request cycles", tkt_ready_drops));
+    if (cpl_drops != 0) fail($sformatf("completion ready fell in %0d completion cycles", cpl_drops));
+    if (waited_responses != waited_before) fail("a request of the bank's flows waited");
+    if (rate < 0.998) fail($sformatf("%.4f requests per cycle", rate));
+    wait_drained(40, 20000);
+    check_counts();
+  endtask
+
   // A dead engine's flow at full rate next to live flows
   task automatic test_dead_flow(input int count);
     int dead_flow = 100;
@@ -2361,6 +2424,7 @@ module tb;
       "soft_open": test_soft_open();
       "dead_flows": test_dead_flows(6000, 1'b0);
       "dead_flows_bank": test_dead_flows(6000, 1'b1);
+      "bank_flows": test_bank_flows(4000);
       "two_timeouts": test_two_timeouts();
       "range_mode": test_range_mode();
       "lost_random": test_random(full ? 3000 : 2500, full ? 64 : 6);
