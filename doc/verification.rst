@@ -1330,6 +1330,15 @@ the previous one. With these times the ROB holds little more than the requests
 of the last hundred cycles, so ``o_tkt_ready`` must stay high unless a request
 waits, and the ROB bound of ``ticket_dead_flows`` must stay below 256.
 
+``ticket_bank_rate`` in ``tb_bank.svh`` draws 8 to 32 flows whose three
+nibbles XOR to one value, so they share a bank of the per-flow RAMs on the
+macro mapping, and requests them in turn in every cycle. Every flow is ordered
+and no ticket is skipped, so the requests taken less the releases, the latter
+counted four cycles late, bound the ROB entries in use from above. The test
+compares this count with the model's outstanding tickets in every cycle. A
+low ``o_tkt_ready`` that no request wait, table command or shortage of ROB
+entries explains fails the test.
+
 ================== ================================================ ===================================
 Test               What it checks                                   Specification rule
 ================== ================================================ ===================================
@@ -1396,6 +1405,13 @@ ticket_dead_bank   As ``ticket_dead_flows`` with every descriptor   Ticket reque
                    flow's bank. Every dead ticket is counted in
                    ``CNT_TIMEOUTS`` within its window, and
                    ``o_tkt_ready`` stays high
+ticket_bank_rate   ``TIMEOUT`` = 0. Requests come every cycle for   Ticket requests
+                   4,000 cycles, for 8 to 32 flows of one bank in
+                   turn, each ticket completed 4 cycles after its
+                   response for a random queue. ``o_tkt_ready``
+                   stays high, at least 0.998 requests per cycle
+                   are taken, and every descriptor is released once
+                   in ticket order and sent
 ================== ================================================ ===================================
 
 SP offers, lone children and hold unit events
@@ -1873,7 +1889,8 @@ Bench                    Tests
 ======================== ===========================================================
 ``top_macros``           ``queue_rate``, ``random_mixed``, ``shape_write_traffic``,
                          ``regroup_walk``, ``ticket_dead_flows``, ``soft_hold``,
-                         ``soft_outstanding``, ``ticket_dead_bank``
+                         ``soft_outstanding``, ``ticket_dead_bank``,
+                         ``ticket_bank_rate``
 ``bufmgr_macros``        ``random``, ``same_queue``, ``full_rate``, ``notice``,
                          ``regroup_churn``, ``full_regroup_traffic``
 ``order_timeout_macros`` ``full_soft_hold``, ``full_soft_open``,

@@ -505,4 +505,9 @@ module tb;
   `TOP_TEST(soft_three_flows)
   `TOP_TEST(ticket_dead_bank)
 
+  // Ticket requests for different flows of one bank, after every other process
+  `include "tb_bank.svh"
+
+  `TOP_TEST(ticket_bank_rate)
+
 endmodule
