@@ -155,8 +155,9 @@ module stm_ram_twin #(
 
   // Read the bank in both copies unless the write takes it. The write never
   // takes the live copy of the read word. Both copies of the stage's bank are
-  // enabled, so that the copy choice reaches only the write enables and rows,
-  // and the copy left unwritten makes a read that no one uses.
+  // enabled, so that the copy choice reaches only the write enables and rows.
+  // The copy left unwritten reads the read row, which is used only when the
+  // read falls in that bank.
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       bank_read[b] = i_rd_en && (read_bank == bank_t'(b));
