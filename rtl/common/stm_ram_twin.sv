@@ -71,13 +71,12 @@ module stm_ram_twin #(
   // Read side
   bank_t                   read_bank;
   row_t                    read_row;
-  logic [       BANKS-1:0] read_live;
+  logic                    read_live;
   logic                    rd_hit;
   logic                    rd_pending_r;
   logic                    rd_hit_r;
   logic [       WIDTH-1:0] rd_hit_data_r;
-  logic [       BANKS-1:0] rd_bank_r;
-  logic [       BANKS-1:0] rd_live_r;
+  logic [     2*BANKS-1:0] rd_select_r;
   logic [       WIDTH-1:0] rd_macro_data;
   logic [       WIDTH-1:0] rd_hold_r;
   line_t                   copy_rd_data    [2][BANKS];
@@ -192,14 +191,11 @@ module stm_ram_twin #(
   // in the same cycle
   assign rd_hit = stage_valid_r && (stage_addr_r == i_rd_addr);
 
-  // Find the live copy of the read row in every bank, with the mark still
-  // pending, so that the bank fold of the read address stays off the lookup
+  // Find the live copy of the read word, with the mark still pending
   always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      read_live[b] = live_r[b][read_row];
-      if (mark_valid_r && (mark_bank_r == bank_t'(b)) && (mark_row_r == read_row)) begin
-        read_live[b] = mark_copy_r;
-      end
+    read_live = live_r[read_bank][read_row];
+    if (mark_valid_r && (mark_bank_r == read_bank) && (mark_row_r == read_row)) begin
+      read_live = mark_copy_r;
     end
   end
 
@@ -211,23 +207,24 @@ module stm_ram_twin #(
     end
   end
 
-  // Register the read's bank, one-hot, and the live copies of its row
+  // Register a one-hot select of the macro that holds the read word
   always_ff @(posedge i_clk) begin
     if (i_rd_en) begin
       rd_hit_r      <= rd_hit;
       rd_hit_data_r <= stage_data_r;
-      rd_bank_r     <= bank_read;
-      rd_live_r     <= read_live;
+      for (int c = 0; c < 2; c++) begin
+        for (int b = 0; b < BANKS; b++) begin
+          rd_select_r[c*BANKS+b] <= (read_live == 1'(c)) && (read_bank == bank_t'(b));
+        end
+      end
     end
   end
 
   always_comb begin
     rd_macro_data = '0;
-    for (int b = 0; b < BANKS; b++) begin
-      for (int c = 0; c < 2; c++) begin
-        if (rd_bank_r[b] && (rd_live_r[b] == 1'(c))) begin
-          rd_macro_data |= WIDTH'(copy_rd_data[c][b]);
-        end
+    for (int c = 0; c < 2; c++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        rd_macro_data |= {WIDTH{rd_select_r[c*BANKS+b]}} & WIDTH'(copy_rd_data[c][b]);
       end
     end
   end
@@ -255,7 +252,7 @@ module stm_ram_twin #(
 
   read_keeps_live_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rd_en && stage_valid_r && (read_bank == stage_bank_r) |-> (write_copy != read_live[read_bank]));
+      i_rd_en && stage_valid_r && (read_bank == stage_bank_r) |-> (write_copy != read_live));
 
   wr_addr_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> (int'(i_wr_addr) < DEPTH));
