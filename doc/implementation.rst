@@ -3,9 +3,13 @@ Implementation
 
 Stettler-TM is synthesized at full size for the ASAP7 PDK at one clock of
 2,222 ps (450 MHz). The logic maps onto the RVT standard cells at the slow
-corner (SS). Every RAM over 4,096 bits maps through ``stm_ram_banked`` onto
-banks of the PDK's single-port fakeram macros, whose Liberty models are read at
-the same time. The smaller RAMs, FIFOs and tables are built from registers.
+corner (SS). Every RAM over 4,096 bits maps onto banks of the PDK's
+single-port fakeram macros, whose Liberty models are read at the same time.
+Most go through ``stm_ram_banked``, which queues a write whose bank is being
+read. The issue, mode and now-serving RAMs of the ordered release must take a
+read and a write in every cycle for any two flows, so they go through
+``stm_ram_twin``, which holds two copies of the banks and a live-value table
+of one flip-flop per word, and never refuses a write. The smaller RAMs, FIFOs and tables are built from registers.
 The synthesis tool and its version are named in ``tools/README.rst``.
 
 Running synthesis
@@ -430,8 +434,10 @@ Ordered release alone
 
 ``make synth-order`` gave the following figures before the now-serving cache,
 the hot issue record and the soft reset's ranges of open tickets. With the cache
-and the hot record the unit meets the clock after mapping (+13.9 ps, see the
-ordered release's design notes). The ranges have not been synthesized.
+and the hot record the unit met the clock after mapping (+13.9 ps). With the
+ranges it misses by 171.4 ps, and with the twin issue, mode and now-serving
+RAMs by 348.4 ps, with 208 macros instead of 144 (see the ordered release's
+design notes).
 
 ========== ============ ========= ========= ==========
 Unit       Slack (ps)   Failing   Cells     Registers

@@ -534,6 +534,12 @@ dead_flows         ``order_timeout`` and ``order_timeout_macros`` at   Ticket re
                    per cycle
 dead_flows_bank    As dead_flows on the macro mapping with every dead  Ticket requests, Timeout
                    flow in the live flow's bank of the per-flow RAMs
+bank_flows         Both benches at full size: 8 to 32 flows of one     Ticket requests, Completions
+                   bank of the per-flow RAMs requested in turn in
+                   every cycle for 4,000 cycles with ``TIMEOUT`` = 0,
+                   each completed 4 cycles after its response. Neither
+                   ready falls, no request waits and at least 0.998
+                   requests per cycle
 ================== =================================================== ===================================
 
 Buffer manager
@@ -1894,7 +1900,8 @@ Bench                    Tests
 ``bufmgr_macros``        ``random``, ``same_queue``, ``full_rate``, ``notice``,
                          ``regroup_churn``, ``full_regroup_traffic``
 ``order_timeout_macros`` ``full_soft_hold``, ``full_soft_open``,
-                         ``full_dead_flows``, ``full_dead_flows_bank``
+                         ``full_dead_flows``, ``full_dead_flows_bank``,
+                         ``full_bank_flows``
 ======================== ===========================================================
 
 Planned tests

@@ -97,6 +97,9 @@ Mode RAM            ``FLOWS`` x 14               Copy of switched, mode and boun
                                                  six-entry write queue
 Now-serving RAM     ``FLOWS`` x 12               Ticket after the last one released
 Now-serving cache   4 x 25                       valid, flow (12), now-serving (12)
+Live-value tables   3 x ``FLOWS`` x 1            Live copy of each word of the issue,
+                                                 mode and now-serving RAMs, on the
+                                                 macro mapping only
 Descriptor RAM      ``ROB_ENTRIES`` x 72         Descriptor with SECDED (64 + 8)
 Entry flip-flops    ``ROB_ENTRIES`` x 55         valid, complete, head, skip, timed out,
                                                  link valid, link (10), flow (12),
@@ -116,43 +119,34 @@ All RAMs are ``stm_ram_1r1w`` instances. The skip bit is kept in a flip-flop
 rather than in the descriptor word, so a skip never touches the RAM and the
 word stays at 72 bits.
 
-A busy flow's record in the three per-flow RAMs is read and written back in
-nearly every cycle, so on the macro mapping these RAMs set two options of the
-banked wrapper. With ``ROTATE_DRAIN`` the wrapper starts each search for the
-writes to drain from a slot that advances every cycle. A record rewritten
-every cycle drains and takes a slot again at once, and from a fixed start it
-would keep the older writes to its bank waiting. With ``HIT_FREES_BANK``,
-which only the issue RAM sets, a read that hits the wrapper's stage or write
-buffer does not enable its bank, so the bank is free for the waiting writes.
-The option puts an address compare on the path from ``i_tkt_flow`` to the
-macro enables. The completion port's RAMs go without it, because the compare
-would lie on their paths from ``i_cpl_flow`` to the macro enables, which have
-little slack. Without the macro mapping neither option has an effect.
+On the macro mapping a bank of single-port macros takes one read or one
+write per cycle, and any flows can share a bank. The issue, mode and
+now-serving RAMs take a read and a write in the same cycle for any two flows,
+so they set the wrapper's ``TWIN`` option. Each of them is then built from two
+copies of the banked macros and a live-value table of one flip-flop per flow
+that names the copy holding the flow's current word. A read enables its bank
+in both copies and takes the live one. A write waits one cycle in a stage
+register and then goes to the copy that the read of that cycle leaves alone,
+which becomes the live copy of its word. A read of the staged word is served
+from the stage. The RAM therefore takes every write at once, whatever banks
+the flows fall in, and its reads keep the latency of one cycle. The restart
+range and start RAMs stay on one copy of the banked macros, because only the
+restart sweep writes them, while neither port takes a transfer.
 
-A bank of single-port macros takes one read or one write per cycle, and any
-flows can share a bank. Two small stores therefore keep the accesses of a busy
-flow off its bank, so that the other flows of the bank find it free for their
-requests and skips:
+Two small stores save RAM accesses of a busy flow:
 
 * The issue write queue keeps the record of a flow that is pushed in two
   consecutive cycles in a hot slot. Further pushes of that flow rewrite the
   slot and queue nothing, and the I1 lookup and the I0 read skip find it
   there. The record is queued when another flow pushed back to back takes the
   slot, and written to the RAM once the queue is empty and a cycle has passed
-  without a push. A busy flow therefore neither reads nor writes the issue RAM
-  while it stays hot.
+  without a push.
 * Now-serving is looked up in C1, where the flow comes from a register. A
   four-entry cache serves the flows of recent lookups without a RAM read, and
   takes every now-serving write to a cached flow, so it never holds a stale
   word. The RAM is still written on every release. A lookup that misses fills
   the oldest entry one cycle later, and a lookup of the flow being filled is
   served from the fill.
-
-A request of a flow that is not hot still takes one read and one write of its
-bank of the issue RAM, and a completion of a flow that is not cached takes one
-read of its bank of the now-serving RAM besides the write of its release. Such
-accesses have only the room of the write buffers as slack, so a long run of
-them in one bank still fills the issue write queue.
 
 The sweep writes zero to every flow of the three per-flow RAMs, one flow per
 cycle (``FLOWS`` cycles at most). It then raises ``o_init_done``. The ROB
@@ -189,8 +183,7 @@ The issue RAM is not read in I0 when I1 will take the record from the write
 queue. That is the case when the queue holds a write of the flow, or when the
 request follows a ticket of the same flow in I1. That ticket either queues
 the flow's record or waits, and then the new request is parked and reads the
-RAM again at its retry. On the macro mapping such a read would take the bank
-of the writes that wait for it.
+RAM again at its retry.
 
 ``o_tkt_ready`` is low while fewer than four entries are free after the
 claims of requests in I1 and I2, while the issue or mode write queue could
@@ -569,19 +562,38 @@ Issue RAM read left out when I1 forwards,       -12.2     -118.3    Issue RAM re
 rotating drain of the per-flow RAMs                                 next ticket to the range compares
 Now-serving looked up in C1 through its cache,  +51.3     +56.0     ``take_skip_r`` to the descriptor
 hot issue record                                                    RAM's macro addresses
+Ranges of open tickets at a soft reset          -153.9    -171.4    ``take_skip_r`` to the skip list count
+                                                                    and the hold's ``mark_allow_r``
+Twin issue, mode and now-serving RAMs           -108.3    -95.9     ``take_skip_r`` to the ready list count
+                                                                    and the hold's ``mark_allow_r``
 =============================================== ========= ========= =======================================
 
 The figures move by tens of picoseconds between runs of nearly the same RTL,
 and ``u_hold`` by more. Synthesized again with the same tools, the RTL of
-the row before gave -152.5 ps for ``u_rob`` and +103.3 ps for ``u_hold``. In the
-last run the unit meets the clock after mapping. Its worst path, with
-+13.9 ps, starts at an input port, which has the port budget of 889 ps:
-``i_tkt_flow`` reaches the issue RAM's macro enables through the compares of
-the write queue and the hot record. ``i_cpl_flow`` reaches only the mode RAM's
-macro enables, because now-serving is looked up from a register. At the top
-level ``i_datapath_ready`` is an AND of three registered init flags. In the
-layout estimate the worst path misses by 10.9 ps (``pick_entry_r`` to
-``o_quiet``).
+the row before gave -152.5 ps for ``u_rob`` and +103.3 ps for ``u_hold``. The
+row with the cache and the hot record met the clock after mapping (+13.9 ps).
+With the ranges of open tickets the unit misses by 171.4 ps, with 323 failing
+endpoints.
+
+With the twin RAMs the unit misses by 348.4 ps, with 791 failing endpoints, in
+the last of four runs of nearly the same RTL, which gave -310.3, -364.7 and
+-428.6 ps. Its worst path runs from ``hist0_serving_r`` through the late check
+of C2 to ``reject_r``, where synthesis left an inverter of fan-out 35
+unbuffered (1.1 ns). The same endpoint had +326.7 ps to spare before. The
+twin RAMs' own paths start at the input ports, which have the port budget of
+889 ps. The read address picks one live bit of the stage's bank, which
+chooses the copy for the write enables and rows, and looks up the live bit of
+the read word for the registered read select. In the last run these miss by
+up to 191.9 ps from ``i_tkt_flow`` (issue RAM write enables) and 233.5 ps from
+``i_cpl_flow`` (mode RAM read select). Now-serving is looked up from a
+register and has 327.9 ps to spare. At the top level ``i_datapath_ready`` is
+an AND of three registered init flags. In the layout estimate the worst path
+misses by 159.4 ps (``c2_entry_r`` to ``o_quiet``).
+
+The twin RAMs hold 64 more macros than one copy of the banks, so the unit has
+208 fakeram macros of 256 x 34 instead of 144 (76,021 instead of 52,630 µm²),
+and 11,899 more flip-flops, nearly all in the three live-value tables of
+4,096 bits.
 
 The issue path and the request hold are checked with ``make synth`` on the
 whole chip. The free entry was first found in I1 by a priority search over the
