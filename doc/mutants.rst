@@ -129,10 +129,11 @@ read and a write into one bank of the macro RAMs in every cycle. M045 lets the
 write address ready through in reset and names ``regs:first_cycle:1``. M050
 widens the ``GROUP_SHAPE`` table in the register unit and names
 ``regs:window:1``, which checks that an index beyond each table never reaches
-the config bus. M058 makes every ticket request read the issue RAM, which
-changes no result on the default mapping, so it survived the unit's random
-test and names ``order_timeout_macros:full_dead_flows_bank:1``, where the
-reads hold the live flow's bank and the ticket port closes.
+the config bus. M058 makes every ticket request read the issue RAM and
+leaves out the read of a FLOW table access whenever the request port offers a
+flow whose record is queued. It survived the unit's random test and names
+``order_timeout:flow_reads:1``, where such a FLOW read returns the busy
+flow's record.
 
 ========= =====
 Outcome   Rows
@@ -192,7 +193,7 @@ are those of the draw.
    M055,errmon,rtl/errmon/stm_errmon_flush.sv:90,"``assign walk_over = (state_r == FLUSH_WALK) && (next_r == len_r) && !w1_valid_r;``","``assign walk_over = (state_r == FLUSH_WALK) || (next_r == len_r) && !w1_valid_r;``",``top:flush_cases:1``
    M056,errmon,rtl/errmon/stm_errmon.sv:75,"``return queue[QUEUE_AW-1:0];``","``return queue[QUEUE_AW-1:1];``",``top:ecc_link_double:1``
    M057,shaper,rtl/shaper/stm_shaper.sv:183,"``assign write_copy = read_valid && !read_copy;``","``assign write_copy = read_valid || !read_copy;``",``shaper_macros:full_bank:1``
-   M058,order,rtl/order/stm_order.sv:455,"``assign issue_read_skip = !cfg_issue_slot && (wait_count_r == '0)``","``assign issue_read_skip = cfg_issue_slot && (wait_count_r == '0)``",``order_timeout_macros:full_dead_flows_bank:1``
+   M058,order,rtl/order/stm_order.sv:455,"``assign issue_read_skip = !cfg_issue_slot && (wait_count_r == '0)``","``assign issue_read_skip = cfg_issue_slot && (wait_count_r == '0)``",``order_timeout:flow_reads:1``
 
 Rows that left the table
 ------------------------

@@ -540,6 +540,9 @@ bank_flows         Both benches at full size: 8 to 32 flows of one     Ticket re
                    each completed 4 cycles after its response. Neither
                    ready falls, no request waits and at least 0.998
                    requests per cycle
+flow_reads         Both sizes: 40 FLOW table reads of an idle flow     FLOW table, Ticket requests
+                   while another flow is requested in every cycle.
+                   Each read returns the idle flow's own entry
 ================== =================================================== ===================================
 
 Buffer manager
@@ -1901,7 +1904,7 @@ Bench                    Tests
                          ``regroup_churn``, ``full_regroup_traffic``
 ``order_timeout_macros`` ``full_soft_hold``, ``full_soft_open``,
                          ``full_dead_flows``, ``full_dead_flows_bank``,
-                         ``full_bank_flows``
+                         ``full_bank_flows``, ``full_flow_reads``
 ======================== ===========================================================
 
 Planned tests

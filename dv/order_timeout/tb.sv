@@ -291,6 +291,9 @@ module tb;
   longint age_max = 0;
   int age_count = 0;
   bit tkt_ready_watch = 1'b0;
+
+  // A FLOW table command may hold the ticket port low for a cycle
+  bit cfg_in_flight = 1'b0;
   int tkt_ready_drops = 0;
 
   // Report a mismatch
@@ -388,6 +391,7 @@ module tb;
     int recent = outputs_seen + int'(model.cnt.skips) + timeout_pulses -
         departures[(cycle + 1) % 16];
     if (!hold_watch || !tmodel.exact || stray_hold_flagged.exists(key)) return;
+    if (cfg_in_flight) return;
     if (deferred_count > 0) return;
     if (rob_entries - model.total_outstanding() - recent < 4) return;
     stray_hold_flagged[key] = 1'b1;
@@ -837,6 +841,7 @@ module tb;
                             input logic [63:0] data, output bit error,
                             output logic [63:0] read_data);
     stm_cfg_req_t request;
+    cfg_in_flight = 1'b1;
     request.valid = 1'b1;
     request.write = write;
     request.table_id = table_id;
@@ -850,10 +855,12 @@ module tb;
       if (cfg_rsp.ack) begin
         error = cfg_rsp.error;
         read_data = cfg_rsp.data;
+        cfg_in_flight = 1'b0;
         return;
       end
       @(posedge clk);
     end
+    cfg_in_flight = 1'b0;
     fail($sformatf("no config acknowledge for table %0d index %0d", table_id, index));
     error = 1'b1;
     read_data = '0;
@@ -1381,6 +1388,38 @@ module tb;
     if (rate < 0.998) fail($sformatf("%.4f requests per cycle", rate));
     wait_drained(40, 20000);
     check_counts();
+  endtask
+
+  // FLOW table reads of an idle flow while another flow is requested in every cycle. The
+  // read takes the I0 slot while the request port still offers the busy flow, whose record
+  // sits in the issue write queue, and must still return the idle flow's own entry.
+  task automatic test_flow_reads(input int reads);
+    int busy_flow = $urandom_range(flows - 1, 0);
+    int idle_flow = (busy_flow + $urandom_range(flows - 1, 1)) % flows;
+    longint start;
+    set_timeout(32'd0);
+    delay_min = TICKET_LATENCY + 4;
+    delay_max = TICKET_LATENCY + 4;
+    skip_percent = 0;
+    enq_ready_percent = 100;
+    request(idle_flow, 3);
+    request(busy_flow, 40);
+    wait_requests();
+    wait_drained(40, 20000);
+    $display("cycle %0d: %0d FLOW reads of flow %0d while flow %0d is requested in every cycle",
+             cycle, reads, idle_flow, busy_flow);
+    request(busy_flow, 40 * reads);
+    start = cycle;
+    while (request_queue.size() > 40 * reads - 8 && cycle - start < 1000) @(posedge clk);
+    for (int index = 0; index < reads && request_queue.size() > 0; index++) begin
+      check_flow_entry(idle_flow);
+      repeat ($urandom_range(12, 1)) @(posedge clk);
+    end
+    wait_requests();
+    wait_drained(40, 20000);
+    check_counts();
+    check_flow_entry(idle_flow);
+    check_flow_entry(busy_flow);
   endtask
 
   // A dead engine's flow at full rate next to live flows
@@ -2425,6 +2464,7 @@ module tb;
       "dead_flows": test_dead_flows(6000, 1'b0);
       "dead_flows_bank": test_dead_flows(6000, 1'b1);
       "bank_flows": test_bank_flows(4000);
+      "flow_reads": test_flow_reads(40);
       "two_timeouts": test_two_timeouts();
       "range_mode": test_range_mode();
       "lost_random": test_random(full ? 3000 : 2500, full ? 64 : 6);
