@@ -575,9 +575,8 @@ row with the cache and the hot record met the clock after mapping (+13.9 ps).
 With the ranges of open tickets the unit misses by 171.4 ps, with 323 failing
 endpoints.
 
-With the twin RAMs the unit misses by 348.4 ps, with 791 failing endpoints, in
-the last of four runs of nearly the same RTL, which gave -310.3, -364.7 and
--428.6 ps. Its worst path runs from ``hist0_serving_r`` through the late check
+With the twin RAMs the unit misses by 348.4 ps, with 791 failing endpoints.
+Three earlier forms of the twin wrapper gave -310.3, -364.7 and -428.6 ps. Its worst path runs from ``hist0_serving_r`` through the late check
 of C2 to ``reject_r``, where synthesis left an inverter of fan-out 35
 unbuffered (1.1 ns). The same endpoint had +326.7 ps to spare before. The
 twin RAMs' own paths start at the input ports, which have the port budget of
