@@ -517,4 +517,9 @@ module tb;
   `TOP_TEST(activate_spread)
   `TOP_TEST(reset_spread)
 
+  // Ticket requests for different flows of one bank, after every other process
+  `include "tb_bank.svh"
+
+  `TOP_TEST(ticket_bank_rate)
+
 endmodule
