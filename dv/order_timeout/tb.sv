@@ -291,6 +291,9 @@ module tb;
   longint age_max = 0;
   int age_count = 0;
   bit tkt_ready_watch = 1'b0;
+
+  // A FLOW table command may hold the ticket port low for a cycle
+  bit cfg_in_flight = 1'b0;
   int tkt_ready_drops = 0;
 
   // Report a mismatch
@@ -388,6 +391,7 @@ module tb;
     int recent = outputs_seen + int'(model.cnt.skips) + timeout_pulses -
         departures[(cycle + 1) % 16];
     if (!hold_watch || !tmodel.exact || stray_hold_flagged.exists(key)) return;
+    if (cfg_in_flight) return;
     if (deferred_count > 0) return;
     if (rob_entries - model.total_outstanding() - recent < 4) return;
     stray_hold_flagged[key] = 1'b1;
@@ -837,6 +841,7 @@ module tb;
                             input logic [63:0] data, output bit error,
                             output logic [63:0] read_data);
     stm_cfg_req_t request;
+    cfg_in_flight = 1'b1;
     request.valid = 1'b1;
     request.write = write;
     request.table_id = table_id;
@@ -850,10 +855,12 @@ module tb;
       if (cfg_rsp.ack) begin
         error = cfg_rsp.error;
         read_data = cfg_rsp.data;
+        cfg_in_flight = 1'b0;
         return;
       end
       @(posedge clk);
     end
+    cfg_in_flight = 1'b0;
     fail($sformatf("no config acknowledge for table %0d index %0d", table_id, index));
     error = 1'b1;
     read_data = '0;
@@ -1318,6 +1325,101 @@ module tb;
     wait_drained(40, 20000);
     check_counts();
     dead_flows.delete();
+  endtask
+
+  // Requests for 8 to 32 flows of one bank in turn, each ticket completed four cycles
+  // after its response. No request waits, no FLOW command runs and the ROB holds a few
+  // entries, so neither port may close.
+  task automatic test_bank_flows(input int count);
+    int bank = $urandom_range(15, 0);
+    int wanted = $urandom_range(32, 8);
+    int bank_list[$];
+    bit chosen[int];
+    int taken = 0;
+    int cpl_drops = 0;
+    int waited_before = waited_responses;
+    longint first_transfer;
+    longint last_transfer;
+    real rate;
+    set_timeout(32'd0);
+    delay_min = TICKET_LATENCY + 4;
+    delay_max = TICKET_LATENCY + 4;
+    skip_percent = 0;
+    enq_ready_percent = 100;
+
+    // Pick flows whose three nibbles XOR to the bank, which a RAM of 4,096 words in 16
+    // banks puts into one bank. The small unit takes any of its flows.
+    if (wanted > flows) wanted = flows;
+    while (bank_list.size() < wanted) begin
+      int flow = $urandom_range(flows - 1, 0);
+      if (flows >= 4096) begin
+        flow = flow & 'hFF0;
+        flow |= bank ^ ((flow >> 4) & 'hF) ^ ((flow >> 8) & 'hF);
+      end
+      if (!chosen.exists(flow)) begin
+        chosen[flow] = 1'b1;
+        bank_list.push_back(flow);
+      end
+    end
+    $display("cycle %0d: %0d flows of bank %0d, first %0d", cycle, wanted, bank, bank_list[0]);
+
+    // Offer one request per cycle, the flows in turn
+    for (int index = 0; index < count; index++) request(bank_list[index % wanted]);
+    tkt_ready_drops = 0;
+    tkt_ready_watch = 1'b1;
+    first_transfer = cycle;
+    while (request_queue.size() > 0 && cycle - first_transfer < 4 * count) begin
+      @(posedge clk);
+      if (cpl_valid && !cpl_ready) cpl_drops++;
+      if (tkt_valid && tkt_ready) begin
+        if (taken == 0) first_transfer = cycle;
+        last_transfer = cycle;
+        taken++;
+      end
+    end
+    tkt_ready_watch = 1'b0;
+    wait_requests();
+    rate = real'(taken) / real'(last_transfer - first_transfer + 1);
+    $display("MEASURE bank flows: %0d requests in %0d cycles (%.4f per cycle), ticket ready low in %0d request cycles, completion ready low in %0d completion cycles",
+             taken, last_transfer - first_transfer + 1, rate, tkt_ready_drops, cpl_drops);
+    if (tkt_ready_drops != 0) fail($sformatf("ticket ready fell in %0d request cycles", tkt_ready_drops));
+    if (cpl_drops != 0) fail($sformatf("completion ready fell in %0d completion cycles", cpl_drops));
+    if (waited_responses != waited_before) fail("a request of the bank's flows waited");
+    if (rate < 0.998) fail($sformatf("%.4f requests per cycle", rate));
+    wait_drained(40, 20000);
+    check_counts();
+  endtask
+
+  // FLOW table reads of an idle flow while another flow is requested in every cycle. The
+  // read takes the I0 slot while the request port still offers the busy flow, whose record
+  // sits in the issue write queue, and must still return the idle flow's own entry.
+  task automatic test_flow_reads(input int reads);
+    int busy_flow = $urandom_range(flows - 1, 0);
+    int idle_flow = (busy_flow + $urandom_range(flows - 1, 1)) % flows;
+    longint start;
+    set_timeout(32'd0);
+    delay_min = TICKET_LATENCY + 4;
+    delay_max = TICKET_LATENCY + 4;
+    skip_percent = 0;
+    enq_ready_percent = 100;
+    request(idle_flow, 3);
+    request(busy_flow, 40);
+    wait_requests();
+    wait_drained(40, 20000);
+    $display("cycle %0d: %0d FLOW reads of flow %0d while flow %0d is requested in every cycle",
+             cycle, reads, idle_flow, busy_flow);
+    request(busy_flow, 40 * reads);
+    start = cycle;
+    while (request_queue.size() > 40 * reads - 8 && cycle - start < 1000) @(posedge clk);
+    for (int index = 0; index < reads && request_queue.size() > 0; index++) begin
+      check_flow_entry(idle_flow);
+      repeat ($urandom_range(12, 1)) @(posedge clk);
+    end
+    wait_requests();
+    wait_drained(40, 20000);
+    check_counts();
+    check_flow_entry(idle_flow);
+    check_flow_entry(busy_flow);
   endtask
 
   // A dead engine's flow at full rate next to live flows
@@ -2361,6 +2463,8 @@ module tb;
       "soft_open": test_soft_open();
       "dead_flows": test_dead_flows(6000, 1'b0);
       "dead_flows_bank": test_dead_flows(6000, 1'b1);
+      "bank_flows": test_bank_flows(4000);
+      "flow_reads": test_flow_reads(40);
       "two_timeouts": test_two_timeouts();
       "range_mode": test_range_mode();
       "lost_random": test_random(full ? 3000 : 2500, full ? 64 : 6);
