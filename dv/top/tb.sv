@@ -510,6 +510,7 @@ module tb;
 
   `TOP_TEST(activate_spread)
   `TOP_TEST(reset_spread)
+
   // Ticket requests for different flows of one bank, after every other process
   `include "tb_bank.svh"
 
