@@ -9,7 +9,9 @@ Most go through ``stm_ram_banked``, which queues a write whose bank is being
 read. The issue, mode and now-serving RAMs of the ordered release must take a
 read and a write in every cycle for any two flows, so they go through
 ``stm_ram_twin``, which holds two copies of the banks and a live-value table
-of one flip-flop per word, and never refuses a write. The smaller RAMs, FIFOs and tables are built from registers.
+of one flip-flop per word, and never refuses a write. The group level's list
+state banks in the scheduler are twin RAMs as well, because a group can be
+activated in nearly every cycle. The smaller RAMs, FIFOs and tables are built from registers.
 The synthesis tool and its version are named in ``tools/README.rst``.
 
 Running synthesis
@@ -125,6 +127,9 @@ u_regs     -3.5         1         5,754       1,336      0
 Other                             25,829      0          0
 Total      -1,138.4     48,084    2,006,362   324,618    3,388
 ========== ============ ========= =========== ========== ========
+
+The twin list state banks of the scheduler's group level came later. They add
+32 macros, which brings ``u_sched`` to 2,668 and the total to 3,420.
 
 ============ ================================== ==========================================
 Unit         Worst path                         Where it lies in the RTL

@@ -412,8 +412,8 @@ count.
 ======================== ======================== ====== =========== ==========
 Memory                   Entries x bits           Copies Write queue Per
 ======================== ======================== ====== =========== ==========
-List state banks         L x 111                  4      8           level
-Links                    N x 12                   2      8           level
+List state banks         L x 111                  4      16          level
+Links                    N x 12                   2      16          level
 Arrival count            N x 17                   2      16          path
 Priority                 N x 3                    1      8           path
 Priority for releases    N x 3                    1      16          level
@@ -426,6 +426,16 @@ Landed picks             N x 17                   1      16          hold unit
 Last budget and due time N x 38                   1      16          hold unit
 List left                N x LIST_W               1      16          hold unit
 ======================== ======================== ====== =========== ==========
+
+On the RAM macro mapping the group level's list state banks are twin RAMs
+(``stm_ram_twin``), which take a read and a write in every cycle and never
+refuse a write, so their write queues stay empty. A group can be activated in
+nearly every cycle, and banks of single-port macros would then fill their
+write queues and pause the picks. A twin RAM reads first like the other
+mappings, and a read of the word written in the cycle before returns the new
+word. All four banks are swept after reset, because the twin's table of live
+copies is set by writes alone. The other memories, the queue level's list
+state banks among them, keep the banked macros.
 
 After reset each RAM that needs it writes its clear value into every entry, one
 entry per accepted write. Credits and quanta start at 9,216. ``o_init_done``
@@ -564,7 +574,8 @@ loops close in the layout estimate, whose worst path over both levels has
 The figures predate the shift of lone children, which puts a multiplexer with
 a registered select on that worst path, between the list state that a look
 reads and the node read address. The scheduler has not been synthesized with
-it.
+it, nor with the group level's twin list state banks, which hold 64 macros
+where the banked ones held 32.
 
 Shaping
 -------

@@ -10,6 +10,7 @@ module stm_ram_queued #(
     parameter logic [WIDTH-1:0] SWEEP_VALUE    = '0,
     parameter bit               READ_FORWARD   = 1'b0,
     parameter bit               WRITE_BUFFERED = 1'b0,
+    parameter bit               TWIN           = 1'b0,
     parameter int               LEVEL_W        = $clog2(QUEUE_DEPTH + 1)
 ) (
     input  logic               i_clk,
@@ -236,9 +237,11 @@ module stm_ram_queued #(
 
   assign o_rd_data = rd_hit_r ? rd_hit_data_r : ram_rd_data;
 
+  // A twin RAM never refuses a write, so its queue stays empty
   stm_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .TWIN (TWIN)
   ) u_ram (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),

@@ -888,7 +888,8 @@ module stm_sched
       .GATE       (1'b1),
       .RETURN_PATH(RETURN),
       .ARRIVE_SKID(GROUP_ARRIVE_SKID),
-      .RETURN_SKID(RETURN_SKID)
+      .RETURN_SKID(RETURN_SKID),
+      .LIST_TWIN  (1'b1)
   ) u_groups (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),

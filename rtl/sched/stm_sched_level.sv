@@ -19,6 +19,8 @@ module stm_sched_level
     // after the arrival hold, and returns after the pick hold
     parameter int ARRIVE_SKID = 12,
     parameter int RETURN_SKID = 7,
+    // Keep the list states in twin RAMs
+    parameter bit LIST_TWIN = 1'b0,
     parameter int LIST_W   = (LISTS > 1) ? $clog2(LISTS) : 1,
     parameter int INDEX_W  = (NODES > 1) ? $clog2(NODES) : 1,
     parameter int PARENT_W = (LIST_W > CLASS_W) ? LIST_W - CLASS_W : 1,
@@ -870,6 +872,7 @@ module stm_sched_level
   stm_sched_list #(
       .LISTS (LISTS),
       .NODES (NODES),
+      .TWIN  (LIST_TWIN),
       .LIST_W(LIST_W)
   ) u_lists (
       .i_clk(i_clk),

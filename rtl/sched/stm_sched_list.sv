@@ -6,6 +6,8 @@ module stm_sched_list
 #(
     parameter int LISTS   = 2048,
     parameter int NODES   = 4096,
+    // Keep the list states in twin RAMs, which take a write in every cycle on the macro mapping
+    parameter bit TWIN    = 1'b0,
     parameter int LIST_W  = (LISTS > 1) ? $clog2(LISTS) : 1,
     parameter int INDEX_W = (NODES > 1) ? $clog2(NODES) : 1
 ) (
@@ -303,6 +305,7 @@ module stm_sched_list
     end
   end
 
+  // Sweep every bank when twin, because a twin RAM's live copies are set by writes alone
   for (genvar writer = 0; writer < WRITERS; writer++) begin : g_writer
     for (genvar reader = 0; reader < WRITERS; reader++) begin : g_reader
       stm_ram_queued #(
@@ -310,7 +313,8 @@ module stm_sched_list
           .WIDTH(LIST_STATE_W),
           .QUEUE_DEPTH(QUEUE_DEPTH),
           .HOLD_LEVEL(HOLD_LEVEL),
-          .SWEEP(writer == PICK)
+          .SWEEP((writer == PICK) || TWIN),
+          .TWIN(TWIN)
       ) u_bank (
           .i_clk(i_clk),
           .i_rst_n(i_rst_n),
