@@ -128,8 +128,9 @@ Other                             25,829      0          0
 Total      -1,138.4     48,084    2,006,362   324,618    3,388
 ========== ============ ========= =========== ========== ========
 
-The twin list state banks of the scheduler's group level came later. They add
-32 macros, which brings ``u_sched`` to 2,668 and the total to 3,420.
+These figures predate the twin list state banks of the scheduler's group
+level, which add 32 macros and bring ``u_sched`` to 2,668 and the total to
+3,420.
 
 ============ ================================== ==========================================
 Unit         Worst path                         Where it lies in the RTL
