@@ -574,7 +574,7 @@ The figures predate the shift of lone children, which puts a multiplexer with
 a registered select on that worst path, between the list state that a look
 reads and the node read address. The scheduler has not been synthesized with
 it, nor with the group level's twin list state banks, which hold 96 macros
-where the banked ones held 32.
+where the banked ones held 48.
 
 Shaping
 -------
