@@ -1522,6 +1522,29 @@ eval_traffic_random   The traffic of ``eval_traffic_group`` with    Table window
                       ``top_macros``
 ===================== ============================================= ===================================
 
+Activations in nearly every cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests in ``tb_activate.svh`` make nearly every descriptor find its queue
+and its group empty, so both scheduler levels activate a node in nearly every
+cycle. Every descriptor must leave exactly once, and any assertion of the
+design fails the test. They run on ``top`` and ``top_macros``.
+
+=============== ================================================== ===================================
+Test            What it checks                                     Specification rule
+=============== ================================================== ===================================
+activate_spread ``TIMEOUT`` = 0 and 16 ordered flows requested in  Scheduling (target a)
+                every cycle. Completion k comes 1 to N cycles
+                after its response (N drawn from 1 to 50) with 64
+                to 256 bytes for a random queue of group (g + k)
+                mod 256. From 1,000 to 12,000 cycles after the
+                readies rise, tickets, completions, releases and
+                sends each reach at least 0.99 per cycle
+reset_spread    A hard reset under random traffic, then one        Reset and initialization,
+                request per cycle to random queues of all 4,096    Scheduling
+                and random traffic with errors and backpressure
+=============== ================================================== ===================================
+
 Hierarchy tests
 ~~~~~~~~~~~~~~~
 
