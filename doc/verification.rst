@@ -1951,7 +1951,9 @@ Bench                    Tests
 ``top_macros``           ``queue_rate``, ``random_mixed``, ``shape_write_traffic``,
                          ``regroup_walk``, ``ticket_dead_flows``, ``soft_hold``,
                          ``soft_outstanding``, ``ticket_dead_bank``,
-                         ``ticket_bank_rate``
+                         ``ticket_bank_rate``, ``eval_traffic_random``,
+                         ``sp_port_dense``, ``sp_group_dense``,
+                         ``activate_spread``, ``reset_spread``
 ``bufmgr_macros``        ``random``, ``same_queue``, ``full_rate``, ``notice``,
                          ``regroup_churn``, ``full_regroup_traffic``
 ``order_timeout_macros`` ``full_soft_hold``, ``full_soft_open``,
