@@ -8,5 +8,4 @@ rtl/common/stm_ram_1r1w.sv
 rtl/common/stm_ram_queued.sv
 dv/ram/ram_checker.sv
 dv/ram/ram_queued_checker.sv
-dv/ram/ram_twin_checker.sv
 dv/ram/tb.sv

@@ -104,9 +104,10 @@ module tb;
       .o_errors(errors[6])
   );
 
-  ram_twin_checker #(
+  ram_checker #(
       .DEPTH (4096),
       .WIDTH (36),
+      .TWIN  (1'b1),
       .CYCLES(CYCLES),
       .NAME  ("twin")
   ) u_twin (
@@ -183,11 +184,11 @@ module tb;
                  u_unswept.refused_writes == 0 || u_forward.forwarded_reads == 0 ||
                  u_buffered.full_cycles == 0 || u_buffered.forwarded_reads == 0) begin
       $display("TEST FAILED: no write queue filled up, or no read met a write of its cycle");
-    end else if (u_twin.checked_reads < 1000 || u_twin.stage_reads == 0) begin
+    end else if (u_twin.checked_reads < 1000 || u_twin.hit_reads == 0) begin
       $display("TEST FAILED: too few reads of the twin RAM checked, or none from its stage");
     end else if (test != "random" && u_twin.same_bank_cycles < 1000) begin
       $display("TEST FAILED: too few cycles with a read and a write in one bank of the twin RAM");
-    end else if (test == "collide" && (u_large.refused_writes == 0 || u_large.buffer_reads == 0)) begin
+    end else if (test == "collide" && (u_large.refused_writes == 0 || u_large.hit_reads == 0)) begin
       $display("TEST FAILED: no write was refused or no read came from the buffer");
     end else if (test == "hot" && u_small.merged_writes == 0) begin
       $display("TEST FAILED: no write merged into the buffer");
