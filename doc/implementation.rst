@@ -110,10 +110,50 @@ uncertainty. Such paths must be avoided in the RTL.
 Results
 -------
 
-The last ``make synth`` of this release ran on commit 321da62, after the
-timing changes of the shapers described below. It still misses the clock far,
-so synthesis reports the clock out of reach and aims at what it can reach,
-and every unit misses:
+The last ``make synth`` of this release ran on commit 8c71071. It still
+misses the clock, so synthesis reports the clock out of reach and aims at what
+it can reach, and every unit misses:
+
+========== ============ ========= =========== ========== ========
+Unit       Slack (ps)   Failing   Cells       Registers  Macros
+========== ============ ========= =========== ========== ========
+u_order    -663.4       1,654     491,962     79,514     208
+u_bufmgr   -324.7       716       91,397      11,039     544
+u_errmon   -373.4       1,649     93,260      16,364     128
+u_sched    -826.5       45,897    1,483,541   244,955    2,844
+u_pacer    -551.1       349       17,940      3,063      0
+u_regs     -143.9       3         5,811       1,336      0
+Other                             29,712      0          0
+Total      -826.5       50,268    2,213,623   356,271    3,724
+========== ============ ========= =========== ========== ========
+
+The layout estimate's worst path is -630.2 ps, from the group level's decision
+into the value that it writes back to its node state.
+
+============ ================================== ==========================================
+Unit         Worst path                         Where it lies in the RTL
+============ ================================== ==========================================
+u_sched      ``mark_bank_r`` of a twin list     The group level's twin list state RAM
+             state RAM to its macro addresses   chooses each macro's row between the
+             (-826.5 ps)                        staged write and the read
+u_order      ``u_issue_wbuf.hot_moved_r`` to    The hot issue record into the count of the
+             the write queue's count            issue write queue
+             (-663.4 ps)
+u_pacer      ``u_regs.w_data_r`` to             A register write into the pacer's
+             ``balance_r`` (-551.1 ps)          balances
+u_errmon     ``u_watchdog.now_r`` to the        The watchdog's time stamp addresses its
+             address of a map RAM macro         RAMs
+             (-373.4 ps)
+u_bufmgr     ``m_enq_r`` to the ready flag of   The admission into the link scrubber's
+             the scrubber's map (-324.7 ps)     written map
+u_regs       ``ar_addr_r`` to                   A read address into the timeout log's
+             ``timeout_log_lost_r``             count of lost entries
+             (-143.9 ps)
+============ ================================== ==========================================
+
+The run on commit 321da62, after the timing changes of the shapers described
+below and before the class choice's second list, the activation FIFO holds and
+the twin RAMs, missed by 1,138.4 ps:
 
 ========== ============ ========= =========== ========== ========
 Unit       Slack (ps)   Failing   Cells       Registers  Macros
@@ -128,36 +168,14 @@ Other                             25,829      0          0
 Total      -1,138.4     48,084    2,006,362   324,618    3,388
 ========== ============ ========= =========== ========== ========
 
-These figures predate the second list read of each look, which gives every
-level of the scheduler two more list state banks (``u_sched`` 2,796 macros in
-``make synth`` on commit 695aeb3), the twin per-flow RAMs of the ordered
-release (64 macros more) and the twin list state banks of the scheduler's
-group level (48 macros more).
-
-============ ================================== ==========================================
-Unit         Worst path                         Where it lies in the RTL
-============ ================================== ==========================================
-u_errmon     ``u_watchdog.now_r`` to the        The watchdog's time stamp addresses its
-             address of a stamp RAM macro       stamp RAMs (also the worst path of the
-             (-1,138.4 ps)                      layout estimate, -808.0 ps, from
-                                                ``s2_start_r`` to the flag RAM)
-u_sched      ``u_queue_hold.s1_node_r`` to      Stage 1 of the queue level's hold unit
-             ``u_queues.pending_r`` (-835.4 ps) decides a release or grant and the level
-                                                takes it in the same cycle (see Shapers,
-                                                hold units and wheels)
-u_sched      ``u_queues.list_busy_r`` to the    The queue level's list state into the
-             group level's release FIFO         group level's release queue
-             (-829.1 ps)
-u_pacer      ``u_regs.w_data_r`` to             A register write into the pacer's
-             ``reserved_r`` (-682.9 ps)         reserved counts
-u_order      ``u_rob.take_skip_r`` to the       The release step's skip into the list
-             ready list's count (-646.9 ps)     counts
-u_bufmgr     ``m_enq_r`` to the read hit of the The admission into the link scrubber's
-             scrubber's map (-576.5 ps)         written map
-============ ================================== ==========================================
-
-The failing endpoints of ``u_sched`` are led by paths that start in the queue
-level's hold unit (17,732 endpoints), the queue level's lists (5,516), the
+Its worst paths were the watchdog's time stamp into the address of a stamp RAM
+(-1,138.4 ps), stage 1 of the queue level's hold unit into ``pending_r`` of
+the queue level (-835.4 ps), the queue level's list state into the group
+level's release FIFO (-829.1 ps), a register write into the pacer's reserved
+counts (-682.9 ps), the release step's skip into the ready list's count
+(-646.9 ps) and the admission into the link scrubber's written map
+(-576.5 ps). In that run the failing endpoints of ``u_sched`` were led by
+paths that start in the queue level's hold unit (17,732 endpoints), the queue level's lists (5,516), the
 group level (4,315), the queue level (3,913) and the group level's hold unit
 (3,234). The paths that end in the three shapers fail at 2,209 endpoints, the
 worst by -781.6 ps (stage 8 of the queue level's shaper, the cap compare of

@@ -570,11 +570,12 @@ the path runs from one RAM's read data to another RAM's address. The decision
 loops close in the layout estimate, whose worst path over both levels has
 +64.9 ps. Runs of other states of this design gave between -109.8 ps and
 -601.9 ps for ``u_groups``, so small changes move the worst path by a lot.
-The figures predate the shift of lone children, which puts a multiplexer with
-a registered select on that worst path, between the list state that a look
-reads and the node read address. The scheduler has not been synthesized with
-it, nor with the group level's twin list state banks, which hold 96 macros
-where the banked ones held 48.
+The figures predate the shift of lone children, the second list of each look
+and the group level's twin list state banks, which hold 96 macros where the
+banked ones held 48. In the full ``make synth`` with all of them the
+scheduler's worst path runs inside a twin list state RAM of the group level,
+from its pending mark to the macro addresses (-826.5 ps), and the queue level's
+list unit into its node RAM addresses is at -714.4 ps.
 
 Shaping
 -------
