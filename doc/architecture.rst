@@ -52,12 +52,14 @@ cycle in a stage register, where its bank is computed, so that the late write
 enables of the units do not pass through the bank selection. From the stage a
 write goes to its macro, or waits in a four-entry write buffer while its bank
 is being read or holds one of the two buffered writes that may drain in that
-cycle. Two options serve RAMs whose record is read and rewritten in every cycle
-(the per-flow RAMs of the ordered release): ``ROTATE_DRAIN`` starts the drain
-search from a slot that rotates every cycle, so that no buffered write waits
-behind a newer one, and ``HIT_FREES_BANK`` leaves the bank of a read that the
-stage or the buffer serves to the writes. Reads search the stage and the buffer, so a read still returns
-the newest word. ``o_wr_ready`` is a register, and it falls while the stage
+cycle. Reads search the stage and the buffer, so a read still returns the
+newest word. A RAM that must take a read and a write in every cycle, whatever
+their banks, is a twin RAM (``stm_ram_twin``) instead: the issue, mode and
+now-serving RAMs of the ordered release and the list state of the scheduler's
+group level. It holds two copies of the banks and a live bit per word in
+registers. A write waits one cycle in a stage and then goes to the copy that
+the cycle's read leaves alone, and a read takes the live copy of its word, so
+a twin RAM never refuses a write. ``o_wr_ready`` is a register, and it falls while the stage
 holds a write that the full buffer cannot take. Writes still waiting in the
 stage or the buffer are lost in a reset, which is harmless because every unit sweeps its
 RAMs after reset. The bit-flip and refusal hooks exist only in the simulation

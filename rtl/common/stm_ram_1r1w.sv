@@ -6,8 +6,6 @@ module stm_ram_1r1w #(
     parameter int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     // Read by the macro mapping only
     /* verilator lint_off UNUSEDPARAM */
-    parameter bit HIT_FREES_BANK = 1'b0,
-    parameter bit ROTATE_DRAIN = 1'b0,
     parameter bit TWIN = 1'b0
     /* verilator lint_on UNUSEDPARAM */
 ) (
@@ -46,9 +44,7 @@ module stm_ram_1r1w #(
     stm_ram_banked #(
         .DEPTH(DEPTH),
         .WIDTH(WIDTH),
-        .ADDR_W(ADDR_W),
-        .HIT_FREES_BANK(HIT_FREES_BANK),
-        .ROTATE_DRAIN(ROTATE_DRAIN)
+        .ADDR_W(ADDR_W)
     ) u_banked (
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),

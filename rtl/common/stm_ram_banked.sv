@@ -6,9 +6,7 @@ module stm_ram_banked #(
     parameter int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     parameter int MACRO_DEPTH = (DEPTH >= 8192) ? 2048 : (DEPTH >= 1024) ? 256 : 64,
     parameter int MACRO_WIDTH = (DEPTH >= 8192) ? 39 : (DEPTH >= 1024) ? 34 : 28,
-    parameter int BUFFER_DEPTH = 4,
-    parameter bit HIT_FREES_BANK = 1'b0,
-    parameter bit ROTATE_DRAIN = 1'b0
+    parameter int BUFFER_DEPTH = 4
 ) (
     input  logic              i_clk,
     input  logic              i_rst_n,
@@ -69,22 +67,21 @@ module stm_ram_banked #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Take the first buffered entry from the start slot on, then the first one in another bank
+  // Take the first buffered entry, then the first one in another bank
   function automatic candidates_t find_candidates(input logic [BUFFER_DEPTH-1:0] present,
-                                                  input bank_list_t banks,
-                                                  input logic [ENTRY_W-1:0] start);
+                                                  input bank_list_t banks);
     candidates_t        found;
     logic [ENTRY_W-1:0] slot;
     found = '0;
     for (int step = BUFFER_DEPTH - 1; step >= 0; step--) begin
-      slot = start + ENTRY_W'(step);
+      slot = ENTRY_W'(step);
       if (present[slot]) begin
         found.first_valid = 1'b1;
         found.first_slot  = slot;
       end
     end
     for (int step = BUFFER_DEPTH - 1; step >= 0; step--) begin
-      slot = start + ENTRY_W'(step);
+      slot = ENTRY_W'(step);
       if (present[slot] && banks[slot] != banks[found.first_slot]) begin
         found.second_valid = 1'b1;
         found.second_slot  = slot;
@@ -115,7 +112,6 @@ module stm_ram_banked #(
   // Read side
   logic        [BUFFER_DEPTH-1:0] rd_match;
   logic                           rd_hit;
-  logic                           rd_macro;
   logic        [       WIDTH-1:0] rd_hit_data;
   logic                           rd_pending_r;
   logic                           rd_hit_r;
@@ -158,8 +154,6 @@ module stm_ram_banked #(
   candidates_t                    outcome           [           4];
   candidates_t                    candidates_nxt;
   logic                           first_valid_r;
-  logic        [     ENTRY_W-1:0] start_r;
-  logic        [     ENTRY_W-1:0] start_nxt;
   logic        [     ENTRY_W-1:0] first_slot_r;
   logic                           second_valid_r;
   logic        [     ENTRY_W-1:0] second_slot_r;
@@ -235,10 +229,6 @@ module stm_ram_banked #(
     rd_hit = (|rd_match) || stage_hit;
   end
 
-  // Leave the bank of a read served from the buffer or the stage to the writes. A record
-  // read and rewritten every cycle would otherwise keep its own write out of the macro.
-  assign rd_macro = i_rd_en && !(HIT_FREES_BANK && rd_hit);
-
   // Drain the first buffered write whose bank is not being read. That is the
   // first entry, or else the first entry of another bank, so the read only
   // picks between two registered candidates.
@@ -249,8 +239,8 @@ module stm_ram_banked #(
     second_row    = row_of(addr_r[second_slot_r]);
 
     read_bank     = bank_of(i_rd_addr);
-    first_blocked = rd_macro && first_valid_r && (read_bank == first_bank);
-    read_on_stage = rd_macro && (read_bank == stage_bank_r);
+    first_blocked = i_rd_en && first_valid_r && (read_bank == first_bank);
+    read_on_stage = i_rd_en && (read_bank == stage_bank_r);
     drain         = first_blocked ? second_valid_r : first_valid_r;
     drain_bank    = first_blocked ? second_bank : first_bank;
   end
@@ -353,10 +343,10 @@ module stm_ram_banked #(
     free_mask[free_slot] = 1'b1;
     alloc_banks[free_slot] = stage_bank_r;
 
-    outcome[0] = find_candidates(route_kept[0], buffer_banks, start_nxt);
-    outcome[1] = find_candidates(route_kept[0] | free_mask, alloc_banks, start_nxt);
-    outcome[2] = find_candidates(route_kept[1], buffer_banks, start_nxt);
-    outcome[3] = find_candidates(route_kept[1] | free_mask, alloc_banks, start_nxt);
+    outcome[0] = find_candidates(route_kept[0], buffer_banks);
+    outcome[1] = find_candidates(route_kept[0] | free_mask, alloc_banks);
+    outcome[2] = find_candidates(route_kept[1], buffer_banks);
+    outcome[3] = find_candidates(route_kept[1] | free_mask, alloc_banks);
     for (int route = 0; route < 2; route++) begin
       candidates_read[route] = alloc_read[route] ? outcome[2*route+1] : outcome[2*route];
       candidates_idle[route] = alloc_idle[route] ? outcome[2*route+1] : outcome[2*route];
@@ -365,19 +355,6 @@ module stm_ram_banked #(
       candidates_nxt = read_on_stage ? candidates_read[1] : candidates_idle[1];
     end else begin
       candidates_nxt = read_on_stage ? candidates_read[0] : candidates_idle[0];
-    end
-  end
-
-  // Rotate the slot that the drain search starts from. A record rewritten every cycle
-  // drains and takes a free slot again at once, and from a fixed start it would always
-  // be found first and keep older writes to its bank in the buffer.
-  assign start_nxt = ROTATE_DRAIN ? start_r + 1'b1 : '0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      start_r <= '0;
-    end else begin
-      start_r <= start_nxt;
     end
   end
 
@@ -422,7 +399,7 @@ module stm_ram_banked #(
   // direct write goes to neither of them, so no select waits for the read.
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      bank_read[b] = rd_macro && (read_bank == bank_t'(b));
+      bank_read[b] = i_rd_en && (read_bank == bank_t'(b));
       bank_drain_first[b] = first_valid_r && (first_bank == bank_t'(b));
       bank_drain_second[b] = second_valid_r && (second_bank == bank_t'(b));
       bank_direct[b] = (stage_bank_r == bank_t'(b)) && (first_blocked ? direct_if[1] : direct_if[0]);
@@ -500,10 +477,6 @@ module stm_ram_banked #(
     end
   end
 
-  if (ROTATE_DRAIN && ((1 << ENTRY_W) != BUFFER_DEPTH)) begin : g_bad_rotation
-    $error("stm_ram_banked: the drain start rotates over a power-of-two buffer, not %0d entries", BUFFER_DEPTH);
-  end
-
   if (ROW_W > MACRO_ADDR_W) begin : g_bad_size
     $error("stm_ram_banked: %0d words do not fit %0d banks of %0d", DEPTH, BANKS, MACRO_DEPTH);
   end
@@ -513,7 +486,7 @@ module stm_ram_banked #(
 
   drain_not_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      drain |-> !(rd_macro && (drain_bank == bank_of(
+      drain |-> !(i_rd_en && (drain_bank == bank_of(
       i_rd_addr
   ))));
 
@@ -552,7 +525,7 @@ module stm_ram_banked #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       {first_valid_r, first_slot_r, second_valid_r, second_slot_r}
       == find_candidates(
-      valid_r, buffer_banks, start_r
+      valid_r, buffer_banks
   ));
 
   one_merge_target :
