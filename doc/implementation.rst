@@ -46,9 +46,10 @@ takes about three minutes.
 
 The targets fail if synthesis stops, if a report is missing or empty, if the
 list of port-to-port paths does not end with its closing count, or if the
-summary finds a line that it cannot read. A unit that misses the clock does not
-fail the target, because the timing at this stage is an estimate before
-placement.
+summary finds a line that it cannot read. They also fail when any setup slack
+is negative, in a unit or outside the units, after printing the whole summary.
+The timing at this stage is taken with ideal clocks and wires estimated from
+fan-out, and ``make pnr`` times the layouts.
 
 =================== ======================================================
 File                Contents

@@ -183,8 +183,13 @@ def main():
     for slack, start, end in port_paths:
         print(f"  {slack:>9.1f}  {start} -> {end}")
 
+    # Fail on any negative setup slack, in a unit or elsewhere
     missing = sum(1 for unit in unit_names if unit_paths[unit][0][0] < 0)
     print(f"\nreport: {missing} of {len(unit_names)} units miss the clock")
+    if missing or results["worst slack"] < 0:
+        print(f"report: FAILED: worst setup slack {results['worst slack']:.1f} ps", file=sys.stderr)
+        return 1
+    print(f"report: the clock is met, worst setup slack {results['worst slack']:.1f} ps")
     return 0
 
 
