@@ -1,16 +1,19 @@
 # Synthesis at the slow corner
 
 set defines {}
+set parameters {}
 set words {}
 foreach word $argv {
   if {[string match "-D*" $word]} {
     lappend defines [string range $word 2 end]
+  } elseif {[string match "-P*" $word]} {
+    lappend parameters [string range $word 2 end]
   } else {
     lappend words $word
   }
 }
 if {[llength $words] < 4} {
-  puts stderr "usage: gatesyn synth.tcl \[-DNAME..\] TOP FILE_LIST SDC OUT_DIR UNIT.."
+  puts stderr "usage: gatesyn synth.tcl \[-DNAME..\] \[-PNAME=VALUE..\] TOP FILE_LIST SDC OUT_DIR UNIT.."
   exit 2
 }
 lassign $words top file_list sdc out_dir
@@ -50,10 +53,13 @@ proc read_list {path sources_name} {
   close $channel
 }
 read_list $file_list sources
-puts "synth: reading [llength $sources] sources for $top with defines {$defines}"
+puts "synth: reading [llength $sources] sources for $top with defines {$defines} and parameters {$parameters}"
 set define_options {}
 foreach define $defines {
   lappend define_options -define $define
+}
+foreach parameter $parameters {
+  lappend define_options -parameter $parameter
 }
 read_rtl -top $top -ignore_assertions {*}$define_options {*}$sources
 
