@@ -13,3 +13,6 @@ SIM_CHECK := $(TOOLS_DIR)/sim_check.sh
 
 # Synthesis at the slow corner: $(SYNTH) [-DNAME..] [-PNAME=VALUE..] top file_list sdc out_dir unit..
 SYNTH = gatesyn $(TOOLS_DIR)/synth.tcl
+
+# Place and route
+include $(TOOLS_DIR)/layout.mk
