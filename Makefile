@@ -11,6 +11,7 @@ TOP := stm_top
 TOP_LIST := rtl/stm_top.f
 
 include $(ROOT)/syn/synth.mk
+include $(ROOT)/syn/layout.mk
 LINT_WAIVERS := rtl/lint/verilator.vlt
 MURPHI_DIR := dv/murphi
 MURPHI_CFLAGS := -O2 -mcx16
@@ -29,6 +30,7 @@ help:
 	@echo "  formal   the SymbiYosys proofs of dv/formal at small sizes"
 	@echo "  mutants  the mutants of the units in dv/mutants/units_in_ci.txt and the proofs of equivalent ones"
 	@echo "  synth    full-size synthesis and timing at the slow corner"
+	@echo "  pnr      layout of every unit at the sizes of syn/layout/units.tsv, and its checks"
 
 # Units built and tested alone until the top instantiates them, and the wheel
 # at the three sizes of the scheduler levels
