@@ -2,18 +2,21 @@
 
 set defines {}
 set parameters {}
+set write_stages 0
 set words {}
 foreach word $argv {
   if {[string match "-D*" $word]} {
     lappend defines [string range $word 2 end]
   } elseif {[string match "-P*" $word]} {
     lappend parameters [string range $word 2 end]
+  } elseif {$word eq "-stages"} {
+    set write_stages 1
   } else {
     lappend words $word
   }
 }
 if {[llength $words] < 4} {
-  puts stderr "usage: gatesyn synth.tcl \[-DNAME..\] \[-PNAME=VALUE..\] TOP FILE_LIST SDC OUT_DIR UNIT.."
+  puts stderr "usage: gatesyn synth.tcl \[-DNAME..\] \[-PNAME=VALUE..\] \[-stages\] TOP FILE_LIST SDC OUT_DIR UNIT.."
   exit 2
 }
 lassign $words top file_list sdc out_dir
@@ -83,8 +86,14 @@ set_thread_count $threads
 link_design $top
 read_sdc $sdc
 
+# Keep the inner stages for the equivalence checker where asked
 puts "synth: synthesizing"
-synthesize -effort medium
+set stage_options {}
+if {$write_stages} {
+  file delete -force $out_dir/stages
+  lappend stage_options -stages $out_dir/stages
+}
+synthesize -effort medium {*}$stage_options
 
 # Write the netlist and the whole-design reports
 write_netlist $out_dir/$top.v

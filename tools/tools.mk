@@ -11,8 +11,16 @@ ELAB = gatesyn lint --top $(1) --rules chip --no-latches -f $(2)
 # Compile check of a bench without a run
 SIM_CHECK := $(TOOLS_DIR)/sim_check.sh
 
-# Synthesis at the slow corner: $(SYNTH) [-DNAME..] [-PNAME=VALUE..] top file_list sdc out_dir unit..
+# Synthesis at the slow corner, with the inner stages for the equivalence
+# checker under -stages: $(SYNTH) [-DNAME..] [-PNAME=VALUE..] [-stages] top file_list sdc out_dir unit..
 SYNTH = gatesyn $(TOOLS_DIR)/synth.tcl
+
+# Equivalence of a netlist with its RTL:
+# $(EQUIV) name top file_list netlist stages_dir work_dir [-DNAME..] [-PNAME=VALUE..]
+EQUIV := $(TOOLS_DIR)/equiv.sh
+
+# Gate-level simulation from an unknown start: $(GATE_SIM) file_list work_dir seed [+plusarg..]
+GATE_SIM := $(TOOLS_DIR)/gate_sim.sh
 
 # Place and route
 include $(TOOLS_DIR)/layout.mk
