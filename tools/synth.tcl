@@ -2,18 +2,21 @@
 
 set defines {}
 set parameters {}
+set kept {}
 set words {}
 foreach word $argv {
   if {[string match "-D*" $word]} {
     lappend defines [string range $word 2 end]
   } elseif {[string match "-P*" $word]} {
     lappend parameters [string range $word 2 end]
+  } elseif {[string match "-K*" $word]} {
+    lappend kept [string range $word 2 end]
   } else {
     lappend words $word
   }
 }
 if {[llength $words] < 4} {
-  puts stderr "usage: gatesyn synth.tcl \[-DNAME..\] \[-PNAME=VALUE..\] TOP FILE_LIST SDC OUT_DIR UNIT.."
+  puts stderr "usage: gatesyn synth.tcl \[-DNAME..\] \[-PNAME=VALUE..\] \[-KMODULE..\] TOP FILE_LIST SDC OUT_DIR UNIT.."
   exit 2
 }
 lassign $words top file_list sdc out_dir
@@ -73,6 +76,12 @@ set_design_rules -same_polarity
 # Optimise across the module borders, then group the cells back into their
 # modules, so that each unit's cells can be counted
 set_keep_hierarchy -all -across
+
+# Keep the modules given with -K whole, with the ports of the text, so that
+# each can be laid out alone
+if {[llength $kept] > 0} {
+  set_keep_hierarchy -in_place {*}$kept
+}
 
 # Take the thread count from SYNTH_THREADS where it is set
 set threads 8

@@ -11,7 +11,7 @@ ELAB = gatesyn lint --top $(1) --rules chip --no-latches -f $(2)
 # Compile check of a bench without a run
 SIM_CHECK := $(TOOLS_DIR)/sim_check.sh
 
-# Synthesis at the slow corner: $(SYNTH) [-DNAME..] [-PNAME=VALUE..] top file_list sdc out_dir unit..
+# Synthesis at the slow corner: $(SYNTH) [-DNAME..] [-PNAME=VALUE..] [-KMODULE..] top file_list sdc out_dir unit..
 SYNTH = gatesyn $(TOOLS_DIR)/synth.tcl
 
 # Place and route
