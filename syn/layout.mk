@@ -31,6 +31,7 @@ $(LAYOUT_DIR)/$(1)/synth/netlist.v: $(LAYOUT_SOURCES) $(LAYOUT_UNITS_FILE) $(TOO
 	@printf -- '-f %s\n' $(call layout_field,$(1),3) > $(LAYOUT_DIR)/$(1)/synth/files.f
 	@echo "layout: synthesizing $(1) as $(call layout_field,$(1),2) with $(or $(call layout_field,$(1),4),its default sizes)"
 	cd $(ROOT) && $(SYNTH) $(addprefix -D,$(SYNTH_DEFINES)) $(addprefix -P,$(call layout_field,$(1),4)) \
+	  $(addprefix -K,$(sort $(foreach part,$(call layout_field,$(1),5),$(lastword $(subst :, ,$(part)))))) \
 	  $(call layout_field,$(1),2) $(LAYOUT_DIR)/$(1)/synth/files.f $(SYNTH_SDC) $(LAYOUT_DIR)/$(1)/synth \
 	  > $(LAYOUT_DIR)/$(1)/synth/synth.log 2>&1
 	mv $(LAYOUT_DIR)/$(1)/synth/$(call layout_field,$(1),2).v $$@
