@@ -11,8 +11,8 @@ ELAB = gatesyn lint --top $(1) --rules chip --no-latches -f $(2)
 # Compile check of a bench without a run
 SIM_CHECK := $(TOOLS_DIR)/sim_check.sh
 
-# Synthesis at the slow corner, with the inner stages for the equivalence
-# checker under -stages: $(SYNTH) [-DNAME..] [-PNAME=VALUE..] [-stages] top file_list sdc out_dir unit..
+# Synthesis at the slow corner, with the inner stages for the equivalence checker
+# under -stages: $(SYNTH) [-DNAME..] [-PNAME=VALUE..] [-KMODULE..] [-stages] top file_list sdc out_dir unit..
 SYNTH = gatesyn $(TOOLS_DIR)/synth.tcl
 
 # Equivalence of a netlist with its RTL:
