@@ -69,6 +69,8 @@ module tb;
   logic [         1:0] axil_rresp;
   logic                irq;
 
+  // A netlist takes no parameters, and is built at the sizes above
+`ifndef STM_GATE_LEVEL
   stm_top #(
       .FLOWS(FLOWS),
       .ROB_ENTRIES(ROB_ENTRIES),
@@ -77,6 +79,9 @@ module tb;
       .PORTS(PORTS),
       .DESCRIPTORS(DESCRIPTORS)
   ) dut (
+`else
+  stm_top dut (
+`endif
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_tkt_valid(tkt_valid),
@@ -121,11 +126,68 @@ module tb;
       .o_irq(irq)
   );
 
-  // Order-to-buffer-manager interface, watched for release order and rates
-  wire       enq_valid = dut.u_order.o_enq_valid;
-  wire       enq_ready = dut.u_order.i_enq_ready;
-  stm_desc_t enq_desc;
+  // Order-to-buffer-manager interface, watched for release order and rates,
+  // and the other inner signals that some tests watch
+  wire                  enq_valid;
+  wire                  enq_ready;
+  stm_desc_t            enq_desc;
+  wire                  probe_stuck_valid;
+  wire [   QUEUE_W-1:0] probe_stuck_queue;
+  wire                  probe_pick_valid;
+  wire [   QUEUE_W-1:0] probe_pick_queue;
+  wire                  probe_result_valid;
+  wire                  probe_result_empty;
+  wire [   QUEUE_W-1:0] probe_result_queue;
+  wire [    QUEUES-1:0] probe_quarantined;
+  wire [DESC_IDX_W-1:0] probe_pop_entry;
+  wire [DESC_IDX_W-1:0] probe_scrub_addr;
+  wire [DESC_IDX_W-1:0] probe_scrub_link_addr;
+  wire                  probe_switch_busy;
+  wire                  probe_switch_install;
+  wire                  probe_datapath_ready;
+  wire                  probe_restart;
+
+  // A netlist keeps none of these names, so the gate-level build leaves them
+  // unknown. Only tests that watch none of them can run on it.
+`ifndef STM_GATE_LEVEL
+  assign enq_valid = dut.u_order.o_enq_valid;
+  assign enq_ready = dut.u_order.i_enq_ready;
   assign enq_desc = dut.u_order.o_enq_desc;
+  assign probe_stuck_valid = dut.u_errmon.u_watchdog.o_stuck_valid;
+  assign probe_stuck_queue = dut.u_errmon.u_watchdog.o_stuck_queue;
+  assign probe_pick_valid = dut.u_sched.o_pick_valid;
+  assign probe_pick_queue = dut.u_sched.o_pick_queue;
+  assign probe_result_valid = dut.u_bufmgr.o_result_valid;
+  assign probe_result_empty = dut.u_bufmgr.o_result_empty;
+  assign probe_result_queue = dut.u_bufmgr.o_result_queue;
+  assign probe_quarantined = dut.u_errmon.o_quarantined;
+  assign probe_pop_entry = dut.u_bufmgr.u_store.u_free.o_pop_entry;
+  assign probe_scrub_addr = dut.u_bufmgr.u_store.u_scrub.addr_r;
+  assign probe_scrub_link_addr = dut.u_bufmgr.u_store.u_scrub_link.addr_r;
+  assign probe_switch_busy = dut.u_pacer.o_switch_busy;
+  assign probe_switch_install = dut.u_pacer.o_switch_install;
+  assign probe_datapath_ready = dut.datapath_ready;
+  assign probe_restart = dut.restart;
+`else
+  assign enq_valid = 1'bx;
+  assign enq_ready = 1'bx;
+  assign enq_desc = 'x;
+  assign probe_stuck_valid = 1'bx;
+  assign probe_stuck_queue = 'x;
+  assign probe_pick_valid = 1'bx;
+  assign probe_pick_queue = 'x;
+  assign probe_result_valid = 1'bx;
+  assign probe_result_empty = 1'bx;
+  assign probe_result_queue = 'x;
+  assign probe_quarantined = 'x;
+  assign probe_pop_entry = 'x;
+  assign probe_scrub_addr = 'x;
+  assign probe_scrub_link_addr = 'x;
+  assign probe_switch_busy = 1'bx;
+  assign probe_switch_install = 1'bx;
+  assign probe_datapath_ready = 1'bx;
+  assign probe_restart = 1'bx;
+`endif
 
   // Reference model
   ref_order order_model;

@@ -31,8 +31,8 @@
   // The flag event is read inside the block only to time it; what was flagged
   // is checked through STUCK_LOG
   always @(posedge clk) begin
-    if (rst_n && dut.u_errmon.u_watchdog.o_stuck_valid) begin
-      automatic int queue = int'(dut.u_errmon.u_watchdog.o_stuck_queue);
+    if (rst_n && probe_stuck_valid) begin
+      automatic int queue = int'(probe_stuck_queue);
       stuck_seen_at[queue] = cycle;
       if (stuck_seen_count.exists(queue)) stuck_seen_count[queue]++;
       else stuck_seen_count[queue] = 1;

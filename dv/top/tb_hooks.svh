@@ -10,14 +10,14 @@
 
   always @(posedge clk) begin
     if (rst_n && watch_queue >= 0) begin
-      if (dut.u_sched.o_pick_valid && int'(dut.u_sched.o_pick_queue) == watch_queue) watch_picks.push_back(cycle);
-      if (dut.u_bufmgr.o_result_valid && dut.u_bufmgr.o_result_empty && int'(dut.u_bufmgr.o_result_queue) == watch_queue)
+      if (probe_pick_valid && int'(probe_pick_queue) == watch_queue) watch_picks.push_back(cycle);
+      if (probe_result_valid && probe_result_empty && int'(probe_result_queue) == watch_queue)
         watch_empties.push_back(cycle);
     end
   end
 
   always @(posedge clk) begin
-    if (rst_n && watch_queue >= 0 && dut.u_errmon.o_quarantined[watch_queue] && !quarantined_at.exists(watch_queue))
+    if (rst_n && watch_queue >= 0 && probe_quarantined[watch_queue] && !quarantined_at.exists(watch_queue))
       quarantined_at[watch_queue] = cycle;
   end
 
@@ -349,11 +349,11 @@
 
       // The positions of the scrubber and of the free list are read inside the
       // block only to place the errors
-      pop_at = int'(dut.u_bufmgr.u_store.u_free.o_pop_entry);
+      pop_at = int'(probe_pop_entry);
       note($sformatf("round %0d: waiting for the scrubber to pass entry %0d, the next to be taken", round, pop_at));
-      `WAIT_FOR(int'(dut.u_bufmgr.u_store.u_scrub.addr_r) >= pop_at + 16 &&
-                int'(dut.u_bufmgr.u_store.u_scrub.addr_r) < pop_at + 512, 300000, "the scrubber's position")
-      scrub_at = int'(dut.u_bufmgr.u_store.u_scrub.addr_r);
+      `WAIT_FOR(int'(probe_scrub_addr) >= pop_at + 16 &&
+                int'(probe_scrub_addr) < pop_at + 512, 300000, "the scrubber's position")
+      scrub_at = int'(probe_scrub_addr);
       for (int entry = scrub_at + 8; entry < scrub_at + 1208 && entry < DESCRIPTORS; entry++) flip_desc(entry, 1);
       note($sformatf("entries %0d to %0d hold single-bit errors", scrub_at + 8, scrub_at + 1207));
 
@@ -400,13 +400,13 @@
     for (int round = 0; round < 4 && dropped == 0; round++) begin
       reg_read(REG_CNT_ECC_LINK_SINGLE, found_before);
       reg_read(REG_CNT_SCRUB_FIXED, fixed_before);
-      pop_at = int'(dut.u_bufmgr.u_store.u_free.o_pop_entry);
+      pop_at = int'(probe_pop_entry);
       note($sformatf("round %0d: waiting for the link scrubber to pass entry %0d, the next to be taken", round,
                      pop_at));
-      `WAIT_FOR(int'(dut.u_bufmgr.u_store.u_scrub_link.addr_r) >= pop_at + 16 &&
-                int'(dut.u_bufmgr.u_store.u_scrub_link.addr_r) < pop_at + 512, 600000,
+      `WAIT_FOR(int'(probe_scrub_link_addr) >= pop_at + 16 &&
+                int'(probe_scrub_link_addr) < pop_at + 512, 600000,
                 "the link scrubber's position")
-      scrub_at = int'(dut.u_bufmgr.u_store.u_scrub_link.addr_r);
+      scrub_at = int'(probe_scrub_link_addr);
       for (int entry = scrub_at + 8; entry < scrub_at + 1208 && entry < DESCRIPTORS; entry++)
         flip_link_bit(0, entry, $urandom_range(LINK_CODE_W - 1, 0));
       note($sformatf("link copy 0 of entries %0d to %0d holds single-bit errors", scrub_at + 8, scrub_at + 1207));

@@ -116,10 +116,10 @@
       layout_running = 1'b0;
       layout_busy_seen = 1'b0;
     end else begin
-      if (dut.u_pacer.o_switch_busy && !layout_busy_seen) begin
+      if (probe_switch_busy && !layout_busy_seen) begin
         layout_busy_seen = 1'b1;
         layout_busy_rise = cycle;
-      end else if (!dut.u_pacer.o_switch_busy && layout_busy_seen) begin
+      end else if (!probe_switch_busy && layout_busy_seen) begin
         layout_busy_seen = 1'b0;
         layout_busy_fall = cycle;
       end
@@ -128,7 +128,7 @@
         fail($sformatf("port %0d sent during the layout switch after its picks were out", deq_port));
       if (layout_running && sync_valid) layout_port_syncs[sync_port]++;
 
-      if (dut.u_pacer.o_switch_install) begin
+      if (probe_switch_install) begin
         if (!layout_running) fail("layout installed with no switch started");
         for (int port = 0; port < PORTS; port++) begin
           automatic int outstanding = credit_outstanding(egress_received[port], block_consumed[port]);

@@ -296,7 +296,7 @@
     reg_write(REG_CTRL, 32'h1);
     reg_expect(REG_CTRL, 32'h1, "CTRL.SOFT_RESET while the sweep runs");
     reg_expect(REG_STATUS, 32'h0, "STATUS while the sweep runs");
-    if (dut.datapath_ready) fail("the datapath is ready right after a soft reset");
+    if (probe_datapath_ready) fail("the datapath is ready right after a soft reset");
 
     // A table command waits until the sweep has ended
     reg_write(REG_TBL_ID, 32'(TBL_PORT));
@@ -313,7 +313,7 @@
         fail("the soft reset sweep does not end");
         break;
       end
-    end while (!dut.datapath_ready);
+    end while (!probe_datapath_ready);
     present_access(REG_TIMEOUT, 32'h0000_0900, REG_STATUS);
     ready_cycle = cycle;
     finish_access(write_resp, read_data, read_resp);
@@ -693,14 +693,14 @@
 
   always @(posedge clk) begin
     if (soft_watch) begin
-      if (dut.restart) restart_seen_cycle = cycle;
-      if (!dut.datapath_ready && drain_start_cycle < 0) drain_start_cycle = cycle;
-      if (!dut.datapath_ready) resync_changed_at = cycle;
-      if (!dut.datapath_ready && !ready_before && sync_valid) soft_sent_late = 1'b1;
-      if (restart_seen_cycle >= 0 && cycle > restart_seen_cycle && !dut.datapath_ready && deq_valid)
+      if (probe_restart) restart_seen_cycle = cycle;
+      if (!probe_datapath_ready && drain_start_cycle < 0) drain_start_cycle = cycle;
+      if (!probe_datapath_ready) resync_changed_at = cycle;
+      if (!probe_datapath_ready && !ready_before && sync_valid) soft_sent_late = 1'b1;
+      if (restart_seen_cycle >= 0 && cycle > restart_seen_cycle && !probe_datapath_ready && deq_valid)
         soft_sent_late = 1'b1;
-      ready_before = dut.datapath_ready;
-      if (restart_seen_cycle >= 0 && cycle > restart_seen_cycle && !dut.datapath_ready && (tkt_valid && tkt_ready
+      ready_before = probe_datapath_ready;
+      if (restart_seen_cycle >= 0 && cycle > restart_seen_cycle && !probe_datapath_ready && (tkt_valid && tkt_ready
           || cpl_valid && cpl_ready)) fail("a ticket or completion is taken while the soft reset runs");
     end
   end
@@ -711,7 +711,7 @@
 
   always @(posedge clk) begin
     if (rst_n && restart_seen_cycle >= 0 && cycle > restart_seen_cycle &&
-        dut.u_bufmgr.o_result_valid && dut.u_bufmgr.o_result_empty)
+        probe_result_valid && probe_result_empty)
       empty_after_restart++;
   end
 
@@ -826,7 +826,7 @@
     reg_expect(REG_STATUS, 32'h0, "STATUS while the sweep runs");
 
     // First cycle with the datapath ready: every port at once
-    `WAIT_FOR(dut.datapath_ready, SWEEP_LIMIT + 200, "the end of the soft reset sweep")
+    `WAIT_FOR(probe_datapath_ready, SWEEP_LIMIT + 200, "the end of the soft reset sweep")
     ready_cycle = cycle;
     measure("soft_reset_cycles", real'(ready_cycle - restart_seen_cycle));
     if (ready_cycle - restart_seen_cycle > SWEEP_LIMIT)
@@ -926,7 +926,7 @@
     @(posedge clk);
     @(posedge clk);
     model_soft_reset();
-    `WAIT_FOR(dut.datapath_ready, SWEEP_LIMIT + 200, "the end of the soft reset sweep")
+    `WAIT_FOR(probe_datapath_ready, SWEEP_LIMIT + 200, "the end of the soft reset sweep")
     if (soft_sent_late) fail("a descriptor or sync request left while the soft reset ran");
     soft_watch = 1'b0;
     reg_expect(REG_CTRL, 32'h0, "CTRL.SOFT_RESET after the sweep");
@@ -1075,7 +1075,7 @@
         @(posedge clk);
         model_soft_reset();
         engines_soft_reset();
-        `WAIT_FOR(dut.datapath_ready, SWEEP_LIMIT + 200, "the end of the soft reset sweep")
+        `WAIT_FOR(probe_datapath_ready, SWEEP_LIMIT + 200, "the end of the soft reset sweep")
         if (soft_sent_late) fail("a descriptor or sync request left while the soft reset ran");
         soft_watch = 1'b0;
         for (int port = 0; port < PORTS; port++) port_frozen[port] = 1'b0;
