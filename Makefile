@@ -12,6 +12,7 @@ TOP_LIST := rtl/stm_top.f
 
 include $(ROOT)/syn/synth.mk
 include $(ROOT)/syn/layout.mk
+include $(ROOT)/syn/equiv.mk
 LINT_WAIVERS := rtl/lint/verilator.vlt
 MURPHI_DIR := dv/murphi
 MURPHI_CFLAGS := -O2 -mcx16
@@ -31,6 +32,8 @@ help:
 	@echo "  mutants  the mutants of the units in dv/mutants/units_in_ci.txt and the proofs of equivalent ones"
 	@echo "  synth    full-size synthesis and timing at the slow corner"
 	@echo "  pnr      layout of every unit at the sizes of syn/layout/units.tsv, and its checks"
+	@echo "  pnr-equiv  equivalence of each unit's routed netlist with its RTL (part of pnr)"
+	@echo "  pnr-gate   a top-level test and a reset check of the full netlist (part of pnr)"
 
 # Units built and tested alone until the top instantiates them, and the wheel
 # at the three sizes of the scheduler levels

@@ -17,7 +17,14 @@ LAYOUT_PIECES := $(foreach unit,$(LAYOUT_UNITS),$(call layout_pieces,$(unit)))
 
 .PHONY: pnr pnr-layout $(addprefix pnr-layout-,$(LAYOUT_UNITS))
 
-pnr: pnr-layout
+# Run every part of the release checks even after one fails, then fail if any did
+PNR_PARTS := pnr-layout
+
+pnr:
+	@failed=; \
+	for part in $(PNR_PARTS); do $(MAKE) --no-print-directory $$part || failed="$$failed $$part"; done; \
+	if [[ -n $$failed ]]; then echo "pnr: FAILED:$$failed"; exit 1; fi; \
+	echo "pnr: every part passed"
 
 # Lay out every unit even after one fails, then check them all
 pnr-layout:
@@ -54,7 +61,7 @@ $(LAYOUT_DIR)/$(1)/synth/netlist.v: $(LAYOUT_SOURCES) $(LAYOUT_UNITS_FILE) $(TOO
 	@mkdir -p $(LAYOUT_DIR)/$(1)/synth
 	@printf -- '-f %s\n' $(call layout_field,$(1),3) > $(LAYOUT_DIR)/$(1)/synth/files.f
 	@echo "layout: synthesizing $(1) as $(call layout_field,$(1),2) with $(or $(call layout_field,$(1),4),its default sizes)"
-	cd $(ROOT) && $(SYNTH) $(addprefix -D,$(SYNTH_DEFINES)) $(addprefix -P,$(call layout_field,$(1),4)) \
+	cd $(ROOT) && $(SYNTH) -stages $(addprefix -D,$(SYNTH_DEFINES)) $(addprefix -P,$(call layout_field,$(1),4)) \
 	  $(addprefix -K,$(sort $(foreach part,$(call layout_field,$(1),5),$(lastword $(subst :, ,$(part)))))) \
 	  $(call layout_field,$(1),2) $(LAYOUT_DIR)/$(1)/synth/files.f $(SYNTH_SDC) $(LAYOUT_DIR)/$(1)/synth \
 	  > $(LAYOUT_DIR)/$(1)/synth/synth.log 2>&1
