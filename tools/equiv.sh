@@ -16,6 +16,7 @@ work=$6
 shift 6
 
 budget=${EQUIV_BUDGET:-3600}
+memory=${EQUIV_MEMORY:-12}
 threads=${EQUIV_THREADS:-3}
 
 # Read the defines and parameters that synthesis was given
@@ -94,6 +95,7 @@ coarse_cells: true
 clock: ['i_clk']
 hints: ['in/stages']
 budget_wall_s: $budget
+budget_rss_gb: $memory
 threads: $threads
 report_json: report.json
 log_file: eqcheck.log
