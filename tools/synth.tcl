@@ -1,16 +1,25 @@
 # Synthesis at the slow corner
 
 set defines {}
+set parameters {}
+set kept {}
+set write_stages 0
 set words {}
 foreach word $argv {
   if {[string match "-D*" $word]} {
     lappend defines [string range $word 2 end]
+  } elseif {[string match "-P*" $word]} {
+    lappend parameters [string range $word 2 end]
+  } elseif {[string match "-K*" $word]} {
+    lappend kept [string range $word 2 end]
+  } elseif {$word eq "-stages"} {
+    set write_stages 1
   } else {
     lappend words $word
   }
 }
 if {[llength $words] < 4} {
-  puts stderr "usage: gatesyn synth.tcl \[-DNAME..\] TOP FILE_LIST SDC OUT_DIR UNIT.."
+  puts stderr "usage: gatesyn synth.tcl \[-DNAME..\] \[-PNAME=VALUE..\] \[-KMODULE..\] \[-stages\] TOP FILE_LIST SDC OUT_DIR UNIT.."
   exit 2
 }
 lassign $words top file_list sdc out_dir
@@ -50,10 +59,13 @@ proc read_list {path sources_name} {
   close $channel
 }
 read_list $file_list sources
-puts "synth: reading [llength $sources] sources for $top with defines {$defines}"
+puts "synth: reading [llength $sources] sources for $top with defines {$defines} and parameters {$parameters}"
 set define_options {}
 foreach define $defines {
   lappend define_options -define $define
+}
+foreach parameter $parameters {
+  lappend define_options -parameter $parameter
 }
 read_rtl -top $top -ignore_assertions {*}$define_options {*}$sources
 
@@ -68,6 +80,12 @@ set_design_rules -same_polarity
 # modules, so that each unit's cells can be counted
 set_keep_hierarchy -all -across
 
+# Keep the modules given with -K whole, with the ports of the text, so that
+# each can be laid out alone
+if {[llength $kept] > 0} {
+  set_keep_hierarchy -in_place {*}$kept
+}
+
 # Take the thread count from SYNTH_THREADS where it is set
 set threads 8
 if {[info exists env(SYNTH_THREADS)]} {
@@ -77,8 +95,14 @@ set_thread_count $threads
 link_design $top
 read_sdc $sdc
 
+# Keep the inner stages for the equivalence checker where asked
 puts "synth: synthesizing"
-synthesize -effort medium
+set stage_options {}
+if {$write_stages} {
+  file delete -force $out_dir/stages
+  lappend stage_options -stages $out_dir/stages
+}
+synthesize -effort medium {*}$stage_options
 
 # Write the netlist and the whole-design reports
 write_netlist $out_dir/$top.v
