@@ -56,7 +56,7 @@ $(foreach unit,$(LAYOUT_UNITS),$(eval $(call EQUIV_UNIT_RULES,$(unit))))
 
 # Synthesize the full design where its netlist is missing or older than the RTL
 $(GATE_NETLIST): $(LAYOUT_SOURCES) $(TOOLS_DIR)/synth.tcl $(SYNTH_SDC)
-	$(MAKE) synth
+	$(MAKE) synth-netlist
 
 # Run both gate-level checks even after one fails
 pnr-gate:

@@ -6,14 +6,18 @@ SYNTH_LISTS ?= rtl/asap7.f $(TOP_LIST)
 SYNTH_DEFINES := STM_RAM_MACROS
 SYNTH_UNITS := u_order u_bufmgr u_errmon u_sched u_pacer u_regs
 
-.PHONY: synth
+.PHONY: synth synth-netlist
 
-synth:
+# Write the netlist and reports, then fail on a report that is missing or
+# unread and on any negative slack
+synth: synth-netlist
+	cd $(ROOT) && python3 syn/report.py $(SYNTH_DIR) $(SYNTH_UNITS) | tee $(SYNTH_DIR)/summary.txt
+
+synth-netlist:
 	@mkdir -p $(SYNTH_DIR)
 	@printf -- '-f %s\n' $(SYNTH_LISTS) > $(SYNTH_DIR)/files.f
 	@echo "synth: $(TOP) from $(SYNTH_LISTS) into $(SYNTH_DIR)"
 	cd $(ROOT) && $(SYNTH) $(addprefix -D,$(SYNTH_DEFINES)) $(TOP) $(SYNTH_DIR)/files.f $(SYNTH_SDC) $(SYNTH_DIR) $(SYNTH_UNITS) 2>&1 | tee $(SYNTH_DIR)/synth.log
-	cd $(ROOT) && python3 syn/report.py $(SYNTH_DIR) $(SYNTH_UNITS) | tee $(SYNTH_DIR)/summary.txt
 
 # The ordered release unit alone at full size, for its release step
 ORDER_SYNTH_DIR := $(BUILD)/synth_order
