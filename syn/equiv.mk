@@ -21,9 +21,10 @@ PNR_PARTS += pnr-equiv pnr-gate
 
 .PHONY: pnr-equiv $(addprefix pnr-equiv-,$(LAYOUT_UNITS)) pnr-gate pnr-gate-test pnr-gate-reset
 
-# Prove every unit even after one fails, then list them all
+# Prove every unit even after one fails, then list them all. The proofs run
+# one at a time, because each may take up to EQUIV_MEMORY.
 pnr-equiv:
-	-$(MAKE) -k $(addprefix pnr-equiv-,$(LAYOUT_UNITS))
+	-$(MAKE) -j1 -k $(addprefix pnr-equiv-,$(LAYOUT_UNITS))
 	@mkdir -p $(EQUIV_DIR)
 	@printf '%-8s %-6s %8s  %s\n' unit exit seconds verdict | tee $(EQUIV_DIR)/summary.txt
 	@for unit in $(LAYOUT_UNITS); do \
