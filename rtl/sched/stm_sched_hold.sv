@@ -116,6 +116,7 @@ module stm_sched_hold
   logic   [      FLIGHT-1:0][INDEX_W-1:0] flight_node_r;
   logic   [    FLIGHT_W-1:0]              flight_wr_r;
   logic   [    FLIGHT_W-1:0]              flight_rd_r;
+  logic   [      FLIGHT-1:0][ FLIGHT_W:0] flight_later_r;
 
   // Node flags
   logic   [       NODES-1:0]              held_r;
@@ -138,6 +139,18 @@ module stm_sched_hold
   logic                                   resolve_take;
   logic                                   recheck_take;
   logic                                   eval_take;
+  logic   [      FLIGHT_W:0]              land_others;
+  logic                                   land_busy;
+  logic                                   eval_busy;
+  logic                                   recheck_busy;
+  logic                                   event_busy;
+  logic                                   event_take_hit;
+  logic   [     ALLOW_W-1:0]              land_allow;
+  logic                                   event_same;
+  logic                                   event_held;
+  logic                                   event_parked;
+  logic                                   event_want;
+  logic   [     COUNT_W-1:0]              event_addend;
   logic   [SHAPER_LATENCY-1:0]            charge_line_r;
   logic                                   landing_gap_ahead;
   logic                                   gap_wanted;
@@ -151,6 +164,15 @@ module stm_sched_hold
   logic   [    BUDGET_W-1:0]              s1_budget_r;
   logic   [WHEEL_TIME_W-1:0]              s1_due_r;
   logic   [      GAIN_W-1:0]              s1_gain_r;
+  logic                                   s1_busy_r;
+  logic                                   s1_allow0_r;
+  logic                                   s1_allow1_r;
+  logic                                   s1_held_r;
+  logic                                   s1_parked_r;
+  logic                                   s1_want_r;
+  logic                                   s1_budget_some_r;
+  logic   [     COUNT_W-1:0]              s1_addend_r;
+  logic                                   s1_take_hit;
   logic   [     COUNT_W-1:0]              landed_rd;
   logic   [     COUNT_W-1:0]              s1_landed;
   logic   [     COUNT_W-1:0]              landed_new;
@@ -158,10 +180,9 @@ module stm_sched_hold
   last_t                                  s1_last;
   logic   [      LIST_W-1:0]              list_rd;
   logic   [      LIST_W-1:0]              s1_list;
-  logic   [      FLIGHT_W:0]              s1_others;
   logic                                   s1_quiet;
   logic                                   s1_want;
-  logic   [     ALLOW_W-1:0]              s1_allow;
+  logic                                   s1_allow;
   logic                                   s1_release;
   logic                                   s1_unhold;
   logic                                   s1_park;
@@ -274,22 +295,32 @@ module stm_sched_hold
     end
   end
 
+  // Count the later picks of the same node behind each pick, which are exactly its node's
+  // other picks in flight when it lands
   always_ff @(posedge i_clk) begin
-    if (i_take_valid) flight_node_r[flight_wr_r] <= i_take_node;
+    for (int slot = 0; slot < FLIGHT; slot++) begin
+      if (i_take_valid && flight_wr_r == FLIGHT_W'(slot)) begin
+        flight_node_r[slot]  <= i_take_node;
+        flight_later_r[slot] <= '0;
+      end else if (i_take_valid && flight_valid_r[slot] && flight_node_r[slot] == i_take_node) begin
+        flight_later_r[slot] <= flight_later_r[slot] + 1'b1;
+      end
+    end
   end
 
-  // Count the picks of the stage-1 node still in flight, this cycle's pick included
+  // Find the picks in flight of the nodes that an evaluation or a recheck would name. Neither
+  // is taken in a cycle with a landing.
   always_comb begin
-    s1_others = '0;
+    eval_busy    = 1'b0;
+    recheck_busy = 1'b0;
     for (int slot = 0; slot < FLIGHT; slot++) begin
-      if (flight_valid_r[slot] && flight_node_r[slot] == s1_node_r) s1_others = s1_others + 1'b1;
-    end
-    if (i_take_valid && i_take_node == s1_node_r) s1_others = s1_others + 1'b1;
-    s1_quiet = (s1_others == '0);
-    for (int stage = 0; stage < 2; stage++) begin
-      if (i_pending_valid[stage] && i_pending_node[stage] == s1_node_r) s1_quiet = 1'b0;
+      if (flight_valid_r[slot] && flight_node_r[slot] == i_eval_node) eval_busy = 1'b1;
+      if (flight_valid_r[slot] && flight_node_r[slot] == recheck_head) recheck_busy = 1'b1;
     end
   end
+
+  assign land_others = flight_later_r[flight_rd_r];
+  assign land_busy   = land_others != '0;
 
   // Count the picks charged after each landing by their lengths, which its budget leaves out
   stm_sched_charges #(
@@ -360,6 +391,50 @@ module stm_sched_hold
     end
   end
 
+  // Work out in stage 0 what stage 1 needs of the event's node, so that stage 1 only adds
+  // its own cycle's pick. The node's flags take the writes of this cycle, stage 1's among
+  // them.
+  always_comb begin
+    case (event_kind)
+      EVENT_LAND:    event_busy = land_busy;
+      EVENT_EVAL:    event_busy = eval_busy;
+      EVENT_RECHECK: event_busy = recheck_busy;
+      default:       event_busy = 1'b0;
+    endcase
+  end
+
+  assign event_take_hit = i_take_valid && i_take_node == event_node;
+  assign land_allow = ALLOW_W'(i_land_budget) + ALLOW_W'(land_gain) - ALLOW_W'(land_others);
+  assign event_same = s1_valid_r && s1_node_r == event_node;
+
+  always_comb begin
+    event_held   = held_r[event_node];
+    event_parked = parked_r[event_node];
+    event_want   = want_r[event_node];
+    for (int path = 0; path < ARRIVALS; path++) begin
+      if (i_want_valid[path] && i_want_node[path][INDEX_W-1:0] == event_node) event_want = 1'b1;
+    end
+    if (event_same && s1_unhold) begin
+      event_held   = 1'b0;
+      event_parked = 1'b0;
+      event_want   = 1'b0;
+    end
+    if (event_same && s1_park) event_parked = 1'b1;
+    if (i_hold_valid && i_hold_node == event_node) begin
+      event_held = 1'b1;
+      event_want = i_hold_want;
+    end
+  end
+
+  // Add the budget and gain to the landed count ahead of the read
+  always_comb begin
+    case (event_kind)
+      EVENT_LAND:   event_addend = COUNT_W'(1) + COUNT_W'(event_budget) + COUNT_W'(land_gain);
+      EVENT_RETURN: event_addend = COUNT_W'(1);
+      default:      event_addend = COUNT_W'(event_budget);
+    endcase
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
@@ -369,11 +444,19 @@ module stm_sched_hold
   end
 
   always_ff @(posedge i_clk) begin
-    s1_kind_r   <= event_kind;
-    s1_node_r   <= event_node;
-    s1_budget_r <= event_budget;
-    s1_due_r    <= event_due;
-    s1_gain_r   <= i_land_valid ? land_gain : '0;
+    s1_kind_r        <= event_kind;
+    s1_node_r        <= event_node;
+    s1_budget_r      <= event_budget;
+    s1_due_r         <= event_due;
+    s1_gain_r        <= i_land_valid ? land_gain : '0;
+    s1_busy_r        <= event_busy || event_take_hit;
+    s1_allow0_r      <= event_take_hit ? $signed(land_allow) > 1 : $signed(land_allow) > 0;
+    s1_allow1_r      <= event_take_hit ? $signed(land_allow) > 2 : $signed(land_allow) > 1;
+    s1_held_r        <= event_held;
+    s1_parked_r      <= event_parked;
+    s1_want_r        <= event_want;
+    s1_budget_some_r <= event_budget != '0;
+    s1_addend_r      <= event_addend;
   end
 
   // ---------------------------------------------------------------------------
@@ -388,11 +471,22 @@ module stm_sched_hold
     s1_list = list_rd;
     if (hold_wr_r && hold_wr_node_r == s1_node_r) s1_list = hold_wr_list_r;
     if ((move_pending_r || move_wr_r) && move_node_r == s1_node_r) s1_list = move_list_r;
-    s1_want = want_r[s1_node_r];
+    s1_want = s1_want_r;
     for (int path = 0; path < ARRIVALS; path++) begin
       if (i_want_valid[path] && i_want_node[path][INDEX_W-1:0] == s1_node_r) s1_want = 1'b1;
     end
     landed_new = s1_landed + COUNT_W'(s1_kind_r == EVENT_LAND);
+  end
+
+  // Take this cycle's pick and the picks not yet taken into the node's picks in flight
+  assign s1_take_hit = i_take_valid && i_take_node == s1_node_r;
+
+  always_comb begin
+    s1_quiet = !s1_busy_r && !s1_take_hit;
+    for (int stage = 0; stage < 2; stage++) begin
+      if (i_pending_valid[stage] && i_pending_node[stage] == s1_node_r) s1_quiet = 1'b0;
+    end
+    s1_allow = s1_take_hit ? s1_allow1_r : s1_allow0_r;
   end
 
   // A landing grants its node's landed picks plus the budget, and the node may go on while
@@ -401,8 +495,7 @@ module stm_sched_hold
   // landed ones, because its due time covers one frame.
   always_comb begin
     s1_grant       = 1'b0;
-    s1_grant_value = landed_new + COUNT_W'(s1_budget_r) + COUNT_W'(s1_gain_r);
-    s1_allow       = ALLOW_W'(s1_budget_r) + ALLOW_W'(s1_gain_r) - ALLOW_W'(s1_others);
+    s1_grant_value = s1_landed + s1_addend_r;
     s1_release     = 1'b0;
     s1_unhold      = 1'b0;
     s1_park        = 1'b0;
@@ -415,8 +508,8 @@ module stm_sched_hold
         EVENT_LAND: begin
           s1_grant = 1'b1;
           last_wr  = 1'b1;
-          if (held_r[s1_node_r]) begin
-            if ($signed(s1_allow) > 0) begin
+          if (s1_held_r) begin
+            if (s1_allow) begin
               s1_unhold = 1'b1;
             end else if (s1_quiet) begin
               s1_park = 1'b1;
@@ -425,19 +518,18 @@ module stm_sched_hold
         end
         EVENT_RESOLVE: begin
           s1_grant = 1'b1;
-          if (s1_budget_r != '0) begin
+          if (s1_budget_some_r) begin
             s1_unhold = 1'b1;
           end else begin
             s1_park = 1'b1;
           end
         end
         EVENT_RETURN: begin
-          s1_grant       = 1'b1;
-          s1_grant_value = landed_new + 1'b1;
-          s1_unhold      = 1'b1;
+          s1_grant  = 1'b1;
+          s1_unhold = 1'b1;
         end
         EVENT_RECHECK: begin
-          if (held_r[s1_node_r] && !parked_r[s1_node_r] && s1_quiet) begin
+          if (s1_held_r && !s1_parked_r && s1_quiet) begin
             if (s1_last.budget != '0) begin
               s1_unhold = 1'b1;
             end else begin
@@ -448,12 +540,12 @@ module stm_sched_hold
         end
         default: begin
           last_wr = 1'b1;
-          if (parked_r[s1_node_r]) begin
+          if (s1_parked_r) begin
             s1_unlink = 1'b1;
           end else begin
             s1_grant = 1'b1;
-            if (held_r[s1_node_r] && s1_quiet) begin
-              if (s1_budget_r != '0) begin
+            if (s1_held_r && s1_quiet) begin
+              if (s1_budget_some_r) begin
                 s1_unhold = 1'b1;
               end else begin
                 s1_park = 1'b1;
@@ -778,6 +870,42 @@ module stm_sched_hold
 
   // ---------------------------------------------------------------------------
   // Assertions
+
+  // Picks of a node in flight, for the checks of stage 1 below
+  function automatic int flight_picks(input logic [FLIGHT-1:0] valid,
+                                      input logic [FLIGHT-1:0][INDEX_W-1:0] nodes,
+                                      input logic [INDEX_W-1:0] node);
+    int picks;
+    picks = 0;
+    for (int slot = 0; slot < FLIGHT; slot++) begin
+      if (valid[slot] && nodes[slot] == node) picks = picks + 1;
+    end
+    return picks;
+  endfunction
+
+  stage1_flags_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_valid_r |-> s1_held_r == held_r[s1_node_r] && s1_parked_r == parked_r[s1_node_r] &&
+      s1_want_r == want_r[s1_node_r]);
+
+  stage1_picks_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_valid_r && (s1_kind_r == EVENT_LAND || s1_kind_r == EVENT_EVAL ||
+      s1_kind_r == EVENT_RECHECK) |-> s1_busy_r == (flight_picks(
+      flight_valid_r, flight_node_r, s1_node_r
+  ) != 0));
+
+  stage1_allow_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_valid_r && s1_kind_r == EVENT_LAND |-> s1_allow == (int'(s1_budget_r) +
+      int'(s1_gain_r) - flight_picks(
+      flight_valid_r, flight_node_r, s1_node_r
+  ) - int'(s1_take_hit) > 0));
+
+  stage1_grant_value :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_grant && s1_kind_r != EVENT_RETURN |->
+      s1_grant_value == landed_new + COUNT_W'(s1_budget_r) + COUNT_W'(s1_gain_r));
 
   flight_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
