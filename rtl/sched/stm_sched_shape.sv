@@ -146,6 +146,17 @@ module stm_sched_shape
     grant_t [    NODES-1:0]                   picks_r;
     grant_t [    NODES-1:0]                   landed_r;
     grant_t [    NODES-1:0]                   looks;
+    grant_t [    NODES-1:0]                   grant_nxt;
+    grant_t [    NODES-1:0]                   picks_nxt;
+    grant_t [    NODES-1:0]                   landed_nxt;
+    grant_t [    NODES-1:0]                   room;
+    logic   [    NODES-1:0]                   parked_nxt;
+    logic   [    NODES-1:0]                   unlinking_nxt;
+    logic   [    NODES-1:0]                   unlink_want_nxt;
+    logic   [    NODES-1:0]                   held_nxt;
+    logic   [    NODES-1:0]                   pickable_nxt;
+    logic   [    NODES-1:0]                   pickable_r;
+    logic   [    NODES-1:0]                   pickable_now;
     logic   [    NODES-1:0][WHEEL_TIME_W-1:0] due_r;
     logic   [    NODES-1:0]                   parked_r;
     logic   [    NODES-1:0]                   unlinking_r;
@@ -202,7 +213,7 @@ module stm_sched_shape
     // not on the wheel
     always_comb begin
       for (int node = 0; node < NODES; node++) begin
-        o_pickable[node] = !parked_r[node] && !unlinking_r[node] &&
+        pickable_now[node] = !parked_r[node] && !unlinking_r[node] &&
             $signed(grant_r[node] - picks_r[node] - looks[node]) >= 1;
         quiet[node] = (picks_r[node] == landed_r[node]) && (looks[node] == '0);
         need_park[node] = !parked_r[node] && !unlinking_r[node] && quiet[node] &&
@@ -233,6 +244,76 @@ module stm_sched_shape
     // Keep grants and picks. A landing grants the node's landed picks plus its budget and
     // gain, and a wheel return grants one pick beyond them, which its due time guarantees.
     // A restart grants only what a full bucket allows, because the buckets are on and full then.
+    always_comb begin
+      grant_nxt       = grant_r;
+      picks_nxt       = picks_r;
+      parked_nxt      = parked_r;
+      unlinking_nxt   = unlinking_r;
+      unlink_want_nxt = unlink_want_r;
+      held_nxt        = held_r;
+      for (int node = 0; node < NODES; node++) begin
+        logic parked;
+        logic landing;
+        logic evaluation;
+        logic returning;
+        landing = land_valid && land_node == INDEX_W'(node);
+        evaluation = eval_valid && eval_node == INDEX_W'(node);
+        returning = return_valid && return_node == INDEX_W'(node);
+        landed_nxt[node] = landed_r[node] + grant_t'(landing);
+        parked = parked_r[node] || (park_valid && park_ready && park_node == INDEX_W'(node));
+
+        if (i_take_valid && look_node_r[LOOK_STAGES] == INDEX_W'(node)) begin
+          picks_nxt[node] = picks_r[node] + 1'b1;
+        end
+
+        // Take the newest budget. A return that an evaluation overtook grants nothing.
+        if (evaluation) begin
+          grant_nxt[node] = landed_nxt[node] + grant_t'(eval_budget);
+        end else if (landing) begin
+          grant_nxt[node] = landed_nxt[node] + grant_t'(land_budget) + grant_t'(land_gain);
+        end else if (returning && !held_r[node]) begin
+          grant_nxt[node] = landed_nxt[node] + 1'b1;
+        end
+
+        // Park the node, and take it off the wheel when an evaluation arrives meanwhile
+        if (park_valid && park_ready && park_node == INDEX_W'(node)) parked_nxt[node] = 1'b1;
+        if (returning || (unlink_done && unlink_found && unlink_node_r == INDEX_W'(node))) begin
+          parked_nxt[node]      = 1'b0;
+          held_nxt[node]        = 1'b0;
+          unlink_want_nxt[node] = 1'b0;
+        end
+        if (evaluation && parked && !returning) begin
+          held_nxt[node] = 1'b1;
+          if (!unlinking_r[node]) unlink_want_nxt[node] = 1'b1;
+        end
+        if (unlink_valid && unlink_ready && unlink_node == INDEX_W'(node)) begin
+          unlink_want_nxt[node] = 1'b0;
+          unlinking_nxt[node]   = 1'b1;
+        end
+        if (unlink_done && unlink_node_r == INDEX_W'(node)) unlinking_nxt[node] = 1'b0;
+      end
+    end
+
+    // Register whether each node is pickable next cycle, so the level's look reads a flip-flop.
+    // The pick and the look of this cycle come late, so both outcomes are compared first.
+    always_comb begin
+      for (int node = 0; node < NODES; node++) begin
+        logic taken;
+        logic looked;
+        room[node] = grant_nxt[node] - picks_r[node];
+        for (int stage = 1; stage < LOOK_STAGES; stage++) begin
+          if (look_valid_r[stage] && look_node_r[stage] == INDEX_W'(node)) begin
+            room[node] = room[node] - 1'b1;
+          end
+        end
+        taken = i_take_valid && look_node_r[LOOK_STAGES] == INDEX_W'(node);
+        looked = i_look_valid && i_look_node == INDEX_W'(node);
+        pickable_nxt[node] = !parked_nxt[node] && !unlinking_nxt[node] &&
+            ((taken && looked) ? $signed(room[node]) >= 3 :
+             (taken || looked) ? $signed(room[node]) >= 2 : $signed(room[node]) >= 1);
+      end
+    end
+
     always_ff @(posedge i_clk) begin
       if (!clear_n) begin
         for (int node = 0; node < NODES; node++) begin
@@ -244,52 +325,21 @@ module stm_sched_shape
         unlinking_r   <= '0;
         unlink_want_r <= '0;
         held_r        <= '0;
+        // A cleared node holds a grant and is not parked
+        pickable_r    <= '1;
       end else begin
-        for (int node = 0; node < NODES; node++) begin
-          logic   parked;
-          logic   landing;
-          logic   evaluation;
-          logic   returning;
-          grant_t landed;
-          landing = land_valid && land_node == INDEX_W'(node);
-          evaluation = eval_valid && eval_node == INDEX_W'(node);
-          returning = return_valid && return_node == INDEX_W'(node);
-          landed = landed_r[node] + grant_t'(landing);
-          parked = parked_r[node] || (park_valid && park_ready && park_node == INDEX_W'(node));
-
-          if (i_take_valid && look_node_r[LOOK_STAGES] == INDEX_W'(node)) begin
-            picks_r[node] <= picks_r[node] + 1'b1;
-          end
-          landed_r[node] <= landed;
-
-          // Take the newest budget. A return that an evaluation overtook grants nothing.
-          if (evaluation) begin
-            grant_r[node] <= landed + grant_t'(eval_budget);
-          end else if (landing) begin
-            grant_r[node] <= landed + grant_t'(land_budget) + grant_t'(land_gain);
-          end else if (returning && !held_r[node]) begin
-            grant_r[node] <= landed + 1'b1;
-          end
-
-          // Park the node, and take it off the wheel when an evaluation arrives meanwhile
-          if (park_valid && park_ready && park_node == INDEX_W'(node)) parked_r[node] <= 1'b1;
-          if (returning || (unlink_done && unlink_found && unlink_node_r == INDEX_W'(node))) begin
-            parked_r[node]      <= 1'b0;
-            held_r[node]        <= 1'b0;
-            unlink_want_r[node] <= 1'b0;
-          end
-          if (evaluation && parked && !returning) begin
-            held_r[node] <= 1'b1;
-            if (!unlinking_r[node]) unlink_want_r[node] <= 1'b1;
-          end
-          if (unlink_valid && unlink_ready && unlink_node == INDEX_W'(node)) begin
-            unlink_want_r[node] <= 1'b0;
-            unlinking_r[node]   <= 1'b1;
-          end
-          if (unlink_done && unlink_node_r == INDEX_W'(node)) unlinking_r[node] <= 1'b0;
-        end
+        grant_r       <= grant_nxt;
+        picks_r       <= picks_nxt;
+        landed_r      <= landed_nxt;
+        parked_r      <= parked_nxt;
+        unlinking_r   <= unlinking_nxt;
+        unlink_want_r <= unlink_want_nxt;
+        held_r        <= held_nxt;
+        pickable_r    <= pickable_nxt;
       end
     end
+
+    assign o_pickable = pickable_r;
 
     always_ff @(posedge i_clk) begin
       for (int node = 0; node < NODES; node++) begin
@@ -346,6 +396,9 @@ module stm_sched_shape
     one_unlink_at_a_time :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         unlink_valid && unlink_ready |-> !unlinking_r[unlink_node] && parked_r[unlink_node]);
+
+    pickable_current :
+    assert property (@(posedge i_clk) disable iff (!clear_n) pickable_r == pickable_now);
 
     landing_in_flight :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
