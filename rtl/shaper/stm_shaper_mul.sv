@@ -23,10 +23,10 @@ module stm_shaper_mul #(
   // each such set is one addend
   localparam int ADDENDS = 2 * B_PARTS;
 
-  // The final add is split into three segments, whose carries are resolved a
-  // cycle later
-  localparam int SEGMENT = (PRODUCT_W + 2) / 3;
-  localparam int TOP_W = PRODUCT_W - 2 * SEGMENT;
+  // The final add is split into segments, whose carries are resolved a cycle later
+  localparam int SEGMENTS = 5;
+  localparam int SEGMENT = (PRODUCT_W + SEGMENTS - 1) / SEGMENTS;
+  localparam int FULL_W = SEGMENTS * SEGMENT;
 
   typedef logic [PARTIAL_W-1:0] partial_t;
   typedef logic [PRODUCT_W-1:0] addend_t;
@@ -40,16 +40,16 @@ module stm_shaper_mul #(
   addend_t                 level          [ADDENDS];
   addend_t                 save_sum;
   addend_t                 save_carry;
-  logic     [   SEGMENT:0] low_sum;
-  logic     [   SEGMENT:0] middle_sum;
-  logic     [   TOP_W-1:0] top_sum;
-  logic     [ SEGMENT-1:0] low_r;
-  logic     [ SEGMENT-1:0] middle_r;
-  logic     [   TOP_W-1:0] top_r;
-  logic                    low_carry_r;
-  logic                    middle_carry_r;
-  logic                    middle_full_r;
-  logic                    top_carry;
+  logic     [  FULL_W-1:0] sum_word;
+  logic     [  FULL_W-1:0] carry_word;
+  logic     [SEGMENTS-1:0][SEGMENT-1:0] part_r;
+  logic     [SEGMENTS-1:0] part_carry_r;
+  logic     [SEGMENTS-1:0] part_full_r;
+  logic     [SEGMENTS-1:0] carry_in;
+  // The top segment is padded to the width of the others
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [  FULL_W-1:0] product;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign a_full = A_FULL_W'(i_a);
   assign b_full = B_FULL_W'(i_b);
@@ -110,27 +110,33 @@ module stm_shaper_mul #(
   end
 
   // Add each segment on its own
-  assign low_sum = (SEGMENT + 1)'(save_sum[0+:SEGMENT]) + (SEGMENT + 1)'(save_carry[0+:SEGMENT]);
-  assign middle_sum = (SEGMENT + 1)'(save_sum[SEGMENT+:SEGMENT]) +
-      (SEGMENT + 1)'(save_carry[SEGMENT+:SEGMENT]);
-  assign top_sum = save_sum[PRODUCT_W-1-:TOP_W] + save_carry[PRODUCT_W-1-:TOP_W];
+  assign sum_word   = FULL_W'(save_sum);
+  assign carry_word = FULL_W'(save_carry);
 
   always_ff @(posedge i_clk) begin
-    low_r          <= low_sum[SEGMENT-1:0];
-    low_carry_r    <= low_sum[SEGMENT];
-    middle_r       <= middle_sum[SEGMENT-1:0];
-    middle_carry_r <= middle_sum[SEGMENT];
-    middle_full_r  <= &(save_sum[SEGMENT+:SEGMENT] ^ save_carry[SEGMENT+:SEGMENT]);
-    top_r          <= top_sum;
+    for (int k = 0; k < SEGMENTS; k++) begin
+      {part_carry_r[k], part_r[k]} <= (SEGMENT + 1)'(sum_word[k*SEGMENT+:SEGMENT]) +
+          (SEGMENT + 1)'(carry_word[k*SEGMENT+:SEGMENT]);
+      part_full_r[k] <= &(sum_word[k*SEGMENT+:SEGMENT] ^ carry_word[k*SEGMENT+:SEGMENT]);
+    end
   end
 
-  // Carry into the top segment, from the middle one or through it. The middle
-  // sum is all ones exactly when its two words differ in every bit, which
-  // needs no carry chain.
-  assign top_carry = middle_carry_r || (low_carry_r && middle_full_r);
+  // Carry into each segment, from the one below or through it. A segment's sum is all ones
+  // exactly when its two words differ in every bit, which needs no carry chain.
+  always_comb begin
+    logic carry;
+    carry = 1'b0;
+    for (int k = 0; k < SEGMENTS; k++) begin
+      carry_in[k] = carry;
+      carry = part_carry_r[k] || (carry && part_full_r[k]);
+    end
+    for (int k = 0; k < SEGMENTS; k++) begin
+      product[k*SEGMENT+:SEGMENT] = part_r[k] + SEGMENT'(carry_in[k]);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    o_product <= {top_r + TOP_W'(top_carry), middle_r + SEGMENT'(low_carry_r), low_r};
+    o_product <= product[PRODUCT_W-1:0];
   end
 
 endmodule

@@ -72,6 +72,8 @@ module stm_shaper_pipe
     token_t             base_peak;
     logic [TIME_W-1:0]  base_time;
     logic               order_low_carry;
+    logic               order_mid_carry;
+    logic               order_mid_plus_carry;
     logic               order_high_carry;
     logic               order_high_plus_carry;
     time_split_t        elapsed_state;
@@ -79,7 +81,9 @@ module stm_shaper_pipe
     logic [PEND_W-1:0]  pend_committed;
     logic [PEND_W-1:0]  pend_peak;
     token_t             allow;
-    debt_sum_t          debt_start;
+    token_split_t       debt_state;
+    token_split_t       debt_base;
+    token_split_t       debt_full;
   } stage2_t;
 
   // Terms of stage 4 that depend on the base, as split sums
@@ -156,6 +160,7 @@ module stm_shaper_pipe
   stage2_t                          s2_in;
   time_split_t                      elapsed_state;
   time_split_t                      elapsed_base;
+  logic                             order_mid_carry;
   logic                             use_base;
   /* verilator lint_off UNUSEDSIGNAL */
   time_split_t                      base_order;
@@ -326,6 +331,8 @@ module stm_shaper_pipe
     s2_in.base_peak             = read_r.cfg.base_peak;
     s2_in.base_time             = read_r.cfg.base_time;
     s2_in.order_low_carry       = base_order.low_carry;
+    s2_in.order_mid_carry       = base_order.mid[TIME_MID_W];
+    s2_in.order_mid_plus_carry  = base_order.mid_plus[TIME_MID_W];
     s2_in.order_high_carry      = base_order.high[TIME_HIGH_W];
     s2_in.order_high_plus_carry = base_order.high_plus[TIME_HIGH_W];
     s2_in.elapsed_state         = elapsed_state;
@@ -333,7 +340,11 @@ module stm_shaper_pipe
     s2_in.pend_committed        = read_r.pend_committed;
     s2_in.pend_peak             = read_r.pend_peak;
     s2_in.allow                 = allowance(read_r.cfg.peak.rate);
-    s2_in.debt_start            = debt_start(read_r.cfg.peak.rate);
+    s2_in.debt_state = debt_add(read_r.cfg.peak.rate, read_r.state.peak, read_r.pend_peak);
+    s2_in.debt_base = debt_add(read_r.cfg.peak.rate, read_r.cfg.base_peak, read_r.pend_peak);
+    s2_in.debt_full = debt_add(
+        read_r.cfg.peak.rate, burst_tokens(read_r.cfg.peak.burst), read_r.pend_peak
+    );
   end
 
   always_ff @(posedge i_clk) begin
@@ -341,7 +352,8 @@ module stm_shaper_pipe
   end
 
   // Stage 3: the base is newer while the state time minus the base time borrows
-  assign use_base = !(s2_r.order_low_carry ? s2_r.order_high_plus_carry : s2_r.order_high_carry);
+  assign order_mid_carry = s2_r.order_low_carry ? s2_r.order_mid_plus_carry : s2_r.order_mid_carry;
+  assign use_base = !(order_mid_carry ? s2_r.order_high_plus_carry : s2_r.order_high_carry);
 
   // Take the base time and the elapsed time
   assign time3 = use_base ? s2_r.base_time : s2_r.state_last;
@@ -399,18 +411,10 @@ module stm_shaper_pipe
     split_in.level_full = token_add3(burst3_peak, ~pend3_peak, s2_r.allow, 1'b1);
   end
 
-  // Form the debts of the due time, the spent one from both bases
-  function automatic logic [DEBT_W-1:0] debt_from(input debt_sum_t start, input token_t tokens,
-                                                  input logic [PEND_W-1:0] pend);
-    return debt_clip(start - debt_of(tokens) + (debt_sum_t'({1'b0, pend}) <<< DEBT_FRAC));
-  endfunction
-
-  assign debt3_spent = use_base ? debt_from(
-      s2_r.debt_start, s2_r.base_peak, s2_r.pend_peak
-  ) : debt_from(
-      s2_r.debt_start, s2_r.state_peak, s2_r.pend_peak
-  );
-  assign debt3_full = debt_from(s2_r.debt_start, burst3_peak, s2_r.pend_peak);
+  // Join the debts of the due time, the spent one from both bases
+  assign debt3_spent = use_base ? debt_clip(token_join(s2_r.debt_base)) :
+      debt_clip(token_join(s2_r.debt_state));
+  assign debt3_full = debt_clip(token_join(s2_r.debt_full));
 
   always_ff @(posedge i_clk) begin
     split_r <= split_in;
@@ -482,9 +486,26 @@ module stm_shaper_pipe
       .o_product(due_full)
   );
 
-  // Stage 7: cap the refill at the burst and pick the due time that goes with it
-  assign capped_committed = refill_committed >= REFILL_W'(wait_r[7].headroom_committed);
-  assign capped_peak = refill_peak >= REFILL_W'(wait_r[7].headroom_peak);
+  // Stage 7: cap the refill at the burst and pick the due time that goes with it. The room
+  // is never negative, and the refill is compared with it in three parts at once.
+  function automatic logic refill_capped(input logic [REFILL_W-1:0] refill, input token_t room);
+    logic above;
+    logic high_greater;
+    logic high_equal;
+    logic mid_greater;
+    logic mid_equal;
+    logic low_at_least;
+    above = refill[REFILL_W-1:TOKEN_W] != '0;
+    high_greater = refill[TOKEN_W-1-:TOKEN_HIGH_W] > room[TOKEN_W-1-:TOKEN_HIGH_W];
+    high_equal = refill[TOKEN_W-1-:TOKEN_HIGH_W] == room[TOKEN_W-1-:TOKEN_HIGH_W];
+    mid_greater = refill[TOKEN_LOW_W+:TOKEN_MID_W] > room[TOKEN_LOW_W+:TOKEN_MID_W];
+    mid_equal = refill[TOKEN_LOW_W+:TOKEN_MID_W] == room[TOKEN_LOW_W+:TOKEN_MID_W];
+    low_at_least = refill[TOKEN_LOW_W-1:0] >= room[TOKEN_LOW_W-1:0];
+    return above || high_greater || (high_equal && (mid_greater || (mid_equal && low_at_least)));
+  endfunction
+
+  assign capped_committed = refill_capped(refill_committed, wait_r[7].headroom_committed);
+  assign capped_peak = refill_capped(refill_peak, wait_r[7].headroom_peak);
 
   // Add the refills in two parts
   assign sum_committed = token_add(wait_r[7].spent_committed, token_t'(refill_committed), 1'b0);

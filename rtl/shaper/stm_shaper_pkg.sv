@@ -19,7 +19,6 @@ package stm_shaper_pkg;
   localparam int DEBT_W = 40;
   localparam int DEBT_FRAC = 14;
   localparam int DEBT_DROP = TOKEN_FRAC - DEBT_FRAC;
-  localparam int DEBT_SUM_W = TOKEN_W - DEBT_DROP + 2;
 
   // Reciprocal rate as a mantissa and a right shift
   localparam int RECIP_W = 32;
@@ -40,7 +39,6 @@ package stm_shaper_pkg;
   localparam int KILO_PER_FRAME = LEN_MAX / 1024;
 
   typedef logic signed [TOKEN_W-1:0] token_t;
-  typedef logic signed [DEBT_SUM_W-1:0] debt_sum_t;
 
   localparam token_t FRAME_TOKENS = token_t'(LEN_MAX) <<< TOKEN_FRAC;
   localparam token_t TOKEN_FLOOR = -(token_t'(1) <<< (TOKEN_FRAC + FLOOR_LOG));
@@ -87,25 +85,6 @@ package stm_shaper_pkg;
     return FRAME_TOKENS;
   endfunction
 
-  // Frame minus allowance at 14 fraction bits, plus one step; both terms are exact there
-  function automatic debt_sum_t debt_start(input logic [RATE_W-1:0] rate);
-    if (rate > ALLOWANCE_RATE) begin
-      return debt_sum_t'(LEN_MAX) * debt_sum_t'(1 << DEBT_FRAC) - debt_sum_t'({1'b0, rate, 1'b0}) +
-          debt_sum_t'(1);
-    end
-    return debt_sum_t'(1);
-  endfunction
-
-  function automatic debt_sum_t debt_of(input token_t tokens);
-    return debt_sum_t'(tokens >>> DEBT_DROP);
-  endfunction
-
-  function automatic logic [DEBT_W-1:0] debt_clip(input debt_sum_t value);
-    if (value < 0) return '0;
-    if (value >= (debt_sum_t'(1) <<< DEBT_W)) return '1;
-    return DEBT_W'(value);
-  endfunction
-
   // Whole frames in tokens plus allowance, from parallel compares
   function automatic logic [BUDGET_W-1:0] budget_of(input token_t level);
     logic [TOKEN_BYTES_W-1:0] bytes;
@@ -122,16 +101,20 @@ package stm_shaper_pkg;
     return count;
   endfunction
 
-  // Sums split in two parts, whose high part is chosen by the carry of the low
-  // part in the next stage
-  localparam int TIME_LOW_W = TIME_W / 2;
-  localparam int TIME_HIGH_W = TIME_W - TIME_LOW_W;
-  localparam int TOKEN_LOW_W = TOKEN_FRAC + 1;
-  localparam int TOKEN_HIGH_W = TOKEN_W - TOKEN_LOW_W;
+  // Sums split in three parts. The middle and high parts are added for both values of the
+  // carry into them, and the next stage chooses them by the carry of the part below.
+  localparam int TIME_LOW_W = TIME_W / 3;
+  localparam int TIME_MID_W = TIME_W / 3;
+  localparam int TIME_HIGH_W = TIME_W - TIME_LOW_W - TIME_MID_W;
+  localparam int TOKEN_LOW_W = (TOKEN_W + 2) / 3;
+  localparam int TOKEN_MID_W = (TOKEN_W + 2) / 3;
+  localparam int TOKEN_HIGH_W = TOKEN_W - TOKEN_LOW_W - TOKEN_MID_W;
 
   typedef struct packed {
     logic [TIME_LOW_W-1:0] low;
     logic                  low_carry;
+    logic [TIME_MID_W:0]   mid;
+    logic [TIME_MID_W:0]   mid_plus;
     logic [TIME_HIGH_W:0]  high;
     logic [TIME_HIGH_W:0]  high_plus;
   } time_split_t;
@@ -139,32 +122,65 @@ package stm_shaper_pkg;
   typedef struct packed {
     logic [TOKEN_LOW_W-1:0] low;
     logic                   low_carry;
+    logic [TOKEN_MID_W:0]   mid;
+    logic [TOKEN_MID_W:0]   mid_plus;
     logic [TOKEN_HIGH_W:0]  high;
     logic [TOKEN_HIGH_W:0]  high_plus;
   } token_split_t;
 
+  // Sum of the middle part with its carry out, for either carry in
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [TIME_MID_W:0] time_mid(input time_split_t sum);
+    return sum.low_carry ? sum.mid_plus : sum.mid;
+  endfunction
+
+  function automatic logic [TIME_HIGH_W:0] time_high(input time_split_t sum);
+    logic [TIME_MID_W:0] mid;
+    mid = time_mid(sum);
+    return mid[TIME_MID_W] ? sum.high_plus : sum.high;
+  endfunction
+
   function automatic logic [TIME_W-1:0] time_join(input time_split_t sum);
-    return {sum.low_carry ? sum.high_plus[TIME_HIGH_W-1:0] : sum.high[TIME_HIGH_W-1:0], sum.low};
+    logic [TIME_MID_W:0] mid;
+    logic [TIME_HIGH_W:0] high;
+    mid  = time_mid(sum);
+    high = time_high(sum);
+    return {high[TIME_HIGH_W-1:0], mid[TIME_MID_W-1:0], sum.low};
+  endfunction
+
+  function automatic logic [TOKEN_MID_W:0] token_mid(input token_split_t sum);
+    return sum.low_carry ? sum.mid_plus : sum.mid;
   endfunction
 
   function automatic token_t token_join(input token_split_t sum);
-    return {sum.low_carry ? sum.high_plus[TOKEN_HIGH_W-1:0] : sum.high[TOKEN_HIGH_W-1:0], sum.low};
+    logic [TOKEN_MID_W:0] mid;
+    logic [TOKEN_HIGH_W:0] high;
+    mid  = token_mid(sum);
+    high = mid[TOKEN_MID_W] ? sum.high_plus : sum.high;
+    return {high[TOKEN_HIGH_W-1:0], mid[TOKEN_MID_W-1:0], sum.low};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Add in two parts, with the carry in folded in as a low bit of both operands
+  // Add in three parts, with the carry in folded in as a low bit of both operands
   function automatic time_split_t time_add(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b,
                                            input logic carry);
     time_split_t sum;
     logic [TIME_LOW_W+1:0] low;
     /* verilator lint_off UNUSEDSIGNAL */
+    logic [TIME_MID_W+1:0] mid_plus;
     logic [TIME_HIGH_W+1:0] high_plus;
     /* verilator lint_on UNUSEDSIGNAL */
     low = (TIME_LOW_W + 2)'({a[TIME_LOW_W-1:0], carry}) +
         (TIME_LOW_W + 2)'({b[TIME_LOW_W-1:0], carry});
+    mid_plus = (TIME_MID_W + 2)'({a[TIME_LOW_W+:TIME_MID_W], 1'b1}) +
+        (TIME_MID_W + 2)'({b[TIME_LOW_W+:TIME_MID_W], 1'b1});
     high_plus = (TIME_HIGH_W + 2)'({a[TIME_W-1-:TIME_HIGH_W], 1'b1}) +
         (TIME_HIGH_W + 2)'({b[TIME_W-1-:TIME_HIGH_W], 1'b1});
     sum.low = low[TIME_LOW_W:1];
     sum.low_carry = low[TIME_LOW_W+1];
+    sum.mid = (TIME_MID_W + 1)'(a[TIME_LOW_W+:TIME_MID_W]) +
+        (TIME_MID_W + 1)'(b[TIME_LOW_W+:TIME_MID_W]);
+    sum.mid_plus = mid_plus[TIME_MID_W+1:1];
     sum.high = (TIME_HIGH_W + 1)'(a[TIME_W-1-:TIME_HIGH_W]) +
         (TIME_HIGH_W + 1)'(b[TIME_W-1-:TIME_HIGH_W]);
     sum.high_plus = high_plus[TIME_HIGH_W+1:1];
@@ -175,14 +191,20 @@ package stm_shaper_pkg;
     token_split_t sum;
     logic [TOKEN_LOW_W+1:0] low;
     /* verilator lint_off UNUSEDSIGNAL */
+    logic [TOKEN_MID_W+1:0] mid_plus;
     logic [TOKEN_HIGH_W+1:0] high_plus;
     /* verilator lint_on UNUSEDSIGNAL */
     low = (TOKEN_LOW_W + 2)'({a[TOKEN_LOW_W-1:0], carry}) +
         (TOKEN_LOW_W + 2)'({b[TOKEN_LOW_W-1:0], carry});
+    mid_plus = (TOKEN_MID_W + 2)'({a[TOKEN_LOW_W+:TOKEN_MID_W], 1'b1}) +
+        (TOKEN_MID_W + 2)'({b[TOKEN_LOW_W+:TOKEN_MID_W], 1'b1});
     high_plus = (TOKEN_HIGH_W + 2)'({a[TOKEN_W-1-:TOKEN_HIGH_W], 1'b1}) +
         (TOKEN_HIGH_W + 2)'({b[TOKEN_W-1-:TOKEN_HIGH_W], 1'b1});
     sum.low = low[TOKEN_LOW_W:1];
     sum.low_carry = low[TOKEN_LOW_W+1];
+    sum.mid = (TOKEN_MID_W + 1)'(a[TOKEN_LOW_W+:TOKEN_MID_W]) +
+        (TOKEN_MID_W + 1)'(b[TOKEN_LOW_W+:TOKEN_MID_W]);
+    sum.mid_plus = mid_plus[TOKEN_MID_W+1:1];
     sum.high = (TOKEN_HIGH_W + 1)'(a[TOKEN_W-1-:TOKEN_HIGH_W]) +
         (TOKEN_HIGH_W + 1)'(b[TOKEN_W-1-:TOKEN_HIGH_W]);
     sum.high_plus = high_plus[TOKEN_HIGH_W+1:1];
@@ -198,7 +220,9 @@ package stm_shaper_pkg;
   // Carry out of a split time sum
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic time_carry(input time_split_t sum);
-    return sum.low_carry ? sum.high_plus[TIME_HIGH_W] : sum.high[TIME_HIGH_W];
+    logic [TIME_HIGH_W:0] high;
+    high = time_high(sum);
+    return high[TIME_HIGH_W];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -207,9 +231,44 @@ package stm_shaper_pkg;
     token_split_t sum;
     sum.low = value[TOKEN_LOW_W-1:0];
     sum.low_carry = 1'b0;
+    sum.mid = {1'b0, value[TOKEN_LOW_W+:TOKEN_MID_W]};
+    sum.mid_plus = '0;
     sum.high = {1'b0, value[TOKEN_W-1-:TOKEN_HIGH_W]};
     sum.high_plus = '0;
     return sum;
+  endfunction
+
+  // Due debt of a bucket at 14 fraction bits: the frame less the allowance and the tokens,
+  // plus the pending bytes and one step, all exact there. The allowance's rate term and both
+  // negations are folded into four terms, which full adders reduce to two before the add.
+  function automatic token_split_t debt_add(input logic [RATE_W-1:0] rate, input token_t tokens,
+                                            input logic [PEND_W-1:0] pend);
+    token_t start;
+    token_t rate_term;
+    token_t token_term;
+    token_t pend_term;
+    token_t sum;
+    token_t carry;
+    if (rate > ALLOWANCE_RATE) begin
+      start = token_t'(LEN_MAX) * token_t'(1 << DEBT_FRAC) + token_t'(2);
+      rate_term = ~(token_t'({1'b0, rate, 1'b0}));
+    end else begin
+      start = token_t'(1);
+      rate_term = '0;
+    end
+    token_term = ~(tokens >>> DEBT_DROP);
+    pend_term = token_t'({1'b0, pend}) <<< DEBT_FRAC;
+    sum = start ^ rate_term ^ token_term;
+    carry = ((start & rate_term) | (start & token_term) | (rate_term & token_term)) << 1;
+    return token_add(sum ^ carry ^ pend_term,
+                     ((sum & carry) | (sum & pend_term) | (carry & pend_term)) << 1, 1'b1);
+  endfunction
+
+  // Clip a joined debt to the multiplier's operand
+  function automatic logic [DEBT_W-1:0] debt_clip(input token_t value);
+    if (value < 0) return '0;
+    if (value[TOKEN_W-2:DEBT_W] != '0) return '1;
+    return value[DEBT_W-1:0];
   endfunction
 
   // Mask of the bits below a right shift

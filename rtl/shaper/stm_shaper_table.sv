@@ -53,11 +53,12 @@ module stm_shaper_table
   localparam int STEP_REFILL_PEAK = STEP_MUL_PEAK + 5;
   localparam int STEP_CLAMP = STEP_READ + 12;
   localparam int STEP_COMMIT = STEP_READ + COMMIT_STEP;
-  localparam int STEP_MUL_DUE = STEP_COMMIT + 2;
+  localparam int STEP_MUL_DUE = STEP_COMMIT + 3;
   localparam int STEP_SHIFT = STEP_MUL_DUE + 4;
-  localparam int STEP_PUSH = STEP_SHIFT + 1;
+  localparam int STEP_LOW = STEP_SHIFT + 1;
+  localparam int STEP_PUSH = STEP_LOW + 1;
 
-  // The due time is added in two parts, the low one at STEP_SHIFT
+  // The due time is added in two parts, the low one at STEP_LOW
   localparam int DUE_LOW_W = 20;
   localparam int DUE_HIGH_W = TIME_W - DUE_LOW_W;
 
@@ -74,10 +75,9 @@ module stm_shaper_table
 
   // Parts of the compare of a refill with the room in its bucket
   typedef struct packed {
-    logic above;
-    logic high_greater;
-    logic high_equal;
-    logic low_at_least;
+    logic       above;
+    logic [2:0] greater;
+    logic [2:0] equal;
   } cap_t;
 
   typedef struct packed {
@@ -169,6 +169,12 @@ module stm_shaper_table
   token_t                        eval_peak_r;
   token_t                        eval_level_r;
   logic         [    DEBT_W-1:0] eval_debt_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  token_split_t                  eval_level_part_r;
+  token_split_t                  eval_debt_part_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [    TIME_W-1:0] eval_delta_r;
+  logic                          eval_round_r;
   logic         [  BUDGET_W-1:0] eval_budget_r;
   logic                          eval_green_r;
   logic         [    TIME_W-1:0] eval_delta;
@@ -386,14 +392,18 @@ module stm_shaper_table
   function automatic cap_t cap_of(input logic [MUL_W-1:0] value, input token_t room);
     cap_t cap;
     cap.above = value[MUL_W-1:TOKEN_W] != '0;
-    cap.high_greater = value[TOKEN_W-1:TOKEN_LOW_W] > room[TOKEN_W-1:TOKEN_LOW_W];
-    cap.high_equal = value[TOKEN_W-1:TOKEN_LOW_W] == room[TOKEN_W-1:TOKEN_LOW_W];
-    cap.low_at_least = value[TOKEN_LOW_W-1:0] >= room[TOKEN_LOW_W-1:0];
+    cap.greater[2] = value[TOKEN_W-1-:TOKEN_HIGH_W] > room[TOKEN_W-1-:TOKEN_HIGH_W];
+    cap.equal[2] = value[TOKEN_W-1-:TOKEN_HIGH_W] == room[TOKEN_W-1-:TOKEN_HIGH_W];
+    cap.greater[1] = value[TOKEN_LOW_W+:TOKEN_MID_W] > room[TOKEN_LOW_W+:TOKEN_MID_W];
+    cap.equal[1] = value[TOKEN_LOW_W+:TOKEN_MID_W] == room[TOKEN_LOW_W+:TOKEN_MID_W];
+    cap.greater[0] = value[TOKEN_LOW_W-1:0] > room[TOKEN_LOW_W-1:0];
+    cap.equal[0] = value[TOKEN_LOW_W-1:0] == room[TOKEN_LOW_W-1:0];
     return cap;
   endfunction
 
   function automatic logic capped(input cap_t cap);
-    return cap.above || cap.high_greater || (cap.high_equal && cap.low_at_least);
+    return cap.above || cap.greater[2] || (cap.equal[2] && (cap.greater[1] ||
+        (cap.equal[1] && (cap.greater[0] || cap.equal[0]))));
   endfunction
 
   always_ff @(posedge i_clk) begin
@@ -517,9 +527,12 @@ module stm_shaper_table
       eval_peak_r      <= final_peak;
     end
 
-    // Loaded in every cycle like the base terms, and read from STEP_MUL_DUE on
-    eval_level_r <= eval_peak_r + allowance(new_cfg_r.peak.rate);
-    eval_debt_r  <= debt_clip(debt_start(new_cfg_r.peak.rate) - debt_of(eval_peak_r));
+    // Loaded in every cycle like the base terms, added in parts and joined a cycle later,
+    // and read from STEP_MUL_DUE on
+    eval_level_part_r <= token_add(eval_peak_r, allowance(new_cfg_r.peak.rate), 1'b0);
+    eval_debt_part_r <= debt_add(new_cfg_r.peak.rate, eval_peak_r, '0);
+    eval_level_r <= token_join(eval_level_part_r);
+    eval_debt_r <= debt_clip(token_join(eval_debt_part_r));
     eval_green_r <= new_cfg_r.committed.rate != '0 && !eval_committed_r[TOKEN_W-1];
 
     if (at_step(write_step, STEP_MUL_DUE)) begin
@@ -527,9 +540,13 @@ module stm_shaper_table
           budget_of(eval_level_r);
     end
     if (at_step(write_step, STEP_SHIFT)) begin
-      eval_delta_high_r <= eval_delta[TIME_W-1-:DUE_HIGH_W];
+      eval_delta_r <= eval_delta;
+      eval_round_r <= eval_round;
+    end
+    if (at_step(write_step, STEP_LOW)) begin
+      eval_delta_high_r <= eval_delta_r[TIME_W-1-:DUE_HIGH_W];
       eval_due_low_r <= (DUE_LOW_W + 1)'(write_time_r[DUE_LOW_W-1:0]) +
-          (DUE_LOW_W + 1)'(eval_delta[DUE_LOW_W-1:0]) + (DUE_LOW_W + 1)'(eval_round);
+          (DUE_LOW_W + 1)'(eval_delta_r[DUE_LOW_W-1:0]) + (DUE_LOW_W + 1)'(eval_round_r);
     end
   end
 
