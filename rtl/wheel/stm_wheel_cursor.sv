@@ -47,6 +47,15 @@ module stm_wheel_cursor #(
     NEXT_VALID   = 2'd3
   } next_state_e;
 
+  // Where a lane's next head comes from
+  typedef enum logic [2:0] {
+    HEAD_KEEP,
+    HEAD_NEXT,
+    HEAD_APPEND,
+    HEAD_LOAD,
+    HEAD_UNLINK
+  } head_source_e;
+
   logic        [1:0]             valid_r;
   logic        [1:0]             valid_nxt;
   entry_t      [1:0]             head_r;
@@ -63,15 +72,21 @@ module stm_wheel_cursor #(
   logic                          pop_lane;
   logic                          pop_ok;
   logic                          seq_older_r;
+  logic                          seq_older_nxt;
+  head_source_e [1:0]            head_source;
+  logic        [1:0]             next_tail_r;
+  logic        [1:0]             next_tail_nxt;
   entry_t                        append_entry;
   entry_t                        unlink_next;
   entry_t                        rd_entry;
+  entry_t      [1:0]             load_entry;
   logic                          chase_lane;
   logic                          chase_pending;
 
   assign append_entry = entry_t'(i_append_entry);
   assign unlink_next  = entry_t'(i_unlink_next);
   assign rd_entry     = entry_t'(i_rd_data);
+  assign load_entry   = i_load_head;
 
   // Pick the lane whose head was parked first
   always_comb begin
@@ -95,6 +110,7 @@ module stm_wheel_cursor #(
     o_rd_addr     = head_r[0].node;
     chase_pending = 1'b0;
     chase_lane    = 1'b0;
+    head_source   = {HEAD_KEEP, HEAD_KEEP};
 
     if (i_clear) begin
       valid_nxt = '0;
@@ -102,7 +118,8 @@ module stm_wheel_cursor #(
     end else if (i_load) begin
       for (int lane = 0; lane < 2; lane++) begin
         valid_nxt[lane] = i_load_valid[lane];
-        head_nxt[lane] = entry_t'(i_load_head[lane]);
+        head_nxt[lane] = load_entry[lane];
+        head_source[lane] = HEAD_LOAD;
         tail_nxt[lane] = i_load_tail[lane];
         state_nxt[lane] = (i_load_head[lane][ENTRY_W-1-:NODE_W] == i_load_tail[lane]) ?
             NEXT_NONE : NEXT_PENDING;
@@ -119,9 +136,10 @@ module stm_wheel_cursor #(
           // Pop, with an append to the same lane folded in
           if (state_r[lane] == NEXT_VALID) begin
             head_nxt[lane] = next_r[lane];
+            head_source[lane] = HEAD_NEXT;
             if (i_append && i_append_lane == 1'(lane)) begin
               tail_nxt[lane] = append_entry.node;
-              if (next_r[lane].node == tail_r[lane]) begin
+              if (next_tail_r[lane]) begin
                 next_nxt[lane]  = append_entry;
                 state_nxt[lane] = NEXT_VALID;
               end else begin
@@ -129,7 +147,7 @@ module stm_wheel_cursor #(
                 o_rd_en         = 1'b1;
                 o_rd_addr       = next_r[lane].node;
               end
-            end else if (next_r[lane].node == tail_r[lane]) begin
+            end else if (next_tail_r[lane]) begin
               state_nxt[lane] = NEXT_NONE;
             end else begin
               state_nxt[lane] = NEXT_WAIT;
@@ -137,9 +155,10 @@ module stm_wheel_cursor #(
               o_rd_addr       = next_r[lane].node;
             end
           end else if (i_append && i_append_lane == 1'(lane)) begin
-            head_nxt[lane]  = append_entry;
-            tail_nxt[lane]  = append_entry.node;
-            state_nxt[lane] = NEXT_NONE;
+            head_nxt[lane]    = append_entry;
+            head_source[lane] = HEAD_APPEND;
+            tail_nxt[lane]    = append_entry.node;
+            state_nxt[lane]   = NEXT_NONE;
           end else begin
             valid_nxt[lane] = 1'b0;
           end
@@ -147,9 +166,10 @@ module stm_wheel_cursor #(
           // Append at the tail
           tail_nxt[lane] = append_entry.node;
           if (!valid_r[lane]) begin
-            valid_nxt[lane] = 1'b1;
-            head_nxt[lane]  = append_entry;
-            state_nxt[lane] = NEXT_NONE;
+            valid_nxt[lane]   = 1'b1;
+            head_nxt[lane]    = append_entry;
+            head_source[lane] = HEAD_APPEND;
+            state_nxt[lane]   = NEXT_NONE;
           end else if (state_r[lane] == NEXT_NONE) begin
             next_nxt[lane]  = append_entry;
             state_nxt[lane] = NEXT_VALID;
@@ -161,8 +181,9 @@ module stm_wheel_cursor #(
               valid_nxt[lane] = 1'b0;
               state_nxt[lane] = NEXT_NONE;
             end else begin
-              head_nxt[lane]  = unlink_next;
-              state_nxt[lane] = (unlink_next.node == tail_r[lane]) ? NEXT_NONE : NEXT_PENDING;
+              head_nxt[lane]    = unlink_next;
+              head_source[lane] = HEAD_UNLINK;
+              state_nxt[lane]   = (unlink_next.node == tail_r[lane]) ? NEXT_NONE : NEXT_PENDING;
             end
           end else if (i_unlink_node == tail_r[lane]) begin
             tail_nxt[lane] = i_unlink_prev;
@@ -209,12 +230,42 @@ module stm_wheel_cursor #(
     end
   end
 
-  // Compare the heads' park times a cycle ahead, so the pop choice is a register
+  // Compare the heads' park times a cycle ahead, so the pop choice is a register. Every head
+  // that may come next is compared with the other lane's head first, and the sources only
+  // choose the result. A cycle changes one lane's head, or both by a load or by a pop beside
+  // an append, and the heads kept are compared as they are.
+  function automatic logic older(input logic [SEQ_W-1:0] first, input logic [SEQ_W-1:0] second);
+    return $signed(first - second) < 0;
+  endfunction
+
+  always_comb begin
+    case ({head_source[0], head_source[1]})
+      {HEAD_NEXT, HEAD_KEEP}:     seq_older_nxt = older(next_r[0].seq, head_r[1].seq);
+      {HEAD_APPEND, HEAD_KEEP}:   seq_older_nxt = older(append_entry.seq, head_r[1].seq);
+      {HEAD_UNLINK, HEAD_KEEP}:   seq_older_nxt = older(unlink_next.seq, head_r[1].seq);
+      {HEAD_KEEP, HEAD_NEXT}:     seq_older_nxt = older(head_r[0].seq, next_r[1].seq);
+      {HEAD_KEEP, HEAD_APPEND}:   seq_older_nxt = older(head_r[0].seq, append_entry.seq);
+      {HEAD_KEEP, HEAD_UNLINK}:   seq_older_nxt = older(head_r[0].seq, unlink_next.seq);
+      {HEAD_NEXT, HEAD_APPEND}:   seq_older_nxt = older(next_r[0].seq, append_entry.seq);
+      {HEAD_APPEND, HEAD_NEXT}:   seq_older_nxt = older(append_entry.seq, next_r[1].seq);
+      {HEAD_LOAD, HEAD_LOAD}:     seq_older_nxt = older(load_entry[0].seq, load_entry[1].seq);
+      default:                    seq_older_nxt = older(head_r[0].seq, head_r[1].seq);
+    endcase
+  end
+
+  // Keep whether each lane's successor is its tail
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      next_tail_nxt[lane] = next_nxt[lane].node == tail_nxt[lane];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     head_r      <= head_nxt;
     next_r      <= next_nxt;
     tail_r      <= tail_nxt;
-    seq_older_r <= $signed(head_nxt[0].seq - head_nxt[1].seq) < 0;
+    seq_older_r <= seq_older_nxt;
+    next_tail_r <= next_tail_nxt;
   end
 
   assign o_empty = !(|valid_r);
@@ -239,6 +290,11 @@ module stm_wheel_cursor #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) seq_older_r == ($signed(
       head_r[0].seq - head_r[1].seq
   ) < 0));
+
+  next_tail_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      next_tail_r[0] == (next_r[0].node == tail_r[0]) &&
+      next_tail_r[1] == (next_r[1].node == tail_r[1]));
 
   append_and_unlink_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_append && i_unlink));
