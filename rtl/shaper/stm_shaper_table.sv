@@ -151,6 +151,8 @@ module stm_shaper_table
   logic                          spend_committed_r;
   logic                          spend_peak_r;
   bucket_cfg_t                   new_bucket;
+  token_t                        clamp_low_r;
+  token_t                        clamp_high_r;
   node_cfg_t                     new_cfg_r;
 
   // Charges of the node that the state read misses, matched as they arrive
@@ -437,11 +439,14 @@ module stm_shaper_table
   // Clamp the written bucket, start it full when turned on, empty it when turned off
   assign new_bucket = '{rate: rate_r, burst: burst_r};
 
-  function automatic token_t clamp_to(input token_t tokens, input bucket_cfg_t bucket);
-    token_t low;
-    token_t high;
-    low  = -allowance(bucket.rate);
-    high = burst_tokens(bucket.burst);
+  // The bounds of the written bucket are loaded in every cycle and read at STEP_CLAMP
+  always_ff @(posedge i_clk) begin
+    clamp_low_r  <= -allowance(new_bucket.rate);
+    clamp_high_r <= burst_tokens(new_bucket.burst);
+  end
+
+  function automatic token_t clamp_to(input token_t tokens, input token_t low,
+                                      input token_t high);
     if (tokens > high) return high;
     if (tokens < low) return low;
     return tokens;
@@ -465,7 +470,7 @@ module stm_shaper_table
           clamped_peak_r <= burst_tokens(burst_r);
           spend_peak_r   <= 1'b0;
         end else begin
-          clamped_peak_r <= clamp_to(refill_peak_r, new_bucket);
+          clamped_peak_r <= clamp_to(refill_peak_r, clamp_low_r, clamp_high_r);
         end
       end else begin
         new_cfg_r.committed <= new_bucket;
@@ -476,7 +481,7 @@ module stm_shaper_table
           clamped_committed_r <= burst_tokens(burst_r);
           spend_committed_r   <= 1'b0;
         end else begin
-          clamped_committed_r <= clamp_to(refill_committed_r, new_bucket);
+          clamped_committed_r <= clamp_to(refill_committed_r, clamp_low_r, clamp_high_r);
         end
       end
     end
