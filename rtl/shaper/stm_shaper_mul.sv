@@ -11,17 +11,19 @@ module stm_shaper_mul #(
     output logic [PRODUCT_W-1:0] o_product
 );
 
-  // Split both operands into bytes
-  localparam int PART_W = 8;
-  localparam int A_PARTS = (A_W + PART_W - 1) / PART_W;
-  localparam int B_PARTS = (B_W + PART_W - 1) / PART_W;
-  localparam int A_FULL_W = A_PARTS * PART_W;
-  localparam int B_FULL_W = B_PARTS * PART_W;
-  localparam int PARTIAL_W = 2 * PART_W;
+  // Split A into nibbles and B into bytes
+  localparam int A_PART_W = 4;
+  localparam int B_PART_W = 8;
+  localparam int A_PARTS = (A_W + A_PART_W - 1) / A_PART_W;
+  localparam int B_PARTS = (B_W + B_PART_W - 1) / B_PART_W;
+  localparam int A_FULL_W = A_PARTS * A_PART_W;
+  localparam int B_FULL_W = B_PARTS * B_PART_W;
+  localparam int PARTIAL_W = A_PART_W + B_PART_W;
 
-  // Partial products of one B byte and every other A byte do not overlap, so
+  // Partial products of one B byte and every third A nibble do not overlap, so
   // each such set is one addend
-  localparam int ADDENDS = 2 * B_PARTS;
+  localparam int SPREAD = (PARTIAL_W + A_PART_W - 1) / A_PART_W;
+  localparam int ADDENDS = SPREAD * B_PARTS;
 
   // The final add is split into segments, whose carries are resolved a cycle later
   localparam int SEGMENTS = 5;
@@ -60,11 +62,12 @@ module stm_shaper_mul #(
     b_r <= b_full;
   end
 
-  // Form every byte-by-byte partial product
+  // Form every partial product
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < B_PARTS; j++) begin
       for (int i = 0; i < A_PARTS; i++) begin
-        partial_r[j][i] <= PARTIAL_W'(a_r[i*PART_W+:PART_W]) * PARTIAL_W'(b_r[j*PART_W+:PART_W]);
+        partial_r[j][i] <= PARTIAL_W'(a_r[i*A_PART_W+:A_PART_W]) *
+            PARTIAL_W'(b_r[j*B_PART_W+:B_PART_W]);
       end
     end
   end
@@ -74,7 +77,8 @@ module stm_shaper_mul #(
     for (int n = 0; n < ADDENDS; n++) addend[n] = '0;
     for (int j = 0; j < B_PARTS; j++) begin
       for (int i = 0; i < A_PARTS; i++) begin
-        addend[2*j+i%2] = addend[2*j+i%2] | (addend_t'(partial_r[j][i]) << ((i + j) * PART_W));
+        addend[SPREAD*j+i%SPREAD] = addend[SPREAD*j+i%SPREAD] |
+            (addend_t'(partial_r[j][i]) << (i * A_PART_W + j * B_PART_W));
       end
     end
   end
