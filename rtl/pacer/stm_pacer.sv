@@ -99,7 +99,9 @@ module stm_pacer
   logic         [        SLOT_W-1:0]               offer_slot;
   logic                                            offer_valid_nxt;
   logic         [        PORT_W-1:0]               offer_port_nxt;
-  logic         [         PORTS-1:0]               offer_hit;
+  logic         [         PORTS-1:0]               offer_pending;
+  logic         [         PORTS-1:0]               balance_positive;
+  logic         [  OFFER_LEFT_W-1:0]               unanswered        [PORTS];
   logic         [         PORTS-1:0]               answer_hit;
   logic         [  OFFER_LEFT_W-1:0]               unanswered_r      [PORTS];
   logic         [  OFFER_LEFT_W-1:0]               left_r            [PORTS];
@@ -186,6 +188,19 @@ module stm_pacer
   assign limit_write = cfg_port_hit && i_cfg_req.write && cfg_port_in_range && !limit_refused;
   assign calendar_write = cfg_calendar_hit && i_cfg_req.write && cfg_slot_in_range && !switch_busy;
 
+  // Take the offer of the last cycle out of the balance and into the counts
+  // The registered offer is charged to the balance, the reservation and the
+  // unanswered count one cycle late, so that the offer choice ends in a
+  // register. A balance with the offer still to come off is positive above 1.
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      offer_pending[port] = offer_valid_r && (int'(offer_port_r) == port);
+      unanswered[port] = unanswered_r[port] + OFFER_LEFT_W'(offer_pending[port]);
+      balance_positive[port] = !balance_r[port][BALANCE_W-1] && (offer_pending[port] ?
+          (balance_r[port][BALANCE_W-2:1] != '0) : (balance_r[port][BALANCE_W-2:0] != '0));
+    end
+  end
+
   // Qualify ports from their own credit balance
   // The backlog flag does not yet show the picks of offers still unanswered, so a port with
   // such offers counts as unclaimed only while the descriptors left after its last answered
@@ -194,10 +209,9 @@ module stm_pacer
     port_qualifies = '0;
     port_unclaimed = '0;
     for (int port = 0; port < PORTS; port++) begin
-      port_qualifies[port] = i_port_backlog[port] && (balance_r[port] > balance_t'(0))
-          && !switch_stop[port];
+      port_qualifies[port] = i_port_backlog[port] && balance_positive[port] && !switch_stop[port];
       port_unclaimed[port] = port_qualifies[port]
-          && ((unanswered_r[port] == '0) || (left_r[port] > unanswered_r[port]));
+          && ((unanswered[port] == '0) || (left_r[port] > unanswered[port]));
     end
     if (!i_datapath_ready || !i_pick_ready) begin
       port_qualifies = '0;
@@ -220,7 +234,6 @@ module stm_pacer
   // Decode per-port events
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
-      offer_hit[port]  = offer_valid_nxt && (int'(offer_port_nxt) == port);
       refuse_hit[port] = i_offer_done && !i_offer_taken && (int'(i_offer_port) == port);
       answer_hit[port] = i_offer_done && (int'(i_offer_port) == port);
       empty_hit[port]  = i_deq_valid && i_deq_empty && (int'(i_deq_port) == port);
@@ -253,8 +266,7 @@ module stm_pacer
       end
     end else begin
       for (int port = 0; port < PORTS; port++) begin
-        unanswered_r[port] <= unanswered_r[port] + OFFER_LEFT_W'(offer_hit[port])
-            - OFFER_LEFT_W'(answer_hit[port]);
+        unanswered_r[port] <= unanswered[port] - OFFER_LEFT_W'(answer_hit[port]);
         if (!i_port_backlog[port]) begin
           left_r[port] <= '0;
         end else if (answer_hit[port] && i_offer_counted) begin
@@ -331,8 +343,6 @@ module stm_pacer
   end
 
   // Update credit balances
-  // The offer bit arrives last, so both outcomes are formed first and the
-  // offer only selects between them. This keeps the reservation in one cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int port = 0; port < PORTS; port++) begin
@@ -352,8 +362,8 @@ module stm_pacer
           base = base + limit_delta_r[port];
           limit_r[port] <= limit_install_r ? shadow_limit[port] : limit_new_r;
         end
-        balance_r[port] <= offer_hit[port] ? base - balance_t'(1) : base;
-        reserved_r[port] <= reserved_r[port] + CREDIT_W'(offer_hit[port])
+        balance_r[port] <= offer_pending[port] ? base - balance_t'(1) : base;
+        reserved_r[port] <= reserved_r[port] + CREDIT_W'(offer_pending[port])
             - CREDIT_W'(refuse_hit[port]) - CREDIT_W'(empty_hit[port]) - CREDIT_W'(send_hit[port]);
         sent_r[port] <= sent_r[port] + CREDIT_W'(send_hit[port]);
       end
@@ -362,7 +372,7 @@ module stm_pacer
 
   // Every offered pick has come back
   always_comb begin
-    o_quiet = 1'b1;
+    o_quiet = !offer_valid_r;
     for (int port = 0; port < PORTS; port++) begin
       if (reserved_r[port] != '0) o_quiet = 1'b0;
     end
@@ -386,7 +396,7 @@ module stm_pacer
     sync_due_wide = '0;
     for (int port = 0; port < PORTS; port++) begin
       outstanding_nz[port] = (sent_r[port] != consumed_r[port]);
-      port_reserved[port] = (reserved_r[port] != '0);
+      port_reserved[port] = (reserved_r[port] != '0) || offer_pending[port];
       sync_due[port] = i_datapath_ready && outstanding_nz[port]
           && (((resync_on_r || switch_stop[port]) && idle_expired_r[port]) || switch_sync[port]);
       sync_due_wide[port] = sync_due[port];
@@ -537,6 +547,7 @@ module stm_pacer
   // Assertion helpers
   // A limit lowered while picks are in flight lets those picks go out over
   // the new limit, so the send check is relaxed until the port drains.
+  logic [PORTS-1:0] offer_hit;
   logic [PORTS-1:0] limit_cut_r;
   logic [PORTS-1:0] balance_matches;
   logic [PORTS-1:0] send_in_limit;
@@ -549,13 +560,15 @@ module stm_pacer
       for (int port = 0; port < PORTS; port++) begin
         if (limit_apply_r[port] && (limit_delta_r[port] < 0)) begin
           limit_cut_r[port] <= 1'b1;
-        end else if (reserved_r[port] == '0) begin
+        end else if ((reserved_r[port] == '0) && !offer_pending[port]) begin
           limit_cut_r[port] <= 1'b0;
         end
       end
     end
   end
 
+  // The registered offer is in neither the balance nor the reservation, so
+  // the two still add up to the limit
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
       logic     [CREDIT_W-1:0] outstanding;
@@ -566,7 +579,9 @@ module stm_pacer
       balance_matches[port] = (balance_r[port] + pending) ==
           (balance_t'(limit_r[port]) - balance_t'(outstanding) - balance_t'(reserved_r[port]));
       send_in_limit[port] = !send_hit[port] || limit_cut_r[port] || (outstanding < limit_r[port]);
-      release_in_flight[port] = (reserved_r[port] >= CREDIT_W'(refuse_hit[port])
+      offer_hit[port] = offer_valid_nxt && (int'(offer_port_nxt) == port);
+      release_in_flight[port] = (reserved_r[port] + CREDIT_W'(offer_pending[port])
+          >= CREDIT_W'(refuse_hit[port])
           + CREDIT_W'(empty_hit[port]) + CREDIT_W'(send_hit[port]));
     end
   end
@@ -584,7 +599,7 @@ module stm_pacer
 
     answer_has_offer :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        answer_hit[port] |-> (unanswered_r[port] != '0));
+        answer_hit[port] |-> (unanswered[port] != '0));
   end
 
   // Offer rules
@@ -594,7 +609,8 @@ module stm_pacer
   offer_qualified :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       offer_valid_nxt |-> (i_datapath_ready && i_pick_ready
-          && i_port_backlog[offer_port_nxt] && (balance_r[offer_port_nxt] > balance_t'(0))
+          && i_port_backlog[offer_port_nxt]
+          && ((balance_r[offer_port_nxt] - balance_t'(offer_pending[offer_port_nxt])) > balance_t'(0))
           && !switch_stop[offer_port_nxt]));
 
   offer_port_exists :
