@@ -107,6 +107,11 @@ module stm_regs
     endcase
   endfunction
 
+  // Word address of a byte address
+  function automatic logic [ADDR_W-1:0] word_of(input logic [ADDR_W-1:0] address);
+    return address & ~ADDR_W'(3);
+  endfunction
+
   // Pack a log entry for reading
   function automatic logic [DATA_W-1:0] log_word(input logic valid, input logic [23:0] entry);
     logic [DATA_W-1:0] word;
@@ -158,6 +163,7 @@ module stm_regs
   logic                           b_valid_r;
   logic        [             1:0] b_resp_r;
   logic                           update_r;
+  logic                           soft_write_r;
   logic                           aw_held_nxt;
   logic                           w_held_nxt;
   logic                           b_valid_nxt;
@@ -166,6 +172,10 @@ module stm_regs
   logic                           ar_ready_r;
   logic                           ar_held_r;
   logic        [      ADDR_W-1:0] ar_addr_r;
+  logic                           read_timeout_log_r;
+  logic                           read_late_log_r;
+  logic                           read_quarantine_log_r;
+  logic                           read_stuck_log_r;
   logic                           r_valid_r;
   logic                           r_valid_nxt;
   logic        [      DATA_W-1:0] r_data_r;
@@ -283,8 +293,7 @@ module stm_regs
     write_ok = write_apply && !write_error;
     command_start = update_r && (write_word == REG_TBL_CMD) && (command != 2'b00);
     o_flush_start = update_r && (write_word == REG_FLUSH) && flush_asked;
-    soft_asked = update_r && (write_word == REG_CTRL) && w_strb_r[0] && w_data_r[CTRL_SOFT_RESET]
-        && !write_error;
+    soft_asked = soft_write_r && !i_switch_busy;
     irq_clear = '0;
     if (update_r && (write_word == REG_IRQ_STATUS)) begin
       irq_clear = IRQ_BITS'(merge('0, w_data_r, w_strb_r));
@@ -301,22 +310,27 @@ module stm_regs
   // Reply in the cycle after both are held and update the register file one
   // cycle later. A read decodes its address in the cycle after acceptance, so
   // the late update keeps the old value for a read accepted with the reply.
+  // A soft reset write is decoded with the reply, because the ports close
+  // from it in the update cycle. Only the switch check is left for then.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      aw_ready_r <= 1'b1;
-      w_ready_r  <= 1'b1;
-      aw_held_r  <= 1'b0;
-      w_held_r   <= 1'b0;
-      b_valid_r  <= 1'b0;
-      b_resp_r   <= RESP_OKAY;
-      update_r   <= 1'b0;
+      aw_ready_r   <= 1'b1;
+      w_ready_r    <= 1'b1;
+      aw_held_r    <= 1'b0;
+      w_held_r     <= 1'b0;
+      b_valid_r    <= 1'b0;
+      b_resp_r     <= RESP_OKAY;
+      update_r     <= 1'b0;
+      soft_write_r <= 1'b0;
     end else begin
-      aw_ready_r <= !aw_held_nxt && !b_valid_nxt;
-      w_ready_r  <= !w_held_nxt && !b_valid_nxt;
-      aw_held_r  <= aw_held_nxt;
-      w_held_r   <= w_held_nxt;
-      b_valid_r  <= b_valid_nxt;
-      update_r   <= write_ok;
+      aw_ready_r   <= !aw_held_nxt && !b_valid_nxt;
+      w_ready_r    <= !w_held_nxt && !b_valid_nxt;
+      aw_held_r    <= aw_held_nxt;
+      w_held_r     <= w_held_nxt;
+      b_valid_r    <= b_valid_nxt;
+      update_r     <= write_ok;
+      soft_write_r <= write_ok && (write_word == REG_CTRL) && w_strb_r[0]
+          && w_data_r[CTRL_SOFT_RESET];
       if (write_apply) begin
         b_resp_r <= write_error ? RESP_SLVERR : RESP_OKAY;
       end
@@ -438,10 +452,15 @@ module stm_regs
     end
   end
 
-  // Take the read address
+  // Take the read address, and decode the reads that pop a log
+  // The pops and the lost counts then start from registers.
   always_ff @(posedge i_clk) begin
     if (ar_take) begin
-      ar_addr_r <= i_axil_araddr;
+      ar_addr_r             <= i_axil_araddr;
+      read_timeout_log_r    <= (word_of(i_axil_araddr) == REG_TIMEOUT_LOG);
+      read_late_log_r       <= (word_of(i_axil_araddr) == REG_LATE_LOG);
+      read_quarantine_log_r <= (word_of(i_axil_araddr) == REG_QUARANTINE_LOG);
+      read_stuck_log_r      <= (word_of(i_axil_araddr) == REG_STUCK_LOG);
     end
   end
 
@@ -525,12 +544,12 @@ module stm_regs
   end
 
   // Keep the oldest 16 reports of each kind; a read of the log removes its oldest entry
-  assign timeout_log_pop = ar_held_r && !timeout_log_empty && (read_word == REG_TIMEOUT_LOG);
+  assign timeout_log_pop = ar_held_r && !timeout_log_empty && read_timeout_log_r;
   assign timeout_log_push = i_timeout_valid && (!timeout_log_full || timeout_log_pop);
-  assign late_log_pop = ar_held_r && !late_log_empty && (read_word == REG_LATE_LOG);
+  assign late_log_pop = ar_held_r && !late_log_empty && read_late_log_r;
   assign late_log_push = i_late_valid && (!late_log_full || late_log_pop);
-  assign o_quarantine_log_pop = ar_held_r && (read_word == REG_QUARANTINE_LOG);
-  assign o_stuck_log_pop = ar_held_r && (read_word == REG_STUCK_LOG);
+  assign o_quarantine_log_pop = ar_held_r && read_quarantine_log_r;
+  assign o_stuck_log_pop = ar_held_r && read_stuck_log_r;
 
   stm_fifo #(
       .WIDTH(LOG_W),
@@ -708,6 +727,19 @@ module stm_regs
   timeout_log_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_timeout_valid && !timeout_log_push |-> timeout_log_full && !timeout_log_pop);
+
+  // Decodes taken a cycle early
+  soft_write_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      soft_write_r == (update_r && (write_word == REG_CTRL) && w_strb_r[0]
+      && w_data_r[CTRL_SOFT_RESET]));
+
+  log_read_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ar_held_r |-> (read_timeout_log_r == (read_word == REG_TIMEOUT_LOG))
+      && (read_late_log_r == (read_word == REG_LATE_LOG))
+      && (read_quarantine_log_r == (read_word == REG_QUARANTINE_LOG))
+      && (read_stuck_log_r == (read_word == REG_STUCK_LOG)));
 
   // Soft reset
   restart_one_cycle :
