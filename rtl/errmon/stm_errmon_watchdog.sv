@@ -369,7 +369,10 @@ module stm_errmon_watchdog
     return result;
   endfunction
 
-  assign advance = !(s2_stuck && !flag_ready);
+  // Hold the sweep while the flag RAM refuses writes, whether or not S2 flags.
+  // A stall on the decision itself would put the age compare in front of
+  // every RAM's read enable.
+  assign advance = flag_ready;
   assign sweep_read = init_done_r && advance && (&spill_empty) && (&map_spill_empty);
 
   always_ff @(posedge i_clk) begin
