@@ -498,7 +498,8 @@ module stm_order
       .ADDR_W(FLOW_IDX_W),
       .DATA_W(ISSUE_W),
       .KEEP_LAST(1'b1),
-      .KEEP_HOT(1'b1)
+      .KEEP_HOT(1'b1),
+      .MATCH_AHEAD(1'b1)
   ) u_issue_wbuf (
       .i_clk(i_clk),
       .i_rst_n(clear_n),
@@ -512,6 +513,7 @@ module stm_order
       .o_wr_data(wq_wr_data),
       .i_wr_ready(issue_wr_ready && sweep_done_r),
       .i_lookup_addr(i1_index),
+      .i_lookup_addr_nxt(issue_fire ? issue_addr : i1_index),
       .o_lookup_hit(issue_fwd_hit),
       .o_lookup_data(issue_fwd_data),
       .i_queued_addr(request_flow),
@@ -637,6 +639,7 @@ module stm_order
       .o_wr_data(mq_wr_data),
       .i_wr_ready(mode_wr_ready && sweep_done_r),
       .i_lookup_addr(c1_flow_r),
+      .i_lookup_addr_nxt(c1_flow_r),
       .o_lookup_hit(mode_fwd_hit),
       .o_lookup_data(mode_fwd_data),
       .i_queued_addr(c1_flow_r),

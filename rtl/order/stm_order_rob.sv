@@ -728,6 +728,7 @@ module stm_order_rob
       .o_wr_data(desc_wr_data),
       .i_wr_ready(desc_wr_ready),
       .i_lookup_addr(release_entry),
+      .i_lookup_addr_nxt(release_entry),
       .o_lookup_hit(desc_fwd_hit),
       .o_lookup_data(desc_fwd_data),
       .i_queued_addr(release_entry),

@@ -6,6 +6,7 @@ module stm_order_wbuf #(
     parameter int DATA_W = 72,
     parameter bit KEEP_LAST = 1'b0,
     parameter bit KEEP_HOT = 1'b0,
+    parameter bit MATCH_AHEAD = 1'b0,
     parameter int COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic               i_clk,
@@ -20,6 +21,7 @@ module stm_order_wbuf #(
     output logic [ DATA_W-1:0] o_wr_data,
     input  logic               i_wr_ready,
     input  logic [ ADDR_W-1:0] i_lookup_addr,
+    input  logic [ ADDR_W-1:0] i_lookup_addr_nxt,
     output logic               o_lookup_hit,
     output logic [ DATA_W-1:0] o_lookup_data,
     input  logic [ ADDR_W-1:0] i_queued_addr,
@@ -54,6 +56,15 @@ module stm_order_wbuf #(
   logic               hot_merge;
   logic               hot_promote;
   logic               hot_flush;
+  logic               hot_moved_nxt;
+
+  // Lookup matches
+  logic [  DEPTH-1:0] direct_queue;
+  logic               direct_hot;
+  logic               direct_last;
+  logic [  DEPTH-1:0] lookup_queue;
+  logic               lookup_hot;
+  logic               lookup_last;
 
   // Keep the record of a flow written in consecutive cycles out of the queue. It is
   // rewritten in place and reaches the RAM only when another such flow takes its
@@ -68,6 +79,8 @@ module stm_order_wbuf #(
     hot_promote = KEEP_HOT && !hot_merge && prev_valid_r && (prev_addr_r == i_push_addr);
   end
 
+  assign hot_moved_nxt = i_rst_n && i_push && hot_promote;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hot_valid_r  <= 1'b0;
@@ -76,7 +89,7 @@ module stm_order_wbuf #(
       prev_valid_r <= 1'b0;
     end else begin
       hot_took_r   <= i_push && (hot_merge || hot_promote);
-      hot_moved_r  <= i_push && hot_promote;
+      hot_moved_r  <= hot_moved_nxt;
       prev_valid_r <= KEEP_HOT && i_push;
       if (hot_flush) begin
         hot_valid_r <= 1'b0;
@@ -153,18 +166,80 @@ module stm_order_wbuf #(
     end
   end
 
+  // Compare the lookup address with every write
+  always_comb begin
+    for (int j = 0; j < DEPTH; j++) begin
+      direct_queue[j] = (addr_r[j] == i_lookup_addr);
+    end
+    direct_hot  = (hot_addr == i_lookup_addr);
+    direct_last = (last_addr_r == i_lookup_addr);
+  end
+
+  // Compare the next cycle's lookup address ahead of the edge instead, with each write
+  // that will stand in a slot after it. The matches then reach the lookup from
+  // registers, and the late push only selects among them.
+  if (MATCH_AHEAD) begin : g_ahead
+    logic [DEPTH-1:0] queue_same;
+    logic [DEPTH-1:0] queue_behind;
+    logic             push_same;
+    logic             hot_same;
+    logic             last_same;
+    logic [DEPTH-1:0] queue_match_r;
+    logic             hot_match_r;
+    logic             last_match_r;
+
+    always_comb begin
+      for (int j = 0; j < DEPTH; j++) begin
+        queue_same[j] = (addr_r[j] == i_lookup_addr_nxt);
+      end
+      queue_behind = queue_same >> 1;
+      push_same    = (i_push_addr == i_lookup_addr_nxt);
+      hot_same     = (hot_addr == i_lookup_addr_nxt);
+      last_same    = (last_addr_r == i_lookup_addr_nxt);
+    end
+
+    always_ff @(posedge i_clk) begin
+      for (int j = 0; j < DEPTH; j++) begin
+        if (int'(slot) == j) begin
+          queue_match_r[j] <= hot_promote ? hot_same : push_same;
+        end else if (pop && (j < DEPTH - 1)) begin
+          queue_match_r[j] <= queue_behind[j];
+        end else begin
+          queue_match_r[j] <= queue_same[j];
+        end
+      end
+      hot_match_r <= hot_moved_nxt ? push_same : hot_same;
+      if (pop || hot_flush) begin
+        last_match_r <= (count_r != '0) ? queue_same[0] : hot_same;
+      end else begin
+        last_match_r <= last_same;
+      end
+    end
+
+    assign lookup_queue = queue_match_r;
+    assign lookup_hot   = hot_match_r;
+    assign lookup_last  = last_match_r;
+  end else begin : g_direct
+    logic unused_lookup_nxt;
+
+    assign unused_lookup_nxt = ^i_lookup_addr_nxt;
+    assign lookup_queue      = direct_queue;
+    assign lookup_hot        = direct_hot;
+    assign lookup_last       = direct_last;
+  end
+
   // Look up the newest write to an address. The hot record is newer than every
   // queued write of its address.
   always_comb begin
-    o_lookup_hit  = last_valid_r && (last_addr_r == i_lookup_addr);
+    o_lookup_hit  = last_valid_r && lookup_last;
     o_lookup_data = last_data_r;
     for (int j = 0; j < DEPTH; j++) begin
-      if ((j < int'(count_r)) && (addr_r[j] == i_lookup_addr)) begin
+      if ((j < int'(count_r)) && lookup_queue[j]) begin
         o_lookup_hit  = 1'b1;
         o_lookup_data = data_r[j];
       end
     end
-    if (KEEP_HOT && hot_valid_r && (hot_addr == i_lookup_addr)) begin
+    if (KEEP_HOT && hot_valid_r && lookup_hot) begin
       o_lookup_hit  = 1'b1;
       o_lookup_data = hot_data;
     end
@@ -185,6 +260,12 @@ module stm_order_wbuf #(
 
   count_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= DEPTH);
+
+  // The matches made ahead hold for the address that the lookup takes
+  lookup_ahead_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      MATCH_AHEAD && (i_lookup_addr == $past(i_lookup_addr_nxt))
+      |-> (lookup_queue == direct_queue) && (lookup_hot == direct_hot) && (lookup_last == direct_last));
 
   // Only the hot record's own flow is rewritten in place
   hot_one_record :
