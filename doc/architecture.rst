@@ -59,7 +59,10 @@ now-serving RAMs of the ordered release and the list state of the scheduler's
 group level. It holds two copies of the banks and a live bit per word in
 registers. A write waits one cycle in a stage and then goes to the copy that
 the cycle's read leaves alone, and a read takes the live copy of its word, so
-a twin RAM never refuses a write. ``o_wr_ready`` is a register, and it falls while the stage
+a twin RAM never refuses a write. The stage also takes a copy of the live
+bits of its bank, with the live bit that is written in that cycle, so that the
+copy choice and the macro rows depend only on registers and the read row.
+``o_wr_ready`` is a register, and it falls while the stage
 holds a write that the full buffer cannot take. Writes still waiting in the
 stage or the buffer are lost in a reset, which is harmless because every unit sweeps its
 RAMs after reset. The bit-flip and refusal hooks exist only in the simulation

@@ -63,7 +63,11 @@ module stm_ram_twin #(
   bank_t                   mark_bank_r;
   row_t                    mark_row_r;
   logic                    mark_copy_r;
-  logic [        ROWS-1:0] stage_live;
+  logic [        ROWS-1:0] stage_live_r;
+  logic [        ROWS-1:0] stage_live_nxt;
+  logic                    mark_same_bank_r;
+  logic                    stage_mark_hit;
+  logic                    stage_read_live;
   logic                    write_copy;
   logic [             1:0] copy_written;
   logic [MACRO_ADDR_W-1:0] stage_bank_addr [2];
@@ -82,6 +86,7 @@ module stm_ram_twin #(
   line_t                   copy_rd_data    [2][BANKS];
 
   // Macro controls
+  logic [       BANKS-1:0] stage_bank_hot_r;
   logic [       BANKS-1:0] bank_read;
   logic [       BANKS-1:0] bank_write      [2];
   logic [       BANKS-1:0] macro_enable    [2];
@@ -101,16 +106,26 @@ module stm_ram_twin #(
     stage_addr_r <= i_wr_addr;
     stage_bank_r <= bank_of(i_wr_addr);
     stage_data_r <= i_wr_data;
+    for (int b = 0; b < BANKS; b++) begin
+      stage_bank_hot_r[b] <= (bank_of(i_wr_addr) == bank_t'(b));
+    end
   end
 
   assign o_wr_ready = 1'b1;
 
-  // Take the stage's bank of live bits with the mark still pending, from registers alone
+  // Copy the live bits of the next stage's bank as the write is staged, with the mark
+  // that lands in this cycle. The mark of the stage's own cycle comes from the write
+  // staged before, and is taken by a compare of its row with the read row alone.
   always_comb begin
-    stage_live = live_r[stage_bank_r];
-    if (mark_valid_r && (mark_bank_r == stage_bank_r)) begin
-      stage_live[mark_row_r] = mark_copy_r;
+    stage_live_nxt = live_r[bank_of(i_wr_addr)];
+    if (mark_valid_r && (mark_bank_r == bank_of(i_wr_addr))) begin
+      stage_live_nxt[mark_row_r] = mark_copy_r;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stage_live_r     <= stage_live_nxt;
+    mark_same_bank_r <= stage_valid_r && (stage_bank_r == bank_of(i_wr_addr));
   end
 
   // Write the copy that the read leaves alone. The read takes the live copy of
@@ -119,9 +134,11 @@ module stm_ram_twin #(
   // either copy does. The late read address only picks one of the stage's
   // live bits, and the read enable stays off the choice.
   always_comb begin
-    read_bank  = bank_of(i_rd_addr);
-    read_row   = row_of(i_rd_addr);
-    write_copy = !stage_live[read_row];
+    read_bank       = bank_of(i_rd_addr);
+    read_row        = row_of(i_rd_addr);
+    stage_mark_hit  = mark_same_bank_r && (mark_row_r == read_row);
+    stage_read_live = stage_mark_hit ? mark_copy_r : stage_live_r[read_row];
+    write_copy      = !stage_read_live;
     copy_written[0] = !write_copy;
     copy_written[1] = write_copy;
     for (int c = 0; c < 2; c++) begin
@@ -161,10 +178,9 @@ module stm_ram_twin #(
     for (int b = 0; b < BANKS; b++) begin
       bank_read[b] = i_rd_en && (read_bank == bank_t'(b));
       for (int c = 0; c < 2; c++) begin
-        bank_write[c][b] = stage_valid_r && (stage_bank_r == bank_t'(b)) && copy_written[c];
-        macro_enable[c][b] = bank_read[b] || (stage_valid_r && (stage_bank_r == bank_t'(b)));
-        macro_addr[c][b] = (stage_bank_r == bank_t'(b)) ? stage_bank_addr[c]
-                                                        : MACRO_ADDR_W'(read_row);
+        bank_write[c][b] = stage_valid_r && stage_bank_hot_r[b] && copy_written[c];
+        macro_enable[c][b] = bank_read[b] || (stage_valid_r && stage_bank_hot_r[b]);
+        macro_addr[c][b] = stage_bank_hot_r[b] ? stage_bank_addr[c] : MACRO_ADDR_W'(read_row);
       end
     end
   end
