@@ -262,10 +262,13 @@ module stm_order_wbuf #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= DEPTH);
 
   // The matches made ahead hold for the address that the lookup takes
-  lookup_ahead_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      MATCH_AHEAD && (i_lookup_addr == $past(i_lookup_addr_nxt))
-      |-> (lookup_queue == direct_queue) && (lookup_hot == direct_hot) && (lookup_last == direct_last));
+  if (MATCH_AHEAD) begin : g_ahead_check
+    lookup_ahead_exact :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_lookup_addr == $past(i_lookup_addr_nxt))
+        |-> (lookup_queue == direct_queue) && (lookup_hot == direct_hot)
+            && (lookup_last == direct_last));
+  end
 
   // Only the hot record's own flow is rewritten in place
   hot_one_record :
