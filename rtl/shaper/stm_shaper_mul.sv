@@ -11,22 +11,24 @@ module stm_shaper_mul #(
     output logic [PRODUCT_W-1:0] o_product
 );
 
-  // Split both operands into bytes
-  localparam int PART_W = 8;
-  localparam int A_PARTS = (A_W + PART_W - 1) / PART_W;
-  localparam int B_PARTS = (B_W + PART_W - 1) / PART_W;
-  localparam int A_FULL_W = A_PARTS * PART_W;
-  localparam int B_FULL_W = B_PARTS * PART_W;
-  localparam int PARTIAL_W = 2 * PART_W;
+  // Split A into nibbles and B into bytes
+  localparam int A_PART_W = 4;
+  localparam int B_PART_W = 8;
+  localparam int A_PARTS = (A_W + A_PART_W - 1) / A_PART_W;
+  localparam int B_PARTS = (B_W + B_PART_W - 1) / B_PART_W;
+  localparam int A_FULL_W = A_PARTS * A_PART_W;
+  localparam int B_FULL_W = B_PARTS * B_PART_W;
+  localparam int PARTIAL_W = A_PART_W + B_PART_W;
 
-  // Partial products of one B byte and every other A byte do not overlap, so
+  // Partial products of one B byte and every third A nibble do not overlap, so
   // each such set is one addend
-  localparam int ADDENDS = 2 * B_PARTS;
+  localparam int SPREAD = (PARTIAL_W + A_PART_W - 1) / A_PART_W;
+  localparam int ADDENDS = SPREAD * B_PARTS;
 
-  // The final add is split into three segments, whose carries are resolved a
-  // cycle later
-  localparam int SEGMENT = (PRODUCT_W + 2) / 3;
-  localparam int TOP_W = PRODUCT_W - 2 * SEGMENT;
+  // The final add is split into segments, whose carries are resolved a cycle later
+  localparam int SEGMENTS = 5;
+  localparam int SEGMENT = (PRODUCT_W + SEGMENTS - 1) / SEGMENTS;
+  localparam int FULL_W = SEGMENTS * SEGMENT;
 
   typedef logic [PARTIAL_W-1:0] partial_t;
   typedef logic [PRODUCT_W-1:0] addend_t;
@@ -40,16 +42,16 @@ module stm_shaper_mul #(
   addend_t                 level          [ADDENDS];
   addend_t                 save_sum;
   addend_t                 save_carry;
-  logic     [   SEGMENT:0] low_sum;
-  logic     [   SEGMENT:0] middle_sum;
-  logic     [   TOP_W-1:0] top_sum;
-  logic     [ SEGMENT-1:0] low_r;
-  logic     [ SEGMENT-1:0] middle_r;
-  logic     [   TOP_W-1:0] top_r;
-  logic                    low_carry_r;
-  logic                    middle_carry_r;
-  logic                    middle_full_r;
-  logic                    top_carry;
+  logic     [  FULL_W-1:0] sum_word;
+  logic     [  FULL_W-1:0] carry_word;
+  logic     [SEGMENTS-1:0][SEGMENT-1:0] part_r;
+  logic     [SEGMENTS-1:0] part_carry_r;
+  logic     [SEGMENTS-1:0] part_full_r;
+  logic     [SEGMENTS-1:0] carry_in;
+  // The top segment is padded to the width of the others
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [  FULL_W-1:0] product;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign a_full = A_FULL_W'(i_a);
   assign b_full = B_FULL_W'(i_b);
@@ -60,11 +62,12 @@ module stm_shaper_mul #(
     b_r <= b_full;
   end
 
-  // Form every byte-by-byte partial product
+  // Form every partial product
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < B_PARTS; j++) begin
       for (int i = 0; i < A_PARTS; i++) begin
-        partial_r[j][i] <= PARTIAL_W'(a_r[i*PART_W+:PART_W]) * PARTIAL_W'(b_r[j*PART_W+:PART_W]);
+        partial_r[j][i] <= PARTIAL_W'(a_r[i*A_PART_W+:A_PART_W]) *
+            PARTIAL_W'(b_r[j*B_PART_W+:B_PART_W]);
       end
     end
   end
@@ -74,7 +77,8 @@ module stm_shaper_mul #(
     for (int n = 0; n < ADDENDS; n++) addend[n] = '0;
     for (int j = 0; j < B_PARTS; j++) begin
       for (int i = 0; i < A_PARTS; i++) begin
-        addend[2*j+i%2] = addend[2*j+i%2] | (addend_t'(partial_r[j][i]) << ((i + j) * PART_W));
+        addend[SPREAD*j+i%SPREAD] = addend[SPREAD*j+i%SPREAD] |
+            (addend_t'(partial_r[j][i]) << (i * A_PART_W + j * B_PART_W));
       end
     end
   end
@@ -110,27 +114,33 @@ module stm_shaper_mul #(
   end
 
   // Add each segment on its own
-  assign low_sum = (SEGMENT + 1)'(save_sum[0+:SEGMENT]) + (SEGMENT + 1)'(save_carry[0+:SEGMENT]);
-  assign middle_sum = (SEGMENT + 1)'(save_sum[SEGMENT+:SEGMENT]) +
-      (SEGMENT + 1)'(save_carry[SEGMENT+:SEGMENT]);
-  assign top_sum = save_sum[PRODUCT_W-1-:TOP_W] + save_carry[PRODUCT_W-1-:TOP_W];
+  assign sum_word   = FULL_W'(save_sum);
+  assign carry_word = FULL_W'(save_carry);
 
   always_ff @(posedge i_clk) begin
-    low_r          <= low_sum[SEGMENT-1:0];
-    low_carry_r    <= low_sum[SEGMENT];
-    middle_r       <= middle_sum[SEGMENT-1:0];
-    middle_carry_r <= middle_sum[SEGMENT];
-    middle_full_r  <= &(save_sum[SEGMENT+:SEGMENT] ^ save_carry[SEGMENT+:SEGMENT]);
-    top_r          <= top_sum;
+    for (int k = 0; k < SEGMENTS; k++) begin
+      {part_carry_r[k], part_r[k]} <= (SEGMENT + 1)'(sum_word[k*SEGMENT+:SEGMENT]) +
+          (SEGMENT + 1)'(carry_word[k*SEGMENT+:SEGMENT]);
+      part_full_r[k] <= &(sum_word[k*SEGMENT+:SEGMENT] ^ carry_word[k*SEGMENT+:SEGMENT]);
+    end
   end
 
-  // Carry into the top segment, from the middle one or through it. The middle
-  // sum is all ones exactly when its two words differ in every bit, which
-  // needs no carry chain.
-  assign top_carry = middle_carry_r || (low_carry_r && middle_full_r);
+  // Carry into each segment, from the one below or through it. A segment's sum is all ones
+  // exactly when its two words differ in every bit, which needs no carry chain.
+  always_comb begin
+    logic carry;
+    carry = 1'b0;
+    for (int k = 0; k < SEGMENTS; k++) begin
+      carry_in[k] = carry;
+      carry = part_carry_r[k] || (carry && part_full_r[k]);
+    end
+    for (int k = 0; k < SEGMENTS; k++) begin
+      product[k*SEGMENT+:SEGMENT] = part_r[k] + SEGMENT'(carry_in[k]);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    o_product <= {top_r + TOP_W'(top_carry), middle_r + SEGMENT'(low_carry_r), low_r};
+    o_product <= product[PRODUCT_W-1:0];
   end
 
 endmodule
