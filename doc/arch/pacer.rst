@@ -26,8 +26,8 @@ unanswered offers.
 Pipeline
 --------
 
-The offer loop closes in one cycle. Everything else is registered once on the
-way in or out.
+The offer loop closes in one cycle, through the offer register. Everything
+else is registered once on the way in or out.
 
 .. list-table::
    :header-rows: 1
@@ -106,11 +106,14 @@ Credits
 
 The balance of a port always equals its limit, less its outstanding count
 ``(sent - consumed) mod 65536``, less its reserved offers. It is kept as its own
-register so that the offer loop only has to test its sign. An offer subtracts
-one in the same cycle, so the next offer already sees it. Both candidate
-values of the new balance (with and without the offer) are formed before the
-search ends and the offer bit selects one of them, which keeps the adder out of
-the loop's tail.
+register so that the offer loop only has to test its sign. The registered
+offer is charged one cycle later to the balance, the reserved count and the
+unanswered count, so the offer search ends in the offer register and no adder
+follows it. While the offer register holds a port, that port qualifies only
+with a balance above one, its reservation counts one more, and the quiet flag
+stays low. The unclaimed test of each port is registered twice, for the next
+cycle with and without an offer of the port, and the offer register selects
+one of them.
 
 A send leaves the balance unchanged, because one reserved credit turns into one
 outstanding descriptor. A refused offer and an empty pick each give one credit
@@ -181,11 +184,11 @@ Hazards
 ============================================ ============================================================
 Case                                         Resolution
 ============================================ ============================================================
-Offers in consecutive cycles for one port    The credit is reserved at the offer, inside the one-cycle
-with one credit left                         loop, so the second offer sees a zero balance.
+Offers in consecutive cycles for one port    The offer register still holds the first offer, so the port
+with one credit left                         needs a balance above one and the second offer is not made.
 Offer for a port whose last descriptors are  The port counts as claimed and is passed over while another
-claimed by unanswered offers                 qualifying port is unclaimed. The count of unanswered offers
-                                             is updated inside the loop, like the balance.
+claimed by unanswered offers                 qualifying port is unclaimed. The test allows for the offer
+                                             in the offer register, like the balance.
 Credit return and offer for one port in a    The return adds its step and the offer subtracts one in the
 cycle                                        same update.
 Two credit returns of one port back to back  The consumed count is written in the stage that computes

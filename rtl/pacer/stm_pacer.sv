@@ -99,9 +99,14 @@ module stm_pacer
   logic         [        SLOT_W-1:0]               offer_slot;
   logic                                            offer_valid_nxt;
   logic         [        PORT_W-1:0]               offer_port_nxt;
-  logic         [         PORTS-1:0]               offer_pending;
+  logic         [         PORTS-1:0]               offer_hit;
+  logic         [         PORTS-1:0]               offer_pending_r;
   logic         [         PORTS-1:0]               balance_positive;
   logic         [  OFFER_LEFT_W-1:0]               unanswered        [PORTS];
+  logic         [  OFFER_LEFT_W-1:0]               unanswered_nxt    [PORTS];
+  logic         [  OFFER_LEFT_W-1:0]               left_nxt          [PORTS];
+  logic         [         PORTS-1:0]               room_idle_r;
+  logic         [         PORTS-1:0]               room_offered_r;
   logic         [         PORTS-1:0]               answer_hit;
   logic         [  OFFER_LEFT_W-1:0]               unanswered_r      [PORTS];
   logic         [  OFFER_LEFT_W-1:0]               left_r            [PORTS];
@@ -194,9 +199,8 @@ module stm_pacer
   // register. A balance with the offer still to come off is positive above 1.
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
-      offer_pending[port] = offer_valid_r && (int'(offer_port_r) == port);
-      unanswered[port] = unanswered_r[port] + OFFER_LEFT_W'(offer_pending[port]);
-      balance_positive[port] = !balance_r[port][BALANCE_W-1] && (offer_pending[port] ?
+      unanswered[port] = unanswered_r[port] + OFFER_LEFT_W'(offer_pending_r[port]);
+      balance_positive[port] = !balance_r[port][BALANCE_W-1] && (offer_pending_r[port] ?
           (balance_r[port][BALANCE_W-2:1] != '0) : (balance_r[port][BALANCE_W-2:0] != '0));
     end
   end
@@ -211,7 +215,7 @@ module stm_pacer
     for (int port = 0; port < PORTS; port++) begin
       port_qualifies[port] = i_port_backlog[port] && balance_positive[port] && !switch_stop[port];
       port_unclaimed[port] = port_qualifies[port]
-          && ((unanswered[port] == '0) || (left_r[port] > unanswered[port]));
+          && (offer_pending_r[port] ? room_offered_r[port] : room_idle_r[port]);
     end
     if (!i_datapath_ready || !i_pick_ready) begin
       port_qualifies = '0;
@@ -234,6 +238,7 @@ module stm_pacer
   // Decode per-port events
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
+      offer_hit[port]  = offer_valid_nxt && (int'(offer_port_nxt) == port);
       refuse_hit[port] = i_offer_done && !i_offer_taken && (int'(i_offer_port) == port);
       answer_hit[port] = i_offer_done && (int'(i_offer_port) == port);
       empty_hit[port]  = i_deq_valid && i_deq_empty && (int'(i_deq_port) == port);
@@ -242,36 +247,55 @@ module stm_pacer
     end
   end
 
-  // Step the calendar pointer and register the offer
+  // Step the calendar pointer and register the offer, also as one bit per port
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      slot_r        <= '0;
-      offer_valid_r <= 1'b0;
-      offer_port_r  <= '0;
+      slot_r          <= '0;
+      offer_valid_r   <= 1'b0;
+      offer_port_r    <= '0;
+      offer_pending_r <= '0;
     end else begin
-      slot_r        <= slot_r + 1'b1;
-      offer_valid_r <= offer_valid_nxt;
-      offer_port_r  <= offer_port_nxt;
+      slot_r          <= slot_r + 1'b1;
+      offer_valid_r   <= offer_valid_nxt;
+      offer_port_r    <= offer_port_nxt;
+      offer_pending_r <= offer_hit;
     end
   end
 
   // Count unanswered offers and keep what the last answer left
   // A port without backlog has nothing left, which also clears a count that descriptors
   // leaving without a pick (a walk, a block) have made too high.
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      unanswered_nxt[port] = unanswered[port] - OFFER_LEFT_W'(answer_hit[port]);
+      if (!i_port_backlog[port]) begin
+        left_nxt[port] = '0;
+      end else if (answer_hit[port] && i_offer_counted) begin
+        left_nxt[port] = i_offer_left;
+      end else begin
+        left_nxt[port] = left_r[port];
+      end
+    end
+  end
+
+  // Compare what is left with the unanswered count ahead, with and without an
+  // offer made in this cycle, so that the offer choice only selects
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      room_idle_r    <= '1;
+      room_offered_r <= '0;
       for (int port = 0; port < PORTS; port++) begin
         unanswered_r[port] <= '0;
         left_r[port]       <= '0;
       end
     end else begin
       for (int port = 0; port < PORTS; port++) begin
-        unanswered_r[port] <= unanswered[port] - OFFER_LEFT_W'(answer_hit[port]);
-        if (!i_port_backlog[port]) begin
-          left_r[port] <= '0;
-        end else if (answer_hit[port] && i_offer_counted) begin
-          left_r[port] <= i_offer_left;
-        end
+        logic [OFFER_LEFT_W-1:0] offered;
+        offered = unanswered_nxt[port] + 1'b1;
+        unanswered_r[port]   <= unanswered_nxt[port];
+        left_r[port]         <= left_nxt[port];
+        room_idle_r[port]    <= (unanswered_nxt[port] == '0) || (left_nxt[port] > unanswered_nxt[port]);
+        room_offered_r[port] <= (offered == '0) || (left_nxt[port] > offered);
       end
     end
   end
@@ -362,8 +386,8 @@ module stm_pacer
           base = base + limit_delta_r[port];
           limit_r[port] <= limit_install_r ? shadow_limit[port] : limit_new_r;
         end
-        balance_r[port] <= offer_pending[port] ? base - balance_t'(1) : base;
-        reserved_r[port] <= reserved_r[port] + CREDIT_W'(offer_pending[port])
+        balance_r[port] <= offer_pending_r[port] ? base - balance_t'(1) : base;
+        reserved_r[port] <= reserved_r[port] + CREDIT_W'(offer_pending_r[port])
             - CREDIT_W'(refuse_hit[port]) - CREDIT_W'(empty_hit[port]) - CREDIT_W'(send_hit[port]);
         sent_r[port] <= sent_r[port] + CREDIT_W'(send_hit[port]);
       end
@@ -396,7 +420,7 @@ module stm_pacer
     sync_due_wide = '0;
     for (int port = 0; port < PORTS; port++) begin
       outstanding_nz[port] = (sent_r[port] != consumed_r[port]);
-      port_reserved[port] = (reserved_r[port] != '0) || offer_pending[port];
+      port_reserved[port] = (reserved_r[port] != '0) || offer_pending_r[port];
       sync_due[port] = i_datapath_ready && outstanding_nz[port]
           && (((resync_on_r || switch_stop[port]) && idle_expired_r[port]) || switch_sync[port]);
       sync_due_wide[port] = sync_due[port];
@@ -547,11 +571,11 @@ module stm_pacer
   // Assertion helpers
   // A limit lowered while picks are in flight lets those picks go out over
   // the new limit, so the send check is relaxed until the port drains.
-  logic [PORTS-1:0] offer_hit;
   logic [PORTS-1:0] limit_cut_r;
   logic [PORTS-1:0] balance_matches;
   logic [PORTS-1:0] send_in_limit;
   logic [PORTS-1:0] release_in_flight;
+  logic [PORTS_MAX-1:0] room_now;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -560,7 +584,7 @@ module stm_pacer
       for (int port = 0; port < PORTS; port++) begin
         if (limit_apply_r[port] && (limit_delta_r[port] < 0)) begin
           limit_cut_r[port] <= 1'b1;
-        end else if ((reserved_r[port] == '0) && !offer_pending[port]) begin
+        end else if ((reserved_r[port] == '0) && !offer_pending_r[port]) begin
           limit_cut_r[port] <= 1'b0;
         end
       end
@@ -570,17 +594,18 @@ module stm_pacer
   // The registered offer is in neither the balance nor the reservation, so
   // the two still add up to the limit
   always_comb begin
+    room_now = '0;
     for (int port = 0; port < PORTS; port++) begin
       logic     [CREDIT_W-1:0] outstanding;
       balance_t                pending;
+      room_now[port] = (unanswered[port] == '0) || (left_r[port] > unanswered[port]);
       outstanding = sent_r[port] - consumed_r[port];
       pending = (crd_apply_r && (int'(crd_apply_port_r) == port)) ?
           balance_t'(crd_delta_r) : balance_t'(0);
       balance_matches[port] = (balance_r[port] + pending) ==
           (balance_t'(limit_r[port]) - balance_t'(outstanding) - balance_t'(reserved_r[port]));
       send_in_limit[port] = !send_hit[port] || limit_cut_r[port] || (outstanding < limit_r[port]);
-      offer_hit[port] = offer_valid_nxt && (int'(offer_port_nxt) == port);
-      release_in_flight[port] = (reserved_r[port] + CREDIT_W'(offer_pending[port])
+      release_in_flight[port] = (reserved_r[port] + CREDIT_W'(offer_pending_r[port])
           >= CREDIT_W'(refuse_hit[port])
           + CREDIT_W'(empty_hit[port]) + CREDIT_W'(send_hit[port]));
     end
@@ -603,6 +628,14 @@ module stm_pacer
   end
 
   // Offer rules
+  offer_pending_decoded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      offer_pending_r == (PORTS'(offer_valid_r) << offer_port_r));
+
+  claim_room_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      port_unclaimed == (port_qualifies & room_now));
+
   one_offer_per_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(offer_hit));
 
@@ -610,7 +643,7 @@ module stm_pacer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       offer_valid_nxt |-> (i_datapath_ready && i_pick_ready
           && i_port_backlog[offer_port_nxt]
-          && ((balance_r[offer_port_nxt] - balance_t'(offer_pending[offer_port_nxt])) > balance_t'(0))
+          && ((balance_r[offer_port_nxt] - balance_t'(offer_pending_r[offer_port_nxt])) > balance_t'(0))
           && !switch_stop[offer_port_nxt]));
 
   offer_port_exists :
