@@ -161,6 +161,14 @@ between the read and the decision cancels the decision, because the words read
 do not hold it. Time stamps are ``TIME_W`` = 48 bits, so they never wrap in
 practice.
 
+The age test is made a cycle ahead. A register holds the latest start that
+has waited the interval in the next cycle, and each stamp read (or the start
+held in a stalled second stage) is compared with it into a register, so the
+decision reads a flag. The interval therefore takes effect two cycles after
+its register changes. The sweep pauses whenever the flag RAM refuses writes,
+whether or not the queue at the decision is flagged, so that the age test does
+not reach the read enables of the RAMs.
+
 A queue is flagged at the first visit after its wait reaches the interval, so
 at most ``QUEUES`` cycles plus the two-cycle pipeline and any pause for a spill
 FIFO later. The sweep starts after an initialization pass that writes every

@@ -335,6 +335,11 @@ module stm_errmon_watchdog
   flag_t                      s2_flag_r;
   logic                       s2_backlog_r;
   logic                       s2_stuck;
+  stamp_t                     bound_r;
+  logic                       bound_ok_r;
+  logic                       interval_on_r;
+  logic                       s2_interval_on_r;
+  logic                       s2_old_r;
   logic                       s1_fwd_r;
   logic        [ GROUP_W-1:0] s1_fwd_group_r;
   logic        [ GROUP_W-1:0] s1_group;
@@ -449,13 +454,38 @@ module stm_errmon_watchdog
     end
   end
 
+  // Decide a cycle ahead whether the start at S2 is old enough
+  // The latest start that has waited the interval in the next cycle is kept
+  // in a register, so S2 compares its start with it at S1 and the decision
+  // takes a register. The interval is used two cycles late.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bound_r          <= '0;
+      bound_ok_r       <= 1'b0;
+      interval_on_r    <= 1'b0;
+      s2_interval_on_r <= 1'b0;
+      s2_old_r         <= 1'b0;
+    end else begin
+      bound_r          <= now_r + stamp_t'(2) - stamp_t'(i_interval);
+      bound_ok_r       <= ({1'b0, now_r} + (TIME_W + 1)'(2)) >= (TIME_W + 1)'(i_interval);
+      interval_on_r    <= (i_interval != '0);
+      s2_interval_on_r <= interval_on_r;
+      if (advance) begin
+        s2_old_r <= bound_ok_r && (stamp_rd[EVENT_RISE] <= bound_r)
+                 && (stamp_rd[EVENT_PICK] <= bound_r);
+      end else begin
+        s2_old_r <= bound_ok_r && (s2_start_r <= bound_r);
+      end
+    end
+  end
+
   // Flag a backlogged queue that waited the interval, once per start
   assign s2_stuck = s2_valid_r && s2_backlog_r && !i_quarantined[s2_queue_r] && !i_held[s2_queue_r]
                   && !s2_parent_held
                   && !s2_recent
                   && !(i_flush_active && (queue_addr(
       i_flush_queue
-  ) == s2_queue_r)) && (i_interval != '0) && ((now_r - s2_start_r) >= stamp_t'(i_interval)) &&
+  ) == s2_queue_r)) && s2_interval_on_r && s2_old_r &&
       !(s2_flag_r.valid && (s2_flag_r.start == s2_start_r));
 
   always_comb begin
@@ -493,10 +523,25 @@ module stm_errmon_watchdog
   // Assertions
   // ---------------------------------------------------------------------------
 
-  // A flagged queue has waited at least the interval
+`ifndef SYNTHESIS
+  // A flagged queue has waited at least the interval, as the sweep takes it
+  logic [31:0] interval_d1_r;
+  logic [31:0] interval_d2_r;
+
+  always_ff @(posedge i_clk) begin
+    interval_d1_r <= i_interval;
+    interval_d2_r <= interval_d1_r;
+  end
+
   flag_after_interval :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_stuck_valid |-> (now_r - s2_start_r) >= stamp_t'(i_interval));
+      o_stuck_valid |-> (now_r - s2_start_r) >= stamp_t'(interval_d2_r));
+
+  age_decided_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s2_valid_r && $past(i_rst_n, 2)) |-> (s2_old_r == ((now_r - s2_start_r) >= stamp_t'(interval_d2_r)))
+      && (s2_interval_on_r == (interval_d2_r != '0)));
+`endif
 
   no_flag_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stuck_valid |-> init_done_r);
