@@ -47,7 +47,9 @@ list ``rtl/asap7.f``). The bank of a word is the XOR of its address's slices of
 bank-number width, so that the class lists of many nodes do not share one bank.
 A RAM of 256 words or more has at least 16 banks, and fills its macros only in
 part where it needs to, so that a write rarely meets a read of its bank. A read
-takes its bank in the cycle it is asked for. Every write is first held for one
+takes its bank in the cycle it is asked for, and registers one select for each
+bank and one for a hit in the write buffer, so the multiplexer of the read data
+starts from registers that are already decoded. Every write is first held for one
 cycle in a stage register, where its bank is computed, so that the late write
 enables of the units do not pass through the bank selection. From the stage a
 write goes to its macro, or waits in a four-entry write buffer while its bank

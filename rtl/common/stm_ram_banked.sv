@@ -116,8 +116,9 @@ module stm_ram_banked #(
   logic                           rd_pending_r;
   logic                           rd_hit_r;
   logic        [       WIDTH-1:0] rd_hit_data_r;
-  bank_t                          rd_bank_r;
+  logic        [       BANKS-1:0] rd_from_bank_r;
   logic        [       WIDTH-1:0] rd_hold_r;
+  line_t                          rd_bank_data;
   line_t                          bank_rd_data      [       BANKS];
 
   // Write side
@@ -443,20 +444,26 @@ module stm_ram_banked #(
     end
   end
 
-  // Register the read's bank and buffer hit
+  // Register the read's buffer hit, and its bank as one select per bank
+  // The selects are decoded here, so the output multiplexer starts from
+  // registers that each drive only their own bank's word.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_pending_r <= 1'b0;
+      rd_pending_r   <= 1'b0;
+      rd_hit_r       <= 1'b0;
+      rd_from_bank_r <= '0;
     end else begin
       rd_pending_r <= i_rd_en;
+      rd_hit_r     <= i_rd_en && rd_hit;
+      for (int b = 0; b < BANKS; b++) begin
+        rd_from_bank_r[b] <= i_rd_en && !rd_hit && (read_bank == bank_t'(b));
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_rd_en) begin
-      rd_hit_r      <= rd_hit;
       rd_hit_data_r <= rd_hit_data;
-      rd_bank_r     <= read_bank;
     end
   end
 
@@ -468,18 +475,22 @@ module stm_ram_banked #(
   end
 
   always_comb begin
-    if (!rd_pending_r) begin
-      o_rd_data = rd_hold_r;
-    end else if (rd_hit_r) begin
-      o_rd_data = rd_hit_data_r;
-    end else begin
-      o_rd_data = WIDTH'(bank_rd_data[rd_bank_r]);
+    rd_bank_data = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      rd_bank_data |= bank_rd_data[b] & {$bits(line_t){rd_from_bank_r[b]}};
     end
+    o_rd_data = (rd_hold_r & {WIDTH{!rd_pending_r}}) | (rd_hit_data_r & {WIDTH{rd_hit_r}})
+              | WIDTH'(rd_bank_data);
   end
 
   if (ROW_W > MACRO_ADDR_W) begin : g_bad_size
     $error("stm_ram_banked: %0d words do not fit %0d banks of %0d", DEPTH, BANKS, MACRO_DEPTH);
   end
+
+  // Exactly one source drives the read data
+  one_read_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot({!rd_pending_r, rd_hit_r, rd_from_bank_r}));
 
   one_entry_per_address :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> $onehot0(rd_match));
