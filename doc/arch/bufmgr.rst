@@ -304,7 +304,16 @@ The ECC event counters of ``o_cnt`` are updated one cycle after the ECC
 outputs, to keep their adders off the decoder's path. For the same reason the
 accepted and drop counters are updated one cycle after M. The ECC counters
 count the descriptor memory and link copy 0 only, and the register block shows
-the error monitor's counts instead.
+the error monitor's counts instead. The dequeued and ECC drop counts change in
+the cycle that frees their entry, because the audit adds them to the entries
+in flight. Each keeps its next value in a second register, so the decoder's
+flag only selects it.
+
+The descriptor scrubber fills its free write-back entry with the corrected word
+in every cycle and lets only the entry's valid bit wait for the decoder's flag.
+The link scrubber sets an entry's bit in its linked map a cycle after the link
+write: it reads the map word in the cycle after the write and writes it back a
+cycle later, so the admission decision does not reach the map's address.
 
 Errors and flush
 ----------------

@@ -125,7 +125,7 @@ module stm_bufmgr_scrub
   assign o_fix_waiting = i_fix_valid && (back_match != '0);
   assign load_scrub = read_r && i_single;
   assign load = load_scrub || (i_fix_valid && !o_fix_waiting);
-  assign load_addr = load_scrub ? read_addr_r : i_fix_addr;
+  assign load_addr = read_r ? read_addr_r : i_fix_addr;
 
   always_comb begin
     load_room = 1'b0;
@@ -185,8 +185,11 @@ module stm_bufmgr_scrub
     end
   end
 
+  // Fill the free entry in every cycle, and let only its valid bit wait for
+  // the decoder's flag. The entry is free, so a word that is not taken harms
+  // nothing.
   always_ff @(posedge i_clk) begin
-    if (load && load_room) begin
+    if (load_room) begin
       back_addr_r[load_sel] <= load_addr;
       back_data_r[load_sel] <= i_data;
     end

@@ -52,8 +52,10 @@ module stm_bufmgr_scrub_link
   // Linked map: set the bit of every entry whose link is written
   // ---------------------------------------------------------------------------
 
-  logic                         set_r;
+  logic                         set_read_r;
   stm_entry_t                   set_entry_r;
+  logic                         set_write_r;
+  stm_entry_t                   set_write_entry_r;
   logic                         map_rd_en;
   map_addr_t                    map_rd_addr;
   logic       [   MAP_BITS-1:0] map_rd_data;
@@ -81,14 +83,17 @@ module stm_bufmgr_scrub_link
   logic                         back_write;
   logic                         has_used;
 
-  // Read the word of a set in its own cycle, and write it with the bit a
-  // cycle later. The map forwards the write of the cycle to a read of the same
-  // word, so sets in back-to-back cycles are merged.
+  // Read the word of a set in the cycle after its link write, and write it
+  // with the bit a cycle later. The map forwards the write of the cycle to a
+  // read of the same word, so sets in back-to-back cycles are merged. The link
+  // write is registered first because it ends the admission decision.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      set_r <= 1'b0;
+      set_read_r  <= 1'b0;
+      set_write_r <= 1'b0;
     end else begin
-      set_r <= i_link_we;
+      set_read_r  <= i_link_we;
+      set_write_r <= set_read_r;
     end
   end
 
@@ -96,11 +101,14 @@ module stm_bufmgr_scrub_link
     if (i_link_we) begin
       set_entry_r <= i_link_addr;
     end
+    if (set_read_r) begin
+      set_write_entry_r <= set_entry_r;
+    end
   end
 
   // The scrubber reads the map in cycles without a set
-  assign map_rd_en   = i_link_we || map_read;
-  assign map_rd_addr = i_link_we ? word_of(i_link_addr) : word_of(addr_r);
+  assign map_rd_en   = set_read_r || map_read;
+  assign map_rd_addr = set_read_r ? word_of(set_entry_r) : word_of(addr_r);
 
   stm_ram_queued #(
       .DEPTH       (MAP_WORDS),
@@ -117,9 +125,9 @@ module stm_bufmgr_scrub_link
       .i_rd_en(map_rd_en),
       .i_rd_addr(map_rd_addr),
       .o_rd_data(map_rd_data),
-      .i_wr_en(set_r),
-      .i_wr_addr(word_of(set_entry_r)),
-      .i_wr_data(map_rd_data | (MAP_BITS'(1) << set_entry_r[BIT_W-1:0])),
+      .i_wr_en(set_write_r),
+      .i_wr_addr(word_of(set_write_entry_r)),
+      .i_wr_data(map_rd_data | (MAP_BITS'(1) << set_write_entry_r[BIT_W-1:0])),
       .o_wr_ready(map_wr_ready),
       /* verilator lint_off PINCONNECTEMPTY */
       .o_level(),
@@ -136,7 +144,7 @@ module stm_bufmgr_scrub_link
 
 
   assign has_used = i_used != '0;
-  assign map_read = o_init_done && has_used && !linked_valid_r && !map_read_r && !i_link_we;
+  assign map_read = o_init_done && has_used && !linked_valid_r && !map_read_r && !set_read_r;
   assign entry_linked = linked_r[addr_r[BIT_W-1:0]];
 
   // Read the entry's copy in a free slot of that copy, while no write-back
@@ -268,7 +276,7 @@ module stm_bufmgr_scrub_link
 
   // The map never refuses a set, because its hold pauses the link writes
   map_never_refuses :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) set_r |-> map_wr_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) set_write_r |-> map_wr_ready);
 
   no_set_before_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_link_we |-> o_init_done);

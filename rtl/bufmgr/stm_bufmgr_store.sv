@@ -484,18 +484,30 @@ module stm_bufmgr_store
   assign o_ecc_double = ecc_double_r;
 
   // Count each read descriptor as dequeued or dropped, with its push
+  // Each count keeps its next value ready, so that the decoder's flag only
+  // selects it and no add follows the decoder.
   logic [31:0] dequeued_r;
+  logic [31:0] dequeued_next_r;
   logic [31:0] ecc_dropped_r;
+  logic [31:0] ecc_dropped_next_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dequeued_r <= '0;
+      dequeued_next_r <= 32'd1;
       ecc_dropped_r <= '0;
+      ecc_dropped_next_r <= 32'd1;
       o_desc_drop <= 1'b0;
       o_quarantine_valid <= 1'b0;
     end else begin
-      dequeued_r <= dequeued_r + 32'(r1_read_desc && !desc_double);
-      ecc_dropped_r <= ecc_dropped_r + 32'(r1_read_desc && desc_double);
+      if (r1_read_desc && !desc_double) begin
+        dequeued_r <= dequeued_next_r;
+        dequeued_next_r <= dequeued_next_r + 1'b1;
+      end
+      if (r1_read_desc && desc_double) begin
+        ecc_dropped_r <= ecc_dropped_next_r;
+        ecc_dropped_next_r <= ecc_dropped_next_r + 1'b1;
+      end
       o_desc_drop <= r1_read_desc && desc_double;
       o_quarantine_valid <= r1_read_link && link_double;
     end
@@ -529,6 +541,10 @@ module stm_bufmgr_store
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !((ecc_link0_r.single || ecc_link0_r.double) && (link_scrub_event[0] != '0))
       && !((ecc_link1_r.single || ecc_link1_r.double) && (link_scrub_event[1] != '0)));
+
+  counts_next_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (dequeued_next_r == dequeued_r + 1'b1) && (ecc_dropped_next_r == ecc_dropped_r + 1'b1));
 
   push_ready_when_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
