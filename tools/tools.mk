@@ -15,8 +15,10 @@ SIM_CHECK := $(TOOLS_DIR)/sim_check.sh
 # under -stages: $(SYNTH) [-DNAME..] [-PNAME=VALUE..] [-KMODULE..] [-stages] top file_list sdc out_dir unit..
 SYNTH = gatesyn $(TOOLS_DIR)/synth.tcl
 
-# Equivalence of a netlist with its RTL:
-# $(EQUIV) name top file_list netlist stages_dir work_dir [-DNAME..] [-PNAME=VALUE..]
+# Equivalence of a netlist with its RTL, or with "-" for the netlist the
+# reference alone, with the modules given by -B as boxes:
+# $(EQUIV) name top[:netlist_top] file_list netlist|- stages_dir|- work_dir [-DNAME..] [-PNAME=VALUE..] [-BMODULE..]
+# EQUIV_REFERENCE names the in/ folder of a reference written before.
 EQUIV := $(TOOLS_DIR)/equiv.sh
 
 # Gate-level simulation from an unknown start: $(GATE_SIM) file_list work_dir seed [+plusarg..]
