@@ -499,6 +499,20 @@ Input                Output          Slack (ps)   Reason
 ``o_tkt_ready`` no longer depends on ``i_tkt_flow``, because a request that
 must wait is parked inside the unit.
 
+Equivalence of the layouts
+--------------------------
+
+``make pnr-equiv`` proves each unit's routed netlist equal to its RTL, one
+unit at a time, and with ``EQUIV_NETLIST=synth`` it proves the synthesized
+netlists instead. The scheduler is laid out in parts and is too large for one
+proof, so it is proved piece by piece. Each part is proved against the RTL of
+its module with the parameter values of its instance, which are read from a
+reference of ``stm_sched`` written with the parts' modules as boxes. The rest
+is proved against that reference, with the boxes compared at their pins. The
+unit counts as proved only when every piece is, and the summary lists the
+pieces below the unit's row. You can prove one piece as soon as its layout
+is done, for example with ``make pnr-equiv-sched.u_queues``.
+
 Not run
 -------
 
