@@ -60,8 +60,8 @@ else
 # Prove every piece even after one fails, then give the unit one row
 pnr-equiv-$(1):
 	@rm -rf $(EQUIV_DIR)/$(1) $(foreach piece,$(call layout_parts,$(1)) rest,$(EQUIV_DIR)/$(1).$(piece)/result.tsv)
-	-$(MAKE) --no-print-directory -j1 -k $(foreach piece,$(call layout_parts,$(1)) rest,pnr-equiv-$(1).$(piece))
-	cd $(ROOT) && python3 syn/equiv_pieces.py $(1) $(EQUIV_DIR) $(call layout_parts,$(1)) rest
+	-$(MAKE) --no-print-directory -j1 -k $(foreach piece,rest $(call layout_parts,$(1)),pnr-equiv-$(1).$(piece))
+	cd $(ROOT) && python3 syn/equiv_pieces.py $(1) $(EQUIV_DIR) rest $(call layout_parts,$(1))
 
 # Write the unit's reference with the parts' modules as boxes
 $(EQUIV_DIR)/$(1).boxes/in/ref.v: $(LAYOUT_DIR)/$(1)/parts/parts.tsv
