@@ -499,8 +499,88 @@ Input                Output          Slack (ps)   Reason
 ``o_tkt_ready`` no longer depends on ``i_tkt_flow``, because a request that
 must wait is parked inside the unit.
 
+Layout
+------
+
+``make pnr`` lays out every unit of ``stm_top`` with the router under the
+stock OpenROAD-flow-scripts on ASAP7, checks each layout, proves each routed
+netlist equal to its RTL and runs the synthesized netlist of the whole design
+in the simulator. It runs every part even after one fails and fails at the end
+if any did. Every unit but the pacer and the register block is past 40,000
+cells at full size (the whole design is 2.2 million), so the units are laid
+out one by one, each from the same settings (``syn/layout/config.mk``) and the
+same constraints (``syn/stm_top.sdc``) as synthesis. ``syn/layout/units.tsv``
+gives each unit's top module, file lists, sizes and parts.
+
+========== ================== ======================= ==============================
+Unit       Top module         Size                    Laid out as
+========== ================== ======================= ==============================
+order      ``stm_order``      1,024 flows, 256        one layout
+                              reorder buffer entries
+bufmgr     ``stm_bufmgr``     full                    one layout
+errmon     ``stm_errmon``     full                    one layout
+sched      ``stm_sched``      full                    seven parts and the rest
+pacer      ``stm_pacer``      full                    one layout
+regs       ``stm_regs``       full                    one layout
+========== ================== ======================= ==============================
+
+The ordered release is laid out at a quarter of its flows and reorder buffer,
+223,883 cells and 112 macros against 491,962 and 208 at full size. Its per-flow
+tables are still twin RAMs on macros, and its failing paths of the full-size
+run (the issue write queue, the now-serving history, the twin RAMs' selects)
+are all present. The scheduler cannot be made smaller to good effect, because
+its RAMs below 4,096 bits turn into flip-flops: at 512 queues and 64 groups it
+is still 1,045,815 cells. It is therefore laid out at full size in parts. Its
+two levels, two hold units and three shaper instances are kept whole in
+synthesis, each part is laid out alone, and the rest of ``stm_sched`` is laid
+out with the parts' pins as its ports. Each piece sees the port budgets of
+the constraints at its own ports. The top module itself holds no logic but a
+four-input AND and an OR of the units' configuration answers.
+
+Each layout is checked by ``syn/layout_report.py``, which fails the unit on a
+flow that stops, on any unrouted signal net, on any router DRC violation, on
+negative setup or hold slack at the slow (WC) or the fast (BC) corner, on port
+paths whose minimum and maximum external delays are equal, and on a report
+that is missing or has a line that it cannot read.
+
+The port delays count from the source of the core clock, while the
+registers of a unit see the latency of its built clock tree (364 to 674 ps in
+the error monitor's layout). A large unit's inputs therefore need that much
+delay for hold, and its outputs lose it for setup.
+
+Results
+~~~~~~~
+
+The layouts below were run on the RTL of commit 4b7ed77 (commit 4a70bb2,
+with the port delays on a virtual clock that the router held at zero latency,
+so they were timed as on the core clock's source). The timing changes of this
+release were merged after them. Since then only the register block was laid
+out again, and passed (setup +219.5 ps at WC, hold +4.2 ps at BC).
+
+========== ========= ======= ========== ========= ========= ========= ===== ========
+Unit       Cells     Macros  Core um2   Setup WC  Hold BC   Hold WC   DRC   Unrouted
+========== ========= ======= ========== ========= ========= ========= ===== ========
+order      223,883   112     101,592    -152.9    +0.9      +46.3     0     0
+errmon     179,055   128     123,466    -1,025.2  -296.1    -474.2    0     0
+pacer      25,194    0       9,627      +52.0     +4.1      +65.7     0     0
+regs       10,786    0       3,227      +51.9     +4.5      +68.7     0     0
+========== ========= ======= ========== ========= ========= ========= ===== ========
+
+The slacks are in ps, from ``make pnr``. The error monitor's worst hold
+paths start at its inputs, which reach registers behind a clock tree of about
+400 ps at the fast corner, and hold repair left them short. A try that gave
+the port delays a virtual clock following the tree's latency made the
+register block miss hold by 80.4 ps inside the unit, so it was not kept.
+
+The buffer manager's layout was stopped in detailed routing after about 110 minutes, with the scheduler's synthesis
+beside it. An earlier run of the buffer manager on the same RTL routed with no DRC
+violation and missed setup by 1,544.4 ps and hold
+by 609.6 ps. The scheduler was not laid out: its full-size synthesis for the
+layout (with the parts kept whole) ran out of memory at 11.8 GB while two
+layouts ran beside it.
+
 Equivalence of the layouts
---------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make pnr-equiv`` proves each unit's routed netlist equal to its RTL, one
 unit at a time, and with ``EQUIV_NETLIST=synth`` it proves the synthesized
@@ -512,6 +592,29 @@ is proved against that reference, with the boxes compared at their pins. The
 unit counts as proved only when every piece is, and the summary lists the
 pieces below the unit's row. You can prove one piece as soon as its layout
 is done, for example with ``make pnr-equiv-sched.u_queues``.
+
+The routed netlists of a first set of layouts of commit 4b7ed77 were proved equal to their RTL: regs in 4 s, pacer
+in 11 s, bufmgr in 59 s (544 macros compared at their pins) and order in 88 s
+(112 macros). The error monitor's proof did not run, and no proof was run on
+the layouts of the table above. The scheduler's pieces were proved only on
+synthesized netlists: at 64 queues the rest, ``u_queue_shape``, ``u_queues``
+and ``u_groups`` (20 to 830 s, up to 2.8 GB), and at 2,048 queues
+``u_port_shape`` and ``u_group_shape``. At 2,048 queues the rest gave no
+answer after 516 s, and the hold units gave none within 18 and 33 minutes.
+
+Gate-level runs
+~~~~~~~~~~~~~~~
+
+``make pnr-gate`` runs the synthesized netlist of the whole design
+(``build/synth/stm_top.v``, with the PDK's cell models and the project's macro
+models) in the simulator. The top-level test ``header_unowned`` must pass, and
+a reset check starts the netlist from unknown values, applies reset and fails
+unless every control output (``o_tkt_ready``, ``o_tkt_rsp_valid``,
+``o_cpl_ready``, ``o_deq_valid``, ``o_sync_valid``, the AXI4-Lite readies and
+response valids, and ``o_irq``) is known in every cycle after reset ends. On
+the netlist of commit 4b7ed77 the test passed in 4,858 cycles (83 s) and the
+reset check passed over 4,500 cycles (71 s). Neither was run on the netlist of
+this release.
 
 Not run
 -------

@@ -4,18 +4,9 @@
 set clock_period 2222
 create_clock -name core_clk -period $clock_period [get_ports i_clk]
 
-# Time the ports against a virtual clock of the same period
-# The registers on the far side of each port hang on the same clock tree as
-# the block's own, so their edge comes as late as ours. The virtual clock
-# stands for that edge, and the layout gives it the latency of the built tree.
-# Timed against the source of core_clk instead, every input would gain the
-# whole tree's latency for setup and lose it for hold, and every output the
-# reverse, although the far register sees the same tree.
-create_clock -name port_clk -period $clock_period
-
 # Reserve 50 ps for jitter and for the skew of the clock tree, which is not
 # built before placement
-set_clock_uncertainty 50 [get_clocks {core_clk port_clk}]
+set_clock_uncertainty 50 [get_clocks core_clk]
 
 # Port budgets
 # The blocks on the far side are taken to register their ports, and their own
@@ -36,8 +27,8 @@ set port_out_min -30
 # The synchronous reset i_rst_n is timed as one more data input
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -clock port_clk -max $port_max $data_inputs
-set_input_delay -clock port_clk -min $port_min $data_inputs
+set_input_delay -clock core_clk -max $port_max $data_inputs
+set_input_delay -clock core_clk -min $port_min $data_inputs
 
 # Reset budget
 # The reset is driven by the system's reset synchronizer, a register with no
@@ -46,9 +37,9 @@ set_input_delay -clock port_clk -min $port_min $data_inputs
 # register, which the gate of each AXI4-Lite ready sits behind on its way to
 # the output port.
 set reset_max [expr {0.2 * $clock_period}]
-set_input_delay -clock port_clk -max $reset_max [get_ports i_rst_n]
-set_output_delay -clock port_clk -max $port_max [all_outputs]
-set_output_delay -clock port_clk -min $port_out_min [all_outputs]
+set_input_delay -clock core_clk -max $reset_max [get_ports i_rst_n]
+set_output_delay -clock core_clk -max $port_max [all_outputs]
+set_output_delay -clock core_clk -min $port_out_min [all_outputs]
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx4_ASAP7_75t_R -pin Y $data_inputs
