@@ -554,9 +554,10 @@ Results
 The layouts below were run on the RTL of commit 4b7ed77 (commit 4a70bb2,
 with the port delays on a virtual clock that the router held at zero latency,
 so they were timed as on the core clock's source). The timing changes of this
-release were merged after them. Since then only the register block and the
-ordered release were laid out again. The register block passed (setup
-+219.5 ps at WC, hold +4.2 ps at BC). The ordered release, 221,750 cells,
+release were merged after them. Since then only the register block, the pacer
+and the ordered release were laid out again. The register block passed (setup
++219.5 ps at WC, hold +4.2 ps at BC), and so did the pacer (+53.0 ps and
++4.8 ps). The ordered release, 221,750 cells,
 routed with no DRC violation and met hold (+7.3 ps at BC) but missed setup
 by 105.3 ps at WC, from the output ``o_quiet`` (70 failing endpoints, the
 others in the tick counters' ``last_r``).
